@@ -1,0 +1,10 @@
+# Tool commands for the Makefile. Everything that names the team's
+# synthesis, simulation, layout and equivalence tools lives here.
+
+SIMRUN := $(PYTHON) tools/simrun.py
+
+# Synthesis lint of the whole design: no latch (the clock gate wrapper is
+# a black box, because its latch is intended), no combinational loop, no
+# undriven or multiply driven net
+ELAB_CMD = gatesyn lint --top als_top --rules chip --no-latches \
+	--blackbox als_clk_gate -F rtl/als.f
