@@ -1,0 +1,34 @@
+# Alshain-TTS: lint, test, elab and model
+PYTHON ?= python3
+BUILD ?= build
+SEED ?= 1
+SIM ?= poppy
+
+include tools/tools.mk
+include dv/suites.mk
+
+.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+
+all: lint test elab
+
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	verilator --lint-only -Wall -Irtl/include --top-module als_top rtl/lint.vlt -F rtl/als.f
+
+lint-slang:
+	slang --top als_top -I rtl/include -F rtl/als.f --quiet
+
+elab:
+	$(ELAB_CMD)
+
+test: $(TEST_SUITES)
+
+model:
+	bash model/run.sh
+
+mutants:
+	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,272 @@
+Unit interfaces
+===============
+
+The top level instantiates ten port blocks and six core blocks. Their
+ports are listed below exactly as ``rtl/als_top.v`` connects them, and a
+unit that needs another port asks for a change to this page first. Widths
+come from ``rtl/include/als_params.vh``; packed buses (``*_data``) are laid
+out by ``rtl/include/als_if.vh`` and ``rtl/include/als_frame.vh``. Every
+block runs on the core clock ``clk`` with the active-low asynchronous reset
+``rst_n`` unless a port says otherwise. Per-port vectors hold port ``p`` at
+bit ``p`` or at slice ``[p*W +: W]``.
+
+Handshakes are valid and ready: a transfer happens in a cycle with both
+high, and valid, once raised, stays high with stable data until the
+transfer. Event streams (``cev_*``, ``eev_*``, ``*_pulse``) have no ready
+and are one cycle wide.
+
+Top level
+---------
+
+``als_top`` has one clock and reset per domain. Port ``p`` of 0 to 7 uses
+the names below with ``gmii<p>_``, and ports 8 and 9 with ``xgmii<p>_``.
+
+.. code-block:: verilog
+
+   input  clk, rst_n,                                   // core, 360 MHz
+   input  gmii<p>_rx_clk, gmii<p>_rx_rst_n, [7:0] gmii<p>_rxd, gmii<p>_rx_dv, gmii<p>_rx_er,
+   input  gmii<p>_tx_clk, gmii<p>_tx_rst_n,
+   output [7:0] gmii<p>_txd, gmii<p>_tx_en, gmii<p>_tx_er,
+   input  xgmii<p>_rx_clk, xgmii<p>_rx_rst_n, [63:0] xgmii<p>_rxd, [7:0] xgmii<p>_rxc,
+   input  xgmii<p>_tx_clk, xgmii<p>_tx_rst_n,
+   output [63:0] xgmii<p>_txd, [7:0] xgmii<p>_txc,
+   input  [63:0] s_axis_tdata, [7:0] s_axis_tkeep, s_axis_tvalid, s_axis_tlast,
+   input  [HOST_TUSER_IN_W-1:0] s_axis_tuser, output s_axis_tready,
+   output [63:0] m_axis_tdata, [7:0] m_axis_tkeep, m_axis_tvalid, m_axis_tlast,
+   output [HOST_TUSER_OUT_W-1:0] m_axis_tuser, input m_axis_tready,
+   input  [15:0] s_axil_awaddr, [2:0] s_axil_awprot, s_axil_awvalid, output s_axil_awready,
+   input  [31:0] s_axil_wdata, [3:0] s_axil_wstrb, s_axil_wvalid, output s_axil_wready,
+   output [1:0] s_axil_bresp, s_axil_bvalid, input s_axil_bready,
+   input  [15:0] s_axil_araddr, [2:0] s_axil_arprot, s_axil_arvalid, output s_axil_arready,
+   output [31:0] s_axil_rdata, [1:0] s_axil_rresp, s_axil_rvalid, input s_axil_rready,
+   output irq
+
+Host input ``s_axis_tuser`` (sampled on the first beat of a frame) holds
+the egress port mask in bits 10:0 and the directed flag in bit 11. A
+directed frame skips the lookup and goes to that mask as best effort (or
+as a PCF when its EtherType is the PCF EtherType). Host output
+``m_axis_tuser`` (valid on every beat of a frame) holds the ingress port
+in bits 3:0 and the delivery reason (``HOST_REASON_*``) in bits 5:4.
+
+Port blocks
+-----------
+
+``als_port_1g #(.PORT(p))`` and ``als_port_10g #(.PORT(p))`` hold the
+receive and transmit MACs, the two port time copies and the two
+asynchronous FIFOs of one network port. The 10G block has the XGMII pins
+in place of the GMII pins.
+
+.. code-block:: verilog
+
+   input  clk, rst_n,                         // core
+   input  gmii_rx_clk, gmii_rx_rst_n,
+   input  [7:0] gmii_rxd, input gmii_rx_dv, gmii_rx_er,
+   input  gmii_tx_clk, gmii_tx_rst_n,
+   output [7:0] gmii_txd, output gmii_tx_en, gmii_tx_er,
+   // 10G instead: xgmii_rx_clk, xgmii_rx_rst_n, [63:0] xgmii_rxd, [7:0] xgmii_rxc,
+   //              xgmii_tx_clk, xgmii_tx_rst_n, [63:0] xgmii_txd, [7:0] xgmii_txc
+   output rxq_valid, input rxq_ready, output [RXB_W-1:0] rxq_data,
+   output rxq_flush,                          // level: FIFO reset from either side
+   input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
+   output txq_flush,
+   input  tb_smp_toggle,
+   input  [TIME_W-1:0] tb_smp_local, tb_smp_offset, tb_smp_offset_next, tb_smp_offset_eff,
+   input  [RATE_W-1:0] tb_smp_rate,
+   output tx_late_pulse,                      // launch gate found its time passed
+   output tx_abort_pulse                      // frame cut by a FIFO reset
+
+``rxq_flush`` and ``txq_flush`` are high in the core domain from the
+moment either side's reset reaches the FIFO until both halves are empty
+and running again. While ``rxq_flush`` is high the ingress drops the frame
+in progress. While ``txq_flush`` is high egress pushes nothing.
+
+Buffer system
+-------------
+
+``als_bufsys`` holds the eleven ``als_ingress`` instances (port 10 is the
+host) and ``als_bm``.
+
+.. code-block:: verilog
+
+   input  clk, rst_n, sys_ready,
+   input  [10:0] rxq_valid, output [10:0] rxq_ready,
+   input  [11*RXB_W-1:0] rxq_data, input [10:0] rxq_flush,
+   input  [10:0] cfg_port_en,
+   input  [15:0] cfg_rtag_etype, cfg_pcf_etype,
+   input  [4*CELL_COUNT_W-1:0] cfg_quota,      // per class, index CLASS_*
+   input  [CELL_COUNT_W-1:0] cfg_rsv_tt, cfg_rsv_pcf,
+   input  [TIME_W-1:0] tb_local,
+   output [10:0] lkq_valid, input [10:0] lkq_ready, output [11*LKQ_W-1:0] lkq_data,
+   input  lkr_valid, input [LKR_W-1:0] lkr_data,
+   output [10:0] cmq_valid, input [10:0] cmq_ready, output [11*CMQ_W-1:0] cmq_data,
+   input  ref_valid, output ref_ready, input [REF_W-1:0] ref_data,
+   input  rf_rel_valid, output rf_rel_ready, input [REL_W-1:0] rf_rel_data,
+   input  [10:0] rd_req, input [11*CELL_W-1:0] rd_cell, input [10:0] rd_half,
+   input  [10:0] rd_first, input [10:0] rd_race, output [10:0] rd_gnt,
+   output rd_valid, output [PORT_W-1:0] rd_port, output rd_resp_half,
+   output [BUF_WORD_W-1:0] rd_data, output [CELL_W-1:0] rd_next,
+   input  eg_rel_valid, output eg_rel_ready, input [REL_W-1:0] eg_rel_data,
+   output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
+   output [CELL_COUNT_W-1:0] sts_free_cells,
+   output [4*CELL_COUNT_W-1:0] sts_class_cells,
+   output init_done
+
+A read request names a cell and its half (word 0 or 1). The response
+comes ``RD_LATENCY`` cycles after ``rd_gnt`` (a localparam of
+``als_bm``, at most 4), carries the port and half, and on half 1 carries
+the cell's link in ``rd_next``. ``ref_data`` writes the frame table entry
+of a committed frame with its reference count, and a count of zero frees
+the frame at once. A release returns ``REL_COUNT`` references.
+
+Lookup engine
+-------------
+
+.. code-block:: verilog
+
+   input  clk, rst_n,
+   input  [10:0] lkq_valid, output [10:0] lkq_ready, input [11*LKQ_W-1:0] lkq_data,
+   output lkr_valid, output [LKR_W-1:0] lkr_data,
+   input  [10:0] cfg_port_en, cfg_port_es,
+   input  [11*11-1:0] cfg_flood_mask,         // per ingress port
+   input  [47:0] cfg_switch_mac,
+   input  [15:0] cfg_pcf_etype,
+   input  cfg_pcf_to_host,
+   input  [31:0] cfg_icycle_len,              // ns
+   input  [TIME_W-1:0] tb_offset, tb_cycle_start,
+   input  [ICYCLE_W-1:0] tb_cycle_num,
+   input  sc_bank_active, input [ICYCLE_W-1:0] sc_bank_switch_cycle,
+   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
+   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
+   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
+   output cev_valid, output [CEV_W-1:0] cev_data,
+   output eev_valid, output [EEV_W-1:0] eev_data,
+   output init_done
+
+The lookup engine serves targets ``TBL_HASH`` and ``TBL_FLOW``; it
+ignores requests for other targets. ``tbl_done`` is a one-cycle pulse.
+
+Commit stage and queues
+-----------------------
+
+``als_fwd`` holds ``als_rfilt`` and ``als_qm``.
+
+.. code-block:: verilog
+
+   input  clk, rst_n,
+   input  [10:0] cmq_valid, output [10:0] cmq_ready, input [11*CMQ_W-1:0] cmq_data,
+   output ref_valid, input ref_ready, output [REF_W-1:0] ref_data,
+   output rel_valid, input rel_ready, output [REL_W-1:0] rel_data,
+   input  sev_valid, output sev_ready, input [SEV_W-1:0] sev_data,
+   output ev_done_valid, output [PORT_W-1:0] ev_done_port,
+   output ttq_valid, input ttq_ready, output [TTQ_W-1:0] ttq_data,
+   output [QUEUES-1:0] q_nonempty, output [QUEUES*QE_W-1:0] q_head,
+   input  q_pop_valid, input [QUEUE_W-1:0] q_pop_queue,
+   input  [10:0] cfg_port_es, cfg_port_hold,
+   input  [15:0] cfg_seq_window, input [7:0] cfg_seq_resync,
+   input  [QPOOL_W-1:0] cfg_pool_rsv_pcf, cfg_pool_rsv_race,
+   input  [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells,
+   input  [ICYCLE_W-1:0] tb_cycle_num, input tb_cycle_pulse,
+   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
+   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
+   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
+   output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
+   output eev_valid, output [EEV_W-1:0] eev_data,
+   output [QPOOL_W:0] sts_pool_free,
+   output init_done
+
+``ev_done_valid`` is raised in the cycle a schedule event is finished,
+either because its launch request was taken by egress or because it
+missed; the schedule engine clears that port's pending launch then.
+A pop removes the head of one queue; that queue's ``q_nonempty`` may drop
+for up to two cycles while its head register is refilled.
+
+Timing and egress
+-----------------
+
+``als_timing`` holds ``als_tbase``, ``als_sched`` and ``als_egress``.
+
+.. code-block:: verilog
+
+   input  clk, rst_n,
+   input  [RATE_W-1:0] cfg_tb_rate,           // ns per core cycle, 32 fraction bits
+   input  [31:0] cfg_icycle_len,              // ns
+   input  [2:0] cfg_cluster_k,
+   input  cfg_tb_corr_valid, input [TIME_W-1:0] cfg_tb_corr_offset,  // signed step
+   output [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
+   output [FULL_NS_W-1:0] tb_cluster_ns,      // full width, for status
+   output [ICYCLE_W-1:0] tb_cycle_num, output tb_cycle_pulse,
+   output tb_smp_toggle,
+   output [TIME_W-1:0] tb_smp_local, tb_smp_offset, tb_smp_offset_next, tb_smp_offset_eff,
+   output [RATE_W-1:0] tb_smp_rate,
+   input  cfg_sc_switch_req, cfg_sc_tt_en,
+   output sc_bank_active, sc_switch_pending,
+   output [ICYCLE_W-1:0] sc_bank_switch_cycle,
+   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
+   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
+   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
+   output sev_valid, input sev_ready, output [SEV_W-1:0] sev_data,
+   input  ev_done_valid, input [PORT_W-1:0] ev_done_port,
+   input  ttq_valid, output ttq_ready, input [TTQ_W-1:0] ttq_data,
+   input  [QUEUES-1:0] q_nonempty, input [QUEUES*QE_W-1:0] q_head,
+   output q_pop_valid, output [QUEUE_W-1:0] q_pop_queue,
+   output [10:0] rd_req, output [11*CELL_W-1:0] rd_cell, output [10:0] rd_half,
+   output [10:0] rd_first, output [10:0] rd_race, input [10:0] rd_gnt,
+   input  rd_valid, input [PORT_W-1:0] rd_port, input rd_resp_half,
+   input  [BUF_WORD_W-1:0] rd_data, input [CELL_W-1:0] rd_next,
+   output eg_rel_valid, input eg_rel_ready, output [REL_W-1:0] eg_rel_data,
+   output [10:0] txq_valid, input [10:0] txq_ready, output [11*TXB_W-1:0] txq_data,
+   input  [10:0] txq_flush,
+   input  [10:0] cfg_port_shuffle,
+   input  pcf_win_valid, input [TIME_W-1:0] pcf_win_start, pcf_win_end,
+   output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
+   output init_done
+
+The time samples follow ``tb_smp_toggle``: every toggle announces a new
+sample, which stays stable for at least ``SAMPLE_HOLD_CYCLES`` core
+cycles. ``tb_smp_local`` is local time in the cycle of the toggle. The
+offset in force is ``tb_smp_offset``, and ``tb_smp_offset_next`` takes its
+place when local time reaches ``tb_smp_offset_eff`` (equal offsets when no
+step is pending). Local time is never stepped; cluster time is local time
+plus the offset. The PCF dispatch window inputs are held low until the
+synchronization unit exists.
+
+Register block and host port
+----------------------------
+
+``als_regs`` holds every ``cfg_*`` register above and reads every
+``sts_*`` output, the time base and the schedule status. It masters the
+table bus and collects the counter and error streams.
+
+.. code-block:: verilog
+
+   input  clk, rst_n,
+   // AXI4-Lite slave s_axil_* as at the top level
+   output irq, output sys_ready,
+   output tbl_req_valid, output [2:0] tbl_req_target, tbl_req_op,
+   output [15:0] tbl_req_addr, output [TBL_DATA_W-1:0] tbl_req_wdata,
+   input  tbl_cls_done, input [1:0] tbl_cls_status, input [TBL_DATA_W-1:0] tbl_cls_rdata,
+   input  tbl_fwd_done, input [1:0] tbl_fwd_status, input [TBL_DATA_W-1:0] tbl_fwd_rdata,
+   input  tbl_tim_done, input [1:0] tbl_tim_status, input [TBL_DATA_W-1:0] tbl_tim_rdata,
+   input  [CEV_STREAMS-1:0] cev_valid, input [CEV_STREAMS*CEV_W-1:0] cev_data,
+   input  [EEV_STREAMS-1:0] eev_valid, input [EEV_STREAMS*EEV_W-1:0] eev_data,
+   input  [9:0] tx_late_pulse, tx_abort_pulse,
+   input  [2:0] init_done,                    // lookup, commit, timing
+   // status: sts_free_cells, sts_class_cells, sts_pool_free, tb_cluster_ns,
+   //         tb_cycle_num, sc_bank_active, sc_switch_pending
+   // configuration: every cfg_* output listed for the other blocks
+
+The counter streams are, in order, the eleven ingress streams, the lookup
+engine, the two commit-stage streams and the eleven egress streams
+(``CEV_STREAMS`` = 25). The error streams are the lookup engine and the
+commit stage (``EEV_STREAMS`` = 2). ``sys_ready`` rises once every
+``init_done`` is high and the counter RAM is clear.
+
+``als_host`` bridges the host AXI4-Stream to port 10.
+
+.. code-block:: verilog
+
+   input  clk, rst_n, sys_ready,
+   // s_axis_* and m_axis_* as at the top level
+   output rxq_valid, input rxq_ready, output [RXB_W-1:0] rxq_data,
+   input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
+   input  cfg_pcf_to_host

@@ -1,0 +1,804 @@
+// Alshain-TTS top level: ten network ports, the host port, the register
+// block and the core units on one 360 MHz clock.
+module als_top (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire       gmii0_rx_clk,
+    input  wire       gmii0_rx_rst_n,
+    input  wire [7:0] gmii0_rxd,
+    input  wire       gmii0_rx_dv,
+    input  wire       gmii0_rx_er,
+    input  wire       gmii0_tx_clk,
+    input  wire       gmii0_tx_rst_n,
+    output wire [7:0] gmii0_txd,
+    output wire       gmii0_tx_en,
+    output wire       gmii0_tx_er,
+
+    input  wire       gmii1_rx_clk,
+    input  wire       gmii1_rx_rst_n,
+    input  wire [7:0] gmii1_rxd,
+    input  wire       gmii1_rx_dv,
+    input  wire       gmii1_rx_er,
+    input  wire       gmii1_tx_clk,
+    input  wire       gmii1_tx_rst_n,
+    output wire [7:0] gmii1_txd,
+    output wire       gmii1_tx_en,
+    output wire       gmii1_tx_er,
+
+    input  wire       gmii2_rx_clk,
+    input  wire       gmii2_rx_rst_n,
+    input  wire [7:0] gmii2_rxd,
+    input  wire       gmii2_rx_dv,
+    input  wire       gmii2_rx_er,
+    input  wire       gmii2_tx_clk,
+    input  wire       gmii2_tx_rst_n,
+    output wire [7:0] gmii2_txd,
+    output wire       gmii2_tx_en,
+    output wire       gmii2_tx_er,
+
+    input  wire       gmii3_rx_clk,
+    input  wire       gmii3_rx_rst_n,
+    input  wire [7:0] gmii3_rxd,
+    input  wire       gmii3_rx_dv,
+    input  wire       gmii3_rx_er,
+    input  wire       gmii3_tx_clk,
+    input  wire       gmii3_tx_rst_n,
+    output wire [7:0] gmii3_txd,
+    output wire       gmii3_tx_en,
+    output wire       gmii3_tx_er,
+
+    input  wire       gmii4_rx_clk,
+    input  wire       gmii4_rx_rst_n,
+    input  wire [7:0] gmii4_rxd,
+    input  wire       gmii4_rx_dv,
+    input  wire       gmii4_rx_er,
+    input  wire       gmii4_tx_clk,
+    input  wire       gmii4_tx_rst_n,
+    output wire [7:0] gmii4_txd,
+    output wire       gmii4_tx_en,
+    output wire       gmii4_tx_er,
+
+    input  wire       gmii5_rx_clk,
+    input  wire       gmii5_rx_rst_n,
+    input  wire [7:0] gmii5_rxd,
+    input  wire       gmii5_rx_dv,
+    input  wire       gmii5_rx_er,
+    input  wire       gmii5_tx_clk,
+    input  wire       gmii5_tx_rst_n,
+    output wire [7:0] gmii5_txd,
+    output wire       gmii5_tx_en,
+    output wire       gmii5_tx_er,
+
+    input  wire       gmii6_rx_clk,
+    input  wire       gmii6_rx_rst_n,
+    input  wire [7:0] gmii6_rxd,
+    input  wire       gmii6_rx_dv,
+    input  wire       gmii6_rx_er,
+    input  wire       gmii6_tx_clk,
+    input  wire       gmii6_tx_rst_n,
+    output wire [7:0] gmii6_txd,
+    output wire       gmii6_tx_en,
+    output wire       gmii6_tx_er,
+
+    input  wire       gmii7_rx_clk,
+    input  wire       gmii7_rx_rst_n,
+    input  wire [7:0] gmii7_rxd,
+    input  wire       gmii7_rx_dv,
+    input  wire       gmii7_rx_er,
+    input  wire       gmii7_tx_clk,
+    input  wire       gmii7_tx_rst_n,
+    output wire [7:0] gmii7_txd,
+    output wire       gmii7_tx_en,
+    output wire       gmii7_tx_er,
+
+    input  wire        xgmii8_rx_clk,
+    input  wire        xgmii8_rx_rst_n,
+    input  wire [63:0] xgmii8_rxd,
+    input  wire [ 7:0] xgmii8_rxc,
+    input  wire        xgmii8_tx_clk,
+    input  wire        xgmii8_tx_rst_n,
+    output wire [63:0] xgmii8_txd,
+    output wire [ 7:0] xgmii8_txc,
+
+    input  wire        xgmii9_rx_clk,
+    input  wire        xgmii9_rx_rst_n,
+    input  wire [63:0] xgmii9_rxd,
+    input  wire [ 7:0] xgmii9_rxc,
+    input  wire        xgmii9_tx_clk,
+    input  wire        xgmii9_tx_rst_n,
+    output wire [63:0] xgmii9_txd,
+    output wire [ 7:0] xgmii9_txc,
+
+    input  wire [63:0] s_axis_tdata,
+    input  wire [ 7:0] s_axis_tkeep,
+    input  wire        s_axis_tvalid,
+    output wire        s_axis_tready,
+    input  wire        s_axis_tlast,
+    input  wire [11:0] s_axis_tuser,
+
+    output wire [63:0] m_axis_tdata,
+    output wire [ 7:0] m_axis_tkeep,
+    output wire        m_axis_tvalid,
+    input  wire        m_axis_tready,
+    output wire        m_axis_tlast,
+    output wire [15:0] m_axis_tuser,
+
+    input  wire [15:0] s_axil_awaddr,
+    input  wire [ 2:0] s_axil_awprot,
+    input  wire        s_axil_awvalid,
+    output wire        s_axil_awready,
+    input  wire [31:0] s_axil_wdata,
+    input  wire [ 3:0] s_axil_wstrb,
+    input  wire        s_axil_wvalid,
+    output wire        s_axil_wready,
+    output wire [ 1:0] s_axil_bresp,
+    output wire        s_axil_bvalid,
+    input  wire        s_axil_bready,
+    input  wire [15:0] s_axil_araddr,
+    input  wire [ 2:0] s_axil_arprot,
+    input  wire        s_axil_arvalid,
+    output wire        s_axil_arready,
+    output wire [31:0] s_axil_rdata,
+    output wire [ 1:0] s_axil_rresp,
+    output wire        s_axil_rvalid,
+    input  wire        s_axil_rready,
+
+    output wire irq
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+
+  localparam CEV_STREAMS = 25;
+  localparam EEV_STREAMS = 2;
+
+  // GMII pins as vectors
+  wire [7:0] gmii_rx_clk = {
+    gmii7_rx_clk,
+    gmii6_rx_clk,
+    gmii5_rx_clk,
+    gmii4_rx_clk,
+    gmii3_rx_clk,
+    gmii2_rx_clk,
+    gmii1_rx_clk,
+    gmii0_rx_clk
+  };
+  wire [7:0] gmii_rx_rst_n = {
+    gmii7_rx_rst_n,
+    gmii6_rx_rst_n,
+    gmii5_rx_rst_n,
+    gmii4_rx_rst_n,
+    gmii3_rx_rst_n,
+    gmii2_rx_rst_n,
+    gmii1_rx_rst_n,
+    gmii0_rx_rst_n
+  };
+  wire [63:0] gmii_rxd = {
+    gmii7_rxd, gmii6_rxd, gmii5_rxd, gmii4_rxd, gmii3_rxd, gmii2_rxd, gmii1_rxd, gmii0_rxd
+  };
+  wire [7:0] gmii_rx_dv = {
+    gmii7_rx_dv,
+    gmii6_rx_dv,
+    gmii5_rx_dv,
+    gmii4_rx_dv,
+    gmii3_rx_dv,
+    gmii2_rx_dv,
+    gmii1_rx_dv,
+    gmii0_rx_dv
+  };
+  wire [7:0] gmii_rx_er = {
+    gmii7_rx_er,
+    gmii6_rx_er,
+    gmii5_rx_er,
+    gmii4_rx_er,
+    gmii3_rx_er,
+    gmii2_rx_er,
+    gmii1_rx_er,
+    gmii0_rx_er
+  };
+  wire [7:0] gmii_tx_clk = {
+    gmii7_tx_clk,
+    gmii6_tx_clk,
+    gmii5_tx_clk,
+    gmii4_tx_clk,
+    gmii3_tx_clk,
+    gmii2_tx_clk,
+    gmii1_tx_clk,
+    gmii0_tx_clk
+  };
+  wire [7:0] gmii_tx_rst_n = {
+    gmii7_tx_rst_n,
+    gmii6_tx_rst_n,
+    gmii5_tx_rst_n,
+    gmii4_tx_rst_n,
+    gmii3_tx_rst_n,
+    gmii2_tx_rst_n,
+    gmii1_tx_rst_n,
+    gmii0_tx_rst_n
+  };
+  wire [63:0] gmii_txd;
+  wire [7:0] gmii_tx_en;
+  wire [7:0] gmii_tx_er;
+  assign gmii0_txd   = gmii_txd[0*8+:8];
+  assign gmii0_tx_en = gmii_tx_en[0];
+  assign gmii0_tx_er = gmii_tx_er[0];
+  assign gmii1_txd   = gmii_txd[1*8+:8];
+  assign gmii1_tx_en = gmii_tx_en[1];
+  assign gmii1_tx_er = gmii_tx_er[1];
+  assign gmii2_txd   = gmii_txd[2*8+:8];
+  assign gmii2_tx_en = gmii_tx_en[2];
+  assign gmii2_tx_er = gmii_tx_er[2];
+  assign gmii3_txd   = gmii_txd[3*8+:8];
+  assign gmii3_tx_en = gmii_tx_en[3];
+  assign gmii3_tx_er = gmii_tx_er[3];
+  assign gmii4_txd   = gmii_txd[4*8+:8];
+  assign gmii4_tx_en = gmii_tx_en[4];
+  assign gmii4_tx_er = gmii_tx_er[4];
+  assign gmii5_txd   = gmii_txd[5*8+:8];
+  assign gmii5_tx_en = gmii_tx_en[5];
+  assign gmii5_tx_er = gmii_tx_er[5];
+  assign gmii6_txd   = gmii_txd[6*8+:8];
+  assign gmii6_tx_en = gmii_tx_en[6];
+  assign gmii6_tx_er = gmii_tx_er[6];
+  assign gmii7_txd   = gmii_txd[7*8+:8];
+  assign gmii7_tx_en = gmii_tx_en[7];
+  assign gmii7_tx_er = gmii_tx_er[7];
+
+  // XGMII pins as vectors, index 0 is port 8
+  wire [  1:0] xgmii_rx_clk = {xgmii9_rx_clk, xgmii8_rx_clk};
+  wire [  1:0] xgmii_rx_rst_n = {xgmii9_rx_rst_n, xgmii8_rx_rst_n};
+  wire [127:0] xgmii_rxd = {xgmii9_rxd, xgmii8_rxd};
+  wire [ 15:0] xgmii_rxc = {xgmii9_rxc, xgmii8_rxc};
+  wire [  1:0] xgmii_tx_clk = {xgmii9_tx_clk, xgmii8_tx_clk};
+  wire [  1:0] xgmii_tx_rst_n = {xgmii9_tx_rst_n, xgmii8_tx_rst_n};
+  wire [127:0] xgmii_txd;
+  wire [ 15:0] xgmii_txc;
+  assign xgmii8_txd = xgmii_txd[63:0];
+  assign xgmii8_txc = xgmii_txc[7:0];
+  assign xgmii9_txd = xgmii_txd[127:64];
+  assign xgmii9_txc = xgmii_txc[15:8];
+
+  // Port FIFOs, index 10 is the host
+  wire [ALL_PORTS-1:0] rxq_valid;
+  wire [ALL_PORTS-1:0] rxq_ready;
+  wire [ALL_PORTS*RXB_W-1:0] rxq_data;
+  wire [ALL_PORTS-1:0] rxq_flush;
+  wire [ALL_PORTS-1:0] txq_valid;
+  wire [ALL_PORTS-1:0] txq_ready;
+  wire [ALL_PORTS*TXB_W-1:0] txq_data;
+  wire [ALL_PORTS-1:0] txq_flush;
+  wire [NET_PORTS-1:0] tx_late_pulse;
+  wire [NET_PORTS-1:0] tx_abort_pulse;
+
+  // Time base
+  wire [TIME_W-1:0] tb_local;
+  wire [TIME_W-1:0] tb_cluster;
+  wire [TIME_W-1:0] tb_offset;
+  wire [TIME_W-1:0] tb_cycle_start;
+  wire [FULL_NS_W-1:0] tb_cluster_ns;
+  wire [ICYCLE_W-1:0] tb_cycle_num;
+  wire tb_cycle_pulse;
+  wire tb_smp_toggle;
+  wire [TIME_W-1:0] tb_smp_local;
+  wire [TIME_W-1:0] tb_smp_offset;
+  wire [TIME_W-1:0] tb_smp_offset_next;
+  wire [TIME_W-1:0] tb_smp_offset_eff;
+  wire [RATE_W-1:0] tb_smp_rate;
+
+  // Configuration
+  wire sys_ready;
+  wire [ALL_PORTS-1:0] cfg_port_en;
+  wire [ALL_PORTS-1:0] cfg_port_es;
+  wire [ALL_PORTS-1:0] cfg_port_hold;
+  wire [ALL_PORTS-1:0] cfg_port_shuffle;
+  wire [ALL_PORTS*PORT_MASK_W-1:0] cfg_flood_mask;
+  wire [MAC_W-1:0] cfg_switch_mac;
+  wire [ETYPE_W-1:0] cfg_rtag_etype;
+  wire [ETYPE_W-1:0] cfg_pcf_etype;
+  wire cfg_pcf_to_host;
+  wire [4*CELL_COUNT_W-1:0] cfg_quota;
+  wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
+  wire [CELL_COUNT_W-1:0] cfg_rsv_pcf;
+  wire [15:0] cfg_seq_window;
+  wire [7:0] cfg_seq_resync;
+  wire [QPOOL_W-1:0] cfg_pool_rsv_pcf;
+  wire [QPOOL_W-1:0] cfg_pool_rsv_race;
+  wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
+  wire [31:0] cfg_icycle_len;
+  wire [2:0] cfg_cluster_k;
+  wire [RATE_W-1:0] cfg_tb_rate;
+  wire cfg_tb_corr_valid;
+  wire [TIME_W-1:0] cfg_tb_corr_offset;
+  wire cfg_sc_switch_req;
+  wire cfg_sc_tt_en;
+
+  // Status
+  wire [CELL_COUNT_W-1:0] sts_free_cells;
+  wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  wire [QPOOL_W:0] sts_pool_free;
+  wire sc_bank_active;
+  wire sc_switch_pending;
+  wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  wire bufsys_init_done;
+  wire cls_init_done;
+  wire fwd_init_done;
+  wire tim_init_done;
+
+  // Table bus
+  wire tbl_req_valid;
+  wire [TBL_TARGET_W-1:0] tbl_req_target;
+  wire [TBL_OP_W-1:0] tbl_req_op;
+  wire [TBL_ADDR_W-1:0] tbl_req_addr;
+  wire [TBL_DATA_W-1:0] tbl_req_wdata;
+  wire tbl_cls_done;
+  wire [TBL_STATUS_W-1:0] tbl_cls_status;
+  wire [TBL_DATA_W-1:0] tbl_cls_rdata;
+  wire tbl_fwd_done;
+  wire [TBL_STATUS_W-1:0] tbl_fwd_status;
+  wire [TBL_DATA_W-1:0] tbl_fwd_rdata;
+  wire tbl_tim_done;
+  wire [TBL_STATUS_W-1:0] tbl_tim_status;
+  wire [TBL_DATA_W-1:0] tbl_tim_rdata;
+
+  // Lookup
+  wire [ALL_PORTS-1:0] lkq_valid;
+  wire [ALL_PORTS-1:0] lkq_ready;
+  wire [ALL_PORTS*LKQ_W-1:0] lkq_data;
+  wire lkr_valid;
+  wire [LKR_W-1:0] lkr_data;
+
+  // Commit and buffer references
+  wire [ALL_PORTS-1:0] cmq_valid;
+  wire [ALL_PORTS-1:0] cmq_ready;
+  wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
+  wire ref_valid;
+  wire ref_ready;
+  wire [REF_W-1:0] ref_data;
+  wire rf_rel_valid;
+  wire rf_rel_ready;
+  wire [REL_W-1:0] rf_rel_data;
+  wire eg_rel_valid;
+  wire eg_rel_ready;
+  wire [REL_W-1:0] eg_rel_data;
+
+  // Schedule events and launch requests
+  wire sev_valid;
+  wire sev_ready;
+  wire [SEV_W-1:0] sev_data;
+  wire ev_done_valid;
+  wire [PORT_W-1:0] ev_done_port;
+  wire ttq_valid;
+  wire ttq_ready;
+  wire [TTQ_W-1:0] ttq_data;
+
+  // Queues
+  wire [QUEUES-1:0] q_nonempty;
+  wire [QUEUES*QE_W-1:0] q_head;
+  wire q_pop_valid;
+  wire [QUEUE_W-1:0] q_pop_queue;
+
+  // Buffer reads
+  wire [ALL_PORTS-1:0] rd_req;
+  wire [ALL_PORTS*CELL_W-1:0] rd_cell;
+  wire [ALL_PORTS-1:0] rd_half;
+  wire [ALL_PORTS-1:0] rd_first;
+  wire [ALL_PORTS-1:0] rd_race;
+  wire [ALL_PORTS-1:0] rd_gnt;
+  wire rd_valid;
+  wire [PORT_W-1:0] rd_port;
+  wire rd_resp_half;
+  wire [BUF_WORD_W-1:0] rd_data;
+  wire [CELL_W-1:0] rd_next;
+
+  // Counter and error streams
+  wire [ALL_PORTS-1:0] ing_cev_valid;
+  wire [ALL_PORTS*CEV_W-1:0] ing_cev_data;
+  wire cls_cev_valid;
+  wire [CEV_W-1:0] cls_cev_data;
+  wire [1:0] fwd_cev_valid;
+  wire [2*CEV_W-1:0] fwd_cev_data;
+  wire [ALL_PORTS-1:0] eg_cev_valid;
+  wire [ALL_PORTS*CEV_W-1:0] eg_cev_data;
+  wire cls_eev_valid;
+  wire [EEV_W-1:0] cls_eev_data;
+  wire fwd_eev_valid;
+  wire [EEV_W-1:0] fwd_eev_data;
+
+  wire [CEV_STREAMS-1:0] cev_valid = {eg_cev_valid, fwd_cev_valid, cls_cev_valid, ing_cev_valid};
+  wire [CEV_STREAMS*CEV_W-1:0] cev_data = {eg_cev_data, fwd_cev_data, cls_cev_data, ing_cev_data};
+  wire [EEV_STREAMS-1:0] eev_valid = {fwd_eev_valid, cls_eev_valid};
+  wire [EEV_STREAMS*EEV_W-1:0] eev_data = {fwd_eev_data, cls_eev_data};
+  wire [2:0] init_done = {tim_init_done, fwd_init_done, cls_init_done & bufsys_init_done};
+
+  // 1G ports
+  genvar port_index;
+  generate
+    for (port_index = 0; port_index < GMII_PORTS; port_index = port_index + 1) begin : g_port_1g
+      als_port_1g #(
+          .PORT(port_index)
+      ) u_port (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .gmii_rx_clk       (gmii_rx_clk[port_index]),
+          .gmii_rx_rst_n     (gmii_rx_rst_n[port_index]),
+          .gmii_rxd          (gmii_rxd[port_index*8+:8]),
+          .gmii_rx_dv        (gmii_rx_dv[port_index]),
+          .gmii_rx_er        (gmii_rx_er[port_index]),
+          .gmii_tx_clk       (gmii_tx_clk[port_index]),
+          .gmii_tx_rst_n     (gmii_tx_rst_n[port_index]),
+          .gmii_txd          (gmii_txd[port_index*8+:8]),
+          .gmii_tx_en        (gmii_tx_en[port_index]),
+          .gmii_tx_er        (gmii_tx_er[port_index]),
+          .rxq_valid         (rxq_valid[port_index]),
+          .rxq_ready         (rxq_ready[port_index]),
+          .rxq_data          (rxq_data[port_index*RXB_W+:RXB_W]),
+          .rxq_flush         (rxq_flush[port_index]),
+          .txq_valid         (txq_valid[port_index]),
+          .txq_ready         (txq_ready[port_index]),
+          .txq_data          (txq_data[port_index*TXB_W+:TXB_W]),
+          .txq_flush         (txq_flush[port_index]),
+          .tb_smp_toggle     (tb_smp_toggle),
+          .tb_smp_local      (tb_smp_local),
+          .tb_smp_offset     (tb_smp_offset),
+          .tb_smp_offset_next(tb_smp_offset_next),
+          .tb_smp_offset_eff (tb_smp_offset_eff),
+          .tb_smp_rate       (tb_smp_rate),
+          .tx_late_pulse     (tx_late_pulse[port_index]),
+          .tx_abort_pulse    (tx_abort_pulse[port_index])
+      );
+    end
+
+    // 10G ports
+    for (port_index = 0; port_index < XGMII_PORTS; port_index = port_index + 1) begin : g_port_10g
+      als_port_10g #(
+          .PORT(FIRST_XGMII_PORT + port_index)
+      ) u_port (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .xgmii_rx_clk      (xgmii_rx_clk[port_index]),
+          .xgmii_rx_rst_n    (xgmii_rx_rst_n[port_index]),
+          .xgmii_rxd         (xgmii_rxd[port_index*64+:64]),
+          .xgmii_rxc         (xgmii_rxc[port_index*8+:8]),
+          .xgmii_tx_clk      (xgmii_tx_clk[port_index]),
+          .xgmii_tx_rst_n    (xgmii_tx_rst_n[port_index]),
+          .xgmii_txd         (xgmii_txd[port_index*64+:64]),
+          .xgmii_txc         (xgmii_txc[port_index*8+:8]),
+          .rxq_valid         (rxq_valid[FIRST_XGMII_PORT+port_index]),
+          .rxq_ready         (rxq_ready[FIRST_XGMII_PORT+port_index]),
+          .rxq_data          (rxq_data[(FIRST_XGMII_PORT+port_index)*RXB_W+:RXB_W]),
+          .rxq_flush         (rxq_flush[FIRST_XGMII_PORT+port_index]),
+          .txq_valid         (txq_valid[FIRST_XGMII_PORT+port_index]),
+          .txq_ready         (txq_ready[FIRST_XGMII_PORT+port_index]),
+          .txq_data          (txq_data[(FIRST_XGMII_PORT+port_index)*TXB_W+:TXB_W]),
+          .txq_flush         (txq_flush[FIRST_XGMII_PORT+port_index]),
+          .tb_smp_toggle     (tb_smp_toggle),
+          .tb_smp_local      (tb_smp_local),
+          .tb_smp_offset     (tb_smp_offset),
+          .tb_smp_offset_next(tb_smp_offset_next),
+          .tb_smp_offset_eff (tb_smp_offset_eff),
+          .tb_smp_rate       (tb_smp_rate),
+          .tx_late_pulse     (tx_late_pulse[FIRST_XGMII_PORT+port_index]),
+          .tx_abort_pulse    (tx_abort_pulse[FIRST_XGMII_PORT+port_index])
+      );
+    end
+  endgenerate
+
+  // The host port has no FIFO reset of its own
+  assign rxq_flush[HOST_PORT] = 1'b0;
+  assign txq_flush[HOST_PORT] = 1'b0;
+
+  als_host u_host (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sys_ready      (sys_ready),
+      .s_axis_tdata   (s_axis_tdata),
+      .s_axis_tkeep   (s_axis_tkeep),
+      .s_axis_tvalid  (s_axis_tvalid),
+      .s_axis_tready  (s_axis_tready),
+      .s_axis_tlast   (s_axis_tlast),
+      .s_axis_tuser   (s_axis_tuser),
+      .m_axis_tdata   (m_axis_tdata),
+      .m_axis_tkeep   (m_axis_tkeep),
+      .m_axis_tvalid  (m_axis_tvalid),
+      .m_axis_tready  (m_axis_tready),
+      .m_axis_tlast   (m_axis_tlast),
+      .m_axis_tuser   (m_axis_tuser),
+      .rxq_valid      (rxq_valid[HOST_PORT]),
+      .rxq_ready      (rxq_ready[HOST_PORT]),
+      .rxq_data       (rxq_data[HOST_PORT*RXB_W+:RXB_W]),
+      .txq_valid      (txq_valid[HOST_PORT]),
+      .txq_ready      (txq_ready[HOST_PORT]),
+      .txq_data       (txq_data[HOST_PORT*TXB_W+:TXB_W]),
+      .cfg_pcf_to_host(cfg_pcf_to_host)
+  );
+
+  als_bufsys u_bufsys (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .sys_ready      (sys_ready),
+      .rxq_valid      (rxq_valid),
+      .rxq_ready      (rxq_ready),
+      .rxq_data       (rxq_data),
+      .rxq_flush      (rxq_flush),
+      .cfg_port_en    (cfg_port_en),
+      .cfg_rtag_etype (cfg_rtag_etype),
+      .cfg_pcf_etype  (cfg_pcf_etype),
+      .cfg_quota      (cfg_quota),
+      .cfg_rsv_tt     (cfg_rsv_tt),
+      .cfg_rsv_pcf    (cfg_rsv_pcf),
+      .tb_local       (tb_local),
+      .lkq_valid      (lkq_valid),
+      .lkq_ready      (lkq_ready),
+      .lkq_data       (lkq_data),
+      .lkr_valid      (lkr_valid),
+      .lkr_data       (lkr_data),
+      .cmq_valid      (cmq_valid),
+      .cmq_ready      (cmq_ready),
+      .cmq_data       (cmq_data),
+      .ref_valid      (ref_valid),
+      .ref_ready      (ref_ready),
+      .ref_data       (ref_data),
+      .rf_rel_valid   (rf_rel_valid),
+      .rf_rel_ready   (rf_rel_ready),
+      .rf_rel_data    (rf_rel_data),
+      .rd_req         (rd_req),
+      .rd_cell        (rd_cell),
+      .rd_half        (rd_half),
+      .rd_first       (rd_first),
+      .rd_race        (rd_race),
+      .rd_gnt         (rd_gnt),
+      .rd_valid       (rd_valid),
+      .rd_port        (rd_port),
+      .rd_resp_half   (rd_resp_half),
+      .rd_data        (rd_data),
+      .rd_next        (rd_next),
+      .eg_rel_valid   (eg_rel_valid),
+      .eg_rel_ready   (eg_rel_ready),
+      .eg_rel_data    (eg_rel_data),
+      .cev_valid      (ing_cev_valid),
+      .cev_data       (ing_cev_data),
+      .sts_free_cells (sts_free_cells),
+      .sts_class_cells(sts_class_cells),
+      .init_done      (bufsys_init_done)
+  );
+
+  als_cls u_cls (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lkq_valid           (lkq_valid),
+      .lkq_ready           (lkq_ready),
+      .lkq_data            (lkq_data),
+      .lkr_valid           (lkr_valid),
+      .lkr_data            (lkr_data),
+      .cfg_port_en         (cfg_port_en),
+      .cfg_port_es         (cfg_port_es),
+      .cfg_flood_mask      (cfg_flood_mask),
+      .cfg_switch_mac      (cfg_switch_mac),
+      .cfg_pcf_etype       (cfg_pcf_etype),
+      .cfg_pcf_to_host     (cfg_pcf_to_host),
+      .cfg_icycle_len      (cfg_icycle_len),
+      .tb_offset           (tb_offset),
+      .tb_cycle_start      (tb_cycle_start),
+      .tb_cycle_num        (tb_cycle_num),
+      .sc_bank_active      (sc_bank_active),
+      .sc_bank_switch_cycle(sc_bank_switch_cycle),
+      .tbl_req_valid       (tbl_req_valid),
+      .tbl_req_target      (tbl_req_target),
+      .tbl_req_op          (tbl_req_op),
+      .tbl_req_addr        (tbl_req_addr),
+      .tbl_req_wdata       (tbl_req_wdata),
+      .tbl_done            (tbl_cls_done),
+      .tbl_status          (tbl_cls_status),
+      .tbl_rdata           (tbl_cls_rdata),
+      .cev_valid           (cls_cev_valid),
+      .cev_data            (cls_cev_data),
+      .eev_valid           (cls_eev_valid),
+      .eev_data            (cls_eev_data),
+      .init_done           (cls_init_done)
+  );
+
+  als_fwd u_fwd (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .cmq_valid        (cmq_valid),
+      .cmq_ready        (cmq_ready),
+      .cmq_data         (cmq_data),
+      .ref_valid        (ref_valid),
+      .ref_ready        (ref_ready),
+      .ref_data         (ref_data),
+      .rel_valid        (rf_rel_valid),
+      .rel_ready        (rf_rel_ready),
+      .rel_data         (rf_rel_data),
+      .sev_valid        (sev_valid),
+      .sev_ready        (sev_ready),
+      .sev_data         (sev_data),
+      .ev_done_valid    (ev_done_valid),
+      .ev_done_port     (ev_done_port),
+      .ttq_valid        (ttq_valid),
+      .ttq_ready        (ttq_ready),
+      .ttq_data         (ttq_data),
+      .q_nonempty       (q_nonempty),
+      .q_head           (q_head),
+      .q_pop_valid      (q_pop_valid),
+      .q_pop_queue      (q_pop_queue),
+      .cfg_port_es      (cfg_port_es),
+      .cfg_port_hold    (cfg_port_hold),
+      .cfg_seq_window   (cfg_seq_window),
+      .cfg_seq_resync   (cfg_seq_resync),
+      .cfg_pool_rsv_pcf (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race(cfg_pool_rsv_race),
+      .cfg_qlim_cells   (cfg_qlim_cells),
+      .tb_cycle_num     (tb_cycle_num),
+      .tb_cycle_pulse   (tb_cycle_pulse),
+      .tbl_req_valid    (tbl_req_valid),
+      .tbl_req_target   (tbl_req_target),
+      .tbl_req_op       (tbl_req_op),
+      .tbl_req_addr     (tbl_req_addr),
+      .tbl_req_wdata    (tbl_req_wdata),
+      .tbl_done         (tbl_fwd_done),
+      .tbl_status       (tbl_fwd_status),
+      .tbl_rdata        (tbl_fwd_rdata),
+      .cev_valid        (fwd_cev_valid),
+      .cev_data         (fwd_cev_data),
+      .eev_valid        (fwd_eev_valid),
+      .eev_data         (fwd_eev_data),
+      .sts_pool_free    (sts_pool_free),
+      .init_done        (fwd_init_done)
+  );
+
+  // The PCF dispatch window comes from the synchronization unit, which
+  // this build does not contain yet
+  als_timing u_timing (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_tb_rate         (cfg_tb_rate),
+      .cfg_icycle_len      (cfg_icycle_len),
+      .cfg_cluster_k       (cfg_cluster_k),
+      .cfg_tb_corr_valid   (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset  (cfg_tb_corr_offset),
+      .tb_local            (tb_local),
+      .tb_cluster          (tb_cluster),
+      .tb_offset           (tb_offset),
+      .tb_cycle_start      (tb_cycle_start),
+      .tb_cluster_ns       (tb_cluster_ns),
+      .tb_cycle_num        (tb_cycle_num),
+      .tb_cycle_pulse      (tb_cycle_pulse),
+      .tb_smp_toggle       (tb_smp_toggle),
+      .tb_smp_local        (tb_smp_local),
+      .tb_smp_offset       (tb_smp_offset),
+      .tb_smp_offset_next  (tb_smp_offset_next),
+      .tb_smp_offset_eff   (tb_smp_offset_eff),
+      .tb_smp_rate         (tb_smp_rate),
+      .cfg_sc_switch_req   (cfg_sc_switch_req),
+      .cfg_sc_tt_en        (cfg_sc_tt_en),
+      .sc_bank_active      (sc_bank_active),
+      .sc_switch_pending   (sc_switch_pending),
+      .sc_bank_switch_cycle(sc_bank_switch_cycle),
+      .tbl_req_valid       (tbl_req_valid),
+      .tbl_req_target      (tbl_req_target),
+      .tbl_req_op          (tbl_req_op),
+      .tbl_req_addr        (tbl_req_addr),
+      .tbl_req_wdata       (tbl_req_wdata),
+      .tbl_done            (tbl_tim_done),
+      .tbl_status          (tbl_tim_status),
+      .tbl_rdata           (tbl_tim_rdata),
+      .sev_valid           (sev_valid),
+      .sev_ready           (sev_ready),
+      .sev_data            (sev_data),
+      .ev_done_valid       (ev_done_valid),
+      .ev_done_port        (ev_done_port),
+      .ttq_valid           (ttq_valid),
+      .ttq_ready           (ttq_ready),
+      .ttq_data            (ttq_data),
+      .q_nonempty          (q_nonempty),
+      .q_head              (q_head),
+      .q_pop_valid         (q_pop_valid),
+      .q_pop_queue         (q_pop_queue),
+      .rd_req              (rd_req),
+      .rd_cell             (rd_cell),
+      .rd_half             (rd_half),
+      .rd_first            (rd_first),
+      .rd_race             (rd_race),
+      .rd_gnt              (rd_gnt),
+      .rd_valid            (rd_valid),
+      .rd_port             (rd_port),
+      .rd_resp_half        (rd_resp_half),
+      .rd_data             (rd_data),
+      .rd_next             (rd_next),
+      .eg_rel_valid        (eg_rel_valid),
+      .eg_rel_ready        (eg_rel_ready),
+      .eg_rel_data         (eg_rel_data),
+      .txq_valid           (txq_valid),
+      .txq_ready           (txq_ready),
+      .txq_data            (txq_data),
+      .txq_flush           (txq_flush),
+      .cfg_port_shuffle    (cfg_port_shuffle),
+      .pcf_win_valid       (1'b0),
+      .pcf_win_start       ({TIME_W{1'b0}}),
+      .pcf_win_end         ({TIME_W{1'b0}}),
+      .cev_valid           (eg_cev_valid),
+      .cev_data            (eg_cev_data),
+      .init_done           (tim_init_done)
+  );
+
+  als_regs u_regs (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .s_axil_awaddr     (s_axil_awaddr),
+      .s_axil_awprot     (s_axil_awprot),
+      .s_axil_awvalid    (s_axil_awvalid),
+      .s_axil_awready    (s_axil_awready),
+      .s_axil_wdata      (s_axil_wdata),
+      .s_axil_wstrb      (s_axil_wstrb),
+      .s_axil_wvalid     (s_axil_wvalid),
+      .s_axil_wready     (s_axil_wready),
+      .s_axil_bresp      (s_axil_bresp),
+      .s_axil_bvalid     (s_axil_bvalid),
+      .s_axil_bready     (s_axil_bready),
+      .s_axil_araddr     (s_axil_araddr),
+      .s_axil_arprot     (s_axil_arprot),
+      .s_axil_arvalid    (s_axil_arvalid),
+      .s_axil_arready    (s_axil_arready),
+      .s_axil_rdata      (s_axil_rdata),
+      .s_axil_rresp      (s_axil_rresp),
+      .s_axil_rvalid     (s_axil_rvalid),
+      .s_axil_rready     (s_axil_rready),
+      .irq               (irq),
+      .sys_ready         (sys_ready),
+      .tbl_req_valid     (tbl_req_valid),
+      .tbl_req_target    (tbl_req_target),
+      .tbl_req_op        (tbl_req_op),
+      .tbl_req_addr      (tbl_req_addr),
+      .tbl_req_wdata     (tbl_req_wdata),
+      .tbl_cls_done      (tbl_cls_done),
+      .tbl_cls_status    (tbl_cls_status),
+      .tbl_cls_rdata     (tbl_cls_rdata),
+      .tbl_fwd_done      (tbl_fwd_done),
+      .tbl_fwd_status    (tbl_fwd_status),
+      .tbl_fwd_rdata     (tbl_fwd_rdata),
+      .tbl_tim_done      (tbl_tim_done),
+      .tbl_tim_status    (tbl_tim_status),
+      .tbl_tim_rdata     (tbl_tim_rdata),
+      .cev_valid         (cev_valid),
+      .cev_data          (cev_data),
+      .eev_valid         (eev_valid),
+      .eev_data          (eev_data),
+      .tx_late_pulse     (tx_late_pulse),
+      .tx_abort_pulse    (tx_abort_pulse),
+      .init_done         (init_done),
+      .sts_free_cells    (sts_free_cells),
+      .sts_class_cells   (sts_class_cells),
+      .sts_pool_free     (sts_pool_free),
+      .tb_cluster_ns     (tb_cluster_ns),
+      .tb_cycle_num      (tb_cycle_num),
+      .sc_bank_active    (sc_bank_active),
+      .sc_switch_pending (sc_switch_pending),
+      .cfg_port_en       (cfg_port_en),
+      .cfg_port_es       (cfg_port_es),
+      .cfg_port_hold     (cfg_port_hold),
+      .cfg_port_shuffle  (cfg_port_shuffle),
+      .cfg_flood_mask    (cfg_flood_mask),
+      .cfg_switch_mac    (cfg_switch_mac),
+      .cfg_rtag_etype    (cfg_rtag_etype),
+      .cfg_pcf_etype     (cfg_pcf_etype),
+      .cfg_pcf_to_host   (cfg_pcf_to_host),
+      .cfg_quota         (cfg_quota),
+      .cfg_rsv_tt        (cfg_rsv_tt),
+      .cfg_rsv_pcf       (cfg_rsv_pcf),
+      .cfg_seq_window    (cfg_seq_window),
+      .cfg_seq_resync    (cfg_seq_resync),
+      .cfg_pool_rsv_pcf  (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race (cfg_pool_rsv_race),
+      .cfg_qlim_cells    (cfg_qlim_cells),
+      .cfg_icycle_len    (cfg_icycle_len),
+      .cfg_cluster_k     (cfg_cluster_k),
+      .cfg_tb_rate       (cfg_tb_rate),
+      .cfg_tb_corr_valid (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset(cfg_tb_corr_offset),
+      .cfg_sc_switch_req (cfg_sc_switch_req),
+      .cfg_sc_tt_en      (cfg_sc_tt_en)
+  );
+
+endmodule

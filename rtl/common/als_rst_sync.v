@@ -1,0 +1,24 @@
+// Reset synchronizer: asserts asynchronously, releases on the second
+// clock edge after the input is released.
+module als_rst_sync (
+    input  wire clk,
+    input  wire rst_n_in,
+    output wire rst_n_out
+);
+
+  reg rst_meta;
+  reg rst_out;
+
+  always @(posedge clk or negedge rst_n_in) begin
+    if (!rst_n_in) begin
+      rst_meta <= 1'b0;
+      rst_out  <= 1'b0;
+    end else begin
+      rst_meta <= 1'b1;
+      rst_out  <= rst_meta;
+    end
+  end
+
+  assign rst_n_out = rst_out;
+
+endmodule
