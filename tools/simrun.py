@@ -151,9 +151,11 @@ def main():
     passed = counts["tests"] - counts["failed"] - counts["skipped"] - counts["known"]
     print(f"{args.module} on {args.sim}: {passed} passed, {counts['failed']} failed, "
           f"{counts['skipped']} skipped, {counts['known']} known failures")
-    if rc != 0 or counts["tests"] == 0 or counts["failed"] != 0:
-        if counts["tests"] == 0:
-            print(f"no test ran; see {build}/sim.log", file=sys.stderr)
+    if counts["tests"] == 0:
+        # Exit 3 tells a build failure or an empty run from a failing test
+        print(f"no test ran; see {build}/sim.log", file=sys.stderr)
+        sys.exit(3)
+    if rc != 0 or counts["failed"] != 0:
         if rc != 0:
             print(f"simulator exited with {rc}; see {build}/sim.log", file=sys.stderr)
         sys.exit(1)
