@@ -1,0 +1,344 @@
+Lookup engine
+=============
+
+``als_cls`` is the one lookup engine of the switch. Every ingress port and
+the host send it a lookup request once the first 24 bytes of a frame are
+in, and it returns the frame's class, egress masks and flow fields on the
+broadcast response bus. It owns three tables: the hash table that maps a
+destination MAC and VLAN ID to a result, the flow table with the per-flow
+configuration in two banks, and the policer state. The field positions
+below are in ``rtl/include/als_cls_tables.vh``.
+
+Issue slots and timing
+----------------------
+
+The engine works in issue slots. A slot starts when the arbiter takes a
+lookup request (the ``lkq_valid`` and ``lkq_ready`` handshake), a table
+command or a policer scrub step, and two slot starts are always at least
+four cycles apart. There is no other stall, so the response of a lookup
+taken in cycle ``t`` is on ``lkr_valid`` in cycle ``t + 8`` exactly, and
+``tbl_done`` of a command whose slot starts in cycle ``t`` is high in
+cycle ``t + 4``.
+
+When several sources want the next slot, the arbiter grants in this order:
+
+1. requests of ports 8 and 9,
+2. requests with ``LKQ_ENDED`` set,
+3. a pending table command,
+4. every other request,
+5. the policer scrub.
+
+Within levels 1, 2 and 4 the grant goes round robin, to the first
+requesting port after the port granted last. A 10G request therefore waits
+at most eight cycles (the slot in progress and the other 10G port).
+Requests are not taken before ``init_done``.
+
+Within its slot a lookup reads the hash table in the second cycle, the
+flow table and the policer state in the fourth cycle, and writes the
+policer state back in the seventh. A command reads the hash table in the
+second cycle and writes any table in the fourth. A slot that starts
+four cycles after another therefore sees every write of the one before,
+and no table needs a bypass.
+
+Hash table
+----------
+
+The table holds 2,048 entries in two banks of 256 buckets with four ways,
+and an overflow CAM of eight entries. Bank 0 is indexed by ``h0`` and
+bank 1 by ``h1``, both buckets are read in the same cycle and all
+sixteen keys are compared with the request's. The key is 60 bits,
+``key = {VID, DMAC}`` (VID in bits 59:48). With ``byte[i] = key[8i+7:8i]``
+for ``i`` from 0 to 7 (``byte[7]`` holds only bits 59:56), the bucket
+numbers are
+
+.. code-block:: python
+
+   h0 = byte[0] ^ byte[1] ^ ... ^ byte[7]
+   h1 = rotl8(byte[0], 0) ^ rotl8(byte[1], 1) ^ ... ^ rotl8(byte[7], 7)
+
+where ``rotl8(b, n) = ((b << n) | (b >> (8 - n))) & 0xFF``. A frame without a
+VLAN tag has VID 0.
+
+.. list-table:: Hash entry in the table data word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 47:0
+     - ``HE_DMAC``
+     - destination MAC, first byte on the wire in bits 47:40, as in
+       ``LKQ_DMAC`` and ``cfg_switch_mac``
+   * - 59:48
+     - ``HE_VID``
+     - VLAN ID
+   * - 60
+     - ``HE_VALID``
+     - entry in use
+   * - 62:61
+     - ``HE_CLASS``
+     - ``CLASS_BE``, ``CLASS_RC`` or ``CLASS_TT``
+   * - 73:63
+     - ``HE_MASK``
+     - egress port mask
+   * - 74
+     - ``HE_FLOW_VALID``
+     - the entry names a critical flow
+   * - 84:75
+     - ``HE_FLOW``
+     - flow index
+   * - 86:85
+     - ``HE_REASON``
+     - host delivery reason when the mask includes port 10
+   * - 107:96
+     - ``HE_LOC``
+     - place of the entry, in responses only
+
+Every other bit is written as zero and reads as zero. A place is the
+table index used by the read and write commands: index ``i`` below 2,048
+is bank ``i[10]``, bucket ``i[9:2]``, way ``i[1:0]``, and 2,048 to 2,055
+are CAM entries 0 to 7.
+
+When several valid entries match (only possible after a write by index),
+the first in the order bank 0 ways 0 to 3, bank 1 ways 0 to 3, CAM 0 to 7
+is used.
+
+Flow table
+----------
+
+The flow table has one 112-bit entry per bank and flow at address
+``{bank, flow}`` (bank in address bit 10). Every field is banked, so a
+schedule change can move windows, masks and limits together. A flow is
+either time-triggered or rate-constrained, according to the class of the
+hash entry that names it, and the two kinds share bits 50:11.
+
+.. list-table:: Flow entry in the table data word
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 10:0
+     - ``FE_MAX_LEN``
+     - maximum stored frame length in bytes, passed on in ``LKR_MAX_LEN``
+   * - 42:11
+     - ``FE_WIN_START``
+     - TT: receive window start, ns from the start of the flow's period
+   * - 74:43
+     - ``FE_WIN_END``
+     - TT: receive window end, ns from the start of the period, inclusive
+   * - 77:75
+     - ``FE_PERIOD_LOG2``
+     - TT: ``k``, period of ``2^k`` integration cycles
+   * - 78
+     - ``FE_LAG``
+     - TT: dispatch lag of 0 or 1 period
+   * - 89:79
+     - ``FE_TT_MASK``
+     - TT: ports that get the scheduled copy
+   * - 100:90
+     - ``FE_RACE_MASK``
+     - TT: ports that get a race copy at once
+   * - 111:101
+     - ``FE_HOLD_MASK``
+     - TT: ports whose copy waits in the hold slot
+   * - 42:11
+     - ``FE_GAP``
+     - RC: minimum frame gap in ns
+   * - 50:43
+     - ``FE_BURST``
+     - RC: burst allowance in frames (0 acts as 1)
+
+The policer state is one word per flow, ``{valid, TAT}`` with the
+theoretical arrival time in ns in 47:0. It is not visible through the
+table commands, and a flow table write does not change it.
+
+Table commands
+--------------
+
+The register block starts a command with a one-cycle pulse on
+``tbl_req_valid`` for target ``TBL_HASH`` or ``TBL_FLOW``; the fields are
+taken in that cycle. It must not start another command for these targets
+before ``tbl_done``. Requests for other targets are ignored. A command
+that arrives during the sweep waits for its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - target and op
+     - action
+     - status and ``tbl_rdata``
+   * - ``TBL_HASH`` ``READ``
+     - read the entry at index ``addr``
+     - OK and the entry with ``HE_LOC``, ERROR for an index above 2,055
+   * - ``TBL_HASH`` ``WRITE``
+     - write ``wdata`` bits 86:0 at index ``addr``, without any check
+     - OK with ``HE_LOC``, ERROR for an index above 2,055
+   * - ``TBL_HASH`` ``INSERT``
+     - write the entry for the key in ``wdata``
+     - OK with ``HE_LOC``, or FULL
+   * - ``TBL_HASH`` ``DELETE``
+     - clear the valid bit of the entry with the key in ``wdata``
+     - OK with the old entry and ``HE_LOC``, or NOT_FOUND
+   * - ``TBL_HASH`` ``SEARCH``
+     - find the key in ``wdata``
+     - OK with the entry and ``HE_LOC``, or NOT_FOUND
+   * - ``TBL_FLOW`` ``READ``
+     - read the flow entry at ``addr``
+     - OK and the entry, ERROR for an address above 2,047
+   * - ``TBL_FLOW`` ``WRITE``
+     - write ``wdata`` bits 111:0 at ``addr``
+     - OK, ERROR for an address above 2,047
+   * - any other op
+     - none
+     - ERROR
+
+The response word is zero wherever the table above gives none. Insert
+and delete look for the key in the same places and order as a lookup.
+Insert of a key that is present rewrites that entry in place. Otherwise it
+counts the valid ways of the two buckets and takes the lowest free way of
+bank 0 when bank 0 has no more valid ways than bank 1, else the lowest free
+way of bank 1. When both buckets are full it takes the lowest free CAM
+entry, and when all eight CAM entries are taken as well it writes nothing,
+answers FULL and sends ``EEV_HASH_FULL`` (port 0, flow 0). Insert always
+writes the valid bit as one.
+
+A command and a lookup of the same entry are ordered by their slots. A
+lookup taken before the command's slot sees the old contents of both
+tables and one taken after it sees the new, which means every lookup taken
+in or after the cycle of ``tbl_done`` sees the new entry and every lookup
+taken eight or more cycles before ``tbl_done`` sees the old one. No lookup
+is taken in between.
+
+Arrival cycle and bank
+----------------------
+
+Every lookup works out the integration cycle in which its frame started.
+With the request's local timestamp ``TS``, the arrival time in cluster
+time is ``A = TS + tb_offset`` (48.16, modulo 2^64). With
+``N = tb_cycle_num``, ``S = tb_cycle_start`` and ``L = cfg_icycle_len``,
+and differences taken as signed 64-bit values:
+
+* if ``A - S >= 0``, the arrival cycle is ``c = N`` and ``d = A - S``,
+* otherwise ``c = N - 1`` and ``d = A - S + L * 2^16``.
+
+The frame is far when ``d`` is negative or ``d`` is ``2^48`` or more (over
+``2^32`` ns). ``LKR_CYCLE`` holds ``c`` modulo ``2^16`` for every frame. The
+time inputs are those of the third cycle before the handshake, and the
+configuration inputs are read while the lookup is in the pipeline. Note that the
+arrival cycle is right only if the time base moves ``tb_cycle_start`` and
+``tb_cycle_num`` to a new cycle before any frame that starts in it is
+looked up, which holds because a request leaves the ingress at least 24
+byte times after the frame's start.
+
+The flow fields come from bank ``b``. With ``D = (sc_bank_switch_cycle -
+c) mod 2^32``, ``b = not sc_bank_active`` when ``1 <= D <= 256`` (the frame
+arrived before a switch that has been decided but not yet reached), and
+``b = sc_bank_active`` otherwise. ``LKR_BANK`` carries ``b``.
+
+Class and masks
+---------------
+
+The rules are applied in this order to the request of ingress port ``p``.
+
+1. PCF, when ``LKQ_ETYPE`` equals ``cfg_pcf_etype``: class ``CLASS_PCF``,
+   mask ``HE_MASK`` of a hit entry or empty on a miss (a PCF is never
+   flooded), plus port 10 with reason ``HOST_REASON_PCF`` when
+   ``cfg_pcf_to_host`` is set (``HE_REASON`` of a hit otherwise).
+2. Local, when the destination MAC equals ``cfg_switch_mac``: class
+   ``CLASS_BE``, mask port 10 only, reason ``HOST_REASON_LOCAL``.
+3. Hit: class ``HE_CLASS`` and mask ``HE_MASK``, reason ``HE_REASON``. A
+   TT entry without ``HE_FLOW_VALID``, and an entry with class
+   ``CLASS_PCF``, are taken as BE. A TT flow takes its
+   mask from ``FE_TT_MASK`` instead of ``HE_MASK``, and its race and hold
+   masks from ``FE_RACE_MASK`` and ``FE_HOLD_MASK``. The race mask keeps
+   only switch-facing ports (``cfg_port_es`` clear).
+4. Miss: class ``CLASS_BE``, mask ``cfg_flood_mask`` of port ``p``
+   without port ``p``, reason ``HOST_REASON_TABLE``, and one
+   ``CEV_LOOKUP_MISS`` (index ``p``).
+
+Ports disabled in ``cfg_port_en`` are then removed from all three masks.
+``LKR_FLOW_VALID`` and ``LKR_FLOW`` are set only for TT and RC hits whose
+entry names a flow. ``LKR_MAX_LEN`` is ``FE_MAX_LEN`` for those and
+``MAX_FRAME_STORED`` for every other frame, and the race and hold masks,
+``LKR_LAG`` and ``LKR_PERIOD_LOG2`` are zero except for TT flows.
+``LKR_HIT_BIT`` shows a hash hit. ``LKR_HOST_REASON`` is zero unless set
+above.
+
+A request from a port that is disabled in ``cfg_port_en`` is answered with
+``LKR_DROP_BIT`` and ``LKR_DROP_DISABLED``, and it is neither counted nor
+policed.
+
+Receive window
+--------------
+
+An original TT frame (``LKQ_KIND_BIT`` clear, which includes frames without
+a redundancy tag) of a flow is checked against the window of bank ``b``.
+Clones are never checked. The offset of the frame in its period is
+
+.. code-block:: python
+
+   offset = (d >> 16) + (c % 2**k) * L
+
+in whole ns, and the frame is inside when it is not far, ``offset`` is
+below ``2^32`` and ``WIN_START <= offset <= WIN_END``. A window with
+``WIN_END < WIN_START`` wraps through the end of the period and holds
+``offset >= WIN_START`` or ``offset <= WIN_END``. A frame outside is
+dropped (``LKR_DROP_WINDOW``) and sends ``CEV_FLOW_WINDOW`` (index the
+flow) and ``EEV_WINDOW`` (the port and flow).
+
+For example, with ``L`` = 100,000 ns and ``k`` = 2, a frame that starts
+30 ns into integration cycle 7 has ``c % 4 = 3`` and an offset of 300,030
+ns, so it passes a window from 300,000 to 300,500.
+
+Policing
+--------
+
+An RC frame of a flow is policed on local time, ``t = TS >> 16`` in whole
+ns, with gap ``G`` and burst ``B``. The tolerance is ``tau = (max(B, 1) - 1)
+* G``. With the flow's state ``{valid, TAT}`` the frame conforms when the
+state is not valid or ``t + tau >= TAT``. A conforming frame writes
+``TAT = max(t, TAT) + G`` (``t + G`` when not valid) and sets the state
+valid, and a frame that does not conform leaves the state alone, is
+dropped (``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
+``EEV_POLICED``.
+
+The state holds 48 bits of ns and compares them modulo ``2^48``. To keep
+that right for a flow that stays idle for days, slots with nothing else to
+do step through the flows (one flow per slot) and clear a valid state
+whose ``TAT`` lies ``2^46`` ns or more away from the local time of the
+current integration cycle's start (``tb_cycle_start - tb_offset``). A
+cleared state acts exactly as a ``TAT`` far in the past.
+
+RAMs
+----
+
+Every table RAM is single-port behind ``als_ram_sp``. A bucket of four
+ways is one row, so a command that changes one way writes back the row it
+read two cycles before, and no write mask is needed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - words by bits
+   * - hash bank 0, hash bank 1
+     - 256 by 348 each
+   * - flow table, both banks
+     - 2,048 by 112
+   * - policer state
+     - 1,024 by 49
+
+The CAM (8 by 87 bits) is in flops.
+
+Events and reset
+----------------
+
+Counter and error events leave together with the response, in the cycle
+of ``lkr_valid``, and ``EEV_HASH_FULL`` four cycles after ``tbl_done``.
+A lookup sends at most one of each. ``CEV_VALUE`` is zero.
+
+After reset the engine clears the hash table, both flow banks and the
+policer state by writing zero to every word (2,048 cycles), and the CAM
+is cleared by the reset. ``init_done`` rises when the sweep is finished
+and stays high until the next reset.

@@ -1,0 +1,98 @@
+// Assertions of the lookup engine: slot spacing, fixed latencies, the
+// request handshake and the table command pulse.
+module als_cls_checker (
+    clk,
+    rst_n,
+    lkq_valid,
+    lkq_ready,
+    lkq_data,
+    lkr_valid,
+    lkr_data,
+    tbl_done,
+    cev_valid,
+    eev_valid,
+    init_done,
+    take_lookup,
+    take_cmd,
+    take_scrub,
+    cmd_busy,
+    arb_port
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_cls_tables.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic [10:0] lkq_valid;
+  input logic [10:0] lkq_ready;
+  input logic [11*LKQ_W-1:0] lkq_data;
+  input logic lkr_valid;
+  input logic [LKR_W-1:0] lkr_data;
+  input logic tbl_done;
+  input logic cev_valid;
+  input logic eev_valid;
+  input logic init_done;
+  input logic take_lookup;
+  input logic take_cmd;
+  input logic take_scrub;
+  input logic cmd_busy;
+  input logic [PORT_W-1:0] arb_port;
+
+  logic take_any;
+  assign take_any = take_lookup || take_cmd || take_scrub;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Request handshake
+  a_ready_onehot :
+  assert property ($onehot0(lkq_ready));
+  a_ready_with_valid :
+  assert property ((lkq_ready & ~lkq_valid) == 11'd0);
+  a_no_ready_in_sweep :
+  assert property (!init_done |-> lkq_ready == 11'd0);
+  a_valid_held :
+  assert property ((lkq_valid & ~lkq_ready) != 11'd0 |=> ((($past(
+      lkq_valid & ~lkq_ready
+  )) & ~lkq_valid) == 11'd0));
+
+  // One slot source at a time, four cycles apart
+  a_one_source :
+  assert property ($onehot0({take_lookup, take_cmd, take_scrub}));
+  a_slot_spacing :
+  assert property (take_any |=> !take_any [* (CLS_SLOT_CYCLES - 1)]);
+
+  // Fixed latencies
+  a_lookup_latency :
+  assert property (take_lookup |-> ##CLS_LATENCY lkr_valid);
+  a_response_has_request :
+  assert property (lkr_valid |-> $past(take_lookup, CLS_LATENCY));
+  a_response_port :
+  assert property (take_lookup |-> ##CLS_LATENCY lkr_data[LKR_PORT_LSB+:PORT_W] == $past(
+      arb_port, CLS_LATENCY
+  ));
+  a_table_latency :
+  assert property (take_cmd |-> ##CLS_TBL_LATENCY tbl_done);
+  a_done_has_command :
+  assert property (tbl_done |-> $past(take_cmd, CLS_TBL_LATENCY) && cmd_busy);
+  a_counter_with_slot :
+  assert property (cev_valid |-> lkr_valid);
+  a_error_with_slot :
+  assert property (eev_valid |-> $past(take_lookup || take_cmd, CLS_LATENCY));
+
+  // 10G requests wait at most two slots
+  a_fast_wait_8 :
+  assert property (init_done && $rose(lkq_valid[8]) |-> ##[0:8] lkq_ready[8]);
+  a_fast_wait_9 :
+  assert property (init_done && $rose(lkq_valid[9]) |-> ##[0:8] lkq_ready[9]);
+
+  a_init_stays :
+  assert property (init_done |=> init_done);
+
+endmodule
+
+bind als_cls als_cls_checker u_als_cls_checker (.*);

@@ -1,0 +1,546 @@
+"""Lookup engine unit tests against the model in cls_model.py."""
+
+import random
+from collections import deque
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+
+import cls_model as m
+from cls_model import P
+
+PORTS = 11
+LKQ_W = P["LKQ_W"]
+LATENCY = 8
+SLOT = 4
+WATCHDOG = 200000
+
+
+def ns(value):
+    return value << 16
+
+
+class Env:
+    def __init__(self, dut):
+        self.dut = dut
+        self.model = m.ClsModel()
+        self.queues = [deque() for _ in range(PORTS)]
+        self.cmds = deque()
+        self.cmd_inflight = None
+        self.cmd_results = []
+        self.log = []
+        self.lkr = {}
+        self.cev = {}
+        self.eev = {}
+        self.first_valid = {}
+        self.waits = []
+        self.cycle = 0
+        self.cfg = dict(port_en=0x7FF, port_es=0, flood=[0x7FF] * PORTS,
+                        switch_mac=0x02AA00000001, pcf_etype=0x88B6, pcf_to_host=0,
+                        icycle_len=100000)
+        self.tb = dict(offset=0, cycle_start=0, cycle_num=0, icycle_len=100000,
+                       bank_active=0, switch_cycle=0)
+        self.last_grant = PORTS - 1
+        self.errors = []
+
+    def apply(self):
+        d, c, t = self.dut, self.cfg, self.tb
+        d.cfg_port_en.value = c["port_en"]
+        d.cfg_port_es.value = c["port_es"]
+        d.cfg_flood_mask.value = sum(mask << (11 * p) for p, mask in enumerate(c["flood"]))
+        d.cfg_switch_mac.value = c["switch_mac"]
+        d.cfg_pcf_etype.value = c["pcf_etype"]
+        d.cfg_pcf_to_host.value = c["pcf_to_host"]
+        d.cfg_icycle_len.value = c["icycle_len"]
+        t["icycle_len"] = c["icycle_len"]
+        d.tb_offset.value = t["offset"] % (1 << 64)
+        d.tb_cycle_start.value = t["cycle_start"]
+        d.tb_cycle_num.value = t["cycle_num"]
+        d.sc_bank_active.value = t["bank_active"]
+        d.sc_bank_switch_cycle.value = t["switch_cycle"]
+
+    async def start(self):
+        d = self.dut
+        cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
+        d.rst_n.value = 0
+        d.lkq_valid.value = 0
+        d.lkq_data.value = 0
+        d.tbl_req_valid.value = 0
+        d.tbl_req_target.value = 0
+        d.tbl_req_op.value = 0
+        d.tbl_req_addr.value = 0
+        d.tbl_req_wdata.value = 0
+        self.apply()
+        await ClockCycles(d.clk, 3)
+        d.rst_n.value = 1
+        for _ in range(3000):
+            await RisingEdge(d.clk)
+            if int(d.init_done.value):
+                break
+        assert int(d.init_done.value), "sweep did not finish"
+        assert int(d.lkq_ready.value) == 0
+        cocotb.start_soon(self.loop())
+
+    async def loop(self):
+        d = self.dut
+        last_data = None
+        while True:
+            await RisingEdge(d.clk)
+            self.cycle += 1
+            if self.cycle > WATCHDOG:
+                self.errors.append("cycle watchdog")
+                return
+            valid = ended = 0
+            data = 0
+            for p, queue in enumerate(self.queues):
+                if queue:
+                    valid |= 1 << p
+                    ended |= queue[0].get("ended", 0) << p
+                    data |= m.lkq_pack(queue[0]) << (p * LKQ_W)
+                    self.first_valid.setdefault(id(queue[0]), self.cycle)
+            d.lkq_valid.value = valid
+            if data != last_data:
+                d.lkq_data.value = data
+                last_data = data
+            if self.cmds and self.cmd_inflight is None:
+                self.cmd_inflight = self.cmds.popleft()
+                target, op, addr, wdata = self.cmd_inflight
+                d.tbl_req_valid.value = 1
+                d.tbl_req_target.value = target
+                d.tbl_req_op.value = op
+                d.tbl_req_addr.value = addr
+                d.tbl_req_wdata.value = wdata
+            else:
+                d.tbl_req_valid.value = 0
+
+            await ReadOnly()
+            ready = int(d.lkq_ready.value)
+            if ready & ~valid:
+                self.errors.append(f"cycle {self.cycle}: ready {ready:x} without valid")
+            if bin(ready).count("1") > 1:
+                self.errors.append(f"cycle {self.cycle}: ready {ready:x} not one-hot")
+            if ready & valid:
+                port = ready.bit_length() - 1
+                req = self.queues[port].popleft()
+                self.waits.append((port, self.cycle - self.first_valid[id(req)]))
+                self.log.append((self.cycle, "lookup", req, dict(self.cfg), dict(self.tb),
+                                 valid, ended, self.last_grant))
+                self.last_grant = port
+            if int(d.tbl_done.value):
+                if self.cmd_inflight is None:
+                    self.errors.append(f"cycle {self.cycle}: tbl_done without command")
+                else:
+                    status = int(d.tbl_status.value)
+                    rdata = int(d.tbl_rdata.value)
+                    self.log.append((self.cycle - 4, "cmd", self.cmd_inflight, status, rdata))
+                    self.cmd_inflight = None
+            if int(d.lkr_valid.value):
+                self.lkr[self.cycle] = int(d.lkr_data.value)
+            if int(d.cev_valid.value):
+                self.cev[self.cycle] = int(d.cev_data.value)
+            if int(d.eev_valid.value):
+                self.eev[self.cycle] = int(d.eev_data.value)
+
+    def send(self, port, **req):
+        base = dict(port=port, dmac=0, vid=0, vlan=0, etype=0x0800, kind=0, ts=0)
+        base.update(req)
+        self.queues[port].append(base)
+
+    def command(self, target, op, addr=0, wdata=0):
+        self.cmds.append((target, op, addr, wdata))
+
+    async def drain(self, extra=20):
+        while any(self.queues) or self.cmds or self.cmd_inflight is not None:
+            await RisingEdge(self.dut.clk)
+        await ClockCycles(self.dut.clk, extra)
+
+    def check(self):
+        """Replay the log in slot order through the model and compare."""
+        errors = list(self.errors)
+        slots = sorted(entry[0] for entry in self.log)
+        for a, b in zip(slots, slots[1:]):
+            if b - a < SLOT:
+                errors.append(f"slots at {a} and {b} closer than {SLOT}")
+        seen_lkr, seen_cev, seen_eev = set(), set(), set()
+        results = []
+        for entry in sorted(self.log, key=lambda e: e[0]):
+            slot = entry[0]
+            if entry[1] == "cmd":
+                (target, op, addr, wdata), status, rdata = entry[2], entry[3], entry[4]
+                exp_status, exp_rdata, full = self.model.command(target, op, addr, wdata)
+                results.append((slot, "cmd", status, rdata))
+                if (status, rdata) != (exp_status, exp_rdata):
+                    errors.append(f"slot {slot} command {entry[2][:3]}: got {status} "
+                                  f"{rdata:x}, expected {exp_status} {exp_rdata:x}")
+                if full:
+                    got = self.eev.get(slot + LATENCY)
+                    seen_eev.add(slot + LATENCY)
+                    if got is None or m.eev_unpack(got) != (P["EEV_HASH_FULL"], 0, 0):
+                        errors.append(f"slot {slot}: EEV_HASH_FULL missing")
+                continue
+            req, cfg, tb = entry[2], entry[3], entry[4]
+            exp, cev, eev = self.model.lookup(req, cfg, tb)
+            at = slot + LATENCY
+            seen_lkr.add(at)
+            got = self.lkr.get(at)
+            results.append((slot, "lookup", req, got and m.lkr_unpack(got)))
+            if got is None:
+                errors.append(f"slot {slot}: no response at {at}")
+            elif m.lkr_unpack(got) != exp:
+                g = m.lkr_unpack(got)
+                diff = {k: (g[k], exp[k]) for k in exp if g[k] != exp[k]}
+                errors.append(f"slot {slot} port {req['port']}: (got, expected) {diff}")
+            if cev is not None:
+                seen_cev.add(at)
+                g = self.cev.get(at)
+                if g is None or m.cev_unpack(g) != cev + (0,):
+                    errors.append(f"slot {slot}: counter {g and m.cev_unpack(g)} != {cev}")
+            if eev is not None:
+                seen_eev.add(at)
+                g = self.eev.get(at)
+                if g is None or m.eev_unpack(g) != eev:
+                    errors.append(f"slot {slot}: error event {g and m.eev_unpack(g)} != {eev}")
+        for name, got, seen in (("response", self.lkr, seen_lkr), ("counter", self.cev, seen_cev),
+                                ("error", self.eev, seen_eev)):
+            extra = sorted(set(got) - seen)
+            if extra:
+                errors.append(f"unexpected {name} events at {extra[:5]}")
+        self.log.clear()
+        self.lkr.clear()
+        self.cev.clear()
+        self.eev.clear()
+        for line in errors[:20]:
+            self.dut._log.error(line)
+        assert not errors, f"{len(errors)} mismatches"
+        return results
+
+
+def he(dmac, vid=0, cls=m.BE, mask=0, flow=None, reason=0, valid=0):
+    return m.pack(m.HE, dmac=dmac, vid=vid, cls=cls, mask=mask, valid=valid,
+                  flow_valid=int(flow is not None), flow=flow or 0, reason=reason)
+
+
+def tt_entry(start, end, log2=0, lag=0, tt=0, race=0, hold=0, max_len=1500):
+    return m.pack(m.FE_TT, max_len=max_len, win_start=start, win_end=end, log2=log2, lag=lag,
+                  tt_mask=tt, race_mask=race, hold_mask=hold)
+
+
+def rc_entry(gap, burst, max_len=1500):
+    return m.pack(m.FE_RC, max_len=max_len, gap=gap, burst=burst)
+
+
+@cocotb.test()
+async def test_table_commands(dut):
+    """Insert, delete and search with collisions, CAM overflow, FULL and index access."""
+    env = Env(dut)
+    await env.start()
+    rng = random.Random(1)
+    base = 0x0010_2030_4050
+    deltas = m.colliding_deltas()
+    keys = [base] + [base ^ d for d in rng.sample(deltas, 17)]
+    assert len({(m.h0(k), m.h1(k)) for k in keys}) == 1
+    for i, key in enumerate(keys):
+        env.command(m.TBL_HASH, m.INSERT, 0, he(key, cls=m.BE, mask=1 << (i % 10)))
+    for key in keys + [base ^ 0x55]:
+        env.command(m.TBL_HASH, m.SEARCH, 0, he(key))
+    for i in (0, 5, 9, 12):
+        env.command(m.TBL_HASH, m.DELETE, 0, he(keys[i]))
+    env.command(m.TBL_HASH, m.DELETE, 0, he(keys[0]))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(keys[16], mask=0x3))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(keys[17], mask=0x5))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(keys[0], mask=0x7))
+    for index in list(range(0, 8)) + [m.h0(base) << 2, 1 << 10 | m.h1(base) << 2 | 3,
+                                      2048, 2055, 2056, 4000]:
+        env.command(m.TBL_HASH, m.READ, index)
+    env.command(m.TBL_HASH, m.WRITE, 2050, he(0x0A0B0C0D0E0F, vid=5, mask=0x100, valid=1))
+    env.command(m.TBL_HASH, m.WRITE, 1 << 10 | 77 << 2 | 2, he(0x0A0B0C0D0E10, mask=0x80, valid=1))
+    env.command(m.TBL_HASH, m.WRITE, 2056, 0)
+    env.command(m.TBL_HASH, 7)
+    env.command(m.TBL_FLOW, m.WRITE, 0x7FF, tt_entry(1, 2, tt=3))
+    env.command(m.TBL_FLOW, m.READ, 0x7FF)
+    env.command(m.TBL_FLOW, m.READ, 0x800)
+    env.command(m.TBL_FLOW, m.INSERT, 0)
+    await env.drain()
+    for key in keys:
+        env.send(rng.randrange(10), dmac=key)
+    env.send(3, dmac=0x0A0B0C0D0E0F, vid=5, vlan=1)
+    await env.drain()
+    results = env.check()
+    statuses = [r[2] for r in results if r[1] == "cmd"]
+    assert statuses.count(m.FULL) >= 1 and statuses.count(m.NOT_FOUND) >= 2
+
+
+@cocotb.test()
+async def test_ignored_target(dut):
+    """A command for another target gets no tbl_done."""
+    env = Env(dut)
+    await env.start()
+    env.cmds.append((m.P["TBL_SEQ"], m.READ, 0, 0))
+    await ClockCycles(dut.clk, 30)
+    assert not [e for e in env.log if e[1] == "cmd"]
+    env.cmd_inflight = None
+    env.command(m.TBL_HASH, m.SEARCH, 0, he(1))
+    await env.drain()
+    env.check()
+
+
+async def install_random(env, rng, count, flows=True):
+    keys = []
+    for i in range(count):
+        dmac = rng.getrandbits(47) << 1
+        vid = rng.choice([0, 0, rng.randrange(4096)])
+        cls = rng.choice([m.BE, m.RC, m.TT]) if flows else m.BE
+        flow = rng.randrange(1024) if cls != m.BE and rng.random() < 0.8 else None
+        env.command(m.TBL_HASH, m.INSERT, 0,
+                    he(dmac, vid, cls, rng.getrandbits(11), flow, rng.randrange(4)))
+        if flow is not None:
+            for bank in (0, 1):
+                if cls == m.TT:
+                    fe = tt_entry(rng.randrange(50000), rng.randrange(150000),
+                                  rng.randrange(8), rng.randrange(2), rng.getrandbits(11),
+                                  rng.getrandbits(11), rng.getrandbits(11), rng.randrange(2048))
+                else:
+                    fe = rc_entry(rng.randrange(1, 5000), rng.randrange(6), rng.randrange(2048))
+                env.command(m.TBL_FLOW, m.WRITE, bank << 10 | flow, fe)
+        keys.append((dmac, vid))
+    await env.drain()
+    return keys
+
+
+@cocotb.test()
+async def test_full_rate(dut):
+    """Every port sends back to back; one slot every four cycles, latency eight."""
+    env = Env(dut)
+    rng = random.Random(2)
+    env.tb.update(offset=ns(5000), cycle_start=ns(300000), cycle_num=3)
+    env.cfg["port_es"] = 0x0F0
+    await env.start()
+    keys = await install_random(env, rng, 60)
+    env.check()
+    for _ in range(30):
+        for port in range(PORTS):
+            if rng.random() < 0.8:
+                dmac, vid = rng.choice(keys)
+            else:
+                dmac, vid = rng.getrandbits(48), 0
+            env.send(port, dmac=dmac, vid=vid, vlan=int(vid != 0), kind=rng.randrange(2),
+                     ts=ns(295000 + rng.randrange(100000)) + rng.getrandbits(16),
+                     ended=int(rng.random() < 0.2))
+    await env.drain()
+    slots = [e[0] for e in env.log if e[1] == "lookup"]
+    gaps = {b - a for a, b in zip(slots, slots[1:])}
+    assert gaps == {SLOT}, f"slot spacing {gaps}"
+    assert len(slots) == sum(1 for _ in slots) and len(slots) > 250
+    env.check()
+
+
+def expected_pick(valid, ended, last, cmd=False):
+    fast = valid & 0x300
+    end = valid & ended & ~0x300
+    rest = valid & ~ended & ~0x300
+    for level in (fast, end, rest):
+        if level:
+            for step in range(1, PORTS + 1):
+                port = (last + step) % PORTS
+                if level >> port & 1:
+                    return port
+    return None
+
+
+@cocotb.test()
+async def test_priority(dut):
+    """10G and ended requests go ahead of the round robin; 10G waits at most eight cycles."""
+    env = Env(dut)
+    rng = random.Random(3)
+    await env.start()
+    for round_ in range(40):
+        for port in range(PORTS):
+            if rng.random() < 0.7:
+                env.send(port, dmac=rng.getrandbits(48), ended=int(rng.random() < 0.3))
+        await ClockCycles(dut.clk, rng.randrange(4, 30))
+    await env.drain()
+    for entry in env.log:
+        slot, kind, req, cfg, tb, valid, ended, last = entry
+        exp = expected_pick(valid, ended, last)
+        assert req["port"] == exp, f"slot {slot}: granted {req['port']}, expected {exp}"
+    worst = max(wait for port, wait in env.waits if port in (8, 9))
+    dut._log.info("worst 10G wait %d cycles", worst)
+    assert worst <= 8
+    env.check()
+
+
+@cocotb.test()
+async def test_window_and_bank(dut):
+    """Receive window of originals, clones skip it, bank chosen by arrival cycle."""
+    env = Env(dut)
+    rng = random.Random(4)
+    length = 100000
+    env.tb.update(offset=ns(2500), cycle_start=ns(7 * length), cycle_num=7,
+                  bank_active=0, switch_cycle=0)
+    await env.start()
+    dmac = 0x0A0000000010
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.TT, 0x001, 5))
+    env.command(m.TBL_FLOW, m.WRITE, 5, tt_entry(300000, 300500, log2=2, lag=1, tt=0x006,
+                                                   race=0x3F0, hold=0x00C))
+    env.command(m.TBL_FLOW, m.WRITE, 1 << 10 | 5, tt_entry(200000, 200100, log2=1, tt=0x300,
+                                                            race=0x001, hold=0x400))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac + 2, 0, m.TT, 0x001, 6))
+    env.command(m.TBL_FLOW, m.WRITE, 6, tt_entry(90000, 10000, log2=0, tt=0x010))
+    env.command(m.TBL_FLOW, m.WRITE, 1 << 10 | 6, tt_entry(90000, 10000, log2=0, tt=0x020))
+    await env.drain()
+    env.check()
+
+    async def burst():
+        cluster_start = 7 * length
+        for offset in (-100, -1, 0, 30, 250, 499, 500, 501, 600, 99999, 100030, -length - 5,
+                       2 * length, 5 * length + 30):
+            for kind in (0, 1):
+                for key in (dmac, dmac + 2):
+                    ts = ns(cluster_start + offset - 2500) + rng.getrandbits(16)
+                    env.send(rng.randrange(11), dmac=key, kind=kind, ts=max(ts, 0))
+        await env.drain()
+        env.check()
+
+    # arrival offset in cycle 7 lands at 3 * length into a period of 4 cycles
+    await burst()
+    # a switch to bank 1 decided for cycle 8: frames of cycle 7 keep bank 0
+    env.tb.update(bank_active=1, switch_cycle=8)
+    env.apply()
+    await ClockCycles(dut.clk, 8)
+    await burst()
+    # the switch is reached: cycle 8 and later use bank 1, cycle 7 still bank 0
+    env.tb.update(cycle_start=ns(8 * length), cycle_num=8)
+    env.apply()
+    await ClockCycles(dut.clk, 8)
+    await burst()
+    # switch cycle long past
+    env.tb.update(switch_cycle=8, cycle_num=8 + 300, cycle_start=ns((8 + 300) * length))
+    env.apply()
+    await ClockCycles(dut.clk, 8)
+    await burst()
+
+
+@cocotb.test()
+async def test_policer(dut):
+    """Minimum gap with burst allowance, same flow in back-to-back slots."""
+    env = Env(dut)
+    rng = random.Random(5)
+    await env.start()
+    flows = {0x0B0000000001: (11, 1000, 3), 0x0B0000000002: (12, 500, 1),
+             0x0B0000000003: (13, 2000, 0), 0x0B0000000004: (14, 300, 8)}
+    for dmac, (flow, gap, burst) in flows.items():
+        env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x0F0, flow))
+        env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(gap, burst, 1200))
+        env.command(m.TBL_FLOW, m.WRITE, 1 << 10 | flow, rc_entry(1, 1, 100))
+    await env.drain()
+    env.check()
+    now = 10000
+    for _ in range(12):
+        # a burst from one port, every frame in back-to-back slots
+        dmac = rng.choice(list(flows))
+        for i in range(rng.randrange(1, 10)):
+            env.send(2, dmac=dmac, ts=ns(now + i * rng.choice([0, 10, 100, 400])))
+        await env.drain(2)
+        now += rng.randrange(0, 6000)
+    # all flows at once from every port, nondecreasing times per flow
+    for i in range(60):
+        dmac = rng.choice(list(flows))
+        now += rng.randrange(0, 300)
+        env.send(i % 11, dmac=dmac, ts=ns(now))
+    await env.drain()
+    results = env.check()
+    policed = sum(1 for r in results if r[1] == "lookup" and r[3]["why"] == P["LKR_DROP_POLICED"])
+    passed = sum(1 for r in results if r[1] == "lookup" and not r[3]["drop"])
+    dut._log.info("policer: %d passed, %d policed", passed, policed)
+    assert policed > 5 and passed > 20
+
+
+@cocotb.test()
+async def test_write_against_lookup(dut):
+    """A table write against lookups of the same entry, in every slot around it."""
+    env = Env(dut)
+    await env.start()
+    dmac = 0x0C0000000001
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x00F, 20))
+    env.command(m.TBL_FLOW, m.WRITE, 20, rc_entry(10, 1, 111))
+    await env.drain()
+    env.check()
+    for delay in range(0, 12):
+        for i in range(12):
+            env.send(i % 10, dmac=dmac, ts=ns(100000 * (delay + 1) + 1000 * i))
+        await ClockCycles(dut.clk, 6 + delay)
+        env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x0F0 ^ delay, 20))
+        env.command(m.TBL_FLOW, m.WRITE, 20, rc_entry(10, 1, 200 + delay))
+        await env.drain()
+        results = env.check()
+        done = [r[0] + 4 for r in results if r[1] == "cmd"]
+        for slot, kind, req, got in results:
+            if kind != "lookup":
+                continue
+            if slot >= done[0]:
+                assert got["mask"] == 0x0F0 ^ delay, f"slot {slot} after done {done[0]}"
+            if slot <= done[0] - 8:
+                assert got["mask"] != 0x0F0 ^ delay or delay == 0xFF
+    # delete against lookups
+    for i in range(12):
+        env.send(i % 10, dmac=dmac, ts=ns(5000000 + 1000 * i))
+    await ClockCycles(dut.clk, 9)
+    env.command(m.TBL_HASH, m.DELETE, 0, he(dmac))
+    await env.drain()
+    env.check()
+
+
+@cocotb.test()
+async def test_classes(dut):
+    """PCF, local, flood, disabled and end-system ports, TT without flow, host copies."""
+    env = Env(dut)
+    rng = random.Random(6)
+    env.cfg.update(port_en=0x7FF & ~(1 << 4), port_es=0x00F, pcf_to_host=1,
+                   flood=[rng.getrandbits(11) for _ in range(PORTS)])
+    await env.start()
+    keys = await install_random(env, rng, 40)
+    env.command(m.TBL_HASH, m.INSERT, 0, he(0x0D0000000001, 0, m.TT, 0x0FF, None, 3))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(0x0D0000000002, 0, m.PCF, 0x0FF, None, 1))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(0x0D0000000003, 0, m.BE, 0x6FF, 7, 0))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(env.cfg["switch_mac"], 0, m.RC, 0x0FF, 1, 0))
+    await env.drain()
+    keys += [(0x0D0000000001, 0), (0x0D0000000002, 0), (0x0D0000000003, 0),
+             (env.cfg["switch_mac"], 0)]
+    for phase in range(3):
+        for _ in range(120):
+            dmac, vid = rng.choice(keys) if rng.random() < 0.7 else (rng.getrandbits(48), 0)
+            etype = rng.choice([0x0800, 0x88B6, 0x88B5, 0x8100])
+            env.send(rng.randrange(11), dmac=dmac, vid=vid, vlan=int(vid != 0), etype=etype,
+                     kind=rng.randrange(2), ts=ns(rng.randrange(1 << 20)))
+        await env.drain()
+        env.check()
+        env.cfg.update(pcf_to_host=phase & 1 ^ 1, port_en=rng.getrandbits(11) | 0x100,
+                       port_es=rng.getrandbits(11), pcf_etype=0x0800 if phase == 1 else 0x88B6)
+        env.apply()
+        await ClockCycles(dut.clk, 10)
+
+
+@cocotb.test()
+async def test_policer_idle_flow(dut):
+    """A flow idle for more than 2^47 ns still conforms, through the scrub."""
+    env = Env(dut)
+    await env.start()
+    dmac = 0x0E0000000001
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x002, 30))
+    env.command(m.TBL_FLOW, m.WRITE, 30, rc_entry(1000, 1))
+    await env.drain()
+    env.send(0, dmac=dmac, ts=ns(1000))
+    env.send(0, dmac=dmac, ts=ns(1500))
+    await env.drain()
+    later = 1000 + (1 << 47) + 5000
+    env.tb.update(cycle_start=ns(later))
+    env.apply()
+    # one scrub pass over every flow takes 4,096 idle cycles
+    await ClockCycles(dut.clk, 4200)
+    env.send(0, dmac=dmac, ts=ns(later + 1000))
+    env.send(0, dmac=dmac, ts=ns(later + 1100))
+    await env.drain()
+    results = env.check()
+    verdicts = [r[3]["why"] for r in results if r[1] == "lookup"]
+    assert verdicts == [0, P["LKR_DROP_POLICED"], 0, P["LKR_DROP_POLICED"]], verdicts

@@ -1,0 +1,78 @@
+// Lookup engine table formats and timing
+// Needs als_params.vh included first.
+
+// Hash table entry, bits of the table data word; a stored entry is
+// word bits [HE_W-1:0]
+localparam HE_DMAC_LSB = 0;
+localparam HE_VID_LSB = HE_DMAC_LSB + MAC_W;
+localparam HE_KEY_LSB = HE_DMAC_LSB;
+localparam HE_KEY_W = MAC_W + VID_W;
+localparam HE_VALID_BIT = HE_KEY_LSB + HE_KEY_W;
+localparam HE_CLASS_LSB = HE_VALID_BIT + 1;
+localparam HE_MASK_LSB = HE_CLASS_LSB + CLASS_W;
+localparam HE_FLOW_VALID_BIT = HE_MASK_LSB + PORT_MASK_W;
+localparam HE_FLOW_LSB = HE_FLOW_VALID_BIT + 1;
+localparam HE_REASON_LSB = HE_FLOW_LSB + FLOW_W;
+localparam HE_REASON_W = 2;
+localparam HE_W = HE_REASON_LSB + HE_REASON_W;
+localparam HE_RESULT_LSB = HE_VALID_BIT;
+localparam HE_RESULT_W = HE_W - HE_RESULT_LSB;
+
+// Place of an entry, returned in the response word by every hash command
+localparam HE_LOC_LSB = 96;
+localparam HE_LOC_W = 12;
+
+// Hash table index: {bank, bucket, way} below HASH_INDEXES, then the CAM
+localparam HASH_WAY_W = 2;
+localparam HASH_TABLE_ENTRIES = 2 * HASH_BUCKETS * HASH_WAYS;
+localparam HASH_CAM_BASE = HASH_TABLE_ENTRIES;
+localparam HASH_CAM_W = 3;
+localparam HASH_INDEXES = HASH_CAM_BASE + HASH_CAM_ENTRIES;
+localparam HASH_BANK_BIT = HASH_BUCKET_W + HASH_WAY_W;
+localparam HASH_ROW_W = HASH_WAYS * HE_W;
+
+// Flow entry, bits of the table data word; one per {bank, flow}
+localparam FE_MAX_LEN_LSB = 0;
+localparam FE_WIN_START_LSB = FE_MAX_LEN_LSB + LEN_W;
+localparam FE_WIN_W = 32;
+localparam FE_WIN_END_LSB = FE_WIN_START_LSB + FE_WIN_W;
+localparam FE_PERIOD_LOG2_LSB = FE_WIN_END_LSB + FE_WIN_W;
+localparam FE_PERIOD_LOG2_W = 3;
+localparam FE_LAG_BIT = FE_PERIOD_LOG2_LSB + FE_PERIOD_LOG2_W;
+localparam FE_TT_MASK_LSB = FE_LAG_BIT + 1;
+localparam FE_RACE_MASK_LSB = FE_TT_MASK_LSB + PORT_MASK_W;
+localparam FE_HOLD_MASK_LSB = FE_RACE_MASK_LSB + PORT_MASK_W;
+localparam FE_W = FE_HOLD_MASK_LSB + PORT_MASK_W;
+// Rate-constrained view of the same bits
+localparam FE_GAP_LSB = FE_WIN_START_LSB;
+localparam FE_GAP_W = 32;
+localparam FE_BURST_LSB = FE_GAP_LSB + FE_GAP_W;
+localparam FE_BURST_W = 8;
+
+// Flow table address
+localparam FLOW_BANK_BIT = FLOW_W;
+localparam FLOW_ENTRIES = SCHED_BANKS * FLOWS;
+localparam FLOW_ADDR_W = FLOW_W + 1;
+
+// Policer state, one per flow
+localparam PS_TAT_LSB = 0;
+localparam PS_VALID_BIT = PS_TAT_LSB + NS_W;
+localparam PS_W = PS_VALID_BIT + 1;
+// A valid state older than 2^PS_AGE_BIT ns is cleared by the scrub
+localparam PS_AGE_BIT = 46;
+
+// Pipeline timing in core cycles
+localparam CLS_SLOT_CYCLES = 4;
+localparam CLS_LATENCY = 8;
+localparam CLS_TBL_LATENCY = 4;
+// Frames arriving up to this many integration cycles before the
+// switch cycle use the old bank
+localparam CLS_BANK_LOOKAHEAD = 256;
+localparam CLS_SWEEP_ENTRIES = FLOW_ENTRIES;
+localparam CLS_SWEEP_W = FLOW_ADDR_W;
+
+// Slot kinds
+localparam CLS_KIND_W = 2;
+localparam CLS_KIND_LOOKUP = 2'd0;
+localparam CLS_KIND_TABLE = 2'd1;
+localparam CLS_KIND_SCRUB = 2'd2;
