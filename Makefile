@@ -7,7 +7,7 @@ SIM ?= poppy
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: $(TEST_SUITES) all lint lint-verilator lint-slang test elab model mutants clean
 
 all: lint test elab
 

@@ -12,8 +12,17 @@ bit ``p`` or at slice ``[p*W +: W]``.
 
 Handshakes are valid and ready: a transfer happens in a cycle with both
 high, and valid, once raised, stays high with stable data until the
-transfer. Event streams (``cev_*``, ``eev_*``, ``*_pulse``) have no ready
-and are one cycle wide.
+transfer. The one exception is ``LKQ_ENDED``, which may rise while a
+lookup request waits, so the lookup engine can serve a frame that has
+ended ahead of the others. Event streams (``cev_*``, ``eev_*``,
+``*_pulse``) have no ready and are one cycle wide.
+
+The table bus is not a valid and ready handshake. ``tbl_req_valid`` is a
+one-cycle pulse, and the register block sends no new command until the
+owner of the target has answered with its one-cycle ``tbl_done``. Owners
+ignore commands for targets that are not theirs. Table data words hold
+their fields as the owners' pages in ``doc/units/`` define them, and MAC
+addresses hold the first byte on the wire in bits 47:40.
 
 Top level
 ---------
