@@ -1,0 +1,433 @@
+Time base, schedule engine and egress
+=====================================
+
+``als_timing`` holds the time base (``als_tbase``), the schedule engine
+(``als_sched``) and the egress scheduler (``als_egress``). The time base
+keeps local time and the cluster offset, the schedule engine turns the
+active schedule bank into dispatch and release events for the commit
+stage, and egress moves frames from the queues and the TT launch requests
+into the transmit FIFOs of all eleven ports. Field positions and constants
+are in ``rtl/include/als_timing_tables.vh``.
+
+Time base
+---------
+
+Local time is 48 bits of ns with a 16-bit fraction (``tb_local``). It
+starts at zero after core reset and advances by ``cfg_tb_rate`` (ns per
+core cycle with 32 fraction bits) in every core cycle. The accumulator
+keeps all 32 fraction bits, so a rate change of one LSB is not lost, and
+``tb_local`` shows the upper 16 of them. Local time is never stepped. A
+change of ``cfg_tb_rate`` takes effect in the next cycle.
+
+Cluster time is local time plus the offset, ``tb_cluster = tb_local +
+tb_offset`` modulo 2^64, where ``tb_offset`` is a two's-complement 48.16
+value that starts at zero. ``tb_cluster_ns`` is the same sum in full
+64-bit ns (local time counts on above 2^48 ns there), for status only. The
+published ``tb_local``, ``tb_offset`` and ``tb_cluster`` of one cycle
+always belong together.
+
+Integration cycles
+~~~~~~~~~~~~~~~~~~
+
+Integration cycle ``n`` begins at cluster time ``n * cfg_icycle_len`` ns.
+``tb_cycle_num`` is the number of the current cycle and ``tb_cycle_start``
+its start as a 48.16 cluster time with a zero fraction. Whenever cluster
+time has reached ``tb_cycle_start + cfg_icycle_len``, the time base moves
+to the next cycle, one cycle per core cycle at most, and raises
+``tb_cycle_pulse`` for one core cycle. A cluster cycle is ``2^K``
+integration cycles (``K = cfg_cluster_k``, at most 7), and a TT period of
+``2^k`` cycles begins at every cycle number whose low ``k`` bits are zero.
+``cfg_icycle_len`` must be at least ``TB_MIN_ICYCLE_NS`` (4,096 ns), and
+``cfg_icycle_len`` and ``cfg_cluster_k`` are changed only while
+``cfg_sc_tt_en`` is low.
+
+Offset correction
+~~~~~~~~~~~~~~~~~
+
+A pulse on ``cfg_tb_corr_valid`` requests a step of the offset by the
+signed 48.16 value ``cfg_tb_corr_offset``. Steps requested before a
+correction is armed add up, and two requests must be at least two core
+cycles apart. The pending step is armed in the cycle of
+``tb_cycle_pulse`` and applied once, at the correction point of that
+integration cycle, which is cluster time ``tb_cycle_start + (cfg_icycle_len
+>> 1)`` ns measured with the old offset. In local time that is
+
+.. code-block:: python
+
+   eff = tb_cycle_start + ((icycle_len >> 1) << 16) - offset_old   # mod 2**64
+
+``tb_offset`` changes to ``offset_old + step`` in the first cycle whose
+``tb_local`` is at or past ``eff``. A step requested after the cycle's
+pulse waits for the next integration cycle, so the offset changes at
+most once per integration cycle.
+
+For example, with a 100,000 ns cycle that starts at cluster time
+5,000,000 ns and an offset of +20 ns, a step of -500 ns requested in that
+cycle before its pulse is applied when local time reaches 5,049,980 ns,
+and cluster time then goes on from 5,049,500 ns.
+
+While ``cfg_sc_tt_en`` is high, a step must be smaller than a quarter of
+an integration cycle in magnitude. Larger steps (the first integration)
+are taken with TT disabled.
+
+Samples for the port time copies
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every ``TB_SAMPLE_PERIOD`` (32) core cycles the time base toggles
+``tb_smp_toggle`` and, in the same cycle, loads a new sample, which then
+stays stable for 32 cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+   * - ``tb_smp_local``
+     - local time in the cycle of the toggle
+   * - ``tb_smp_offset``
+     - the offset in force in that cycle
+   * - ``tb_smp_offset_next``
+     - the offset after the armed step, or ``tb_smp_offset`` when none is armed
+   * - ``tb_smp_offset_eff``
+     - the local time ``eff`` of the armed step, or of the last step applied
+   * - ``tb_smp_rate``
+     - ``cfg_tb_rate``
+
+A step is armed at the start of its integration cycle, half a cycle (at
+least 2,048 ns, about 23 samples at the minimum cycle length) before it
+takes effect, so every port copy learns ``offset_next`` and ``eff`` before
+local time reaches ``eff``.
+The port copies track local time and switch to the new offset at ``eff``
+on their own, which keeps launches exact across a step. Residence and
+age measurements use local time and never see the step.
+
+What a step does
+~~~~~~~~~~~~~~~~
+
+A step of ``d`` ns moves cluster time by ``d`` at the correction point,
+and every timed action below compares against cluster time and happens
+once.
+
+.. list-table::
+   :header-rows: 1
+
+   * - action
+     - forward step (``d > 0``)
+     - backward step (``d < 0``)
+   * - integration cycle boundary
+     - crossed once when cluster time reaches it, one boundary per core
+       cycle if the step passes several
+     - a boundary already crossed is not crossed again, and the cycle
+       number waits for cluster time to reach the next one
+   * - schedule event
+     - every entry whose trigger point was jumped over is issued at the
+       next visit of its list, in list order, with its own launch time
+     - an issued entry is never issued again, and the next entries wait
+       for their trigger points
+   * - TT launch (port launch gate)
+     - a waiting frame whose launch time was jumped over leaves at once
+       and the port reports it late when it is more than a port cycle late
+     - a waiting frame waits until its launch time, and a frame that has
+       left is gone from the FIFO
+   * - receive window
+     - each frame is judged once, against the offset in force at its
+       lookup; a window edge is passed earlier in local time
+     - each frame is judged once; the last ``|d|`` ns before the point are
+       passed a second time in cluster time, so a window that ends there
+       opens again for that long, and the sequence window rejects any copy
+       already accepted
+
+Schedules keep window edges and launches more than the largest step of
+synchronized operation away from the correction point.
+
+Schedule engine
+---------------
+
+Each of the two banks holds 2,048 dispatch entries and 1,024 release
+entries. Each port (0 to 10) has a dispatch list and a release list in
+every bank, given by a list descriptor (a base and a count in that bank's
+dispatch or release region). The entries of a list are sorted by
+integration cycle index, then by offset, and repeat in every cluster
+cycle. An entry stands for a launch at cluster time
+
+.. code-block:: python
+
+   launch_ns = (c * 2**K + index) * icycle_len + offset   # c = cluster cycle
+
+The event for the entry goes to the commit stage when cluster time reaches
+``launch_ns - lead``, with ``lead = (cfg_tb_rate << 7) >> 32`` ns (the
+whole ns of ``SCHED_LEAD_CYCLES`` core cycles). It carries the port of
+its list, the flow, the kind (dispatch or release), ``SEV_CYCLE`` and
+``SEV_LAUNCH``. ``SEV_LAUNCH`` is ``launch_ns`` modulo 2^40 and
+``SEV_CYCLE`` is the low 16 bits of the period number ``P = m & ~(2^k -
+1)``, where ``m = c * 2^K + index`` is the launch's integration cycle and
+``k`` the entry's ``PLOG2`` field. ``PLOG2`` must equal the flow's period
+in the flow table.
+
+Lists, visits and timing
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The engine keeps one prefetched entry (the head) per list. It visits the
+two lists of one port per cycle in a round of ``SCH_SLOTS`` (12) cycles,
+ports 0 to 10 and then one slot for table access, so every head is
+checked every 12 cycles. A visit issues at most one event, the earlier of
+the port's two heads when both are due, and starts the read of that
+list's next entry. With ``sev_ready`` high, the event of a head that is
+due in cycle ``t`` is on ``sev_valid`` by cycle ``t + SCH_ISSUE_MAX_CYCLES``
+(24), where "due" means that ``tb_cluster`` in whole ns plus ``lead`` has
+reached ``launch_ns``, and never before ``t``. Launches of one port must
+be at least 24 core cycles (one minimum frame on a 10G port) apart, which
+keeps that bound for back-to-back minimum frames. Events of one port
+leave in launch order.
+
+After its last entry a list goes on with its first entry of the next
+cluster cycle, and a list with no entries waits at the next cluster
+cycle. A list runs at most one cluster cycle ahead of the cluster cycle
+that cluster time plus ``lead`` is in.
+
+While ``cfg_sc_tt_en`` is low, heads that become due are passed over with
+no event, so the lists stay in step with cluster time and start issuing
+as soon as the bit rises. This holds for dispatch and release entries
+alike.
+
+Pending launch and protected launch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When an event is issued, the engine latches its launch time as the port's
+pending launch, together with a count of outstanding events. Every
+``ev_done_valid`` for the port lowers the count, and the pending launch
+clears when the count reaches zero. While more than one event is
+outstanding the latch keeps the earliest launch of them.
+
+The protected launch of port ``p`` is the earliest of
+
+* the launch times of the port's two heads, or a lower bound when a head
+  lies two or more integration cycles ahead (the start of that cycle),
+* the pending launch,
+* the launch time of every TT launch request of port ``p`` that waits in
+  egress and whose frame has not yet been picked.
+
+A head's launch time is recomputed at each visit and held while the
+list's next entry is read, so the value never goes missing between an
+issue and the next visit. A held value that lies in the past is dropped
+at the next visit. With ``cfg_sc_tt_en`` low only the pending launch and
+the waiting requests count.
+
+Bank switch
+~~~~~~~~~~~
+
+``sc_bank_active`` is the bank in force after reset (bank 0) or after the
+last switch. A rising edge of ``cfg_sc_switch_req`` with no switch pending
+decides a switch and raises ``sc_switch_pending``. It takes effect at the
+first cluster-cycle boundary whose entries no list has prefetched yet:
+with ``G`` the cluster cycle of cluster time plus ``lead``, that is the
+start of cluster cycle ``G + 1`` when no list with entries has moved to
+``G + 1``, and of ``G + 2`` otherwise. ``sc_bank_switch_cycle`` shows the
+integration cycle number of that boundary from the decision on. Every
+list that moves into that cluster cycle or later takes its descriptor
+from the new bank, and a list waiting without entries reads its
+descriptor again. In the cycle that ``tb_cycle_num`` reaches
+``sc_bank_switch_cycle``, ``sc_bank_active`` flips and
+``sc_switch_pending`` falls.
+
+Dispatches pending across the boundary are not affected. Heads and events
+of earlier cluster cycles are still issued from the old bank, even when
+they leave after the boundary, pending launches stay latched until their
+``ev_done``, and launch requests in egress are sent as usual. The first
+entries of the new bank are never issued before the boundary's trigger
+points.
+
+Table access
+~~~~~~~~~~~~
+
+The engine serves ``TBL_SCHED`` with the one-cycle request pulse of the
+table bus and answers with ``tbl_done`` within 16 cycles. A request that
+arrives during the RAM sweep waits for its end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address bits
+     - field
+   * - 15
+     - zero
+   * - 14
+     - bank
+   * - 13:12
+     - kind: 0 dispatch entry, 1 release entry, 2 list descriptor
+   * - 11:0
+     - index: entry 0 to 2,047 (dispatch) or 0 to 1,023 (release);
+       descriptor ``{list kind, port}`` with list kind in bit 4 (0
+       dispatch, 1 release) and port 0 to 10 in bits 3:0
+
+.. list-table:: Schedule entry
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 31:0
+     - ``OFFSET``: launch offset in ns within the integration cycle, below ``cfg_icycle_len``
+   * - 38:32
+     - ``INDEX``: integration cycle index within the cluster cycle, below ``2^K``
+   * - 48:39
+     - ``FLOW``
+   * - 52:49
+     - ``PORT``: the port of the list that holds the entry
+   * - 55:53
+     - ``PLOG2``: period of the flow, ``k``
+
+.. list-table:: List descriptor
+   :header-rows: 1
+
+   * - bits
+     - field
+   * - 11:0
+     - ``BASE``: first entry of the list in the bank's region of its kind
+   * - 23:12
+     - ``COUNT``: number of entries, zero for an empty list
+
+Bits of the data word above those listed are written as zero and read as
+zero. ``READ`` returns OK with the entry or descriptor. ``WRITE`` returns
+OK and writes it, or returns ``TBL_ERROR`` and writes nothing when the
+address is out of range, the bank is the active bank, a switch is pending,
+any list still reads that bank, or ``BASE + COUNT`` exceeds the region.
+Any other op returns ``TBL_ERROR``. The engine does not check that a list
+is sorted, that ``PORT`` matches the list, or that lists do not overlap.
+After reset bank 0 is active and every descriptor is zero, so the first
+schedule is written to bank 1 and switched in.
+
+After reset the engine writes zero to every entry of both RAMs (4,096
+cycles). ``init_done`` rises at the end of that sweep.
+
+Egress
+------
+
+Egress serves every port on its own. A port takes one frame at a time: it
+picks the frame, pushes the header beat, reads the frame's buffer words
+and pushes its data beats, and it may pick the next frame once every read
+of the current one has returned and its reference has been handed on. The picks of all ports share the one
+queue pop per cycle in round-robin order.
+
+Pick order and guard
+~~~~~~~~~~~~~~~~~~~~
+
+A network port takes classes in the order PCF, TT, race, RC, BE. A TT
+launch request is taken as soon as the port can pick. Every other frame
+is picked only when it passes the guard, and the first non-empty class
+among PCF, race, RC and BE is the only one tried. When a PCF fails the
+guard, a waiting TT request goes first. Otherwise a frame that fails
+waits, together with every class below it.
+
+Egress keeps a projected wire-free time ``F`` per port in cluster ns.
+With the stored length ``len``, the frame's wire time is
+
+.. code-block:: python
+
+   wire_ns(len) = (len + overhead) * byte_ns     # 1G: 24 bytes, 8 ns; 10G: 32 bytes, 0.8 ns
+
+where the overhead covers preamble, FCS and interframe gap (and lane
+alignment on 10G), and ``byte_ns`` is held with a 16-bit fraction
+(``EG_BYTE_Q16_*``). A frame other than TT passes the guard when
+
+.. code-block:: python
+
+   start = max(F, now + EG_START_NS)     # now = tb_cluster ns, EG_START_NS = 512
+   end = start + wire_ns(len)
+   passes = end <= protected_launch      # or there is no protected launch
+
+compared modulo 2^40. On a port in timely-block mode (``cfg_port_shuffle``
+clear), while ``pcf_win_valid`` is high, a race, RC or BE frame must also
+end at or before ``pcf_win_start`` or start at or after ``pcf_win_end``.
+In shuffling mode a PCF that meets a frame in transmission waits for it,
+and the transparent-clock field records the wait in both modes.
+
+Every picked frame moves ``F``: a TT frame to ``max(F, launch) +
+wire_ns(len)`` and any other frame to ``end``. ``F`` is never left more
+than half the 2^40 range behind cluster time.
+
+TT launch requests
+~~~~~~~~~~~~~~~~~~
+
+Each port holds up to ``EG_TTQ_DEPTH`` (4) launch requests in arrival
+order, and ``ttq_ready`` is low when the port of the offered request is
+full. Requests of one port must arrive in launch order, which the
+schedule engine's per-port order gives, so the oldest waiting request has
+the earliest launch and is the one that the guard protects.
+
+Header beat
+~~~~~~~~~~~
+
+Every frame is pushed as one header beat (``TXB_HDR`` set) and its data
+beats. Data beats hold 8 bytes, except the last (``TXB_EOF`` set), and
+``TXB_NB`` holds the number of valid bytes with 0 meaning 8.
+
+.. list-table::
+   :header-rows: 1
+
+   * - field
+     - value
+   * - ``TXH_LAUNCH``
+     - launch time (cluster ns modulo 2^40) of a TT frame, else zero
+   * - ``TXH_LAUNCH_EN``
+     - set for a TT frame (dispatch or release) on a network port
+   * - ``TXH_TAG_SET``, ``TXH_TAG_KIND``
+     - ``QE_TAG_SET`` and ``QE_TAG_KIND`` of the entry, which the commit
+       stage sets to clone for race copies and to original for TT copies
+   * - ``TXH_TC_ADD``, ``TXH_VLAN``
+     - ``QE_TC_ADD`` and ``QE_VLAN`` of the entry
+   * - ``TXH_SRC_PORT``, ``TXH_REASON``
+     - ``QE_SRC_PORT`` and ``QE_REASON`` of the entry
+
+All other bits are zero.
+
+Buffer reads and references
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A frame of ``len`` bytes takes ``ceil(len / 32)`` words from its cell
+chain, word ``2j`` and ``2j + 1`` from the ``j``-th cell (halves 0 and 1),
+and the next cell comes with ``rd_next`` of each half-1 response. A port
+keeps a request on ``rd_req`` until ``rd_gnt`` and has at most as many
+reads outstanding as it has free word buffers (two on ports 8 to 10, one
+on ports 0 to 7). ``rd_first`` marks the first read of a frame and
+``rd_race`` every read of a race copy. When the response of a frame's last
+word has arrived, the port returns one reference (``REL_COUNT`` 1, head
+cell) on ``eg_rel_*``. The ports share that stream in round-robin order,
+and a port whose previous reference is still waiting does not finish its
+next frame.
+
+Transmit reset
+~~~~~~~~~~~~~~
+
+While ``txq_flush`` of a port is high, egress pushes nothing to it and
+picks nothing from its queues, so queued frames are held. A frame that
+had been picked and has pushed no beat yet is dropped: its reads
+finish, its reference is returned and ``CEV_TX_ABORT`` is counted. A
+frame with beats already pushed is cut by the FIFO reset and counted by
+the port block; egress stops pushing it and returns its reference in the
+same way. TT launch requests for the port are taken and dropped the same
+way, each counted with ``CEV_TX_ABORT``, because their launch times pass
+while the port is down.
+
+Host port
+~~~~~~~~~
+
+Port 10 has no wire time, no guard and no launch gate. It takes classes
+in the order PCF, TT, race, RC, BE as they come, and a TT frame is pushed
+with ``TXH_LAUNCH_EN`` clear. ``TXH_SRC_PORT`` and ``TXH_REASON`` give
+``als_host`` the ingress port and the delivery reason.
+
+Counters
+~~~~~~~~
+
+Egress has one counter stream per port (``cev_*`` slice ``p``). It sends
+``CEV_TX_OK`` (index ``p``, value the frame's bytes as they leave: stored
+length plus 4 on network ports, stored length on the host port) in the
+cycle the last beat is pushed, and ``CEV_TX_ABORT`` (index ``p``) for
+each drop described above.
+
+Top-level unit
+--------------
+
+``als_timing`` has exactly the ports listed in the unit interface
+document under "Timing and egress". ``init_done`` is the schedule
+engine's. The counter streams are egress's, one per port.

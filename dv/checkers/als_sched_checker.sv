@@ -1,0 +1,46 @@
+// Schedule engine assertions
+module als_sched_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic        sev_valid,
+    input logic        sev_ready,
+    input logic [70:0] sev_data,
+    input logic        tbl_done,
+    input logic        sc_bank_active,
+    input logic        sc_switch_pending,
+    input logic        init_done,
+    input logic        v4_issue,
+    input logic [ 3:0] v3_port
+);
+
+  a_sev_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sev_valid && !sev_ready |=> sev_valid && $stable(
+      sev_data
+  ));
+
+  a_sev_port :
+  assert property (@(posedge clk) disable iff (!rst_n) sev_valid |-> sev_data[3:0] < 4'd11);
+
+  a_issue_free :
+  assert property (@(posedge clk) disable iff (!rst_n) v4_issue |-> !sev_valid || sev_ready);
+
+  a_tbl_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) tbl_done |=> !tbl_done);
+
+  a_bank_flip :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      sc_bank_active
+  ) |-> $fell(
+      sc_switch_pending
+  ));
+
+  a_init_stays :
+  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+
+  c_switch :
+  cover property (@(posedge clk) $fell(sc_switch_pending));
+
+endmodule
+
+bind als_sched als_sched_checker u_als_sched_checker (.*);

@@ -1,0 +1,51 @@
+// Time base assertions
+module als_tbase_checker (
+    input logic        clk,
+    input logic        rst_n,
+    input logic [63:0] tb_local,
+    input logic [63:0] tb_offset,
+    input logic [31:0] tb_cycle_num,
+    input logic        tb_cycle_pulse,
+    input logic        tb_smp_toggle,
+    input logic [63:0] tb_smp_local,
+    input logic [63:0] tb_smp_offset_next,
+    input logic [63:0] tb_smp_offset_eff
+);
+
+  // local time never steps back
+  a_local_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n) (tb_local - $past(
+      tb_local
+  )) < 64'h0000_0100_0000_0000);
+
+  // one cycle number per pulse
+  a_cycle_step :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_cycle_pulse |-> tb_cycle_num == $past(
+      tb_cycle_num
+  ) + 32'd1);
+  a_cycle_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) !tb_cycle_pulse |-> $stable(tb_cycle_num));
+
+  // a sample changes only with its toggle
+  a_sample_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) !$changed(
+      tb_smp_toggle
+  ) |-> $stable(
+      tb_smp_local
+  ) && $stable(
+      tb_smp_offset_next
+  ) && $stable(
+      tb_smp_offset_eff
+  ));
+
+  // the offset changes at most once in any 64 cycles
+  a_offset_once :
+  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+      tb_offset
+  ) |=> $stable(
+      tb_offset
+  ) [* 64]);
+
+endmodule
+
+bind als_tbase als_tbase_checker u_als_tbase_checker (.*);

@@ -1,0 +1,64 @@
+// Schedule table formats and timing constants of the time base, the
+// schedule engine and egress. Needs als_params.vh and als_if.vh first.
+
+// TBL_SCHED address: {zero, bank, kind, index}
+localparam SCH_ADDR_INDEX_LSB = 0;
+localparam SCH_ADDR_INDEX_W = 12;
+localparam SCH_ADDR_KIND_LSB = 12;
+localparam SCH_ADDR_KIND_W = 2;
+localparam SCH_ADDR_BANK_BIT = 14;
+localparam SCH_ADDR_ZERO_BIT = 15;
+localparam SCH_KIND_DISPATCH = 2'd0;
+localparam SCH_KIND_RELEASE = 2'd1;
+localparam SCH_KIND_LIST = 2'd2;
+
+// List descriptor index inside kind SCH_KIND_LIST: {list kind, port}
+localparam SCH_LIST_PORT_LSB = 0;
+localparam SCH_LIST_KIND_BIT = 4;
+localparam SCH_LIST_DISPATCH = 1'b0;
+localparam SCH_LIST_RELEASE = 1'b1;
+localparam SCH_LIST_INDEX_MAX = 26;
+
+// Schedule entry, same layout in the table word and in the RAM
+localparam SCH_E_OFFSET_LSB = 0;
+localparam SCH_E_OFFSET_W = 32;
+localparam SCH_E_INDEX_LSB = 32;
+localparam SCH_E_INDEX_W = 7;
+localparam SCH_E_FLOW_LSB = 39;
+localparam SCH_E_PORT_LSB = 49;
+localparam SCH_E_PLOG2_LSB = 53;
+localparam SCH_E_PLOG2_W = 3;
+localparam SCH_ENTRY_W = 56;
+
+// List descriptor
+localparam SCH_D_BASE_LSB = 0;
+localparam SCH_D_COUNT_LSB = 12;
+localparam SCH_D_FIELD_W = 12;
+localparam SCH_DESC_W = 24;
+
+// RAM sizes
+localparam SCH_DISPATCH_ADDR_W = 11;
+localparam SCH_RELEASE_ADDR_W = 10;
+
+// Engine timing
+localparam SCH_LIST_PORTS = ALL_PORTS;
+localparam SCH_LISTS = 2 * ALL_PORTS;
+localparam SCH_SLOTS = 12;
+localparam SCH_ISSUE_MAX_CYCLES = 24;
+localparam SCH_LEAD_SHIFT = 7;
+
+// Time base
+localparam TB_SAMPLE_PERIOD = SAMPLE_HOLD_CYCLES;
+localparam TB_MIN_ICYCLE_NS = 4096;
+localparam TB_RATE_INT_W = RATE_W - RATE_FRAC_W;
+localparam TB_ACC_FRAC_W = RATE_FRAC_W;
+
+// Egress
+localparam EG_TTQ_DEPTH = 4;
+localparam EG_TTQ_PTR_W = 2;
+localparam EG_OVERHEAD_1G = 24;
+localparam EG_OVERHEAD_10G = 32;
+localparam EG_BYTE_Q16_1G = 24'd524288;
+localparam EG_BYTE_Q16_10G = 24'd52429;
+localparam EG_START_NS = 512;
+localparam EG_POP_BLACKOUT = 3;

@@ -1,0 +1,257 @@
+// Timing and egress: the time base, the schedule engine and the egress
+// scheduler, with the lookahead and cluster position passed between them.
+module als_timing (
+    clk,
+    rst_n,
+    cfg_tb_rate,
+    cfg_icycle_len,
+    cfg_cluster_k,
+    cfg_tb_corr_valid,
+    cfg_tb_corr_offset,
+    tb_local,
+    tb_cluster,
+    tb_offset,
+    tb_cycle_start,
+    tb_cluster_ns,
+    tb_cycle_num,
+    tb_cycle_pulse,
+    tb_smp_toggle,
+    tb_smp_local,
+    tb_smp_offset,
+    tb_smp_offset_next,
+    tb_smp_offset_eff,
+    tb_smp_rate,
+    cfg_sc_switch_req,
+    cfg_sc_tt_en,
+    sc_bank_active,
+    sc_switch_pending,
+    sc_bank_switch_cycle,
+    tbl_req_valid,
+    tbl_req_target,
+    tbl_req_op,
+    tbl_req_addr,
+    tbl_req_wdata,
+    tbl_done,
+    tbl_status,
+    tbl_rdata,
+    sev_valid,
+    sev_ready,
+    sev_data,
+    ev_done_valid,
+    ev_done_port,
+    ttq_valid,
+    ttq_ready,
+    ttq_data,
+    q_nonempty,
+    q_head,
+    q_pop_valid,
+    q_pop_queue,
+    rd_req,
+    rd_cell,
+    rd_half,
+    rd_first,
+    rd_race,
+    rd_gnt,
+    rd_valid,
+    rd_port,
+    rd_resp_half,
+    rd_data,
+    rd_next,
+    eg_rel_valid,
+    eg_rel_ready,
+    eg_rel_data,
+    txq_valid,
+    txq_ready,
+    txq_data,
+    txq_flush,
+    cfg_port_shuffle,
+    pcf_win_valid,
+    pcf_win_start,
+    pcf_win_end,
+    cev_valid,
+    cev_data,
+    init_done
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [RATE_W-1:0] cfg_tb_rate;
+  input wire [31:0] cfg_icycle_len;
+  input wire [2:0] cfg_cluster_k;
+  input wire cfg_tb_corr_valid;
+  input wire [TIME_W-1:0] cfg_tb_corr_offset;
+  output wire [TIME_W-1:0] tb_local;
+  output wire [TIME_W-1:0] tb_cluster;
+  output wire [TIME_W-1:0] tb_offset;
+  output wire [TIME_W-1:0] tb_cycle_start;
+  output wire [FULL_NS_W-1:0] tb_cluster_ns;
+  output wire [ICYCLE_W-1:0] tb_cycle_num;
+  output wire tb_cycle_pulse;
+  output wire tb_smp_toggle;
+  output wire [TIME_W-1:0] tb_smp_local;
+  output wire [TIME_W-1:0] tb_smp_offset;
+  output wire [TIME_W-1:0] tb_smp_offset_next;
+  output wire [TIME_W-1:0] tb_smp_offset_eff;
+  output wire [RATE_W-1:0] tb_smp_rate;
+  input wire cfg_sc_switch_req;
+  input wire cfg_sc_tt_en;
+  output wire sc_bank_active;
+  output wire sc_switch_pending;
+  output wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  input wire tbl_req_valid;
+  input wire [2:0] tbl_req_target;
+  input wire [2:0] tbl_req_op;
+  input wire [15:0] tbl_req_addr;
+  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
+  output wire tbl_done;
+  output wire [1:0] tbl_status;
+  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  output wire sev_valid;
+  input wire sev_ready;
+  output wire [SEV_W-1:0] sev_data;
+  input wire ev_done_valid;
+  input wire [PORT_W-1:0] ev_done_port;
+  input wire ttq_valid;
+  output wire ttq_ready;
+  input wire [TTQ_W-1:0] ttq_data;
+  input wire [QUEUES-1:0] q_nonempty;
+  input wire [QUEUES*QE_W-1:0] q_head;
+  output wire q_pop_valid;
+  output wire [QUEUE_W-1:0] q_pop_queue;
+  output wire [10:0] rd_req;
+  output wire [11*CELL_W-1:0] rd_cell;
+  output wire [10:0] rd_half;
+  output wire [10:0] rd_first;
+  output wire [10:0] rd_race;
+  input wire [10:0] rd_gnt;
+  input wire rd_valid;
+  input wire [PORT_W-1:0] rd_port;
+  input wire rd_resp_half;
+  input wire [BUF_WORD_W-1:0] rd_data;
+  input wire [CELL_W-1:0] rd_next;
+  output wire eg_rel_valid;
+  input wire eg_rel_ready;
+  output wire [REL_W-1:0] eg_rel_data;
+  output wire [10:0] txq_valid;
+  input wire [10:0] txq_ready;
+  output wire [11*TXB_W-1:0] txq_data;
+  input wire [10:0] txq_flush;
+  input wire [10:0] cfg_port_shuffle;
+  input wire pcf_win_valid;
+  input wire [TIME_W-1:0] pcf_win_start;
+  input wire [TIME_W-1:0] pcf_win_end;
+  output wire [10:0] cev_valid;
+  output wire [11*CEV_W-1:0] cev_data;
+  output wire init_done;
+
+  wire [ICYCLE_W-1:0] pos_num;
+  wire [31:0] pos_ofs;
+  wire [LAUNCH_W-1:0] pos_start;
+  wire [LAUNCH_W-1:0] pos_now;
+  wire [ALL_PORTS-1:0] prot_valid;
+  wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
+
+  als_tbase u_tbase (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .cfg_tb_rate       (cfg_tb_rate),
+      .cfg_icycle_len    (cfg_icycle_len),
+      .cfg_tb_corr_valid (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset(cfg_tb_corr_offset),
+      .tb_local          (tb_local),
+      .tb_cluster        (tb_cluster),
+      .tb_offset         (tb_offset),
+      .tb_cycle_start    (tb_cycle_start),
+      .tb_cluster_ns     (tb_cluster_ns),
+      .tb_cycle_num      (tb_cycle_num),
+      .tb_cycle_pulse    (tb_cycle_pulse),
+      .tb_smp_toggle     (tb_smp_toggle),
+      .tb_smp_local      (tb_smp_local),
+      .tb_smp_offset     (tb_smp_offset),
+      .tb_smp_offset_next(tb_smp_offset_next),
+      .tb_smp_offset_eff (tb_smp_offset_eff),
+      .tb_smp_rate       (tb_smp_rate),
+      .pos_num           (pos_num),
+      .pos_ofs           (pos_ofs),
+      .pos_start         (pos_start),
+      .pos_now           (pos_now)
+  );
+
+  als_sched u_sched (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_tb_rate         (cfg_tb_rate),
+      .cfg_icycle_len      (cfg_icycle_len),
+      .cfg_cluster_k       (cfg_cluster_k),
+      .cfg_sc_switch_req   (cfg_sc_switch_req),
+      .cfg_sc_tt_en        (cfg_sc_tt_en),
+      .pos_num             (pos_num),
+      .pos_ofs             (pos_ofs),
+      .pos_start           (pos_start),
+      .pos_now             (pos_now),
+      .tb_cycle_num        (tb_cycle_num),
+      .sc_bank_active      (sc_bank_active),
+      .sc_switch_pending   (sc_switch_pending),
+      .sc_bank_switch_cycle(sc_bank_switch_cycle),
+      .tbl_req_valid       (tbl_req_valid),
+      .tbl_req_target      (tbl_req_target),
+      .tbl_req_op          (tbl_req_op),
+      .tbl_req_addr        (tbl_req_addr),
+      .tbl_req_wdata       (tbl_req_wdata),
+      .tbl_done            (tbl_done),
+      .tbl_status          (tbl_status),
+      .tbl_rdata           (tbl_rdata),
+      .sev_valid           (sev_valid),
+      .sev_ready           (sev_ready),
+      .sev_data            (sev_data),
+      .ev_done_valid       (ev_done_valid),
+      .ev_done_port        (ev_done_port),
+      .prot_valid          (prot_valid),
+      .prot_time           (prot_time),
+      .init_done           (init_done)
+  );
+
+  als_egress u_egress (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .now             (pos_now),
+      .prot_valid      (prot_valid),
+      .prot_time       (prot_time),
+      .ttq_valid       (ttq_valid),
+      .ttq_ready       (ttq_ready),
+      .ttq_data        (ttq_data),
+      .q_nonempty      (q_nonempty),
+      .q_head          (q_head),
+      .q_pop_valid     (q_pop_valid),
+      .q_pop_queue     (q_pop_queue),
+      .rd_req          (rd_req),
+      .rd_cell         (rd_cell),
+      .rd_half         (rd_half),
+      .rd_first        (rd_first),
+      .rd_race         (rd_race),
+      .rd_gnt          (rd_gnt),
+      .rd_valid        (rd_valid),
+      .rd_port         (rd_port),
+      .rd_resp_half    (rd_resp_half),
+      .rd_data         (rd_data),
+      .rd_next         (rd_next),
+      .eg_rel_valid    (eg_rel_valid),
+      .eg_rel_ready    (eg_rel_ready),
+      .eg_rel_data     (eg_rel_data),
+      .txq_valid       (txq_valid),
+      .txq_ready       (txq_ready),
+      .txq_data        (txq_data),
+      .txq_flush       (txq_flush),
+      .cfg_port_shuffle(cfg_port_shuffle),
+      .pcf_win_valid   (pcf_win_valid),
+      .pcf_win_start   (pcf_win_start),
+      .pcf_win_end     (pcf_win_end),
+      .cev_valid       (cev_valid),
+      .cev_data        (cev_data)
+  );
+
+endmodule
