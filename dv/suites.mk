@@ -13,3 +13,24 @@ test-cls:
 	$(RUN) --top als_cls --module test_cls --pythonpath dv/unit/cls \
 	  -f $(RTL)/cls/cls.f --source dv/checkers/als_cls_checker.sv \
 	  --build $(BUILD)/$(SIM)/cls
+
+TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv)
+
+TEST_SUITES += test-sched
+test-sched:
+	$(RUN) --top als_timing --module test_sched --pythonpath dv/unit/sched \
+	  -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) --build $(BUILD)/$(SIM)/sched
+
+TEST_SUITES += test-egress
+test-egress:
+	$(RUN) --top als_timing --module test_egress --pythonpath dv/unit/sched \
+	  --pythonpath dv/unit/egress -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) \
+	  --build $(BUILD)/$(SIM)/egress
+
+PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv)
+
+TEST_SUITES += test-port
+test-port:
+	$(RUN) --top tb_port --module test_port --pythonpath dv/unit/port \
+	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
+	  --build $(BUILD)/$(SIM)/port

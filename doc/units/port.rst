@@ -1,0 +1,269 @@
+Port blocks
+===========
+
+Each network port is one ``als_port_1g`` (ports 0 to 7) or
+``als_port_10g`` (ports 8 and 9). A port block holds a receive MAC and a
+transmit MAC, each in its own port clock domain with its own copy of the
+time base, and two asynchronous FIFOs that carry 64-bit beats between the
+MACs and the core. The pins are listed in the unit interfaces page, and
+the beat and header formats are those of ``rtl/include/als_frame.vh``.
+The port's own constants are in ``rtl/include/als_port.vh``.
+
+Every domain's reset passes through its own reset synchronizer in the
+block, so the block can take raw resets.
+
+FIFOs
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - FIFO
+     - direction
+     - depth (beats)
+     - width
+   * - receive
+     - port to core (``rxq_*``)
+     - 16
+     - ``RXB_W`` (72)
+   * - transmit
+     - core to port (``txq_*``)
+     - 32
+     - ``TXB_W`` (69)
+
+Both are gray-pointer FIFOs with a first-word-fall-through read register.
+A beat written by the port side is visible to the core 3 to 4 core cycles
+later, and a beat written by the core is visible to the MAC 3 to 4 port
+cycles later. In every beat, data byte ``k`` is frame byte ``8i + k``, and
+``NB`` holds the number of valid bytes modulo 8 (0 means eight). Only the
+end beat of a frame may be partly filled.
+
+Receive
+-------
+
+The receive MAC finds the preamble and delimiter, checks the FCS over the
+whole frame and strips it, and writes one header beat followed by the
+data beats. The header beat carries the start-of-frame local time. The
+end beat carries the error code (``RXERR_*``) and the frame ends there.
+
+Start of frame is the first preamble byte at the pins, as a local time
+taken from the port's receive copy at full port resolution:
+
+* GMII: the rising edge at which the delimiter is sampled, minus 7 byte
+  times (56 ns), so a shortened preamble does not move the stamp.
+* XGMII: the rising edge at which the start character is sampled, plus
+  0.8 ns for every lane before it (3.2 ns for a start in lane 4).
+
+The MAC does not touch the transparent-clock field. ``als_ingress``
+subtracts the header's stamp.
+
+Error codes
+~~~~~~~~~~~
+
+Frame length counts from the first destination byte to the end of the
+FCS. Only the first matching row applies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - condition
+     - code
+     - end beat
+   * - more than 1,536 bytes
+     - ``RXERR_GIANT``
+     - written as soon as byte 1,537 arrives; the rest of the frame is dropped
+   * - ``rx_er`` with ``rx_dv`` (GMII), or a control character other than
+       terminate inside the frame (XGMII)
+     - ``RXERR_SYMBOL``
+     - at the end of the frame; an XGMII frame ends at that character
+   * - fewer than 64 bytes
+     - ``RXERR_RUNT``
+     - at the end of the frame
+   * - FCS mismatch
+     - ``RXERR_FCS``
+     - at the end of the frame
+   * - the receive FIFO is full when a beat is due
+     - ``RXERR_ABORT``
+     - written as soon as there is room; the rest of the frame is dropped
+
+A frame whose delimiter arrives while the FIFO is full or flushing, while
+the previous frame's end beat is still waiting, or before the receive
+time copy has taken its first sample, is dropped whole and never reaches
+the core. Nothing is counted for it. An XGMII start must be in lane 0 or
+lane 4, and a start in lane 0 directly after a terminate word is dropped.
+The FIFO drains at the core clock, so it fills only while the core stops
+reading (``rxq_ready`` low). A stall of 16 beats at 10G is 100 ns.
+
+Transmit
+--------
+
+The core writes a header beat (the transmit header word, ``TXH_*``) and
+the frame's data beats, without FCS. The MAC takes the header off the
+FIFO and loads the first data word. It starts the frame once eight data
+beats are in hand (every stored frame has at least eight), the gap after
+the previous frame has passed and, for a scheduled frame, the launch gate
+has fired. It then sends the preamble, the edited frame and a fresh FCS.
+The core must keep the rest of the frame coming at line rate.
+
+The minimum gap is 12 byte times. On XGMII every frame starts in lane 0
+and the gap is rounded up to whole words (12 to 19 bytes). A frame is sent
+as it is stored, so the core must not hand over one shorter than 60
+bytes.
+
+Edits
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - header bit
+     - edit
+   * - ``TXH_TAG_SET``
+     - CTRL bit 15 of the redundancy tag (byte 14, or 18 with
+       ``TXH_VLAN``, bit 7) is set to ``TXH_TAG_KIND``
+   * - ``TXH_TC_ADD``
+     - the start-of-frame local time is added, modulo 2^64, to the 64-bit
+       big-endian transparent-clock field at byte 28 (32 with ``TXH_VLAN``)
+
+The start-of-frame local time on transmit is the time of the rising edge
+at which the first preamble byte (the start character on XGMII) is driven,
+from the port's transmit copy.
+
+Launch gate
+~~~~~~~~~~~
+
+A frame with ``TXH_LAUNCH_EN`` waits at the head until the gate fires.
+In each cycle the gate compares the cluster time of the next port edge,
+at which the first preamble byte would be driven, with the launch time
+(``TXH_LAUNCH``, cluster ns, low 40 bits, compared modulo 2^40). It fires
+at the first edge no earlier than half a port period before the launch
+time, which is the edge nearest to it. If that edge is already more than
+half a period after the launch time, because the launch time had passed
+when the frame reached the head or the gap was not over, the frame is
+sent at once and ``tx_late_pulse`` is raised once. With the copy held
+within a quarter period, a launch is within three quarters of a port
+period of its time.
+
+Cut frames
+~~~~~~~~~~
+
+If the transmit FIFO is flushed while a frame is on the wire (a core
+reset), or runs dry inside a frame, the MAC ends the frame with TX_ER on
+GMII or a word of error characters on XGMII, drops what is left of the
+frame, and raises ``tx_abort_pulse`` once. The pulse is raised when the
+FIFO runs again, so a frame cut by a core reset is reported after the
+core comes back. A frame that is only partly in the FIFO when the flush
+starts is lost without a report.
+
+Port time
+---------
+
+``als_port_time`` keeps local time and cluster time in a port domain.
+Local time (48.16 ns, with 16 more fraction bits inside) advances every
+cycle by a per-cycle step, nominally 8 ns at 1G and 6.4 ns at 10G. The
+copy takes a sample at every toggle of ``tb_smp_toggle``. The toggle is
+synchronized and the sample bus, stable for at least
+``SAMPLE_HOLD_CYCLES``, is captured without a synchronizer of its own.
+The toggle reaches the copy between one and two port periods after the
+core edge, so the expected local time is the sample plus 1.5 periods and
+a single sample is off by up to half a period. Because the two clocks are
+unrelated, that error sweeps over successive samples and the filter
+averages it out.
+
+The filter is a second-order loop with error ``e`` = copy minus
+expected. For each sample:
+
+* the copy moves by ``-e/32`` (phase),
+* the per-cycle step moves by ``-e/4096`` (frequency).
+
+While the copy is not locked, or ``|e|`` exceeds four port periods, the
+copy is loaded with the sample instead. The first sample after reset
+locks the copy, and ``time_valid`` rises then. ``tb_smp_rate`` is not
+used, because rate corrections and clock differences both show up as a
+frequency error that the loop removes. The gains suit the time base's
+sample period of 32 core cycles. Much longer sample periods raise the
+loop gain of the frequency term, and the copy error grows.
+
+Cluster time is local time plus the captured ``tb_smp_offset``, or plus
+``tb_smp_offset_next`` once local time has reached ``tb_smp_offset_eff``.
+The switch happens at most one port cycle after local time reaches that
+value.
+
+Resets
+------
+
+Each FIFO is reset as a whole by either side's reset. A side's reset
+reaches the other side only through a synchronizer. Both halves then
+step through four phases (run, isolate, cleared, ready), each half
+moving on only once the other half has reached its phase. A half stops
+using the other half's pointer on entering isolate, clears its own
+pointers only once the other half has isolated, and runs again only once
+both halves are cleared and both resets are released. The resetting
+side's pointers therefore hold until the other side has stopped looking
+at them. ``rxq_flush`` and ``txq_flush`` (and the port-side flush levels)
+are high from the moment a reset is seen until the FIFO runs again, and
+no beat moves while they are high. Traffic resumes about 12 cycles of the
+slower clock after the later reset release; this figure comes from the
+handshake steps and was not measured.
+
+.. list-table::
+   :header-rows: 1
+
+   * - reset alone
+     - receive direction
+     - transmit direction
+   * - receive domain
+     - the frame being received and any frame started before the receive
+       FIFO runs again and the receive copy has its first sample are lost.
+       The core sees ``rxq_flush`` and drops the frame it had begun.
+     - unaffected
+   * - transmit domain
+     - unaffected
+     - the frame on the wire stops at once with no error marking (the
+       outputs go idle), and the beats in the transmit FIFO are lost.
+       Nothing is reported. Egress sees ``txq_flush`` and pushes nothing.
+   * - core
+     - the MAC drops the frame in progress and every frame that starts
+       before the FIFO runs again
+     - the frame on the wire ends in error and is reported by
+       ``tx_abort_pulse`` after the core is back; the FIFO contents are
+       lost
+
+A port domain in reset sends idle and ignores its inputs. The event
+pulses cross through toggles that are reset only when both domains are
+in reset, so a reset of one side alone cannot fake an event.
+
+Measured figures
+----------------
+
+The unit testbench ``dv/unit/port/test_port.py`` measured these on the
+simulator with seed 1 (``tools/simrun.py --top tb_port --module
+test_port``, tests ``test_launch``, ``test_port_time``,
+``test_rx_lengths_*`` and ``test_tx_frames``). Port clocks ran at 8.002,
+7.998, 6.398 and 6.402 ns against a 2.778 ns core clock, with samples
+every 32 core cycles.
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - 1G
+     - 10G
+     - target
+   * - launch error, 72 launches across an offset step of -500 ns
+     - 3.94 ns (0.49 cycle)
+     - 3.00 ns (0.47 cycle)
+     - one port cycle
+   * - port copy error over 120 us with a +200 ppm rate step, largest of
+       the receive and transmit copies
+     - 0.43 ns
+     - 0.57 ns
+     - a quarter port cycle (2.0 ns, 1.6 ns)
+   * - receive stamp error
+     - 0.39 ns
+     - 0.36 ns
+     - a quarter port cycle
+   * - transparent-clock add error
+     - 0.20 ns
+     - 0.09 ns
+     - a quarter port cycle

@@ -1,0 +1,598 @@
+"""Port block tests: MAC framing and errors, transmit edits, launch gate,
+port time copies and single-domain resets, against port_model."""
+
+import logging
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import Edge, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
+from cocotbext.eth import GmiiFrame, GmiiSink, GmiiSource, XgmiiFrame, XgmiiSink, XgmiiSource
+from scapy.layers.l2 import Dot1Q, Ether
+from scapy.packet import Raw
+
+import port_model as pm
+
+# clock periods in ps; port clocks are a few hundred ppm off nominal so
+# that the phases against the core sweep
+CORE_PS = 2778
+G_RX_PS = 8002
+G_TX_PS = 7998
+X_RX_PS = 6398
+X_TX_PS = 6402
+SAMPLE_INTERVAL = 32
+Q16 = 65536
+CLOCKS = []
+
+for name in ("cocotb.tb_port", "cocotb"):
+    logging.getLogger(name).setLevel(logging.WARNING)
+
+
+def ether(length, seed, etype=0x88B7, vlan=False):
+    """A scapy frame of the given stored length (without FCS)."""
+    rng = random.Random(seed)
+    head = Ether(dst="02:00:00:00:00:%02x" % (seed & 0xFF), src="02:00:00:00:01:02", type=etype)
+    if vlan:
+        head = Ether(dst="02:00:00:00:00:01", src="02:00:00:00:01:02") / Dot1Q(vlan=5, type=etype)
+    pad = length - len(head)
+    return bytes(head / Raw(bytes(rng.getrandbits(8) for _ in range(pad))))
+
+
+def frame_body(frame):
+    """Bytes after the delimiter. The GMII sink leaves out the first
+    preamble byte, the XGMII sink turns the start character into one."""
+    data = bytes(frame.data)
+    pre = 7 if isinstance(frame, GmiiFrame) else 8
+    assert data[:pre] == pm.PREAMBLE[8 - pre:], "preamble"
+    return data[pre:]
+
+
+def wire(stored):
+    return stored + pm.fcs(stored)
+
+
+class RxMonitor:
+    """Rebuilds frames from the receive FIFO beats seen by the core."""
+
+    def __init__(self, dut, prefix):
+        self.cap = getattr(dut, prefix + "_rx_cap")
+        self.seq = getattr(dut, prefix + "_rx_seq")
+        self.frames = []
+        self.cut = 0
+        self.violations = []
+        self.current = None
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        last = int(self.seq.value)
+        while True:
+            await Edge(self.seq)
+            await ReadOnly()
+            seq = int(self.seq.value)
+            if seq != (last + 1) & 0xFFFFFFFF:
+                self.violations.append("beat lost")
+            last = seq
+            value = int(self.cap.value)
+            if value >> 73:
+                self.beat(value & ((1 << 72) - 1))
+            if (value >> 72) & 1 and self.current is not None:
+                self.cut += 1
+                self.current = None
+
+    def beat(self, beat):
+        data = beat & pm.MASK64
+        if beat & pm.B_HDR:
+            if self.current is not None:
+                self.violations.append("header inside a frame")
+            self.current = {"ts": data, "data": bytearray()}
+            return
+        if self.current is None:
+            self.violations.append("data beat outside a frame")
+            return
+        if beat & pm.B_EOF:
+            count = (beat >> pm.B_NB) & 7 or 8
+            self.current["data"] += data.to_bytes(8, "little")[:count]
+            self.current["err"] = (beat >> pm.B_ERR) & 7
+            self.frames.append(self.current)
+            self.current = None
+        else:
+            self.current["data"] += data.to_bytes(8, "little")
+
+
+class Env:
+    """Clocks, resets, the time base model and the pin models."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.toggle = 0
+
+    async def setup(self, offset_ns=0):
+        dut = self.dut
+        global CLOCKS
+        for clock in CLOCKS:
+            clock.stop()
+        CLOCKS = []
+        # resets go low before any clock runs, so no flop is clocked
+        # from its random start state
+        resets = (dut.rst_n, dut.g_rx_rst_n, dut.g_tx_rst_n, dut.x_rx_rst_n, dut.x_tx_rst_n)
+        for sig in resets:
+            sig.value = 0
+        await Timer(1000, "ps")
+        start = get_sim_time("ps")
+        t0 = (start // CORE_PS + 1) * CORE_PS
+        await Timer(t0 - start, "ps")
+        CLOCKS.append(Clock(dut.clk, CORE_PS, unit="ps"))
+        CLOCKS[-1].start()
+        self.tb = pm.TimeBase(CORE_PS, t0, local0_ns=1_000_000 + random.randrange(10**6))
+        self.tb.offset = self.tb.offset_next = (offset_ns * Q16) & pm.MASK64
+        for sig, period in ((dut.g_rx_clk, G_RX_PS), (dut.g_tx_clk, G_TX_PS),
+                            (dut.x_rx_clk, X_RX_PS), (dut.x_tx_clk, X_TX_PS)):
+            await Timer(random.randrange(1, 997), "ps")
+            CLOCKS.append(Clock(sig, period, unit="ps"))
+            CLOCKS[-1].start()
+        self.sampler = cocotb.start_soon(self.sample_driver())
+        self.g_src = GmiiSource(dut.gmii_rxd, dut.gmii_rx_er, dut.gmii_rx_dv, dut.g_rx_clk)
+        self.g_sink = GmiiSink(dut.gmii_txd, dut.gmii_tx_er, dut.gmii_tx_en, dut.g_tx_clk)
+        self.x_src = XgmiiSource(dut.xgmii_rxd, dut.xgmii_rxc, dut.x_rx_clk)
+        self.x_sink = XgmiiSink(dut.xgmii_txd, dut.xgmii_txc, dut.x_tx_clk)
+        for model in (self.g_src, self.g_sink, self.x_src, self.x_sink):
+            model.log.setLevel(logging.WARNING)
+        await self.reset_all()
+        self.g_mon = RxMonitor(dut, "g")
+        self.x_mon = RxMonitor(dut, "x")
+        # lock: the copies take their first sample, then settle
+        await Timer(20, "us")
+
+    async def sample_driver(self):
+        dut = self.dut
+        while True:
+            await Timer(SAMPLE_INTERVAL * CORE_PS - CORE_PS // 2, "ps")
+            await RisingEdge(dut.clk)
+            n = self.tb.edge_index(get_sim_time("ps"))
+            local, cur, nxt, eff, rate = self.tb.sample(n)
+            dut.tb_smp_local.value = local & pm.MASK64
+            dut.tb_smp_offset.value = cur
+            dut.tb_smp_offset_next.value = nxt
+            dut.tb_smp_offset_eff.value = eff
+            dut.tb_smp_rate.value = rate
+            self.toggle ^= 1
+            dut.tb_smp_toggle.value = self.toggle
+
+    async def reset_all(self):
+        dut = self.dut
+        resets = (dut.rst_n, dut.g_rx_rst_n, dut.g_tx_rst_n, dut.x_rx_rst_n, dut.x_tx_rst_n)
+        for sig in resets:
+            sig.value = 0
+        await Timer(200, "ns")
+        for sig in resets:
+            sig.value = 1
+        await Timer(1, "us")
+
+    def expect_ts(self, t_ps):
+        return self.tb.local_ns(t_ps)
+
+    async def send_tx(self, prefix, beats):
+        """Push beats into a transmit FIFO from the core side."""
+        dut = self.dut
+        valid = getattr(dut, prefix + "_txq_valid")
+        data = getattr(dut, prefix + "_txq_data")
+        ready = getattr(dut, prefix + "_txq_ready")
+        for beat in beats:
+            await FallingEdge(dut.clk)
+            valid.value = 1
+            data.value = beat
+            while not int(ready.value):
+                await FallingEdge(dut.clk)
+        await FallingEdge(dut.clk)
+        valid.value = 0
+
+
+async def watch_rx_starts(dut, prefix, starts):
+    """Times at which the source drives a frame start, and its lane."""
+    signal = dut.gmii_rx_dv if prefix == "g" else dut.x_rx_start
+    while True:
+        await RisingEdge(signal)
+        lane = 0
+        if prefix == "x" and not (int(dut.xgmii_rxc.value) & 1 and int(dut.xgmii_rxd.value) & 0xFF == 0xFB):
+            lane = 4
+        starts.append((get_sim_time("ps"), lane))
+
+
+def check_rx(mon, sent, env, period_ps, tolerance_ns):
+    """Compare received frames with the model's outcome for each sent
+    frame, including the start-of-frame stamp."""
+    assert not mon.violations, mon.violations
+    assert len(mon.frames) == len(sent), f"{len(mon.frames)} frames for {len(sent)} sent"
+    worst = 0.0
+    for got, (frame_wire, symbol, start) in zip(mon.frames, sent):
+        err, stored = pm.rx_expect(frame_wire, symbol)
+        assert got["err"] == err, f"length {len(frame_wire)}: error {got['err']} expected {err}"
+        if err == pm.RXERR_NONE:
+            assert bytes(got["data"]) == stored, f"length {len(frame_wire)}: data differ"
+            # sampled one port edge after the source drove it
+            t_edge = start[0] + period_ps + start[1] * period_ps / 8
+            expected = env.expect_ts(t_edge)
+            error = got["ts"] / Q16 - expected
+            worst = max(worst, abs(error))
+            assert abs(error) <= tolerance_ns, f"stamp error {error:.3f} ns"
+    return worst
+
+
+@cocotb.test()
+async def test_rx_lengths_1g(dut):
+    """GMII receive: lengths 64 to 80 and representative ones up to the
+    maximum, back to back at the minimum gap, with their stamps."""
+    env = Env(dut)
+    await env.setup()
+    lengths = list(range(64, 81)) + [127, 128, 255, 256, 511, 1023, 1518, 1522, 1535, 1536]
+    sent, starts = [], []
+    cocotb.start_soon(watch_rx_starts(dut, "g", starts))
+    for i, length in enumerate(lengths):
+        stored = ether(length - 4, i)
+        sent.append(wire(stored))
+        await env.g_src.send(GmiiFrame.from_payload(stored))
+    await env.g_src.wait()
+    await Timer(2, "us")
+    sent = [(w, False, st) for w, st in zip(sent, starts)]
+    worst = check_rx(env.g_mon, sent, env, G_RX_PS, G_RX_PS / 4000 + 0.05)
+    dut._log.warning("1G receive stamp error max %.3f ns", worst)
+
+
+@cocotb.test()
+async def test_rx_lengths_10g(dut):
+    """XGMII receive: every length from 64 to 200 and representative ones
+    up to the maximum, with starts in lane 0 and lane 4."""
+    env = Env(dut)
+    await env.setup()
+    lengths = list(range(64, 201)) + [255, 511, 1023, 1518, 1535, 1536]
+    sent, starts = [], []
+    cocotb.start_soon(watch_rx_starts(dut, "x", starts))
+    for i, length in enumerate(lengths):
+        stored = ether(length - 4, 1000 + i)
+        sent.append(wire(stored))
+        await env.x_src.send(XgmiiFrame.from_payload(stored))
+    await env.x_src.wait()
+    await Timer(2, "us")
+    sent = [(w, False, st) for w, st in zip(sent, starts)]
+    lanes = {lane for _, lane in starts}
+    assert lanes == {0, 4}, f"start lanes seen {lanes}"
+    worst = check_rx(env.x_mon, sent, env, X_RX_PS, X_RX_PS / 4000 + 0.05)
+    dut._log.warning("10G receive stamp error max %.3f ns", worst)
+
+
+@cocotb.test()
+async def test_rx_errors(dut):
+    """FCS errors, rx_er and error characters, runts and giants, each
+    followed by a good frame."""
+    env = Env(dut)
+    await env.setup()
+    g_sent, x_sent = [], []
+    cases = []
+    good = ether(96, 7)
+    bad_fcs = bytearray(wire(ether(100, 8)))
+    bad_fcs[-1] ^= 0x40
+    cases.append(("fcs", bytes(bad_fcs), None))
+    cases.append(("symbol", wire(ether(120, 9)), 30))
+    cases.append(("runt", wire(ether(36, 10)), None))
+    cases.append(("runt63", wire(ether(59, 11)), None))
+    cases.append(("giant", wire(ether(1533, 12)), None))
+    cases.append(("giant2000", wire(ether(1996, 13)), None))
+    for name, frame_wire, err_pos in cases:
+        for src, sent, cls, prefix in ((env.g_src, g_sent, GmiiFrame, "g"), (env.x_src, x_sent, XgmiiFrame, "x")):
+            frame = cls(pm.PREAMBLE + frame_wire)
+            if err_pos is not None:
+                if cls is GmiiFrame:
+                    frame.error = [0] * len(frame.data)
+                    frame.error[8 + err_pos] = 1
+                else:
+                    frame.normalize()
+                    frame.data[8 + err_pos] = 0xFE
+                    frame.ctrl[8 + err_pos] = 1
+            sent.append((frame_wire, err_pos is not None, (0, 0)))
+            await src.send(frame)
+            frame = cls.from_payload(good)
+            sent.append((wire(good), False, (0, 0)))
+            await src.send(frame)
+    await env.g_src.wait()
+    await env.x_src.wait()
+    await Timer(3, "us")
+    # an error character ends the XGMII frame at once, so only the error
+    # code is compared for it
+    check_rx(env.g_mon, g_sent, env, G_RX_PS, 1e12)
+    check_rx(env.x_mon, x_sent, env, X_RX_PS, 1e12)
+
+
+def tx_frames(seed):
+    """Stored frames and header words: plain frames of several lengths,
+    tag rewrites and transparent-clock adds, with and without VLAN."""
+    rng = random.Random(seed)
+    items = []
+    for length in [60, 61, 62, 63, 64, 65, 66, 67, 68, 100, 127, 200, 511, 1514, 1532]:
+        items.append((ether(length, rng.randrange(1 << 16)), 0))
+    for vlan in (False, True):
+        for kind in (0, 1):
+            stored = bytearray(ether(80 + kind, rng.randrange(1 << 16), etype=0x88B5, vlan=vlan))
+            stored[14 + (4 if vlan else 0)] = 0x80 * (1 - kind) | 0x03
+            header = pm.TXH_TAG_SET | (pm.TXH_TAG_KIND if kind else 0) | (pm.TXH_VLAN if vlan else 0)
+            items.append((bytes(stored), header))
+        stored = bytearray(ether(60 if not vlan else 64, rng.randrange(1 << 16), etype=0x88B6, vlan=vlan))
+        pos = 28 + (4 if vlan else 0)
+        stored[pos:pos + 8] = rng.getrandbits(64).to_bytes(8, "big")
+        items.append((bytes(stored), pm.TXH_TC_ADD | (pm.TXH_VLAN if vlan else 0)))
+    return items
+
+
+async def run_tx(env, prefix, sink, period_ps, starts):
+    items = tx_frames(5 if prefix == "g" else 6)
+    for stored, header in items:
+        await env.send_tx(prefix, pm.tx_beats(stored, header))
+    got = []
+    for _ in items:
+        got.append(await sink.recv())
+    worst = 0.0
+    previous_end = None
+    for (stored, header), frame, t_start in zip(items, got, starts):
+        body = frame_body(frame)
+        data = body
+        sof_q16 = int(env.tb.local_ns(t_start) * Q16)
+        expected = pm.tx_expect(stored, header, sof_q16)
+        if header & pm.TXH_TC_ADD:
+            pos = 28 + (4 if header & pm.TXH_VLAN else 0)
+            got_tc = int.from_bytes(body[pos:pos + 8], "big")
+            exp_tc = int.from_bytes(expected[pos:pos + 8], "big")
+            error = pm.to_signed(got_tc - exp_tc) / Q16
+            worst = max(worst, abs(error))
+            assert abs(error) <= period_ps / 4000 + 0.05, f"transparent clock error {error:.3f} ns"
+            body = body[:pos] + expected[pos:pos + 8] + body[pos + 8:-4]
+            body = body + pm.fcs(body)
+            assert pm.fcs(data[:-4]) == data[-4:], "FCS of the edited frame"
+        assert body == expected, f"frame of {len(stored)} bytes differs"
+        if previous_end is not None:
+            assert frame.sim_time_start - previous_end >= 12 * period_ps / (8 if prefix == "x" else 1) - 1
+        previous_end = frame.sim_time_end
+    return worst
+
+
+async def watch_starts(dut, signal, times):
+    while True:
+        await RisingEdge(signal)
+        times.append(get_sim_time("ps"))
+
+
+@cocotb.test()
+async def test_tx_frames(dut):
+    """Transmit on both ports: lengths, copy-kind rewrite, transparent
+    clock add, fresh FCS and the minimum gap."""
+    env = Env(dut)
+    await env.setup()
+    g_starts, x_starts = [], []
+    cocotb.start_soon(watch_starts(dut, dut.gmii_tx_en, g_starts))
+    cocotb.start_soon(watch_starts(dut, dut.x_tx_start, x_starts))
+    g_worst = await run_tx(env, "g", env.g_sink, G_TX_PS, g_starts)
+    x_worst = await run_tx(env, "x", env.x_sink, X_TX_PS, x_starts)
+    dut._log.warning("transparent clock add error max: 1G %.3f ns, 10G %.3f ns", g_worst, x_worst)
+
+
+async def launch_series(env, prefix, sink, starts, period_ps, count, rng, late_every):
+    """Send TT frames with launch times and return the launch errors."""
+    errors = []
+    late_expected = 0
+    for i in range(count):
+        now = get_sim_time("ps")
+        lead_ns = 600 + rng.randrange(400)
+        launch_ns = int(env.tb.cluster_ns(now + lead_ns * 1000)) + rng.random()
+        launch_ns = int(launch_ns)
+        is_late = late_every and i % late_every == late_every - 1
+        if is_late:
+            launch_ns -= 2000
+            late_expected += 1
+        header = pm.TXH_LAUNCH_EN | (launch_ns & ((1 << 40) - 1))
+        stored = ether(60 + rng.randrange(40), rng.randrange(1 << 16))
+        before = len(starts)
+        await env.send_tx(prefix, pm.tx_beats(stored, header))
+        frame = await sink.recv()
+        assert frame_body(frame)[:-4] == stored
+        assert len(starts) == before + 1
+        if not is_late:
+            error = env.tb.cluster_ns(starts[-1]) - launch_ns
+            errors.append(error)
+    return errors, late_expected
+
+
+@cocotb.test()
+async def test_launch(dut):
+    """Launch gate on both ports over many launches, across a cluster
+    offset step, plus launches already late."""
+    env = Env(dut)
+    await env.setup(offset_ns=-123_456)
+    rng = random.Random(3)
+    g_starts, x_starts = [], []
+    cocotb.start_soon(watch_starts(dut, dut.gmii_tx_en, g_starts))
+    cocotb.start_soon(watch_starts(dut, dut.x_tx_start, x_starts))
+    results = {}
+    for phase in range(2):
+        if phase == 1:
+            # offset step of -500 ns effective 5 us from now
+            local_q16 = int(env.tb.local_ns(get_sim_time("ps")) * Q16)
+            env.tb.offset_next = (env.tb.offset - 500 * Q16) & pm.MASK64
+            env.tb.offset_eff = local_q16 + 5000 * Q16
+            await Timer(6, "us")
+        for prefix, sink, starts, period in (("g", env.g_sink, g_starts, G_TX_PS),
+                                             ("x", env.x_sink, x_starts, X_TX_PS)):
+            errors, late = await launch_series(env, prefix, sink, starts, period, 40, rng, 10)
+            results.setdefault(prefix, []).extend(errors)
+            results.setdefault(prefix + "late", 0)
+            results[prefix + "late"] += late
+    await Timer(1, "us")
+    for prefix, period, late_count in (("g", G_TX_PS, dut.g_late_count), ("x", X_TX_PS, dut.x_late_count)):
+        errors = results[prefix]
+        worst = max(abs(e) for e in errors)
+        mean = sum(errors) / len(errors)
+        dut._log.warning("%s launch error over %d launches: max %.3f ns (%.2f port cycles), mean %.3f ns",
+                         "1G" if prefix == "g" else "10G", len(errors), worst, worst * 1000 / period, mean)
+        assert worst <= period / 1000, "launch outside one port cycle"
+        # a launch the gate saw more than half a cycle late, within the
+        # copy's quarter-cycle error, may count as late too
+        borderline = sum(1 for e in errors if e * 1000 > period / 4)
+        late_seen = int(late_count.value)
+        assert results[prefix + "late"] <= late_seen <= results[prefix + "late"] + borderline, "late pulses"
+
+
+@cocotb.test()
+async def test_port_time(dut):
+    """Port time copies against the time base over a long run, with a
+    rate correction of +200 ppm half way."""
+    env = Env(dut)
+    await env.setup()
+    copies = [
+        (dut.g_rx_clk, dut.u_p1g.u_rx_time.time_local, G_RX_PS, "1G rx"),
+        (dut.g_tx_clk, dut.u_p1g.u_tx_time.time_local, G_TX_PS, "1G tx"),
+        (dut.x_rx_clk, dut.u_p10g.u_rx_time.time_local, X_RX_PS, "10G rx"),
+        (dut.x_tx_clk, dut.u_p10g.u_tx_time.time_local, X_TX_PS, "10G tx"),
+    ]
+    worst = {name: 0.0 for *_, name in copies}
+
+    async def watch(clk, signal, period, name, duration_ps):
+        end = get_sim_time("ps") + duration_ps
+        while get_sim_time("ps") < end:
+            await Timer(period * 5 + random.randrange(period), "ps")
+            await RisingEdge(clk)
+            t = get_sim_time("ps")
+            await ReadOnly()
+            error = int(signal.value) / Q16 - env.tb.local_ns(t)
+            worst[name] = max(worst[name], abs(error))
+
+    for stage in range(2):
+        if stage == 1:
+            n = env.tb.edge_index(get_sim_time("ps")) + 10
+            env.tb.set_rate(n, round(env.tb.rate_at(n) * (1 + 200e-6)))
+        tasks = [cocotb.start_soon(watch(*c, 60_000_000)) for c in copies]
+        for task in tasks:
+            await task
+    for clk, signal, period, name in copies:
+        dut._log.warning("%s copy error max %.3f ns (quarter cycle %.3f ns)", name, worst[name], period / 4000)
+    for clk, signal, period, name in copies:
+        assert worst[name] <= period / 4000, f"{name} copy outside a quarter port cycle"
+
+
+async def pulse_reset(signal, ns):
+    signal.value = 0
+    await Timer(ns, "ns")
+    signal.value = 1
+
+
+@cocotb.test()
+async def test_reset_rx(dut):
+    """Receive domain and core resets alone in mid-frame, and a frame that
+    starts in the first cycle after each reset ends."""
+    env = Env(dut)
+    await env.setup()
+    long = ether(1200, 21)
+    after = ether(200, 22)
+    for reset_name in ("rx", "core"):
+        for prefix, src, cls, clk, rst in (("g", env.g_src, GmiiFrame, dut.g_rx_clk, dut.g_rx_rst_n),
+                                           ("x", env.x_src, XgmiiFrame, dut.x_rx_clk, dut.x_rx_rst_n)):
+            mon = env.g_mon if prefix == "g" else env.x_mon
+            if reset_name == "core":
+                rst = dut.rst_n
+            base = len(mon.frames)
+            cut_before = mon.cut
+            await src.send(cls.from_payload(long))
+            await Timer(3000 if prefix == "g" else 400, "ns")
+            await FallingEdge(clk)
+            rst.value = 0
+            await Timer(300, "ns")
+            await FallingEdge(clk)
+            rst.value = 1
+            # a frame right away, then one after the FIFO runs again
+            await src.send(cls.from_payload(after))
+            await src.wait()
+            await Timer(1, "us")
+            await src.send(cls.from_payload(after))
+            await src.wait()
+            await Timer(2, "us")
+            got = mon.frames[base:]
+            assert not mon.violations, mon.violations
+            for frame in got:
+                assert frame["err"] == pm.RXERR_NONE and bytes(frame["data"]) in (long, after), \
+                    f"{prefix} {reset_name}: corrupt frame after reset"
+            assert any(bytes(f["data"]) == after for f in got), f"{prefix} {reset_name}: no traffic after reset"
+            assert all(bytes(f["data"]) != long for f in got), f"{prefix} {reset_name}: cut frame delivered"
+            dut._log.warning("%s reset of %s receive: %d of 2 later frames delivered, partial frames flushed %d",
+                             reset_name, prefix, len(got), mon.cut - cut_before)
+            await Timer(20, "us")
+
+
+@cocotb.test()
+async def test_reset_tx(dut):
+    """Transmit domain and core resets alone in mid-frame: the cut frame
+    ends in error (core reset) or is cut (transmit reset), the FIFO is
+    flushed, and a frame pushed in the first cycle the FIFO is ready is
+    sent intact."""
+    env = Env(dut)
+    await env.setup()
+    long = ether(1500, 31)
+    after = ether(100, 32)
+    for reset_name in ("core", "tx"):
+        for prefix, sink, clk, rst, abort_count in (("g", env.g_sink, dut.g_tx_clk, dut.g_tx_rst_n, dut.g_abort_count),
+                                                    ("x", env.x_sink, dut.x_tx_clk, dut.x_tx_rst_n, dut.x_abort_count)):
+            if reset_name == "core":
+                rst = dut.rst_n
+            aborts = int(abort_count.value)
+            sender = cocotb.start_soon(env.send_tx(prefix, pm.tx_beats(long, 0)))
+            await Timer(5000 if prefix == "g" else 600, "ns")
+            # egress stops pushing at the flush
+            sender.cancel()
+            getattr(dut, prefix + "_txq_valid").value = 0
+            rst.value = 0
+            await Timer(200, "ns")
+            rst.value = 1
+            ready = getattr(dut, prefix + "_txq_ready")
+            while not int(ready.value):
+                await FallingEdge(dut.clk)
+            await env.send_tx(prefix, pm.tx_beats(after, 0))
+            cut = await sink.recv()
+            good = await sink.recv()
+            await Timer(2, "us")
+            if prefix == "g":
+                cut_error = any(cut.error) if cut.error else False
+            else:
+                cut_error = 1 in (cut.ctrl or [])
+            data = frame_body(cut)
+            assert pm.fcs(data[:-4]) != data[-4:] or len(data) < 64, "cut frame looks good"
+            if reset_name == "core":
+                assert cut_error, "cut frame carries no error"
+                assert int(abort_count.value) == aborts + 1, "abort pulse after core reset"
+            assert frame_body(good) == after + pm.fcs(after), \
+                f"{prefix} {reset_name}: frame after reset"
+            assert sink.empty()
+            await Timer(20, "us")
+
+
+@cocotb.test()
+async def test_rx_backpressure(dut):
+    """The core stops reading: a frame longer than the receive FIFO ends
+    with the abort code once the core reads again, and the next frame is
+    received intact."""
+    env = Env(dut)
+    await env.setup()
+    long = ether(400, 41)
+    short = ether(100, 42)
+    for prefix, src, cls in (("g", env.g_src, GmiiFrame), ("x", env.x_src, XgmiiFrame)):
+        mon = env.g_mon if prefix == "g" else env.x_mon
+        ready = getattr(dut, prefix + "_rxq_ready")
+        base = len(mon.frames)
+        ready.value = 0
+        await src.send(cls.from_payload(long))
+        await src.wait()
+        await Timer(200, "ns")
+        ready.value = 1
+        await Timer(500, "ns")
+        await src.send(cls.from_payload(short))
+        await src.wait()
+        await Timer(2, "us")
+        got = mon.frames[base:]
+        assert not mon.violations, mon.violations
+        assert [f["err"] for f in got] == [pm.RXERR_ABORT, pm.RXERR_NONE], [f["err"] for f in got]
+        assert bytes(got[1]["data"]) == short

@@ -1,0 +1,261 @@
+// Asynchronous FIFO between a port domain and the core, with gray-coded
+// pointers and a first-word-fall-through read register. A reset of either
+// side flushes both halves: the reset reaches the other side only through
+// a synchronizer, each half clears its own pointers synchronously once
+// the other half has stopped looking at them, and both sides see a flush
+// level until the FIFO runs again.
+module als_afifo #(
+    parameter WIDTH  = 72,
+    parameter ADDR_W = 4
+) (
+    wr_clk,
+    wr_rst_n,
+    wr_valid,
+    wr_ready,
+    wr_data,
+    wr_flush,
+    rd_clk,
+    rd_rst_n,
+    rd_valid,
+    rd_ready,
+    rd_data,
+    rd_flush,
+    rd_level
+);
+
+  `include "als_params.vh"
+  `include "als_port.vh"
+
+  input wire wr_clk;
+  input wire wr_rst_n;
+  input wire wr_valid;
+  output wire wr_ready;
+  input wire [WIDTH-1:0] wr_data;
+  output wire wr_flush;
+  input wire rd_clk;
+  input wire rd_rst_n;
+  output wire rd_valid;
+  input wire rd_ready;
+  output wire [WIDTH-1:0] rd_data;
+  output wire rd_flush;
+  output wire [ADDR_W+1:0] rd_level;
+
+  localparam DEPTH = 1 << ADDR_W;
+  localparam PTR_W = ADDR_W + 1;
+
+  // Storage is a flop array below the RAM macro size, written in the
+  // write domain and read through the read pointer mux.
+  reg     [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
+
+  // The pointers and the handshake are cleared asynchronously only while
+  // both sides are in reset; a reset of one side alone goes through the
+  // handshake below.
+  wire                pair_rst_n_raw;
+  wire                wr_pair_rst_n;
+  wire                rd_pair_rst_n;
+
+  wire                wr_own_req;
+  wire                wr_peer_req;
+  wire                rd_own_req;
+  wire                rd_peer_req;
+  wire    [AFP_W-1:0] wr_phase;
+  wire    [AFP_W-1:0] rd_phase;
+  wire    [AFP_W-1:0] wr_peer_phase;
+  wire    [AFP_W-1:0] rd_peer_phase;
+  wire                wr_clear;
+  wire                rd_clear;
+  wire                wr_active;
+  wire                rd_active;
+
+  reg     [PTR_W-1:0] wr_bin;
+  reg     [PTR_W-1:0] wr_gray;
+  wire    [PTR_W-1:0] wr_rd_gray_sync;
+  reg     [PTR_W-1:0] wr_rd_bin_sync;
+  wire    [PTR_W-1:0] wr_used;
+  wire                wr_full;
+  wire                wr_push;
+  wire    [PTR_W-1:0] wr_bin_inc;
+
+  reg     [PTR_W-1:0] rd_bin;
+  reg     [PTR_W-1:0] rd_gray;
+  wire    [PTR_W-1:0] rd_wr_gray_sync;
+  reg     [PTR_W-1:0] rd_wr_bin_sync;
+  wire                rd_mem_empty;
+  wire                rd_load;
+  wire    [PTR_W-1:0] rd_bin_inc;
+  reg                 rd_out_valid;
+  reg     [WIDTH-1:0] rd_out_data;
+
+  integer             bit_index;
+
+  assign pair_rst_n_raw = wr_rst_n | rd_rst_n;
+
+  als_rst_sync u_wr_pair_rst (
+      .clk      (wr_clk),
+      .rst_n_in (pair_rst_n_raw),
+      .rst_n_out(wr_pair_rst_n)
+  );
+
+  als_rst_sync u_rd_pair_rst (
+      .clk      (rd_clk),
+      .rst_n_in (pair_rst_n_raw),
+      .rst_n_out(rd_pair_rst_n)
+  );
+
+  // Reset requests, own and peer
+  als_sync_bit #(
+      .WIDTH      (2),
+      .RESET_VALUE(1'b1)
+  ) u_wr_req_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_pair_rst_n),
+      .d    ({~rd_rst_n, ~wr_rst_n}),
+      .q    ({wr_peer_req, wr_own_req})
+  );
+
+  als_sync_bit #(
+      .WIDTH      (2),
+      .RESET_VALUE(1'b1)
+  ) u_rd_req_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_pair_rst_n),
+      .d    ({~wr_rst_n, ~rd_rst_n}),
+      .q    ({rd_peer_req, rd_own_req})
+  );
+
+  // Handshake phases
+  als_sync_bit #(
+      .WIDTH      (AFP_W),
+      .RESET_VALUE(1'b1)
+  ) u_wr_phase_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_pair_rst_n),
+      .d    (rd_phase),
+      .q    (wr_peer_phase)
+  );
+
+  als_sync_bit #(
+      .WIDTH      (AFP_W),
+      .RESET_VALUE(1'b1)
+  ) u_rd_phase_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_pair_rst_n),
+      .d    (wr_phase),
+      .q    (rd_peer_phase)
+  );
+
+  als_afifo_ctl u_wr_ctl (
+      .clk         (wr_clk),
+      .pair_rst_n  (wr_pair_rst_n),
+      .own_rst_req (wr_own_req),
+      .peer_rst_req(wr_peer_req),
+      .peer_phase  (wr_peer_phase),
+      .phase       (wr_phase),
+      .clear       (wr_clear),
+      .active      (wr_active),
+      .flush       (wr_flush)
+  );
+
+  als_afifo_ctl u_rd_ctl (
+      .clk         (rd_clk),
+      .pair_rst_n  (rd_pair_rst_n),
+      .own_rst_req (rd_own_req),
+      .peer_rst_req(rd_peer_req),
+      .peer_phase  (rd_peer_phase),
+      .phase       (rd_phase),
+      .clear       (rd_clear),
+      .active      (rd_active),
+      .flush       (rd_flush)
+  );
+
+  // Pointer synchronizers
+  als_sync_bit #(
+      .WIDTH(PTR_W)
+  ) u_wr_ptr_sync (
+      .clk  (wr_clk),
+      .rst_n(wr_pair_rst_n),
+      .d    (rd_gray),
+      .q    (wr_rd_gray_sync)
+  );
+
+  als_sync_bit #(
+      .WIDTH(PTR_W)
+  ) u_rd_ptr_sync (
+      .clk  (rd_clk),
+      .rst_n(rd_pair_rst_n),
+      .d    (wr_gray),
+      .q    (rd_wr_gray_sync)
+  );
+
+  always @(*) begin
+    wr_rd_bin_sync[PTR_W-1] = wr_rd_gray_sync[PTR_W-1];
+    rd_wr_bin_sync[PTR_W-1] = rd_wr_gray_sync[PTR_W-1];
+    for (bit_index = PTR_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
+      wr_rd_bin_sync[bit_index] = wr_rd_bin_sync[bit_index+1] ^ wr_rd_gray_sync[bit_index];
+      rd_wr_bin_sync[bit_index] = rd_wr_bin_sync[bit_index+1] ^ rd_wr_gray_sync[bit_index];
+    end
+  end
+
+  // Write side
+  assign wr_used    = wr_bin - wr_rd_bin_sync;
+  assign wr_full    = wr_used[PTR_W-1];
+  assign wr_ready   = wr_active & ~wr_full;
+  assign wr_push    = wr_valid & wr_ready;
+  assign wr_bin_inc = wr_bin + 1'b1;
+
+  always @(posedge wr_clk or negedge wr_pair_rst_n) begin
+    if (!wr_pair_rst_n) begin
+      wr_bin  <= {PTR_W{1'b0}};
+      wr_gray <= {PTR_W{1'b0}};
+    end else if (wr_clear) begin
+      wr_bin  <= {PTR_W{1'b0}};
+      wr_gray <= {PTR_W{1'b0}};
+    end else if (wr_push) begin
+      wr_bin  <= wr_bin_inc;
+      wr_gray <= wr_bin_inc ^ (wr_bin_inc >> 1);
+    end
+  end
+
+  always @(posedge wr_clk) begin
+    if (wr_push) begin
+      fifo_mem[wr_bin[ADDR_W-1:0]] <= wr_data;
+    end
+  end
+
+  // Read side
+  assign rd_mem_empty = (rd_bin == rd_wr_bin_sync);
+  assign rd_load = rd_active & ~rd_mem_empty & (~rd_out_valid | rd_ready);
+  assign rd_bin_inc = rd_bin + 1'b1;
+  assign rd_valid = rd_active & rd_out_valid;
+  assign rd_data = rd_out_data;
+  assign rd_level = {1'b0, rd_wr_bin_sync - rd_bin} + {{ADDR_W + 1{1'b0}}, rd_out_valid};
+
+  always @(posedge rd_clk or negedge rd_pair_rst_n) begin
+    if (!rd_pair_rst_n) begin
+      rd_bin       <= {PTR_W{1'b0}};
+      rd_gray      <= {PTR_W{1'b0}};
+      rd_out_valid <= 1'b0;
+    end else if (rd_clear) begin
+      rd_bin       <= {PTR_W{1'b0}};
+      rd_gray      <= {PTR_W{1'b0}};
+      rd_out_valid <= 1'b0;
+    end else begin
+      if (rd_load) begin
+        rd_bin  <= rd_bin_inc;
+        rd_gray <= rd_bin_inc ^ (rd_bin_inc >> 1);
+      end
+      if (rd_load) begin
+        rd_out_valid <= 1'b1;
+      end else if (rd_valid & rd_ready) begin
+        rd_out_valid <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge rd_clk) begin
+    if (rd_load) begin
+      rd_out_data <= fifo_mem[rd_bin[ADDR_W-1:0]];
+    end
+  end
+
+endmodule
