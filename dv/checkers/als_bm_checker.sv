@@ -1,0 +1,253 @@
+// Buffer manager invariants and handshakes, bound into als_bm and als_bm_ftab.
+module als_bm_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [10:0] acc_req,
+    input logic [10:0] acc_done,
+    input logic [1:0] acc_result,
+    input logic [10:0] acc_cell,
+    input logic [21:0] acc_op,
+    input logic [32:0] acc_aclass,
+    input logic [54:0] acc_n,
+    input logic [120:0] acc_head,
+    input logic [120:0] acc_tail,
+    input logic rel_free_valid,
+    input logic [10:0] rel_free_head,
+    input logic [10:0] rel_free_tail,
+    input logic [4:0] rel_free_n,
+    input logic link_wr_en,
+    input logic [10:0] link_wr_addr,
+    input logic [10:0] link_wr_data,
+    input logic splice_wr_en,
+    input logic [10:0] splice_wr_addr,
+    input logic [11:0] free_cells,
+    input logic [10:0] wr_req,
+    input logic [10:0] wr_gnt,
+    input logic [131:0] wr_addr,
+    input logic [10:0] rd_req,
+    input logic [10:0] rd_gnt,
+    input logic [120:0] rd_cell,
+    input logic [10:0] rd_half,
+    input logic rd_valid,
+    input logic ref_valid,
+    input logic ref_ready,
+    input logic [32:0] ref_data,
+    input logic rf_rel_valid,
+    input logic rf_rel_ready,
+    input logic [14:0] rf_rel_data,
+    input logic eg_rel_valid,
+    input logic eg_rel_ready,
+    input logic [14:0] eg_rel_data
+);
+
+  localparam int CELLS = 2048;
+  localparam int ACC_STEP = 0;
+  localparam int ACC_FREE = 2;
+  localparam int ACC_OK = 0;
+
+  // Shadow of the links of cells in use, and which cells are in use
+  logic [10:0] shadow_link[CELLS];
+  logic [CELLS-1:0] in_use;
+  int in_use_count;
+
+  logic alloc_now;
+  logic [10:0] free_port;
+  logic chain_bad;
+  logic [CELLS-1:0] in_use_next;
+  int in_use_count_next;
+
+  // A link written in this cycle already counts
+  function automatic logic [10:0] next_link(logic [10:0] from_cell);
+    if (link_wr_en && link_wr_addr == from_cell) return link_wr_data;
+    return shadow_link[from_cell];
+  endfunction
+
+  always_comb begin
+    automatic logic [10:0] walk_cell;
+    automatic int n;
+    in_use_next = in_use;
+    in_use_count_next = in_use_count;
+    chain_bad = 1'b0;
+    alloc_now = 1'b0;
+    for (int p = 0; p < 11; p++) begin
+      if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_STEP) begin
+        alloc_now = 1'b1;
+      end
+      if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_FREE) begin
+        walk_cell = acc_head[p*11+:11];
+        n = acc_n[p*5+:5];
+        for (int k = 0; k < n; k++) begin
+          if ($isunknown(walk_cell) || !in_use_next[walk_cell]) chain_bad = 1'b1;
+          in_use_next[walk_cell] = 1'b0;
+          if (k == n - 1 && walk_cell !== acc_tail[p*11+:11]) chain_bad = 1'b1;
+          walk_cell = next_link(walk_cell);
+        end
+        in_use_count_next -= n;
+      end
+    end
+    if (rel_free_valid) begin
+      walk_cell = rel_free_head;
+      n = rel_free_n;
+      for (int k = 0; k < n; k++) begin
+        if ($isunknown(walk_cell) || !in_use_next[walk_cell]) chain_bad = 1'b1;
+        in_use_next[walk_cell] = 1'b0;
+        if (k == n - 1 && walk_cell !== rel_free_tail) chain_bad = 1'b1;
+        walk_cell = next_link(walk_cell);
+      end
+      in_use_count_next -= n;
+    end
+    if (alloc_now) begin
+      in_use_next[acc_cell] = 1'b1;
+      in_use_count_next += 1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use <= '0;
+      in_use_count <= 0;
+    end else begin
+      in_use <= in_use_next;
+      in_use_count <= in_use_count_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (link_wr_en) shadow_link[link_wr_addr] <= link_wr_data;
+  end
+
+  // Ownership of cells
+  a_alloc_free_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) alloc_now |-> !in_use[acc_cell]);
+  a_chain_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) !chain_bad);
+  a_splice_free_cell :
+  assert property (@(posedge clk) disable iff (!rst_n) splice_wr_en |-> !in_use[splice_wr_addr]);
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) in_use_count == CELLS - free_cells);
+  a_chain_link_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n) link_wr_en |-> in_use[link_wr_addr]);
+
+  // Grants
+  a_one_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({wr_gnt, rd_gnt}));
+  a_wr_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (wr_gnt & ~wr_req) == 0);
+  a_rd_gnt_req :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt & ~rd_req) == 0);
+  a_rd_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt != 0) |-> ##3 rd_valid);
+
+  // Handshakes
+  a_ref_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ref_valid && !ref_ready |=> ref_valid && $stable(
+      ref_data
+  ));
+  a_rf_rel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rf_rel_valid && !rf_rel_ready |=> rf_rel_valid && $stable(
+      rf_rel_data
+  ));
+  a_eg_rel_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
+      eg_rel_data
+  ));
+
+  for (genvar p = 0; p < 11; p++) begin : g_port
+    a_rd_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rd_req[p] && !rd_gnt[p] |=> rd_req[p] && $stable(
+        rd_cell[p*11+:11]
+    ) && $stable(
+        rd_half[p]
+    ));
+    a_wr_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        wr_req[p] && !wr_gnt[p] |=> wr_req[p] && $stable(
+        wr_addr[p*12+:12]
+    ));
+    a_acc_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        acc_req[p] && !acc_done[p] |=> acc_req[p] && $stable(
+        acc_op[p*2+:2]
+    ) && $stable(
+        acc_aclass[p*3+:3]
+    ) && $stable(
+        acc_n[p*5+:5]
+    ) && $stable(
+        acc_head[p*11+:11]
+    ) && $stable(
+        acc_tail[p*11+:11]
+    ));
+    a_done_req :
+    assert property (@(posedge clk) disable iff (!rst_n) acc_done[p] |-> acc_req[p]);
+  end
+
+endmodule
+
+// Reference counts never go below zero
+module als_bm_ftab_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic rmw_busy,
+    input logic [3:0] entry_count,
+    input logic [3:0] rmw_sub
+);
+
+  a_count_not_negative :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_busy |-> entry_count >= rmw_sub);
+  a_release_live_frame :
+  assert property (@(posedge clk) disable iff (!rst_n) rmw_busy |-> entry_count != 0);
+
+endmodule
+
+bind als_bm als_bm_checker u_bm_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .acc_req       (acc_req),
+    .acc_done      (acc_done),
+    .acc_result    (acc_result),
+    .acc_cell      (acc_cell),
+    .acc_op        (acc_op),
+    .acc_aclass    (acc_aclass),
+    .acc_n         (acc_n),
+    .acc_head      (acc_head),
+    .acc_tail      (acc_tail),
+    .rel_free_valid(rel_free_valid),
+    .rel_free_head (rel_free_head),
+    .rel_free_tail (rel_free_tail),
+    .rel_free_n    (rel_free_n),
+    .link_wr_en    (acc1_link_wr),
+    .link_wr_addr  (acc1_link_prev),
+    .link_wr_data  (acc1_addr[11:1]),
+    .splice_wr_en  (splice_wr_en),
+    .splice_wr_addr(splice_wr_addr),
+    .free_cells    (sts_free_cells),
+    .wr_req        (wr_req),
+    .wr_gnt        (wr_gnt),
+    .wr_addr       (wr_addr),
+    .rd_req        (rd_req),
+    .rd_gnt        (rd_gnt),
+    .rd_cell       (rd_cell),
+    .rd_half       (rd_half),
+    .rd_valid      (rd_valid),
+    .ref_valid     (ref_valid),
+    .ref_ready     (ref_ready),
+    .ref_data      (ref_data),
+    .rf_rel_valid  (rf_rel_valid),
+    .rf_rel_ready  (rf_rel_ready),
+    .rf_rel_data   (rf_rel_data),
+    .eg_rel_valid  (eg_rel_valid),
+    .eg_rel_ready  (eg_rel_ready),
+    .eg_rel_data   (eg_rel_data)
+);
+
+bind als_bm_ftab als_bm_ftab_checker u_ftab_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .rmw_busy   (rmw_busy),
+    .entry_count(entry_count),
+    .rmw_sub    (rmw_sub)
+);

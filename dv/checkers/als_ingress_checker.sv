@@ -1,0 +1,99 @@
+// Ingress handshakes and lookup bookkeeping, bound into every als_ingress.
+module als_ingress_checker #(
+    parameter int PORT = 0
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic lkq_valid,
+    input logic lkq_ready,
+    input logic [147:0] lkq_data,
+    input logic lkr_valid,
+    input logic [87:0] lkr_data,
+    input logic cmq_valid,
+    input logic cmq_ready,
+    input logic [372:0] cmq_data,
+    input logic wr_req,
+    input logic wr_gnt,
+    input logic [11:0] wr_addr,
+    input logic [255:0] wr_data,
+    input logic acc_req,
+    input logic acc_done,
+    input logic [1:0] acc_op,
+    input logic [2:0] acc_aclass,
+    input logic [4:0] acc_n,
+    input logic cev_valid,
+    input logic [30:0] cev_data
+);
+
+  localparam int CEV_CODES = 22;
+
+  // Lookups outstanding for this port
+  int  outstanding;
+  wire lkr_mine = lkr_valid && lkr_data[3:0] == PORT;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) outstanding <= 0;
+    else outstanding <= outstanding + (lkq_valid && lkq_ready) - lkr_mine;
+  end
+
+  a_one_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n) lkq_valid |-> outstanding == 0);
+  a_no_stray_result :
+  assert property (@(posedge clk) disable iff (!rst_n) lkr_mine |-> outstanding == 1);
+  a_lkq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lkq_valid && !lkq_ready |=> lkq_valid && $stable(
+      lkq_data
+  ));
+  a_cmq_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmq_valid && !cmq_ready |=> cmq_valid && $stable(
+      cmq_data
+  ));
+  a_wr_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) wr_req && !wr_gnt |=> wr_req && $stable(
+      wr_addr
+  ) && $stable(
+      wr_data
+  ));
+  a_acc_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) acc_req && !acc_done |=> acc_req && $stable(
+      acc_op
+  ) && $stable(
+      acc_aclass
+  ) && $stable(
+      acc_n
+  ));
+  a_cev_code :
+  assert property (@(posedge clk) disable iff (!rst_n) cev_valid |-> cev_data[4:0] < CEV_CODES);
+  a_commit_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmq_valid |-> cmq_data[114:110] != 0 && cmq_data[114:110] <= 24);
+
+endmodule
+
+bind als_ingress als_ingress_checker #(
+    .PORT(PORT)
+) u_ingress_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .lkq_valid (lkq_valid),
+    .lkq_ready (lkq_ready),
+    .lkq_data  (lkq_data),
+    .lkr_valid (lkr_valid),
+    .lkr_data  (lkr_data),
+    .cmq_valid (cmq_valid),
+    .cmq_ready (cmq_ready),
+    .cmq_data  (cmq_data),
+    .wr_req    (wr_req),
+    .wr_gnt    (wr_gnt),
+    .wr_addr   (wr_addr),
+    .wr_data   (wr_data),
+    .acc_req   (acc_req),
+    .acc_done  (acc_done),
+    .acc_op    (acc_op),
+    .acc_aclass(acc_aclass),
+    .acc_n     (acc_n),
+    .cev_valid (cev_valid),
+    .cev_data  (cev_data)
+);

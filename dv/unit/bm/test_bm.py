@@ -1,0 +1,356 @@
+"""Buffer manager tests: references, quotas, reserves, arbiter, random traffic."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from bm_model import CELLS, CLASS_BE, CLASS_PCF, CLASS_RC, CLASS_TT, PRE, OK, DENY, WAIT
+from bm_tb import BmTb, IngressAgent, TIER_NONE, TIER_URGENT, ACC_STEP
+
+
+async def spares(tb, ports=range(11)):
+    agents = [IngressAgent(tb, p) for p in ports]
+    for a in agents:
+        await a.refill()
+    return agents
+
+
+async def fill_class(agent, cls, frames):
+    """Frames of up to 24 cells in cls until a step is refused; the first
+    frame is already started and charged."""
+    while True:
+        got = OK
+        while len(agent.chain) < 24:
+            got = await agent.step()
+            if got != OK:
+                break
+        frames.append((agent.port, agent.aclass, list(agent.chain)))
+        agent.chain = []
+        if got != OK:
+            return got
+        await agent.start()
+        got = await agent.charge(cls)
+        if got != OK:
+            await agent.free()
+            return got
+
+
+async def commit_frame(agent, cls, cells):
+    """Takes `cells` cells, charged to cls after the first one."""
+    await agent.start()
+    assert await agent.charge(cls) == OK
+    while len(agent.chain) < cells:
+        assert await agent.step() == OK
+    return list(agent.chain)
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_refcount_multicast_clone(dut):
+    tb = BmTb(dut)
+    await tb.start()
+    agents = await spares(tb)
+    await tb.settle()
+    tb.check_status()
+    start_free = tb.model.free
+
+    # a three-cell TT frame with four copies: three released one by one
+    # from egress, the last by the commit stage
+    a = agents[8]
+    chain = await commit_frame(a, CLASS_TT, 3)
+    data = await a.write_chain(payload_seed=1)
+    await tb.ref(chain[0], chain[-1], 3, CLASS_TT, 4)
+    for i, cell in enumerate(chain):
+        for half in (0, 1):
+            got_half, word, link = await tb.read(2, cell, half, first=(i == 0 and half == 0))
+            assert got_half == half
+            assert word == data[(cell, half)], f"cell {cell} half {half}"
+            if half == 1 and i + 1 < len(chain):
+                assert link == chain[i + 1], "link"
+    a.chain = []
+    await tb.settle()
+    tb.check_status()
+    for k in range(3):
+        await tb.release(chain[0], 1, egress=True)
+        await tb.settle()
+        tb.check_status()
+        assert tb.model.used[CLASS_TT] == 3, "frame must live while referenced"
+    await tb.release(chain[0], 1, egress=False)
+    tb.model.release(CLASS_TT, 3)
+    await tb.settle()
+    tb.check_status()
+
+    # a clone and its original released together by one release of two
+    b = agents[0]
+    chain = await commit_frame(b, CLASS_RC, 2)
+    await b.write_chain(payload_seed=2)
+    await tb.ref(chain[0], chain[-1], 2, CLASS_RC, 2)
+    b.chain = []
+    await tb.release(chain[0], 2)
+    tb.model.release(CLASS_RC, 2)
+
+    # a frame with no admitted copy is freed at once
+    c = agents[10]
+    chain = await commit_frame(c, CLASS_BE, 5)
+    await c.write_chain(payload_seed=3)
+    await tb.ref(chain[0], chain[-1], 5, CLASS_BE, 0)
+    c.chain = []
+    tb.model.release(CLASS_BE, 5)
+
+    # releases from both sources meeting on one frame
+    d = agents[9]
+    chain = await commit_frame(d, CLASS_PCF, 1)
+    await d.write_chain(payload_seed=4)
+    await tb.ref(chain[0], chain[-1], 1, CLASS_PCF, 6)
+    d.chain = []
+    other = cocotb.start_soon(tb.release(chain[0], 3, egress=True))
+    await tb.release(chain[0], 3, egress=False)
+    await other
+    tb.model.release(CLASS_PCF, 1)
+
+    await tb.settle(40)
+    tb.check_status()
+    assert tb.model.free == start_free
+    free, used = tb.status()
+    assert free == start_free and used == [0, 0, 0, 0]
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_quota_exhaustion(dut):
+    quota = (40, 30, 2048, 2048)
+    tb = BmTb(dut, quota=quota)
+    await tb.start()
+    agents = await spares(tb)
+    start_free = tb.model.free
+
+    # best effort on two ports until its quota stops it
+    frames = []
+    denied = 0
+    for round_index in range(30):
+        a = agents[round_index % 2]
+        await a.start()
+        got = await a.charge(CLASS_BE)
+        if got == DENY:
+            denied += 1
+            await a.free()
+            continue
+        for _ in range(3):
+            got = await a.step()
+            if got != OK:
+                break
+        frames.append((a.port, a.aclass, list(a.chain)))
+        a.chain = []
+        if got == DENY:
+            denied += 1
+    assert denied > 0
+    assert tb.model.used[CLASS_BE] == 40
+    tb.check_status()
+
+    # rate-constrained is stopped by its own quota, not by best effort
+    rc = agents[8]
+    await rc.start()
+    assert await rc.charge(CLASS_RC) == OK
+    steps = 0
+    while await rc.step() == OK:
+        steps += 1
+    assert tb.model.used[CLASS_RC] == 30
+    frames.append((rc.port, rc.aclass, list(rc.chain)))
+    rc.chain = []
+
+    # a charge that would pass the quota is refused whole
+    b = agents[9]
+    await b.start()
+    while len(b.chain) < 3:
+        assert await b.step() == OK
+    assert await b.charge(CLASS_RC) == DENY
+    await b.free()
+    tb.check_status()
+
+    for port, aclass, chain in frames:
+        agent = agents[port]
+        agent.aclass = aclass
+        agent.chain = chain
+        await agent.free()
+    await tb.settle()
+    tb.check_status()
+    assert tb.model.free == start_free
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_full_of_best_effort_with_reserves(dut):
+    rsv_tt, rsv_pcf = 96, 24
+    tb = BmTb(dut, rsv_tt=rsv_tt, rsv_pcf=rsv_pcf)
+    await tb.start()
+    agents = await spares(tb)
+    start_free = tb.model.free
+
+    # fill with best effort from every port, 24 cells a frame
+    frames = []
+    full = False
+    while not full:
+        for a in agents:
+            await a.start()
+            if await a.charge(CLASS_BE) == DENY:
+                full = True
+                await a.free()
+                break
+            got = OK
+            while len(a.chain) < 24:
+                got = await a.step()
+                if got != OK:
+                    break
+            frames.append((a.port, a.aclass, list(a.chain)))
+            a.chain = []
+            if got == DENY:
+                full = True
+                break
+    assert tb.model.shared() == 0
+    tb.check_status()
+    # no best effort or rate-constrained cell is left
+    probe = agents[3]
+    await probe.start()
+    assert await probe.charge(CLASS_RC) == DENY
+    await probe.free()
+
+    # a TT frame on a 10G port starts in its pre-class reserve, waits for
+    # its class beyond it, and then uses the TT reserve
+    tt = agents[8]
+    await tt.start()
+    while len(tt.chain) < 3:
+        assert await tt.step() == OK
+    assert await tt.step(max_tries=20) == WAIT
+    assert await tt.charge(CLASS_TT) == OK
+    got = await fill_class(tt, CLASS_TT, frames)
+    assert got == DENY
+    assert tb.model.used[CLASS_TT] == rsv_tt
+
+    # a 1G port has two pre-class cells
+    pcf = agents[4]
+    await pcf.start()
+    assert await pcf.step(max_tries=20) == WAIT
+    assert await pcf.charge(CLASS_PCF) == OK
+    got = await fill_class(pcf, CLASS_PCF, frames)
+    assert got == DENY
+    assert tb.model.used[CLASS_PCF] == rsv_pcf
+    tb.check_status()
+
+    for port, aclass, chain in frames:
+        agent = agents[port]
+        agent.aclass = aclass
+        agent.chain = chain
+        await agent.free()
+    await tb.settle()
+    tb.check_status()
+    assert tb.model.free == start_free
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_arbiter_calendar(dut):
+    tb = BmTb(dut)
+    await tb.start()
+    agents = await spares(tb)
+    cells = [a.spare for a in agents]
+
+    # every write and read requester asks all the time
+    counts = [0] * 22
+    for p in range(11):
+        tb.wr[p] = ((cells[p] << 1), p, TIER_NONE, None, 0)
+        tb.rd[p] = (cells[p], 0, 0, 0)
+    tb.drive()
+    cycles = 400
+    for _ in range(cycles):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        wr = int(dut.wr_gnt.value)
+        rd = int(dut.rd_gnt.value)
+        for p in range(11):
+            counts[p] += (wr >> p) & 1
+            counts[11 + p] += (rd >> p) & 1
+    for p in range(11):
+        share = 5 if p in (8, 9) else 2 if p == 10 else 1
+        for kind in (0, 11):
+            assert counts[kind + p] >= cycles * share // 40, f"requester {kind + p}"
+
+    # a TT last write is served in the cycle it asks, ahead of the calendar
+    await RisingEdge(dut.clk)
+    tb.wr[3] = ((cells[3] << 1), 3, TIER_URGENT, None, 0)
+    tb.drive()
+    await RisingEdge(dut.clk)
+    await ReadOnly()
+    assert (int(dut.wr_gnt.value) >> 3) & 1
+    # requests are held until granted, then dropped
+    await RisingEdge(dut.clk)
+    while any(tb.wr) or any(tb.rd):
+        await ReadOnly()
+        wr = int(dut.wr_gnt.value)
+        rd = int(dut.rd_gnt.value)
+        await RisingEdge(dut.clk)
+        for p in range(11):
+            if (wr >> p) & 1:
+                tb.wr[p] = None
+            if (rd >> p) & 1:
+                tb.rd[p] = None
+        tb.drive()
+    await tb.settle()
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_random_traffic_drains(dut):
+    rng = random.Random(7)
+    tb = BmTb(dut, quota=(600, 400, 2048, 300), rsv_tt=128, rsv_pcf=32)
+    await tb.start()
+    agents = await spares(tb)
+    start_free = tb.model.free
+    committed = []
+
+    async def port_traffic(agent, frames):
+        for _ in range(frames):
+            await agent.start()
+            cells = rng.randint(1, 24)
+            cls = rng.choice([CLASS_BE, CLASS_BE, CLASS_RC, CLASS_TT, CLASS_PCF])
+            early = rng.randint(1, 3)
+            ok = True
+            while len(agent.chain) < early and ok:
+                got = await agent.step(max_tries=4)
+                ok = got == OK
+            got = await agent.charge(cls)
+            if got == OK:
+                while len(agent.chain) < cells:
+                    if await agent.step() != OK:
+                        break
+                if rng.random() < 0.2:
+                    await agent.free()
+                    continue
+                copies = rng.randint(0, 4)
+                chain = list(agent.chain)
+                agent.chain = []
+                await tb.ref(chain[0], chain[-1], len(chain), cls, copies)
+                committed.append((chain[0], cls, len(chain), copies))
+            else:
+                await agent.free()
+
+    async def egress():
+        while True:
+            if committed:
+                head, cls, n, copies = committed.pop(rng.randrange(len(committed)))
+                left = copies
+                while left:
+                    k = rng.randint(1, left)
+                    await tb.release(head, k, egress=rng.random() < 0.7)
+                    left -= k
+            for _ in range(rng.randint(0, 3)):
+                await RisingEdge(dut.clk)
+
+    # the accounting model is checked per operation only while no frame
+    # is being released, so here it checks the totals at the end
+    tb.check_decision = lambda port, op, got: None
+    cocotb.start_soon(egress())
+    ports = [cocotb.start_soon(port_traffic(a, 6)) for a in agents]
+    for task in ports:
+        await task
+    while committed:
+        await RisingEdge(dut.clk)
+    await tb.settle(60)
+    free, used = tb.status()
+    assert free == start_free, f"free {free}, start {start_free}"
+    assert used == [0, 0, 0, 0]

@@ -1,0 +1,215 @@
+"""Ingress tests through als_bufsys: frames in as receive beats, lookup and
+commit requests, buffer contents and counters out."""
+
+import random
+
+import cocotb
+from cocotb.triggers import RisingEdge
+
+import ingress_model as im
+from ingress_tb import BufsysTb, Frame, PCF_ETYPE, RTAG_ETYPE
+
+SMAC = bytes.fromhex("020000000001")
+
+
+def eth(dmac, payload_len, etype=0x0800, vlan=None, rtag=None, seed=0):
+    rng = random.Random(seed)
+    head = dmac.to_bytes(6, "big") + SMAC
+    if vlan is not None:
+        head += (0x8100).to_bytes(2, "big") + vlan.to_bytes(2, "big")
+    if rtag is not None:
+        kind, period, seq = rtag
+        seq &= 0xFFFF
+        ctrl = (kind << 15) | period
+        head += RTAG_ETYPE.to_bytes(2, "big") + ctrl.to_bytes(2, "big") + seq.to_bytes(2, "big")
+    head += etype.to_bytes(2, "big")
+    return head + bytes(rng.getrandbits(8) for _ in range(payload_len - len(head)))
+
+
+def pcf(dmac, tc, sender=3, ptype=3):
+    data = bytearray(eth(dmac, 60, etype=PCF_ETYPE, seed=tc & 0xFF))
+    data[14:18] = (0x01020304).to_bytes(4, "big")
+    data[18:22] = (0x00008005).to_bytes(4, "big")
+    data[22], data[23], data[24], data[25] = 7, 1, ptype, sender
+    data[26:28] = b"\0\0"
+    data[28:36] = tc.to_bytes(8, "big")
+    data[36:] = bytes(24)
+    return bytes(data)
+
+
+def frame_ts(frame):
+    return frame.hdr_time if frame.port == 10 else frame.ts
+
+
+def check_good(tb, frame, lkq, cmq):
+    exp = im.header(frame.data, RTAG_ETYPE, PCF_ETYPE)
+    ts = frame_ts(frame)
+    if frame.directed is None:
+        for key in ("dmac", "vid", "vlan", "etype", "rtag", "kind"):
+            assert lkq[key] == exp[key], f"lookup {key}: {lkq[key]:#x} != {exp[key]:#x}"
+        assert lkq["ts"] == ts and lkq["port"] == frame.port
+    n = len(frame.data)
+    assert cmq["len"] == n and cmq["ncells"] == im.cells_of(n)
+    for key in ("vlan", "rtag", "kind", "seq", "period"):
+        assert cmq[key] == exp[key], f"commit {key}"
+    assert cmq["ts"] == ts
+    if exp["pcf"]:
+        for key, value in im.pcf_fields(frame.data).items():
+            assert cmq[key] == value, f"commit {key}"
+        assert cmq["lkr"]["cls"] == im.CLASS_PCF
+    if frame.directed is not None:
+        assert cmq["lkr"]["mask"] == frame.directed
+        assert cmq["lkr"]["cls"] == (im.CLASS_PCF if exp["pcf"] else im.CLASS_BE)
+    want = im.stored(frame.data, ts, PCF_ETYPE)
+    assert cmq["stored"] == want, "buffer contents"
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_frames_stored(dut):
+    tb = BufsysTb(dut)
+    await tb.start()
+    start_free = tb.free_cells()
+    rng = random.Random(11)
+    plans = {}
+    for port, gap in ((0, 3), (5, 3), (8, 1), (9, 2), (10, 1)):
+        frames = []
+        for i, length in enumerate((60, 61, 64, 65, 127, 128, 129, 300, 1532)):
+            dmac = 0x0A0000000000 + port * 256 + i
+            kind = rng.choice(["plain", "vlan", "rtag", "rtag_vlan", "pcf"])
+            if kind == "plain":
+                data = eth(dmac, length, seed=i)
+            elif kind == "vlan":
+                data = eth(dmac, length, vlan=0x2000 | (i * 37), seed=i)
+            elif kind == "rtag":
+                data = eth(dmac, length, rtag=(i & 1, 0x40 + i, 65530 + i), seed=i)
+            elif kind == "rtag_vlan":
+                data = eth(dmac, length, vlan=0x0123, rtag=(1, 0xFE, i), seed=i)
+            else:
+                data = pcf(dmac, rng.getrandbits(64))
+            ts = rng.getrandbits(64)
+            directed = 0x155 if (port == 10 and i % 3 == 0) else None
+            frames.append(Frame(port, data, ts=ts, directed=directed, gap=gap))
+        plans[port] = frames
+
+    async def run(frames):
+        for f in frames:
+            await tb.send(f)
+
+    tasks = [cocotb.start_soon(run(f)) for f in plans.values()]
+    for t in tasks:
+        await t
+    await tb.idle()
+
+    for port, frames in plans.items():
+        looked_up = [f for f in frames if f.directed is None]
+        assert len(tb.lkq[port]) == len(looked_up), f"port {port} lookups"
+        assert len(tb.cmq[port]) == len(frames), f"port {port} commits"
+        lkqs = iter(tb.lkq[port])
+        for frame, cmq in zip(frames, tb.cmq[port]):
+            lkq = next(lkqs) if frame.directed is None else None
+            check_good(tb, frame, lkq, cmq)
+        assert tb.cev[port] == [(im.RX_OK, port, len(f.data)) for f in frames]
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_bad_frames_counted(dut):
+    tb = BufsysTb(dut)
+    await tb.start()
+    start_free = tb.free_cells()
+    tb.route(0xB1, drop=1, why=1, flow=77)
+    tb.route(0xB2, drop=1, why=2, flow=78)
+    tb.route(0xB3, drop=1, why=3)
+    tb.route(0xB4, flow_valid=1, flow=5, max_len=100, cls=im.CLASS_RC)
+
+    for port, gap in ((2, 3), (9, 1), (10, 1)):
+        expect = []
+
+        async def one(data, err=0, flush_after=None, code=None):
+            f = Frame(port, data, err=err, ts=0x1234, gap=gap)
+            await tb.send(f, flush_after=flush_after)
+            expect.append(code)
+
+        await one(eth(0xA1, 200), err=1, code=(im.RX_FCS, port, 1))
+        await one(eth(0xA1, 200), err=2, code=(im.RX_SYMBOL, port, 1))
+        await one(eth(0xA1, 70), err=3, code=(im.RX_RUNT, port, 1))
+        await one(eth(0xA1, 100), err=5, code=(im.RX_ABORT, port, 1))
+        await one(eth(0xA1, 50), code=(im.RX_RUNT, port, 1))
+        await one(eth(0xA1, 20), code=(im.RX_RUNT, port, 1))
+        await one(eth(0xA1, 1533), code=(im.RX_GIANT, port, 1))
+        await one(eth(0xA1, 1600), code=(im.RX_GIANT, port, 1))
+        # window and policer drops are counted by the lookup engine
+        await one(eth(0xB1, 100), code=None)
+        await one(eth(0xB2, 100), code=None)
+        await one(eth(0xB3, 100), code=(im.RX_DISABLED, port, 1))
+        await one(eth(0xB4, 101), code=(im.FLOW_MAXLEN, 5, 1))
+        await one(eth(0xB4, 100), code=(im.RX_OK, port, 100))
+        await one(eth(0xA1, 400), flush_after=20, code=(im.RX_ABORT, port, 1))
+        await one(eth(0xA1, 64), code=(im.RX_OK, port, 64))
+
+        # a disabled port drops at the start of frame, without a lookup
+        await tb.idle(20)
+        dut.cfg_port_en.value = 0x7FF & ~(1 << port)
+        lookups = len(tb.lkq[port])
+        await one(eth(0xA1, 300), code=(im.RX_DISABLED, port, 1))
+        dut.cfg_port_en.value = 0x7FF
+        # before the core is ready nothing is taken or counted
+        dut.sys_ready.value = 0
+        await one(eth(0xA1, 300), code=None)
+        dut.sys_ready.value = 1
+        await one(eth(0xA1, 61), code=(im.RX_OK, port, 61))
+        await tb.idle()
+        assert len(tb.lkq[port]) == lookups + 1
+        want = [c for c in expect if c is not None]
+        assert tb.cev[port] == want, f"port {port}: {tb.cev[port]} != {want}"
+        assert [c["len"] for c in tb.cmq[port]] == [100, 64, 61]
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_full_of_best_effort_tt_still_stored(dut):
+    """The buffer fills with best effort on every port while TT cells are
+    reserved; TT frames on a 10G and a 1G port are still stored whole."""
+    tb = BufsysTb(dut, rsv_tt=64, rsv_pcf=16, hold_refs=True)
+    await tb.start()
+    start_free = tb.free_cells()
+    tb.route(0xCC, cls=im.CLASS_TT, mask=0x001)
+    be_ports = [1, 2, 3, 4, 5, 6, 7, 9, 10]
+
+    async def be_traffic(port, count):
+        for i in range(count):
+            await tb.send(Frame(port, eth(0xBE00 + port, 1000, seed=i), ts=i,
+                                gap=3 if port < 8 else 1))
+
+    async def tt_traffic(port, count, delay):
+        for _ in range(delay):
+            await RisingEdge(dut.clk)
+        for i in range(count):
+            await tb.send(Frame(port, eth(0xCC, 600, seed=100 + i), ts=5000 + i,
+                                gap=3 if port < 8 else 1))
+
+    tasks = [cocotb.start_soon(be_traffic(p, 16)) for p in be_ports]
+    tasks.append(cocotb.start_soon(tt_traffic(8, 3, 3000)))
+    tasks.append(cocotb.start_soon(tt_traffic(0, 1, 3000)))
+    for t in tasks:
+        await t
+    await tb.idle(400)
+
+    nocell = sum(1 for p in be_ports for c in tb.cev[p] if c[0] == im.RX_NOCELL)
+    assert nocell > 0, "the buffer never filled"
+    for p in be_ports:
+        for c in tb.cev[p]:
+            assert c[0] in (im.RX_OK, im.RX_NOCELL) and (c[0] != im.RX_NOCELL or c[1] == 0)
+    for port, count in ((8, 3), (0, 1)):
+        tt = [c for c in tb.cmq[port] if c["lkr"]["cls"] == im.CLASS_TT]
+        assert len(tt) == count, f"TT frames on port {port}"
+        assert tb.cev[port] == [(im.RX_OK, port, 600)] * count
+        for frame, c in zip(tb.sent[port], tt):
+            assert c["stored"] == frame.data
+
+    await tb.release_held()
+    await tb.idle()
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0

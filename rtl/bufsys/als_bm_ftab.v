@@ -1,0 +1,132 @@
+// Frame table: one entry per head cell with tail, cell count, class and
+// reference count. The commit stage writes an entry once per frame, and
+// each release reads it, subtracts its count and writes it back, or frees
+// the frame when no reference is left. A release takes two cycles of the
+// single-port RAM, so back-to-back releases of one frame need no bypass.
+module als_bm_ftab (
+    clk,
+    rst_n,
+    ref_valid,
+    ref_ready,
+    ref_data,
+    rf_rel_valid,
+    rf_rel_ready,
+    rf_rel_data,
+    eg_rel_valid,
+    eg_rel_ready,
+    eg_rel_data,
+    splice_count,
+    rel_free_valid,
+    rel_free_head,
+    rel_free_tail,
+    rel_free_n,
+    rel_free_class
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_bufsys.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire ref_valid;
+  output wire ref_ready;
+  input wire [REF_W-1:0] ref_data;
+  input wire rf_rel_valid;
+  output wire rf_rel_ready;
+  input wire [REL_W-1:0] rf_rel_data;
+  input wire eg_rel_valid;
+  output wire eg_rel_ready;
+  input wire [REL_W-1:0] eg_rel_data;
+  input wire [SPLICE_W:0] splice_count;
+  output wire rel_free_valid;
+  output wire [CELL_W-1:0] rel_free_head;
+  output wire [CELL_W-1:0] rel_free_tail;
+  output wire [FRAME_CELLS_W-1:0] rel_free_n;
+  output wire [CLASS_W-1:0] rel_free_class;
+
+  wire [CELL_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_W];
+  wire [CELL_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_W];
+  wire [FRAME_CELLS_W-1:0] ref_ncells = ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
+  wire [CLASS_W-1:0] ref_class = ref_data[REF_CLASS_LSB+:CLASS_W];
+  wire [REF_COUNT_W-1:0] ref_count = ref_data[REF_COUNT_LSB+:REF_COUNT_W];
+
+  reg rmw_busy;
+  reg [CELL_W-1:0] rmw_head;
+  reg [REF_COUNT_W-1:0] rmw_sub;
+  reg rel_prefer_eg;
+
+  // Room for this engine's free and one more from the ingress
+  wire can_free = splice_count <= SPLICE_DEPTH - 3;
+
+  // References go first, so a release never meets an unwritten entry
+  wire ref_now = ref_valid && !rmw_busy && ((ref_count != 0) || can_free);
+  wire ref_write = ref_now && (ref_count != 0);
+  wire ref_free = ref_now && (ref_count == 0);
+  wire rel_slot = !rmw_busy && !ref_valid && can_free;
+  wire take_eg = rel_slot && eg_rel_valid && (rel_prefer_eg || !rf_rel_valid);
+  wire take_rf = rel_slot && rf_rel_valid && !take_eg;
+  wire [REL_W-1:0] rel_data = take_eg ? eg_rel_data : rf_rel_data;
+
+  assign ref_ready = ref_now;
+  assign eg_rel_ready = take_eg;
+  assign rf_rel_ready = take_rf;
+
+  // Entry RAM
+  wire [FT_W-1:0] entry_rdata;
+  wire [REF_COUNT_W-1:0] entry_count = entry_rdata[FT_COUNT_LSB+:REF_COUNT_W];
+  wire rmw_free = rmw_busy && (entry_count <= rmw_sub);
+  wire rmw_write = rmw_busy && !rmw_free;
+
+  wire [FT_W-1:0] ref_entry;
+  assign ref_entry[FT_TAIL_LSB+:CELL_W] = ref_tail;
+  assign ref_entry[FT_NCELLS_LSB+:FRAME_CELLS_W] = ref_ncells;
+  assign ref_entry[FT_CLASS_LSB+:CLASS_W] = ref_class;
+  assign ref_entry[FT_COUNT_LSB+:REF_COUNT_W] = ref_count;
+
+  wire [FT_W-1:0] rmw_entry = {entry_count - rmw_sub, entry_rdata[FT_COUNT_LSB-1:0]};
+
+  wire ram_en = ref_write || take_eg || take_rf || rmw_write;
+  wire ram_we = ref_write || rmw_write;
+  wire [CELL_W-1:0] ram_addr = rmw_busy ? rmw_head : ref_write ? ref_head :
+      rel_data[REL_HEAD_LSB+:CELL_W];
+  wire [FT_W-1:0] ram_wdata = rmw_busy ? rmw_entry : ref_entry;
+
+  als_ram_sp #(
+      .DEPTH (CELLS),
+      .WIDTH (FT_W),
+      .ADDR_W(CELL_W)
+  ) u_entries (
+      .clk  (clk),
+      .en   (ram_en),
+      .we   (ram_we),
+      .addr (ram_addr),
+      .wdata(ram_wdata),
+      .rdata(entry_rdata)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rmw_busy <= 1'b0;
+      rmw_head <= {CELL_W{1'b0}};
+      rmw_sub <= {REF_COUNT_W{1'b0}};
+      rel_prefer_eg <= 1'b0;
+    end else begin
+      rmw_busy <= take_eg || take_rf;
+      if (take_eg || take_rf) begin
+        rmw_head <= rel_data[REL_HEAD_LSB+:CELL_W];
+        rmw_sub <= rel_data[REL_COUNT_LSB+:REF_COUNT_W];
+        rel_prefer_eg <= !take_eg;
+      end
+    end
+  end
+
+  // Freed frames to the allocator
+  assign rel_free_valid = ref_free || rmw_free;
+  assign rel_free_head = rmw_busy ? rmw_head : ref_head;
+  assign rel_free_tail = rmw_busy ? entry_rdata[FT_TAIL_LSB+:CELL_W] : ref_tail;
+  assign rel_free_n = rmw_busy ? entry_rdata[FT_NCELLS_LSB+:FRAME_CELLS_W] : ref_ncells;
+  assign rel_free_class = rmw_busy ? entry_rdata[FT_CLASS_LSB+:CLASS_W] : ref_class;
+
+endmodule
