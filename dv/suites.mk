@@ -34,3 +34,15 @@ test-port:
 	$(RUN) --top tb_port --module test_port --pythonpath dv/unit/port \
 	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
 	  --build $(BUILD)/$(SIM)/port
+
+TEST_SUITES += test-bm
+test-bm:
+	$(RUN) --top als_bm --module test_bm --pythonpath dv/unit/bm \
+	  -f $(RTL)/bufsys/bufsys.f --source dv/checkers/als_bm_checker.sv \
+	  --build $(BUILD)/$(SIM)/bm
+
+TEST_SUITES += test-ingress
+test-ingress:
+	$(RUN) --top als_bufsys --module test_ingress --pythonpath dv/unit/ingress \
+	  -f $(RTL)/bufsys/bufsys.f --source dv/checkers/als_bm_checker.sv \
+	  --source dv/checkers/als_ingress_checker.sv --build $(BUILD)/$(SIM)/ingress

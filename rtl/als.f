@@ -1,8 +1,52 @@
 +incdir+include
++incdir+bufsys
 common/als_ram_sp.v
 common/als_ram_1r1w.v
 common/als_sync_bit.v
 common/als_sync_pulse.v
 common/als_rst_sync.v
 common/als_clk_gate.v
+port/als_afifo_ctl.v
+port/als_afifo.v
+port/als_mac_crc.v
+port/als_mac_rx_pack.v
+port/als_mac_rx_1g.v
+port/als_mac_rx_10g.v
+port/als_mac_tx_edit.v
+port/als_mac_tx_1g.v
+port/als_mac_tx_10g.v
+port/als_port_time.v
+port/als_port_1g.v
+port/als_port_10g.v
+bufsys/als_bm_arb.v
+bufsys/als_bm_alloc.v
+bufsys/als_bm_ftab.v
+bufsys/als_bm.v
+bufsys/als_ingress.v
+bufsys/als_bufsys.v
+cls/als_cls_arb.v
+cls/als_cls_time.v
+cls/als_cls_hash.v
+cls/als_cls_flow.v
+cls/als_cls.v
+fwd/als_fwd_fifo.v
+fwd/als_rfilt_arb.v
+fwd/als_rfilt_qfull.v
+fwd/als_rfilt_evq.v
+fwd/als_rfilt_judge.v
+fwd/als_rfilt.v
+fwd/als_qm_free.v
+fwd/als_qm.v
+fwd/als_fwd.v
+timing/als_tbase.v
+timing/als_sched.v
+timing/als_egress_port.v
+timing/als_egress.v
+timing/als_timing.v
+regs/als_regs_evfifo.v
+regs/als_regs_cbank.v
+regs/als_regs_cnt.v
+regs/als_regs_elog.v
+regs/als_regs.v
+regs/als_host.v
 als_top.v

@@ -274,7 +274,6 @@ module als_top (
 
   // Time base
   wire [TIME_W-1:0] tb_local;
-  wire [TIME_W-1:0] tb_cluster;
   wire [TIME_W-1:0] tb_offset;
   wire [TIME_W-1:0] tb_cycle_start;
   wire [FULL_NS_W-1:0] tb_cluster_ns;
@@ -659,7 +658,7 @@ module als_top (
       .cfg_tb_corr_valid   (cfg_tb_corr_valid),
       .cfg_tb_corr_offset  (cfg_tb_corr_offset),
       .tb_local            (tb_local),
-      .tb_cluster          (tb_cluster),
+      .tb_cluster          (),
       .tb_offset           (tb_offset),
       .tb_cycle_start      (tb_cycle_start),
       .tb_cluster_ns       (tb_cluster_ns),

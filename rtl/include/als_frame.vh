@@ -47,6 +47,8 @@ localparam KEY_BYTES = 24;
 
 // Receive FIFO beat, MAC to core. Each frame is one header beat
 // (RXB_HDR set, data = start-of-frame local time) and its data beats.
+// NB is the number of valid bytes modulo 8 (0 means eight); only the
+// last beat of a frame may be partial. TXB_NB follows the same rule.
 localparam RXB_W = 72;
 localparam RXB_DATA_LSB = 0;
 localparam RXB_DATA_W = 64;
