@@ -1,0 +1,574 @@
+"""Unit tests of the register block against the register map model."""
+
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
+
+from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, TX_CODES, counter_number, registers)
+
+CEV_W = 31
+EEV_W = 18
+CEV_STREAMS = 25
+LOOKUP, COMMIT0, COMMIT1 = 11, 12, 13
+EGRESS_FIRST = 14
+TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "tim"}
+
+
+def cev(code, index, value):
+    return code | (index << 5) | (value << 15)
+
+
+class Tb:
+    def __init__(self, dut):
+        self.dut = dut
+        self.axil = None
+        self.cycle = 0
+        self.owner_silent = set()
+        self.owner_tables = {}
+        self.owner_requests = []
+
+    async def start(self, init_done=7):
+        dut = self.dut
+        cocotb.start_soon(Clock(dut.clk, 2778, unit="ps").start())
+        for name in ("cev_valid", "cev_data", "eev_valid", "eev_data", "tx_late_pulse",
+                     "tx_abort_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free",
+                     "tb_cluster_ns", "tb_cycle_num", "sc_bank_active", "sc_switch_pending",
+                     "tbl_cls_done", "tbl_cls_status", "tbl_cls_rdata", "tbl_fwd_done",
+                     "tbl_fwd_status", "tbl_fwd_rdata", "tbl_tim_done", "tbl_tim_status",
+                     "tbl_tim_rdata"):
+            getattr(dut, name).value = 0
+        dut.init_done.value = 0
+        dut.rst_n.value = 0
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        cocotb.start_soon(self._count_cycles())
+        cocotb.start_soon(self._table_owners())
+        await ClockCycles(dut.clk, 5)
+        dut.rst_n.value = 1
+        dut.init_done.value = init_done
+
+    async def _count_cycles(self):
+        while True:
+            await RisingEdge(self.dut.clk)
+            self.cycle += 1
+
+    async def wait_ready(self):
+        while not int(self.dut.sys_ready.value):
+            await RisingEdge(self.dut.clk)
+
+    async def read(self, addr):
+        resp = await self.axil.read(addr, 4)
+        return int.from_bytes(resp.data, "little"), resp.resp
+
+    async def write(self, addr, value, nbytes=4, offset=0):
+        data = (value >> (8 * offset)).to_bytes(8, "little")[:nbytes]
+        resp = await self.axil.write(addr + offset, data)
+        return resp.resp
+
+    # Table owners answer like the lookup engine, commit stage and timing
+    async def _table_owners(self):
+        dut = self.dut
+        while True:
+            await RisingEdge(dut.clk)
+            if not int(dut.rst_n.value) or not int(dut.tbl_req_valid.value):
+                continue
+            target = int(dut.tbl_req_target.value)
+            req = (target, int(dut.tbl_req_op.value), int(dut.tbl_req_addr.value),
+                   int(dut.tbl_req_wdata.value))
+            self.owner_requests.append(req)
+            if target in TBL_OWNER and target not in self.owner_silent:
+                cocotb.start_soon(self._answer(TBL_OWNER[target], req))
+
+    async def _answer(self, owner, req):
+        dut = self.dut
+        target, op, addr, wdata = req
+        table = self.owner_tables.setdefault(target, {})
+        status, rdata = C["TBL_OK"], 0
+        if op == C["TBL_OP_WRITE"]:
+            table[addr] = wdata
+        elif op == C["TBL_OP_READ"]:
+            if addr in table:
+                rdata = table[addr]
+            else:
+                status = C["TBL_NOT_FOUND"]
+        elif op == C["TBL_OP_INSERT"]:
+            key = wdata & ((1 << 64) - 1)
+            if key not in table and len(table) >= 4:
+                status = C["TBL_FULL"]
+            else:
+                table[key] = wdata
+        elif op == C["TBL_OP_DELETE"]:
+            key = wdata & ((1 << 64) - 1)
+            if table.pop(key, None) is None:
+                status = C["TBL_NOT_FOUND"]
+        elif op == C["TBL_OP_SEARCH"]:
+            key = wdata & ((1 << 64) - 1)
+            if key in table:
+                rdata = table[key]
+            else:
+                status = C["TBL_NOT_FOUND"]
+        await ClockCycles(dut.clk, random.randint(1, 30))
+        getattr(dut, f"tbl_{owner}_status").value = status
+        getattr(dut, f"tbl_{owner}_rdata").value = rdata
+        getattr(dut, f"tbl_{owner}_done").value = 1
+        await RisingEdge(dut.clk)
+        getattr(dut, f"tbl_{owner}_done").value = 0
+        getattr(dut, f"tbl_{owner}_rdata").value = random.getrandbits(128)
+
+    async def table(self, target, op, addr=0, data=0, poll=True):
+        for i in range(4):
+            assert await self.write(C["REG_TBL_DATA_BASE"] + 4 * i,
+                                    (data >> (32 * i)) & 0xFFFFFFFF) == AxiResp.OKAY
+        assert await self.write(C["REG_TBL_ADDR"], addr) == AxiResp.OKAY
+        cmd = target | (op << C["TBL_CMD_OP_LSB"]) | (1 << C["TBL_CMD_GO_BIT"])
+        resp = await self.write(C["REG_TBL_CMD"], cmd)
+        assert resp == AxiResp.OKAY, "table command refused"
+        while poll:
+            status, _ = await self.read(C["REG_TBL_STATUS"])
+            if not status & 1:
+                break
+        status, _ = await self.read(C["REG_TBL_STATUS"])
+        assert status & 2, "DONE not set at the end of a command"
+        result = (status >> C["TBL_STATUS_RESULT_LSB"]) & 3
+        rdata = 0
+        for i in range(4):
+            word, _ = await self.read(C["REG_TBL_DATA_BASE"] + 4 * i)
+            rdata |= word << (32 * i)
+        return result, rdata, status
+
+    async def counter(self, n):
+        result, rdata, _ = await self.table(C["TBL_COUNTER"], C["TBL_OP_READ"], n)
+        assert result == C["TBL_OK"], f"counter {n:#x} read gave status {result}"
+        return rdata & ((1 << 48) - 1), (rdata >> C["CNT_RDATA_SUM_LSB"]) & ((1 << 48) - 1)
+
+
+def cfg_value(dut, reg):
+    width = 11 if reg.port in ("cfg_port_en", "cfg_port_es", "cfg_port_hold",
+                               "cfg_port_shuffle", "cfg_flood_mask") else 48
+    width = {"cfg_rtag_etype": 16, "cfg_pcf_etype": 16, "cfg_rsv_tt": 12, "cfg_rsv_pcf": 12,
+             "cfg_pool_rsv_pcf": 12, "cfg_pool_rsv_race": 12, "cfg_quota": 12,
+             "cfg_qlim_cells": 12, "cfg_tb_rate": 32, "cfg_icycle_len": 32, "cfg_cluster_k": 3,
+             "cfg_tb_corr_offset": 32, "cfg_seq_window": 16, "cfg_seq_resync": 8,
+             "cfg_pcf_to_host": 1, "cfg_sc_tt_en": 1, "tbl_req_addr": 16,
+             "tbl_req_wdata": 32, "cfg_switch_mac": 32}.get(reg.port, width)
+    return (int(getattr(dut, reg.port).value) >> reg.lsb) & ((1 << width) - 1)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_reset_values_and_access(dut):
+    """Every register resets to its documented value and keeps its access rule."""
+    tb = Tb(dut)
+    await tb.start()
+    regs = registers()
+    for reg in regs:
+        value, resp = await tb.read(reg.addr)
+        assert resp == AxiResp.OKAY, f"{reg.name} read answered {resp}"
+        assert value == reg.reset, f"{reg.name} reset {value:#x}, expected {reg.reset:#x}"
+        if reg.port:
+            assert cfg_value(dut, reg) == reg.reset & reg.mask, f"{reg.name} output at reset"
+
+    await tb.wait_ready()
+    shadow = {reg.addr: reg.reset for reg in regs}
+    for _ in range(2):
+        for reg in regs:
+            if reg.access == "WC" or reg.access == "W1C":
+                continue
+            value = random.getrandbits(32)
+            nbytes, offset = random.choice([(4, 0), (1, 0), (1, 1), (2, 2), (1, 3), (2, 0)])
+            resp = await tb.write(reg.addr, value, nbytes, offset)
+            assert resp == AxiResp.OKAY, f"{reg.name} write answered {resp}"
+            if reg.access == "RW":
+                lanes = sum(0xFF << (8 * (offset + k)) for k in range(nbytes))
+                shadow[reg.addr] = (shadow[reg.addr] & ~lanes | value & lanes) & reg.mask
+            got, _ = await tb.read(reg.addr)
+            assert got == shadow[reg.addr], f"{reg.name} read {got:#x}, expected {shadow[reg.addr]:#x}"
+            if reg.port and reg.access == "RW":
+                assert cfg_value(dut, reg) == shadow[reg.addr], f"{reg.name} output"
+
+    # Unmapped addresses answer SLVERR and read zero
+    for addr in (0x0014, 0x0170, 0x0220, 0x03B0, 0x0800, 0x08FC, 0xFFFC):
+        value, resp = await tb.read(addr)
+        assert resp == AxiResp.SLVERR and value == 0, f"read of {addr:#x}"
+        assert await tb.write(addr, 0xFFFFFFFF) == AxiResp.SLVERR, f"write of {addr:#x}"
+
+    # One-cycle pulses
+    seen = {"cfg_tb_corr_valid": 0, "cfg_sc_switch_req": 0}
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            for name in seen:
+                seen[name] += int(getattr(dut, name).value)
+
+    watcher = cocotb.start_soon(watch())
+    await tb.write(C["REG_TB_CORR_CTRL"], 1)
+    await tb.write(C["REG_SC_CTRL"], 1 << C["SC_CTRL_SWITCH_BIT"])
+    await ClockCycles(dut.clk, 4)
+    watcher.cancel()
+    assert seen == {"cfg_tb_corr_valid": 1, "cfg_sc_switch_req": 1}, seen
+
+    # Status inputs
+    dut.sts_free_cells.value = 0x5A5
+    dut.sts_pool_free.value = 0x1234
+    dut.sts_class_cells.value = 0x111 | (0x222 << 12) | (0x333 << 24) | (0x444 << 36)
+    dut.tb_cycle_num.value = 0xCAFEF00D
+    dut.sc_bank_active.value = 1
+    dut.sc_switch_pending.value = 1
+    await RisingEdge(dut.clk)
+    assert (await tb.read(C["REG_FREE_CELLS"]))[0] == 0x5A5
+    assert (await tb.read(C["REG_POOL_FREE"]))[0] == 0x1234
+    for c in range(4):
+        assert (await tb.read(C["REG_CLASS_CELLS_BASE"] + 4 * c))[0] == 0x111 * (c + 1)
+    assert (await tb.read(C["REG_ICYCLE_NUM"]))[0] == 0xCAFEF00D
+    assert (await tb.read(C["REG_SC_STATUS"]))[0] == 3
+    status, _ = await tb.read(C["REG_SYS_STATUS"])
+    assert status == 0x1F, f"SYS_STATUS {status:#x}"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_cluster_time_latch(dut):
+    """The high word of cluster time is the one latched by the low-word read."""
+    tb = Tb(dut)
+    await tb.start()
+    dut.tb_cluster_ns.value = 0x0000_0001_FFFF_FFF0
+    await RisingEdge(dut.clk)
+    low, _ = await tb.read(C["REG_CLUSTER_NS_LO"])
+    dut.tb_cluster_ns.value = 0x0000_0002_0000_0010
+    await ClockCycles(dut.clk, 3)
+    high, _ = await tb.read(C["REG_CLUSTER_NS_HI"])
+    assert (low, high) == (0xFFFFFFF0, 1), (hex(low), hex(high))
+    low, _ = await tb.read(C["REG_CLUSTER_NS_LO"])
+    high, _ = await tb.read(C["REG_CLUSTER_NS_HI"])
+    assert (low, high) == (0x10, 2)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_access_in_reset_and_first_cycle(dut):
+    """No channel is ready in reset; an access raised in the first cycle after reset completes."""
+    dut.s_axil_awvalid.value = 0
+    dut.s_axil_wvalid.value = 0
+    dut.s_axil_arvalid.value = 0
+    dut.s_axil_bready.value = 1
+    dut.s_axil_rready.value = 1
+    for name in ("cev_valid", "eev_valid", "tx_late_pulse", "tx_abort_pulse", "tbl_cls_done",
+                 "tbl_fwd_done", "tbl_tim_done", "tb_cluster_ns"):
+        getattr(dut, name).value = 0
+    dut.init_done.value = 7
+    dut.rst_n.value = 0
+    cocotb.start_soon(Clock(dut.clk, 2778, unit="ps").start())
+
+    # Requests held during reset are not taken
+    dut.s_axil_araddr.value = C["REG_ID"]
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_awaddr.value = C["REG_PORT_EN"]
+    dut.s_axil_wdata.value = 0x155
+    dut.s_axil_wstrb.value = 0xF
+    dut.s_axil_awvalid.value = 1
+    dut.s_axil_wvalid.value = 1
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        assert not int(dut.s_axil_arready.value) and not int(dut.s_axil_awready.value)
+        assert not int(dut.s_axil_rvalid.value) and not int(dut.s_axil_bvalid.value)
+
+    # Release, then the requests complete
+    await RisingEdge(dut.clk)
+    dut.rst_n.value = 1
+    read_done = write_done = False
+    for _ in range(8):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.s_axil_arready.value):
+            await RisingEdge(dut.clk)
+            dut.s_axil_arvalid.value = 0
+            await ReadOnly()
+        if int(dut.s_axil_rvalid.value):
+            assert int(dut.s_axil_rdata.value) == C["RST_ID"] and int(dut.s_axil_rresp.value) == 0
+            read_done = True
+        if int(dut.s_axil_awready.value):
+            await RisingEdge(dut.clk)
+            dut.s_axil_awvalid.value = 0
+            dut.s_axil_wvalid.value = 0
+            await ReadOnly()
+        if int(dut.s_axil_bvalid.value):
+            assert int(dut.s_axil_bresp.value) == 0
+            write_done = True
+        if read_done and write_done:
+            break
+    assert read_done and write_done, "access after reset did not complete"
+    await RisingEdge(dut.clk)
+    assert int(dut.cfg_port_en.value) == 0x155
+
+    # A table command before sys_ready is refused
+    await RisingEdge(dut.clk)
+    assert not int(dut.sys_ready.value)
+    axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                         reset_active_level=False)
+    resp = await axil.write(C["REG_TBL_CMD"], (C["TBL_COUNTER"] | 1 << 31).to_bytes(4, "little"))
+    assert resp.resp == AxiResp.SLVERR
+    status = int.from_bytes((await axil.read(C["REG_TBL_STATUS"], 4)).data, "little")
+    assert status == 0, f"TBL_STATUS {status:#x} after a refused command"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_table_commands(dut):
+    """Table commands reach their owner with the shadow contents and report the owner's answer."""
+    tb = Tb(dut)
+    await tb.start(init_done=0)
+    await ClockCycles(dut.clk, 1100)
+    status, _ = await tb.read(C["REG_SYS_STATUS"])
+    assert status & 3 == 2, f"counter clear should be done, sys_ready low: {status:#x}"
+    resp = await tb.write(C["REG_TBL_CMD"], C["TBL_FLOW"] | 1 << 31)
+    assert resp == AxiResp.SLVERR and not tb.owner_requests
+    dut.init_done.value = 7
+    await tb.wait_ready()
+
+    await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_TBL_DONE_BIT"])
+    expected = {}
+    for _ in range(40):
+        target = random.choice([C["TBL_FLOW"], C["TBL_SEQ"], C["TBL_SCHED"]])
+        addr = random.randrange(8)
+        if random.random() < 0.5:
+            data = random.getrandbits(128)
+            result, _, _ = await tb.table(target, C["TBL_OP_WRITE"], addr, data)
+            assert result == C["TBL_OK"]
+            expected[(target, addr)] = data
+            assert tb.owner_requests[-1] == (target, C["TBL_OP_WRITE"], addr, data)
+        else:
+            result, rdata, _ = await tb.table(target, C["TBL_OP_READ"], addr, random.getrandbits(128))
+            if (target, addr) in expected:
+                assert result == C["TBL_OK"] and rdata == expected[(target, addr)]
+            else:
+                assert result == C["TBL_NOT_FOUND"]
+        assert int(dut.irq.value), "TBL_DONE interrupt missing"
+        assert await tb.write(C["REG_IRQ_STATUS"], 1 << C["IRQ_TBL_DONE_BIT"]) == AxiResp.OKAY
+        await ClockCycles(dut.clk, 2)
+        assert not int(dut.irq.value), "interrupt still high after clearing"
+
+    # Hash insert, search, delete and a full table
+    keys = [random.getrandbits(64) for _ in range(5)]
+    for i, key in enumerate(keys):
+        result, _, _ = await tb.table(C["TBL_HASH"], C["TBL_OP_INSERT"], 0, key | (i << 64))
+        assert result == (C["TBL_OK"] if i < 4 else C["TBL_FULL"])
+    result, rdata, _ = await tb.table(C["TBL_HASH"], C["TBL_OP_SEARCH"], 0, keys[2])
+    assert result == C["TBL_OK"] and rdata == keys[2] | (2 << 64)
+    result, _, _ = await tb.table(C["TBL_HASH"], C["TBL_OP_DELETE"], 0, keys[2])
+    assert result == C["TBL_OK"]
+    result, _, _ = await tb.table(C["TBL_HASH"], C["TBL_OP_SEARCH"], 0, keys[2])
+    assert result == C["TBL_NOT_FOUND"]
+    # An insert leaves the shadow data as written
+    result, rdata, _ = await tb.table(C["TBL_HASH"], C["TBL_OP_INSERT"], 0, keys[2] | (7 << 64))
+    assert result == C["TBL_OK"] and rdata == keys[2] | (7 << 64)
+
+    # Shadow registers are refused while busy, and a silent owner times out
+    tb.owner_silent.add(C["TBL_SEQ"])
+    await tb.write(C["REG_TBL_ADDR"], 3)
+    assert await tb.write(C["REG_TBL_CMD"], C["TBL_SEQ"] | 1 << 31) == AxiResp.OKAY
+    start = tb.cycle
+    assert await tb.write(C["REG_TBL_DATA_BASE"], 0x1234) == AxiResp.SLVERR
+    assert await tb.write(C["REG_TBL_ADDR"], 4) == AxiResp.SLVERR
+    assert await tb.write(C["REG_TBL_CMD"], C["TBL_FLOW"] | 1 << 31) == AxiResp.SLVERR
+    assert (await tb.read(C["REG_TBL_ADDR"]))[0] == 3
+    while (await tb.read(C["REG_TBL_STATUS"]))[0] & 1:
+        await ClockCycles(dut.clk, 200)
+    status, _ = await tb.read(C["REG_TBL_STATUS"])
+    waited = tb.cycle - start
+    assert status == (2 | C["TBL_ERROR"] << 4 | 1 << C["TBL_STATUS_TIMEOUT_BIT"]), hex(status)
+    assert C["TBL_TIMEOUT_CYCLES"] <= waited < C["TBL_TIMEOUT_CYCLES"] + 400, waited
+    # A late answer is ignored
+    dut.tbl_fwd_done.value = 1
+    dut.tbl_fwd_status.value = 0
+    await RisingEdge(dut.clk)
+    dut.tbl_fwd_done.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert (await tb.read(C["REG_TBL_STATUS"]))[0] == status
+
+
+async def drive_streams(tb, model, cycles, hot=None):
+    """Every stream at its maximum rate: port streams every 8 cycles, the lookup and
+    commit streams and the transmit pulses as often as the document allows."""
+    dut = tb.dut
+    phase = [random.randrange(8) for _ in range(CEV_STREAMS)]
+    last_pulse = [[-100] * 10, [-100] * 10]
+    flows = 16
+    for cycle in range(cycles):
+        valid = 0
+        data = 0
+        for s in range(11):
+            if (cycle + phase[s]) % 8 == 0:
+                draw = random.random()
+                if draw < 0.2:
+                    code, index = C["CEV_RX_NOCELL"], random.randrange(4)
+                elif draw < 0.25:
+                    code, index = C["CEV_FLOW_MAXLEN"], random.randrange(flows)
+                else:
+                    code, index = random.choice(RX_CODES), s
+                value = random.randrange(60, 1533)
+                valid |= 1 << s
+                data |= cev(code, index, value) << (CEV_W * s)
+                model.event(code, index, value, code != C["CEV_FLOW_MAXLEN"])
+            e = EGRESS_FIRST + s
+            if (cycle + phase[e]) % 8 == 0:
+                code = random.choice(TX_CODES)
+                value = random.randrange(60, 1533)
+                valid |= 1 << e
+                data |= cev(code, s, value) << (CEV_W * e)
+                model.event(code, s, value, True)
+        for s, codes in ((LOOKUP, ("FLOW_WINDOW", "FLOW_POLICED", "LOOKUP_MISS")),
+                         (COMMIT0, ("FLOW_ACCEPT", "FLOW_DUP", "FLOW_STALE", "FLOW_LATE")),
+                         (COMMIT1, ("FLOW_OVERDUE", "FLOW_MAXLEN", "QUEUE_FULL", "TT_MISS"))):
+            code = C["CEV_" + random.choice(codes)]
+            if code == C["CEV_QUEUE_FULL"]:
+                index = random.randrange(44)
+            elif code in (C["CEV_LOOKUP_MISS"], C["CEV_TT_MISS"]):
+                index = random.randrange(11)
+            else:
+                index = random.randrange(flows)
+            value = random.getrandbits(16)
+            valid |= 1 << s
+            data |= cev(code, index, value) << (CEV_W * s)
+            model.event(code, index, value, False)
+        late = abort = 0
+        for p in range(10):
+            for kind in (0, 1):
+                if cycle - last_pulse[kind][p] >= 24 and random.random() < 0.1:
+                    last_pulse[kind][p] = cycle
+                    if kind == 0:
+                        late |= 1 << p
+                        model.event(C["CEV_TX_LATE"], p, 0, True)
+                    else:
+                        abort |= 1 << p
+                        model.event(C["CEV_TX_ABORT"], p, 0, True)
+        dut.cev_valid.value = valid
+        dut.cev_data.value = data
+        dut.tx_late_pulse.value = late
+        dut.tx_abort_pulse.value = abort
+        await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    dut.tx_late_pulse.value = 0
+    dut.tx_abort_pulse.value = 0
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_counters_full_rate(dut):
+    """Counters match the model with every stream at full rate, and reads are exact
+    against concurrent increments."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    model = CounterModel()
+    driver = cocotb.start_soon(drive_streams(tb, model, 3000))
+
+    # Reads during the load see every event before the command and none after it
+    hot = counter_number(C["CEV_FLOW_ACCEPT"], 3)
+    reads = 0
+    while not driver.done():
+        before = model.count.get(hot, 0)
+        count, _ = await tb.counter(hot)
+        after = model.count.get(hot, 0)
+        assert before <= count <= after, f"concurrent read {count} outside [{before}, {after}]"
+        reads += 1
+    assert reads > 5
+    await ClockCycles(dut.clk, 20)
+
+    lost, _ = await tb.read(C["REG_CNT_LOST"])
+    assert lost == 0, f"{lost} counter events lost"
+    numbers = set(model.count)
+    for code in range(22):
+        numbers.add(counter_number(code, 10))
+    for n in sorted(numbers):
+        count, total = await tb.counter(n)
+        exp_count, exp_sum = model.expect(n)
+        assert (count, total) == (exp_count, exp_sum), \
+            f"counter {n:#x}: ({count}, {total}) expected ({exp_count}, {exp_sum})"
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"]) == 0
+
+    # Write, then count on top
+    n = counter_number(C["CEV_RX_OK"], 7)
+    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, 5 | (1000 << 64))
+    assert result == C["TBL_OK"]
+    assert await tb.counter(n) == (5, 1000)
+    dut.cev_valid.value = 1 << 7
+    dut.cev_data.value = cev(C["CEV_RX_OK"], 7, 64) << (CEV_W * 7)
+    await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 8)
+    assert await tb.counter(n) == (6, 1064)
+
+    # Unknown counter numbers end with TBL_ERROR
+    for bad in (counter_number(22, 0), counter_number(C["CEV_RX_OK"], 16), 0x8000):
+        result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], bad)
+        assert result == C["TBL_ERROR"], hex(bad)
+
+    # An event outside the counter table is lost and counted
+    await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_CNT_LOST_BIT"])
+    dut.cev_valid.value = (1 << 2) | (1 << LOOKUP)
+    dut.cev_data.value = (cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * 2)) | \
+        (cev(C["CEV_RX_OK"], 1, 0) << (CEV_W * LOOKUP))
+    await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 2
+    assert int(dut.irq.value)
+    await tb.write(C["REG_CNT_LOST"], 0)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_error_log(dut):
+    """Entries come out in order with their time; overflow is counted and interrupts."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    await tb.write(C["REG_IRQ_ENABLE"], (1 << C["IRQ_ELOG_BIT"]) | (1 << C["IRQ_ELOG_OVF_BIT"]))
+    sent = []
+    for i in range(40):
+        stream = i % 2
+        code, port, flow = random.randrange(1, 8), random.randrange(11), random.randrange(1024)
+        dut.tb_cluster_ns.value = 1_000_000 + 10 * i
+        dut.eev_valid.value = 1 << stream
+        dut.eev_data.value = (code | port << 4 | flow << 8) << (EEV_W * stream)
+        sent.append((code, port, flow))
+        await RisingEdge(dut.clk)
+        dut.eev_valid.value = 0
+        await RisingEdge(dut.clk)
+    dut.tx_late_pulse.value = 1 << 6
+    await RisingEdge(dut.clk)
+    dut.tx_late_pulse.value = 0
+    await ClockCycles(dut.clk, 4)
+
+    assert (await tb.read(C["REG_ELOG_STATUS"]))[0] == 32
+    assert (await tb.read(C["REG_ELOG_OVERFLOW"]))[0] == 9
+    irq_status, _ = await tb.read(C["REG_IRQ_STATUS"])
+    assert irq_status & 3 == 3 and int(dut.irq.value)
+    last_time = 0
+    for i in range(32):
+        info, _ = await tb.read(C["REG_ELOG_INFO"])
+        time_lo, _ = await tb.read(C["REG_ELOG_TIME_LO"])
+        time_hi, _ = await tb.read(C["REG_ELOG_TIME_HI"])
+        code, port, flow = sent[i]
+        assert info == (1 << 31) | code | port << 4 | flow << 8, f"entry {i}: {info:#x}"
+        time = time_lo | time_hi << 32
+        assert 1_000_000 + 10 * i <= time <= 1_000_000 + 10 * i + 10 and time >= last_time
+        last_time = time
+        await tb.write(C["REG_ELOG_POP"], 0)
+    assert (await tb.read(C["REG_ELOG_STATUS"]))[0] == 0
+    assert (await tb.read(C["REG_ELOG_INFO"]))[0] == 0
+
+    # A late launch after the log drained
+    dut.tx_late_pulse.value = 1 << 9
+    await RisingEdge(dut.clk)
+    dut.tx_late_pulse.value = 0
+    await ClockCycles(dut.clk, 4)
+    info, _ = await tb.read(C["REG_ELOG_INFO"])
+    assert info == (1 << 31) | C["EEV_LATE_LAUNCH"] | 9 << 4, hex(info)
+
+    await tb.write(C["REG_IRQ_STATUS"], 3)
+    await ClockCycles(dut.clk, 2)
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & 3 == 0 and not int(dut.irq.value)
+    await tb.write(C["REG_ELOG_OVERFLOW"], 0)
+    assert (await tb.read(C["REG_ELOG_OVERFLOW"]))[0] == 0
