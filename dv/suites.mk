@@ -46,3 +46,15 @@ test-ingress:
 	$(RUN) --top als_bufsys --module test_ingress --pythonpath dv/unit/ingress \
 	  -f $(RTL)/bufsys/bufsys.f --source dv/checkers/als_bm_checker.sv \
 	  --source dv/checkers/als_ingress_checker.sv --build $(BUILD)/$(SIM)/ingress
+
+TEST_SUITES += test-regs
+test-regs:
+	$(RUN) --top als_regs --module test_regs --pythonpath dv/unit/regs \
+	  -f $(RTL)/regs/regs.f --source dv/checkers/als_regs_checker.sv \
+	  --build $(BUILD)/$(SIM)/regs
+
+TEST_SUITES += test-host
+test-host:
+	$(RUN) --top als_host --module test_host --pythonpath dv/unit/regs \
+	  -f $(RTL)/regs/regs.f --source dv/checkers/als_host_checker.sv \
+	  --build $(BUILD)/$(SIM)/host
