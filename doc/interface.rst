@@ -1,0 +1,1310 @@
+Interface specification
+=======================
+
+Alshain-TTS is a ten-port time-triggered Ethernet switch with a host port.
+Ports 0 to 7 are 1 Gb/s GMII ports, ports 8 and 9 are 10 Gb/s XGMII
+uplinks and port 10 is a 64-bit AXI4-Stream host port in the core clock.
+Tables, status and counters sit behind a 32-bit AXI4-Lite slave. This page
+gives everything that can be seen at those pins, and it is the reference
+for the testbench and its transaction-level model. Where a unit page under
+``doc/units`` gives more detail, the two agree, and a difference is a bug
+in one of them.
+
+The synchronization unit is not built yet. Its frames, parameters and
+protocol rules are fixed below, and its registers are the one gap in the
+register map (marked there).
+
+Clocks and resets
+-----------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Clock
+     - Frequency
+     - Reset (active low, asynchronous)
+     - Used by
+   * - ``clk``
+     - 360 MHz
+     - ``rst_n``
+     - core, AXI4-Lite, host AXI4-Stream
+   * - ``gmii<p>_rx_clk``, ``gmii<p>_tx_clk``
+     - 125 MHz
+     - ``gmii<p>_rx_rst_n``, ``gmii<p>_tx_rst_n``
+     - GMII port p (0 to 7), one per direction
+   * - ``xgmii<p>_rx_clk``, ``xgmii<p>_tx_clk``
+     - 156.25 MHz
+     - ``xgmii<p>_rx_rst_n``, ``xgmii<p>_tx_rst_n``
+     - XGMII port p (8, 9), one per direction
+
+The clocks are unrelated. Each reset may be asserted and released at any
+time with respect to its clock, because the block synchronizes its
+release.
+
+Top-level ports
+---------------
+
+GMII ports 0 to 7
+~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``gmii<p>_rxd``
+     - in
+     - 8
+     - receive data, sampled on the rising edge of ``gmii<p>_rx_clk``
+   * - ``gmii<p>_rx_dv``
+     - in
+     - 1
+     - receive data valid, high from the first preamble byte to the last
+       FCS byte
+   * - ``gmii<p>_rx_er``
+     - in
+     - 1
+     - receive error; with ``rx_dv`` it marks the frame bad
+   * - ``gmii<p>_txd``
+     - out
+     - 8
+     - transmit data, driven on the rising edge of ``gmii<p>_tx_clk``
+   * - ``gmii<p>_tx_en``
+     - out
+     - 1
+     - transmit enable, preamble to FCS
+   * - ``gmii<p>_tx_er``
+     - out
+     - 1
+     - high on the last byte of a frame that was cut
+
+XGMII ports 8 and 9
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``xgmii<p>_rxd``, ``xgmii<p>_rxc``
+     - in
+     - 64, 8
+     - eight lanes, lane i in ``rxd[8i+7:8i]`` with control flag
+       ``rxc[i]``, sampled on the rising edge of ``xgmii<p>_rx_clk``
+   * - ``xgmii<p>_txd``, ``xgmii<p>_txc``
+     - out
+     - 64, 8
+     - the same for transmit on ``xgmii<p>_tx_clk``
+
+A received frame starts with the start character in lane 0 or lane 4. A
+transmitted frame always starts in lane 0. Idle is 0x07 with its control
+flag, start 0xFB, terminate 0xFD and error 0xFE.
+
+Host AXI4-Stream
+~~~~~~~~~~~~~~~~
+
+Both directions are in the core clock, 64 bits wide, frame byte k at
+``tdata[8k+7:8k]``. Every beat but the last has ``tkeep`` all ones, and the
+last keeps bytes 0 to n-1. The frames carry no FCS.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axis_tdata``, ``s_axis_tkeep``
+     - in
+     - 64, 8
+     - frame from the host
+   * - ``s_axis_tvalid``, ``s_axis_tready``, ``s_axis_tlast``
+     - in, out, in
+     - 1
+     - handshake and end of frame
+   * - ``s_axis_tuser[10:0]``
+     - in
+     - 11
+     - egress port mask of a directed frame, sampled on the first beat
+   * - ``s_axis_tuser[11]``
+     - in
+     - 1
+     - directed: skip the lookup and send to the mask as best effort, or
+       as a PCF when the EtherType is the PCF EtherType
+   * - ``m_axis_tdata``, ``m_axis_tkeep``
+     - out
+     - 64, 8
+     - frame to the host
+   * - ``m_axis_tvalid``, ``m_axis_tready``, ``m_axis_tlast``
+     - out, in, out
+     - 1
+     - handshake and end of frame
+   * - ``m_axis_tuser[3:0]``
+     - out
+     - 4
+     - ingress port of the frame, on every beat
+   * - ``m_axis_tuser[5:4]``
+     - out
+     - 2
+     - delivery reason: 0 table, 1 local (addressed to the switch), 2 PCF
+       copy, 3 diagnostic
+   * - ``m_axis_tuser[15:6]``
+     - out
+     - 10
+     - zero
+
+``s_axis_tready`` is low in reset, until ``sys_ready``, in the cycle in
+which a header beat is formed and while the host ingress is full. A host
+that holds ``m_axis_tready`` low stops only port 10 of egress.
+
+AXI4-Lite slave and interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``s_axil_awaddr``, ``s_axil_awprot``, ``s_axil_awvalid``, ``s_axil_awready``
+     - in, in, in, out
+     - 16, 3, 1, 1
+     - write address (byte address, word aligned); prot ignored
+   * - ``s_axil_wdata``, ``s_axil_wstrb``, ``s_axil_wvalid``, ``s_axil_wready``
+     - in, in, in, out
+     - 32, 4, 1, 1
+     - write data with byte lanes
+   * - ``s_axil_bresp``, ``s_axil_bvalid``, ``s_axil_bready``
+     - out, out, in
+     - 2, 1, 1
+     - OKAY (0) or SLVERR (2)
+   * - ``s_axil_araddr``, ``s_axil_arprot``, ``s_axil_arvalid``, ``s_axil_arready``
+     - in, in, in, out
+     - 16, 3, 1, 1
+     - read address
+   * - ``s_axil_rdata``, ``s_axil_rresp``, ``s_axil_rvalid``, ``s_axil_rready``
+     - out, out, out, in
+     - 32, 2, 1, 1
+     - read data and response
+   * - ``irq``
+     - out
+     - 1
+     - high while any bit is set in both IRQ_STATUS and IRQ_ENABLE
+
+The slave handles one write and one read at a time. A write is taken when
+``awvalid`` and ``wvalid`` are both high and answered two cycles after the
+address, and a read is answered two cycles after its address.
+
+Frames
+------
+
+Frames on the network ports are Ethernet frames of 64 to 1,536 bytes from
+the first destination byte to the end of the FCS. Frames are stored
+without FCS, so a stored frame is 60 to 1,532 bytes, and every length in
+the registers, tables and counters is a stored length unless it says
+otherwise. A longer frame is a giant and a shorter one a runt. Multi-byte
+fields are big-endian on the wire, and the switch writes a fresh FCS on
+every frame it sends. Byte offsets below count from the first destination
+byte.
+
+Untagged and VLAN-tagged frames
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Untagged
+     - VLAN-tagged
+   * - 0 to 5
+     - destination MAC
+     - destination MAC
+   * - 6 to 11
+     - source MAC
+     - source MAC
+   * - 12 to 13
+     - EtherType (or redundancy tag)
+     - 0x8100
+   * - 14 to 15
+     - payload
+     - TCI, VLAN ID in bits 11:0
+   * - 16 to 17
+     - payload
+     - EtherType (or redundancy tag)
+
+A frame without a VLAN tag has VLAN ID 0 for the lookup.
+
+Redundancy tag
+~~~~~~~~~~~~~~
+
+Critical (TT) frames carry our redundancy tag right after the source MAC,
+or after the VLAN tag when there is one. Its EtherType is the register
+RTAG_ETYPE (0x88B5 after reset). The inner EtherType follows the tag.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tag bytes
+     - Field
+     - Content
+   * - 0 to 1
+     - TPID
+     - RTAG_ETYPE
+   * - 2 to 3
+     - CTRL
+     - bit 15 copy kind (0 original, 1 clone), bits 14:8 zero, bits 7:0
+       source period
+   * - 4 to 5
+     - SEQ
+     - sequence number of the flow, modulo 2^16
+   * - 6 to 7
+     - EtherType
+     - inner EtherType
+
+The source period is the low 8 bits of the number of the integration
+cycle that begins the TT period in which the source sent the frame. A
+sender keeps the source period and the sequence number of a frame in both
+its copies. The switch rewrites only the copy kind on transmit: race
+copies leave as clones, TT dispatch and release copies as originals, and
+every other frame leaves as it came.
+
+For example, a flow with a period of 4 integration cycles that sends
+sequence number 0x1234 in integration cycle 0x1_0206 puts source period
+0x04 (cycle 0x1_0204 begins the period) and SEQ 0x1234 in both copies,
+with CTRL 0x0004 in the original and 0x8004 in the clone.
+
+Protocol control frame
+~~~~~~~~~~~~~~~~~~~~~~
+
+A PCF is untagged and has the EtherType PCF_ETYPE (0x88B6 after reset). It
+is 64 bytes on the wire (60 stored).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+     - Content
+   * - 12 to 13
+     - EtherType
+     - PCF_ETYPE
+   * - 14 to 17
+     - integration cycle
+     - number of the integration cycle the frame belongs to
+   * - 18 to 21
+     - membership
+     - bit i set for master i (0 to 15); bits 31:16 zero
+   * - 22
+     - priority
+     - synchronization priority of the sender
+   * - 23
+     - domain
+     - synchronization domain
+   * - 24
+     - type
+     - 1 coldstart, 2 coldstart acknowledge, 3 integration; others
+       invalid
+   * - 25
+     - sender
+     - master number 0 to 15, or the switch's own number for a
+       compressed frame
+   * - 26 to 27
+     - reserved
+     - zero
+   * - 28 to 35
+     - transparent clock
+     - residence time accumulated so far, a 64-bit two's-complement value
+       of ns in bits 63:16 and a 16-bit fraction in bits 15:0
+   * - 36 to 59
+     - padding
+     - zero
+
+The switch keeps the transparent clock exact at port resolution. The
+ingress subtracts the local time of the frame's start, as stamped by the
+receive MAC, from the field before the frame is stored, and the transmit
+MAC adds the local time of the frame's start on the wire. Both are modulo
+2^64. Local time is never stepped, so a PCF that is stored across an
+offset correction still records its true residence. The time in the field
+counts from the first preamble byte at the receive pins to the first
+preamble byte at the transmit pins.
+
+Time
+----
+
+Local time is 48 bits of ns with a 16-bit fraction. It starts at zero at
+core reset, advances by TB_RATE ns every core cycle and is never stepped.
+Cluster time is local time plus an offset. Timestamps and the transparent
+clock use local time, and launch times, receive windows and integration
+cycles use cluster time.
+
+An offset step written to TB_CORR and applied with TB_CORR_CTRL is armed
+at the next integration cycle start and takes effect at the correction
+point, half an integration cycle later in cluster time. The cluster
+offset therefore changes at most once per integration cycle. Integration
+cycle n begins at cluster time n x ICYCLE_LEN ns. While TT is enabled a
+step must be smaller than a quarter of an integration cycle, and launches
+and window edges are kept further than the largest step from the
+correction point. The effect of a step on each timed action is given in
+the timing unit page.
+
+Timing parameters
+-----------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 22 52
+
+   * - Parameter
+     - Range
+     - Where it is set and what it means
+   * - integration cycle
+     - 4,096 ns to 2^32 - 1 ns, 1 ms after reset
+     - ICYCLE_LEN; changed only while TT is disabled
+   * - cluster cycle
+     - 2^K integration cycles, K = 0 to 7
+     - CLUSTER_K; the schedule repeats every cluster cycle
+   * - TT period
+     - 2^k integration cycles, k = 0 to 7
+     - flow entry ``FE_PERIOD_LOG2`` and schedule entry ``PLOG2``, which
+       must agree; a period begins at every cycle number whose low k bits
+       are zero
+   * - receive window
+     - start and end in ns from the start of the period, 32 bits each
+     - flow entry; an original outside is dropped; a window with end below
+       start wraps through the period end
+   * - dispatch lag
+     - 0 or 1 period
+     - flow entry ``FE_LAG``; a frame is due in its source period plus
+       the lag
+   * - dispatch and release entries
+     - 2,048 and 1,024 per bank
+     - schedule; launch at (c x 2^K + index) x ICYCLE_LEN + offset ns
+   * - schedule lead
+     - 128 core cycles
+     - an event leaves this long before its launch time
+   * - launch spacing
+     - at least 24 core cycles per port
+     - between two launches of one port
+   * - guard band
+     - 512 ns plus the frame's wire time
+     - a frame other than TT starts only if it ends before the next
+       protected launch when started no earlier than 512 ns from now
+   * - launch accuracy
+     - within one port cycle
+     - target, measured by the port and top-level tests
+   * - sequence window W
+     - 1 to 32,767, 16 after reset
+     - SEQ_WINDOW
+   * - resynchronization
+     - 1 to 255 integration cycles, 8 after reset, 0 off
+     - SEQ_RESYNC; must exceed the longest flow period in integration
+       cycles
+   * - acceptance window
+     - not fixed yet
+     - synchronization unit (not built); twice the maximum transmission
+       delay plus the compression delay, around the scheduled receive
+       point; a PCF whose permanence point falls outside is excluded and
+       counted
+   * - maximum transmission delay
+     - not fixed yet
+     - synchronization unit (not built); the permanence point of a PCF is
+       its receive time plus this delay minus its transparent clock
+   * - permanence
+     - not fixed yet
+     - a PCF is held until its age, transparent clock included, reaches the
+       maximum transmission delay
+
+Forwarding
+----------
+
+Class and masks
+~~~~~~~~~~~~~~~
+
+The lookup key is the destination MAC and VLAN ID. The rules apply in this
+order.
+
+1. A frame whose EtherType (after the VLAN and redundancy tags) equals
+   PCF_ETYPE is a PCF. It goes to the mask of its hash entry, or to no
+   port on a miss (PCFs are never flooded), and to the host with reason
+   PCF when HOST_CTRL.PCF_TO_HOST is set.
+2. A frame addressed to SWITCH_MAC goes to the host only, as best effort
+   with reason local.
+3. A hash hit gives the class and mask of the entry. A TT entry with a
+   flow takes its masks from the flow entry of the frame's bank.
+4. A miss floods as best effort to FLOOD_MASK of the ingress port, which
+   never includes that port, and counts LOOKUP_MISS.
+
+Disabled ports are removed from every mask. Frames received on a disabled
+port are dropped at their start and counted RX_DISABLED.
+
+Copies
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Class
+     - Copies
+   * - PCF
+     - one in the PCF queue of each port in the mask
+   * - RC, BE
+     - one in the RC or BE queue of each port in the mask
+   * - TT
+     - the TT mask: held in one of the flow's two hold slots and sent by
+       the port's dispatch entry, or by its release entry on an
+       end-system port with hold; the race mask (switch-facing ports
+       only): a race copy at once; end-system ports without hold: a race
+       copy at once when admitted, otherwise the dispatch
+   * - host copies
+     - in the host's queue of the frame's class
+
+Egress takes classes in the order PCF, TT, race, RC, BE. A TT frame
+leaves within one port cycle of its launch time. Every other frame is
+picked only when it passes the guard. On a port in timely-block mode the
+guard also protects the PCF dispatch window. In shuffling mode a PCF that
+meets a frame in transmission waits for it. The transparent clock records
+the wait in both modes.
+
+Redundancy filter
+~~~~~~~~~~~~~~~~~
+
+The window, the hold slots and the events follow these rules, checked
+at commit in commit order. L is the last accepted sequence number of the
+flow and d = (S - L) mod 2^16 for a copy with number S.
+
+* The first copy after reset or a resynchronization is accepted.
+* d = 0 is a duplicate and 1 <= d <= W is accepted. Any other d is stale.
+* The due period of an accepted copy is its source period plus the lag,
+  where the source period is the latest period not after the commit's
+  period whose low 8 bits equal the tag's source period. A copy whose due
+  period has passed, whose due period's dispatch has been handled, or
+  whose due period is already held is late. A duplicate, stale or late
+  copy is dropped, counted and leaves the window as it was.
+* An accepted TT frame takes a free hold slot or one whose due period has
+  passed. A slot that is given up with ports still pending counts its
+  frame overdue.
+* A race copy to an end-system port without hold is made only when the
+  flow's other slot does not still owe that port an older frame, and no
+  launch request for that port was decided in the last 255 core cycles.
+  An older frame is therefore never overtaken there, neither while it
+  waits for its dispatch nor between its dispatch and its launch.
+* A dispatch or release event takes only the slot whose due period
+  matches the event's period. A dispatch of a pending port sends the
+  frame, a dispatch without a matching slot counts a miss, and a release
+  sends the frame and marks the port served, so the dispatch that
+  follows sends nothing and counts nothing.
+* A flow that accepts nothing for SEQ_RESYNC integration cycles
+  resynchronizes on its next copy.
+
+An accepted frame is therefore delivered at most once and in sequence
+order on every port between resynchronizations, including across the
+wrap from 65,535 to 0. With W = 4 and L = 65,534, the numbers 65,535, 0,
+1 and 2 are accepted, and a clone of 65,535 that arrives after the
+original of 0 is stale.
+
+Admission
+~~~~~~~~~
+
+Every queue copy is admitted at commit against the exact state of the
+queues. A copy is refused, and counted QUEUE_FULL for its queue, when the
+cells held by its queue plus the frame's cells would exceed the queue's
+QLIM, or when the entry pool has no room for its class. PCF and race
+copies can use the pool reserves POOL_RSV_PCF and POOL_RSV_RACE, and RC
+and BE copies cannot. A refused copy never holds a reference, so no
+refusal can leak a frame. A stalled host or a port in transmit reset fills
+only its own queues up to their limits, and queued frames of a port in
+transmit reset are held and sent when it runs again.
+
+Register map
+------------
+
+Every register is 32 bits at a word-aligned byte address. Writes take
+effect per byte lane. Bits not listed read as zero and ignore writes. An
+address not listed answers SLVERR and reads zero. A write to a read-only
+register is ignored and answered OKAY. RW is read and write, RO read only,
+W1C write one to clear, WO write only (reads zero), WC cleared by any
+write. Reset values are hexadecimal.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 46 8 18
+
+   * - Offset
+     - Name
+     - Fields
+     - Access
+     - Reset
+   * - 0x000
+     - ID
+     - 31:0 block identifier
+     - RO
+     - 414C5301
+   * - 0x004
+     - SYS_STATUS
+     - 0 READY, 1 CNT_CLEAR, 4:2 INIT (lookup, commit, timing)
+     - RO
+     - 0
+   * - 0x008
+     - IRQ_STATUS
+     - 0 ELOG, 1 ELOG_OVF, 2 TBL_DONE, 3 CNT_LOST
+     - W1C
+     - 0
+   * - 0x00C
+     - IRQ_ENABLE
+     - 3:0 one enable per IRQ_STATUS bit
+     - RW
+     - 0
+   * - 0x010
+     - CNT_LOST
+     - 31:0 counter events lost, saturating
+     - RO, WC
+     - 0
+   * - 0x100
+     - PORT_EN
+     - 10:0 port enabled
+     - RW
+     - 7FF
+   * - 0x104
+     - PORT_ES
+     - 10:0 port faces an end system
+     - RW
+     - 0
+   * - 0x108
+     - PORT_HOLD
+     - 10:0 hold and release on an end-system port
+     - RW
+     - 0
+   * - 0x10C
+     - PORT_SHUFFLE
+     - 10:0 1 shuffling, 0 timely block
+     - RW
+     - 0
+   * - 0x110
+     - HOST_CTRL
+     - 0 PCF_TO_HOST
+     - RW
+     - 0
+   * - 0x140 + 4p
+     - FLOOD_MASK(p), p = 0 to 10
+     - 10:0 egress mask of a miss from port p; bit p is ignored
+     - RW
+     - 3FF without bit p
+   * - 0x180
+     - SWITCH_MAC_LO
+     - 31:0 switch MAC bits 31:0
+     - RW
+     - 0
+   * - 0x184
+     - SWITCH_MAC_HI
+     - 15:0 switch MAC bits 47:32 (bits 47:40 are the first byte on the
+       wire)
+     - RW
+     - 200
+   * - 0x188
+     - RTAG_ETYPE
+     - 15:0 redundancy tag EtherType
+     - RW
+     - 88B5
+   * - 0x18C
+     - PCF_ETYPE
+     - 15:0 PCF EtherType
+     - RW
+     - 88B6
+   * - 0x200 + 4c
+     - QUOTA(c), c = BE, RC, TT, PCF
+     - 11:0 cells the class may hold
+     - RW
+     - 400, 400, 400, 100
+   * - 0x210
+     - RSV_TT
+     - 11:0 cells kept for TT
+     - RW
+     - 100
+   * - 0x214
+     - RSV_PCF
+     - 11:0 cells kept for PCF
+     - RW
+     - 40
+   * - 0x218
+     - POOL_RSV_PCF
+     - 11:0 queue entries kept for PCF copies
+     - RW
+     - 100
+   * - 0x21C
+     - POOL_RSV_RACE
+     - 11:0 queue entries kept for race copies
+     - RW
+     - 200
+   * - 0x300 + 4q
+     - QLIM(q), q = port x 4 + queue (0 PCF, 1 race, 2 RC, 3 BE)
+     - 11:0 cells the copies in queue q may hold
+     - RW
+     - 10, 40, 80, 80 by queue type
+   * - 0x400
+     - TB_RATE_LO
+     - 31:0 rate fraction, ns per core cycle
+     - RW
+     - C71C71C7
+   * - 0x404
+     - TB_RATE_HI
+     - 7:0 rate whole ns
+     - RW
+     - 2
+   * - 0x408
+     - ICYCLE_LEN
+     - 31:0 integration cycle in ns
+     - RW
+     - F4240
+   * - 0x40C
+     - CLUSTER_K
+     - 2:0 K
+     - RW
+     - 0
+   * - 0x410
+     - TB_CORR_LO
+     - 31:0 offset step bits 31:0 (ns 15:0 and fraction)
+     - RW
+     - 0
+   * - 0x414
+     - TB_CORR_HI
+     - 31:0 offset step bits 63:32, two's complement
+     - RW
+     - 0
+   * - 0x418
+     - TB_CORR_CTRL
+     - 0 APPLY: writing 1 requests the step
+     - WO
+     - 0
+   * - 0x420
+     - SC_CTRL
+     - 0 TT_EN, 1 SWITCH (writing 1 requests a bank switch, reads 0)
+     - RW
+     - 0
+   * - 0x424
+     - SC_STATUS
+     - 0 BANK active, 1 PENDING switch
+     - RO
+     - 0
+   * - 0x430
+     - SEQ_WINDOW
+     - 15:0 sequence window W
+     - RW
+     - 10
+   * - 0x434
+     - SEQ_RESYNC
+     - 7:0 integration cycles before a flow resynchronizes, 0 never
+     - RW
+     - 8
+   * - 0x500
+     - FREE_CELLS
+     - 11:0 free buffer cells
+     - RO
+     - 0
+   * - 0x504
+     - POOL_FREE
+     - 12:0 free queue entries
+     - RO
+     - 0
+   * - 0x510 + 4c
+     - CLASS_CELLS(c)
+     - 11:0 cells held by class c
+     - RO
+     - 0
+   * - 0x520
+     - CLUSTER_NS_LO
+     - 31:0 cluster time ns bits 31:0; the read latches bits 63:32
+     - RO
+     - 0
+   * - 0x524
+     - CLUSTER_NS_HI
+     - 31:0 ns bits 63:32 latched by the last CLUSTER_NS_LO read
+     - RO
+     - 0
+   * - 0x528
+     - ICYCLE_NUM
+     - 31:0 integration cycle number
+     - RO
+     - 0
+   * - 0x600 + 4i
+     - TBL_DATA(i), i = 0 to 3
+     - 31:0 table data bits 32i+31 to 32i
+     - RW
+     - 0
+   * - 0x610
+     - TBL_ADDR
+     - 15:0 entry address or counter number
+     - RW
+     - 0
+   * - 0x614
+     - TBL_CMD
+     - 2:0 TARGET, 6:4 OP, 31 GO (write 1 to start, reads as busy)
+     - RW
+     - 0
+   * - 0x618
+     - TBL_STATUS
+     - 0 BUSY, 1 DONE, 5:4 RESULT (0 OK, 1 NOT_FOUND, 2 FULL, 3 ERROR),
+       6 TIMEOUT
+     - RO
+     - 0
+   * - 0x700
+     - ELOG_STATUS
+     - 5:0 entries in the log
+     - RO
+     - 0
+   * - 0x704, 0x708
+     - ELOG_TIME_LO, ELOG_TIME_HI
+     - cluster time ns of the head entry, bits 31:0 and 63:32
+     - RO
+     - 0
+   * - 0x70C
+     - ELOG_INFO
+     - 3:0 CODE, 7:4 PORT, 17:8 FLOW, 31 VALID
+     - RO
+     - 0
+   * - 0x710
+     - ELOG_POP
+     - any write removes the head entry
+     - WO
+     - 0
+   * - 0x714
+     - ELOG_OVERFLOW
+     - 31:0 entries lost, saturating
+     - RO, WC
+     - 0
+   * - 0x800 to 0x8FF
+     - synchronization unit
+     - not built; answers SLVERR
+     - 
+     - 
+
+The register reset values give a 1 ms integration cycle, a rate of
+2.777... ns per core cycle (0x2_C71C71C7 in 8.32 fixed point), every port
+enabled in timely-block mode, no end-system ports, a sequence window of 16
+and resynchronization after 8 idle integration cycles. Every queue limit
+is at most an eighth of its class quota, so a stalled host and six ports
+in transmit reset (seven blocked queues per class) leave an eighth of
+every quota to the ports that still run.
+
+Tables
+------
+
+A table entry is staged in TBL_DATA(0) to TBL_DATA(3) and TBL_ADDR, and
+a write of TBL_CMD with GO set starts the command. When it ends, BUSY
+falls, DONE rises, RESULT holds the status and IRQ_STATUS.TBL_DONE is
+set. A read or search loads the result into TBL_DATA. While a command is
+busy, a write that sets GO or writes TBL_DATA or TBL_ADDR answers SLVERR
+and changes nothing. A command that gets no answer within 4,096 cycles
+ends with ERROR and TIMEOUT. Every table owner writes an entry in one RAM
+write, so the datapath never sees half an entry.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Target
+     - Address
+     - Operations
+   * - 0 HASH
+     - place 0 to 2,055 (READ, WRITE)
+     - READ, WRITE by place; INSERT, DELETE, SEARCH by the key in the data
+       word; FULL when insert finds no free way or CAM entry
+   * - 1 FLOW
+     - {bank, flow}, 0 to 2,047
+     - READ, WRITE
+   * - 2 SEQ
+     - flow 0 to 1,023
+     - READ the flow state word; WRITE bits 37:0 (hold slots unchanged)
+   * - 3 SCHED
+     - bit 14 bank, 13:12 kind (0 dispatch, 1 release, 2 list
+       descriptor), 11:0 index
+     - READ, WRITE; a write to the active bank or while a switch is
+       pending is refused with ERROR
+   * - 4 COUNTER
+     - code x 1,024 + index
+     - READ (count in bits 47:0, sum in 111:64), WRITE
+
+An operation that a target does not support, or an address out of range,
+ends with ERROR. Operations are READ 0, WRITE 1, INSERT 2, DELETE 3 and
+SEARCH 4.
+
+Hash entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 47:0
+     - destination MAC, first byte on the wire in 47:40
+   * - 59:48
+     - VLAN ID
+   * - 60
+     - valid
+   * - 62:61
+     - class: 0 BE, 1 RC, 2 TT
+   * - 73:63
+     - egress mask
+   * - 74
+     - flow valid
+   * - 84:75
+     - flow index
+   * - 86:85
+     - host reason when the mask includes port 10
+   * - 107:96
+     - place of the entry (responses only)
+
+Place i below 2,048 is bank i[10], bucket i[9:2], way i[1:0], and places
+2,048 to 2,055 are the eight overflow CAM entries. The two bucket numbers
+of a key are given in the lookup engine page.
+
+Flow entry
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - TT flow
+     - RC flow
+   * - 10:0
+     - maximum stored length
+     - maximum stored length
+   * - 42:11
+     - receive window start, ns in the period
+     - minimum frame gap, ns
+   * - 74:43
+     - receive window end, ns, inclusive
+     - 50:43 burst in frames (0 acts as 1)
+   * - 77:75
+     - period k
+     -
+   * - 78
+     - dispatch lag
+     -
+   * - 89:79
+     - TT mask
+     -
+   * - 100:90
+     - race mask
+     -
+   * - 111:101
+     - hold mask
+     -
+
+Flow state word
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 15:0
+     - last accepted sequence number
+   * - 16
+     - window synchronized
+   * - 24:17
+     - integration cycles without an accepted copy, saturating at 255
+   * - 27:25
+     - period k of the last accepted copy
+   * - 28, 37:29
+     - latest dispatch period handled, valid bit and period
+   * - 82:38, 127:83
+     - hold slots 0 and 1: valid, due period (9 bits), pending ports (11),
+       head cell (11), length (11), tag flag, VLAN flag, from the low bit
+
+A host write of bits 37:0 with the synchronized bit clear forces a
+resynchronization without leaking held frames.
+
+Schedule entry and list descriptor
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: Schedule entry
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 31:0
+     - launch offset in ns within the integration cycle, below ICYCLE_LEN
+   * - 38:32
+     - integration cycle index within the cluster cycle, below 2^K
+   * - 48:39
+     - flow
+   * - 52:49
+     - port of the list that holds the entry
+   * - 55:53
+     - period k of the flow
+
+.. list-table:: List descriptor
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 11:0
+     - first entry of the list in the bank's region of its kind
+   * - 23:12
+     - number of entries, zero for an empty list
+
+A descriptor is addressed by kind 2 and index {list kind in bit 4 (0
+dispatch, 1 release), port in bits 3:0}. The entries of a list are sorted
+by cycle index and offset, and the host keeps them sorted. After reset
+bank 0 is active with empty lists, so the first schedule is written to
+bank 1 and switched in. A bank switch takes effect at the first cluster
+cycle boundary whose entries no list has prefetched yet, and
+SC_STATUS.PENDING is high until then.
+
+Counters
+~~~~~~~~
+
+Counter number = code x 1,024 + index. Port counters are 48 bits with a
+48-bit sum of the values (bytes for RX_OK and TX_OK), and flow counters
+are 32 bits. Counters wrap.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Index
+   * - 0 to 5
+     - RX_OK, RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT
+     - port
+   * - 6
+     - RX_NOCELL
+     - class
+   * - 7
+     - RX_DISABLED
+     - port
+   * - 8 to 14
+     - FLOW_MAXLEN, FLOW_ACCEPT, FLOW_DUP, FLOW_STALE, FLOW_WINDOW,
+       FLOW_POLICED, FLOW_OVERDUE
+     - flow
+   * - 15
+     - QUEUE_FULL
+     - queue
+   * - 16
+     - TT_MISS
+     - port
+   * - 17 to 19
+     - TX_OK, TX_LATE, TX_ABORT
+     - port
+   * - 20
+     - LOOKUP_MISS
+     - port
+   * - 21
+     - FLOW_LATE
+     - flow
+
+Error log
+~~~~~~~~~
+
+The log holds 32 entries of cluster time, code, port and flow. Codes are
+1 WINDOW, 2 POLICED, 3 TT_MISS, 4 LATE_LAUNCH, 5 OVERDUE, 6 FLOW_LATE and 7
+HASH_FULL. An entry that finds the log full is dropped, counted in
+ELOG_OVERFLOW and sets IRQ_STATUS.ELOG_OVF. Every entry written sets
+IRQ_STATUS.ELOG.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 34 30
+
+   * - Error
+     - Action
+     - Counted and logged
+   * - FCS error, symbol error, runt, giant, receive FIFO overflow
+     - frame dropped
+     - RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT by port
+   * - frame on a disabled port
+     - dropped at its start
+     - RX_DISABLED by port
+   * - frame while ``sys_ready`` is low
+     - dropped at its start
+     - not counted
+   * - no cell for the frame's class (quota or reserve)
+     - frame truncated and freed
+     - RX_NOCELL by class
+   * - length above the flow's maximum
+     - dropped
+     - FLOW_MAXLEN by flow
+   * - lookup miss
+     - flooded
+     - LOOKUP_MISS by port
+   * - TT original outside its receive window
+     - dropped
+     - FLOW_WINDOW by flow, logged WINDOW
+   * - RC frame that does not conform
+     - dropped
+     - FLOW_POLICED by flow, logged POLICED
+   * - duplicate, stale copy
+     - dropped
+     - FLOW_DUP, FLOW_STALE by flow
+   * - late copy
+     - dropped, window unchanged
+     - FLOW_LATE by flow, logged FLOW_LATE
+   * - queue full (cell limit or pool)
+     - that copy not made
+     - QUEUE_FULL by queue
+   * - held frame with ports pending when its slot is given up
+     - references returned
+     - FLOW_OVERDUE by flow, logged OVERDUE
+   * - dispatch without a matching frame
+     - nothing sent
+     - TT_MISS by port, logged TT_MISS
+   * - launch more than half a port cycle late
+     - sent at once
+     - TX_LATE by port, logged LATE_LAUNCH
+   * - frame cut by a FIFO reset or a dry FIFO
+     - ended with an error on the wire
+     - TX_ABORT by port
+   * - hash insert with no free place
+     - nothing written, FULL
+     - logged HASH_FULL
+   * - counter event lost
+     - not counted
+     - CNT_LOST, IRQ_STATUS.CNT_LOST
+   * - PCF rejected by the filter (type, domain, priority, sender,
+       port, integration cycle, acceptance window)
+     - dropped by the synchronization unit
+     - per reason (synchronization unit not built)
+
+Resets
+------
+
+No port accepts a transfer while the logic behind it is in reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 36 22 26
+
+   * - Reset alone
+     - Lost
+     - Counted
+     - Traffic resumes
+   * - core (``rst_n``)
+     - every stored frame, queue, table and counter; the frame being
+       received on each port; the frame on the wire of each transmit port
+       is cut with an error
+     - nothing; the abort pulses of frames cut by the reset arrive before
+       the counter clear has ended and are not counted
+     - host registers from the first cycle after reset; table commands
+       and frames once SYS_STATUS.READY is set (the table sweeps take
+       4,096 cycles)
+   * - port receive
+     - the frame being received and frames that start before the FIFO
+       runs again and the port time copy has its first sample; the core
+       drops the frame it had begun
+     - RX_ABORT for a frame the core had begun
+     - about 12 cycles of the slower clock after the later reset release
+   * - port transmit
+     - the frame on the wire stops with no error marking, and the beats in
+       the transmit FIFO are lost; TT launch requests for the port are
+       dropped; queued frames are held
+     - TX_ABORT for a frame egress had picked and for each dropped launch
+       request
+     - with the next queued frame once the FIFO runs again
+
+A reset of one domain never changes the other domain's half of a FIFO at
+an arbitrary point: the reset crosses through a synchronizer and both
+halves isolate, clear and restart in steps.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Requests
+     - Outcome
+   * - table write and a lookup of the same hash or flow entry
+     - ordered by the lookup engine's slots: a lookup taken in or after the
+       cycle of ``tbl_done`` sees the new entry, one taken eight or more
+       cycles before sees the old one, and none is taken in between
+   * - bank switch and pending dispatches
+     - events of cluster cycles before the switch are issued from the old
+       bank even after the boundary, pending launches stay latched and
+       queued launch requests are sent; no entry of the new bank is issued
+       before the boundary. A frame keeps the bank that was active when it
+       arrived
+   * - two copies of one flow committing in the same cycle
+     - taken one after the other in arbitration order (PCF and TT first,
+       then round robin among ports); the first is judged against the
+       stored window and the second against the window the first left, so
+       an original and its clone give one accept and one duplicate
+   * - a commit and an event of the same flow in the same cycle
+     - an event waiting 4 cycles goes first, otherwise the commit; a copy
+       that commits before its period's dispatch starts is sent by it
+   * - release and dispatch of the same frame and port
+     - in the order issued: the release sends and marks the port served,
+       the dispatch then sends nothing and counts no miss
+   * - a host write of the flow state word and a commit of the flow
+     - in the order they start in the commit stage
+   * - counter read and an increment
+     - the read returns the count with every event that entered the
+       counter's bank before it and none after; a write replaces the count
+       and only later events add to it
+   * - AXI4-Lite access in the first cycle after reset
+     - taken and answered normally; a table command (GO) answers SLVERR
+       until SYS_STATUS.READY is set
+   * - admission and a pop of the same queue in one cycle
+     - the pop's cells are counted after the admission
+   * - offset step and timed actions
+     - each timed action happens once; details in the timing unit page
+   * - error log write and ELOG_POP
+     - the pop removes the old head, the new entry is kept
+   * - a status bit set and cleared (W1C) in the same cycle
+     - stays set
+
+Synchronization protocol
+------------------------
+
+The switch is a compression master in the two-step scheme of the
+reference "Reliable Synchronization for Multi-Hop Networks and its
+Realization in FPGA" (sections "Two-Step Clock Synchronization Service",
+"Four-Step Startup/Restart Service" and "Multi-Hop Synchronization
+Flow"). Masters send integration frames, the switch holds each for its
+permanence time and compresses those in its acceptance window into one
+frame with the union of the membership bits and the fault-tolerant median
+of the permanence points, and sends it to every master. An intermediate
+switch also forwards PCFs and adds its residence time.
+
+Coldstart takes four steps: masters send coldstart frames, the switches
+relay them to every other port, each master that receives one answers
+with a coldstart acknowledge, and the switches relay every acknowledge.
+Masters and switch then run tentatively and become stable after good
+integration cycles. A node detects a synchronous clique when fewer than
+the configured members are in schedule, and an asynchronous clique when
+more senders are seen only out of schedule than in schedule, and it then
+restarts and integrates or coldstarts again.
+
+The protocol model fixed what each state does with every frame type. A
+state never ignores a frame silently by omission, and the model treats a
+frame that a state has no rule for as an error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 20 20
+
+   * - State
+     - Coldstart
+     - Acknowledge
+     - Integration
+     - Nothing
+   * - listening
+     - acknowledge it
+     - drop
+     - integrate when one time line alone has enough members
+     - coldstart after the listen time
+   * - coldstart sent
+     - acknowledge the other one
+     - drop
+     - as listening
+     - wait for acknowledges
+   * - waiting for acknowledge
+     - acknowledge the other one
+     - tentative on its own time line
+     - as listening
+     - listen again
+   * - acknowledged
+     - drop, tentative next cycle
+     - drop
+     - drop
+     - tentative next cycle
+   * - tentative
+     - follow the newer coldstart
+     - switch: follow when on another time line; master: drop
+     - clique checks, stable after good cycles, restart after the
+       tentative time
+     - as integration with no members
+   * - stable
+     - drop
+     - drop
+     - clique checks
+     - restart
+
+Decisions made with the model:
+
+* A listening node drops an acknowledge, because it answers someone
+  else's coldstart.
+* An acknowledged node keeps the coldstart it acknowledged.
+* A tentative node follows a newer coldstart. Without this rule, restarts
+  that fall in different integration cycles stay staggered for ever and
+  the system never synchronizes.
+* When both time lines of one cycle are seen, a sender seen on both counts
+  for the receiver's own time line and never as out of schedule.
+* The switch must never relay a PCF outside its dispatch window. The
+  model shows that a switch that shifts frames in time can keep one
+  master stable in a clique of its own for ever.
+
+Protocol models
+---------------
+
+Two Murphi models in ``model/`` are checked with rumur by ``make model``
+(outside CI). The last run gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Model
+     - Result
+     - States
+     - Time
+   * - ``sync.m``
+     - no error found
+     - 28,676
+     - 86 to 113 s
+   * - ``commit.m``
+     - no error found
+     - 5,828,799
+     - 172 to 200 s
+
+``sync.m`` has four masters, our switch and a faulty switch. One step is
+one integration cycle. The faulty switch may stay silent or relay every
+frame to any subset of the masters. Coldstart frames open one of two time
+lines. The model checks that a stable system never restarts, that a
+clique of correct nodes is resolved within three integration cycles (a
+bound of two fails), and that every state can reach stable
+synchronization of all correct nodes. It leaves out real clock values,
+the median, permanence times, more than two time lines, a faulty switch
+that drops single frames, and a faulty master. Its constant
+``TIMING_FAULTS`` lets the faulty switch also shift frames by one phase;
+that variant breaks the clique bound, as stated above.
+
+``commit.m`` has one TT flow with a period of one integration cycle and a
+dispatch lag of one period, 3-bit sequence numbers with a window of 2,
+2-bit source periods, two end-system ports (one with hold, one without)
+and a race queue of one entry that other traffic can fill. Originals
+arrive in their own cycle, clones up to two cycles late, and either copy
+can be lost. The commit stage has three stages with one operation started
+per clock. The model checks that every sequence number leaves each port at
+most once and in order, that every reference is held by a slot port or a
+queue entry, that no slot outlives its period by more than two cycles, and
+that the stage always drains. It keeps every number relative to the
+current integration cycle, so every comparison crosses the wrap. It
+leaves out more than one flow, switch-facing race ports, the host copy,
+lag 0, periods longer than one cycle, table writes and the pool reserves.
+The two forwarding paths of the decide stage are modelled as giving it
+the latest word, so a missing forwarding path is not caught here and is
+left to the commit stage's unit tests. A TT frame leaves its port in the
+cycle its event is decided, so the wait between a dispatch and its launch,
+which the 255-cycle launch guard covers, is not modelled either.
+
+The commit model found that a sweep step decided after an integration
+cycle pulse frees the slot of a dispatch of the previous period that is
+still behind it in the stage. Every event of a period must therefore
+start in the commit stage before the pulse that ends the period. The
+schedule lead and the event priority give this, and the integration
+cycle must be longer than two sweep passes. The model also assumes that
+a race copy leaves its port before the flow's next dispatch there. With
+the end-system ordering rule removed, or with the due period taken from
+the arrival instead of the source period, the model reports a
+counterexample. The cases are listed in the test plan.

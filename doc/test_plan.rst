@@ -1,0 +1,83 @@
+Test plan: protocol model cases
+===============================
+
+Every counterexample that the two protocol models produced, and every
+rule whose removal the commit model was seen to catch, is kept here as a
+test case for the design. The models themselves and what they leave out
+are described in the interface specification under "Protocol models".
+A case whose test file does not exist yet says so, and no case below is
+claimed to pass until its test has been run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Case
+     - What it checks
+     - Test file
+   * - sync_ack_while_listening
+     - Two masters send coldstart frames in the same cycle and one
+       acknowledges the other's. The acknowledge reaches a master that is
+       listening or has just sent its own coldstart frame, and it is
+       dropped there without a state change.
+     - not written yet (synchronization unit not built)
+   * - sync_coldstart_after_ack
+     - A master that has acknowledged a coldstart receives a later
+       coldstart frame. It keeps the one it acknowledged.
+     - not written yet
+   * - sync_coldstart_while_synchronized
+     - Coldstart and acknowledge frames reach tentative and stable nodes,
+       including our switch. Stable nodes drop them, a tentative node
+       follows the newer coldstart.
+     - not written yet
+   * - sync_staggered_restart
+     - Masters that restart in different integration cycles, two of them
+       tentative on one time line and two coldstarting on another. Without
+       the rule that a tentative node follows a newer coldstart they stay
+       staggered for ever; with it every correct node reaches stable
+       synchronization.
+     - not written yet
+   * - sync_clique_bound
+     - Two masters tentative on a second time line next to our switch and
+       the other two. The clique is dissolved by the tentative timeout
+       within three integration cycles, and a bound of two is exceeded.
+     - not written yet
+   * - sync_switch_timing_fault
+     - A switch that relays frames one phase off to one master keeps that
+       master stable in a clique of one, so our switch must never relay a
+       PCF outside its dispatch window. The test checks that a PCF whose
+       permanence point has passed is not forwarded.
+     - not written yet
+   * - commit_sweep_before_event
+     - A sweep step decided after an integration cycle pulse while a
+       dispatch of the previous period is still behind it in the commit
+       stage frees the slot as overdue and the dispatch misses. The test
+       issues a dispatch in the last lead time of a period with the sweep
+       running and checks that the frame is sent.
+     - not written yet
+   * - commit_end_system_order
+     - Issue case 6: a clone of N is refused by a full race queue of an
+       end-system port without hold, the queue drains, and N+1 arrives.
+       N+1 must not race while N still waits for that port.
+     - dv/unit/fwd/test_fwd.py (test_end_system_order),
+       dv/tests/test_top_corner.py (end_system_race_never_overtakes)
+   * - commit_due_from_source_period
+     - Issue case 4: a clone that arrives one period late after its
+       original was lost keeps the due period of its source period and is
+       sent by its own dispatch or rejected as late.
+     - dv/unit/fwd/test_fwd.py (test_due_from_source_period),
+       dv/tests/test_top_corner.py (late_clone_keeps_its_source_period)
+   * - commit_race_before_next_dispatch
+     - A race copy of frame N on an end-system port must leave before the
+       flow's next dispatch on that port, or N+1 goes out first. The test
+       loads the port with race and best-effort traffic and checks the
+       race latency against the shortest period.
+     - not written yet
+   * - commit_two_copies_same_cycle
+     - An original and its clone request a commit in the same cycle; one
+       is accepted and one is a duplicate whatever their ports.
+     - dv/unit/fwd/test_fwd.py (test_two_copies_same_cycle)
+   * - commit_release_then_dispatch
+     - A release serves the port, and the dispatch of the same period
+       finds the slot, sends nothing and counts no miss.
+     - dv/unit/fwd/test_fwd.py (test_release_then_dispatch)
