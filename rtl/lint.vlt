@@ -6,3 +6,5 @@ lint_off -rule COMBDLY -file "*als_clk_gate.v"
 // constants. Verilator keys file waivers to the first inclusion only, so the
 // rule is off for the whole design rather than per file.
 lint_off -rule UNUSEDPARAM
+// The receive FIFO's fill level is not needed, so its output pin is left open
+lint_off -rule PINCONNECTEMPTY -file "*rtl/port/als_port_*.v" -match "*'rd_level'*"

@@ -98,7 +98,7 @@ to its end, freed and counted.
 The register reset values we suggest are a quota of 2,048 cells for every
 class (no limit beyond the reserves), ``cfg_rsv_tt`` = 256 and
 ``cfg_rsv_pcf`` = 64. They are ``QUOTA_RESET``, ``RSV_TT_RESET`` and
-``RSV_PCF_RESET`` in ``rtl/bufsys/als_bufsys.vh``. The per-queue limit on
+``RSV_PCF_RESET`` in ``rtl/include/als_bufsys.vh``. The per-queue limit on
 held cells is enforced by the commit stage, not here.
 
 Drops and counters

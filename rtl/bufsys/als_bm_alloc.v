@@ -112,11 +112,11 @@ module als_bm_alloc (
     for (i = ALL_PORTS - 1; i >= 0; i = i - 1) begin
       if (pick_req[i] && (i >= pick_ptr)) begin
         pick_upper_found = 1'b1;
-        pick_upper = i;
+        pick_upper = i[PORT_W-1:0];
       end
       if (pick_req[i]) begin
         pick_found = 1'b1;
-        pick_any   = i;
+        pick_any   = i[PORT_W-1:0];
       end
     end
     pick_port = pick_upper_found ? pick_upper : pick_any;
@@ -156,9 +156,11 @@ module als_bm_alloc (
   assign acc_cell = supply_cell[supply_rd];
 
   // Reserve and room of the decided operation
+  wire [CNT_W-1:0] op_n_cnt = {{(CNT_W - FRAME_CELLS_W) {1'b0}}, op_n};
+  wire [CNT_W-1:0] rel_n_cnt = {{(CNT_W - FRAME_CELLS_W) {1'b0}}, rel_free_n};
   wire [CLASS_W-1:0] op_class = op_aclass[CLASS_W-1:0];
   wire op_is_pre = op_aclass == ACLASS_PRE;
-  wire [3:0] op_rsv = (op_port < FIRST_XGMII_PORT) ? PRE_RSV_1G : PRE_RSV_FAST;
+  wire [PRE_W-1:0] op_rsv = (op_port < FIRST_XGMII_PORT) ? PRE_RSV_1G : PRE_RSV_FAST;
   wire [PRE_W-1:0] op_pre = pre_cells[op_port];
   wire [PRE_W-1:0] op_pre_after = op_pre - op_n;
   wire [PRE_W-1:0] unused_before = (op_pre < op_rsv) ? op_rsv - op_pre : {PRE_W{1'b0}};
@@ -186,9 +188,8 @@ module als_bm_alloc (
   wire [CNT_W-1:0] op_quota = cfg_quota[op_class*CNT_W+:CNT_W];
   wire [CNT_W-1:0] op_unused_rsv = (op_class == CLASS_TT) ? unused_tt :
       (op_class == CLASS_PCF) ? unused_pcf : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] op_take = ({{(CNT_W - FRAME_CELLS_W) {1'b0}}, op_n} < op_unused_rsv) ?
-      {{(CNT_W - FRAME_CELLS_W) {1'b0}}, op_n} : op_unused_rsv;
-  wire [CNT_W:0] op_used_plus = {1'b0, op_used} + op_n;
+  wire [CNT_W-1:0] op_take = (op_n_cnt < op_unused_rsv) ? op_n_cnt : op_unused_rsv;
+  wire [CNT_W:0] op_used_plus = {1'b0, op_used} + {1'b0, op_n_cnt};
   wire signed [SHARED_W:0] charge_room = $signed(
       {shared[SHARED_W-1], shared}
   ) + $signed(
@@ -234,19 +235,19 @@ module als_bm_alloc (
     for (i = 0; i < 4; i = i + 1) begin
       class_add[i] = {CNT_W{1'b0}};
       class_sub[i] = {CNT_W{1'b0}};
-      if (op_class == i && !op_is_pre) begin
+      if (op_class == i[CLASS_W-1:0] && !op_is_pre) begin
         if (step_done) class_add[i] = 1;
-        if (charge_done) class_add[i] = op_n;
-        if (free_done) class_sub[i] = op_n;
+        if (charge_done) class_add[i] = op_n_cnt;
+        if (free_done) class_sub[i] = op_n_cnt;
       end
-      if (rel_free_valid && rel_free_class == i) begin
-        class_sub[i] = class_sub[i] + rel_free_n;
+      if (rel_free_valid && rel_free_class == i[CLASS_W-1:0]) begin
+        class_sub[i] = class_sub[i] + rel_n_cnt;
       end
     end
   end
 
-  wire [CNT_W-1:0] free_add = (free_done ? op_n : {CNT_W{1'b0}}) +
-      (rel_free_valid ? rel_free_n : {CNT_W{1'b0}});
+  wire [CNT_W-1:0] free_add = (free_done ? op_n_cnt : {CNT_W{1'b0}}) +
+      (rel_free_valid ? rel_n_cnt : {CNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,6 +291,7 @@ module als_bm_alloc (
   wire [CELL_W-1:0] push_head = free_done ? op_head : rel_free_head;
   wire [CELL_W-1:0] push_tail = free_done ? op_tail : rel_free_tail;
   wire [FRAME_CELLS_W-1:0] push_n = free_done ? op_n : rel_free_n;
+  wire [CNT_W-1:0] splice_n_cnt = {{(CNT_W - FRAME_CELLS_W) {1'b0}}, splice_n[splice_rd]};
 
   // Free list
   reg [CELL_W-1:0] list_head;
@@ -355,7 +357,7 @@ module als_bm_alloc (
       // free list; a pop leaves the old head until the link read returns
       pop_pending <= list_pop;
       pop_keep <= list_pop && (list_len > 1);
-      list_len <= len_after_pop + (splice_go ? splice_n[splice_rd] : {FRAME_CELLS_W{1'b0}});
+      list_len <= len_after_pop + (splice_go ? splice_n_cnt : {CNT_W{1'b0}});
       if (splice_go) begin
         list_tail <= splice_tail[splice_rd];
         if (len_after_pop == 0) begin

@@ -42,6 +42,8 @@ module als_bm_arb (
   output reg [PORT_W-1:0] gnt_port;
 
 
+  localparam integer CAL_LAST_SLOT = CAL_GROUP_SLOTS - 1;
+
   // Requesters 0 to 10 are port writes, 11 to 21 port reads
   reg     [          2:0] cal_slot;
   reg     [          2:0] cal_group;
@@ -75,8 +77,8 @@ module als_bm_arb (
       own_slow_a = HOST_PORT;
       own_slow_b = HOST_PORT;
     end else begin
-      own_slow_a = {cal_group[1:0], 1'b0};
-      own_slow_b = {cal_group[1:0], 1'b1};
+      own_slow_a = {1'b0, cal_group[1:0], 1'b0};
+      own_slow_b = {1'b0, cal_group[1:0], 1'b1};
     end
     own_read = cal_slot[1];
     case ({
@@ -101,24 +103,24 @@ module als_bm_arb (
     reg found_upper;
     reg found_any;
     reg [REQ_W-1:0] pick_upper;
-    reg [REQ_W-1:0] pick_any;
+    reg [REQ_W-1:0] pick_lowest;
     begin
       found_upper = 1'b0;
-      found_any = 1'b0;
-      pick_upper = {REQ_W{1'b0}};
-      pick_any = {REQ_W{1'b0}};
+      found_any   = 1'b0;
+      pick_upper  = {REQ_W{1'b0}};
+      pick_lowest = {REQ_W{1'b0}};
       for (k = REQUESTERS - 1; k >= 0; k = k - 1) begin
         upper[k] = req[k] && (k >= ptr);
         if (upper[k]) begin
           found_upper = 1'b1;
-          pick_upper  = k;
+          pick_upper  = k[REQ_W-1:0];
         end
         if (req[k]) begin
-          found_any = 1'b1;
-          pick_any  = k;
+          found_any   = 1'b1;
+          pick_lowest = k[REQ_W-1:0];
         end
       end
-      rr_pick = {found_any, found_upper ? pick_upper : pick_any};
+      rr_pick = {found_any, found_upper ? pick_upper : pick_lowest};
     end
   endfunction
 
@@ -151,7 +153,7 @@ module als_bm_arb (
     rd_gnt = {ALL_PORTS{1'b0}};
     gnt_valid = grant_valid;
     gnt_read = grant_index >= ALL_PORTS;
-    gnt_port = gnt_read ? grant_index - ALL_PORTS : grant_index[PORT_W-1:0];
+    gnt_port = gnt_read ? grant_index[PORT_W-1:0] - ALL_PORTS[PORT_W-1:0] : grant_index[PORT_W-1:0];
     if (grant_valid) begin
       if (gnt_read) begin
         rd_gnt[gnt_port] = 1'b1;
@@ -169,7 +171,7 @@ module als_bm_arb (
       rr_ptr    <= {REQ_W{1'b0}};
     end else begin
       cal_slot <= cal_slot + 3'd1;
-      if (cal_slot == CAL_GROUP_SLOTS - 1) begin
+      if (cal_slot == CAL_LAST_SLOT[2:0]) begin
         cal_group <= (cal_group == CAL_GROUPS - 1) ? 3'd0 : cal_group + 3'd1;
       end
       if (grant_valid && grant_moves_ptr) begin

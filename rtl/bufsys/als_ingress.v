@@ -288,7 +288,7 @@ module als_ingress (
   wire take_data = take && (f_state == ING_F_DATA) && !rxq_flush;
   wire abort_now = (f_state == ING_F_DATA) && (rxq_flush || (rxq_valid && beat_hdr));
 
-  wire [ING_LEN_W-1:0] len_next = f_len + beat_bytes;
+  wire [ING_LEN_W-1:0] len_next = f_len + {{(ING_LEN_W - 4) {1'b0}}, beat_bytes};
   wire over_len = len_next > MAX_FRAME_STORED;
   wire store_beat = take_data && !f_nostore && !over_len;
   wire [1:0] slot = move_now ? 2'd0 : asm_cnt;
@@ -385,10 +385,6 @@ module als_ingress (
       h_b25 <= 8'd0;
       h_tc_hi <= 32'd0;
       h_tc_lo <= 32'd0;
-      tc_diff_hi <= 32'd0;
-      tc_diff_hi_borrow <= 32'd0;
-      asm_data <= {BUF_WORD_W{1'b0}};
-      wq_data <= {BUF_WORD_W{1'b0}};
     end else begin
       // frame start
       if (take_start) begin
@@ -461,11 +457,9 @@ module als_ingress (
             h_b22 <= {beat_data[55:48], beat_data[63:56]};
           end
           3'd3: begin
-            h_b24 <= beat_data[7:0];
-            h_b25 <= beat_data[15:8];
+            h_b24   <= beat_data[7:0];
+            h_b25   <= beat_data[15:8];
             h_tc_hi <= beat_tc_hi;
-            tc_diff_hi <= beat_tc_hi - f_ts[63:32];
-            tc_diff_hi_borrow <= beat_tc_hi + ~f_ts[63:32];
           end
           3'd4: h_tc_lo <= {beat_data[7:0], beat_data[15:8], beat_data[23:16], beat_data[31:24]};
           default: ;
@@ -510,8 +504,7 @@ module als_ingress (
         asm_word <= asm_word + 1'b1;
       end
       if (store_beat) begin
-        asm_data[slot*RXB_DATA_W+:RXB_DATA_W] <= beat_stored;
-        asm_cnt <= slot + 1'b1;
+        asm_cnt  <= slot + 1'b1;
         asm_full <= (slot == 2'd3) || beat_eof;
         asm_last <= beat_eof;
         asm_word <= slot_word;
@@ -544,7 +537,6 @@ module als_ingress (
       end
       if (move_now) begin
         wq_valid <= 1'b1;
-        wq_data <= asm_data;
         wq_cell <= f_tail;
         wq_half <= asm_word[0];
         wq_last <= asm_last;
@@ -554,13 +546,6 @@ module als_ingress (
         f_link_pend <= 1'b0;
       end
       if (tc_patch) begin
-        if (move_now) begin
-          wq_data <= {
-            tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24], asm_data[223:0]
-          };
-        end else begin
-          wq_data[255:224] <= {tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24]};
-        end
         wq_hold <= 1'b0;
       end
 
@@ -645,6 +630,31 @@ module als_ingress (
     end
   end
 
+  // Word data and the transparent clock sums. Each is written before it
+  // is read, so they are not reset.
+  always @(posedge clk) begin
+    if (take_data && (f_beat == 3'd3)) begin
+      tc_diff_hi <= beat_tc_hi - f_ts[63:32];
+      tc_diff_hi_borrow <= beat_tc_hi + ~f_ts[63:32];
+    end
+
+    if (store_beat) begin
+      asm_data[slot*RXB_DATA_W+:RXB_DATA_W] <= beat_stored;
+    end
+    if (move_now) begin
+      wq_data <= asm_data;
+    end
+    if (tc_patch) begin
+      if (move_now) begin
+        wq_data <= {
+          tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24], asm_data[223:0]
+        };
+      end else begin
+        wq_data[255:224] <= {tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24]};
+      end
+    end
+  end
+
   // Verdict known at the end of the frame
   reg pre_bad;
   reg [CEV_CODE_W-1:0] pre_code;
@@ -717,7 +727,7 @@ module als_ingress (
             b_ev_index <= b_flow;
           end else if (b_trunc) begin
             b_ev_code  <= CEV_RX_NOCELL;
-            b_ev_index <= b_trunc_class;
+            b_ev_index <= {{(CEV_INDEX_W - CLASS_W) {1'b0}}, b_trunc_class};
           end else if (b_aclass == ACLASS_PRE) begin
             b_state <= ING_B_CHARGE;
           end else begin
@@ -732,7 +742,7 @@ module als_ingress (
           if (bcharge_deny) begin
             b_ev_valid <= 1'b1;
             b_ev_code <= CEV_RX_NOCELL;
-            b_ev_index <= b_lkr[LKR_CLASS_LSB+:CLASS_W];
+            b_ev_index <= {{(CEV_INDEX_W - CLASS_W) {1'b0}}, b_lkr[LKR_CLASS_LSB+:CLASS_W]};
             b_state <= ING_B_FREE;
           end
         end
@@ -794,7 +804,7 @@ module als_ingress (
       cev_valid = 1'b1;
       cev_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_OK;
       cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;
-      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = b_len;
+      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {{(CEV_VALUE_W - LEN_W) {1'b0}}, b_len};
     end else if (bfree_ok && b_ev_valid) begin
       cev_valid = 1'b1;
       cev_data[CEV_CODE_LSB+:CEV_CODE_W] = b_ev_code;

@@ -1,5 +1,4 @@
 +incdir+../include
-+incdir+.
 ../common/als_ram_sp.v
 ../common/als_ram_1r1w.v
 als_bm_arb.v

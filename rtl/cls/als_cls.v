@@ -82,7 +82,8 @@ module als_cls (
   localparam RES_FLOW_VALID_BIT = HE_FLOW_VALID_BIT - HE_RESULT_LSB;
   localparam RES_FLOW_LSB = HE_FLOW_LSB - HE_RESULT_LSB;
   localparam RES_REASON_LSB = HE_REASON_LSB - HE_RESULT_LSB;
-  localparam [1:0] SLOT_GAP = CLS_SLOT_CYCLES - 1;
+  localparam integer SLOT_GAP = CLS_SLOT_CYCLES - 1;
+  localparam CMD_DATA_W = (FE_W > HE_W) ? FE_W : HE_W;
   localparam [PORT_MASK_W-1:0] HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
 
   // Reset sweep
@@ -95,7 +96,7 @@ module als_cls (
   reg [TBL_TARGET_W-1:0] cmd_target;
   reg [TBL_OP_W-1:0] cmd_op;
   reg [TBL_ADDR_W-1:0] cmd_addr;
-  reg [TBL_DATA_W-1:0] cmd_wdata;
+  reg [CMD_DATA_W-1:0] cmd_wdata;
   wire cmd_hash;
 
   // Slots
@@ -113,7 +114,7 @@ module als_cls (
   // Stage valids by kind
   reg [7:1] stage_lookup;
   reg [7:1] stage_table;
-  reg [7:1] stage_scrub;
+  reg [3:1] stage_scrub;
 
   // Request fields
   reg [PORT_W-1:0] req_port_s1;
@@ -189,7 +190,7 @@ module als_cls (
   // Unit outputs
   wire [NS_W-1:0] time_now_ns;
   wire time_bank_s3;
-  wire [ICYCLE_W-1:0] time_cycle_s4;
+  wire [CYCLE_TAG_W-1:0] time_cycle_s4;
   wire [31:0] time_dns_s4;
   wire time_far_s4;
   wire [31:0] time_len_s4;
@@ -254,7 +255,7 @@ module als_cls (
       cmd_target <= {TBL_TARGET_W{1'b0}};
       cmd_op <= {TBL_OP_W{1'b0}};
       cmd_addr <= {TBL_ADDR_W{1'b0}};
-      cmd_wdata <= {TBL_DATA_W{1'b0}};
+      cmd_wdata <= {CMD_DATA_W{1'b0}};
     end else begin
       if (tbl_req_valid && !cmd_busy && (tbl_req_target == TBL_HASH ||
                                          tbl_req_target == TBL_FLOW)) begin
@@ -263,7 +264,7 @@ module als_cls (
         cmd_target <= tbl_req_target;
         cmd_op <= tbl_req_op;
         cmd_addr <= tbl_req_addr;
-        cmd_wdata <= tbl_req_wdata;
+        cmd_wdata <= tbl_req_wdata[CMD_DATA_W-1:0];
       end else begin
         if (take_cmd) begin
           cmd_pending <= 1'b0;
@@ -275,7 +276,11 @@ module als_cls (
     end
   end
 
-  assign cmd_hash  = cmd_target == TBL_HASH;
+  assign cmd_hash = cmd_target == TBL_HASH;
+
+  // The table bus is as wide as the widest table in the switch, and the
+  // lookup engine's tables use only its low bits.
+  wire unused_ok = &{1'b0, tbl_req_wdata[TBL_DATA_W-1:CMD_DATA_W]};
 
   // Slot arbiter
   assign slot_open = init_done && slot_gap == 2'd0;
@@ -311,10 +316,10 @@ module als_cls (
       scrub_index <= {FLOW_W{1'b0}};
       stage_lookup <= 7'd0;
       stage_table <= 7'd0;
-      stage_scrub <= 7'd0;
+      stage_scrub <= 3'd0;
     end else begin
       if (take_lookup || take_cmd || take_scrub) begin
-        slot_gap <= SLOT_GAP;
+        slot_gap <= SLOT_GAP[1:0];
       end else if (slot_gap != 2'd0) begin
         slot_gap <= slot_gap - 1'b1;
       end
@@ -323,7 +328,7 @@ module als_cls (
       end
       stage_lookup <= {stage_lookup[6:1], take_lookup};
       stage_table  <= {stage_table[6:1], take_cmd};
-      stage_scrub  <= {stage_scrub[6:1], take_scrub};
+      stage_scrub  <= {stage_scrub[2:1], take_scrub};
     end
   end
 
@@ -386,7 +391,7 @@ module als_cls (
       .hash_key_s1   (hash_key_s1),
       .cmd_op        (cmd_op),
       .cmd_addr      (cmd_addr),
-      .cmd_wdata     (cmd_wdata),
+      .cmd_wdata     (cmd_wdata[HE_W-1:0]),
       .hash_hit_s3   (hash_hit_s3),
       .hash_result_s3(hash_result_s3),
       .hash_status   (hash_status),
@@ -411,7 +416,7 @@ module als_cls (
       .flow_cmd_s3    (stage_table[3] && !cmd_hash),
       .cmd_op         (cmd_op),
       .cmd_addr       (cmd_addr),
-      .cmd_wdata      (cmd_wdata),
+      .cmd_wdata      (cmd_wdata[FE_W-1:0]),
       .flow_status    (flow_status),
       .flow_rdata     (flow_rdata),
       .flow_read_s3   (flow_read_s3),
@@ -420,7 +425,7 @@ module als_cls (
       .flow_index_s3  (flow_index_s3),
       .flow_bank_s3   (time_bank_s3),
       .flow_ts_ns_s4  (req_ts_ns_s4),
-      .flow_cycle_s4  (time_cycle_s4),
+      .flow_cycle_s4  (time_cycle_s4[6:0]),
       .flow_dns_s4    (time_dns_s4),
       .flow_far_s4    (time_far_s4),
       .flow_len_s4    (time_len_s4),
@@ -659,7 +664,7 @@ module als_cls (
         lkr_data[LKR_BANK_BIT] <= req_bank_s7;
         lkr_data[LKR_LAG_BIT] <= out_lag;
         lkr_data[LKR_PERIOD_LOG2_LSB+:LKR_PERIOD_LOG2_W] <= out_log2;
-        lkr_data[LKR_CYCLE_LSB+:CYCLE_TAG_W] <= time_cycle_s4[CYCLE_TAG_W-1:0];
+        lkr_data[LKR_CYCLE_LSB+:CYCLE_TAG_W] <= time_cycle_s4;
         lkr_data[LKR_HOST_REASON_LSB+:2] <= out_reason;
 
         // Counters

@@ -54,7 +54,7 @@ module als_cls_arb (
       rr_pick = {PORT_W{1'b0}};
       found   = 1'b0;
       for (step = 1; step <= PORT_MASK_W; step = step + 1) begin
-        port = last + step;
+        port = step + {{(32 - PORT_W) {1'b0}}, last};
         if (port >= PORT_MASK_W) port = port - PORT_MASK_W;
         if (!found && request[port]) begin
           found   = 1'b1;

@@ -43,7 +43,7 @@ module als_cls_flow (
   input wire flow_cmd_s3;
   input wire [TBL_OP_W-1:0] cmd_op;
   input wire [TBL_ADDR_W-1:0] cmd_addr;
-  input wire [TBL_DATA_W-1:0] cmd_wdata;
+  input wire [FE_W-1:0] cmd_wdata;
   output reg [TBL_STATUS_W-1:0] flow_status;
   output reg [TBL_DATA_W-1:0] flow_rdata;
   input wire flow_read_s3;
@@ -52,7 +52,7 @@ module als_cls_flow (
   input wire [FLOW_W-1:0] flow_index_s3;
   input wire flow_bank_s3;
   input wire [NS_W-1:0] flow_ts_ns_s4;
-  input wire [ICYCLE_W-1:0] flow_cycle_s4;
+  input wire [6:0] flow_cycle_s4;
   input wire [31:0] flow_dns_s4;
   input wire flow_far_s4;
   input wire [31:0] flow_len_s4;
@@ -128,7 +128,7 @@ module als_cls_flow (
     config_en = 1'b0;
     config_we = 1'b0;
     config_addr = {flow_bank_s3, flow_index_s3};
-    config_wdata = cmd_wdata[FE_W-1:0];
+    config_wdata = cmd_wdata;
     if (sweep_en) begin
       config_en = 1'b1;
       config_we = 1'b1;
@@ -217,7 +217,7 @@ module als_cls_flow (
 
   // Fifth cycle: period phase and tolerance
   assign window_log2_s4 = config_rdata[FE_PERIOD_LOG2_LSB+:FE_PERIOD_LOG2_W];
-  assign window_phase_s4 = flow_cycle_s4[6:0] & ~(7'h7f << window_log2_s4);
+  assign window_phase_s4 = flow_cycle_s4 & ~(7'h7f << window_log2_s4);
   assign police_burst_s4 = config_rdata[FE_BURST_LSB+:FE_BURST_W];
   assign police_extra_s4 = (police_burst_s4 == {FE_BURST_W{1'b0}}) ? {FE_BURST_W{1'b0}} :
       police_burst_s4 - 1'b1;

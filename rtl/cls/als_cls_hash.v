@@ -32,7 +32,7 @@ module als_cls_hash (
   input wire [HE_KEY_W-1:0] hash_key_s1;
   input wire [TBL_OP_W-1:0] cmd_op;
   input wire [TBL_ADDR_W-1:0] cmd_addr;
-  input wire [TBL_DATA_W-1:0] cmd_wdata;
+  input wire [HE_W-1:0] cmd_wdata;
   output reg hash_hit_s3;
   output reg [HE_RESULT_W-1:0] hash_result_s3;
   output reg [TBL_STATUS_W-1:0] hash_status;
@@ -328,7 +328,7 @@ module als_cls_hash (
               write_cam_s3 <= index_cam;
               write_way_s3 <= cmd_addr[HASH_WAY_W-1:0];
               write_cam_index_s3 <= cmd_addr[HASH_CAM_W-1:0];
-              write_entry_s3 <= cmd_wdata[HE_W-1:0];
+              write_entry_s3 <= cmd_wdata;
               write_bucket_s3 <= cmd_addr[HASH_WAY_W+:HASH_BUCKET_W];
             end else begin
               hash_status <= TBL_ERROR;

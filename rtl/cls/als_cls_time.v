@@ -35,7 +35,7 @@ module als_cls_time (
   input wire [TIME_W-1:0] time_ts_s1;
   output wire [NS_W-1:0] time_now_ns;
   output reg time_bank_s3;
-  output reg [ICYCLE_W-1:0] time_cycle_s4;
+  output reg [CYCLE_TAG_W-1:0] time_cycle_s4;
   output reg [31:0] time_dns_s4;
   output reg time_far_s4;
   output reg [31:0] time_len_s4;
@@ -52,8 +52,8 @@ module als_cls_time (
   reg [32:0] snap_lcs_lo_p2;
   reg [31:0] snap_start_hi_p2;
   reg [31:0] snap_offset_hi_p2;
-  reg [ICYCLE_W-1:0] snap_num_p2;
-  reg [ICYCLE_W-1:0] snap_num_prev_p2;
+  reg [CYCLE_TAG_W-1:0] snap_num_p2;
+  reg [CYCLE_TAG_W-1:0] snap_num_prev_p2;
   reg [ICYCLE_W-1:0] snap_dist_p2;
   reg [ICYCLE_W-1:0] snap_dist_prev_p2;
   reg snap_active_p2;
@@ -61,34 +61,35 @@ module als_cls_time (
 
   // Snapshot ready for a request
   reg [TIME_W-1:0] snap_lcs_p3;
-  reg [ICYCLE_W-1:0] snap_num_p3;
-  reg [ICYCLE_W-1:0] snap_num_prev_p3;
+  reg [CYCLE_TAG_W-1:0] snap_num_p3;
+  reg [CYCLE_TAG_W-1:0] snap_num_prev_p3;
   reg snap_bank_p3;
   reg snap_bank_prev_p3;
   reg [31:0] snap_len_p3;
 
   // Request stages
   reg [TIME_W-1:0] time_lcs_s1;
-  reg [ICYCLE_W-1:0] time_num_s1;
-  reg [ICYCLE_W-1:0] time_num_prev_s1;
+  reg [CYCLE_TAG_W-1:0] time_num_s1;
+  reg [CYCLE_TAG_W-1:0] time_num_prev_s1;
   reg time_bank_cur_s1;
   reg time_bank_prev_s1;
   reg [31:0] time_len_s1;
 
-  reg [32:0] time_diff_lo_s2;
+  reg [32:16] time_diff_lo_s2;
   reg [31:0] time_ts_hi_s2;
   reg [31:0] time_lcs_hi_s2;
-  reg [ICYCLE_W-1:0] time_num_s2;
-  reg [ICYCLE_W-1:0] time_num_prev_s2;
+  reg [CYCLE_TAG_W-1:0] time_num_s2;
+  reg [CYCLE_TAG_W-1:0] time_num_prev_s2;
   reg time_bank_cur_s2;
   reg time_bank_prev_s2;
   reg [31:0] time_len_s2;
 
-  reg [63:0] time_diff_s3;
+  reg [63:16] time_diff_s3;
   reg time_neg_s3;
   reg [31:0] time_len_s3;
-  reg [ICYCLE_W-1:0] time_cycle_s3;
+  reg [CYCLE_TAG_W-1:0] time_cycle_s3;
 
+  wire [32:0] time_diff_lo_s1;
   wire [31:0] time_diff_hi_s2;
   wire [32:0] time_wrap_sum_s3;
   wire [15:0] time_wrap_hi_s3;
@@ -112,15 +113,15 @@ module als_cls_time (
       snap_lcs_lo_p2 <= 33'd0;
       snap_start_hi_p2 <= 32'd0;
       snap_offset_hi_p2 <= 32'd0;
-      snap_num_p2 <= {ICYCLE_W{1'b0}};
-      snap_num_prev_p2 <= {ICYCLE_W{1'b0}};
+      snap_num_p2 <= {CYCLE_TAG_W{1'b0}};
+      snap_num_prev_p2 <= {CYCLE_TAG_W{1'b0}};
       snap_dist_p2 <= {ICYCLE_W{1'b0}};
       snap_dist_prev_p2 <= {ICYCLE_W{1'b0}};
       snap_active_p2 <= 1'b0;
       snap_len_p2 <= 32'd0;
       snap_lcs_p3 <= {TIME_W{1'b0}};
-      snap_num_p3 <= {ICYCLE_W{1'b0}};
-      snap_num_prev_p3 <= {ICYCLE_W{1'b0}};
+      snap_num_p3 <= {CYCLE_TAG_W{1'b0}};
+      snap_num_prev_p3 <= {CYCLE_TAG_W{1'b0}};
       snap_bank_p3 <= 1'b0;
       snap_bank_prev_p3 <= 1'b0;
       snap_len_p3 <= 32'd0;
@@ -135,8 +136,8 @@ module als_cls_time (
       snap_lcs_lo_p2 <= {1'b0, snap_start_p1[31:0]} - {1'b0, snap_offset_p1[31:0]};
       snap_start_hi_p2 <= snap_start_p1[63:32];
       snap_offset_hi_p2 <= snap_offset_p1[63:32];
-      snap_num_p2 <= snap_num_p1;
-      snap_num_prev_p2 <= snap_num_p1 - 1'b1;
+      snap_num_p2 <= snap_num_p1[CYCLE_TAG_W-1:0];
+      snap_num_prev_p2 <= snap_num_p1[CYCLE_TAG_W-1:0] - 1'b1;
       snap_dist_p2 <= snap_switch_p1 - snap_num_p1;
       snap_dist_prev_p2 <= snap_switch_p1 - snap_num_p1 + 1'b1;
       snap_active_p2 <= snap_active_p1;
@@ -156,34 +157,38 @@ module als_cls_time (
   assign time_now_ns = snap_lcs_p3[TIME_W-1:FRAC_W];
 
   // Request: offset from the local cycle start
+  assign time_diff_lo_s1 = {1'b0, time_ts_s1[31:0]} - {1'b0, time_lcs_s1[31:0]};
   assign time_diff_hi_s2 = time_ts_hi_s2 - time_lcs_hi_s2 - {31'd0, time_diff_lo_s2[32]};
+
+  // The fraction of the low difference is needed only for its borrow
+  wire unused_ok = &{1'b0, time_diff_lo_s1[15:0]};
 
   // Previous cycle: add one cycle length to the ns part
   assign time_wrap_sum_s3 = {1'b0, time_diff_s3[47:16]} + {1'b0, time_len_s3};
-  assign time_wrap_hi_s3 = time_diff_s3[63:48] + {15'd0, time_wrap_sum_s3[32]};
+  assign time_wrap_hi_s3  = time_diff_s3[63:48] + {15'd0, time_wrap_sum_s3[32]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       time_lcs_s1 <= {TIME_W{1'b0}};
-      time_num_s1 <= {ICYCLE_W{1'b0}};
-      time_num_prev_s1 <= {ICYCLE_W{1'b0}};
+      time_num_s1 <= {CYCLE_TAG_W{1'b0}};
+      time_num_prev_s1 <= {CYCLE_TAG_W{1'b0}};
       time_bank_cur_s1 <= 1'b0;
       time_bank_prev_s1 <= 1'b0;
       time_len_s1 <= 32'd0;
-      time_diff_lo_s2 <= 33'd0;
+      time_diff_lo_s2 <= 17'd0;
       time_ts_hi_s2 <= 32'd0;
       time_lcs_hi_s2 <= 32'd0;
-      time_num_s2 <= {ICYCLE_W{1'b0}};
-      time_num_prev_s2 <= {ICYCLE_W{1'b0}};
+      time_num_s2 <= {CYCLE_TAG_W{1'b0}};
+      time_num_prev_s2 <= {CYCLE_TAG_W{1'b0}};
       time_bank_cur_s2 <= 1'b0;
       time_bank_prev_s2 <= 1'b0;
       time_len_s2 <= 32'd0;
-      time_diff_s3 <= 64'd0;
+      time_diff_s3 <= 48'd0;
       time_neg_s3 <= 1'b0;
       time_len_s3 <= 32'd0;
-      time_cycle_s3 <= {ICYCLE_W{1'b0}};
+      time_cycle_s3 <= {CYCLE_TAG_W{1'b0}};
       time_bank_s3 <= 1'b0;
-      time_cycle_s4 <= {ICYCLE_W{1'b0}};
+      time_cycle_s4 <= {CYCLE_TAG_W{1'b0}};
       time_dns_s4 <= 32'd0;
       time_far_s4 <= 1'b0;
       time_len_s4 <= 32'd0;
@@ -197,7 +202,7 @@ module als_cls_time (
         time_len_s1 <= snap_len_p3;
       end
 
-      time_diff_lo_s2 <= {1'b0, time_ts_s1[31:0]} - {1'b0, time_lcs_s1[31:0]};
+      time_diff_lo_s2 <= time_diff_lo_s1[32:16];
       time_ts_hi_s2 <= time_ts_s1[63:32];
       time_lcs_hi_s2 <= time_lcs_s1[63:32];
       time_num_s2 <= time_num_s1;
@@ -206,7 +211,7 @@ module als_cls_time (
       time_bank_prev_s2 <= time_bank_prev_s1;
       time_len_s2 <= time_len_s1;
 
-      time_diff_s3 <= {time_diff_hi_s2, time_diff_lo_s2[31:0]};
+      time_diff_s3 <= {time_diff_hi_s2, time_diff_lo_s2[31:16]};
       time_neg_s3 <= time_diff_hi_s2[31];
       time_cycle_s3 <= time_diff_hi_s2[31] ? time_num_prev_s2 : time_num_s2;
       time_bank_s3 <= time_diff_hi_s2[31] ? time_bank_prev_s2 : time_bank_cur_s2;

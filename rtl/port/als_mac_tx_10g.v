@@ -35,10 +35,7 @@ module als_mac_tx_10g #(
   input wire fifo_flush;
   input wire [TIME_W-1:0] time_local;
   input wire time_valid;
-  // the gate compares the low 40 bits of nanoseconds only
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TIME_W-1:0] time_cluster;
-  /* verilator lint_on UNUSEDSIGNAL */
   output reg [63:0] xgmii_txd;
   output reg [7:0] xgmii_txc;
   output reg late_pulse;
@@ -88,6 +85,10 @@ module als_mac_tx_10g #(
   wire    [           1:0] end_gap;
   integer                  lane;
   integer                  last_count;
+
+  // Launch times hold the low 40 bits of nanoseconds, so the gate leaves
+  // the upper bits of cluster time unused.
+  wire                     unused_ok = &{1'b0, time_cluster[TIME_W-1:GATE_W]};
 
   // Launch gate, as on the 1G MAC
   assign gate_diff    = time_cluster[GATE_W-1:0] + GATE_LEAD - {hdr_word[TXH_LAUNCH_LSB+:LAUNCH_W], {FRAC_W{1'b0}}};

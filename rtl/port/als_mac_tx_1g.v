@@ -36,10 +36,7 @@ module als_mac_tx_1g #(
   input wire fifo_flush;
   input wire [TIME_W-1:0] time_local;
   input wire time_valid;
-  // the gate compares the low 40 bits of nanoseconds only
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [TIME_W-1:0] time_cluster;
-  /* verilator lint_on UNUSEDSIGNAL */
   output reg [7:0] gmii_txd;
   output reg gmii_tx_en;
   output reg gmii_tx_er;
@@ -80,6 +77,10 @@ module als_mac_tx_1g #(
   wire [           2:0] last_lane;
   wire [     CRC_W-1:0] tx_crc_next;
   wire [     CRC_W-1:0] fcs;
+
+  // Launch times hold the low 40 bits of nanoseconds, so the gate leaves
+  // the upper bits of cluster time unused.
+  wire                  unused_ok = &{1'b0, time_cluster[TIME_W-1:GATE_W]};
 
   // Launch gate: the frame starts at the next edge, so compare the time
   // of that edge with the launch time.

@@ -84,11 +84,17 @@ module als_mac_tx_edit #(
   // Eight bytes of a little-endian word read as a big-endian field
   function [63:0] swap_bytes;
     input [63:0] value;
-    integer byte_index;
     begin
-      for (byte_index = 0; byte_index < 8; byte_index = byte_index + 1) begin
-        swap_bytes[byte_index*8+:8] = value[(7-byte_index)*8+:8];
-      end
+      swap_bytes = {
+        value[7:0],
+        value[15:8],
+        value[23:16],
+        value[31:24],
+        value[39:32],
+        value[47:40],
+        value[55:48],
+        value[63:56]
+      };
     end
   endfunction
 
@@ -100,8 +106,8 @@ module als_mac_tx_edit #(
 
   // Word flow
   assign consume = word_valid & word_ready;
-  assign load = fifo_valid & ((edit_state == ED_HELD) & ~cur_valid
-                            | (edit_state == ED_STREAM) & (~cur_valid | consume) & ~cur_last);
+  assign load = fifo_valid & (((edit_state == ED_HELD) & ~cur_valid) |
+                             ((edit_state == ED_STREAM) & (~cur_valid | consume) & ~cur_last));
   assign fifo_ready = (edit_state == ED_HDR) | (edit_state == ED_DISCARD) | load;
   assign need_ahead = hdr_tc_add & ~hdr_vlan & (cur_index == TC_WORD) & ~cur_last;
 

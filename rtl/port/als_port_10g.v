@@ -2,7 +2,6 @@
 // in each port clock domain, and the two FIFOs that cross into the core.
 // Each domain's reset passes through its own reset synchronizer, and each
 // FIFO flushes as a whole when either of its sides is reset.
-/* verilator lint_off UNUSEDPARAM */
 module als_port_10g #(
     parameter PORT = 0
 ) (
@@ -34,7 +33,6 @@ module als_port_10g #(
     tx_abort_pulse
 );
 
-  /* verilator lint_on UNUSEDPARAM */
   `include "als_params.vh"
   `include "als_frame.vh"
   `include "als_port.vh"
@@ -62,11 +60,7 @@ module als_port_10g #(
   input wire [TIME_W-1:0] tb_smp_offset;
   input wire [TIME_W-1:0] tb_smp_offset_next;
   input wire [TIME_W-1:0] tb_smp_offset_eff;
-  // The copies follow rate changes through their own frequency loop, so
-  // the broadcast rate is not used here.
-  /* verilator lint_off UNUSEDSIGNAL */
   input wire [RATE_W-1:0] tb_smp_rate;
-  /* verilator lint_on UNUSEDSIGNAL */
   output wire tx_late_pulse;
   output wire tx_abort_pulse;
 
@@ -77,10 +71,7 @@ module als_port_10g #(
   wire                  tx_rst_n;
 
   wire [    TIME_W-1:0] rx_time_local;
-  // receive stamps use local time only
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [    TIME_W-1:0] rx_time_cluster;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire                  rx_time_valid;
   wire [    TIME_W-1:0] tx_time_local;
   wire [    TIME_W-1:0] tx_time_cluster;
@@ -102,6 +93,10 @@ module als_port_10g #(
   wire                  event_pair_rst_n;
   wire                  event_tx_rst_n;
   wire                  event_core_rst_n;
+
+  // The copies follow rate changes through their own frequency loop, so
+  // the broadcast rate is not used, and receive stamps use local time only.
+  wire                  unused_ok = &{1'b0, tb_smp_rate, rx_time_cluster};
 
   // Resets
   als_rst_sync u_core_rst (
@@ -168,9 +163,7 @@ module als_port_10g #(
       .rd_data (rxq_data),
       .rd_flush(rxq_flush),
       // the receive side does not need the fill level
-      /* verilator lint_off PINCONNECTEMPTY */
       .rd_level()
-      /* verilator lint_on PINCONNECTEMPTY */
   );
 
   // Transmit

@@ -3,18 +3,18 @@
 
 // Cell accounting operations
 localparam ACC_OP_W = 2;
-localparam ACC_STEP = 2'd0;    // take a new spare, move the old one to aclass
+localparam ACC_STEP = 2'd0;  // take a new spare, move the old one to aclass
 localparam ACC_CHARGE = 2'd1;  // move n pre-class cells to a class
-localparam ACC_FREE = 2'd2;    // return a chain of n cells
+localparam ACC_FREE = 2'd2;  // return a chain of n cells
 localparam ACC_RES_W = 2;
 localparam ACC_OK = 2'd0;
 localparam ACC_DENY = 2'd1;
 localparam ACC_RETRY = 2'd2;
 
 // Pre-class reserve per ingress port, in cells
-localparam PRE_RSV_1G = 4'd2;
-localparam PRE_RSV_FAST = 4'd4;
 localparam PRE_W = 6;
+localparam PRE_RSV_1G = 6'd2;
+localparam PRE_RSV_FAST = 6'd4;
 localparam PRE_MAX = 6'd50;
 localparam PRE_RSV_SUM_W = 6;
 
