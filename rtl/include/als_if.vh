@@ -100,7 +100,7 @@ localparam REF_TAIL_LSB = REF_HEAD_LSB + CELL_W;
 localparam REF_NCELLS_LSB = REF_TAIL_LSB + CELL_W;
 localparam REF_CLASS_LSB = REF_NCELLS_LSB + FRAME_CELLS_W;
 localparam REF_COUNT_LSB = REF_CLASS_LSB + CLASS_W;
-localparam REF_COUNT_W = 4;
+localparam REF_COUNT_W = 5;
 localparam REF_W = REF_COUNT_LSB + REF_COUNT_W;
 
 // Reference release, egress or commit stage to buffer manager

@@ -1,0 +1,70 @@
+// Reference accounting of the commit stage: the references a frame hands
+// to egress (pops and launch requests) and returns (releases) never exceed
+// the count written, and leaked_frames counts frames still holding some
+module als_fwd_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic ref_valid,
+    input logic ref_ready,
+    input logic [32:0] ref_data,
+    input logic rel_valid,
+    input logic rel_ready,
+    input logic [14:0] rel_data,
+    input logic ttq_valid,
+    input logic ttq_ready,
+    input logic [76:0] ttq_data,
+    input logic q_pop_valid,
+    input logic [5:0] q_pop_queue,
+    input logic [44*32-1:0] q_head
+);
+
+  int outstanding[int];
+  int leaked_frames;
+
+  function automatic void take(int head, int count);
+    a_ref_known :
+    assert (outstanding.exists(head))
+    else $error("reference of frame %0d used before its count was written", head);
+    if (!outstanding.exists(head)) return;
+    outstanding[head] -= count;
+    a_ref_nonneg :
+    assert (outstanding[head] >= 0)
+    else $error("frame %0d: more references used than counted", head);
+    if (outstanding[head] == 0) outstanding.delete(head);
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      outstanding.delete();
+    end else begin
+      if (ref_valid && ref_ready && ref_data[32:29] != 0) begin
+        a_ref_fresh :
+        assert (!outstanding.exists(ref_data[10:0]))
+        else $error("frame %0d counted twice", ref_data[10:0]);
+        outstanding[ref_data[10:0]] = ref_data[32:29];
+      end
+      if (q_pop_valid) take(q_head[q_pop_queue*32+:11], 1);
+      if (ttq_valid && ttq_ready) take(ttq_data[14:4], 1);
+      if (rel_valid && rel_ready) take(rel_data[10:0], rel_data[14:11]);
+    end
+    leaked_frames = outstanding.num();
+  end
+
+endmodule
+
+bind als_fwd als_fwd_checker u_fwd_checker (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .ref_valid  (ref_valid),
+    .ref_ready  (ref_ready),
+    .ref_data   (ref_data),
+    .rel_valid  (rel_valid),
+    .rel_ready  (rel_ready),
+    .rel_data   (rel_data),
+    .ttq_valid  (ttq_valid),
+    .ttq_ready  (ttq_ready),
+    .ttq_data   (ttq_data),
+    .q_pop_valid(q_pop_valid),
+    .q_pop_queue(q_pop_queue),
+    .q_head     (q_head)
+);

@@ -1,0 +1,68 @@
+// Assertions on the queue manager: queue order against the admissions,
+// pops of non-empty queues only, and the pool count
+module als_qm_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic adm_valid,
+    input logic [44:0] adm_data,
+    input logic [10:0] adm_grant,
+    input logic [43:0] q_nonempty,
+    input logic [44*32-1:0] q_head,
+    input logic q_pop_valid,
+    input logic [5:0] q_pop_queue,
+    input logic [12:0] sts_pool_free
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n); a_pop_nonempty :
+  assert property (q_pop_valid |-> q_nonempty[q_pop_queue]);
+  a_pool_bound :
+  assert property (sts_pool_free <= 13'd4096);
+  a_grant_wanted :
+  assert property ((adm_grant & ~adm_data[44:34]) == 11'd0);
+
+  logic [31:0] expected[44][$];
+  int queued;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (expected[q]) expected[q].delete();
+      queued = 0;
+    end else begin
+      if (q_pop_valid) begin
+        a_queue_order :
+        assert (expected[q_pop_queue].size() != 0 &&
+                expected[q_pop_queue][0] == q_head[q_pop_queue*32+:32])
+        else $error("queue %0d: popped %h out of order", q_pop_queue, q_head[q_pop_queue*32+:32]);
+        if (expected[q_pop_queue].size() != 0) void'(expected[q_pop_queue].pop_front());
+        queued--;
+      end
+      if (adm_valid) begin
+        for (int p = 0; p < 11; p++) begin
+          if (adm_grant[p]) begin
+            expected[p*4+adm_data[33:32]].push_back(adm_data[31:0]);
+            queued++;
+          end
+        end
+      end
+    end
+  end
+
+  a_pool_count :
+  assert property (sts_pool_free == 13'(4096 - queued));
+
+endmodule
+
+bind als_qm als_qm_checker u_qm_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .adm_valid    (adm_valid),
+    .adm_data     (adm_data),
+    .adm_grant    (adm_grant),
+    .q_nonempty   (q_nonempty),
+    .q_head       (q_head),
+    .q_pop_valid  (q_pop_valid),
+    .q_pop_queue  (q_pop_queue),
+    .sts_pool_free(sts_pool_free)
+);

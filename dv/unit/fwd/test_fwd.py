@@ -1,0 +1,504 @@
+"""Directed tests of the commit stage and queues."""
+
+import random
+from collections import Counter
+
+import cocotb
+from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge
+
+from fwd_bench import Bench, dispatch, plain, release, tt
+from fwd_fields import P
+from fwd_model import Config
+
+CLASS_BE, CLASS_PCF = P["CLASS_BE"], P["CLASS_PCF"]
+Q_PCF, Q_RACE, Q_BE = P["QTYPE_PCF"], P["QTYPE_RACE"], P["QTYPE_BE"]
+HOSTBIT = 1 << 10
+
+
+@cocotb.test()
+async def test_two_copies_same_cycle(dut):
+    """Original and clone of one flow commit in the same cycle and back to
+    back: one accept and one duplicate each time."""
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    b.set_cycle(0x100)
+    b.commit_batch([tt(0, 10, 5, 10, 0x100, hold=1 << 2, race=1 << 3),
+                    tt(8, 11, 5, 10, 0x100, hold=1 << 2, race=1 << 3, kind=1)])
+    await b.idle()
+    b.event(dispatch(2, 5, 0x100))
+    await b.idle()
+    b.set_cycle(0x108)
+    b.commit_batch([tt(9, 12, 5, 11, 0x108, hold=1 << 2, race=1 << 3, kind=1)])
+    await RisingEdge(dut.clk)
+    b.commit_batch([tt(1, 13, 5, 11, 0x108, hold=1 << 2, race=1 << 3)])
+    await b.idle()
+    b.event(dispatch(2, 5, 0x108))
+    await b.idle()
+    b.check(drained=True)
+    accepted = [c for c in b.cev if c[0] == P["CEV_FLOW_ACCEPT"]]
+    dups = [c for c in b.cev if c[0] == P["CEV_FLOW_DUP"]]
+    assert len(accepted) == 2 and len(dups) == 2
+
+
+@cocotb.test()
+async def test_late_clone_across_wrap(dut):
+    """A clone of 65,535 from the previous period arrives after the
+    original of 0 in the current period, and is stale."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    flow, hold, race = 7, 1 << 2, 1 << 3
+    head = 20
+    for n, (seq, cyc) in enumerate([(65534, 0x0F0), (65535, 0x0F8), (0, 0x100)]):
+        b.set_cycle(cyc)
+        b.commit_batch([tt(0, head + n, flow, seq, cyc, hold=hold, race=race)])
+        await b.idle()
+        b.event(dispatch(2, flow, cyc))
+        await b.idle()
+    b.commit_batch([tt(8, 30, flow, 65535, 0x0F8, hold=hold, race=race, kind=1)])
+    await b.idle()
+    b.commit_batch([tt(8, 31, flow, 0, 0x100, hold=hold, race=race, kind=1)])
+    await b.idle()
+    b.set_cycle(0x108)
+    b.commit_batch([tt(0, 32, flow, 1, 0x108, hold=hold, race=race)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x108))
+    await b.idle()
+    b.check(drained=True)
+    assert (P["CEV_FLOW_STALE"], flow) in b.cev
+    assert (P["CEV_FLOW_DUP"], flow) in b.cev
+
+
+@cocotb.test()
+async def test_stalled_host_and_port(dut):
+    """A stalled host and a port whose transmit side is in reset fill only
+    their own queues; the other ports keep forwarding, and PCF copies still
+    reach the running ports."""
+    cfg = Config()
+    cfg.qlim[10 * 4 + Q_BE] = 8
+    cfg.qlim[10 * 4 + Q_PCF] = 4
+    cfg.qlim[4 * 4 + Q_BE] = 6
+    b = Bench(dut, cfg)
+    await b.start()
+    b.stalled = {4, 10}
+    head = 100
+    for i in range(30):
+        b.commit_batch([plain(0, head + i, CLASS_BE, (1 << 1) | (1 << 4) | HOSTBIT)])
+    await b.idle()
+    for i in range(10):
+        b.commit_batch([plain(8, head + 40 + i, CLASS_PCF, (1 << 1) | (1 << 2) | HOSTBIT)])
+    await b.idle(40)
+    b.check()
+    full = [c for c in b.cev if c[0] == P["CEV_QUEUE_FULL"]]
+    assert len(full) == 22 + 24 + 6, f"queue full events {len(full)}"
+    b.stalled = set()
+    await b.idle(200)
+    b.check(drained=True)
+
+
+@cocotb.test()
+async def test_pool_reserves(dut):
+    """Best-effort copies fill the pool up to the reserves, then PCF and
+    race copies still get their reserved entries."""
+    cfg = Config(rsv_pcf=20, rsv_race=30)
+    b = Bench(dut, cfg)
+    await b.start()
+    b.stalled = set(range(11))
+    allports = (1 << 11) - 1
+    for i in range(370):
+        b.commit_batch([plain(0, i, CLASS_BE, allports)])
+    await b.idle(40)
+    assert int(dut.sts_pool_free.value) == 50
+    for i in range(3):
+        b.commit_batch([plain(8, 400 + i, CLASS_PCF, allports)])
+    await b.idle()
+    b.set_cycle(0x40)
+    for i in range(4):
+        b.commit_batch([tt(9, 410 + i, 100 + i, 1, 0x40, race=0x3FF & ~(1 << 9))])
+    await b.idle(40)
+    b.check()
+    assert int(dut.sts_pool_free.value) == 0
+    b.stalled = set()
+    for _ in range(4200):
+        await RisingEdge(dut.clk)
+    await b.idle()
+    b.check(drained=True)
+
+
+@cocotb.test()
+async def test_due_from_source_period(dut):
+    """A clone delayed into the rest of its source period is due in that
+    period and sent by its dispatch; the next frame is due in the next
+    period. A copy whose dispatch has been handled is late and leaves the
+    window alone."""
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    flow, hold = 9, 1 << 2
+    b.set_cycle(0x103)
+    b.commit_batch([tt(8, 50, flow, 20, 0x100, hold=hold, kind=1)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x100))
+    await b.idle()
+    b.set_cycle(0x108)
+    b.commit_batch([tt(0, 51, flow, 21, 0x108, hold=hold)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x108))
+    await b.idle()
+    b.set_cycle(0x10A)
+    b.commit_batch([tt(0, 52, flow, 22, 0x108, hold=hold)])
+    await b.idle()
+    b.commit_batch([tt(8, 53, flow, 22, 0x0F8, hold=hold, kind=1)])
+    await b.idle()
+    b.set_cycle(0x110)
+    b.commit_batch([tt(8, 54, flow, 22, 0x110, hold=hold, kind=1)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x110))
+    await b.idle()
+    b.check(drained=True)
+    assert [c for c in b.cev if c[0] == P["CEV_TT_MISS"]] == []
+    assert b.cev.count((P["CEV_FLOW_LATE"], flow)) == 2
+    assert b.cev.count((P["CEV_FLOW_ACCEPT"], flow)) == 3
+
+
+@cocotb.test()
+async def test_end_system_order(dut):
+    """An end-system port without hold whose race queue was full keeps the
+    older frame for its dispatch, and no newer frame is raced past it while
+    the older one is pending or its launch may still lie ahead."""
+    es = 4
+    cfg = Config(window=16, es=1 << es, hold=0)
+    cfg.qlim[es * 4 + Q_RACE] = 0
+    b = Bench(dut, cfg)
+    await b.start()
+    flow, hold = 11, (1 << es) | (1 << 2)
+    args = dict(hold=hold, race=1 << 2, lag=1, kind=1)
+    b.set_cycle(0x100)
+    b.commit_batch([tt(8, 60, flow, 1, 0x100, **args)])
+    await b.idle()
+    b.set_qlim(es * 4 + Q_RACE, 100)
+    b.set_cycle(0x108)
+    b.commit_batch([tt(8, 61, flow, 2, 0x108, **args)])
+    await b.idle()
+    for port in (2, es):
+        b.event(dispatch(port, flow, 0x108))
+    await b.idle()
+    b.set_cycle(0x110)
+    for port in (2, es):
+        b.event(dispatch(port, flow, 0x110))
+    await b.idle()
+    # the launch of 61 on the end-system port may still lie ahead
+    b.commit_batch([tt(8, 62, flow, 3, 0x110, **args)])
+    await b.idle()
+    b.set_cycle(0x118)
+    for port in (2, es):
+        b.event(dispatch(port, flow, 0x118))
+    await b.idle(300)
+    # past the launch of 62, the next frame races again
+    b.commit_batch([tt(8, 63, flow, 4, 0x118, **args)])
+    await b.idle()
+    b.set_cycle(0x120)
+    for port in (2, es):
+        b.event(dispatch(port, flow, 0x120))
+    await b.idle()
+    b.check(drained=True)
+    launched = [(t[0], t[1]["head"]) for t in b.ttqs]
+    assert launched == [(2, 60), (es, 60), (2, 61), (es, 61), (2, 62), (es, 62), (2, 63)], launched
+
+
+@cocotb.test()
+async def test_release_then_dispatch(dut):
+    """A release serves an end-system port with hold, so the dispatch of the
+    same period counts no miss; with no frame the release counts nothing
+    and the dispatch a miss."""
+    es = 5
+    b = Bench(dut, Config(window=16, es=1 << es, hold=1 << es))
+    await b.start()
+    flow = 12
+    b.set_cycle(0x200)
+    b.commit_batch([tt(0, 70, flow, 1, 0x200, hold=1 << es, plog2=2)])
+    await b.idle()
+    b.event(release(es, flow, 0x200))
+    await RisingEdge(dut.clk)
+    b.event(dispatch(es, flow, 0x200))
+    await b.idle()
+    b.set_cycle(0x204)
+    b.event(release(es, flow, 0x204))
+    b.event(dispatch(es, flow, 0x204))
+    await b.idle()
+    b.check(drained=True)
+    assert [c for c in b.cev if c[0] == P["CEV_TT_MISS"]] == [(P["CEV_TT_MISS"], es)]
+    assert b.ttqs[0][3] == 1
+
+
+@cocotb.test()
+async def test_lag_one_period(dut):
+    """With a lag of one period the frame is due in the next period: the
+    dispatch of its own period misses and the next one sends it."""
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    flow = 13
+    b.set_cycle(0x201)
+    b.commit_batch([tt(0, 80, flow, 5, 0x200, hold=1 << 2, plog2=2, lag=1)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x200))
+    await b.idle()
+    b.set_cycle(0x204)
+    b.event(dispatch(2, flow, 0x204))
+    await b.idle()
+    b.check(drained=True)
+    assert len(b.ttqs) == 1
+
+
+@cocotb.test()
+async def test_overdue_and_resync(dut):
+    """A frame whose due period passes with ports pending is freed by the
+    sweep and counted; idle cycles resynchronize the window."""
+    b = Bench(dut, Config(window=4, resync=2))
+    await b.start()
+    flow = 14
+    b.set_cycle(0x300)
+    b.commit_batch([tt(0, 90, flow, 100, 0x300, hold=(1 << 2) | (1 << 3), plog2=2)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x300))
+    await b.idle()
+    await b.sweep(0x304)
+    await b.sweep(0x305)
+    b.set_cycle(0x308)
+    b.commit_batch([tt(0, 91, flow, 7, 0x308, hold=1 << 2, plog2=2)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x308))
+    await b.idle()
+    b.check(drained=True)
+    assert b.rels == [(90, 1)]
+    status, word = await b.table(P["TBL_OP_READ"], flow)
+    assert status == P["TBL_OK"]
+    assert word & 0xFFFF == 7 and (word >> P["FS_SYNC_BIT"]) & 1 == 1
+
+
+@cocotb.test()
+async def test_overdue_at_commit(dut):
+    """A commit that needs the slot of a frame whose due period has passed
+    frees it and returns the references of its pending ports."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    flow = 16
+    b.set_cycle(0x300)
+    b.commit_batch([tt(0, 92, flow, 1, 0x300, hold=(1 << 2) | (1 << 3), plog2=2)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x300))
+    await b.idle()
+    b.set_cycle(0x304)
+    b.commit_batch([tt(0, 93, flow, 2, 0x304, hold=(1 << 2) | (1 << 3), plog2=2)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x304))
+    b.event(dispatch(3, flow, 0x304))
+    await b.idle()
+    b.check(drained=True)
+    assert b.rels == [(92, 1)]
+    assert (P["CEV_FLOW_OVERDUE"], flow) in b.cev
+
+
+async def _cycles_until(dut, start, done):
+    """Cycles from the first cycle in which start() holds to the first
+    later cycle in which done() holds, both sampled in the read-only phase."""
+    t0 = None
+    n = 0
+    for _ in range(1000):
+        await FallingEdge(dut.clk)
+        await ReadOnly()
+        n += 1
+        if t0 is None and start():
+            t0 = n
+        elif t0 is not None and done():
+            return n - t0
+    raise AssertionError("latency not measured")
+
+
+@cocotb.test()
+async def test_latency(dut):
+    """A race copy reaches an empty queue's head six cycles after its commit
+    request is taken, and a launch request leaves four cycles after its
+    event is taken."""
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    b.stalled = {3}
+    b.set_cycle(0x40)
+    await b.idle()
+    race_queue = 3 * 4 + Q_RACE
+    watch = cocotb.start_soon(_cycles_until(
+        dut, lambda: dut.cmq_ready.value == 1, lambda: int(dut.q_nonempty.value) >> race_queue & 1))
+    b.commit_batch([tt(0, 5, 20, 1, 0x40, hold=1 << 2, race=1 << 3)])
+    race_latency = await watch
+    await b.idle()
+    watch = cocotb.start_soon(_cycles_until(
+        dut, lambda: dut.sev_ready.value == 1, lambda: dut.ttq_valid.value == 1))
+    b.event(dispatch(2, 20, 0x40))
+    launch_latency = await watch
+    await b.idle()
+    b.stalled = set()
+    await b.idle()
+    b.check(drained=True)
+    assert race_latency == 6, race_latency
+    assert launch_latency == 4, launch_latency
+
+
+@cocotb.test()
+async def test_queue_stress(dut):
+    """Best-effort and PCF copies to three ports while egress pops at
+    random, so appends meet head refills of the same queue; queue order and
+    contents are checked at every pop."""
+    rng = random.Random(cocotb.RANDOM_SEED + 7)
+    b = Bench(dut, Config())
+    await b.start()
+    fixes = [0]
+    stop = [False]
+
+    async def egress():
+        while not stop[0]:
+            await RisingEdge(dut.clk)
+            b.stalled = {p for p in range(11) if rng.random() < 0.6}
+            if dut.u_fwd.u_qm.refill_fix.value == 1:
+                fixes[0] += 1
+        b.stalled = set()
+
+    cocotb.start_soon(egress())
+    head = 1
+    for _ in range(400):
+        if fixes[0] >= 3:
+            break
+        batch = []
+        for port in rng.sample((0, 8, 9), rng.randint(1, 3)):
+            cls = rng.choice((CLASS_BE, CLASS_PCF))
+            batch.append(plain(port, head, cls, rng.choice((0x2, 0x6, 0xE, 0x8)),
+                               length=rng.choice((60, 130))))
+            head += 1
+        b.commit_batch(batch)
+        for _ in range(rng.randint(0, 4)):
+            await RisingEdge(dut.clk)
+    stop[0] = True
+    await b.idle(50)
+    b.check(drained=True)
+    dut._log.info("appends that met a refill of the same one-entry list: %d", fixes[0])
+    assert fixes[0] > 0
+
+
+@cocotb.test()
+async def test_table_write_resync(dut):
+    """A table write clears the window's synchronization, so the next copy
+    is accepted whatever its number."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    flow = 15
+    b.set_cycle(0x10)
+    b.commit_batch([tt(0, 95, flow, 1000, 0x10, race=1 << 3)])
+    await b.idle()
+    status, word = await b.table(P["TBL_OP_WRITE"], flow, 0)
+    assert status == P["TBL_OK"]
+    b.model.flow(flow).sync = False
+    b.model.flow(flow).seq = 0
+    b.commit_batch([tt(0, 96, flow, 5, 0x10, race=1 << 3)])
+    await b.idle()
+    status, _ = await b.table(P["TBL_OP_DELETE"], flow)
+    assert status == P["TBL_ERROR"]
+    b.check(drained=True)
+
+
+async def _toggle_ready(b, rng, cycles_stop):
+    while not cycles_stop[0]:
+        await RisingEdge(b.dut.clk)
+        b.ref_ready = int(rng.random() < 0.75)
+        b.rel_ready = int(rng.random() < 0.75)
+        b.ttq_ready = int(rng.random() < 0.75)
+    b.ref_ready = b.rel_ready = b.ttq_ready = 1
+
+
+@cocotb.test()
+async def test_random_traffic(dut):
+    """Mixed TT, PCF, RC and BE traffic over several periods with duplicate,
+    stale and late copies, stalled ports, reserves and random backpressure
+    on references, releases and launch requests."""
+    rng = random.Random(cocotb.RANDOM_SEED)
+    cfg = Config(window=8, es=(1 << 4) | (1 << 5), hold=1 << 5, rsv_pcf=16, rsv_race=16)
+    cfg.qlim[6 * 4 + Q_BE] = 10
+    cfg.qlim[10 * 4 + Q_BE] = 6
+    cfg.qlim[3 * 4 + Q_RACE] = 4
+    cfg.qlim[4 * 4 + Q_RACE] = 2
+    b = Bench(dut, cfg)
+    await b.start()
+    b.stalled = {6, 10}
+    stop = [False]
+    cocotb.start_soon(_toggle_ready(b, rng, stop))
+
+    flows = {}
+    for f in range(200, 212):
+        hold = 0
+        for p in (2, 3, 4, 5):
+            if rng.random() < 0.5:
+                hold |= 1 << p
+        race = sum(1 << p for p in (2, 3) if rng.random() < 0.6)
+        mask = HOSTBIT if rng.random() < 0.2 else 0
+        flows[f] = dict(hold=hold, race=race, mask=mask, lag=rng.randint(0, 1), seq=rng.randint(0, 65535))
+    head = [1]
+
+    def new_head():
+        head[0] += 1
+        return head[0]
+
+    base = 0x400
+    periods = 12
+    for i in range(periods):
+        cycle = base + 4 * i
+        b.set_cycle(cycle)
+        commits = []
+        for f, fl in flows.items():
+            fl["seq"] = (fl["seq"] + 1) % 65536
+            tag = cycle if rng.random() < 0.9 else cycle - 4
+            args = dict(hold=fl["hold"], race=fl["race"], mask=fl["mask"], plog2=2, lag=fl["lag"])
+            if rng.random() < 0.9:
+                commits.append(tt(rng.choice((0, 1)), new_head(), f, fl["seq"], tag, **args))
+            if rng.random() < 0.8:
+                commits.append(tt(rng.choice((8, 9)), new_head(), f, fl["seq"], tag, kind=1, **args))
+            if rng.random() < 0.1:
+                commits.append(tt(rng.choice((8, 9)), new_head(), f, (fl["seq"] - 1) % 65536,
+                                  cycle - 4, kind=1, **args))
+        for _ in range(15):
+            cls = rng.choice((P["CLASS_BE"], P["CLASS_RC"], P["CLASS_PCF"]))
+            mask = rng.randint(1, (1 << 11) - 1)
+            commits.append(plain(rng.randint(0, 10), new_head(), cls, mask,
+                                 length=rng.choice((60, 64, 200, 1000, 1532))))
+        rng.shuffle(commits)
+        events = []
+        for f, fl in flows.items():
+            for p in (2, 3, 4, 5):
+                if fl["hold"] >> p & 1:
+                    if p == 5:
+                        events.append(release(p, f, cycle))
+                    events.append(dispatch(p, f, cycle))
+        early = [e for e in events if rng.random() < 0.2]
+        for e in early:
+            b.event(e)
+        while commits:
+            n = rng.randint(1, 4)
+            b.commit_batch(commits[:n])
+            commits = commits[n:]
+            for _ in range(rng.randint(0, 3)):
+                await RisingEdge(dut.clk)
+        await b.idle()
+        for e in events:
+            if e not in early:
+                b.event(e)
+        await b.idle()
+        if i % 4 == 3:
+            await b.sweep(cycle + 1)
+    stop[0] = True
+    b.stalled = set()
+    # each visit frees at most one slot of a flow, so two passes
+    await b.sweep(base + 4 * (periods + 2))
+    await b.sweep(base + 4 * (periods + 3))
+    await b.idle(100)
+    b.check(drained=True)
+    seen = Counter(code for code, _ in b.cev)
+    dut._log.info("counter events by code %s, launches %d, releases %d", dict(seen), len(b.ttqs),
+                  len(b.rels))
+    for code in ("CEV_FLOW_ACCEPT", "CEV_FLOW_DUP", "CEV_QUEUE_FULL", "CEV_TT_MISS"):
+        assert seen[P[code]] > 0, f"no {code} seen"
+

@@ -1,0 +1,182 @@
+// Commit stage and queues: the redundancy filter and commit pipeline
+// (als_rfilt) in front of the queue manager (als_qm).
+module als_fwd (
+    clk,
+    rst_n,
+    cmq_valid,
+    cmq_ready,
+    cmq_data,
+    ref_valid,
+    ref_ready,
+    ref_data,
+    rel_valid,
+    rel_ready,
+    rel_data,
+    sev_valid,
+    sev_ready,
+    sev_data,
+    ev_done_valid,
+    ev_done_port,
+    ttq_valid,
+    ttq_ready,
+    ttq_data,
+    q_nonempty,
+    q_head,
+    q_pop_valid,
+    q_pop_queue,
+    cfg_port_es,
+    cfg_port_hold,
+    cfg_seq_window,
+    cfg_seq_resync,
+    cfg_pool_rsv_pcf,
+    cfg_pool_rsv_race,
+    cfg_qlim_cells,
+    tb_cycle_num,
+    tb_cycle_pulse,
+    tbl_req_valid,
+    tbl_req_target,
+    tbl_req_op,
+    tbl_req_addr,
+    tbl_req_wdata,
+    tbl_done,
+    tbl_status,
+    tbl_rdata,
+    cev_valid,
+    cev_data,
+    eev_valid,
+    eev_data,
+    sts_pool_free,
+    init_done
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_fwd_tables.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [ALL_PORTS-1:0] cmq_valid;
+  output wire [ALL_PORTS-1:0] cmq_ready;
+  input wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
+  output wire ref_valid;
+  input wire ref_ready;
+  output wire [REF_W-1:0] ref_data;
+  output wire rel_valid;
+  input wire rel_ready;
+  output wire [REL_W-1:0] rel_data;
+  input wire sev_valid;
+  output wire sev_ready;
+  input wire [SEV_W-1:0] sev_data;
+  output wire ev_done_valid;
+  output wire [PORT_W-1:0] ev_done_port;
+  output wire ttq_valid;
+  input wire ttq_ready;
+  output wire [TTQ_W-1:0] ttq_data;
+  output wire [QUEUES-1:0] q_nonempty;
+  output wire [QUEUES*QE_W-1:0] q_head;
+  input wire q_pop_valid;
+  input wire [QUEUE_W-1:0] q_pop_queue;
+  input wire [PORT_MASK_W-1:0] cfg_port_es;
+  input wire [PORT_MASK_W-1:0] cfg_port_hold;
+  input wire [15:0] cfg_seq_window;
+  input wire [7:0] cfg_seq_resync;
+  input wire [QPOOL_W-1:0] cfg_pool_rsv_pcf;
+  input wire [QPOOL_W-1:0] cfg_pool_rsv_race;
+  input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
+  input wire [ICYCLE_W-1:0] tb_cycle_num;
+  input wire tb_cycle_pulse;
+  input wire tbl_req_valid;
+  input wire [TBL_TARGET_W-1:0] tbl_req_target;
+  input wire [TBL_OP_W-1:0] tbl_req_op;
+  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
+  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
+  output wire tbl_done;
+  output wire [TBL_STATUS_W-1:0] tbl_status;
+  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  output wire [1:0] cev_valid;
+  output wire [2*CEV_W-1:0] cev_data;
+  output wire eev_valid;
+  output wire [EEV_W-1:0] eev_data;
+  output wire [QPOOL_W:0] sts_pool_free;
+  output wire init_done;
+
+  wire adm_valid;
+  wire [ADM_W-1:0] adm_data;
+  wire [PORT_MASK_W-1:0] adm_grant;
+  wire [QM_CMD_CNT_W-1:0] adm_room;
+  wire enq_go_valid;
+  wire enq_go_hi;
+  wire rfilt_init_done;
+  wire qm_init_done;
+
+  als_rfilt u_rfilt (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmq_valid     (cmq_valid),
+      .cmq_ready     (cmq_ready),
+      .cmq_data      (cmq_data),
+      .ref_valid     (ref_valid),
+      .ref_ready     (ref_ready),
+      .ref_data      (ref_data),
+      .rel_valid     (rel_valid),
+      .rel_ready     (rel_ready),
+      .rel_data      (rel_data),
+      .sev_valid     (sev_valid),
+      .sev_ready     (sev_ready),
+      .sev_data      (sev_data),
+      .ev_done_valid (ev_done_valid),
+      .ev_done_port  (ev_done_port),
+      .ttq_valid     (ttq_valid),
+      .ttq_ready     (ttq_ready),
+      .ttq_data      (ttq_data),
+      .adm_valid     (adm_valid),
+      .adm_data      (adm_data),
+      .adm_grant     (adm_grant),
+      .adm_room      (adm_room),
+      .enq_go_valid  (enq_go_valid),
+      .enq_go_hi     (enq_go_hi),
+      .cfg_port_es   (cfg_port_es),
+      .cfg_port_hold (cfg_port_hold),
+      .cfg_seq_window(cfg_seq_window),
+      .cfg_seq_resync(cfg_seq_resync),
+      .tb_cycle_num  (tb_cycle_num),
+      .tb_cycle_pulse(tb_cycle_pulse),
+      .tbl_req_valid (tbl_req_valid),
+      .tbl_req_target(tbl_req_target),
+      .tbl_req_op    (tbl_req_op),
+      .tbl_req_addr  (tbl_req_addr),
+      .tbl_req_wdata (tbl_req_wdata),
+      .tbl_done      (tbl_done),
+      .tbl_status    (tbl_status),
+      .tbl_rdata     (tbl_rdata),
+      .cev_valid     (cev_valid),
+      .cev_data      (cev_data),
+      .eev_valid     (eev_valid),
+      .eev_data      (eev_data),
+      .init_done     (rfilt_init_done)
+  );
+
+  als_qm u_qm (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adm_valid        (adm_valid),
+      .adm_data         (adm_data),
+      .adm_grant        (adm_grant),
+      .adm_room         (adm_room),
+      .enq_go_valid     (enq_go_valid),
+      .enq_go_hi        (enq_go_hi),
+      .q_nonempty       (q_nonempty),
+      .q_head           (q_head),
+      .q_pop_valid      (q_pop_valid),
+      .q_pop_queue      (q_pop_queue),
+      .cfg_pool_rsv_pcf (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race(cfg_pool_rsv_race),
+      .cfg_qlim_cells   (cfg_qlim_cells),
+      .sts_pool_free    (sts_pool_free),
+      .init_done        (qm_init_done)
+  );
+
+  assign init_done = rfilt_init_done & qm_init_done;
+
+endmodule
