@@ -1,0 +1,29 @@
+// Simulation model of the ASAP7 single-port macro fakeram7_2048x39
+module fakeram7_2048x39 (
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [10:0] addr_in,
+    input  wire [38:0] wd_in,
+    output reg  [38:0] rd_out
+);
+
+  reg [38:0] mem[0:2047];
+
+  always @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end
+  end
+
+  // The LEF and Liberty views define no output after a write or an idle
+  // cycle, so the model drives unknowns there.
+  always @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {39{1'bx}};
+    end
+  end
+
+endmodule

@@ -1,0 +1,8 @@
+fakeram7_256x256.v
+fakeram_256x128.v
+fakeram_256x64.v
+fakeram7_256x32.v
+fakeram7_2048x39.v
+fakeregfile_128x64.v
+fakeregfile_64x64.v
+fakeregfile_32x46.v
