@@ -8,3 +8,8 @@ SIMRUN := $(PYTHON) tools/simrun.py
 # undriven or multiply driven net
 ELAB_CMD = gatesyn lint --top als_top --rules chip --no-latches \
 	--blackbox als_clk_gate -F rtl/als.f
+
+# Synthesis of each design unit alone at the slow corner; reports and the
+# summary go to $(BUILD)/synth
+SYNTH_UNITS ?=
+SYNTH_CMD = bash tools/synth.sh $(BUILD)/synth $(SYNTH_UNITS)
