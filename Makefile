@@ -7,7 +7,7 @@ SIM ?= poppy
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: $(TEST_SUITES) all lint lint-verilator lint-slang test elab model mutants clean
+.PHONY: $(TEST_SUITES) all lint lint-verilator lint-slang test elab synth model mutants clean
 
 all: lint test elab
 
@@ -21,6 +21,9 @@ lint-slang:
 
 elab:
 	$(ELAB_CMD)
+
+synth:
+	$(SYNTH_CMD)
 
 test: $(TEST_SUITES)
 

@@ -1,0 +1,168 @@
+Synthesis
+=========
+
+Each design unit is synthesized alone, at the slow corner of the ASAP7 PDK,
+against the clocks of the requirements: the core clock of 360 MHz (2,778 ps)
+and, in the port blocks, the 125 MHz GMII clocks (8,000 ps) or the
+156.25 MHz XGMII clocks (6,400 ps). ``make synth`` runs every unit, writes
+the reports and netlist of each to ``build/synth/UNIT/`` and gathers the
+figures below in ``build/synth/summary.txt``. ``make synth
+SYNTH_UNITS=als_fwd`` runs one unit. The whole run takes about a minute on
+eight cores.
+
+Setup
+-----
+
+The cells are the RVT cells of the slow corner (SS, 0.63 V, 100 C) in NLDM
+form. The cells that the platform keeps out of its own flow are barred
+(``*x1p*``, ``*xp*``, scan flip-flops and integrated clock gates).
+
+The RAM wrappers are built with ``ALS_ASAP7_MACROS`` defined, so every
+array over 4,096 bits becomes fakeram or fakeregfile macros, timed by the
+platform's Liberty models of those macros. Smaller arrays are flops. The
+macro counts per unit agree with the RAM map in the RAM wrapper document.
+If the wrappers lacked the macro mapping, the run would leave them as
+black boxes instead, so that the logic around them is still timed.
+
+The constraints are in ``syn/``:
+
+=====================  ==========================================================
+file                   units
+=====================  ==========================================================
+``als_core.sdc``       ``als_cls``, ``als_bufsys``, ``als_regs``, ``als_host``,
+                       ``als_fwd``, ``als_timing``: one core clock on ``clk``
+``als_port_1g.sdc``    ``als_port_1g``: core, ``gmii_rx`` and ``gmii_tx``
+``als_port_10g.sdc``   ``als_port_10g``: core, ``xgmii_rx`` and ``xgmii_tx``
+``als_top.sdc``        ``als_top``: every clock of the switch (not run here)
+=====================  ==========================================================
+
+Times are in picoseconds, the unit of the ASAP7 libraries. The clocks of
+one block are asynchronous groups, because they meet only in synchronizers
+and asynchronous FIFOs. Every data port is given a fifth of the period of
+its own clock outside the unit, as input delay or output delay. Reset
+ports get no delay and stay untimed, because resets are not buffered
+before placement. The GMII and XGMII data pins are timed to their receive
+or transmit clock. Every other port of a port block is timed to the core
+clock.
+
+Results
+-------
+
+The figures were measured by ``make synth`` on the RTL of the working
+tree, ahead of the last commit. ``als_fwd`` and ``als_timing`` were still
+being changed: the run took the files as they stood at its start, and
+``build/synth/UNIT/sources.txt`` lists the commit and the blob id of every
+file that a unit read. Cells include the macros, and the area is the
+Liberty cell area in square micrometres, with the share of the macros in
+parentheses.
+
+Two slack figures are given. The worst slack per clock comes from the
+static timing report after synthesis, with ideal clocks and wire loads by
+fan-out alone, so a net of high fan-out that placement would buffer shows
+its full load. The estimate is the synthesis tool's own figure, which adds
+an estimate of the layout (wires, clock tree and port buffers) and takes
+such nets as buffered. Synthesis trades every spare picosecond for area,
+so an estimate close to zero means that the clock was just met, not that
+the unit is marginal. A negative timing report under a met estimate marks
+a path that depends on buffering in layout.
+
+==================  ======  ==========  ===================  ==============================  ============
+unit                cells   flip-flops  area (macros)        worst slack per clock (ps)      estimate, ps
+==================  ======  ==========  ===================  ==============================  ============
+``als_cls``         19,219       4,351  24,163 (21,069)      core -85                        met, 18
+``als_bufsys``      81,259      21,797  64,460 (51,787)      core -226                       met, 23
+``als_port_1g``     19,009       4,878  2,895 (0)            core 1,366, gmii_rx 3,911,      met, 1,244
+                                                             gmii_tx 3,479
+``als_port_10g``    22,537       5,169  3,365 (0)            core 1,354, xgmii_rx 2,265,     met, 6
+                                                             xgmii_tx 54
+``als_regs``        70,209      18,485  30,036 (19,630)      core 15                         met, 9
+``als_host``         1,275         331  182 (0)              core 1,175                      met, 1,282
+``als_fwd``         36,053       7,338  36,208 (30,821)      core -688                       met, 2
+``als_timing``      79,852      21,996  30,407 (16,511)      core -137                       met, 16
+==================  ======  ==========  ===================  ==============================  ============
+
+No unit has a latch. The macros are 13 in ``als_cls``, 33 in
+``als_bufsys``, 72 in ``als_regs``, 112 in ``als_fwd`` and 24 in
+``als_timing``.
+
+Worst paths
+-----------
+
+These are the five endpoints of least slack in each unit, over all its
+clocks, from the same timing report. The depth counts the cells between
+the launching register or port and the capturing register.
+
+================  =======================================  =========================================  ========  =====
+unit              start                                    end                                        slack ps  depth
+================  =======================================  =========================================  ========  =====
+``als_cls``       ``u_flow.u_police.g_macros.read_q``      ``u_flow.police_excess_s5[46]``               -85.4     50
+``als_cls``       ``u_flow.u_police.g_macros.read_q``      ``u_flow.police_excess_s5[47]``               -71.0     50
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_product_s5[38]``              -13.3     47
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.police_tau_s5[38]``                   -9.0     46
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.police_tau_s5[39]``                    7.3     46
+``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[224]``      -225.9     38
+``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[225]``      -225.9     38
+``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[226]``      -225.9     38
+``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[227]``      -225.9     38
+``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[228]``      -225.9     38
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                 1365.8     17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                 1365.8     17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                 1365.8     17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                 1365.8     17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                 1365.8     17
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                     54.5    121
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                     76.2    120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                     84.5    120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                     94.7    120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                     95.9    119
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``               15.4     47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``               21.9     47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``               60.7     46
+``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                        78.0     47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``               85.2     46
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                         1175.1     22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                         1175.1     22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                         1224.0     21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                         1224.2     21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                              1268.5     20
+``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[104]``    -688.2     26
+``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[105]``    -688.2     26
+``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[106]``    -688.2     26
+``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[107]``    -688.2     26
+``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[108]``    -688.2     26
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[39]``                       -136.7     44
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[38]``                       -111.0     44
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_carry``                        -108.3     44
+``als_timing``    ``cfg_icycle_len[1]``                    ``u_tbase.eff_base[47]``                      -95.4     42
+``als_timing``    ``cfg_icycle_len[0]``                    ``u_sched.l2_start[39]``                      -94.5     47
+================  =======================================  =========================================  ========  =====
+
+The four units with negative timing slack miss it on these paths:
+
+- ``als_cls``: the policer subtracts the flow time from the 48-bit TAT
+  straight off the RAM wrapper's read mux (``police_excess_s5``), whose
+  select ``read_q`` drives 52 loads. The window product and the policer's
+  tau multiply the flow configuration's read data in the same way.
+- ``als_bufsys``: the ingress rewrites the time-stamp word of a frame
+  (``tc_hi_new``, a 32-bit difference with a borrow choice) from the
+  receive queue data, in the cycle in which the data arrives.
+- ``als_fwd``: the read enable and address of the flow-state RAM in the
+  redundancy filter follow from the commit queue data through the
+  arbiter and ``cmq_ready`` in one cycle. Most of the delay lies in nets of
+  high fan-out on the way (the ready and the enables of the 16 macros),
+  which the layout estimate takes as buffered.
+- ``als_timing``: the time base adds ``cfg_tb_rate`` to the 40-bit
+  accumulator (``acc_lo``, ``acc_carry``) directly from the input port,
+  and ``cfg_icycle_len`` enters wide sums in the time base (``eff_base``)
+  and the schedule engine (``l2_start``) in the cycle in which it is read.
+
+Not done
+--------
+
+These results come from synthesis alone. There was no place and route,
+so the slacks rest on estimated wires and ideal clocks. Hold time was
+not analysed. The netlists were not checked for equivalence with the RTL.
+Only the slow corner was run. The whole top level (``als_top``) was not
+synthesized, so the paths between units were not timed, and the port
+delays of a fifth of the period are a budget, not a measurement of the
+neighbouring units.

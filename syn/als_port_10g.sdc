@@ -1,0 +1,21 @@
+# Core and XGMII clocks of one 10G port (times in ps)
+set core_period 2778
+set xgmii_period 6400
+create_clock -name core -period $core_period [get_ports clk]
+create_clock -name xgmii_rx -period $xgmii_period [get_ports xgmii_rx_clk]
+create_clock -name xgmii_tx -period $xgmii_period [get_ports xgmii_tx_clk]
+set_clock_groups -asynchronous -group {core} -group {xgmii_rx} -group {xgmii_tx}
+
+# Data ports get a fifth of their clock outside the block; resets stay
+# untimed, because they are not buffered before placement
+set xgmii_rx_ports [get_ports {xgmii_rxd xgmii_rxc}]
+set xgmii_tx_ports [get_ports {xgmii_txd xgmii_txc}]
+set_input_delay [expr {$xgmii_period / 5.0}] -clock xgmii_rx $xgmii_rx_ports
+set_output_delay [expr {$xgmii_period / 5.0}] -clock xgmii_tx $xgmii_tx_ports
+
+set core_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n
+  xgmii_rx_clk xgmii_rx_rst_n xgmii_tx_clk xgmii_tx_rst_n}]]
+set core_inputs [delete_from_list $core_inputs $xgmii_rx_ports]
+set_input_delay [expr {$core_period / 5.0}] -clock core $core_inputs
+set_output_delay [expr {$core_period / 5.0}] -clock core \
+  [delete_from_list [all_outputs] $xgmii_tx_ports]

@@ -1,0 +1,19 @@
+# Clocks of every domain, in ps (the unit of the ASAP7 libraries). The
+# domains are unrelated and meet only in the synchronizers and
+# asynchronous FIFOs.
+create_clock -name core -period 2778 [get_ports clk]
+foreach p {0 1 2 3 4 5 6 7} {
+  create_clock -name gmii${p}_rx -period 8000 [get_ports gmii${p}_rx_clk]
+  create_clock -name gmii${p}_tx -period 8000 [get_ports gmii${p}_tx_clk]
+}
+foreach p {8 9} {
+  create_clock -name xgmii${p}_rx -period 6400 [get_ports xgmii${p}_rx_clk]
+  create_clock -name xgmii${p}_tx -period 6400 [get_ports xgmii${p}_tx_clk]
+}
+set_clock_groups -asynchronous \
+  -group {core} \
+  -group {gmii0_rx} -group {gmii0_tx} -group {gmii1_rx} -group {gmii1_tx} \
+  -group {gmii2_rx} -group {gmii2_tx} -group {gmii3_rx} -group {gmii3_tx} \
+  -group {gmii4_rx} -group {gmii4_tx} -group {gmii5_rx} -group {gmii5_tx} \
+  -group {gmii6_rx} -group {gmii6_tx} -group {gmii7_rx} -group {gmii7_tx} \
+  -group {xgmii8_rx} -group {xgmii8_tx} -group {xgmii9_rx} -group {xgmii9_tx}
