@@ -63,6 +63,7 @@ def main():
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--only", action="append", default=[], help="run just these ids")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -72,7 +73,7 @@ def main():
     enabled = {u.split("#")[0].strip() for u in Path(args.enabled).read_text().splitlines()}
     enabled.discard("")
     rows = load_rows(table)
-    chosen = [r for r in rows if r["unit"] in enabled]
+    chosen = [r for r in rows if r["unit"] in enabled and (not args.only or r["id"] in args.only)]
     for r in rows:
         if r["unit"] not in enabled:
             print(f"mutant {r['id']} ({r['unit']}): not run, unit's own tests not yet in CI")
