@@ -149,6 +149,12 @@ def main():
     rc = run(args, sources, incdirs, build)
     counts = count_results(results, set(args.known_fail))
     passed = counts["tests"] - counts["failed"] - counts["skipped"] - counts["known"]
+    if rc != 0 and counts["tests"] and not counts["failed"]:
+        # Every test passed but the simulator failed an assertion or stopped
+        # with an error: the run counts as one failure
+        print("FAILED: simulator error or failed assertion after the tests")
+        counts["failed"] = 1
+        passed = max(0, passed - 1)
     print(f"{args.module} on {args.sim}: {passed} passed, {counts['failed']} failed, "
           f"{counts['skipped']} skipped, {counts['known']} known failures")
     if counts["tests"] == 0:
