@@ -180,6 +180,10 @@ be at least 24 core cycles (one minimum frame on a 10G port) apart, which
 keeps that bound for back-to-back minimum frames. Events of one port
 leave in launch order.
 
+While ``sev_ready`` is low, a due head waits at its list and is offered
+again at the next visit. Events then leave late, but none is lost or sent
+twice, and each port's events still leave in launch order.
+
 After its last entry a list goes on with its first entry of the next
 cluster cycle, and a list with no entries waits at the next cluster
 cycle. A list runs at most one cluster cycle ahead of the cluster cycle
@@ -354,6 +358,12 @@ full. Requests of one port must arrive in launch order, which the
 schedule engine's per-port order gives, so the oldest waiting request has
 the earliest launch and is the one that the guard protects.
 
+A request that has just become the oldest is picked four cycles later at
+the earliest, once its launch time and length have passed the guard
+stages. Its pick sets ``F`` from those values, and an earlier pick would
+set it from the previous request. No frame of another class except a PCF
+that passes the guard is picked while a request waits.
+
 Header beat
 ~~~~~~~~~~~
 
@@ -367,7 +377,8 @@ beats. Data beats hold 8 bytes, except the last (``TXB_EOF`` set), and
    * - field
      - value
    * - ``TXH_LAUNCH``
-     - launch time (cluster ns modulo 2^40) of a TT frame, else zero
+     - launch time (cluster ns modulo 2^40) of a TT frame on a network
+       port, else zero
    * - ``TXH_LAUNCH_EN``
      - set for a TT frame (dispatch or release) on a network port
    * - ``TXH_TAG_SET``, ``TXH_TAG_KIND``

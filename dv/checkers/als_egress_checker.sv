@@ -1,29 +1,57 @@
 // Egress assertions
 module als_egress_checker (
-    input logic         clk,
-    input logic         rst_n,
-    input logic         ttq_valid,
-    input logic         ttq_ready,
-    input logic [ 76:0] ttq_data,
-    input logic [ 43:0] q_nonempty,
-    input logic         q_pop_valid,
-    input logic [  5:0] q_pop_queue,
-    input logic         eg_rel_valid,
-    input logic         eg_rel_ready,
-    input logic [ 14:0] eg_rel_data,
-    input logic [ 10:0] txq_valid,
-    input logic [ 10:0] txq_ready,
-    input logic [758:0] txq_data,
-    input logic [ 10:0] txq_flush,
-    input logic [ 10:0] rd_req,
-    input logic [ 10:0] rd_gnt
+    clk,
+    rst_n,
+    ttq_valid,
+    ttq_ready,
+    ttq_data,
+    q_nonempty,
+    q_pop_valid,
+    q_pop_queue,
+    eg_rel_valid,
+    eg_rel_ready,
+    eg_rel_data,
+    txq_valid,
+    txq_ready,
+    txq_data,
+    txq_flush,
+    rd_req,
+    rd_gnt
 );
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic ttq_valid;
+  input logic ttq_ready;
+  input logic [TTQ_W-1:0] ttq_data;
+  input logic [QUEUES-1:0] q_nonempty;
+  input logic q_pop_valid;
+  input logic [QUEUE_W-1:0] q_pop_queue;
+  input logic eg_rel_valid;
+  input logic eg_rel_ready;
+  input logic [REL_W-1:0] eg_rel_data;
+  input logic [ALL_PORTS-1:0] txq_valid;
+  input logic [ALL_PORTS-1:0] txq_ready;
+  input logic [ALL_PORTS*TXB_W-1:0] txq_data;
+  input logic [ALL_PORTS-1:0] txq_flush;
+  input logic [ALL_PORTS-1:0] rd_req;
+  input logic [ALL_PORTS-1:0] rd_gnt;
 
   a_pop_nonempty :
   assert property (@(posedge clk) disable iff (!rst_n) q_pop_valid |-> q_nonempty[q_pop_queue]);
 
+  // a port whose transmit side is in reset keeps its queued frames
+  a_flush_no_pop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      q_pop_valid |-> !txq_flush[q_pop_queue[QUEUE_W-1:QTYPE_W]]);
+
   a_ttq_port :
-  assert property (@(posedge clk) disable iff (!rst_n) ttq_valid |-> ttq_data[3:0] < 4'd11);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ttq_valid |-> ttq_data[TTQ_PORT_LSB+:PORT_W] < ALL_PORTS);
 
   a_rel_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -31,17 +59,19 @@ module als_egress_checker (
       eg_rel_data
   ));
 
+  // egress hands back one reference per frame
   a_rel_count :
-  assert property (@(posedge clk) disable iff (!rst_n) eg_rel_valid |-> eg_rel_data[14:11] == 4'd1);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eg_rel_valid |-> eg_rel_data[REL_COUNT_LSB+:REF_COUNT_W] == 1);
 
   genvar p;
   generate
-    for (p = 0; p < 11; p++) begin : g_port
+    for (p = 0; p < ALL_PORTS; p++) begin : g_port
       a_txq_hold :
       assert property (@(posedge clk) disable iff (!rst_n)
           txq_valid[p] && !txq_ready[p] && !txq_flush[p] ##1 !txq_flush[p]
           |-> txq_valid[p] && $stable(
-          txq_data[p*69+:69]
+          txq_data[p*TXB_W+:TXB_W]
       ));
       a_txq_flush :
       assert property (@(posedge clk) disable iff (!rst_n) txq_flush[p] |-> !txq_valid[p]);

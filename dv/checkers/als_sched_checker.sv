@@ -9,6 +9,7 @@ module als_sched_checker (
     input logic        sc_bank_active,
     input logic        sc_switch_pending,
     input logic        init_done,
+    input logic        cfg_sc_tt_en,
     input logic        v4_issue,
     input logic [ 3:0] v3_port
 );
@@ -24,6 +25,10 @@ module als_sched_checker (
 
   a_issue_free :
   assert property (@(posedge clk) disable iff (!rst_n) v4_issue |-> !sev_valid || sev_ready);
+
+  // TT dispatch disabled: due heads pass without events
+  a_tt_off_silent :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_sc_tt_en |-> !v4_issue);
 
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_done |=> !tbl_done);

@@ -4,6 +4,7 @@ module als_tbase_checker (
     input logic        rst_n,
     input logic [63:0] tb_local,
     input logic [63:0] tb_offset,
+    input logic [63:0] tb_cluster,
     input logic [31:0] tb_cycle_num,
     input logic        tb_cycle_pulse,
     input logic        tb_smp_toggle,
@@ -17,6 +18,10 @@ module als_tbase_checker (
   assert property (@(posedge clk) disable iff (!rst_n) (tb_local - $past(
       tb_local
   )) < 64'h0000_0100_0000_0000);
+
+  // published local, offset and cluster time belong to one cycle
+  a_cluster_sum :
+  assert property (@(posedge clk) disable iff (!rst_n) tb_cluster == tb_local + tb_offset);
 
   // one cycle number per pulse
   a_cycle_step :

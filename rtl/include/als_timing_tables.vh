@@ -46,6 +46,7 @@ localparam SCH_LISTS = 2 * ALL_PORTS;
 localparam SCH_SLOTS = 12;
 localparam SCH_ISSUE_MAX_CYCLES = 24;
 localparam SCH_LEAD_SHIFT = 7;
+localparam SCH_LEAD_W = RATE_W - RATE_FRAC_W + SCH_LEAD_SHIFT;
 
 // Time base
 localparam TB_SAMPLE_PERIOD = SAMPLE_HOLD_CYCLES;

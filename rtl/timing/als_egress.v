@@ -84,6 +84,7 @@ module als_egress (
   output wire [ALL_PORTS*CEV_W-1:0] cev_data;
 
   localparam NP = ALL_PORTS;
+  localparam [PORT_W:0] NP5 = NP;
 
   integer i;
 
@@ -94,31 +95,31 @@ module als_egress (
   assign ttq_ready = !tt_port_ok || !tt_full[tt_port];
 
   // Pop arbiter, round robin
-  wire    [        NP-1:0] pop_req;
-  wire    [NP*QTYPE_W-1:0] pop_qtype;
-  reg     [        NP-1:0] pop_gnt;
-  reg     [    PORT_W-1:0] pop_last;
-  reg     [    PORT_W-1:0] c_pop_sel;
-  reg                      c_pop_any;
-  integer                  c_pop_idx;
+  wire [        NP-1:0] pop_req;
+  wire [NP*QTYPE_W-1:0] pop_qtype;
+  reg  [        NP-1:0] pop_gnt;
+  reg  [    PORT_W-1:0] pop_last;
+  reg  [    PORT_W-1:0] c_pop_sel;
+  reg                   c_pop_any;
+  reg  [      PORT_W:0] c_pop_idx;
 
   always @* begin
     c_pop_any = 1'b0;
     c_pop_sel = {PORT_W{1'b0}};
     for (i = NP; i >= 1; i = i - 1) begin
-      c_pop_idx = pop_last + i;
-      if (c_pop_idx >= NP) begin
-        c_pop_idx = c_pop_idx - NP;
+      c_pop_idx = {1'b0, pop_last} + i[PORT_W:0];
+      if (c_pop_idx >= NP5) begin
+        c_pop_idx = c_pop_idx - NP5;
       end
-      if (pop_req[c_pop_idx]) begin
+      if (pop_req[c_pop_idx[PORT_W-1:0]]) begin
         c_pop_any = 1'b1;
-        c_pop_sel = c_pop_idx;
+        c_pop_sel = c_pop_idx[PORT_W-1:0];
       end
     end
     pop_gnt = {NP{1'b0}};
     pop_gnt[c_pop_sel] = c_pop_any;
     q_pop_valid = c_pop_any;
-    q_pop_queue = c_pop_sel * QTYPES + pop_qtype[c_pop_sel*QTYPE_W+:QTYPE_W];
+    q_pop_queue = {c_pop_sel, pop_qtype[c_pop_sel*QTYPE_W+:QTYPE_W]};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -130,26 +131,26 @@ module als_egress (
   end
 
   // Reference releases, round robin into one output register
-  wire    [      NP-1:0] rel_valid;
-  wire    [NP*REL_W-1:0] rel_data;
-  reg     [      NP-1:0] rel_ack;
-  reg     [  PORT_W-1:0] rel_last;
-  reg     [  PORT_W-1:0] c_rel_sel;
-  reg                    c_rel_any;
-  integer                c_rel_idx;
-  wire                   rel_load = !eg_rel_valid || eg_rel_ready;
+  wire [      NP-1:0] rel_valid;
+  wire [NP*REL_W-1:0] rel_data;
+  reg  [      NP-1:0] rel_ack;
+  reg  [  PORT_W-1:0] rel_last;
+  reg  [  PORT_W-1:0] c_rel_sel;
+  reg                 c_rel_any;
+  reg  [    PORT_W:0] c_rel_idx;
+  wire                rel_load = !eg_rel_valid || eg_rel_ready;
 
   always @* begin
     c_rel_any = 1'b0;
     c_rel_sel = {PORT_W{1'b0}};
     for (i = NP; i >= 1; i = i - 1) begin
-      c_rel_idx = rel_last + i;
-      if (c_rel_idx >= NP) begin
-        c_rel_idx = c_rel_idx - NP;
+      c_rel_idx = {1'b0, rel_last} + i[PORT_W:0];
+      if (c_rel_idx >= NP5) begin
+        c_rel_idx = c_rel_idx - NP5;
       end
-      if (rel_valid[c_rel_idx]) begin
+      if (rel_valid[c_rel_idx[PORT_W-1:0]]) begin
         c_rel_any = 1'b1;
-        c_rel_sel = c_rel_idx;
+        c_rel_sel = c_rel_idx[PORT_W-1:0];
       end
     end
     rel_ack = {NP{1'b0}};

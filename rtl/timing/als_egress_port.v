@@ -97,6 +97,9 @@ module als_egress_port #(
   localparam LW = LAUNCH_W;
   localparam HOLD = EG_POP_BLACKOUT + 1;
   localparam [CEV_INDEX_W-1:0] PORT_INDEX = PORT;
+  localparam [LEN_W-1:0] BEAT_BYTES = 8;
+  localparam [LEN_W-1:0] FCS_LEN = FCS_BYTES;
+  localparam [REF_COUNT_W-1:0] ONE_REF = 1;
 
   integer i;
 
@@ -111,11 +114,19 @@ module als_egress_port #(
   reg                   tt_pop;
   assign tt_full = tt_count == EG_TTQ_DEPTH;
 
+  // A new head request is picked only after its launch time and length have
+  // passed the four guard stages, so the projected wire-free time that the
+  // pick leaves behind belongs to this request and not to an older one.
+  reg  [HOLD-1:0] tt_new;
+  wire            tt_head_moves = tt_pop || (tt_push && !tt_ne);
+  wire            tt_ready_to_pick = tt_ne && !(|tt_new);
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tt_rd    <= {EG_TTQ_PTR_W{1'b0}};
       tt_wr    <= {EG_TTQ_PTR_W{1'b0}};
       tt_count <= {(EG_TTQ_PTR_W + 1) {1'b0}};
+      tt_new   <= {HOLD{1'b0}};
       for (i = 0; i < EG_TTQ_DEPTH; i = i + 1) begin
         tt_mem_e[i] <= {QE_W{1'b0}};
         tt_mem_l[i] <= {LW{1'b0}};
@@ -130,6 +141,7 @@ module als_egress_port #(
         tt_rd <= tt_rd + 1'b1;
       end
       tt_count <= tt_count + {{EG_TTQ_PTR_W{1'b0}}, tt_push} - {{EG_TTQ_PTR_W{1'b0}}, tt_pop};
+      tt_new   <= tt_head_moves ? {HOLD{1'b1}} : {tt_new[HOLD-2:0], 1'b0};
     end
   end
 
@@ -145,7 +157,7 @@ module als_egress_port #(
     for (i = QTYPES - 1; i >= 0; i = i - 1) begin
       if (q_nonempty[i]) begin
         cand_v = 1'b1;
-        cand_q = i;
+        cand_q = i[QTYPE_W-1:0];
       end
     end
   end
@@ -158,7 +170,7 @@ module als_egress_port #(
   reg [QTYPE_W-1:0] g1_q, g2_q, g3_q, g4_q;
   reg [LEN_W-1:0] g1_len;
   reg [LEN_W-1:0] g1_tlen;
-  reg [LW-1:0] g1_tl, g2_tl;
+  reg [LW-1:0] g1_tl;
   reg [LW-1:0] g1_now;
   reg g1_pv, g2_pv, g3_pv;
   reg [LW-1:0] g1_pt, g2_pt, g3_pt;
@@ -172,8 +184,11 @@ module als_egress_port #(
   wire [LW-1:0] now_s = g1_now + EG_START_NS;
   wire [LW-1:0] fd = proj_free - now_s;
   wire [LW-1:0] ftd = proj_free - g1_tl;
-  wire [39:0] dur_c = ({29'd0, g1_len} + {34'd0, OVERHEAD}) * {16'd0, BYTE_Q16} + 40'hffff;
-  wire [39:0] dur_t = ({29'd0, g1_tlen} + {34'd0, OVERHEAD}) * {16'd0, BYTE_Q16} + 40'hffff;
+  // wire time in ns, rounded up from the 16-bit fraction
+  wire [31:0] dur_c_q16 = ({21'd0, g1_len} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
+  wire [31:0] dur_t_q16 = ({21'd0, g1_tlen} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
+  wire [15:0] dur_c = dur_c_q16[31:16] + {15'd0, |dur_c_q16[15:0]};
+  wire [15:0] dur_t = dur_t_q16[31:16] + {15'd0, |dur_t_q16[15:0]};
   wire [LW-1:0] pe = g3_pt - g3_end;
   wire [LW-1:0] we_s = win_start - g3_end;
   wire [LW-1:0] we_e = g3_start - win_end;
@@ -192,7 +207,6 @@ module als_egress_port #(
       g1_len    <= {LEN_W{1'b0}};
       g1_tlen   <= {LEN_W{1'b0}};
       g1_tl     <= {LW{1'b0}};
-      g2_tl     <= {LW{1'b0}};
       g1_now    <= {LW{1'b0}};
       g1_pv     <= 1'b0;
       g2_pv     <= 1'b0;
@@ -224,13 +238,12 @@ module als_egress_port #(
       // stage 2: projected start and wire time
       g2_v      <= g1_v && !hold_any;
       g2_q      <= g1_q;
-      g2_tl     <= g1_tl;
       g2_pv     <= g1_pv;
       g2_pt     <= g1_pt;
       g2_start  <= fd[LW-1] ? now_s : proj_free;
       g2_tstart <= ftd[LW-1] ? g1_tl : proj_free;
-      g2_dur    <= dur_c[31:16];
-      g2_tdur   <= dur_t[31:16];
+      g2_dur    <= dur_c;
+      g2_tdur   <= dur_t;
 
       // stage 3: projected end
       g3_v      <= g2_v && !hold_any;
@@ -267,23 +280,23 @@ module als_egress_port #(
   localparam FE_READ = 2'd1;
   localparam FE_WAIT = 2'd2;
 
-  reg  [       1:0] fe_state;
-  reg  [CELL_W-1:0] fe_head;
-  reg  [CELL_W-1:0] fe_cell;
-  reg               fe_cell_ok;
-  reg  [       5:0] fe_words;
-  reg  [       5:0] fe_word;
-  reg               fe_race;
+  reg [1:0] fe_state;
+  reg [CELL_W-1:0] fe_head;
+  reg [CELL_W-1:0] fe_cell;
+  reg fe_cell_ok;
+  reg [5:0] fe_words;
+  reg [5:0] fe_word;
+  reg fe_race;
 
-  reg               push_busy;
-  wire              match = g4_v && g4_q == cand_q && cand_v && !hold_any;
-  wire              can_pick = fe_state == FE_IDLE && wf_space && !rel_valid && !hold_any;
-  wire              flush_drop = can_pick && txq_flush && tt_ne && !wf_ne && !push_busy;
-  wire              pick_pcf = can_pick && !txq_flush && match && g4_pass && cand_q == QTYPE_PCF;
-  wire              pcf_undecided = cand_v && cand_q == QTYPE_PCF && !match;
-  wire              pick_tt = can_pick && !txq_flush && !pick_pcf && !pcf_undecided && tt_ne;
-  wire              want_q = can_pick && !txq_flush && !pick_tt && match && g4_pass;
-  wire              pick_q = want_q && pop_gnt;
+  reg push_busy;
+  wire match = g4_v && g4_q == cand_q && cand_v && !hold_any;
+  wire can_pick = fe_state == FE_IDLE && wf_space && !rel_valid && !hold_any;
+  wire flush_drop = can_pick && txq_flush && tt_ne && !wf_ne && !push_busy;
+  wire pick_pcf = can_pick && !txq_flush && match && g4_pass && cand_q == QTYPE_PCF;
+  wire pcf_undecided = cand_v && cand_q == QTYPE_PCF && !match;
+  wire pick_tt = can_pick && !txq_flush && !pick_pcf && !pcf_undecided && tt_ready_to_pick;
+  wire want_q = can_pick && !txq_flush && match && g4_pass && (cand_q == QTYPE_PCF || !tt_ne);
+  wire pick_q = want_q && pop_gnt;
 
   always @* begin
     pop_req   = want_q;
@@ -353,13 +366,13 @@ module als_egress_port #(
         FE_IDLE: begin
           if (flush_drop) begin
             rel_valid <= 1'b1;
-            rel_data  <= {4'd1, tt_he[QE_HEAD_LSB+:CELL_W]};
+            rel_data  <= {ONE_REF, tt_he[QE_HEAD_LSB+:CELL_W]};
           end else if (picked) begin
             fe_state   <= FE_READ;
             fe_head    <= pk_e[QE_HEAD_LSB+:CELL_W];
             fe_cell    <= pk_e[QE_HEAD_LSB+:CELL_W];
             fe_cell_ok <= 1'b1;
-            fe_words   <= (pk_len + 6'd31) >> 5;
+            fe_words   <= pk_len[LEN_W-1:5] + {5'd0, |pk_len[4:0]};
             fe_word    <= 6'd0;
             fe_race    <= !pick_tt && cand_q == QTYPE_RACE;
             hold       <= {HOLD{1'b1}};
@@ -387,7 +400,7 @@ module als_egress_port #(
           if (rd_out == 2'd0 && !(rd_take) && !rel_valid) begin
             fe_state  <= FE_IDLE;
             rel_valid <= 1'b1;
-            rel_data  <= {4'd1, fe_head};
+            rel_data  <= {ONE_REF, fe_head};
           end
         end
       endcase
@@ -467,14 +480,14 @@ module als_egress_port #(
             cev_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
           end
         end else begin
-          ph_left <= ph_left - 4'd8;
+          ph_left <= ph_left - BEAT_BYTES;
           ph_beat <= (ph_eof) ? 2'd0 : ph_beat + 1'b1;
           if (ph_discard) begin
             ph_cut <= 1'b1;
           end
           if (ph_eof && !ph_discard && !ph_cut) begin
             cev_valid <= 1'b1;
-            cev_data  <= {5'd0, (IS_HOST ? ph_len : ph_len + 4'd4), PORT_INDEX, CEV_TX_OK};
+            cev_data  <= {5'd0, (IS_HOST ? ph_len : ph_len + FCS_LEN), PORT_INDEX, CEV_TX_OK};
           end
         end
       end

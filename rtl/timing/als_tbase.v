@@ -62,44 +62,47 @@ module als_tbase (
 
   localparam ACC_LO_W = TB_RATE_INT_W + TB_ACC_FRAC_W;
   localparam ACC_HI_W = FULL_NS_W - TB_RATE_INT_W;
+  localparam ACC_DROP_W = TB_ACC_FRAC_W - FRAC_W;
+  localparam [5:0] SMP_PERIOD = TB_SAMPLE_PERIOD;
 
   // Accumulator, low part with the rate, high part with a registered carry
-  reg  [ACC_LO_W-1:0] acc_lo;
-  reg                 acc_carry;
-  reg  [ACC_HI_W-1:0] acc_hi;
-  reg  [ACC_LO_W-1:0] acc_lo_d;
-  wire [  ACC_LO_W:0] acc_lo_sum = {1'b0, acc_lo} + {1'b0, cfg_tb_rate};
+  reg  [           ACC_LO_W-1:0] acc_lo;
+  reg                            acc_carry;
+  reg  [           ACC_HI_W-1:0] acc_hi;
+  reg  [ACC_LO_W-ACC_DROP_W-1:0] acc_lo_d;
+  wire [             ACC_LO_W:0] acc_lo_sum = {1'b0, acc_lo} + {1'b0, cfg_tb_rate};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       acc_lo    <= {ACC_LO_W{1'b0}};
       acc_carry <= 1'b0;
       acc_hi    <= {ACC_HI_W{1'b0}};
-      acc_lo_d  <= {ACC_LO_W{1'b0}};
+      acc_lo_d  <= {(ACC_LO_W - ACC_DROP_W) {1'b0}};
     end else begin
       acc_lo    <= acc_lo_sum[ACC_LO_W-1:0];
       acc_carry <= acc_lo_sum[ACC_LO_W];
       acc_hi    <= acc_hi + {{(ACC_HI_W - 1) {1'b0}}, acc_carry};
-      acc_lo_d  <= acc_lo;
+      acc_lo_d  <= acc_lo[ACC_LO_W-1:ACC_DROP_W];
     end
   end
 
-  // {acc_hi, acc_lo_d} is the accumulator value of the previous cycle
-  wire [FULL_NS_W+TB_ACC_FRAC_W-1:0] loc_full = {acc_hi, acc_lo_d};
-  wire [                 TIME_W-1:0] loc_short = loc_full[TB_ACC_FRAC_W-FRAC_W+:TIME_W];
-  wire [                       15:0] loc_top = loc_full[FULL_NS_W+TB_ACC_FRAC_W-1-:16];
+  // {acc_hi, acc_lo_d} is the accumulator value of the previous cycle, with
+  // the fraction cut to 16 bits
+  wire [FULL_NS_W+FRAC_W-1:0] loc_full = {acc_hi, acc_lo_d};
+  wire [          TIME_W-1:0] loc_short = loc_full[TIME_W-1:0];
+  wire [                15:0] loc_top = loc_full[FULL_NS_W+FRAC_W-1-:16];
 
   // Offset state
-  reg  [                 TIME_W-1:0] off_reg;
-  reg                                armed;
-  reg  [                 TIME_W-1:0] off_next;
-  reg  [                 TIME_W-1:0] eff_reg;
+  reg  [          TIME_W-1:0] off_reg;
+  reg                         armed;
+  reg  [          TIME_W-1:0] off_next;
+  reg  [          TIME_W-1:0] eff_reg;
 
   // Stage 2: low half of local >= eff
-  reg  [                 TIME_W-1:0] loc_s2;
-  reg  [                       15:0] top_s2;
-  reg                                borrow_s2;
-  wire [                       32:0] cmp_lo = {1'b0, loc_short[31:0]} - {1'b0, eff_reg[31:0]};
+  reg  [          TIME_W-1:0] loc_s2;
+  reg  [                15:0] top_s2;
+  reg                         borrow_s2;
+  wire                        cmp_lo_borrow = loc_short[31:0] < eff_reg[31:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -109,7 +112,7 @@ module als_tbase (
     end else begin
       loc_s2    <= loc_short;
       top_s2    <= loc_top;
-      borrow_s2 <= cmp_lo[32];
+      borrow_s2 <= cmp_lo_borrow;
     end
   end
 
@@ -119,7 +122,7 @@ module als_tbase (
   // from the third cycle on.
   reg armed_s2;
   reg armed_s3;
-  wire apply_now = armed && armed_s3 && !cmp_hi[31];
+  wire apply_now = armed && armed_s3 && cmp_hi < 32'h8000_0000;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -277,7 +280,7 @@ module als_tbase (
   reg               arm_s2;
   reg  [      31:0] nxt_lo;
   reg               nxt_c;
-  reg  [TIME_W-1:0] arm_step;
+  reg  [      31:0] arm_step_hi;
   reg  [  NS_W-1:0] eff_base;
   reg  [      31:0] eff_lo;
   reg               eff_b;
@@ -287,25 +290,25 @@ module als_tbase (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_v1     <= 1'b0;
-      req_val    <= {TIME_W{1'b0}};
-      req_v2     <= 1'b0;
-      req_c2     <= 1'b0;
-      pend_step  <= {TIME_W{1'b0}};
-      pend_valid <= 1'b0;
-      arm_want   <= 1'b0;
-      arm_s1     <= 1'b0;
-      arm_s2     <= 1'b0;
-      nxt_lo     <= 32'd0;
-      nxt_c      <= 1'b0;
-      arm_step   <= {TIME_W{1'b0}};
-      eff_base   <= {NS_W{1'b0}};
-      eff_lo     <= 32'd0;
-      eff_b      <= 1'b0;
-      armed      <= 1'b0;
-      off_next   <= {TIME_W{1'b0}};
-      eff_reg    <= {TIME_W{1'b0}};
-      off_reg    <= {TIME_W{1'b0}};
+      req_v1      <= 1'b0;
+      req_val     <= {TIME_W{1'b0}};
+      req_v2      <= 1'b0;
+      req_c2      <= 1'b0;
+      pend_step   <= {TIME_W{1'b0}};
+      pend_valid  <= 1'b0;
+      arm_want    <= 1'b0;
+      arm_s1      <= 1'b0;
+      arm_s2      <= 1'b0;
+      nxt_lo      <= 32'd0;
+      nxt_c       <= 1'b0;
+      arm_step_hi <= 32'd0;
+      eff_base    <= {NS_W{1'b0}};
+      eff_lo      <= 32'd0;
+      eff_b       <= 1'b0;
+      armed       <= 1'b0;
+      off_next    <= {TIME_W{1'b0}};
+      eff_reg     <= {TIME_W{1'b0}};
+      off_reg     <= {TIME_W{1'b0}};
     end else begin
       // request accumulation
       req_v1 <= cfg_tb_corr_valid;
@@ -328,20 +331,20 @@ module als_tbase (
         arm_want <= 1'b1;
       end
       if (arm_go) begin
-        arm_want   <= 1'b0;
-        arm_s1     <= 1'b1;
-        nxt_lo     <= nxt_lo_sum[31:0];
-        nxt_c      <= nxt_lo_sum[32];
-        arm_step   <= pend_step;
-        eff_base   <= cyc_start + {1'b0, cfg_icycle_len[31:1]};
-        pend_step  <= {TIME_W{1'b0}};
-        pend_valid <= 1'b0;
+        arm_want    <= 1'b0;
+        arm_s1      <= 1'b1;
+        nxt_lo      <= nxt_lo_sum[31:0];
+        nxt_c       <= nxt_lo_sum[32];
+        arm_step_hi <= pend_step[63:32];
+        eff_base    <= cyc_start + {{(NS_W - 31) {1'b0}}, cfg_icycle_len[31:1]};
+        pend_step   <= {TIME_W{1'b0}};
+        pend_valid  <= 1'b0;
       end else if (arm_want && !pend_valid && !adding) begin
         arm_want <= 1'b0;
       end
       arm_s2 <= arm_s1;
       if (arm_s1) begin
-        off_next <= {off_reg[63:32] + arm_step[63:32] + {31'd0, nxt_c}, nxt_lo};
+        off_next <= {off_reg[63:32] + arm_step_hi + {31'd0, nxt_c}, nxt_lo};
         eff_lo   <= eff_lo_diff[31:0];
         eff_b    <= eff_lo_diff[32];
       end
@@ -372,7 +375,7 @@ module als_tbase (
       tb_smp_rate        <= {RATE_W{1'b0}};
     end else begin
       smp_count <= smp_count + 1'b1;
-      if (smp_count == TB_SAMPLE_PERIOD - 1) begin
+      if ({1'b0, smp_count} == SMP_PERIOD - 6'd1) begin
         tb_smp_toggle      <= ~tb_smp_toggle;
         tb_smp_local       <= loc_s6;
         tb_smp_offset      <= off_s6;

@@ -76,6 +76,7 @@ module als_timing (
   `include "als_params.vh"
   `include "als_frame.vh"
   `include "als_if.vh"
+  `include "als_timing_tables.vh"
 
   input wire clk;
   input wire rst_n;
@@ -155,6 +156,9 @@ module als_timing (
   wire [ALL_PORTS-1:0] prot_valid;
   wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
 
+  // schedule lead: whole ns of SCHED_LEAD_CYCLES core cycles
+  wire [SCH_LEAD_W-1:0] sch_lead_ns = cfg_tb_rate[RATE_W-1-:SCH_LEAD_W];
+
   als_tbase u_tbase (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -184,7 +188,7 @@ module als_timing (
   als_sched u_sched (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .cfg_tb_rate         (cfg_tb_rate),
+      .lead_ns             (sch_lead_ns),
       .cfg_icycle_len      (cfg_icycle_len),
       .cfg_cluster_k       (cfg_cluster_k),
       .cfg_sc_switch_req   (cfg_sc_switch_req),

@@ -165,7 +165,7 @@ class EgressTb:
             for port in range(11):
                 if valid >> port & 1 and self.ready(port):
                     self.take_beat(port, (data >> (TXB_W * port)) & ((1 << TXB_W) - 1))
-            if int(dut.eg_rel_valid.value):
+            if int(dut.eg_rel_valid.value) and int(dut.eg_rel_ready.value):
                 self.releases.append(int(dut.eg_rel_data.value))
 
     def take_beat(self, port, beat):

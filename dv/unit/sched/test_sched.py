@@ -28,7 +28,7 @@ class SchedTb:
         self.done_delay = lambda ev: 6
         self.sev_ready_fn = lambda cycle: True
 
-    async def start(self):
+    async def start(self, wait_init=True):
         dut = self.dut
         for name in ["cfg_tb_corr_valid", "cfg_sc_switch_req", "cfg_sc_tt_en", "tbl_req_valid",
                      "tbl_req_target", "tbl_req_op", "tbl_req_addr", "tbl_req_wdata",
@@ -48,7 +48,7 @@ class SchedTb:
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
-        while not int(dut.init_done.value):
+        while wait_init and not int(dut.init_done.value):
             await RisingEdge(dut.clk)
 
     async def monitor(self):

@@ -78,3 +78,80 @@ def wire_ns(length, ten_g):
     if ten_g:
         return ((length + 32) * 52429 + 0xFFFF) >> 16
     return (length + 24) * 8
+
+
+# Egress rules of the timing unit document
+
+HOST_PORT = 10
+EG_START_NS = 512
+CEV_TX_OK, CEV_TX_ABORT = 17, 19
+
+
+def qe_fields(qe):
+    """Queue entry layout of the commit stage (head, length, flags, source, reason)."""
+    return {"head": qe & 0x7FF, "len": qe >> 11 & 0x7FF, "tag_set": qe >> 22 & 1,
+            "tag_kind": qe >> 23 & 1, "tc_add": qe >> 24 & 1, "vlan": qe >> 25 & 1,
+            "src": qe >> 26 & 0xF, "reason": qe >> 30 & 3}
+
+
+def header_word(qe, port, tt=False, launch=0):
+    """Transmit header word: launch fields only for TT on a network port, the rest
+    copied from the entry, every other bit zero."""
+    f = qe_fields(qe)
+    launch_en = 1 if tt and port != HOST_PORT else 0
+    word = (launch & MASK40) if launch_en else 0
+    word |= launch_en << 40 | f["tag_set"] << 41 | f["tag_kind"] << 42 | f["tc_add"] << 43
+    word |= f["vlan"] << 44 | f["src"] << 48 | f["reason"] << 52
+    return word
+
+
+def tx_ok_value(length, port):
+    return length if port == HOST_PORT else length + 4
+
+
+def cev_fields(word):
+    return {"code": word & 0x1F, "index": word >> 5 & 0x3FF, "value": word >> 15 & 0xFFFF}
+
+
+def guard_window(free_ns, now_ns, length, ten_g):
+    """Projected start and end of a frame other than TT picked at now_ns."""
+    start = max(free_ns, now_ns + EG_START_NS)
+    return start, start + wire_ns(length, ten_g)
+
+
+def outside_window(start, end, win_start, win_end):
+    """Timely block: a race, RC or BE frame ends by the window start or starts at
+    or after its end."""
+    return end <= win_start or start >= win_end
+
+
+def table_status(op, addr, wdata=0, active_bank=0, pending=False, banks_in_use=()):
+    """Answer of the schedule engine to one table command."""
+    if op not in (OP_READ, OP_WRITE) or addr >> 15 & 1:
+        return TBL_ERROR
+    bank, kind, index = addr >> 14 & 1, addr >> 12 & 3, addr & 0xFFF
+    if kind == KIND_DISPATCH:
+        in_range = index < 2048
+    elif kind == KIND_RELEASE:
+        in_range = index < 1024
+    elif kind == KIND_LIST:
+        in_range = index < 32 and (index & 0xF) < 11
+    else:
+        in_range = False
+    if not in_range:
+        return TBL_ERROR
+    if op == OP_READ:
+        return TBL_OK
+    if bank == active_bank or pending or bank in banks_in_use:
+        return TBL_ERROR
+    if kind == KIND_LIST:
+        region = 1024 if index >> 4 & 1 else 2048
+        if (wdata & 0xFFF) + (wdata >> 12 & 0xFFF) > region:
+            return TBL_ERROR
+    return TBL_OK
+
+
+def local_step_q16(rate):
+    """Local time advances by the rate every core cycle; tb_local shows 16 of its
+    32 fraction bits, so one cycle's step is one of these two values."""
+    return {rate >> 16, (rate >> 16) + 1}

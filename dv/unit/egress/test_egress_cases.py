@@ -1,0 +1,317 @@
+"""Egress cases through als_timing: a transmit side held in reset, timely block
+against the PCF dispatch window, the guard on a 10G port, a launch request that
+reaches an idle port, a waiting request as the only protection, and delivery to
+the host port. Expected values come from the timing model."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import timing_model as tm
+from test_egress import BE, CEV_W, CLK_PS, PCF, RACE, RC, EgressTb, qe_word
+
+
+class CaseTb(EgressTb):
+    """The egress testbench with the pop log carrying cluster time and a monitor
+    of the counter streams."""
+
+    def __init__(self, dut, icycle_len):
+        super().__init__(dut, icycle_len)
+        tb = self
+
+        class PopLog(list):
+            def append(self, item):
+                super().append(item + (tb.now,))
+
+        self.popped = PopLog()
+        self.counters = []
+
+    async def start(self, k=0):
+        await super().start(k)
+        cocotb.start_soon(self.watch_counters())
+
+    async def watch_counters(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            valid = int(dut.cev_valid.value)
+            if valid:
+                data = int(dut.cev_data.value)
+                for port in range(11):
+                    if valid >> port & 1:
+                        ev = tm.cev_fields(data >> (CEV_W * port))
+                        self.counters.append((self.cycle, port, ev))
+
+    def counted(self, port, code):
+        return [ev for _, p, ev in self.counters if p == port and ev["code"] == code]
+
+    def popped_on(self, port):
+        return [(cycle, entry, now) for cycle, p, entry, now in self.popped if p == port]
+
+    def inject_tt(self, port, launch, qe):
+        self.tt_waiting.append((self.cycle, {"port": port, "launch": launch & tm.MASK40}, qe))
+
+    async def until(self, t):
+        while self.now < t:
+            await FallingEdge(self.dut.clk)
+
+
+def fill(length, start):
+    return bytes((start + i) & 0xFF for i in range(length))
+
+
+def next_launch(tb, offset, margin):
+    target = (tb.now // tb.len + 1) * tb.len + offset
+    if target - tb.now < margin:
+        target += tb.len
+    return target
+
+
+@cocotb.test()
+async def test_transmit_reset_holds_frames(dut):
+    """While txq_flush of port 3 is high its queued frames stay queued, launch
+    requests for it are taken, counted as aborts and their references returned,
+    a picked frame that has pushed no beat is dropped the same way, and the held
+    frames leave intact once the flush ends; port 4 runs on meanwhile."""
+    tb = CaseTb(dut, 100000)
+    await tb.start()
+    dut.txq_flush.value = 1 << 3
+    held = [tb.queue(3, BE, 200, 1), tb.queue(3, RC, 300, 2)]
+    other = tb.queue(4, BE, 120, 3)
+    await ClockCycles(dut.clk, 300)
+    assert not tb.popped_on(3), "a queue of the port in reset was popped"
+    assert len(tb.sent[4]) == 1 and tb.sent[4][0]["payload"] == fill(120, 3)
+
+    # launch requests while the port is down
+    dropped = []
+    for n in range(2):
+        head, _ = tb.add_frame(90, 40 + n)
+        dropped.append(head)
+        tb.inject_tt(3, tb.now + 5000 + 1000 * n, qe_word(head, 90, tag_set=1))
+    await ClockCycles(dut.clk, 100)
+    assert not tb.tt_waiting, "launch request for the port in reset not taken"
+    assert len(tb.counted(3, tm.CEV_TX_ABORT)) == 2
+    released = [r & 0x7FF for r in tb.releases]
+    assert all(h in released for h in dropped), "reference of a dropped request not returned"
+    assert not tb.sent[3]
+
+    # end of the reset: the held frames leave in order
+    dut.txq_flush.value = 0
+    await ClockCycles(dut.clk, 1500)
+    # class order: RC ahead of BE
+    assert [f["payload"] for f in tb.sent[3]] == [fill(300, 2), fill(200, 1)]
+    assert not any(f["launch_en"] for f in tb.sent[3]), "a dropped TT frame was sent"
+    assert [ev["value"] for ev in tb.counted(3, tm.CEV_TX_OK)] == [tm.tx_ok_value(300, 3),
+                                                                   tm.tx_ok_value(200, 3)]
+
+    # a frame picked while the FIFO is full is dropped by the next reset
+    tb.ready = lambda port: port != 3
+    picked = tb.queue(3, BE, 100, 5)
+    await ClockCycles(dut.clk, 60)
+    assert any(e[0] & 0x7FF == picked for _, e, _ in tb.popped_on(3)), "frame not picked"
+    dut.txq_flush.value = 1 << 3
+    later = tb.queue(3, BE, 150, 6)
+    await ClockCycles(dut.clk, 80)
+    assert not any(e[0] & 0x7FF == later for _, e, _ in tb.popped_on(3))
+    dut.txq_flush.value = 0
+    tb.ready = lambda port: True
+    await ClockCycles(dut.clk, 600)
+    assert [f["payload"] for f in tb.sent[3][2:]] == [fill(150, 6)], "picked frame not dropped"
+    assert len(tb.counted(3, tm.CEV_TX_ABORT)) == 3
+    released = sorted(r & 0x7FF for r in tb.releases)
+    assert released == sorted(held + [other] + dropped + [picked, later]), released
+
+
+@cocotb.test()
+async def test_timely_block_window(dut):
+    """Port 5 in timely-block mode keeps best-effort frames out of the PCF dispatch
+    window while a PCF inside the window leaves at once; in shuffling mode the
+    window holds nothing back."""
+    tb = CaseTb(dut, 100000)
+    await tb.start()
+    port = 5
+    results = {}
+    for mode, shuffle in (("block", 0), ("shuffle", 1)):
+        dut.cfg_port_shuffle.value = shuffle << port
+        win_start = tb.now + 10000
+        win_end = win_start + 3000
+        dut.pcf_win_start.value = win_start << 16
+        dut.pcf_win_end.value = win_end << 16
+        dut.pcf_win_valid.value = 1
+        mark = len(tb.popped_on(port))
+        for n in range(6):
+            tb.queue(port, BE, 500, 16 * n)
+        await tb.until(win_start + 500)
+        pcf_at = tb.now
+        tb.queue(port, PCF, 60, 99)
+        await tb.until(win_start + 20000)
+        dut.pcf_win_valid.value = 0
+
+        free = 0
+        overlap = []
+        for cycle, entry, now in tb.popped_on(port)[mark:]:
+            length = entry[0] >> 11 & 0x7FF
+            start, end = tm.guard_window(free, now, length, False)
+            free = end
+            if entry[2] == PCF:
+                continue
+            # the pipeline samples cluster time a few cycles before the pop
+            if not tm.outside_window(start, end - 30, win_start, win_end):
+                overlap.append((start, end))
+        pcf = [f for f in tb.sent[port] if f["payload"] == fill(60, 99)][-1]
+        results[mode] = (overlap, pcf["start"] - pcf_at)
+        await ClockCycles(dut.clk, 3000)
+    assert not results["block"][0], f"frames in the window in timely block: {results['block'][0]}"
+    assert results["block"][1] <= 1500, f"PCF waited {results['block'][1]} ns in timely block"
+    assert results["shuffle"][0], "shuffling mode kept the window free"
+    dut._log.info("PCF inside the window left after %d ns", results["block"][1])
+
+
+@cocotb.test()
+async def test_guard_10g(dut):
+    """Maximum-size best-effort frames keep port 8 busy while a TT launch comes in
+    every integration cycle: each TT frame starts at its launch time, and the idle
+    time before a launch stays under one maximum 10G frame plus the allowance."""
+    tb = CaseTb(dut, 20000)
+    await tb.start()
+    sched = tm.Schedule()
+    sched.add(0, 8, 0, 10000, 9)
+    sched.sorted()
+    head, _ = tb.add_frame(60, 9)
+    tb.rfilt_frames[(8, 9)] = qe_word(head, 60, tag_set=1)
+    await tb.load_schedule(sched)
+    for n in range(60):
+        tb.queue(8, BE, 1532, n)
+    await ClockCycles(dut.clk, (3 * tb.len * 1000) // CLK_PS)
+    frames = tb.sent[8]
+    tt = [f for f in frames if f["launch_en"]]
+    assert len(tt) >= 2, len(tt)
+    for frame in tt:
+        assert frame["start"] == frame["launch"], \
+            f"TT frame starts at {frame['start']}, launch {frame['launch']}"
+        before = [f for f in frames if not f["launch_en"] and f["start"] < frame["launch"]]
+        if not before:
+            continue
+        last_end = max(f["start"] + tm.wire_ns(1532, True) for f in before)
+        gap = frame["launch"] - last_end
+        assert 0 <= gap <= tm.wire_ns(1532, True) + 1000, f"idle gap {gap} ns before launch"
+        dut._log.info("launch %d, idle gap before it %d ns", frame["launch"], gap)
+
+
+@cocotb.test()
+async def test_tt_at_idle_port(dut):
+    """Port 6 waits with best-effort frames held by the guard when a long TT frame's
+    launch request arrives and is taken at once; the frames picked after it must
+    still leave room for the next TT launch 10 us later."""
+    tb = CaseTb(dut, 25000)
+    await tb.start()
+    sched = tm.Schedule()
+    long_wire = tm.wire_ns(1000, False)
+    sched.add(0, 6, 0, 10000, 21)
+    sched.add(0, 6, 0, 10000 + long_wire + 2000, 22)
+    sched.sorted()
+    for flow, length in ((21, 1000), (22, 60)):
+        head, _ = tb.add_frame(length, flow)
+        tb.rfilt_frames[(6, flow)] = qe_word(head, length, tag_set=1)
+    await tb.load_schedule(sched)
+    for n in range(40):
+        tb.queue(6, BE, 100, n)
+    await ClockCycles(dut.clk, (2 * tb.len * 1000) // CLK_PS)
+    tt = [f for f in tb.sent[6] if f["launch_en"]]
+    assert len(tt) >= 3, len(tt)
+    late = [(f["launch"], f["start"] - f["launch"]) for f in tt if f["start"] != f["launch"]]
+    assert not late, f"TT frames late (launch, ns late): {late}"
+
+
+@cocotb.test()
+async def test_waiting_request_only_protection(dut):
+    """A PCF and a TT launch request wait on port 2 while the reference stream is
+    stalled. The schedule engine's pending launch has cleared and its lookahead
+    shows the next cycle, so only the waiting request protects the launch; the
+    TT frame must still leave first and on time."""
+    tb = CaseTb(dut, 20000)
+    await tb.start()
+    sched = tm.Schedule()
+    sched.add(0, 2, 0, 10000, 11)
+    sched.sorted()
+    head, _ = tb.add_frame(60, 11)
+    tb.rfilt_frames[(2, 11)] = qe_word(head, 60, tag_set=1)
+    await tb.load_schedule(sched)
+    launch = next_launch(tb, 10000, 6000)
+    await tb.until(launch - 5000)
+    mark = len(tb.sent[2])
+    dut.eg_rel_ready.value = 0
+    tb.queue(2, BE, 60, 1)
+    tb.queue(2, BE, 60, 2)
+    await tb.until(launch - 1000)
+    tb.queue(2, PCF, 60, 33)
+    while not any(ev["port"] == 2 and ev["launch"] == launch for _, ev in tb.events):
+        await FallingEdge(dut.clk)
+    while tb.tt_waiting:
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 20)
+    prot_v = int(dut.u_sched.prot_valid.value) >> 2 & 1
+    prot_t = int(dut.u_sched.prot_time.value) >> (2 * 40) & tm.MASK40
+    assert prot_v and prot_t == launch + tb.len, f"engine protects {prot_t}, launch {launch}"
+    assert tb.now < launch - 150
+    dut.eg_rel_ready.value = 1
+    await ClockCycles(dut.clk, 1500)
+    frames = tb.sent[2][mark:]
+    order = [("tt" if f["launch_en"] else f["payload"][0]) for f in frames]
+    assert order == [1, 2, "tt", 33], order
+    assert frames[2]["start"] == launch, f"TT frame {frames[2]['start'] - launch} ns late"
+
+
+@cocotb.test()
+async def test_host_delivery(dut):
+    """Port 10 takes PCF, TT, race, RC and BE in that order with header words from
+    the model (no launch fields), counts stored lengths, and has no guard."""
+    tb = CaseTb(dut, 20000)
+    await tb.start()
+    port = tm.HOST_PORT
+    sched = tm.Schedule()
+    sched.add(0, port, 0, 10000, 12)
+    sched.sorted()
+    head_s, data_s = tb.add_frame(70, 12)
+    qe_s = qe_word(head_s, 70, tag_set=1, src=7, reason=2)
+    tb.rfilt_frames[(port, 12)] = qe_s
+    await tb.load_schedule(sched)
+    while not any(ev["port"] == port for _, ev in tb.events):
+        await FallingEdge(dut.clk)
+    launch = [ev["launch"] for _, ev in tb.events if ev["port"] == port][-1] + tb.len
+    await ClockCycles(dut.clk, 300)
+    mark = len(tb.sent[port])
+    counted = len(tb.counted(port, tm.CEV_TX_OK))
+
+    # everything waiting at once
+    expect = []
+    head_t, data_t = tb.add_frame(90, 7)
+    qe_t = qe_word(head_t, 90, tag_set=1, kind=0, src=4, reason=1)
+    for qtype, length, start, flags in [
+            (BE, 300, 1, {"src": 5, "reason": 3}),
+            (RC, 200, 2, {"vlan": 1, "src": 4, "reason": 2}),
+            (RACE, 100, 3, {"tag_set": 1, "kind": 1, "src": 3}),
+            (PCF, 60, 4, {"tc_add": 1, "src": 2, "reason": 1})]:
+        tb.queue(port, qtype, length, start, **flags)
+        expect.append((fill(length, start), qe_word(0, length, **flags)))
+    tb.inject_tt(port, tb.now + 20000, qe_t)
+    await ClockCycles(dut.clk, 1500)
+    want = [expect[3], (data_t, qe_t), expect[2], expect[1], expect[0]]
+    got = tb.sent[port][mark:]
+    assert [len(f["payload"]) for f in got] == [len(d) for d, _ in want]
+    for frame, (data, qe) in zip(got, want):
+        assert frame["payload"] == data
+        assert frame["header"] == tm.header_word(qe, port, tt=qe == qe_t, launch=tb.now), \
+            f"header {frame['header']:#x} != {tm.header_word(qe, port, tt=qe == qe_t):#x}"
+    values = [ev["value"] for ev in tb.counted(port, tm.CEV_TX_OK)][counted:]
+    assert values == [tm.tx_ok_value(len(d), port) for d, _ in want], values
+
+    # no guard: a maximum frame goes at once, 3 us before a host launch
+    await tb.until(launch - 3000)
+    big = tb.queue(port, BE, 1532, 8)
+    queued_at = tb.cycle
+    await ClockCycles(dut.clk, 100)
+    pops = [c for c, e, _ in tb.popped_on(port) if e[0] & 0x7FF == big]
+    assert pops and pops[0] - queued_at < 50, "host frame held back"
+    await tb.until(launch + 3000)
+    tt = [f for f in tb.sent[port][mark:] if f["payload"] == data_s]
+    assert len(tt) == 1 and tt[0]["header"] == tm.header_word(qe_s, port, tt=True, launch=launch)

@@ -1,0 +1,259 @@
+"""Schedule engine and time base cases through als_timing: TT dispatch disabled,
+event backpressure, table range and error answers, and local time across an
+offset step. Expected values come from the schedule model."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import timing_model as tm
+from test_sched import CLK_PS, RATE, SchedTb, basic_schedule
+
+MASK64 = tm.MASK64
+
+
+async def wait_cluster(tb, t):
+    while not tb.cluster or tb.cluster[-1] < t:
+        await FallingEdge(tb.dut.clk)
+
+
+async def request(tb, op, addr, wdata=0, target=tm.TBL_SCHED, wait=40):
+    """One table command; returns (status, rdata, cycles to tbl_done) or None."""
+    dut = tb.dut
+    await FallingEdge(dut.clk)
+    dut.tbl_req_valid.value = 1
+    dut.tbl_req_target.value = target
+    dut.tbl_req_op.value = op
+    dut.tbl_req_addr.value = addr
+    dut.tbl_req_wdata.value = wdata
+    await FallingEdge(dut.clk)
+    dut.tbl_req_valid.value = 0
+    for n in range(1, wait + 1):
+        if int(dut.tbl_done.value):
+            return int(dut.tbl_status.value), int(dut.tbl_rdata.value), n
+        await FallingEdge(dut.clk)
+    return None
+
+
+@cocotb.test()
+async def test_tt_disabled(dut):
+    """With cfg_sc_tt_en low the lists pass over due heads without events and no
+    protected launch is shown; after the bit rises, exactly the entries whose
+    trigger point lies after the rise are issued, each in time."""
+    tb = SchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    await tb.start()
+    dut.cfg_sc_tt_en.value = 0
+    await tb.load(1, sched)
+    await tb.switch()
+    while not int(dut.sc_bank_active.value):
+        await FallingEdge(dut.clk)
+    cc_len = tb.len << tb.k
+    start_cc = tb.cluster[-1] // cc_len + 1
+
+    # a cluster cycle and a half with dispatch disabled
+    rise = (start_cc + 1) * cc_len + 10000
+    while tb.cluster[-1] < rise:
+        await FallingEdge(dut.clk)
+        assert int(dut.u_sched.prot_valid.value) == 0, "protected launch while TT is disabled"
+    assert not tb.events, f"events while TT is disabled: {tb.events[:3]}"
+    dut.cfg_sc_tt_en.value = 1
+    rise = tb.cluster[-1]
+    await ClockCycles(dut.clk, (2 * cc_len * 1000) // CLK_PS)
+
+    expected = []
+    for cc in range(start_cc, start_cc + 5):
+        expected += [ev for ev in sched.events(cc, tb.k, tb.len) if ev["launch"] - tb.lead > rise]
+    for _, ev in tb.events:
+        trig = ev["launch"] - tb.lead
+        assert trig > rise - 10, f"entry passed over while disabled was issued: {ev}"
+    n = tb.check(expected, rise, tb.cluster[-1] - 1000)
+    assert n >= 60, n
+    dut._log.info("%d events after the rise, none before", n)
+
+
+@cocotb.test()
+async def test_event_backpressure(dut):
+    """sev_ready low half of the time and then for a long stall across port 8's
+    burst: every event leaves once, never before it is due, each port's events
+    in launch order, and the bound holds again once sev_ready stays high."""
+    tb = SchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    rng = random.Random(11)
+    stall = [0, 0]
+    tb.sev_ready_fn = lambda cycle: (rng.random() < 0.5 if cycle < stall[0] else
+                                     not (stall[0] <= cycle < stall[1]))
+    stall[0] = 1 << 40
+    await tb.start()
+    await tb.load(1, sched)
+    await tb.switch()
+    while not int(dut.sc_bank_active.value):
+        await FallingEdge(dut.clk)
+    cc_len = tb.len << tb.k
+    first_cc = tb.cluster[-1] // cc_len + 1
+    await wait_cluster(tb, first_cc * cc_len)
+
+    # random readiness for one cluster cycle, then a stall over the port 8 burst
+    burst = (first_cc + 1) * cc_len + tb.len + 1500
+    await wait_cluster(tb, burst)
+    stall[0] = tb.cycle
+    stall[1] = tb.cycle + 3000
+    await ClockCycles(dut.clk, 3000)
+    stall_end = tb.cluster[-1]
+    await ClockCycles(dut.clk, (2 * cc_len * 1000) // CLK_PS)
+
+    expected = {}
+    for cc in range(first_cc, first_cc + 5):
+        for ev in sched.events(cc, tb.k, tb.len):
+            if first_cc * cc_len <= ev["launch"] - tb.lead <= tb.cluster[-1] - 2000:
+                expected[(ev["port"], ev["kind"], ev["flow"], ev["launch"] & tm.MASK40)] = ev
+    seen = {}
+    last_launch = {}
+    for cycle, ev in tb.events:
+        key = (ev["port"], ev["kind"], ev["flow"], ev["launch"])
+        assert key not in seen, f"event issued twice: {key}"
+        seen[key] = cycle
+        assert ev["launch"] >= last_launch.get(ev["port"], 0), f"port order broken at {ev}"
+        last_launch[ev["port"]] = ev["launch"]
+        if key in expected:
+            assert ev["cycle"] == expected[key]["cycle"]
+            due = tb.first_cycle_at(ev["launch"] - tb.lead)
+            assert cycle >= due, f"{key} issued before it was due"
+            if ev["launch"] - tb.lead > stall_end + 2000:
+                assert cycle <= due + tm.ISSUE_MAX_CYCLES, f"{key} late after the stall"
+    missing = [k for k in expected if k not in seen]
+    assert not missing, f"{len(missing)} events missing, first {missing[:3]}"
+    held = sum(1 for k, c in seen.items() if stall[0] <= c - 1 <= stall[1] + 200 and k[0] == 8)
+    dut._log.info("%d events checked, %d of port 8 released after the stall", len(expected), held)
+
+
+@cocotb.test()
+async def test_table_answers(dut):
+    """Range, bank, pending-switch and region checks of the schedule table,
+    read-back, ignored targets, and a command during the clearing sweep."""
+    tb = SchedTb(dut, 20000, 1)
+    await tb.start(wait_init=False)
+    await ClockCycles(dut.clk, 20)
+    assert not int(dut.init_done.value)
+    got = await request(tb, tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 5), wait=5000)
+    assert got is not None and got[0] == tm.TBL_OK and got[1] == 0, got
+    assert int(dut.init_done.value), "command answered before the sweep ended"
+
+    worst = 0
+
+    async def expect(op, addr, wdata=0, active=0, pending=False):
+        nonlocal worst
+        want = tm.table_status(op, addr, wdata, active, pending)
+        got = await request(tb, op, addr, wdata)
+        assert got is not None, f"no answer to op {op} addr {addr:#x}"
+        assert got[0] == want, f"op {op} addr {addr:#x} data {wdata:#x}: {got[0]} != {want}"
+        worst = max(worst, got[2])
+        return got[1]
+
+    entry = tm.entry_word(3, 517, 5, 12345, plog2=2)
+    cases = [
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 2047), entry),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 2048), entry),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_RELEASE, 1023), entry ^ 1),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_RELEASE, 1024), entry),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(1, 10)), tm.desc_word(1000, 24)),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(1, 9)), tm.desc_word(1000, 25)),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(0, 2)), tm.desc_word(2000, 48)),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(0, 3)), tm.desc_word(2000, 49)),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(0, 11)), tm.desc_word(0, 1)),
+        (tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, 0x20), tm.desc_word(0, 1)),
+        (tm.OP_READ, tm.sched_addr(1, 3, 0), 0),
+        (tm.OP_READ, tm.sched_addr(0, tm.KIND_DISPATCH, 0) | 1 << 15, 0),
+        (tm.OP_WRITE, tm.sched_addr(0, tm.KIND_DISPATCH, 7), entry),
+        (tm.OP_READ, tm.sched_addr(0, tm.KIND_DISPATCH, 7), 0),
+        (2, tm.sched_addr(1, tm.KIND_DISPATCH, 7), entry),
+        (7, tm.sched_addr(1, tm.KIND_DISPATCH, 7), entry),
+    ]
+    for op, addr, wdata in cases:
+        await expect(op, addr, wdata)
+
+    # read-back, with the bits above each format read as zero
+    assert await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 2047)) == entry
+    assert await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_RELEASE, 1023)) == entry ^ 1
+    desc = await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(1, 10)))
+    assert desc == tm.desc_word(1000, 24), hex(desc)
+    desc = await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(1, 9)))
+    assert desc == 0, "a refused descriptor write changed the descriptor"
+    await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 4), entry | 0xFF << 60)
+    assert await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 4)) == entry
+
+    # other targets are not answered
+    assert await request(tb, tm.OP_READ, 0, target=1, wait=40) is None
+
+    # every write is refused while a switch is pending, reads still answer
+    for kind, port in ((1, 10), (0, 2)):
+        await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_LIST, tm.list_index(kind, port)), 0)
+    await tb.switch()
+    for bank in (0, 1):
+        await expect(tm.OP_WRITE, tm.sched_addr(bank, tm.KIND_DISPATCH, 9), entry, pending=True)
+        await expect(tm.OP_WRITE, tm.sched_addr(bank, tm.KIND_LIST, 1), tm.desc_word(0, 1),
+                     pending=True)
+    await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 9), pending=True)
+    while int(dut.sc_switch_pending.value):
+        await FallingEdge(dut.clk)
+    await ClockCycles(dut.clk, 200)
+    await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 9), entry, active=1)
+    await expect(tm.OP_WRITE, tm.sched_addr(0, tm.KIND_DISPATCH, 9), entry, active=1)
+    assert worst <= 16, f"tbl_done after {worst} cycles"
+    dut._log.info("slowest answer %d cycles", worst)
+
+
+@cocotb.test()
+async def test_local_time_across_step(dut):
+    """At the minimum integration cycle, forward and backward steps change only the
+    offset: local time advances by the rate in every cycle, cluster time equals
+    local time plus the offset in every cycle, and the samples announce the new
+    offset and its effective local time at least 21 samples before it applies."""
+    tb = SchedTb(dut, 4096, 0)
+    await tb.start()
+    steps = {}
+    samples = []
+
+    async def watch():
+        last = int(dut.tb_smp_toggle.value)
+        while True:
+            await FallingEdge(dut.clk)
+            cluster = int(dut.tb_cluster.value)
+            local = int(dut.tb_local.value)
+            offset = int(dut.tb_offset.value)
+            assert cluster == (local + offset) & MASK64, "cluster, local and offset disagree"
+            toggle = int(dut.tb_smp_toggle.value)
+            if toggle != last:
+                samples.append((local, int(dut.tb_smp_offset_next.value),
+                                int(dut.tb_smp_offset_eff.value)))
+                last = toggle
+
+    cocotb.start_soon(watch())
+    for step in (700, -900):
+        step_q16 = (step << 16) & MASK64
+        while not int(dut.tb_cycle_pulse.value):
+            await FallingEdge(dut.clk)
+        await ClockCycles(dut.clk, 100)
+        await FallingEdge(dut.clk)
+        dut.cfg_tb_corr_offset.value = step_q16
+        dut.cfg_tb_corr_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.cfg_tb_corr_valid.value = 0
+        off_before = tb.offset[-1]
+        while not int(dut.tb_cycle_pulse.value):
+            await FallingEdge(dut.clk)
+        start_ns = int(dut.tb_cycle_start.value) >> 16
+        eff = tm.correction_point_local(start_ns, tb.len, off_before)
+        steps[step] = (eff, (off_before + step_q16) & MASK64)
+        await ClockCycles(dut.clk, (tb.len * 1000) // CLK_PS + 100)
+
+    allowed = tm.local_step_q16(RATE)
+    for a, b in zip(tb.local, tb.local[1:]):
+        assert b - a in allowed or a == 0, f"local time moved by {b - a}"
+    for step, (eff, new_offset) in steps.items():
+        c = next(i for i, v in enumerate(tb.local) if v >= eff)
+        assert tb.offset[c] == new_offset and tb.offset[c - 1] != new_offset
+        ahead = [s for s in samples if s[0] < eff and s[1] == new_offset and s[2] == eff]
+        assert len(ahead) >= 21, f"step {step}: announced in {len(ahead)} samples before it applied"
+        dut._log.info("step %d ns announced %d samples ahead", step, len(ahead))
