@@ -14,7 +14,7 @@ all: lint test elab
 lint: lint-verilator lint-slang
 
 lint-verilator:
-	verilator --lint-only -Wall -Irtl/include --top-module als_top rtl/lint.vlt -F rtl/als.f
+	verilator --lint-only -Wall -Irtl/include --top-module als_top rtl/lint.vlt rtl/timing/lint.vlt -F rtl/als.f
 
 lint-slang:
 	slang --top als_top -I rtl/include -F rtl/als.f --quiet

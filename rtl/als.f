@@ -1,5 +1,4 @@
 +incdir+include
-+incdir+bufsys
 common/als_ram_sp.v
 common/als_ram_1r1w.v
 common/als_sync_bit.v
@@ -33,12 +32,15 @@ fwd/als_fwd_fifo.v
 fwd/als_rfilt_arb.v
 fwd/als_rfilt_qfull.v
 fwd/als_rfilt_evq.v
+fwd/als_rfilt_prep.v
 fwd/als_rfilt_judge.v
 fwd/als_rfilt.v
 fwd/als_qm_free.v
 fwd/als_qm.v
 fwd/als_fwd.v
 timing/als_tbase.v
+timing/als_sched_table.v
+timing/als_sched_visit.v
 timing/als_sched.v
 timing/als_egress_port.v
 timing/als_egress.v
