@@ -52,9 +52,11 @@ The figures were measured by ``make synth`` on the RTL of the working
 tree, ahead of the last commit. ``als_fwd`` and ``als_timing`` were still
 being changed: the run took the files as they stood at its start, and
 ``build/synth/UNIT/sources.txt`` lists the commit and the blob id of every
-file that a unit read. Cells include the macros, and the area is the
-Liberty cell area in square micrometres, with the share of the macros in
-parentheses.
+file that a unit read. The rows of ``als_cls``, ``als_bufsys`` and
+``als_fwd`` were measured again after their timing fixes, one unit at a
+time with ``make synth SYNTH_UNITS=UNIT``, on the working tree as it stood
+then. Cells include the macros, and the area is the Liberty cell area in
+square micrometres, with the share of the macros in parentheses.
 
 Two slack figures are given. The worst slack per clock comes from the
 static timing report after synthesis, with ideal clocks and wire loads by
@@ -69,15 +71,15 @@ a path that depends on buffering in layout.
 ==================  ======  ==========  ===================  ==============================  ============
 unit                cells   flip-flops  area (macros)        worst slack per clock (ps)      estimate, ps
 ==================  ======  ==========  ===================  ==============================  ============
-``als_cls``         19,219       4,351  24,163 (21,069)      core -85                        met, 18
-``als_bufsys``      81,259      21,797  64,460 (51,787)      core -226                       met, 23
+``als_cls``         19,267       4,406  24,186 (21,069)      core 40                         met, 27
+``als_bufsys``      81,014      21,893  64,483 (51,787)      core 17                         met, 10
 ``als_port_1g``     19,009       4,878  2,895 (0)            core 1,366, gmii_rx 3,911,      met, 1,244
                                                              gmii_tx 3,479
 ``als_port_10g``    22,537       5,169  3,365 (0)            core 1,354, xgmii_rx 2,265,     met, 6
                                                              xgmii_tx 54
 ``als_regs``        70,209      18,485  30,036 (19,630)      core 15                         met, 9
 ``als_host``         1,275         331  182 (0)              core 1,175                      met, 1,282
-``als_fwd``         36,053       7,338  36,208 (30,821)      core -688                       met, 2
+``als_fwd``         37,250       7,999  36,462 (30,821)      core -86                        met, 12
 ``als_timing``      79,852      21,996  30,407 (16,511)      core -137                       met, 16
 ==================  ======  ==========  ===================  ==============================  ============
 
@@ -95,16 +97,16 @@ the launching register or port and the capturing register.
 ================  =======================================  =========================================  ========  =====
 unit              start                                    end                                        slack ps  depth
 ================  =======================================  =========================================  ========  =====
-``als_cls``       ``u_flow.u_police.g_macros.read_q``      ``u_flow.police_excess_s5[46]``               -85.4     50
-``als_cls``       ``u_flow.u_police.g_macros.read_q``      ``u_flow.police_excess_s5[47]``               -71.0     50
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_product_s5[38]``              -13.3     47
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.police_tau_s5[38]``                   -9.0     46
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.police_tau_s5[39]``                    7.3     46
-``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[224]``      -225.9     38
-``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[225]``      -225.9     38
-``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[226]``      -225.9     38
-``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[227]``      -225.9     38
-``als_bufsys``    ``rxq_data[672]``                        ``g_ingress[9].u_ingress.wq_data[228]``      -225.9     38
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``               40.0     43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``               43.1     43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``               45.8     51
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``               65.8     50
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``               91.1     50
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``         17.0     37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``        17.0     37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``       17.0     37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``       17.0     37
+``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``        28.6     35
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                 1365.8     17
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                 1365.8     17
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                 1365.8     17
@@ -125,11 +127,11 @@ unit              start                                    end                  
 ``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                         1224.0     21
 ``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                         1224.2     21
 ``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                              1268.5     20
-``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[104]``    -688.2     26
-``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[105]``    -688.2     26
-``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[106]``    -688.2     26
-``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[107]``    -688.2     26
-``als_fwd``       ``cmq_data[3362]``                       ``u_rfilt.u_fs_ram.g_macros.side_q[108]``    -688.2     26
+``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[33][11]``                   -86.3     42
+``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[32][11]``                   -69.2     42
+``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.refill_fix``                           -29.6     34
+``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[0]``  -16.0     30
+``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[1]``  -16.0     30
 ``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[39]``                       -136.7     44
 ``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[38]``                       -111.0     44
 ``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_carry``                        -108.3     44
@@ -137,24 +139,45 @@ unit              start                                    end                  
 ``als_timing``    ``cfg_icycle_len[0]``                    ``u_sched.l2_start[39]``                      -94.5     47
 ================  =======================================  =========================================  ========  =====
 
-The four units with negative timing slack miss it on these paths:
+The two units with negative timing slack miss it on these paths:
 
-- ``als_cls``: the policer subtracts the flow time from the 48-bit TAT
-  straight off the RAM wrapper's read mux (``police_excess_s5``), whose
-  select ``read_q`` drives 52 loads. The window product and the policer's
-  tau multiply the flow configuration's read data in the same way.
-- ``als_bufsys``: the ingress rewrites the time-stamp word of a frame
-  (``tc_hi_new``, a 32-bit difference with a borrow choice) from the
-  receive queue data, in the cycle in which the data arrives.
-- ``als_fwd``: the read enable and address of the flow-state RAM in the
-  redundancy filter follow from the commit queue data through the
-  arbiter and ``cmq_ready`` in one cycle. Most of the delay lies in nets of
-  high fan-out on the way (the ready and the enables of the 16 macros),
-  which the layout estimate takes as buffered.
+- ``als_fwd``: the queue manager adds the frame's cells to the held cells
+  of a queue (``held_cells``) after the admission decision, in the cycle of
+  the admission.
 - ``als_timing``: the time base adds ``cfg_tb_rate`` to the 40-bit
   accumulator (``acc_lo``, ``acc_carry``) directly from the input port,
   and ``cfg_icycle_len`` enters wide sums in the time base (``eff_base``)
   and the schedule engine (``l2_start``) in the cycle in which it is read.
+
+In the first run ``als_cls``, ``als_bufsys`` and ``als_fwd`` missed the
+clock as well, and were changed as follows.
+
+- ``als_cls`` (first -85 ps): the policer subtracted the flow time from
+  the 48-bit TAT straight off the RAM wrapper's read mux, whose select
+  drives 52 loads, and the window product and the policer's tau multiplied
+  the configuration read data in the same way. The TAT difference is now
+  taken in two halves with the upper half chosen by the borrow a cycle
+  later, tau is multiplied from registered configuration, and the window
+  product is taken in two parts that are summed with the offset. The
+  policer still reads and writes its state within the four cycles of a
+  slot. The round-robin pick of the slot arbiter, which came close to the
+  clock on ``lkq_ready`` in one run, was rewritten as a mask.
+- ``als_bufsys`` (first -226 ps): the ingress rewrote the time-stamp word
+  (a 32-bit difference with a borrow choice) in the cycle the data
+  arrived. The borrow is now registered and the upper half of the field is
+  patched in the held first word one cycle later. Behind it, the buffer
+  manager's reserves and quotas entered its accounting sums straight from
+  the input ports (-133 ps). They are now registered on entry, and the free
+  count no longer waits for the charge arithmetic.
+- ``als_fwd`` (first -688 ps): the read enable and address of the
+  flow-state RAM followed from the commit queue data through the arbiter
+  in one cycle. A commit request is now registered after the arbiter and
+  starts one cycle after its handshake, the queue room checks are
+  registered, and an event starts no earlier than its second cycle of
+  valid, so no input port reaches the RAM address through a select. The
+  queue limits of the queue manager are registered on entry. The
+  admission of the queue manager (``held_cells``, -86 ps) and its refill
+  logic (-30 ps) still miss the clock.
 
 Not done
 --------

@@ -190,7 +190,7 @@ Counter events of a commit of a flow frame: ``CEV_FLOW_ACCEPT``,
 Admission
 ---------
 
-Every queue copy is admitted against the queue manager's exact state two
+Every queue copy is admitted against the queue manager's exact state three
 cycles after its commit request is taken, before the reference count is
 written. The copies of one commit go in increasing port order, and copy p
 is admitted when
@@ -271,6 +271,15 @@ At most one operation starts in each cycle, chosen in this order:
 4. a table access,
 5. a sweep step.
 
+A commit request is taken into a register in the cycle of its handshake
+and starts in the next cycle, because the arbiter and the flow state
+address do not fit in one cycle. The commit stage takes a request only when
+it can start in the next cycle: the release, reference and command queues
+must have room for it with every operation in flight counted, and no event
+may be about to reach its fourth cycle of waiting. A schedule event starts
+no earlier than its second cycle of ``sev_valid``, so an event offered with
+a commit request waits for that commit, as the order above demands.
+
 Operations on one flow take effect in the order they start, because the
 pipeline forwards every word it writes to the operations behind it. Two
 copies of one flow that request a commit in the same cycle are therefore
@@ -290,22 +299,23 @@ Latency
 
 With no other traffic and every ready high, a commit request taken in
 cycle t goes through the pipeline as follows. The integration cycle number
-of cycle t is the one used for its due period and its slot checks.
+of cycle t + 1 is the one used for its due period and its slot checks.
 
 ==========  ==================================================================
 Cycle       Step
 ==========  ==================================================================
-t           request taken, due period and copy masks found, flow state
-            word read
-t + 1       sequence window, lateness and slot judged
-t + 2       copies admitted, flow state word written
-t + 3       reference count, release and launch request queued
-t + 4       ``ref_valid`` high, command released to the queue manager
-t + 5       entries written into empty queues' head registers
-t + 6       ``q_nonempty`` high
+t           request taken into the commit register
+t + 1       due period and copy masks found, flow state word read
+t + 2       sequence window, lateness and slot judged
+t + 3       copies admitted, flow state word written
+t + 4       reference count, release and launch request queued
+t + 5       ``ref_valid`` high, command released to the queue manager
+t + 6       entries written into empty queues' head registers
+t + 7       ``q_nonempty`` high
 ==========  ==================================================================
 
 A schedule event taken in cycle t offers its launch request in cycle t + 4.
+An event is taken one cycle after ``sev_valid`` rises at the earliest.
 
 Counter and error streams
 -------------------------

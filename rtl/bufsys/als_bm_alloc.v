@@ -86,6 +86,24 @@ module als_bm_alloc (
   reg [PRE_W-1:0] pre_cells[0:ALL_PORTS-1];
   reg [PRE_RSV_SUM_W-1:0] pre_unused;
 
+  // Reserves and quotas are registered on entry, because they feed the
+  // reserve sums of the decided operation in the cycle they are used.
+  reg [CELL_COUNT_W-1:0] rsv_tt;
+  reg [CELL_COUNT_W-1:0] rsv_pcf;
+  reg [4*CELL_COUNT_W-1:0] quota;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rsv_tt  <= {CELL_COUNT_W{1'b0}};
+      rsv_pcf <= {CELL_COUNT_W{1'b0}};
+      quota   <= {(4 * CELL_COUNT_W) {1'b0}};
+    end else begin
+      rsv_tt  <= cfg_rsv_tt;
+      rsv_pcf <= cfg_rsv_pcf;
+      quota   <= cfg_quota;
+    end
+  end
+
   // Pick one request per cycle. The port picked last cycle is still
   // being decided, so it is masked.
   reg op_valid;
@@ -169,8 +187,8 @@ module als_bm_alloc (
 
   wire [CNT_W-1:0] used_tt = class_cells[CLASS_TT];
   wire [CNT_W-1:0] used_pcf = class_cells[CLASS_PCF];
-  wire [CNT_W-1:0] unused_tt = (used_tt < cfg_rsv_tt) ? cfg_rsv_tt - used_tt : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] unused_pcf = (used_pcf < cfg_rsv_pcf) ? cfg_rsv_pcf - used_pcf : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] unused_tt = (used_tt < rsv_tt) ? rsv_tt - used_tt : {CNT_W{1'b0}};
+  wire [CNT_W-1:0] unused_pcf = (used_pcf < rsv_pcf) ? rsv_pcf - used_pcf : {CNT_W{1'b0}};
 
   // Cells nobody has reserved; a reconfigured reserve can make it negative
   wire signed [SHARED_W-1:0] shared = $signed(
@@ -185,7 +203,7 @@ module als_bm_alloc (
   wire shared_positive = !shared[SHARED_W-1] && (shared != 0);
 
   wire [CNT_W-1:0] op_used = class_cells[op_class];
-  wire [CNT_W-1:0] op_quota = cfg_quota[op_class*CNT_W+:CNT_W];
+  wire [CNT_W-1:0] op_quota = quota[op_class*CNT_W+:CNT_W];
   wire [CNT_W-1:0] op_unused_rsv = (op_class == CLASS_TT) ? unused_tt :
       (op_class == CLASS_PCF) ? unused_pcf : {CNT_W{1'b0}};
   wire [CNT_W-1:0] op_take = (op_n_cnt < op_unused_rsv) ? op_n_cnt : op_unused_rsv;
@@ -226,7 +244,8 @@ module als_bm_alloc (
   wire done_ok = op_valid && (acc_result == ACC_OK);
   wire step_done = done_ok && (op_code == ACC_STEP);
   wire charge_done = done_ok && (op_code == ACC_CHARGE) && !op_is_pre;
-  wire free_done = done_ok && (op_code == ACC_FREE);
+  // Written out so the free count does not wait for the charge arithmetic
+  wire free_done = op_valid && (op_code == ACC_FREE) && free_room;
 
   // Accounting update
   reg [CNT_W-1:0] class_add[0:3];
@@ -249,6 +268,11 @@ module als_bm_alloc (
   wire [CNT_W-1:0] free_add = (free_done ? op_n_cnt : {CNT_W{1'b0}}) +
       (rel_free_valid ? rel_n_cnt : {CNT_W{1'b0}});
 
+  // The step decision comes late, so it picks between two finished sums
+  // instead of entering the carry chain.
+  wire [CNT_W-1:0] free_next = free_cells + free_add;
+  wire [CNT_W-1:0] free_next_step = free_next - 1'b1;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       free_cells <= CELLS;
@@ -260,7 +284,7 @@ module als_bm_alloc (
       end
       pre_unused <= 8 * PRE_RSV_1G + 3 * PRE_RSV_FAST;
     end else begin
-      free_cells <= free_cells + free_add - step_done;
+      free_cells <= step_done ? free_next_step : free_next;
       for (i = 0; i < 4; i = i + 1) begin
         class_cells[i] <= class_cells[i] + class_add[i] - class_sub[i];
       end

@@ -142,6 +142,8 @@ module als_ingress (
   reg [31:0] h_tc_lo;
   reg [31:0] tc_diff_hi;
   reg [31:0] tc_diff_hi_borrow;
+  reg tc_fix;
+  reg tc_lo_borrow;
 
   // Word assembly and the word waiting for its write grant
   reg [BUF_WORD_W-1:0] asm_data;
@@ -296,11 +298,13 @@ module als_ingress (
   wire new_cell_beat = store_beat && (slot == 0) && !slot_word[0] && (slot_word != 0);
 
   // Transparent clock: subtract the receive time from the field in bytes
-  // 28 to 35, split at the word boundary; the upper half waits in the
-  // held first word until the borrow of the lower half is known.
+  // 28 to 35, split at the word boundary. The upper half waits in the
+  // held first word and is patched one cycle after the lower half, from
+  // the registered borrow, to keep the 32-bit subtract and the borrow
+  // select out of one cycle.
   wire [32:0] tc_lo_diff = {1'b0, beat_data[7:0], beat_data[15:8], beat_data[23:16],
       beat_data[31:24]} - {1'b0, f_ts[31:0]};
-  wire [31:0] tc_hi_new = tc_lo_diff[32] ? tc_diff_hi_borrow : tc_diff_hi;
+  wire [31:0] tc_hi_new = tc_lo_borrow ? tc_diff_hi_borrow : tc_diff_hi;
   wire tc_patch = take_data && (f_beat == 4) && h_pcf && !f_nostore;
   wire [RXB_DATA_W-1:0] beat_stored = tc_patch ? {
     beat_data[63:32],
@@ -366,6 +370,7 @@ module als_ingress (
       wq_link_en <= 1'b0;
       wq_link_prev <= {CELL_W{1'b0}};
       wq_hold <= 1'b0;
+      tc_fix <= 1'b0;
       fev_valid <= 1'b0;
       op_valid <= 1'b0;
       op_owner <= ING_OWN_REFILL;
@@ -542,10 +547,11 @@ module als_ingress (
         wq_last <= asm_last;
         wq_link_en <= f_link_pend;
         wq_link_prev <= f_link_prev;
-        wq_hold <= (asm_word == 0) && h_pcf && !asm_last && !tc_patch;
+        wq_hold <= (asm_word == 0) && h_pcf && !asm_last;
         f_link_pend <= 1'b0;
       end
-      if (tc_patch) begin
+      tc_fix <= tc_patch;
+      if (tc_fix) begin
         wq_hold <= 1'b0;
       end
 
@@ -602,7 +608,9 @@ module als_ingress (
           op_n <= b_ncells;
           op_head <= b_head;
           op_tail <= b_tail;
-        end else if (f_charge_pend && f_active && !f_trunc && !f_dropped) begin
+        end else if (f_charge_pend && f_active && !f_trunc && !f_dropped && !handoff) begin
+          // A frame handed off in this cycle is charged by the commit
+          // side, so charging it here as well would count its cells twice.
           op_valid <= 1'b1;
           op_owner <= ING_OWN_FCHARGE;
           op_code <= ACC_CHARGE;
@@ -645,13 +653,10 @@ module als_ingress (
       wq_data <= asm_data;
     end
     if (tc_patch) begin
-      if (move_now) begin
-        wq_data <= {
-          tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24], asm_data[223:0]
-        };
-      end else begin
-        wq_data[255:224] <= {tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24]};
-      end
+      tc_lo_borrow <= tc_lo_diff[32];
+    end
+    if (tc_fix) begin
+      wq_data[255:224] <= {tc_hi_new[7:0], tc_hi_new[15:8], tc_hi_new[23:16], tc_hi_new[31:24]};
     end
   end
 

@@ -47,17 +47,17 @@ module als_cls_arb (
   function [PORT_W-1:0] rr_pick;
     input [PORT_MASK_W-1:0] request;
     input [PORT_W-1:0] last;
-    integer step;
     integer port;
-    reg found;
+    reg [PORT_MASK_W-1:0] after;
+    reg [PORT_MASK_W-1:0] pool;
     begin
+      for (port = 0; port < PORT_MASK_W; port = port + 1) begin
+        after[port] = request[port] && (port > {{(32 - PORT_W) {1'b0}}, last});
+      end
+      pool = (|after) ? after : request;
       rr_pick = {PORT_W{1'b0}};
-      found   = 1'b0;
-      for (step = 1; step <= PORT_MASK_W; step = step + 1) begin
-        port = step + {{(32 - PORT_W) {1'b0}}, last};
-        if (port >= PORT_MASK_W) port = port - PORT_MASK_W;
-        if (!found && request[port]) begin
-          found   = 1'b1;
+      for (port = PORT_MASK_W - 1; port >= 0; port = port - 1) begin
+        if (pool[port]) begin
           rr_pick = port[PORT_W-1:0];
         end
       end

@@ -63,6 +63,7 @@ module als_cls_flow (
 
   localparam OFFSET_W = 40;
   localparam TAU_W = FE_GAP_W + FE_BURST_W;
+  localparam EXCESS_LO_W = 24;
 
   // RAM ports
   reg config_en;
@@ -91,16 +92,20 @@ module als_cls_flow (
   reg [FE_W-1:0] flow_entry_s6;
 
   // Window
-  reg [OFFSET_W-1:0] window_product_s5;
+  reg [35:0] window_part_lo_s5;
+  reg [34:0] window_part_hi_s5;
   reg [31:0] window_dns_s5;
   reg window_far_s5;
   reg [OFFSET_W-1:0] window_offset_s6;
   reg window_far_s6;
 
   // Policer
-  reg [NS_W-1:0] police_excess_s5;
+  reg [EXCESS_LO_W:0] police_excess_lo_s5;
+  reg [NS_W-EXCESS_LO_W-1:0] police_excess_hi_s5;
+  reg [NS_W-EXCESS_LO_W-1:0] police_excess_hi_borrow_s5;
   reg [NS_W-1:0] police_age_s5;
-  reg [TAU_W-1:0] police_tau_s5;
+  reg [FE_BURST_W-1:0] police_extra_s5;
+  reg [FE_GAP_W-1:0] police_gap_s5;
   reg [NS_W-1:0] police_tat_s5;
   reg [NS_W-1:0] police_ts_s5;
   reg police_valid_s5;
@@ -223,6 +228,15 @@ module als_cls_flow (
       police_burst_s4 - 1'b1;
 
   // Sixth cycle: conformance
+  // The excess is subtracted in two halves off the RAM read mux, and the
+  // upper half is picked here by the borrow of the lower one. The tolerance
+  // is multiplied here from registered configuration, and the window
+  // product is taken in two parts, for the same reason.
+  wire [NS_W-1:0] police_excess_s5 = {
+    police_excess_lo_s5[EXCESS_LO_W] ? police_excess_hi_borrow_s5 : police_excess_hi_s5,
+    police_excess_lo_s5[EXCESS_LO_W-1:0]
+  };
+  wire [TAU_W-1:0] police_tau_s5 = police_extra_s5 * police_gap_s5;
   assign police_conform_s5 = !police_valid_s5 || police_excess_s5[NS_W-1] ||
       (police_excess_s5[NS_W-2:TAU_W] == {(NS_W - 1 - TAU_W) {1'b0}} &&
        police_excess_s5[TAU_W-1:0] <= police_tau_s5);
@@ -253,15 +267,19 @@ module als_cls_flow (
       flow_entry_s5 <= {FE_W{1'b0}};
       flow_entry_s6 <= {FE_W{1'b0}};
       flow_entry_s7 <= {FE_W{1'b0}};
-      window_product_s5 <= {OFFSET_W{1'b0}};
+      window_part_lo_s5 <= 36'd0;
+      window_part_hi_s5 <= 35'd0;
       window_dns_s5 <= 32'd0;
       window_far_s5 <= 1'b0;
       window_offset_s6 <= {OFFSET_W{1'b0}};
       window_far_s6 <= 1'b0;
       flow_inside_s7 <= 1'b0;
-      police_excess_s5 <= {NS_W{1'b0}};
+      police_excess_lo_s5 <= {(EXCESS_LO_W + 1) {1'b0}};
+      police_excess_hi_s5 <= {(NS_W - EXCESS_LO_W) {1'b0}};
+      police_excess_hi_borrow_s5 <= {(NS_W - EXCESS_LO_W) {1'b0}};
       police_age_s5 <= {NS_W{1'b0}};
-      police_tau_s5 <= {TAU_W{1'b0}};
+      police_extra_s5 <= {FE_BURST_W{1'b0}};
+      police_gap_s5 <= {FE_GAP_W{1'b0}};
       police_tat_s5 <= {NS_W{1'b0}};
       police_ts_s5 <= {NS_W{1'b0}};
       police_valid_s5 <= 1'b0;
@@ -285,19 +303,27 @@ module als_cls_flow (
       if (flow_read_s4) begin
         flow_entry_s5 <= config_rdata;
       end
-      window_product_s5 <= window_phase_s4 * flow_len_s4;
+      window_part_lo_s5 <= window_phase_s4[3:0] * flow_len_s4;
+      window_part_hi_s5 <= window_phase_s4[6:4] * flow_len_s4;
       window_dns_s5 <= flow_dns_s4;
       window_far_s5 <= flow_far_s4;
-      police_excess_s5 <= police_rdata[PS_TAT_LSB+:NS_W] - flow_ts_ns_s4;
+      police_excess_lo_s5 <= {1'b0, police_rdata[PS_TAT_LSB+:EXCESS_LO_W]} -
+          {1'b0, flow_ts_ns_s4[EXCESS_LO_W-1:0]};
+      police_excess_hi_s5 <= police_rdata[PS_TAT_LSB+EXCESS_LO_W+:NS_W-EXCESS_LO_W] -
+          flow_ts_ns_s4[NS_W-1:EXCESS_LO_W];
+      police_excess_hi_borrow_s5 <= police_rdata[PS_TAT_LSB+EXCESS_LO_W+:NS_W-EXCESS_LO_W] +
+          ~flow_ts_ns_s4[NS_W-1:EXCESS_LO_W];
       police_age_s5 <= flow_now_ns - police_rdata[PS_TAT_LSB+:NS_W];
-      police_tau_s5 <= police_extra_s4 * config_rdata[FE_GAP_LSB+:FE_GAP_W];
+      police_extra_s5 <= police_extra_s4;
+      police_gap_s5 <= config_rdata[FE_GAP_LSB+:FE_GAP_W];
       police_tat_s5 <= police_rdata[PS_TAT_LSB+:NS_W];
       police_ts_s5 <= flow_ts_ns_s4;
       police_valid_s5 <= police_rdata[PS_VALID_BIT];
 
       // Sixth cycle
       flow_entry_s6 <= flow_entry_s5;
-      window_offset_s6 <= {8'd0, window_dns_s5} + window_product_s5;
+      window_offset_s6 <= {8'd0, window_dns_s5} + {4'd0, window_part_lo_s5} +
+          {1'b0, window_part_hi_s5, 4'd0};
       window_far_s6 <= window_far_s5;
       police_conform_s6 <= police_conform_s5;
       police_clear_s6 <= police_valid_s5 && (police_age_s5[NS_W-1] ^ police_age_s5[PS_AGE_BIT]);

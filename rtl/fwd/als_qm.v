@@ -55,10 +55,8 @@ module als_qm (
 
   function [FRAME_CELLS_W-1:0] cells_of;
     input [LEN_W-1:0] length;
-    reg [LEN_W:0] rounded;
     begin
-      rounded  = {1'b0, length} + 12'd63;
-      cells_of = rounded[6+:FRAME_CELLS_W];
+      cells_of = length[6+:FRAME_CELLS_W] + {{(FRAME_CELLS_W - 1) {1'b0}}, |length[5:0]};
     end
   endfunction
 
@@ -147,6 +145,18 @@ module als_qm (
   wire [ROOM_W-1:0] adm_pool_room = (room_class > {1'b0, adm_count_last}) ?
       room_class - {1'b0, adm_count_last} : {ROOM_W{1'b0}};
 
+  // Queue limits are registered on entry, because they meet the queue
+  // counts in the admission cycle.
+  reg [QUEUES*CELL_COUNT_W-1:0] qlim;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      qlim <= {(QUEUES * CELL_COUNT_W) {1'b0}};
+    end else begin
+      qlim <= cfg_qlim_cells;
+    end
+  end
+
   reg [PORT_MASK_W-1:0] adm_fits;
   reg [PORT_MASK_W-1:0] adm_cand;
   reg [CELL_COUNT_W:0] adm_sum;
@@ -162,7 +172,7 @@ module als_qm (
       adm_queue = {p[PORT_W-1:0], adm_qtype};
       adm_sum = {1'b0, held_cells[adm_queue]} +
           {{(CELL_COUNT_W + 1 - FRAME_CELLS_W) {1'b0}}, adm_cells};
-      adm_fits[p] = adm_sum <= {1'b0, cfg_qlim_cells[adm_queue*CELL_COUNT_W+:CELL_COUNT_W]};
+      adm_fits[p] = adm_sum <= {1'b0, qlim[adm_queue*CELL_COUNT_W+:CELL_COUNT_W]};
     end
     adm_cand = adm_mask & adm_fits & {PORT_MASK_W{adm_valid}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin

@@ -1,6 +1,7 @@
 // Commit stage and redundancy filter. One operation starts per cycle (a
 // commit, a schedule event, a table access or a sweep step) and reads its
-// flow state word while the commit's due period is found. Stage 1 judges
+// flow state word while the commit's due period is found. A commit request
+// waits one cycle in a register between its handshake and its start. Stage 1 judges
 // the sequence window and the slots, stage 2 admits the copies against the
 // queue manager and writes the word back, and stage 3 hands out
 // references, releases and launch requests. Every word written is
@@ -107,6 +108,12 @@ module als_rfilt (
   localparam HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
   localparam PEND0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
   localparam PEND1_LSB = FS_SLOT1_LSB + HS_PEND_LSB;
+
+  // Periods are kept modulo 2^PERIOD_W, and a table write replaces only the
+  // sequence part of a flow word, so the remaining input bits are not read
+  wire unused_ok = &{
+    1'b0, tb_cycle_num[ICYCLE_W-1:PERIOD_W], tbl_req_wdata[TBL_DATA_W-1:FS_SEQ_PART_W]
+  };
 
   // Counting helpers
   function [3:0] popcount11;
@@ -219,10 +226,9 @@ module als_rfilt (
   wire [2:0] inflight_adm = {2'd0, s1_commit} + {2'd0, s2_commit};
   wire [2:0] inflight_event = {2'd0, s1_event} + {2'd0, s2_event} + {2'd0, s3_event};
 
-  wire room_rel = ({1'b0, rel_count} + {2'd0, inflight_all}) < RF_REL_DEPTH;
-  wire room_ref = ({1'b0, ref_count} + {2'd0, inflight_commit}) < RF_REF_DEPTH;
-  wire room_adm = {1'b0, adm_room} > {2'd0, inflight_adm};
-  wire room_evq = ({1'b0, evq_count} + {2'd0, inflight_event}) < RF_EVQ_DEPTH;
+  // room of the release and event queues, found a cycle ahead
+  reg room_rel;
+  reg room_evq;
 
   // ---------------------------------------------------------------------
   // Table requests
@@ -261,21 +267,52 @@ module als_rfilt (
     end
   end
 
+  // The granted request is registered before it reads the flow state RAM,
+  // because the arbiter and the RAM address do not fit in one cycle. A
+  // request is taken only when it is sure to start in the next cycle, so
+  // every commit starts exactly one cycle after its handshake and the
+  // start needs no further check.
+  reg pick_valid;
+  reg [CMQ_W-1:0] pick_cmq;
+  reg [PORT_W-1:0] pick_port;
+
   wire can_start = init_done & room_rel;
-  wire commit_ok = can_start & room_ref & room_adm & (|cmq_valid);
-  wire event_ok = can_start & room_evq & sev_valid;
-  wire event_urgent = event_ok & (ev_wait >= RF_EVENT_WAIT_MAX);
-  wire issue_event = event_urgent | (event_ok & !commit_ok);
-  wire issue_commit = commit_ok & !event_urgent;
-  wire issue_table = can_start & tbl_wait & !commit_ok & !event_ok;
-  wire issue_sweep = can_start & sweep_active & !commit_ok & !event_ok & !tbl_wait;
+  wire issue_commit = pick_valid;
+
+  // An event starts from its second cycle of valid on, so a commit request
+  // offered with it is taken first and starts ahead of it, and the start
+  // needs no valid from the port, because a valid stays high until taken.
+  // A waiting commit is held back once the event is due to become urgent.
+  wire event_ok = can_start & room_evq & (ev_wait != 3'd0);
+  wire issue_event = event_ok & !pick_valid;
+
+  // room in the next cycle, counting any operation started now
+  wire rel_taken_now = rel_valid & rel_ready;
+  wire ref_taken_now = ref_valid & ref_ready;
+  wire [RF_FIFO_CNT_W:0] next_rel_fill = {1'b0, rel_count} + {2'd0, inflight_all} -
+      {{RF_FIFO_CNT_W{1'b0}}, rel_taken_now};
+  wire [RF_FIFO_CNT_W:0] next_ref_fill = {1'b0, ref_count} + {2'd0, inflight_commit} +
+      {{RF_FIFO_CNT_W{1'b0}}, pick_valid} - {{RF_FIFO_CNT_W{1'b0}}, ref_taken_now};
+  wire [RF_FIFO_CNT_W:0] next_evq_fill = {1'b0, evq_count} + {2'd0, inflight_event} -
+      {{RF_FIFO_CNT_W{1'b0}}, ev_done_valid};
+  wire [RF_FIFO_CNT_W:0] next_adm_need = {2'd0, inflight_adm} + {{RF_FIFO_CNT_W{1'b0}}, pick_valid};
+  wire next_room_rel = next_rel_fill < (RF_REL_DEPTH - 1);
+  wire next_room_ref = next_ref_fill < RF_REF_DEPTH;
+  wire next_room_adm = {1'b0, adm_room} > next_adm_need;
+  wire next_urgent = sev_valid & !issue_event & (ev_wait >= RF_EVENT_WAIT_MAX - 1) &
+      (next_evq_fill < RF_EVQ_DEPTH);
+  wire take_ok = init_done & next_room_rel & next_room_ref & next_room_adm & !next_urgent;
+  wire cmq_take = take_ok & (|cmq_valid);
+
+  wire issue_table = can_start & tbl_wait & !pick_valid & !event_ok;
+  wire issue_sweep = can_start & sweep_active & !pick_valid & !event_ok & !tbl_wait;
 
   als_rfilt_arb u_arb (
       .clk       (clk),
       .rst_n     (rst_n),
       .req       (cmq_valid),
       .req_hi    (cmq_hi),
-      .enable    (issue_commit),
+      .enable    (take_ok),
       .grant     (arb_grant),
       .grant_port(arb_port)
   );
@@ -291,8 +328,24 @@ module als_rfilt (
     end
   end
 
-  wire [CLASS_W-1:0] cmq_sel_class = cmq_sel[CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W];
-  wire cmq_sel_fs = (cmq_sel_class == CLASS_TT) & cmq_sel[CMQ_LKR_LSB+LKR_FLOW_VALID_BIT];
+  // pick register
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_valid <= 1'b0;
+    end else begin
+      pick_valid <= cmq_take;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (cmq_take) begin
+      pick_cmq  <= cmq_sel;
+      pick_port <= arb_port;
+    end
+  end
+
+  wire [CLASS_W-1:0] pick_class = pick_cmq[CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W];
+  wire pick_fs = (pick_class == CLASS_TT) & pick_cmq[CMQ_LKR_LSB+LKR_FLOW_VALID_BIT];
 
   wire issue_any = issue_commit | issue_event | issue_table | issue_sweep;
   reg [RF_OP_W-1:0] s0_op;
@@ -300,7 +353,7 @@ module als_rfilt (
   always @(*) begin
     if (issue_commit) begin
       s0_op   = RF_OP_COMMIT;
-      s0_flow = cmq_sel[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W];
+      s0_flow = pick_cmq[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W];
     end else if (issue_event) begin
       s0_op   = RF_OP_EVENT;
       s0_flow = sev_data[SEV_FLOW_LSB+:FLOW_W];
@@ -382,7 +435,7 @@ module als_rfilt (
   wire pre_too_long;
 
   als_rfilt_prep u_prep (
-      .cmq          (cmq_sel),
+      .cmq          (pick_cmq),
       .cycle        (tb_cycle_num[PERIOD_W-1:0]),
       .cfg_port_es  (cfg_port_es),
       .cfg_port_hold(cfg_port_hold),
@@ -398,7 +451,7 @@ module als_rfilt (
   // Same-flow matches against the operations ahead, found a stage early:
   // the operation now in stage 1 will be in stage 2 and the one in stage 2
   // in stage 3 when this one reaches stage 1.
-  wire s0_fs = !issue_commit | cmq_sel_fs;
+  wire s0_fs = !issue_commit | pick_fs;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       s1_hit2 <= 1'b0;
@@ -424,8 +477,8 @@ module als_rfilt (
   always @(posedge clk) begin
     if (issue_any) begin
       s1_flow           <= s0_flow;
-      s1_port           <= issue_event ? sev_data[SEV_PORT_LSB+:PORT_W] : arb_port;
-      s1_cmq            <= cmq_sel;
+      s1_port           <= issue_event ? sev_data[SEV_PORT_LSB+:PORT_W] : pick_port;
+      s1_cmq            <= pick_cmq;
       s1_sev            <= sev_data;
       s1_tbl_write      <= tbl_op_write;
       s1_tbl_wdata      <= tbl_wdata;
@@ -468,9 +521,10 @@ module als_rfilt (
   wire hit2 = s1_hit2;
   wire hit3 = s1_hit3;
   wire [FS_W-1:0] s1_word = hit2 ? s2_word : hit3 ? s3_word : fs_rd_data;
-  wire [FS_W-1:0] s1_pend_word = hit3 ? s3_word : fs_rd_data;
-  wire [PORT_MASK_W-1:0] s1_pend0 = s1_pend_word[PEND0_LSB+:PORT_MASK_W];
-  wire [PORT_MASK_W-1:0] s1_pend1 = s1_pend_word[PEND1_LSB+:PORT_MASK_W];
+  wire [PORT_MASK_W-1:0] s1_pend0 =
+      hit3 ? s3_word[PEND0_LSB+:PORT_MASK_W] : fs_rd_data[PEND0_LSB+:PORT_MASK_W];
+  wire [PORT_MASK_W-1:0] s1_pend1 =
+      hit3 ? s3_word[PEND1_LSB+:PORT_MASK_W] : fs_rd_data[PEND1_LSB+:PORT_MASK_W];
 
   // verdict
   wire [FS_W-1:0] n_word;
@@ -488,7 +542,7 @@ module als_rfilt (
   wire n_cev0_valid;
   wire [CEV_CODE_W-1:0] n_cev0_code;
   wire n_late;
-  wire [REF_W-1:0] c_ref;
+  wire [REF_COUNT_LSB-1:0] c_ref;
   wire e_match_en;
   wire e_match_idx;
 
@@ -823,7 +877,7 @@ module als_rfilt (
 
   wire [REL_W-1:0] s3_rel;
   assign s3_rel[REL_HEAD_LSB+:CELL_W] = s3_rel_head;
-  assign s3_rel[REL_COUNT_LSB+:REF_COUNT_W] = popcount11(s3_rel_pend);
+  assign s3_rel[REL_COUNT_LSB+:REF_COUNT_W] = {{(REF_COUNT_W - 4) {1'b0}}, popcount11(s3_rel_pend)};
 
   als_fwd_fifo #(
       .WIDTH(REL_W),
@@ -859,6 +913,27 @@ module als_rfilt (
       .ev_done_port (ev_done_port),
       .count        (evq_count)
   );
+
+  // Queue room of the next cycle, counting the operations in flight then.
+  // It is registered to keep the counts off the path to the RAM address.
+  wire [RF_FIFO_CNT_W:0] rel_fill_next = {1'b0, rel_count} +
+      {{RF_FIFO_CNT_W{1'b0}}, s3_rel_push} - {{RF_FIFO_CNT_W{1'b0}}, rel_taken_now} +
+      {{RF_FIFO_CNT_W{1'b0}}, issue_any} + {{RF_FIFO_CNT_W{1'b0}}, s1_valid} +
+      {{RF_FIFO_CNT_W{1'b0}}, s2_valid};
+  wire [RF_FIFO_CNT_W:0] evq_fill_next = {1'b0, evq_count} +
+      {{RF_FIFO_CNT_W{1'b0}}, s3_evq_push} - {{RF_FIFO_CNT_W{1'b0}}, ev_done_valid} +
+      {{RF_FIFO_CNT_W{1'b0}}, issue_event} + {{RF_FIFO_CNT_W{1'b0}}, s1_event} +
+      {{RF_FIFO_CNT_W{1'b0}}, s2_event};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      room_rel <= 1'b1;
+      room_evq <= 1'b1;
+    end else begin
+      room_rel <= rel_fill_next < RF_REL_DEPTH;
+      room_evq <= evq_fill_next < RF_EVQ_DEPTH;
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Counter streams

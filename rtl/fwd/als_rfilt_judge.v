@@ -75,7 +75,7 @@ module als_rfilt_judge (
   output reg n_cev0_valid;
   output reg [CEV_CODE_W-1:0] n_cev0_code;
   output reg n_late;
-  output wire [REF_W-1:0] c_ref;
+  output wire [REF_COUNT_LSB-1:0] c_ref;
   output wire match_en;
   output wire match_idx;
   wire w_sync;
@@ -126,7 +126,10 @@ module als_rfilt_judge (
 
   // event fields
   wire e_release = sev[SEV_KIND_BIT];
-  wire [CYCLE_TAG_W-1:0] e_cycle = sev[SEV_CYCLE_LSB+:CYCLE_TAG_W];
+  wire [PERIOD_W-1:0] e_cycle = sev[SEV_CYCLE_LSB+:PERIOD_W];
+
+  // Periods are kept modulo 2^PERIOD_W, so the high cycle tag bits are not read
+  wire unused_ok = &{1'b0, sev[SEV_CYCLE_LSB+PERIOD_W+:CYCLE_TAG_W-PERIOD_W]};
 
   // current period of the flow
   wire [FS_PLOG2_W-1:0] s1_plog2 = (op == RF_OP_COMMIT) ? c_plog2 : w_plog2;
@@ -309,7 +312,6 @@ module als_rfilt_judge (
   assign c_ref[REF_TAIL_LSB+:CELL_W] = c_tail;
   assign c_ref[REF_NCELLS_LSB+:FRAME_CELLS_W] = c_ncells;
   assign c_ref[REF_CLASS_LSB+:CLASS_W] = c_class;
-  assign c_ref[REF_COUNT_LSB+:REF_COUNT_W] = {REF_COUNT_W{1'b0}};
 
   assign match_en = e_match != 2'b00;
   assign match_idx = !e_match[0];

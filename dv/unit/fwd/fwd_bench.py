@@ -211,7 +211,8 @@ class Bench:
             self.now += 1
             self.model.tick()
             # model operations reach their admission stage two cycles
-            # after they are taken, and pops of that cycle count after them
+            # after they start, and pops of that cycle count after them; a
+            # commit starts one cycle after its handshake, an event in it
             while self.scheduled and self.scheduled[0][0] <= self.now:
                 _, kind, obj = self.scheduled.popleft()
                 if kind == "commit":
@@ -263,9 +264,10 @@ class Bench:
                 if ready != 1 << want:
                     self.errors.append(f"commit granted to ports {ready:#x}, expected {want}")
                 r = self.cmq[p].popleft()
-                self.scheduled.append((self.now + 2, "commit", r))
+                self.scheduled.append((self.now + 3, "commit", r))
             if self.sev and d.sev_ready.value == 1:
                 self.scheduled.append((self.now + 2, "event", self.sev.popleft()))
+            self.scheduled = deque(sorted(self.scheduled, key=lambda s: s[0]))
             if pop is not None:
                 got = decode_entry(field_of(d.q_head.value, pop * QE_W, QE_W))
                 want = self.model.pop(pop) if self.model.queues[pop] else None

@@ -315,9 +315,9 @@ async def _cycles_until(dut, start, done):
 
 @cocotb.test()
 async def test_latency(dut):
-    """A race copy reaches an empty queue's head six cycles after its commit
-    request is taken, and a launch request leaves four cycles after its
-    event is taken."""
+    """A race copy reaches an empty queue's head seven cycles after its
+    commit request is taken, and a launch request leaves four cycles after
+    its event is taken."""
     b = Bench(dut, Config(window=16))
     await b.start()
     b.stalled = {3}
@@ -337,7 +337,7 @@ async def test_latency(dut):
     b.stalled = set()
     await b.idle()
     b.check(drained=True)
-    assert race_latency == 6, race_latency
+    assert race_latency == 7, race_latency
     assert launch_latency == 4, launch_latency
 
 
