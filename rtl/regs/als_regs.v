@@ -183,9 +183,9 @@ module als_regs (
 
   function [AXIL_ADDR_W-1:0] slot_addr;
     input [AXIL_ADDR_W-1:0] base;
-    input integer index;
+    input [AXIL_ADDR_W-3:0] index;
     begin
-      slot_addr = base + {index[AXIL_ADDR_W-3:0], 2'b00};
+      slot_addr = base + {index, 2'b00};
     end
   endfunction
 
@@ -204,6 +204,10 @@ module als_regs (
   // Read channel
   wire rd_fire = s_axil_arready & s_axil_arvalid;
   wire [AXIL_ADDR_W-1:0] rd_addr = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
+
+  // Every register is a word and every access is allowed, so the protection
+  // bits and the byte offset of the address are not decoded
+  wire unused_ok = &{1'b0, s_axil_awprot, s_axil_awaddr[1:0], s_axil_arprot, s_axil_araddr[1:0]};
 
   // Table command state
   reg tbl_busy;
@@ -312,29 +316,29 @@ module als_regs (
         default: begin
           rd_mapped = 1'b0;
           for (n = 0; n < ALL_PORTS; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_FLOOD_MASK_BASE, n)) begin
+            if (rd_addr == slot_addr(REG_FLOOD_MASK_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value[PORT_MASK_W-1:0] = cfg_flood_mask[n*PORT_MASK_W+:PORT_MASK_W];
               rd_mapped = 1'b1;
             end
           end
           for (n = 0; n < CLASSES; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_QUOTA_BASE, n)) begin
+            if (rd_addr == slot_addr(REG_QUOTA_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value[CELL_COUNT_W-1:0] = cfg_quota[n*CELL_COUNT_W+:CELL_COUNT_W];
               rd_mapped = 1'b1;
             end
-            if (rd_addr == slot_addr(REG_CLASS_CELLS_BASE, n)) begin
+            if (rd_addr == slot_addr(REG_CLASS_CELLS_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value[CELL_COUNT_W-1:0] = sts_class_cells[n*CELL_COUNT_W+:CELL_COUNT_W];
               rd_mapped = 1'b1;
             end
           end
           for (n = 0; n < QUEUES; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_QLIM_BASE, n)) begin
+            if (rd_addr == slot_addr(REG_QLIM_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value[CELL_COUNT_W-1:0] = cfg_qlim_cells[n*CELL_COUNT_W+:CELL_COUNT_W];
               rd_mapped = 1'b1;
             end
           end
           for (n = 0; n < TBL_WORDS; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_TBL_DATA_BASE, n)) begin
+            if (rd_addr == slot_addr(REG_TBL_DATA_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value  = tbl_req_wdata[n*32+:32];
               rd_mapped = 1'b1;
             end
@@ -501,17 +505,17 @@ module als_regs (
           end
         endcase
         for (i = 0; i < ALL_PORTS; i = i + 1) begin
-          if (wr_addr == slot_addr(REG_FLOOD_MASK_BASE, i)) begin
+          if (wr_addr == slot_addr(REG_FLOOD_MASK_BASE, i[AXIL_ADDR_W-3:0])) begin
             cfg_flood_mask[i*PORT_MASK_W+:PORT_MASK_W] <= (cfg_flood_mask[i*PORT_MASK_W+:PORT_MASK_W] & ~wr_mask[PORT_MASK_W-1:0]) | (wr_data[PORT_MASK_W-1:0] & wr_mask[PORT_MASK_W-1:0]);
           end
         end
         for (i = 0; i < CLASSES; i = i + 1) begin
-          if (wr_addr == slot_addr(REG_QUOTA_BASE, i)) begin
+          if (wr_addr == slot_addr(REG_QUOTA_BASE, i[AXIL_ADDR_W-3:0])) begin
             cfg_quota[i*CELL_COUNT_W+:CELL_COUNT_W] <= (cfg_quota[i*CELL_COUNT_W+:CELL_COUNT_W] & ~wr_mask[CELL_COUNT_W-1:0]) | (wr_data[CELL_COUNT_W-1:0] & wr_mask[CELL_COUNT_W-1:0]);
           end
         end
         for (i = 0; i < QUEUES; i = i + 1) begin
-          if (wr_addr == slot_addr(REG_QLIM_BASE, i)) begin
+          if (wr_addr == slot_addr(REG_QLIM_BASE, i[AXIL_ADDR_W-3:0])) begin
             cfg_qlim_cells[i*CELL_COUNT_W+:CELL_COUNT_W] <= (cfg_qlim_cells[i*CELL_COUNT_W+:CELL_COUNT_W] & ~wr_mask[CELL_COUNT_W-1:0]) | (wr_data[CELL_COUNT_W-1:0] & wr_mask[CELL_COUNT_W-1:0]);
           end
         end
@@ -567,7 +571,7 @@ module als_regs (
       cnt_cmd_valid <= tbl_start && (go_target == TBL_COUNTER);
       if (wr_apply) begin
         for (i = 0; i < TBL_WORDS; i = i + 1) begin
-          if (wr_addr == slot_addr(REG_TBL_DATA_BASE, i)) begin
+          if (wr_addr == slot_addr(REG_TBL_DATA_BASE, i[AXIL_ADDR_W-3:0])) begin
             tbl_req_wdata[i*32+:32] <= (tbl_req_wdata[i*32+:32] & ~wr_mask[31:0]) | (wr_data[31:0] & wr_mask[31:0]);
           end
         end

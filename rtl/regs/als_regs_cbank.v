@@ -80,7 +80,8 @@ module als_regs_cbank #(
   // pointer, else the lowest request. The first FIRST_INPUTS inputs go
   // ahead of the others, so a stream that may report in every cycle never
   // waits for one that reports rarely.
-  localparam [INPUTS-1:0] FIRST_MASK = ~({INPUTS{1'b1}} << FIRST_INPUTS);
+  localparam [INPUTS:0] FIRST_SPAN = ~({(INPUTS + 1) {1'b1}} << FIRST_INPUTS);
+  localparam [INPUTS-1:0] FIRST_MASK = FIRST_SPAN[INPUTS-1:0];
   reg [INPUTS-1:0] arb_request;
   reg [INPUTS-1:0] arb_upper;
 
@@ -201,6 +202,9 @@ module als_regs_cbank #(
         new_word_s1 = old_word_s1 + 1'b1;
       end
       assign host_rsum = {SUM_W{1'b0}};
+
+      // A count-only bank keeps no sum, so the sum inputs are not read
+      wire unused_ok = &{1'b0, host_wsum, op_value_s1};
     end
   endgenerate
 

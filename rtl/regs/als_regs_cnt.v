@@ -241,7 +241,8 @@ module als_regs_cnt (
 
   generate
     for (s = 0; s < CORE_STREAMS; s = s + 1) begin : g_core
-      wire [CEV_W-1:0] event_data = cev_data[(CEV_LOOKUP+s)*CEV_W+:CEV_W];
+      wire [FLOW_W-1:0] event_flow = cev_data[(CEV_LOOKUP+s)*CEV_W+CEV_INDEX_LSB+:FLOW_W];
+      wire [CEV_VALUE_W-1:0] event_value = cev_data[(CEV_LOOKUP+s)*CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W];
       wire event_valid = cev_valid[CEV_LOOKUP+s] & counting;
 
       als_regs_evfifo #(
@@ -252,11 +253,7 @@ module als_regs_cnt (
           .clk(clk),
           .rst_n(rst_n),
           .push(event_valid & core_mapped[s]),
-          .push_data({
-            core_bank[s*CNT_BANK_W+:CNT_BANK_W],
-            event_data[CEV_INDEX_LSB+:FLOW_W],
-            event_data[CEV_VALUE_LSB+:CEV_VALUE_W]
-          }),
+          .push_data({core_bank[s*CNT_BANK_W+:CNT_BANK_W], event_flow, event_value}),
           .pop(core_pop[s]),
           .head_valid(core_head_valid[s]),
           .head_data(core_head_data[s*CORE_ENTRY_W+:CORE_ENTRY_W]),
@@ -393,6 +390,13 @@ module als_regs_cnt (
   // Write data per bank
   wire [CNT_COUNT_W-1:0] host_wcount = cmd_wdata[CNT_COUNT_W-1:0];
   wire [CNT_SUM_W-1:0] host_wsum = cmd_wdata[CNT_RDATA_SUM_LSB+:CNT_SUM_W];
+
+  // Padding bits of the counter word are not read
+  wire unused_wdata = &{
+    1'b0,
+    cmd_wdata[TBL_DATA_W-1:CNT_RDATA_SUM_LSB+CNT_SUM_W],
+    cmd_wdata[CNT_RDATA_SUM_LSB-1:CNT_COUNT_W]
+  };
   wire [CNT_BANKS*CNT_COUNT_W-1:0] bank_wcount;
   wire [CNT_BANKS*CNT_SUM_W-1:0] bank_wsum;
 
@@ -672,6 +676,8 @@ module als_regs_cnt (
       );
 
       if (COUNT_W < CNT_COUNT_W) begin : g_narrow
+        // A flow bank holds a narrower count, so a table write drops the high bits
+        wire unused_wcount = &{1'b0, bank_wcount[BANK*CNT_COUNT_W+COUNT_W+:CNT_COUNT_W-COUNT_W]};
         assign host_rcount[BANK*CNT_COUNT_W+:CNT_COUNT_W] = {
           {(CNT_COUNT_W - COUNT_W) {1'b0}}, bank_rcount
         };
