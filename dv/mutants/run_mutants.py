@@ -26,7 +26,7 @@ def load_rows(table):
     return rows
 
 
-def run_one(row, build, seed):
+def run_one(row, build, seed, limit):
     work = build / f"m{row['id']}"
     if work.exists():
         shutil.rmtree(work)
@@ -47,7 +47,13 @@ def run_one(row, build, seed):
     cmd = ["make", "-s", f"test-{suite}", f"RTL={work / 'rtl'}", f"BUILD={work}",
            f"SEED={seed}", f"TESTCASE={case}"]
     with open(work / "run.log", "w") as log:
-        proc = subprocess.run(cmd, stdout=log, stderr=subprocess.STDOUT)
+        proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            proc.wait(timeout=limit)
+        except subprocess.TimeoutExpired:
+            os.killpg(proc.pid, 9)
+            proc.wait()
+            return row, "not killed (wall-clock time-out)", f"after {limit} s"
     text = (work / "run.log").read_text()
     if proc.returncode == 0:
         return row, "SURVIVED", ""
@@ -64,6 +70,7 @@ def main():
     parser.add_argument("--seed", default="1")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--only", action="append", default=[], help="run just these ids")
+    parser.add_argument("--limit", type=int, default=600, help="wall-clock seconds a mutant")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -84,7 +91,7 @@ def main():
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
     with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(lambda r: run_one(r, build, args.seed), chosen))
+        results = list(pool.map(lambda r: run_one(r, build, args.seed, args.limit), chosen))
     killed = 0
     for row, verdict, note in results:
         print(f"mutant {row['id']} {row['place']} [{row['test']}]: {verdict} {note}".rstrip())
