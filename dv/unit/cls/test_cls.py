@@ -272,6 +272,52 @@ async def test_table_commands(dut):
 
 
 @cocotb.test()
+async def test_bank1_first_way(dut):
+    """Rewrite and delete a key held in way 0 of bank 1, whose bank 0 bucket differs."""
+    env = Env(dut)
+    await env.start()
+    key = 0x0A1B2C3D4E5F
+    # same bank 0 bucket, another bank 1 bucket
+    other = key ^ 0x0505
+    b0, b1 = m.h0(key), m.h1(key)
+    assert m.h0(other) == b0 and m.h1(other) != b1 and b0 != b1
+    rows = [b0 << 2 | way for way in range(4)]
+    rows += [1 << 10 | bucket << 2 | way for bucket in (b0, b1) for way in range(4)]
+
+    # a neighbour in bank 1 under the key's bank 0 bucket number
+    env.command(m.TBL_HASH, m.WRITE, 1 << 10 | b0 << 2 | 1,
+                he(0x0F0000000001, mask=0x040, valid=1))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(other, mask=0x001))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(key, mask=0x002))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(key, mask=0x004))
+    env.command(m.TBL_HASH, m.SEARCH, 0, he(key))
+    for index in rows:
+        env.command(m.TBL_HASH, m.READ, index)
+    await env.drain()
+    env.send(1, dmac=key)
+    env.send(2, dmac=other)
+    await env.drain()
+
+    env.command(m.TBL_HASH, m.DELETE, 0, he(key))
+    env.command(m.TBL_HASH, m.SEARCH, 0, he(key))
+    env.command(m.TBL_HASH, m.SEARCH, 0, he(other))
+    env.command(m.TBL_HASH, m.DELETE, 0, he(key))
+    for index in rows:
+        env.command(m.TBL_HASH, m.READ, index)
+    await env.drain()
+    env.send(1, dmac=key)
+    env.send(2, dmac=other)
+    await env.drain()
+    results = env.check()
+
+    # the key went to way 0 of bank 1, the second delete found nothing
+    cmds = [r for r in results if r[1] == "cmd"]
+    loc = (cmds[2][3] >> m.HE["loc"][0]) & 0xFFF
+    assert loc == 1 << 10 | b1 << 2, f"key placed at {loc:#x}"
+    assert cmds[-len(rows) - 1][2] == m.NOT_FOUND
+
+
+@cocotb.test()
 async def test_ignored_target(dut):
     """A command for another target gets no tbl_done."""
     env = Env(dut)

@@ -106,3 +106,16 @@ def verdict(length, err, lkr, truncated_class=None):
 
 def cells_of(length):
     return (length + 63) // 64
+
+
+# Latency tier of a buffer write
+TIER_NONE, TIER_LAST, TIER_URGENT = 0, 1, 2
+
+
+def write_tiers(length, cls):
+    """Tier of each word write of a stored frame whose class is known
+    before its last write: only the last write is raised, TT and PCF to the
+    top tier."""
+    words = (length + 31) // 32
+    last = TIER_URGENT if cls in (CLASS_TT, CLASS_PCF) else TIER_LAST
+    return [TIER_NONE] * (words - 1) + [last]

@@ -133,6 +133,21 @@ class BufsysTb:
                 await RisingEdge(dut.clk)
         self.sent[p].append(frame)
 
+    async def watch_writes(self):
+        """Logs the tier of every granted buffer write, per port."""
+        dut = self.dut
+        self.writes = {p: [] for p in range(PORTS)}
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            granted = int(dut.wr_req.value) & int(dut.wr_gnt.value)
+            if not granted:
+                continue
+            tiers = int(dut.wr_tier.value)
+            for p in range(PORTS):
+                if (granted >> p) & 1:
+                    self.writes[p].append((tiers >> (2 * p)) & 3)
+
     def route(self, dmac, **lkr):
         self.routes[dmac] = lkr
 

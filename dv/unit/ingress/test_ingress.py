@@ -213,3 +213,52 @@ async def test_full_of_best_effort_tt_still_stored(dut):
     await tb.idle()
     assert tb.free_cells() == start_free
     assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_write_tiers(dut):
+    """Every port writes at once. Only the last write of a frame asks for
+    the latency tier, the top one for TT and PCF. Each lookup result
+    arrives well before the frame ends, so the class is known by then."""
+    tb = BufsysTb(dut)
+    await tb.start()
+    cocotb.start_soon(tb.watch_writes())
+    tb.route(0xC1, cls=im.CLASS_TT, mask=0x001)
+    tb.route(0xC2, cls=im.CLASS_RC, mask=0x002)
+    rng = random.Random(12)
+    classes = {"be": im.CLASS_BE, "tt": im.CLASS_TT, "rc": im.CLASS_RC, "pcf": im.CLASS_PCF}
+    plans, kinds = {}, {}
+    for port, gap in ((0, 3), (3, 3), (8, 1), (9, 1), (10, 1)):
+        frames = []
+        kinds[port] = [rng.choice(list(classes)) for _ in range(8)]
+        for i, kind in enumerate(kinds[port]):
+            if kind == "pcf":
+                # slow enough for the lookup result to come before the end
+                frames.append(Frame(port, pcf(0xC3, rng.getrandbits(64)), ts=i, gap=8))
+                continue
+            dmac = {"be": 0xC0, "tt": 0xC1, "rc": 0xC2}[kind]
+            length = rng.randrange(200, 700)
+            frames.append(Frame(port, eth(dmac, length, seed=i), ts=i, gap=gap))
+        plans[port] = frames
+
+    async def run(frames):
+        for f in frames:
+            await tb.send(f)
+
+    tasks = [cocotb.start_soon(run(f)) for f in plans.values()]
+    for t in tasks:
+        await t
+    await tb.idle()
+
+    tiers_seen = set()
+    for port, frames in plans.items():
+        assert len(tb.cmq[port]) == len(frames), f"port {port} commits"
+        want = []
+        for frame, kind in zip(frames, kinds[port]):
+            want += im.write_tiers(len(frame.data), classes[kind])
+        got = tb.writes[port]
+        assert len(got) == len(want), f"port {port}: {len(got)} writes, expected {len(want)}"
+        bad = [i for i, (g, w) in enumerate(zip(got, want)) if g != w]
+        assert not bad, f"port {port}: write {bad[0]} tier {got[bad[0]]}, expected {want[bad[0]]}"
+        tiers_seen.update(want)
+    assert tiers_seen == {im.TIER_NONE, im.TIER_LAST, im.TIER_URGENT}
