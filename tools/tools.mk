@@ -3,6 +3,10 @@
 
 SIMRUN := $(PYTHON) tools/simrun.py
 
+# The team simulator runs make test; SIM=verilator runs the same tests
+# in Verilator for coverage
+SIM ?= poppy
+
 # Synthesis lint of the whole design: no latch (the clock gate wrapper is
 # a black box, because its latch is intended), no combinational loop, no
 # undriven or multiply driven net
