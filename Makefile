@@ -2,7 +2,6 @@
 PYTHON ?= python3
 BUILD ?= build
 SEED ?= 1
-SIM ?= poppy
 
 include tools/tools.mk
 include dv/suites.mk
