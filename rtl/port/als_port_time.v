@@ -152,7 +152,9 @@ module als_port_time #(
       local_ext      <= local_ext_next;
       offset_reached <= ~eff_diff[TIME_W-1];
       time_cluster   <= local_next + offset_sel;
-      time_valid     <= locked;
+      // A load after the time base restarted (core reset) steps the copy,
+      // so it is flagged invalid for that cycle
+      time_valid     <= locked & ~(err_valid & locked & ~err_small);
     end
   end
 
