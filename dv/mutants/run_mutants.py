@@ -84,6 +84,13 @@ def main():
     for r in rows:
         if r["unit"] not in enabled:
             print(f"mutant {r['id']} ({r['unit']}): not run, unit's own tests not yet in CI")
+    waived = [r for r in chosen if r["test"].startswith("waived")]
+    for r in waived:
+        print(f"mutant {r['id']} {r['place']}: {r['test']}")
+    if len(waived) > 2:
+        print("more than two mutants are waived", file=sys.stderr)
+        sys.exit(1)
+    chosen = [r for r in chosen if r not in waived]
     bad = [r for r in chosen if r["test"] == "-"]
     if bad:
         print("rows with no test named: " + ", ".join(r["id"] for r in bad), file=sys.stderr)

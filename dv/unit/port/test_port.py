@@ -6,7 +6,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import Edge, FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.triggers import Edge, FallingEdge, ReadOnly, RisingEdge, Timer, with_timeout
 from cocotb.utils import get_sim_time
 from cocotbext.eth import GmiiFrame, GmiiSink, GmiiSource, XgmiiFrame, XgmiiSink, XgmiiSource
 from scapy.layers.l2 import Dot1Q, Ether
@@ -24,6 +24,9 @@ X_TX_PS = 6402
 SAMPLE_INTERVAL = 32
 Q16 = 65536
 CLOCKS = []
+
+# Every test has a simulated-time watchdog of about three times its normal
+# run, so a hung MAC fails the test instead of stalling the suite.
 
 for name in ("cocotb.tb_port", "cocotb"):
     logging.getLogger(name).setLevel(logging.WARNING)
@@ -219,7 +222,7 @@ def check_rx(mon, sent, env, period_ps, tolerance_ns):
     return worst
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=400, timeout_unit="us")
 async def test_rx_lengths_1g(dut):
     """GMII receive: lengths 64 to 80 and representative ones up to the
     maximum, back to back at the minimum gap, with their stamps."""
@@ -239,7 +242,7 @@ async def test_rx_lengths_1g(dut):
     dut._log.warning("1G receive stamp error max %.3f ns", worst)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_rx_lengths_10g(dut):
     """XGMII receive: every length from 64 to 200 and representative ones
     up to the maximum, with starts in lane 0 and lane 4."""
@@ -261,7 +264,7 @@ async def test_rx_lengths_10g(dut):
     dut._log.warning("10G receive stamp error max %.3f ns", worst)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=250, timeout_unit="us")
 async def test_rx_errors(dut):
     """FCS errors, rx_er and error characters, runts and giants, each
     followed by a good frame."""
@@ -360,7 +363,7 @@ async def watch_starts(dut, signal, times):
         times.append(get_sim_time("ps"))
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_tx_frames(dut):
     """Transmit on both ports: lengths, copy-kind rewrite, transparent
     clock add, fresh FCS and the minimum gap."""
@@ -400,7 +403,7 @@ async def launch_series(env, prefix, sink, starts, period_ps, count, rng, late_e
     return errors, late_expected
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=800, timeout_unit="us")
 async def test_launch(dut):
     """Launch gate on both ports over many launches, across a cluster
     offset step, plus launches already late."""
@@ -439,7 +442,7 @@ async def test_launch(dut):
         assert results[prefix + "late"] <= late_seen <= results[prefix + "late"] + borderline, "late pulses"
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_port_time(dut):
     """Port time copies against the time base over a long run, with a
     rate correction of +200 ppm half way."""
@@ -482,7 +485,7 @@ async def pulse_reset(signal, ns):
     signal.value = 1
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_rx(dut):
     """Receive domain and core resets alone in mid-frame, and a frame that
     starts in the first cycle after each reset ends."""
@@ -524,7 +527,7 @@ async def test_reset_rx(dut):
             await Timer(20, "us")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_tx(dut):
     """Transmit domain and core resets alone in mid-frame: the cut frame
     ends in error (core reset) or is cut (transmit reset), the FIFO is
@@ -570,7 +573,7 @@ async def test_reset_tx(dut):
             await Timer(20, "us")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=150, timeout_unit="us")
 async def test_rx_backpressure(dut):
     """The core stops reading: a frame longer than the receive FIFO ends
     with the abort code once the core reads again, and the next frame is
@@ -596,3 +599,58 @@ async def test_rx_backpressure(dut):
         assert not mon.violations, mon.violations
         assert [f["err"] for f in got] == [pm.RXERR_ABORT, pm.RXERR_NONE], [f["err"] for f in got]
         assert bytes(got[1]["data"]) == short
+
+
+async def send_tx_slow(env, prefix, beats, fast, interval):
+    """Push the first `fast` beats at the core rate and the rest one every
+    `interval` core cycles, slower than the port sends them."""
+    dut = env.dut
+    valid = getattr(dut, prefix + "_txq_valid")
+    data = getattr(dut, prefix + "_txq_data")
+    ready = getattr(dut, prefix + "_txq_ready")
+    for index, beat in enumerate(beats):
+        await FallingEdge(dut.clk)
+        if index >= fast:
+            valid.value = 0
+            for _ in range(interval - 1):
+                await FallingEdge(dut.clk)
+        valid.value = 1
+        data.value = beat
+        while not int(ready.value):
+            await FallingEdge(dut.clk)
+    await FallingEdge(dut.clk)
+    valid.value = 0
+
+
+@cocotb.test(timeout_time=150, timeout_unit="us")
+async def test_tx_underrun(dut):
+    """The core feeds a frame slower than line rate, so the transmit FIFO
+    runs dry inside it: the frame ends in error with one abort pulse, the
+    rest of it is dropped, and the next frame goes out intact."""
+    env = Env(dut)
+    await env.setup()
+    # beat intervals in core cycles: 8.3 ns against 6.4 ns at 10G, and
+    # 83 ns against 64 ns at 1G, so the FIFO refills a cycle or two after
+    # it runs dry
+    for prefix, sink, interval, abort_count in (("x", env.x_sink, 3, dut.x_abort_count),
+                                                ("g", env.g_sink, 30, dut.g_abort_count)):
+        stored = ether(400, 51)
+        after = ether(100, 52)
+        aborts = int(abort_count.value)
+        await send_tx_slow(env, prefix, pm.tx_beats(stored, 0), 12, interval)
+        await env.send_tx(prefix, pm.tx_beats(after, 0))
+        cut = await with_timeout(sink.recv(), 20, "us")
+        good = await with_timeout(sink.recv(), 20, "us")
+        await Timer(2, "us")
+        body = frame_body(cut)
+        if prefix == "g":
+            assert cut.error and any(cut.error), "1G cut frame carries no error"
+            sent = body[:list(cut.error).index(1) - 7]
+        else:
+            assert cut.ctrl and cut.ctrl[-1] == 1 and body[-1] == 0xFE, "10G cut frame ends without an error character"
+            sent = body[:-1]
+        assert len(sent) >= 64 and stored.startswith(sent), f"{prefix} cut frame is no prefix of the stored frame"
+        assert int(abort_count.value) == aborts + 1, f"{prefix} abort pulses"
+        assert frame_body(good) == pm.tx_expect(after, 0, 0), f"{prefix} frame after the underrun"
+        assert sink.empty(), f"{prefix} rest of the cut frame was sent"
+        dut._log.warning("%s underrun: cut frame after %d bytes", "1G" if prefix == "g" else "10G", len(sent))
