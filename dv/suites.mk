@@ -27,6 +27,17 @@ test-egress:
 	  --pythonpath dv/unit/egress -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) \
 	  --build $(BUILD)/$(SIM)/egress
 
+TEST_SUITES += test-sched-cases
+test-sched-cases:
+	$(RUN) --top als_timing --module test_sched_cases --pythonpath dv/unit/sched \
+	  -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) --build $(BUILD)/$(SIM)/sched_cases
+
+TEST_SUITES += test-egress-cases
+test-egress-cases:
+	$(RUN) --top als_timing --module test_egress_cases --pythonpath dv/unit/sched \
+	  --pythonpath dv/unit/egress -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) \
+	  --build $(BUILD)/$(SIM)/egress_cases
+
 PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv)
 
 TEST_SUITES += test-port
@@ -58,3 +69,59 @@ test-host:
 	$(RUN) --top als_host --module test_host --pythonpath dv/unit/regs \
 	  -f $(RTL)/regs/regs.f --source dv/checkers/als_host_checker.sv \
 	  --build $(BUILD)/$(SIM)/host
+
+TEST_SUITES += test-ram
+test-ram:
+	$(PYTHON) dv/unit/ram/run_ram.py --build $(BUILD)/$(SIM)/ram --seed $(SEED) \
+	  $(if $(filter verilator,$(SIM)),--sim verilator)
+
+
+# Top-level suites: the whole switch against the reference model, with
+# every bound checker
+ALL_CHECKERS = $(foreach c,$(sort $(wildcard dv/checkers/*.sv)),--source $(c))
+TOP_RUN = $(RUN) --top als_top --pythonpath dv/tests --pythonpath dv --pythonpath dv/tb \
+  -f $(RTL)/als.f $(ALL_CHECKERS)
+
+TEST_SUITES += test-top-basic
+test-top-basic:
+	$(TOP_RUN) --module test_top_basic --build $(BUILD)/$(SIM)/top_basic
+
+TEST_SUITES += test-top-tt
+test-top-tt:
+	$(TOP_RUN) --module test_top_tt --build $(BUILD)/$(SIM)/top_tt
+
+TEST_SUITES += test-top-targets
+test-top-targets:
+	$(TOP_RUN) --module test_top_targets --build $(BUILD)/$(SIM)/top_targets
+
+TEST_SUITES += test-top-corner
+test-top-corner:
+	$(TOP_RUN) --module test_top_corner --build $(BUILD)/$(SIM)/top_corner
+
+TEST_SUITES += test-top-review
+test-top-review:
+	$(TOP_RUN) --module test_top_review --build $(BUILD)/$(SIM)/top_review
+
+TEST_SUITES += test-top-errors
+test-top-errors:
+	$(TOP_RUN) --module test_top_errors --build $(BUILD)/$(SIM)/top_errors
+
+TEST_SUITES += test-top-reset
+test-top-reset:
+	$(TOP_RUN) --module test_top_reset --build $(BUILD)/$(SIM)/top_reset
+
+TEST_SUITES += test-top-port-reset
+test-top-port-reset:
+	$(TOP_RUN) --module test_top_port_reset --build $(BUILD)/$(SIM)/top_port_reset
+
+TEST_SUITES += test-top-two-hop
+test-top-two-hop:
+	$(TOP_RUN) --module test_top_two_hop --build $(BUILD)/$(SIM)/top_two_hop
+
+FWD_CHECKERS = $(foreach c,rfilt qm fwd,--source dv/checkers/als_$(c)_checker.sv)
+
+TEST_SUITES += test-fwd
+test-fwd:
+	$(RUN) --top tb_fwd --module test_fwd --pythonpath dv/unit/fwd \
+	  -f $(RTL)/fwd/fwd.f --source dv/unit/fwd/tb_fwd.sv $(FWD_CHECKERS) \
+	  --build $(BUILD)/$(SIM)/fwd

@@ -1,0 +1,918 @@
+"""Transaction-level reference model of the switch.
+
+The model is fed frames with their start and end times in cluster time
+(ns) and predicts, per egress port, every frame with its bytes, copy kind,
+class, earliest start and, for scheduled copies, the launch time. It also
+keeps every counter and error log event. Time moves forward only through
+run_until(), which processes lookups, commits, schedule events and the
+egress picks of every port in time order.
+"""
+
+import heapq
+from collections import Counter, deque
+
+import frames
+from vh import P
+
+ALL = (1 << P["ALL_PORTS"]) - 1
+HOST = P["HOST_PORT"]
+NET_PORTS = P["NET_PORTS"]
+CLASS_NAMES = {P["CLASS_BE"]: "BE", P["CLASS_RC"]: "RC", P["CLASS_TT"]: "TT",
+               P["CLASS_PCF"]: "PCF"}
+QTYPE_OF_CLASS = {P["CLASS_BE"]: P["QTYPE_BE"], P["CLASS_RC"]: P["QTYPE_RC"],
+                  P["CLASS_PCF"]: P["QTYPE_PCF"], P["CLASS_TT"]: P["QTYPE_RACE"]}
+# Egress pick order: PCF, then scheduled TT (handled by the gate), race, RC, BE
+PICK_ORDER = [P["QTYPE_PCF"], P["QTYPE_RACE"], P["QTYPE_RC"], P["QTYPE_BE"]]
+
+CORE_NS = 1000.0 / 360.0
+
+
+def port_byte_ns(port):
+    if port < P["FIRST_XGMII_PORT"]:
+        return 8.0
+    if port < HOST:
+        return 0.8
+    return CORE_NS / 8.0
+
+
+def wire_ns(port, stored_len):
+    """Time a frame holds the port: preamble, frame with FCS, gap."""
+    if port == HOST:
+        return -(-stored_len // 8) * CORE_NS
+    return (8 + stored_len + P["FCS_BYTES"] + 12) * port_byte_ns(port)
+
+
+def guard_wire_ns(port, stored_len):
+    """Wire time that egress's guard charges a frame."""
+    if port < P["FIRST_XGMII_PORT"]:
+        return (stored_len + P["EG_OVERHEAD_1G"]) * 8.0
+    return (stored_len + P["EG_OVERHEAD_10G"]) * 0.8
+
+
+def in_mask(mask, port):
+    return (mask >> port) & 1
+
+
+def ports_of(mask):
+    return [p for p in range(P["ALL_PORTS"]) if in_mask(mask, p)]
+
+
+# Tables
+
+class HashEntry:
+    def __init__(self, dmac=0, vid=0, klass=P["CLASS_BE"], mask=0, flow=None, reason=0,
+                 valid=True):
+        self.dmac = frames.mac(dmac) if not isinstance(dmac, int) else dmac.to_bytes(6, "big")
+        self.vid = vid
+        self.klass = klass
+        self.mask = mask
+        self.flow = flow
+        self.reason = reason
+        self.valid = valid
+
+    @property
+    def key(self):
+        return (self.vid << 48) | int.from_bytes(self.dmac, "big")
+
+    def word(self):
+        w = int.from_bytes(self.dmac, "big") << P["HE_DMAC_LSB"]
+        w |= self.vid << P["HE_VID_LSB"]
+        w |= int(self.valid) << P["HE_VALID_BIT"]
+        w |= self.klass << P["HE_CLASS_LSB"]
+        w |= self.mask << P["HE_MASK_LSB"]
+        if self.flow is not None:
+            w |= 1 << P["HE_FLOW_VALID_BIT"]
+            w |= self.flow << P["HE_FLOW_LSB"]
+        w |= self.reason << P["HE_REASON_LSB"]
+        return w
+
+    @classmethod
+    def from_word(cls, w):
+        def field(lsb, width):
+            return (w >> lsb) & ((1 << width) - 1)
+        e = cls(dmac=field(P["HE_DMAC_LSB"], 48), vid=field(P["HE_VID_LSB"], 12),
+                klass=field(P["HE_CLASS_LSB"], 2), mask=field(P["HE_MASK_LSB"], 11),
+                reason=field(P["HE_REASON_LSB"], 2), valid=bool(field(P["HE_VALID_BIT"], 1)))
+        if field(P["HE_FLOW_VALID_BIT"], 1):
+            e.flow = field(P["HE_FLOW_LSB"], 10)
+        return e
+
+
+def hash_buckets(key):
+    byte = [(key >> (8 * i)) & 0xFF for i in range(8)]
+    h0 = 0
+    h1 = 0
+    for i, b in enumerate(byte):
+        h0 ^= b
+        h1 ^= ((b << i) | (b >> (8 - i))) & 0xFF if i else b
+    return h0, h1
+
+
+class HashTable:
+    """Two banks of buckets with four ways and the overflow CAM, placed as
+    the lookup engine places them, so insert locations can be predicted."""
+
+    def __init__(self):
+        self.slots = [None] * (2 * P["HASH_BUCKETS"] * P["HASH_WAYS"] + P["HASH_CAM_ENTRIES"])
+
+    def places(self, key):
+        h0, h1 = hash_buckets(key)
+        ways = P["HASH_WAYS"]
+        bank0 = [(0 << 10) | (h0 << 2) | w for w in range(ways)]
+        bank1 = [(1 << 10) | (h1 << 2) | w for w in range(ways)]
+        cam = [P["HASH_CAM_BASE"] + i for i in range(P["HASH_CAM_ENTRIES"])]
+        return bank0, bank1, cam
+
+    def find(self, key):
+        bank0, bank1, cam = self.places(key)
+        for i in bank0 + bank1 + cam:
+            e = self.slots[i]
+            if e is not None and e.valid and e.key == key:
+                return i
+        return None
+
+    def lookup(self, key):
+        i = self.find(key)
+        return None if i is None else self.slots[i]
+
+    def insert(self, entry):
+        """Returns the place, or None when full."""
+        entry.valid = True
+        i = self.find(entry.key)
+        if i is not None:
+            self.slots[i] = entry
+            return i
+        bank0, bank1, cam = self.places(entry.key)
+        used0 = sum(1 for i in bank0 if self.slots[i] is not None and self.slots[i].valid)
+        used1 = sum(1 for i in bank1 if self.slots[i] is not None and self.slots[i].valid)
+        order = []
+        if used0 < len(bank0) or used1 < len(bank1):
+            order = bank0 if used0 <= used1 else bank1
+        for i in order + cam:
+            if self.slots[i] is None or not self.slots[i].valid:
+                self.slots[i] = entry
+                return i
+        return None
+
+    def delete(self, key):
+        i = self.find(key)
+        if i is not None:
+            self.slots[i].valid = False
+        return i
+
+
+class FlowEntry:
+    def __init__(self, max_len=P["MAX_FRAME_STORED"], win_start=0, win_end=0xFFFFFFFF,
+                 period_log2=0, lag=0, tt_mask=0, race_mask=0, hold_mask=0, gap=0, burst=0):
+        self.max_len = max_len
+        self.win_start = win_start
+        self.win_end = win_end
+        self.period_log2 = period_log2
+        self.lag = lag
+        self.tt_mask = tt_mask
+        self.race_mask = race_mask
+        self.hold_mask = hold_mask
+        self.gap = gap
+        self.burst = burst
+
+    def word(self, rc=False):
+        w = self.max_len << P["FE_MAX_LEN_LSB"]
+        if rc:
+            w |= self.gap << P["FE_GAP_LSB"]
+            w |= self.burst << P["FE_BURST_LSB"]
+            return w
+        w |= self.win_start << P["FE_WIN_START_LSB"]
+        w |= self.win_end << P["FE_WIN_END_LSB"]
+        w |= self.period_log2 << P["FE_PERIOD_LOG2_LSB"]
+        w |= self.lag << P["FE_LAG_BIT"]
+        w |= self.tt_mask << P["FE_TT_MASK_LSB"]
+        w |= self.race_mask << P["FE_RACE_MASK_LSB"]
+        w |= self.hold_mask << P["FE_HOLD_MASK_LSB"]
+        return w
+
+
+class SchedEntry:
+    """One dispatch or release entry: port, flow, integration cycle inside
+    the cluster cycle, and offset in ns inside that integration cycle."""
+
+    def __init__(self, port, flow, cycle, offset, release=False, plog2=None):
+        self.plog2 = plog2
+        self.port = port
+        self.flow = flow
+        self.cycle = cycle
+        self.offset = offset
+        self.release = release
+
+    def __repr__(self):
+        kind = "release" if self.release else "dispatch"
+        return f"{kind}(port={self.port} flow={self.flow} cycle={self.cycle} ofs={self.offset})"
+
+
+class Config:
+    """Register and table contents, with the reset values of the register map."""
+
+    def __init__(self):
+        self.port_en = ALL
+        self.port_es = 0
+        self.port_hold = 0
+        self.port_shuffle = 0
+        self.flood = [0x3FF & ~(1 << p) for p in range(P["ALL_PORTS"])]
+        self.switch_mac = 0x020000000000
+        self.pcf_etype = P["ETYPE_PCF_DEFAULT"]
+        self.rtag_etype = P["ETYPE_RTAG_DEFAULT"]
+        self.pcf_to_host = False
+        self.rate = 0x2_C71C71C7               # ns per core cycle, 8.32
+        self.icycle_len = 1_000_000            # ns
+        self.cluster_log2 = 0
+        self.tt_en = False
+        self.seq_window = 16
+        self.seq_resync = 8
+        self.quota = {P["CLASS_BE"]: 0x400, P["CLASS_RC"]: 0x400, P["CLASS_TT"]: 0x400,
+                      P["CLASS_PCF"]: 0x100}
+        self.rsv_tt = 0x100
+        self.rsv_pcf = 0x40
+        self.pool_rsv_pcf = 0x100
+        self.pool_rsv_race = 0x200
+        qlim = {P["QTYPE_PCF"]: 0x10, P["QTYPE_RACE"]: 0x40, P["QTYPE_RC"]: 0x80,
+                P["QTYPE_BE"]: 0x80}
+        self.qlim_cells = {(p, q): qlim[q] for p in range(P["ALL_PORTS"]) for q in range(4)}
+        self.commit_ns = 40 * CORE_NS          # last byte in to copy queued (approximate)
+        self.hash = HashTable()
+        self.flows = [[FlowEntry() for _ in range(P["FLOWS"])] for _ in range(2)]
+        self.sched = [[], []]                  # per bank, SchedEntry list
+        self.bank_active = 0
+        self.bank_switch_cycle = None          # integration cycle number of the switch
+
+    @property
+    def lead_ns(self):
+        return (self.rate << P["SCH_LEAD_SHIFT"]) >> 32
+
+    def qlim(self, port, qtype):
+        return self.qlim_cells[(port, qtype)]
+
+
+class Copy:
+    """One expected frame on one egress port."""
+
+    def __init__(self, port, data, klass, qtype, ready, kind=None, launch=None,
+                 src=None, reason=0, flow=None, seq=None, tc=False, release=False):
+        self.port = port
+        self.data = data
+        self.klass = klass
+        self.qtype = qtype
+        self.ready = ready
+        self.kind = kind
+        self.launch = launch
+        self.src = src
+        self.reason = reason
+        self.flow = flow
+        self.seq = seq
+        self.tc = tc
+        self.release = release
+        self.start = None
+        self.frame = None
+
+    @property
+    def label(self):
+        if self.launch is not None:
+            return "REL" if self.release else "TT"
+        return {P["QTYPE_PCF"]: "PCF", P["QTYPE_RACE"]: "RACE", P["QTYPE_RC"]: "RC",
+                P["QTYPE_BE"]: "BE"}[self.qtype]
+
+    def __repr__(self):
+        extra = f" launch={self.launch:.1f}" if self.launch is not None else ""
+        return (f"Copy(port={self.port} {self.label} len={len(self.data)} src={self.src} "
+                f"flow={self.flow} seq={self.seq} ready={self.ready:.1f}{extra})")
+
+
+class Received:
+    def __init__(self, port, data, t_sof, t_eof, err, tuser):
+        self.port = port
+        self.data = bytes(data)
+        self.t_sof = t_sof
+        self.t_eof = t_eof
+        self.err = err
+        self.tuser = tuser
+        self.lookup = None
+
+
+def passed(cycle, period, k):
+    """Period (9 bits) has passed at integration cycle `cycle`."""
+    diff = (cycle - period) & 0x1FF
+    if diff >= 256:
+        diff -= 512
+    return diff >= (1 << k)
+
+
+def due_period(cycle, k, lag, tag_period):
+    """Due period (9 bits) of a copy committed in integration cycle `cycle`."""
+    per = cycle & ~((1 << k) - 1)
+    src = per if tag_period is None else per - ((per - tag_period) & 0xFF)
+    return (src + lag * (1 << k)) & 0x1FF
+
+
+def signed9(value):
+    value &= 0x1FF
+    return value - 512 if value >= 256 else value
+
+
+class Slot:
+    def __init__(self, rx, due, pend, seq, k):
+        self.rx = rx
+        self.due = due & 0x1FF
+        self.pend = pend
+        self.seq = seq
+        self.k = k
+
+
+class FlowState:
+    def __init__(self):
+        self.seq = 0
+        self.sync = False
+        self.idle = 0
+        self.disp = None
+        self.k = 0
+        self.slots = [None, None]
+
+
+class SwitchModel:
+    def __init__(self, cfg=None):
+        self.cfg = cfg or Config()
+        self.counters = Counter()       # (code, index) -> events
+        self.sums = Counter()           # (code, index) -> summed CEV_VALUE
+        self.errors = []                # (code, port, flow)
+        self.out = {p: [] for p in range(P["ALL_PORTS"])}
+        self.dropped = []               # (reason, Received)
+        self.queues = {(p, q): deque() for p in range(P["ALL_PORTS"]) for q in range(4)}
+        self.ttq = {p: [] for p in range(P["ALL_PORTS"])}
+        self.wire_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
+        self.tat = {}
+        self.fs = {}
+        self.held = Counter()           # (port, qtype) -> cells of queued copies
+        self.events = []
+        self.order = 0
+        self.now = 0.0
+        self.sched_next = None          # next cluster cycle whose entries are generated
+        self.issued = {p: [] for p in range(P["ALL_PORTS"])}   # launch times of issued entries
+        self.next_cycle_pulse = None
+        self.cells = Counter()          # class -> cells of stored frames
+        self.refs = {}                  # id(Received) -> references still held
+        self.pool = Counter()           # qtype -> queue entries in use
+        self.tx_blocked = set()         # ports whose transmit side is in reset
+        self.stalled = {}               # port -> frames taken while the sink stalls
+        self.launch_decided = {}        # (flow, port) -> time of the last launch request
+
+    # Time
+
+    def cycle_of(self, t):
+        return int(t // self.cfg.icycle_len)
+
+    def cycle_start(self, c):
+        return c * self.cfg.icycle_len
+
+    def bank_for_cycle(self, c):
+        cfg = self.cfg
+        if cfg.bank_switch_cycle is not None and c >= cfg.bank_switch_cycle:
+            return cfg.bank_active ^ 1
+        return cfg.bank_active
+
+    def request_bank_switch(self, t):
+        """Bank switch requested at cluster time t; returns the integration
+        cycle at which the new bank takes effect."""
+        cfg = self.cfg
+        span = 1 << cfg.cluster_log2
+        g = self.cycle_of(t + cfg.lead_ns) // span
+        moved = False
+        for port in range(P["ALL_PORTS"]):
+            for release in (False, True):
+                lst = [e for e in cfg.sched[cfg.bank_active]
+                       if e.port == port and e.release == release]
+                if not lst:
+                    continue
+                last = max(lst, key=lambda e: (e.cycle, e.offset))
+                launch = self.cycle_start((g << cfg.cluster_log2) + last.cycle) + last.offset
+                if launch - cfg.lead_ns <= t:
+                    moved = True
+        cfg.bank_switch_cycle = (g + (2 if moved else 1)) << cfg.cluster_log2
+        return cfg.bank_switch_cycle
+
+    def _push(self, t, kind, item):
+        self.order += 1
+        heapq.heappush(self.events, (t, self.order, kind, item))
+
+    def count(self, code, index, value=1):
+        self.counters[(P[code], index)] += 1
+        self.sums[(P[code], index)] += value
+
+    def log_error(self, code, port, flow):
+        self.errors.append((P[code], port, flow))
+
+    def counter(self, code, index):
+        return self.counters[(P[code], index)]
+
+    # Input
+
+    def receive(self, port, data, t_sof, t_eof=None, err=None, tuser=0):
+        """A frame (stored bytes, no FCS) that starts on port at t_sof and
+        ends at t_eof, in cluster ns. err names a receive error."""
+        if t_eof is None:
+            t_eof = t_sof + wire_ns(port, len(data)) - 12 * port_byte_ns(port)
+        rx = Received(port, data, t_sof, t_eof, err, tuser)
+        key_time = t_sof + (8 + P["KEY_BYTES"]) * port_byte_ns(port)
+        if port == HOST:
+            key_time = t_sof
+        self._push(min(key_time, t_eof), "lookup", rx)
+        self._push(t_eof + self.cfg.commit_ns, "commit", rx)
+        return rx
+
+    def run_until(self, t):
+        cfg = self.cfg
+        if self.next_cycle_pulse is None:
+            self.next_cycle_pulse = self.cycle_of(self.now) + 1
+        while True:
+            self._schedule_until(t + cfg.lead_ns + 1)
+            pulse_t = self.cycle_start(self.next_cycle_pulse)
+            if self.events and self.events[0][0] <= min(t, pulse_t):
+                when, _, kind, item = heapq.heappop(self.events)
+                self.now = max(self.now, when)
+                getattr(self, "_ev_" + kind)(item)
+            elif pulse_t <= t:
+                self.now = pulse_t
+                self._sweep(self.next_cycle_pulse)
+                self.next_cycle_pulse += 1
+            else:
+                break
+        self.now = max(self.now, t)
+
+    # Lookup
+
+    def classify(self, rx):
+        cfg = self.cfg
+        port = rx.port
+        p = frames.parse(rx.data, cfg.rtag_etype)
+        res = dict(klass=P["CLASS_BE"], mask=0, race=0, hold=0, flow=None, reason=0,
+                   drop=None, hit=False, max_len=P["MAX_FRAME_STORED"], parsed=p, k=0, lag=0,
+                   bank=0, cycle=self.cycle_of(rx.t_sof))
+        if not in_mask(cfg.port_en, port):
+            res["drop"] = "disabled"
+            return res
+        c = res["cycle"]
+        bank = self.bank_for_cycle(c)
+        res["bank"] = bank
+        key = (p.vid << 48) | p.dmac
+        entry = cfg.hash.lookup(key)
+        if port == HOST and (rx.tuser >> P["HRX_DIRECTED_BIT"]) & 1:
+            res["mask"] = rx.tuser & ALL
+            res["klass"] = P["CLASS_PCF"] if p.etype == cfg.pcf_etype else P["CLASS_BE"]
+            res["directed"] = True
+        elif p.etype == cfg.pcf_etype:
+            res["klass"] = P["CLASS_PCF"]
+            res["hit"] = entry is not None
+            res["mask"] = entry.mask if entry is not None else 0
+            if cfg.pcf_to_host:
+                res["mask"] |= 1 << HOST
+                res["reason"] = P["HOST_REASON_PCF"]
+        elif p.dmac == cfg.switch_mac:
+            res["mask"] = 1 << HOST
+            res["reason"] = P["HOST_REASON_LOCAL"]
+        elif entry is not None:
+            res["hit"] = True
+            klass = entry.klass
+            if klass == P["CLASS_TT"] and entry.flow is None:
+                klass = P["CLASS_BE"]
+            res["klass"] = klass
+            res["mask"] = entry.mask
+            res["reason"] = entry.reason
+            if klass in (P["CLASS_TT"], P["CLASS_RC"]) and entry.flow is not None:
+                fe = cfg.flows[bank][entry.flow]
+                res["flow"] = entry.flow
+                res["max_len"] = fe.max_len
+                if klass == P["CLASS_TT"]:
+                    res["mask"] = fe.tt_mask
+                    res["race"] = fe.race_mask & ~cfg.port_es
+                    res["hold"] = fe.hold_mask
+                    res["k"] = fe.period_log2
+                    res["lag"] = fe.lag
+        else:
+            res["mask"] = cfg.flood[port] & ~(1 << port)
+            self.count("CEV_LOOKUP_MISS", port)
+        for name in ("mask", "race", "hold"):
+            res[name] &= cfg.port_en
+        return res
+
+    def _ev_lookup(self, rx):
+        res = self.classify(rx)
+        rx.lookup = res
+        if res["drop"] is not None or res["flow"] is None:
+            return
+        flow = res["flow"]
+        fe = self.cfg.flows[res["bank"]][flow]
+        if res["klass"] == P["CLASS_TT"] and not res["parsed"].kind:
+            c = res["cycle"]
+            d = rx.t_sof - self.cycle_start(c)
+            offset = int(d) + (c % (1 << fe.period_log2)) * self.cfg.icycle_len
+            if fe.win_end >= fe.win_start:
+                inside = fe.win_start <= offset <= fe.win_end
+            else:
+                inside = offset >= fe.win_start or offset <= fe.win_end
+            if not inside:
+                res["drop"] = "window"
+                self.count("CEV_FLOW_WINDOW", flow)
+                self.log_error("EEV_WINDOW", rx.port, flow)
+        elif res["klass"] == P["CLASS_RC"]:
+            t = int(rx.t_sof)
+            gap = fe.gap
+            tau = (max(fe.burst, 1) - 1) * gap
+            tat = self.tat.get(flow)
+            if tat is None or t + tau >= tat:
+                self.tat[flow] = (t if tat is None else max(t, tat)) + gap
+            else:
+                res["drop"] = "policed"
+                self.count("CEV_FLOW_POLICED", flow)
+                self.log_error("EEV_POLICED", rx.port, flow)
+
+    # Commit
+
+    def _ev_commit(self, rx):
+        cfg = self.cfg
+        port = rx.port
+        length = len(rx.data)
+        if not in_mask(cfg.port_en, port):
+            self.count("CEV_RX_DISABLED", port)
+            self.dropped.append(("disabled", rx))
+            return
+        if rx.err is not None:
+            code = {"fcs": "CEV_RX_FCS", "symbol": "CEV_RX_SYMBOL", "abort": "CEV_RX_ABORT",
+                    "runt": "CEV_RX_RUNT", "giant": "CEV_RX_GIANT"}[rx.err]
+            self.count(code, port)
+            self.dropped.append((rx.err, rx))
+            return
+        if length < P["MIN_FRAME_STORED"]:
+            self.count("CEV_RX_RUNT", port)
+            self.dropped.append(("runt", rx))
+            return
+        if length > P["MAX_FRAME_STORED"]:
+            self.count("CEV_RX_GIANT", port)
+            self.dropped.append(("giant", rx))
+            return
+        res = rx.lookup or self.classify(rx)
+        if res["drop"] == "disabled":
+            self.count("CEV_RX_DISABLED", port)
+            self.dropped.append(("disabled", rx))
+            return
+        if res["drop"] is not None:
+            # window and policer drops are counted by the lookup alone
+            self.dropped.append((res["drop"], rx))
+            return
+        flow = res["flow"]
+        if flow is not None and res["max_len"] and length > res["max_len"]:
+            self.count("CEV_FLOW_MAXLEN", flow)
+            self.dropped.append(("maxlen", rx))
+            return
+        if not self._take_cells(res["klass"], frames.cells(length)):
+            self.count("CEV_RX_NOCELL", res["klass"])
+            self.dropped.append(("nocell", rx))
+            return
+        self.count("CEV_RX_OK", port, length)
+        rx.klass = res["klass"]
+        rx.ncells = frames.cells(length)
+        self.refs[id(rx)] = 0
+        if res["klass"] == P["CLASS_TT"]:
+            self._commit_tt(rx, res)
+        else:
+            qtype = QTYPE_OF_CLASS[res["klass"]]
+            for p in ports_of(res["mask"]):
+                self._enqueue(p, qtype, rx, res, kind=None)
+        self._drop_refs(rx, 0)
+
+    # Buffer cells
+
+    def free_cells(self):
+        return P["CELLS"] - sum(self.cells.values()) - P["ALL_PORTS"]
+
+    def _shared(self, cells):
+        cfg = self.cfg
+        free = P["CELLS"] - sum(cells.values()) - P["ALL_PORTS"]
+        unused_tt = max(0, cfg.rsv_tt - cells[P["CLASS_TT"]])
+        unused_pcf = max(0, cfg.rsv_pcf - cells[P["CLASS_PCF"]])
+        # every ingress holds one spare against its pre-class reserve
+        reserve = P["GMII_PORTS"] * P["PRE_RSV_1G"] + 3 * P["PRE_RSV_FAST"]
+        unused_pre = reserve - P["ALL_PORTS"]
+        return free - unused_tt - unused_pcf - unused_pre
+
+    def _take_cells(self, klass, n):
+        """Charge a frame's n cells to its class: the quota and the reserves
+        of the other classes decide, as the buffer manager's move does."""
+        if self.cells[klass] + n > self.cfg.quota[klass]:
+            return False
+        after = Counter(self.cells)
+        after[klass] += n
+        if self._shared(after) < 0:
+            return False
+        self.cells[klass] += n
+        return True
+
+    def _drop_refs(self, rx, count):
+        """Return count references of a stored frame; the cells are free
+        when none is left."""
+        key = id(rx)
+        if key not in self.refs:
+            return
+        self.refs[key] -= count
+        if self.refs[key] <= 0:
+            del self.refs[key]
+            self.cells[rx.klass] -= rx.ncells
+
+    def _ev_release(self, item):
+        rx, count = item
+        self._drop_refs(rx, count)
+
+    def _pool_room(self, qtype, taken):
+        cfg = self.cfg
+        used = sum(self.pool.values()) + sum(taken.values())
+        used_pcf = self.pool[P["QTYPE_PCF"]] + taken[P["QTYPE_PCF"]]
+        used_race = self.pool[P["QTYPE_RACE"]] + taken[P["QTYPE_RACE"]]
+        spare_pcf = max(0, cfg.pool_rsv_pcf - used_pcf)
+        spare_race = max(0, cfg.pool_rsv_race - used_race)
+        room = P["QPOOL_ENTRIES"] - used
+        if qtype == P["QTYPE_PCF"]:
+            return room - spare_race > 0
+        if qtype == P["QTYPE_RACE"]:
+            return room - spare_pcf > 0
+        return room - spare_pcf - spare_race > 0
+
+    def _enqueue(self, p, qtype, rx, res, kind, flow=None, seq=None):
+        n = frames.cells(len(rx.data))
+        if self.held[(p, qtype)] + n > self.cfg.qlim(p, qtype) or \
+                not self._pool_room(qtype, Counter()):
+            self.count("CEV_QUEUE_FULL", p * P["QTYPES"] + qtype)
+            return None
+        data = rx.data
+        if kind is not None and p != HOST:
+            data = frames.set_kind(data, kind, self.cfg.rtag_etype)
+        tc = res["klass"] == P["CLASS_PCF"]
+        copy = Copy(p, data, res["klass"], qtype, self.now, kind=kind, src=rx.port,
+                    reason=res["reason"] if p == HOST else 0, flow=flow, seq=seq, tc=tc)
+        copy.rx = rx
+        self.held[(p, qtype)] += n
+        self.pool[qtype] += 1
+        self.queues[(p, qtype)].append(copy)
+        self.refs[id(rx)] = self.refs.get(id(rx), 0) + 1
+        self._push(self.now, "egress", p)
+        return copy
+
+    def _state(self, flow):
+        if flow not in self.fs:
+            self.fs[flow] = FlowState()
+        return self.fs[flow]
+
+    def _free_slot(self, fs, i, flow, port_hint=0):
+        s = fs.slots[i]
+        if s is not None and s.pend:
+            self.count("CEV_FLOW_OVERDUE", flow)
+            self.log_error("EEV_OVERDUE", port_hint, flow)
+            self._drop_refs(s.rx, bin(s.pend).count("1"))
+        fs.slots[i] = None
+
+    def _commit_tt(self, rx, res):
+        cfg = self.cfg
+        p = res["parsed"]
+        flow = res["flow"]
+        k = res["k"]
+        hold = res["hold"] & ~(1 << HOST)
+        race = res["race"] & ~(1 << HOST) & ~cfg.port_es
+        es = hold & cfg.port_es & ~cfg.port_hold
+        host = in_mask(res["mask"], HOST)
+        if flow is None:
+            for port in ports_of(race | ((1 << HOST) if host else 0)):
+                self._enqueue(port, P["QTYPE_RACE"], rx, res, kind=P["KIND_CLONE"])
+            return
+        fs = self._state(flow)
+        cycle = self.cycle_of(self.now)
+        if p.rtag and fs.sync:
+            d = (p.seq - fs.seq) & 0xFFFF
+            if d == 0:
+                self.count("CEV_FLOW_DUP", flow)
+                self.dropped.append(("dup", rx))
+                return
+            if d > cfg.seq_window:
+                self.count("CEV_FLOW_STALE", flow)
+                self.dropped.append(("stale", rx))
+                return
+        slot_index = None
+        if hold:
+            due = due_period(cycle, k, res["lag"], p.period if p.rtag else None)
+            late = passed(cycle, due, k)
+            if fs.disp is not None and signed9(due - fs.disp) <= 0:
+                late = True
+            for s in fs.slots:
+                if s is not None and not passed(cycle, s.due, s.k) and s.due == due:
+                    late = True
+            if late:
+                self.count("CEV_FLOW_LATE", flow)
+                self.log_error("EEV_FLOW_LATE", rx.port, flow)
+                self.dropped.append(("late", rx))
+                return
+            for i in (0, 1):
+                s = fs.slots[i]
+                if s is None or passed(cycle, s.due, s.k):
+                    slot_index = i
+                    break
+            if slot_index is None:
+                # Both slots hold frames still due. The page's late rule covers
+                # every aligned period; the model treats the rest alike.
+                self.count("CEV_FLOW_LATE", flow)
+                self.log_error("EEV_FLOW_LATE", rx.port, flow)
+                self.dropped.append(("late", rx))
+                return
+        if p.rtag:
+            fs.seq = p.seq
+            fs.sync = True
+            fs.idle = 0
+        fs.k = k
+        self.count("CEV_FLOW_ACCEPT", flow)
+        other = fs.slots[1 - slot_index] if slot_index is not None else None
+        if slot_index is not None and fs.slots[slot_index] is not None:
+            self._free_slot(fs, slot_index, flow, rx.port)
+        pend = hold
+        room = 15 - bin(hold).count("1")
+        guard_ns = P["RF_LAUNCH_GUARD"] * CORE_NS
+        for port in ports_of(race | es | ((1 << HOST) if host else 0)):
+            if in_mask(es, port):
+                if other is not None and in_mask(other.pend, port):
+                    continue
+                last = self.launch_decided.get((flow, port))
+                if last is not None and self.now - last < guard_ns:
+                    continue
+            elif room <= 0:
+                self.count("CEV_QUEUE_FULL", port * P["QTYPES"] + P["QTYPE_RACE"])
+                continue
+            c = self._enqueue(port, P["QTYPE_RACE"], rx, res, kind=P["KIND_CLONE"],
+                              flow=flow, seq=p.seq)
+            if c is not None and in_mask(es, port):
+                pend &= ~(1 << port)
+            elif c is not None:
+                room -= 1
+        if slot_index is not None:
+            fs.slots[slot_index] = Slot(rx, due, pend, p.seq, k)
+            self.refs[id(rx)] = self.refs.get(id(rx), 0) + bin(pend).count("1")
+
+    def _sweep(self, cycle):
+        cfg = self.cfg
+        for flow, fs in self.fs.items():
+            fs.idle = min(fs.idle + 1, 255)
+            if cfg.seq_resync and fs.idle >= cfg.seq_resync:
+                fs.sync = False
+            if fs.disp is not None and passed(cycle, fs.disp, fs.k):
+                fs.disp = None
+            for i in (0, 1):
+                s = fs.slots[i]
+                if s is not None and passed(cycle, s.due, s.k):
+                    self._free_slot(fs, i, flow)
+                    break
+
+    # Schedule
+
+    def _schedule_until(self, t):
+        cfg = self.cfg
+        span = 1 << cfg.cluster_log2
+        if self.sched_next is None:
+            self.sched_next = self.cycle_of(self.now) // span
+        while self.cycle_start(self.sched_next * span) - cfg.lead_ns <= t:
+            n = self.sched_next
+            bank = self.bank_for_cycle(n * span)
+            for e in cfg.sched[bank]:
+                m = (n << cfg.cluster_log2) + e.cycle
+                launch = self.cycle_start(m) + e.offset
+                if launch - cfg.lead_ns >= self.now and cfg.tt_en:
+                    self._push(launch - cfg.lead_ns, "sched", (launch, m, e, bank))
+            self.sched_next += 1
+
+    def _ev_sched(self, item):
+        launch, m, e, bank = item
+        k = e.plog2 if e.plog2 is not None else self.cfg.flows[bank][e.flow].period_log2
+        period = (m & ~((1 << k) - 1)) & 0xFFFF
+        fs = self._state(e.flow)
+        match = None
+        for s in fs.slots:
+            if s is not None and (s.due & 0xFF) == (period & 0xFF):
+                match = s
+        if not e.release:
+            if fs.disp is None or signed9(period - fs.disp) > 0:
+                fs.disp = period & 0x1FF
+        if match is None:
+            if not e.release:
+                self.count("CEV_TT_MISS", e.port)
+                self.log_error("EEV_TT_MISS", e.port, e.flow)
+            return
+        if not in_mask(match.pend, e.port):
+            return
+        match.pend &= ~(1 << e.port)
+        self.launch_decided[(e.flow, e.port)] = self.now
+        data = match.rx.data
+        if e.port != HOST:
+            data = frames.set_kind(data, P["KIND_ORIGINAL"], self.cfg.rtag_etype)
+        copy = Copy(e.port, data, P["CLASS_TT"], None, self.now, kind=P["KIND_ORIGINAL"],
+                    launch=launch, src=match.rx.port, flow=e.flow, seq=match.seq,
+                    release=e.release)
+        copy.rx = match.rx
+        self.ttq[e.port].append(copy)
+        self._push(self.now, "egress", e.port)
+
+    def protected_launch(self, port, t):
+        """Earliest launch that egress protects on port at time t."""
+        best = None
+        for c in self.ttq[port]:
+            best = c.launch if best is None else min(best, c.launch)
+        if self.cfg.tt_en:
+            span = 1 << self.cfg.cluster_log2
+            n = self.cycle_of(t) // span
+            for nn in (n, n + 1, n + 2):
+                bank = self.bank_for_cycle(nn * span)
+                for e in self.cfg.sched[bank]:
+                    if e.port != port:
+                        continue
+                    launch = self.cycle_start((nn << self.cfg.cluster_log2) + e.cycle) + e.offset
+                    if launch - self.cfg.lead_ns > t and (best is None or launch < best):
+                        best = launch
+        return best
+
+    # Egress
+
+    def _ev_egress(self, port):
+        t = self.now
+        fifo_ns = 2048.0 if port < P["FIRST_XGMII_PORT"] else 205.0
+        if port != HOST and self.wire_free[port] - fifo_ns > t + 1e-9:
+            self._push(self.wire_free[port] - fifo_ns, "egress", port)
+            return
+        if port == HOST and self.wire_free[port] > t + 1e-9:
+            self._push(self.wire_free[port], "egress", port)
+            return
+        if port in self.tx_blocked:
+            # queued frames are held; launch requests are taken and dropped
+            while self.ttq[port]:
+                c = self.ttq[port].pop(0)
+                self.count("CEV_TX_ABORT", port)
+                self._drop_refs(c.rx, 1)
+            return
+        if self.stalled.get(port, 0) >= 1:
+            # a stalled sink leaves one frame in flight and stops the port
+            return
+        guard = self.protected_launch(port, t)
+        head = None
+        for q in PICK_ORDER:
+            if self.queues[(port, q)]:
+                head = q
+                break
+        fits = True
+        if head is not None and port != HOST:
+            c = self.queues[(port, head)][0]
+            start = max(self.wire_free[port], t + P["EG_START_NS"])
+            fits = guard is None or start + guard_wire_ns(port, len(c.data)) <= guard
+        if head == P["QTYPE_PCF"] and fits:
+            self._pop_send(port, head, t)
+        elif self.ttq[port]:
+            c = self.ttq[port].pop(0)
+            start = max(self.wire_free[port], t)
+            if port != HOST:
+                start = max(c.launch, self.wire_free[port])
+            self._send(c, start)
+        elif head is not None and fits:
+            self._pop_send(port, head, t)
+        elif head is not None:
+            self._push(guard + 1e-3, "egress", port)
+
+    def _pop_send(self, port, q, t):
+        c = self.queues[(port, q)].popleft()
+        self.held[(port, q)] -= frames.cells(len(c.data))
+        self.pool[q] -= 1
+        self._send(c, max(self.wire_free[port], t + (0 if port == HOST else 100.0)))
+
+    def _send(self, c, t):
+        if c.port in self.stalled:
+            self.stalled[c.port] += 1
+        c.start = t
+        self.wire_free[c.port] = t + wire_ns(c.port, len(c.data))
+        if c.port == HOST:
+            self.count("CEV_TX_OK", c.port, len(c.data))
+        else:
+            self.count("CEV_TX_OK", c.port, len(c.data) + P["FCS_BYTES"])
+        self.out[c.port].append(c)
+        self._push(self.wire_free[c.port], "egress", c.port)
+        self._push(self.wire_free[c.port], "release", (c.rx, 1))
+
+    def stall(self, port, stalled):
+        """The port's sink stops or resumes taking frames at the model's now."""
+        if stalled:
+            self.stalled[port] = 0
+        else:
+            self.stalled.pop(port, None)
+        self._push(self.now, "egress", port)
+
+    def block_tx(self, port, blocked):
+        """The transmit side of port enters or leaves reset at the model's now."""
+        if blocked:
+            self.tx_blocked.add(port)
+        else:
+            self.tx_blocked.discard(port)
+        self._push(self.now, "egress", port)

@@ -1,0 +1,193 @@
+"""Self-tests of the reference model against the worked examples of the
+unit pages and a few end-to-end cases."""
+
+import sys
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import als_model as am  # noqa: E402
+import frames  # noqa: E402
+from vh import P  # noqa: E402
+
+SRC = "02:00:00:00:10:01"
+DST = "02:00:00:00:20:02"
+
+
+def test_hash_places_spread():
+    key = (5 << 48) | 0x0123456789AB
+    h0, h1 = am.hash_buckets(key)
+    b = [(key >> (8 * i)) & 0xFF for i in range(8)]
+    assert h0 == b[0] ^ b[1] ^ b[2] ^ b[3] ^ b[4] ^ b[5] ^ b[6] ^ b[7]
+    table = am.HashTable()
+    places = [table.insert(am.HashEntry(dmac=0x0123456789AB, vid=v)) for v in range(20)]
+    assert None not in places and len(set(places)) == 20
+
+
+def test_window_example():
+    cfg = am.Config()
+    cfg.icycle_len = 100_000
+    cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_TT"], flow=3))
+    cfg.flows[0][3] = am.FlowEntry(win_start=300_000, win_end=300_500, period_log2=2,
+                                   tt_mask=1 << 1, hold_mask=1 << 1)
+    m = am.SwitchModel(cfg)
+    rx = m.receive(0, frames.build(DST, SRC, tag=(0, 4, 1)), 7 * 100_000 + 30)
+    m.run_until(800_000)
+    assert rx.lookup["drop"] is None
+    rx = m.receive(0, frames.build(DST, SRC, tag=(0, 8, 2)), 9 * 100_000 + 30)
+    m.run_until(1_000_000)
+    assert rx.lookup["drop"] == "window"
+    assert m.counter("CEV_FLOW_WINDOW", 3) == 1
+
+
+def test_due_period_example():
+    assert am.due_period(0x1_0203, 3, 1, 0xF8) == 0x1_0200 & 0x1FF
+    assert am.due_period(0x1_0203, 3, 0, None) == 0x1_0200 & 0x1FF
+
+
+def tt_setup(window=16, k=0, lag=0, race=0, hold=1 << 1, es=0, port_hold=0):
+    cfg = am.Config()
+    cfg.icycle_len = 100_000
+    cfg.seq_window = window
+    cfg.tt_en = True
+    cfg.port_es = es
+    cfg.port_hold = port_hold
+    cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_TT"], flow=7))
+    cfg.flows[0][7] = am.FlowEntry(win_start=0, win_end=99_999, period_log2=k, lag=lag,
+                                   tt_mask=hold, race_mask=race, hold_mask=hold)
+    return cfg
+
+
+def test_sequence_wrap():
+    cfg = tt_setup(window=4, hold=0, race=1 << 1)
+    m = am.SwitchModel(cfg)
+    t = 1000.0
+    for seq in (65534, 65535, 0, 1, 2):
+        m.receive(0, frames.build(DST, SRC, tag=(0, 0, seq)), t)
+        t += 2000
+    m.receive(2, frames.build(DST, SRC, tag=(1, 0, 65535)), t)
+    m.run_until(t + 10_000)
+    assert m.counter("CEV_FLOW_ACCEPT", 7) == 5
+    assert m.counter("CEV_FLOW_STALE", 7) == 1
+    seqs = [c.seq for c in m.out[1]]
+    assert seqs == [65534, 65535, 0, 1, 2]
+    assert all(frames.parse(c.data).kind == 1 for c in m.out[1])
+
+
+def test_flood_and_counters():
+    cfg = am.Config()
+    m = am.SwitchModel(cfg)
+    data = frames.build("02:00:00:00:99:99", SRC, payload=frames.filler(1, 100))
+    m.receive(0, data, 1000.0)
+    m.run_until(100_000)
+    ports = sorted(p for p in range(11) if m.out[p])
+    assert ports == list(range(1, 10))
+    assert m.counter("CEV_LOOKUP_MISS", 0) == 1
+    # receive bytes are stored lengths, transmit bytes carry the FCS
+    assert m.sums[(P["CEV_RX_OK"], 0)] == len(data)
+    assert m.sums[(P["CEV_TX_OK"], 1)] == len(data) + 4
+    assert m.free_cells() == P["CELLS"] - P["ALL_PORTS"]
+    assert all(m.out[p][0].data == data for p in ports)
+
+
+def test_tt_dispatch_and_race():
+    cfg = tt_setup(race=1 << 8, hold=(1 << 1) | (1 << 8))
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000), am.SchedEntry(8, 7, 0, 60_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 5)), 100_000 + 1000)
+    m.run_until(300_000)
+    race = [c for c in m.out[8] if c.launch is None]
+    tt8 = [c for c in m.out[8] if c.launch is not None]
+    tt1 = m.out[1]
+    assert len(race) == 1 and frames.parse(race[0].data).kind == 1
+    assert [c.launch for c in tt8] == [160_000]
+    assert [c.launch for c in tt1] == [150_000]
+    assert frames.parse(tt1[0].data).kind == 0
+    assert m.counter("CEV_TT_MISS", 1) == 2   # periods 0 and 2 had no frame
+    assert m.counter("CEV_TT_MISS", 8) == 2
+
+
+def test_duplicate_and_late():
+    cfg = tt_setup(hold=1 << 1)
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 5)), 100_000 + 1000)
+    m.receive(2, frames.build(DST, SRC, tag=(1, 1, 5)), 100_000 + 3000)
+    m.receive(2, frames.build(DST, SRC, tag=(1, 1, 6)), 100_000 + 70_000)
+    m.run_until(400_000)
+    assert m.counter("CEV_FLOW_DUP", 7) == 1
+    assert m.counter("CEV_FLOW_LATE", 7) == 1
+    assert [c.seq for c in m.out[1]] == [5]
+
+
+def test_end_system_port_keeps_order():
+    es = 1 << 3
+    cfg = tt_setup(k=0, lag=1, hold=es, es=es)
+    cfg.qlim_cells[(3, P["QTYPE_RACE"])] = 0
+    cfg.sched[0] = [am.SchedEntry(3, 7, 0, 60_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(1, 1, 10)), 100_000 + 50_000)
+    m.run_until(180_000)
+    cfg.qlim_cells[(3, P["QTYPE_RACE"])] = 0x40
+    m.receive(0, frames.build(DST, SRC, tag=(1, 2, 11)), 200_000 + 50_000)
+    m.run_until(500_000)
+    assert [c.seq for c in m.out[3]] == [10, 11]
+
+
+def test_guard_holds_best_effort():
+    cfg = tt_setup(hold=1 << 1)
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 20_000)]
+    cfg.hash.insert(am.HashEntry("02:00:00:00:30:03", mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 1)), 100_000 + 1000)
+    be = frames.build("02:00:00:00:30:03", SRC, length=1500)
+    m.receive(2, be, 100_000 + 8000)
+    m.run_until(300_000)
+    labels = [(c.label, c.start) for c in m.out[1]]
+    assert labels[0][0] == "TT" and labels[0][1] == 120_000
+    assert labels[1][0] == "BE" and labels[1][1] >= 120_000
+
+
+def test_quota_and_reserves():
+    cfg = am.Config()
+    cfg.quota[P["CLASS_BE"]] = 0x800
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.tx_blocked.add(1)
+    cfg.qlim_cells[(1, P["QTYPE_BE"])] = 0xFFF
+    t = 1000.0
+    for i in range(120):
+        m.receive(8, frames.build(DST, SRC, length=1500), t)
+        t += 1300
+    m.run_until(t + 10_000)
+    stored = m.counter("CEV_RX_OK", 8)
+    # 24 cells a frame; TT and PCF reserves and the pre-class reserves stay free
+    assert stored == (P["CELLS"] - 11 - 256 - 64 - 17) // 24
+    assert m.counter("CEV_RX_NOCELL", P["CLASS_BE"]) == 120 - stored
+
+
+def test_quota_of_class():
+    cfg = am.Config()
+    cfg.quota[P["CLASS_BE"]] = 100
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.tx_blocked.add(1)
+    for i in range(6):
+        m.receive(8, frames.build(DST, SRC, length=1500), 1000.0 + 1300 * i)
+    m.run_until(20_000)
+    assert m.counter("CEV_RX_OK", 8) == 4
+    assert m.counter("CEV_RX_NOCELL", P["CLASS_BE"]) == 2
+    m.block_tx(1, False)
+    m.run_until(200_000)
+    assert len(m.out[1]) == 4 and m.cells[P["CLASS_BE"]] == 0
+
+
+def test_no_free_slot_is_late():
+    cfg = tt_setup(hold=1 << 1, lag=1)
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 90_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 5)), 100_000 + 1000)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 6)), 100_000 + 5000)
+    m.run_until(150_000)
+    assert m.counter("CEV_FLOW_ACCEPT", 7) == 1
+    assert m.counter("CEV_FLOW_LATE", 7) == 1

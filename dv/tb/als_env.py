@@ -1,0 +1,576 @@
+"""Top-level cocotb environment of the switch: clocks, resets, port drivers
+and monitors, the register and table driver, and the scoreboard."""
+
+import copy
+import logging
+import random
+import struct
+import sys
+import zlib
+from pathlib import Path
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ClockCycles, RisingEdge, Timer, First
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiStreamBus, AxiStreamFrame
+from cocotbext.axi import AxiStreamSink, AxiStreamSource
+from cocotbext.eth import GmiiFrame, GmiiSink, GmiiSource, XgmiiFrame, XgmiiSink, XgmiiSource
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1] / "model"))
+
+import als_model as am  # noqa: E402
+import frames  # noqa: E402
+from vh import P, load_header  # noqa: E402
+
+H = {k[4:] if k.startswith("ALS_") else k: v for k, v in load_header().items()}
+
+CORE_PS = 2778
+GMII_PS = 8000
+XGMII_PS = 6400
+HOST = P["HOST_PORT"]
+GMII_PORTS = range(P["GMII_PORTS"])
+XGMII_PORTS = range(P["FIRST_XGMII_PORT"], P["NET_PORTS"])
+NET_PORTS = range(P["NET_PORTS"])
+
+
+def port_period_ps(port):
+    return GMII_PS if port < P["FIRST_XGMII_PORT"] else XGMII_PS if port < HOST else CORE_PS
+
+
+def rate_word(period_ps):
+    """ns per core cycle in 8.32 fixed point."""
+    return (period_ps << 32) // 1000
+
+
+class Seen:
+    """One frame seen on an egress port."""
+
+    def __init__(self, port, data, start_ps, error=False, tuser=None, fcs_ok=True):
+        self.port = port
+        self.data = bytes(data)
+        self.start_ps = start_ps
+        self.error = error
+        self.tuser = tuser
+        self.fcs_ok = fcs_ok
+
+    def __repr__(self):
+        return f"Seen(port={self.port} len={len(self.data)} start={self.start_ps / 1000:.1f}ns)"
+
+
+class AlsEnv:
+    def __init__(self, dut, seed=1, cfg=None):
+        self.dut = dut
+        self.seed = seed
+        self.rng = random.Random(seed)
+        self.log = dut._log
+        self.cfg = cfg or am.Config()
+        self.model = am.SwitchModel(self.cfg)
+        self.seen = {p: [] for p in range(P["ALL_PORTS"])}
+        self.sent = []
+        self.t0_ps = None
+        self.failures = []
+        self.src = {}
+        self.sink = {}
+        self.rx_busy_until = {}
+        self.rst_names = {}
+        self.launches = []
+        self.desc = {}
+
+    # Signals
+
+    def sig(self, name):
+        return getattr(self.dut, name)
+
+    def port_prefix(self, port):
+        return f"gmii{port}" if port < P["FIRST_XGMII_PORT"] else f"xgmii{port}"
+
+    # Start-up
+
+    async def start(self, budget_cycles=200_000):
+        dut = self.dut
+        logging.getLogger("cocotb.als_top").setLevel(logging.INFO)
+        for name in list(logging.root.manager.loggerDict):
+            if name.startswith("cocotb.als_top."):
+                logging.getLogger(name).setLevel(logging.WARNING)
+        cocotb.start_soon(self._watchdog(budget_cycles))
+        clocks = [("clk", CORE_PS)]
+        for p in NET_PORTS:
+            for side in ("rx", "tx"):
+                clocks.append((f"{self.port_prefix(p)}_{side}_clk", port_period_ps(p)))
+        resets = ["rst_n"] + [f"{self.port_prefix(p)}_{s}_rst_n" for p in NET_PORTS
+                              for s in ("rx", "tx")]
+        for name in resets:
+            self.sig(name).value = 0
+        for p in GMII_PORTS:
+            self.sig(f"gmii{p}_rxd").value = 0
+            self.sig(f"gmii{p}_rx_dv").value = 0
+            self.sig(f"gmii{p}_rx_er").value = 0
+        for p in XGMII_PORTS:
+            self.sig(f"xgmii{p}_rxd").value = 0x0707070707070707
+            self.sig(f"xgmii{p}_rxc").value = 0xFF
+        dut.s_axis_tvalid.value = 0
+        dut.m_axis_tready.value = 1
+        for name, period in clocks:
+            cocotb.start_soon(self._clock(self.sig(name), period, self.rng.randrange(period)))
+        self._drivers()
+        for name in list(logging.root.manager.loggerDict):
+            if name.startswith("cocotb.als_top."):
+                logging.getLogger(name).setLevel(logging.WARNING)
+        await Timer(40, "ns")
+        for name in self.rng.sample(resets, len(resets)):
+            await Timer(self.rng.randrange(1, 20), "ns")
+            self.sig(name).value = 1
+        await self.wait_ready()
+        # outputs before the resets took hold are undefined, not frames
+        for p in self.seen:
+            self.seen[p].clear()
+        await self.set_rate()
+
+    async def _clock(self, signal, period_ps, phase_ps):
+        signal.value = 0
+        await Timer(phase_ps + 1, "ps")
+        await Clock(signal, period_ps, "ps").start(start_high=False)
+
+    async def _watchdog(self, budget):
+        # One timer for the whole budget; the core clock never stops
+        await Timer(budget * CORE_PS, "ps")
+        raise AssertionError(f"cycle watchdog: test ran past {budget} core cycles")
+
+    def _drivers(self):
+        dut = self.dut
+        for p in GMII_PORTS:
+            self.src[p] = GmiiSource(self.sig(f"gmii{p}_rxd"), self.sig(f"gmii{p}_rx_er"),
+                                     self.sig(f"gmii{p}_rx_dv"), self.sig(f"gmii{p}_rx_clk"))
+            self.sink[p] = GmiiSink(self.sig(f"gmii{p}_txd"), self.sig(f"gmii{p}_tx_er"),
+                                    self.sig(f"gmii{p}_tx_en"), self.sig(f"gmii{p}_tx_clk"),
+                                    reset=self.sig(f"gmii{p}_tx_rst_n"), reset_active_level=False)
+        for p in XGMII_PORTS:
+            self.src[p] = XgmiiSource(self.sig(f"xgmii{p}_rxd"), self.sig(f"xgmii{p}_rxc"),
+                                      self.sig(f"xgmii{p}_rx_clk"))
+            self.sink[p] = XgmiiSink(self.sig(f"xgmii{p}_txd"), self.sig(f"xgmii{p}_txc"),
+                                     self.sig(f"xgmii{p}_tx_clk"),
+                                     reset=self.sig(f"xgmii{p}_tx_rst_n"), reset_active_level=False)
+        self.src[HOST] = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
+                                         dut.rst_n, reset_active_level=False)
+        self.sink[HOST] = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
+                                        dut.rst_n, reset_active_level=False)
+        self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
+                                  reset_active_level=False)
+        for p in NET_PORTS:
+            cocotb.start_soon(self._collect(p))
+        cocotb.start_soon(self._collect_host())
+
+    async def _collect(self, port):
+        sink = self.sink[port]
+        period = port_period_ps(port)
+        while True:
+            frame = await sink.recv()
+            data = bytes(frame.data)
+            error = bool(frame.error) and any(frame.error) if port < P["FIRST_XGMII_PORT"] \
+                else any(c and d == 0xFE for c, d in zip(frame.ctrl or [], data))
+            pre = data.find(bytes([0xD5])) + 1 if port < P["FIRST_XGMII_PORT"] else 8
+            body = data[pre:]
+            ok = len(body) >= 4 and body[-4:] == frames.fcs(body[:-4])
+            # The sink stamps the edge after the one that drove the first byte
+            start = frame.sim_time_start - period
+            self.seen[port].append(Seen(port, body[:-4], start, error, fcs_ok=ok))
+
+    async def _collect_host(self):
+        while True:
+            frame = await self.sink[HOST].recv()
+            tuser = frame.tuser if isinstance(frame.tuser, list) else [frame.tuser or 0]
+            self.seen[HOST].append(Seen(HOST, bytes(frame.tdata), get_sim_time("ps"),
+                                        tuser=tuser))
+
+    # Registers
+
+    async def write(self, name, value, index=None):
+        addr = H[name] if index is None else H[name] + 4 * index
+        await self.axil.write(addr, struct.pack("<I", value & 0xFFFFFFFF))
+
+    async def read(self, name, index=None):
+        addr = H[name] if index is None else H[name] + 4 * index
+        data = await self.axil.read(addr, 4)
+        return struct.unpack("<I", data.data)[0]
+
+    async def wait_ready(self, timeout_cycles=40_000):
+        for _ in range(timeout_cycles // 64):
+            status = await self.read("REG_SYS_STATUS")
+            if (status >> H["SYS_STATUS_READY_BIT"]) & 1:
+                return
+            await ClockCycles(self.dut.clk, 64)
+        raise AssertionError("sys_ready never rose")
+
+    async def set_rate(self):
+        """Program the rate of the simulated core clock and take the time
+        origin from a cluster time read."""
+        rate = rate_word(CORE_PS)
+        await self.write("REG_TB_RATE_LO", rate & 0xFFFFFFFF)
+        await self.write("REG_TB_RATE_HI", rate >> 32)
+        self.cfg.rate = rate
+        await self.calibrate()
+
+    async def calibrate(self):
+        clk = self.dut.clk
+        seen = []
+
+        async def watch():
+            while True:
+                await RisingEdge(clk)
+                if int(self.dut.s_axil_arvalid.value) and int(self.dut.s_axil_arready.value):
+                    seen.append(get_sim_time("ps"))
+                    return
+        task = cocotb.start_soon(watch())
+        lo = await self.read("REG_CLUSTER_NS_LO")
+        hi = await self.read("REG_CLUSTER_NS_HI")
+        task.cancel()
+        ns = (hi << 32) | lo
+        # Taken as sampled in the cycle after the address handshake, so the
+        # origin is known to one core cycle either way.
+        sample_ps = seen[0] + CORE_PS if seen else get_sim_time("ps")
+        self.t0_ps = sample_ps - ns * 1000
+        self.log.info("time origin %d ps (cluster %d ns read)", self.t0_ps, ns)
+
+    def cluster_ns(self, sim_ps=None):
+        if sim_ps is None:
+            sim_ps = get_sim_time("ps")
+        return (sim_ps - self.t0_ps) / 1000.0
+
+    def sim_ps(self, cluster_ns):
+        return self.t0_ps + cluster_ns * 1000.0
+
+    async def wait_until(self, cluster_ns):
+        delta = self.sim_ps(cluster_ns) - get_sim_time("ps")
+        if delta > 0:
+            await Timer(int(delta), "ps")
+
+    # Tables
+
+    async def table(self, target, op, addr=0, data=0):
+        for i in range(4):
+            await self.write("REG_TBL_DATA_BASE", (data >> (32 * i)) & 0xFFFFFFFF, index=i)
+        await self.write("REG_TBL_ADDR", addr)
+        cmd = (target << H["TBL_CMD_TARGET_LSB"]) | (op << H["TBL_CMD_OP_LSB"])
+        await self.write("REG_TBL_CMD", cmd | (1 << H["TBL_CMD_GO_BIT"]))
+        for _ in range(2000):
+            status = await self.read("REG_TBL_STATUS")
+            if (status >> H["TBL_STATUS_DONE_BIT"]) & 1 and not status & 1:
+                break
+        else:
+            raise AssertionError(f"table command {target}/{op} at {addr:#x} never ended")
+        result = (status >> H["TBL_STATUS_RESULT_LSB"]) & 3
+        rdata = 0
+        if op in (P["TBL_OP_READ"], P["TBL_OP_SEARCH"]):
+            for i in range(4):
+                rdata |= (await self.read("REG_TBL_DATA_BASE", index=i)) << (32 * i)
+        return result, rdata
+
+    async def insert_hash(self, entry):
+        self.model.run_until(self.cluster_ns())
+        place = self.cfg.hash.insert(entry)
+        result, _ = await self.table(P["TBL_HASH"], P["TBL_OP_INSERT"], 0, entry.word())
+        if place is None:
+            self.check(result == P["TBL_FULL"], f"hash insert expected FULL, got {result}")
+        else:
+            # The insert leaves TBL_DATA alone, so a search reads the place back
+            result, rdata = await self.table(P["TBL_HASH"], P["TBL_OP_SEARCH"], 0, entry.word())
+            got = (rdata >> P["HE_LOC_LSB"]) & ((1 << P["HE_LOC_W"]) - 1)
+            self.check(result == P["TBL_OK"] and got == place,
+                       f"hash insert: status {result} place {got}, expected OK at {place}")
+
+    async def write_flow(self, bank, flow, entry, rc=False):
+        self.model.run_until(self.cluster_ns())
+        self.cfg.flows[bank][flow] = entry
+        result, _ = await self.table(P["TBL_FLOW"], P["TBL_OP_WRITE"],
+                                     (bank << P["FLOW_BANK_BIT"]) | flow, entry.word(rc))
+        self.check(result == P["TBL_OK"], f"flow write {bank}/{flow}: status {result}")
+
+    async def write_schedule(self, bank, entries):
+        """Write the dispatch and release lists of one bank."""
+        self.cfg.sched[bank] = list(entries)
+        base = {False: 0, True: 0}
+        for release in (False, True):
+            kind = P["SCH_KIND_RELEASE"] if release else P["SCH_KIND_DISPATCH"]
+            for port in range(P["ALL_PORTS"]):
+                lst = sorted((e for e in entries if e.port == port and e.release == release),
+                             key=lambda e: (e.cycle, e.offset))
+                for i, e in enumerate(lst):
+                    plog2 = e.plog2
+                    if plog2 is None:
+                        plog2 = self.cfg.flows[bank][e.flow].period_log2
+                    word = (e.offset << P["SCH_E_OFFSET_LSB"]) | (e.cycle << P["SCH_E_INDEX_LSB"])
+                    word |= (e.flow << P["SCH_E_FLOW_LSB"]) | (e.port << P["SCH_E_PORT_LSB"])
+                    word |= plog2 << P["SCH_E_PLOG2_LSB"]
+                    addr = (bank << P["SCH_ADDR_BANK_BIT"]) | (kind << P["SCH_ADDR_KIND_LSB"])
+                    result, _ = await self.table(P["TBL_SCHED"], P["TBL_OP_WRITE"],
+                                                 addr | (base[release] + i), word)
+                    self.check(result == P["TBL_OK"], f"schedule write {e}: status {result}")
+                desc = (base[release] << P["SCH_D_BASE_LSB"]) | (len(lst) << P["SCH_D_COUNT_LSB"])
+                index = (int(release) << P["SCH_LIST_KIND_BIT"]) | port
+                # descriptors are zero after reset; write only those that change
+                if self.desc.get((bank, index), 0) == desc:
+                    continue
+                self.desc[(bank, index)] = desc
+                addr = (bank << P["SCH_ADDR_BANK_BIT"]) | (P["SCH_KIND_LIST"] << P["SCH_ADDR_KIND_LSB"])
+                result, _ = await self.table(P["TBL_SCHED"], P["TBL_OP_WRITE"], addr | index, desc)
+                self.check(result == P["TBL_OK"], f"descriptor {bank}/{index}: status {result}")
+                base[release] += len(lst)
+
+    async def switch_bank(self):
+        """Request a bank switch and tell the model when it takes effect."""
+        now = self.cluster_ns()
+        self.model.run_until(now)
+        cycle = self.model.request_bank_switch(now)
+        await self.write("REG_SC_CTRL", (1 << H["SC_CTRL_SWITCH_BIT"])
+                         | (int(self.cfg.tt_en) << H["SC_CTRL_TT_EN_BIT"]))
+        return cycle
+
+    async def enable_tt(self, on=True):
+        self.model.run_until(self.cluster_ns())
+        self.cfg.tt_en = on
+        self.model.sched_next = None
+        await self.write("REG_SC_CTRL", int(on) << H["SC_CTRL_TT_EN_BIT"])
+
+    async def read_counter(self, code, index):
+        _, rdata = await self.table(P["TBL_COUNTER"], P["TBL_OP_READ"],
+                                    code * H["CNT_CODE_STRIDE"] + index)
+        return rdata & ((1 << 48) - 1), (rdata >> H["CNT_RDATA_SUM_LSB"]) & ((1 << 48) - 1)
+
+    async def configure(self, **regs):
+        """Write configuration registers and mirror them in the model, which
+        first catches up with the frames sent so far."""
+        cfg = self.cfg
+        self.model.run_until(self.cluster_ns())
+        for name, value in regs.items():
+            if name == "port_en":
+                cfg.port_en = value
+                await self.write("REG_PORT_EN", value)
+            elif name == "port_es":
+                cfg.port_es = value
+                await self.write("REG_PORT_ES", value)
+            elif name == "port_hold":
+                cfg.port_hold = value
+                await self.write("REG_PORT_HOLD", value)
+            elif name == "port_shuffle":
+                cfg.port_shuffle = value
+                await self.write("REG_PORT_SHUFFLE", value)
+            elif name == "pcf_to_host":
+                cfg.pcf_to_host = bool(value)
+                await self.write("REG_HOST_CTRL", int(bool(value)) << H["HOST_CTRL_PCF_TO_HOST_BIT"])
+            elif name == "icycle_len":
+                cfg.icycle_len = value
+                await self.write("REG_ICYCLE_LEN", value)
+            elif name == "cluster_log2":
+                cfg.cluster_log2 = value
+                await self.write("REG_CLUSTER_K", value)
+            elif name == "seq_window":
+                cfg.seq_window = value
+                await self.write("REG_SEQ_WINDOW", value)
+            elif name == "seq_resync":
+                cfg.seq_resync = value
+                await self.write("REG_SEQ_RESYNC", value)
+            elif name == "flood":
+                for port, mask in value.items():
+                    cfg.flood[port] = mask
+                    await self.write("REG_FLOOD_MASK_BASE", mask, index=port)
+            elif name == "qlim":
+                for (port, qtype), cells in value.items():
+                    cfg.qlim_cells[(port, qtype)] = cells
+                    await self.write("REG_QLIM_BASE", cells, index=port * 4 + qtype)
+            else:
+                raise KeyError(name)
+
+    # Traffic
+
+    def send(self, port, data, err=None, tuser=0, fcs_bad=False, model=True):
+        """Queue a frame (stored bytes) on ingress port; the model is told
+        once the frame has left the source, with its times."""
+        rec = {"port": port, "data": bytes(data), "err": err}
+        self.sent.append(rec)
+
+        def done(frame):
+            t_end = get_sim_time("ps")
+            start = frame.sim_time_start if frame.sim_time_start is not None else t_end
+            rec["t_sof"] = self.cluster_ns(start)
+            rec["t_eof"] = self.cluster_ns(t_end)
+            if model:
+                self.model.receive(port, data, rec["t_sof"], rec["t_eof"],
+                                   err="fcs" if fcs_bad else err, tuser=tuser)
+
+        if port == HOST:
+            frame = AxiStreamFrame(bytes(data), tuser=tuser, tx_complete=done)
+            self.src[HOST].send_nowait(frame)
+            return rec
+        payload = bytes(data) + frames.fcs(data)
+        if fcs_bad:
+            payload = payload[:-1] + bytes([payload[-1] ^ 0xFF])
+        if port < P["FIRST_XGMII_PORT"]:
+            frame = GmiiFrame.from_raw_payload(payload, tx_complete=done)
+            if err == "symbol":
+                frame.error = [0] * len(frame.data)
+                frame.error[len(frame.data) // 2] = 1
+        else:
+            frame = XgmiiFrame.from_raw_payload(payload, tx_complete=done)
+        self.src[port].send_nowait(frame)
+        return rec
+
+    async def idle_sources(self, host_cycles=20_000):
+        for p in NET_PORTS:
+            await self.src[p].wait()
+        for _ in range(host_cycles // 32):
+            if not self.src[HOST].count() and self.src[HOST].idle():
+                return
+            await Timer(32 * CORE_PS, "ps")
+        self.check(False, f"host source still holds {self.src[HOST].count()} frames after "
+                          f"{host_cycles} core cycles (s_axis_tready {self.dut.s_axis_tready.value})")
+        self.src[HOST].clear()
+
+    async def settle(self, max_ns=10_000, quiet_ns=1_000):
+        """Wait until the sources are idle and every port has sent as many
+        frames as the model predicts within max_ns, then quiet_ns more for
+        any frame the model does not expect."""
+        await self.idle_sources()
+        now = self.cluster_ns()
+        ahead = copy.deepcopy(self.model)
+        ahead.run_until(now + max_ns)
+        want = {p: len(ahead.out[p]) for p in range(P["ALL_PORTS"])}
+        while self.cluster_ns() < now + max_ns:
+            if all(len(self.seen[p]) >= want[p] for p in want):
+                break
+            await Timer(250, "ns")
+        await Timer(quiet_ns, "ns")
+
+    def stall_host(self, stalled=True):
+        """Hold m_axis_tready low, or let the sink take frames again."""
+        self.model.run_until(self.cluster_ns())
+        self.sink[HOST].pause = stalled
+        self.model.stall(HOST, stalled)
+
+    async def block_tx(self, port, blocked=True):
+        """Hold the transmit side of a network port in reset, or let it go."""
+        self.model.run_until(self.cluster_ns())
+        self.sig(f"{self.port_prefix(port)}_tx_rst_n").value = 0 if blocked else 1
+        self.model.block_tx(port, blocked)
+
+    # Checking
+
+    def check(self, cond, message):
+        if not cond:
+            self.log.error("CHECK: %s", message)
+            self.failures.append(message)
+
+    def scoreboard(self, until_ns=None, ports=None, launch_tol_ps=None, check_missing=True):
+        """Compare every port's frames with the model: content, order within
+        each class, copy kind and launch times. Returns launch errors in ps."""
+        if until_ns is None:
+            until_ns = self.cluster_ns()
+        self.model.run_until(until_ns)
+        launch_errors = []
+        for port in (ports if ports is not None else range(P["ALL_PORTS"])):
+            expected = list(self.model.out[port])
+            seen = list(self.seen[port])
+            # Order holds within a class from one ingress port; copies from
+            # different ports interleave as their commits happen to fall.
+            streams = {}
+            for c in expected:
+                streams.setdefault(self._stream(c), []).append(c)
+            for s in seen:
+                if port != HOST:
+                    self.check(s.fcs_ok and not s.error,
+                               f"port {port}: frame with bad FCS or error: {s}")
+                match = None
+                for label, lst in streams.items():
+                    if not lst:
+                        continue
+                    head = lst[0]
+                    if self._same(head, s):
+                        match = (label, head)
+                        break
+                if match is None:
+                    anywhere = [c for lst in streams.values() for c in lst if self._same(c, s)]
+                    if anywhere:
+                        self.check(False, f"port {port}: frame out of class order: {s}, "
+                                          f"expected earlier {anywhere[0]}")
+                        c = anywhere[0]
+                        streams[self._stream(c)].remove(c)
+                    else:
+                        self.check(False, f"port {port}: unexpected frame {s} "
+                                          f"{s.data[:24].hex()}")
+                    continue
+                label, c = match
+                streams[label].pop(0)
+                if port == HOST:
+                    want = c.src | (c.reason << 4)
+                    beats = s.tuser if isinstance(s.tuser, list) else [s.tuser or 0]
+                    self.check(all((u or 0) & 0x3F == want for u in beats),
+                               f"host tuser {beats}, expected {want:#x} on every beat for {c}")
+                if c.launch is not None and port != HOST:
+                    err = s.start_ps - self.sim_ps(c.launch)
+                    launch_errors.append(err)
+                    self.launches.append((c, err))
+                    tol = port_period_ps(port) if launch_tol_ps is None else launch_tol_ps
+                    self.check(abs(err) <= tol,
+                               f"port {port}: launch error {err / 1000:.1f} ns for {c}")
+                if c.tc and port != HOST:
+                    self._check_tc(c, s)
+            if check_missing:
+                for lst in streams.values():
+                    for c in lst:
+                        # a copy whose last byte is not due yet may still come
+                        end = (c.start if c.start is not None else c.ready) + \
+                            am.wire_ns(port, len(c.data)) + 1_000
+                        if end <= until_ns:
+                            self.check(False, f"port {port}: expected frame missing: {c}")
+        return launch_errors
+
+    @staticmethod
+    def _stream(c):
+        if c.launch is not None:
+            return ("TT", None)
+        return (c.label, c.src)
+
+    def _same(self, c, s):
+        if c.tc and len(c.data) == len(s.data):
+            o = P["PCF_OFS_TC"]
+            return c.data[:o] == s.data[:o] and c.data[o + 8:] == s.data[o + 8:]
+        return c.data == s.data
+
+    def _check_tc(self, c, s):
+        rx = c.rx
+        delta = (frames.tc_field(s.data) - frames.tc_field(rx.data)) % 2**64
+        if delta >= 2**63:
+            delta -= 2**64
+        measured = delta / 65536.0
+        actual = (s.start_ps - self.sim_ps(rx.t_sof)) / 1000.0
+        tol = (port_period_ps(c.port) + port_period_ps(rx.port)) / 1000.0 + 3.0
+        self.check(abs(measured - actual) <= tol,
+                   f"port {c.port}: residence {measured:.1f} ns in the transparent clock, "
+                   f"{actual:.1f} ns seen, for {c}")
+
+    async def check_counters(self, keys):
+        """keys: list of (code name, index)."""
+        self.model.run_until(self.cluster_ns())
+        for name, index in keys:
+            count, total = await self.read_counter(P[name], index)
+            want = self.model.counter(name, index)
+            self.check(count == want, f"counter {name}[{index}] = {count}, model {want}")
+            if name in ("CEV_RX_OK", "CEV_TX_OK"):
+                want_sum = self.model.sums[(P[name], index)]
+                self.check(total == want_sum,
+                           f"counter {name}[{index}] bytes = {total}, model {want_sum}")
+
+    def finish(self):
+        if self.failures:
+            raise AssertionError(f"{len(self.failures)} checks failed; first: "
+                                 f"{self.failures[0]}")
+
+
+def target_line(name, value, unit, limit, why=None):
+    """Print a target measurement, or say plainly why it was not measured."""
+    if value is None:
+        line = f"TARGET {name}: not measured, {why}; limit {limit} (make test)"
+    else:
+        line = f"TARGET {name}: measured {value} {unit}, limit {limit} (make test)"
+    print(line, flush=True)
+    return line

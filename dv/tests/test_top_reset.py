@@ -1,0 +1,84 @@
+"""Core reset in mid-traffic, then a register access and a host frame in the
+first cycle after it ends."""
+
+from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
+
+from top_common import HOST, ICYCLE_NS, add_unicast, bring_up, cocotb, frames, settle, station
+from als_env import H
+
+
+def stream(env, port, dst_port, count, model=True, length=200, tag=0):
+    for i in range(count):
+        env.send(port, frames.build(station(0x200 + dst_port), station(0x300 + port),
+                                    payload=frames.filler(tag + i, 40), length=length),
+                 model=model)
+
+
+def integrity(env, port):
+    """A frame cut by a reset must carry an error; none may be altered with
+    a good FCS."""
+    known = {r["data"] for r in env.sent}
+    for s in env.seen[port]:
+        if s.fcs_ok and not s.error:
+            env.check(s.data in known, f"port {port}: corrupted frame with a good FCS {s}")
+
+
+async def restart_model(env):
+    """The core reset cleared every table: the model starts again too."""
+    env.model = type(env.model)(type(env.cfg)())
+    env.cfg = env.model.cfg
+    env.desc = {}
+    await env.set_rate()
+    await env.configure(icycle_len=ICYCLE_NS)
+
+
+@cocotb.test()
+async def core_reset_in_mid_traffic(dut):
+    env = await bring_up(dut, seed=52, budget=30_000)
+    for p in (0, 8):
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    stream(env, 0, 8, 3, model=False)
+    stream(env, 8, 0, 10, model=False)
+    await Timer(2_000, "ns")
+    dut.rst_n.value = 0
+    await Timer(200, "ns")
+    await FallingEdge(dut.clk)
+    dut.rst_n.value = 1
+    # a register access in the first cycle after the reset ends
+    value = await env.read("REG_ID")
+    env.check(value == H["RST_ID"], f"ID read right after core reset: {value:#x}")
+    await env.idle_sources()
+    await Timer(1_000, "ns")
+    for p in (0, 8):
+        integrity(env, p)
+    await env.wait_ready()
+    await restart_model(env)
+    for p in (0, 8):
+        env.seen[p].clear()
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    stream(env, 0, 8, 2, tag=100)
+    stream(env, 8, 0, 2, tag=200)
+    stream(env, HOST, 8, 2, tag=300)
+    await settle(env, 6_000)
+    env.scoreboard(ports=[0, 8])
+    env.finish()
+
+
+@cocotb.test()
+async def host_frame_in_first_cycle_after_core_reset(dut):
+    env = await bring_up(dut, seed=53, budget=24_000)
+    dut.rst_n.value = 0
+    await ClockCycles(dut.clk, 10)
+    dut.rst_n.value = 1
+    await RisingEdge(dut.clk)
+    env.check(int(dut.s_axis_tready.value) == 0,
+              "s_axis_tready high before sys_ready after a core reset")
+    # offered in the first cycle after the reset; flooded once the core is ready
+    env.send(HOST, frames.build(station(0x208), station(0x30A), length=100), model=False)
+    await env.wait_ready()
+    await restart_model(env)
+    await Timer(3_000, "ns")
+    env.check(env.src[HOST].count() == 0, "host frame offered during the clear never taken")
+    env.check(len(env.seen[8]) == 1, f"{len(env.seen[8])} copies of the host frame on port 8, "
+                                     f"expected one flooded copy")
+    env.finish()

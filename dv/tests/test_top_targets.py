@@ -1,0 +1,183 @@
+"""Measurements of the requirements' targets: TT launch error under best-effort
+load, race clone start latency, and exactly-once in-order delivery through
+the filter with release within one cycle."""
+
+from top_common import (HOST, ICYCLE_NS, P, add_tt_flow, add_unicast, am, bring_up, cocotb,
+                        cycle_now, frames, load_schedule, settle, station, target_line,
+                        tt_frame, wait_cycle_offset)
+from als_env import CORE_PS, NET_PORTS, port_period_ps
+
+E = am.SchedEntry
+
+
+def be_load(env, port, count, length, load=0.9, dst_port=None):
+    """Best-effort frames from `port` at `load` of line rate toward dst_port."""
+    wire = length + 4 + 8 + 12
+    extra = int(wire / load) - wire
+    env.src[port].ifg = 12 + extra
+    for i in range(count):
+        env.send(port, frames.build(station(0x200 + dst_port), station(0x300 + port),
+                                    payload=frames.filler(port * 1000 + i, 64), length=length))
+
+
+def peer(port):
+    """Load goes to a port of the same speed, so no egress is oversubscribed."""
+    if port < 8:
+        return (port + 1) % 8
+    return 17 - port
+
+
+def tt_pairs(env, port):
+    """Seen TT frames of a port paired with the model's copies by content."""
+    pairs = []
+    expected = [c for c in env.model.out[port] if c.launch is not None]
+    for s in env.seen[port]:
+        for c in expected:
+            if c.data == s.data:
+                pairs.append((s, c))
+                expected.remove(c)
+                break
+    return pairs
+
+
+@cocotb.test()
+async def tt_launch_error_under_load(dut):
+    env = await bring_up(dut, seed=31, budget=40_000)
+    for p in NET_PORTS:
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    # one flow per launch, since a flow holds one frame per period
+    launches = {0: (3_000, 8_000), 8: (3_500, 6_000, 8_500)}
+    flows = {}
+    sched = []
+    for port, offsets in launches.items():
+        for n, off in enumerate(offsets):
+            flow = 50 + 4 * n + (port > 0)
+            flows.setdefault(port, []).append(flow)
+            await add_tt_flow(env, flow, station(0x100 + flow), hold=1 << port, win=(0, 9_500))
+            sched.append(E(port, flow, 0, off))
+    await load_schedule(env, sched)
+    c = cycle_now(env) + 1
+    await wait_cycle_offset(env, c, 0)
+    # every network port sends to a port of its speed at 90% of line rate
+    for p in NET_PORTS:
+        if p < 8:
+            be_load(env, p, 8, 400, dst_port=peer(p))
+        else:
+            be_load(env, p, 34, 1000, dst_port=peer(p))
+    cycles = 3
+    for i in range(cycles):
+        await wait_cycle_offset(env, c + i, 500)
+        for port, length in ((0, 100), (8, 200)):
+            for n, flow in enumerate(flows[port]):
+                env.send(HOST, tt_frame(station(0x100 + flow), i, (c + i) & 0xFF,
+                                        length=length + 8 * n))
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+    for name, port, want in (("1G", 0, 2 * cycles), ("10G", 8, 3 * cycles)):
+        errs = [s.start_ps - env.sim_ps(c.launch) for s, c in tt_pairs(env, port)]
+        env.check(len(errs) == want, f"{len(errs)} TT launches seen on port {port}, "
+                                     f"expected {want}")
+        limit = f"{port_period_ps(port) / 1000:.1f} ns (one port cycle)"
+        title = f"TT launch error, {name} port under 90% best-effort load"
+        if errs:
+            target_line(title, f"{max(abs(e) for e in errs) / 1000:.2f}", "ns", limit)
+        else:
+            target_line(title, None, "ns", limit, why="no TT launch reached the port")
+    env.finish()
+
+
+@cocotb.test()
+async def race_clone_latency(dut):
+    env = await bring_up(dut, seed=32, budget=36_000)
+    for p in NET_PORTS:
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    # flows from ports 0, 1 and 2 race to ports 9 and 3 and wait for port 4;
+    # the flow from port 8 only races
+    sources = (0, 1, 2, 8)
+    for i, src in enumerate(sources):
+        await add_tt_flow(env, 60 + i, station(0x160 + i), hold=(1 << 4) if src < 8 else 0,
+                          race=(1 << 9) | (1 << 3), win=(0, 9_500))
+    await load_schedule(env, [E(4, 60 + i, 0, 4_500 + 2_000 * i) for i in range(3)])
+    c = cycle_now(env) + 1
+    await wait_cycle_offset(env, c, 0)
+    for p in (5, 6, 7):
+        be_load(env, p, 6, 400, dst_port=peer(p))
+    originals = []
+    for rep in range(3):
+        # lengths and starts chosen so that the four frames end together
+        await wait_cycle_offset(env, c + rep, 1_000)
+        for i, src in enumerate(sources[:3]):
+            originals.append(env.send(src, tt_frame(station(0x160 + i), rep, (c + rep) & 0xFF,
+                                                    length=200)))
+        await wait_cycle_offset(env, c + rep, 1_560)
+        originals.append(env.send(8, tt_frame(station(0x163), rep, (c + rep) & 0xFF,
+                                              length=1500)))
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+    worst = None
+    for port in (9, 3):
+        free_ps = 0
+        for s in env.seen[port]:
+            rec = next((r for r in originals if r["data"][16:18] == s.data[16:18]
+                        and r["data"][:6] == s.data[:6]), None)
+            end_ps = s.start_ps + am.wire_ns(port, len(s.data)) * 1000
+            if rec is None or "t_eof" not in rec:
+                free_ps = end_ps
+                continue
+            # measured from the later of the original's last byte and the
+            # end of the clone ahead of it on the same port
+            ready_ps = max(env.sim_ps(rec["t_eof"]), free_ps)
+            free_ps = end_ps
+            cycles = (s.start_ps - ready_ps) / CORE_PS
+            worst = cycles if worst is None else max(worst, cycles)
+            env.check(cycles <= 64, f"race clone on port {port} started {cycles:.1f} core "
+                                    f"cycles after it could")
+    env.check(worst is not None, "no race clone seen: latency not measured")
+    title = "race clone start after the original's last byte"
+    if worst is None:
+        target_line(title, None, "core cycles", "64 core cycles", why="no race clone was seen")
+    else:
+        target_line(title, f"{worst:.1f}", "core cycles", "64 core cycles")
+    env.finish()
+
+
+@cocotb.test()
+async def filter_exactly_once_in_order(dut):
+    env = await bring_up(dut, seed=33, budget=40_000)
+    es = (1 << 2) | (1 << 8)
+    await env.configure(port_es=es, port_hold=es)
+    await add_tt_flow(env, 70, station(0x170), hold=es, win=(0, 9_500))
+    await load_schedule(env, [E(2, 70, 0, 6_000, release=True), E(2, 70, 0, 8_000),
+                              E(8, 70, 0, 6_500, release=True), E(8, 70, 0, 8_500)])
+    c = cycle_now(env) + 1
+    sent = []
+    for i in range(6):
+        await wait_cycle_offset(env, c + i, 1_000)
+        period = (c + i) & 0xFF
+        seq = 65533 + i
+        if i != 2:
+            env.send(0, tt_frame(station(0x170), seq & 0xFFFF, period))
+        if i != 4:
+            env.send(9, tt_frame(station(0x170), seq & 0xFFFF, period, kind=P["KIND_CLONE"]))
+        if i == 3:
+            env.send(1, tt_frame(station(0x170), seq & 0xFFFF, period, kind=P["KIND_CLONE"]))
+        sent.append(seq & 0xFFFF)
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+    faults = 0
+    for port in (2, 8):
+        got = [int.from_bytes(s.data[16:18], "big") for s in env.seen[port]]
+        env.check(got == sent, f"port {port} delivered {got}, expected {sent} once each in order")
+        # a fault is a frame missing, repeated or out of place
+        faults += abs(len(got) - len(sent)) + sum(1 for a, b in zip(got, sent) if a != b)
+    target_line("filter delivery of every accepted frame exactly once and in order",
+                faults, "faults", "0 faults")
+    # in port cycles, since ports 2 and 8 have different cycles
+    errors = [err / port_period_ps(c.port) for c, err in env.launches if c.release]
+    title = "release delivery error"
+    limit = "1 port cycle (8.0 ns 1G, 6.4 ns 10G)"
+    if errors:
+        target_line(title, f"{max(abs(e) for e in errors):.2f}", "port cycles", limit)
+    else:
+        target_line(title, None, "ns", limit, why="no released frame reached a port")
+    env.finish()
