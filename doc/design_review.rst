@@ -8,10 +8,9 @@ plan against the requirements added six more cases (rows 13 to 18). Every
 row below was fixed in the specification before the unit that it
 concerns was written.
 
-The last column names the test that is meant to show the fix. A test
-named there exists in the repository, but a name is not a result: the
-top-level tests do not pass yet (they are in the known-issues list), and
-a row whose test does not exist says so.
+The last column names the tests that show the fix. Every test named
+there exists and runs in ``make test``, and a row whose test does not
+exist says so. Failing tests are listed in ``known_issues.rst``.
 
 .. list-table::
    :header-rows: 1
@@ -145,7 +144,7 @@ a row whose test does not exist says so.
        seven blocked queues leave an eighth to the rest. Queued copies of
        a port in transmit reset are held, not discarded.
      - dv/unit/fwd/test_fwd.py (test_stalled_host_and_port),
-       dv/tests/test_top_corner.py (stalled_host_keeps_pcf_flowing),
+       dv/tests/test_top_review.py (stalled_host_keeps_pcf_flowing),
        dv/tests/test_top_errors.py (host_backpressure_and_queue_limit)
    * - 14
      - An offset correction while a PCF is stored: the residence time mixes
@@ -158,7 +157,7 @@ a row whose test does not exist says so.
        integration cycle ahead.
      - dv/unit/sched/test_sched.py (test_offset_step),
        dv/unit/port/test_port.py (test_launch),
-       dv/tests/test_top_corner.py (offset_step_while_pcf_stored)
+       dv/tests/test_top_review.py (offset_step_while_pcf_stored)
    * - 15
      - A PCF waiting for a TT launch overtakes it once the launch request
        reaches egress and the pending launch clears, and the TT frame
@@ -167,7 +166,7 @@ a row whose test does not exist says so.
      - Every launch request waiting in egress stays in the protected
        launch until its frame is picked.
      - dv/unit/egress/test_egress.py (test_waiting_launch_protected),
-       dv/tests/test_top_corner.py (waiting_pcf_does_not_delay_tt)
+       dv/tests/test_top_review.py (waiting_pcf_does_not_delay_tt)
    * - 16
      - A clone delayed into the next receive window is tagged with the
        next period. The dispatch of its own period misses, and two frames
@@ -177,7 +176,7 @@ a row whose test does not exist says so.
        from it. A copy whose dispatch has passed is rejected as late
        before it moves the sequence window.
      - dv/unit/fwd/test_fwd.py (test_due_from_source_period),
-       dv/tests/test_top_corner.py (late_clone_keeps_its_source_period);
+       dv/tests/test_top_review.py (late_clone_keeps_its_source_period);
        commit model (due period from arrival fails, see the test plan)
    * - 17
      - A reset of one domain is asserted in both halves of a FIFO at once,
@@ -188,7 +187,8 @@ a row whose test does not exist says so.
        Both halves step through isolate, cleared and ready, and the
        resetting side's pointers hold until the other side has isolated.
      - dv/unit/port/test_port.py (test_reset_rx, test_reset_tx),
-       dv/tests/test_top_reset.py (port_resets_one_at_a_time)
+       dv/tests/test_top_port_reset.py (receive_resets_one_at_a_time,
+       transmit_resets_one_at_a_time)
    * - 18
      - An end-system port without hold whose race queue was full keeps N
        for its TT dispatch. The queue drains, N+1 races at once and
@@ -197,7 +197,7 @@ a row whose test does not exist says so.
      - A frame races to such a port only when the flow's other hold slot
        has no older frame still pending for it.
      - dv/unit/fwd/test_fwd.py (test_end_system_order),
-       dv/tests/test_top_corner.py (end_system_race_never_overtakes);
+       dv/tests/test_top_review.py (end_system_race_never_overtakes);
        commit model (the rule removed fails, see the test plan)
 
 The reviewers could not show a breach of the 3,000 flip-flop limit of the
