@@ -60,13 +60,13 @@ claimed to pass until its test has been run.
        end-system port without hold, the queue drains, and N+1 arrives.
        N+1 must not race while N still waits for that port.
      - dv/unit/fwd/test_fwd.py (test_end_system_order),
-       dv/tests/test_top_corner.py (end_system_race_never_overtakes)
+       dv/tests/test_top_review.py (end_system_race_never_overtakes)
    * - commit_due_from_source_period
      - Issue case 4: a clone that arrives one period late after its
        original was lost keeps the due period of its source period and is
        sent by its own dispatch or rejected as late.
      - dv/unit/fwd/test_fwd.py (test_due_from_source_period),
-       dv/tests/test_top_corner.py (late_clone_keeps_its_source_period)
+       dv/tests/test_top_review.py (late_clone_keeps_its_source_period)
    * - commit_race_before_next_dispatch
      - A race copy of frame N on an end-system port must leave before the
        flow's next dispatch on that port, or N+1 goes out first. The test
