@@ -54,7 +54,7 @@ claimed to pass until its test has been run.
        stage frees the slot as overdue and the dispatch misses. The test
        issues a dispatch in the last lead time of a period with the sweep
        running and checks that the frame is sent.
-     - not written yet
+     - dv/unit/fwd/test_fwd.py (test_sweep_before_event)
    * - commit_end_system_order
      - Issue case 6: a clone of N is refused by a full race queue of an
        end-system port without hold, the queue drains, and N+1 arrives.
@@ -72,7 +72,7 @@ claimed to pass until its test has been run.
        flow's next dispatch on that port, or N+1 goes out first. The test
        loads the port with race and best-effort traffic and checks the
        race latency against the shortest period.
-     - not written yet
+     - dv/unit/fwd/test_fwd.py (test_race_before_next_dispatch)
    * - commit_two_copies_same_cycle
      - An original and its clone request a commit in the same cycle; one
        is accepted and one is a duplicate whatever their ports.

@@ -105,6 +105,10 @@ class Bench:
         self.tbl_req = None
         self.tbl_resp = None
         self.last_pop = 0
+        self.pops = []              # (cycle, queue, head)
+        self.ttq_times = []         # cycle of each launch request taken
+        self.watch = set()          # queues whose head register is recorded
+        self.head_seen = {}         # (queue, head) -> first cycle at the head
 
     # setup
     async def start(self):
@@ -275,6 +279,11 @@ class Bench:
                     self.errors.append(f"queue {pop}: popped {got}, expected {want}")
                 self._take(got["head"], 1)
                 self.last_pop = self.now
+                self.pops.append((self.now, pop, got["head"]))
+            for q in self.watch:
+                if nonempty >> q & 1:
+                    head = get(field_of(d.q_head.value, q * QE_W, QE_W), P["QE_HEAD_LSB"], P["CELL_W"])
+                    self.head_seen.setdefault((q, head), self.now)
             if d.ref_valid.value == 1 and self.ref_ready:
                 v = int(d.ref_data.value)
                 head = get(v, P["REF_HEAD_LSB"], P["CELL_W"])
@@ -294,6 +303,7 @@ class Bench:
                 self.ttqs.append((get(v, P["TTQ_PORT_LSB"], P["PORT_W"]), entry,
                                   get(v, P["TTQ_LAUNCH_LSB"], P["LAUNCH_W"]),
                                   get(v, P["TTQ_RELEASE_BIT"], 1)))
+                self.ttq_times.append(self.now)
                 self._take(entry["head"], 1)
             if d.ev_done_valid.value == 1:
                 self.ev_done.append(int(d.ev_done_port.value))

@@ -502,3 +502,192 @@ async def test_random_traffic(dut):
     for code in ("CEV_FLOW_ACCEPT", "CEV_FLOW_DUP", "CEV_QUEUE_FULL", "CEV_TT_MISS"):
         assert seen[P[code]] > 0, f"no {code} seen"
 
+
+
+async def _be_load(b, ports, mask, cycles, first_head):
+    """One best-effort commit per port in every cycle, for the given number
+    of cycles."""
+    head = first_head
+    for _ in range(cycles):
+        b.commit_batch([plain(p, head + n, CLASS_BE, mask) for n, p in enumerate(ports)])
+        head += len(ports)
+        await RisingEdge(b.dut.clk)
+
+
+@cocotb.test()
+async def test_sweep_before_event(dut):
+    """Dispatches issued in the last lead time of a period behind full
+    commit load start before the pulse that ends the period. The sweep
+    steps after the pulse then find their slots served, so every frame is
+    sent once and nothing is counted missed or overdue. The second period
+    ends while the previous pass is still running."""
+    lead = 128
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    sweep_ptr = dut.u_fwd.u_rfilt.sweep_ptr
+    hold = (1 << 2) | (1 << 3)
+    flows = (0, 1, 2, 1000, 1023)
+    cycle = 0x500
+    head = 200
+    load_head = 1000
+    b.set_cycle(cycle, pulse=True)
+    await RisingEdge(dut.clk)
+    await RisingEdge(dut.clk)
+    b.model.sweep(cycle)
+    for rnd in range(2):
+        b.commit_batch([tt(n % 2, head + n, f, rnd + 1, cycle, hold=hold, plog2=0)
+                        for n, f in enumerate(flows)])
+        head += len(flows)
+        await b.idle()
+        # first period: the pass has ended; second: it is near its end
+        if rnd == 0:
+            for _ in range(1100):
+                await RisingEdge(dut.clk)
+        else:
+            while int(sweep_ptr.value) < 700:
+                await RisingEdge(dut.clk)
+        load = cocotb.start_soon(_be_load(b, (0, 8), 1 << 6, lead + 40, load_head))
+        load_head += 2 * (lead + 40)
+        for f in flows:
+            for port in (2, 3):
+                b.event(dispatch(port, f, cycle))
+        for _ in range(lead):
+            await RisingEdge(dut.clk)
+        assert not b.sev, f"{len(b.sev)} events of period {cycle:#x} not taken before its end"
+        ptr_at_pulse = int(sweep_ptr.value)
+        cycle += 1
+        b.set_cycle(cycle, pulse=True)
+        while any(s[1] == "event" for s in b.scheduled):
+            await RisingEdge(dut.clk)
+        b.model.sweep(cycle)
+        await load
+        await b.idle()
+        dut._log.info("period %#x ended with the sweep at flow %d", cycle - 1, ptr_at_pulse)
+        if rnd == 1:
+            assert ptr_at_pulse < 1000, "the running pass had passed the held flows"
+    for _ in range(2200):
+        await RisingEdge(dut.clk)
+    await b.idle()
+    b.check(drained=True)
+    assert len(b.ttqs) == 2 * 2 * len(flows), len(b.ttqs)
+    assert [c for c in b.cev if c[0] in (P["CEV_TT_MISS"], P["CEV_FLOW_OVERDUE"])] == []
+    assert b.rels == []
+
+
+@cocotb.test()
+async def test_race_before_next_dispatch(dut):
+    """Frames of a flow with a lag of one period on an end-system port
+    without hold, in periods of the shortest integration cycle, with race
+    copies of other flows and best-effort frames loading the port and a race
+    queue that refuses some copies. Every race entry of the flow is at its
+    queue head before the flow's next dispatch on the port, and the frames
+    leave the port once each and in sequence order."""
+    es = 4
+    race_queue = es * 4 + Q_RACE
+    # 4,096 ns at 360 MHz, and the schedule lead
+    period = 1474
+    lead = 128
+    cfg = Config(window=16, es=1 << es, hold=0)
+    cfg.qlim[race_queue] = 3
+    b = Bench(dut, cfg)
+    await b.start()
+    b.watch = {race_queue}
+    rng = random.Random(cocotb.RANDOM_SEED + 11)
+    flow, others = 40, (41, 42, 43)
+    args = dict(hold=(1 << es) | (1 << 2), plog2=0, lag=1, kind=1)
+    late = [False, True, False, True, True, False, True, False, False]
+    busy = [0, 3, 0, 2, 3, 1, 0, 3, 2]
+    lengths = {}
+    commits = {}                 # head of the flow's frame -> (cycle taken, seq)
+    dispatches = []              # cycles the flow's dispatches on the port were issued
+    due = {}                     # period -> flows with a frame due
+    head = [100]
+
+    def new_head(length):
+        head[0] += 1
+        lengths[head[0]] = length
+        return head[0]
+
+    async def egress():
+        # a 1G port is busy for the frame's wire time after each pop
+        seen = 0
+        while not stop[0]:
+            await RisingEdge(dut.clk)
+            for t, q, h in b.pops[seen:]:
+                if q // 4 == es:
+                    b.stalled.add(es)
+                    free_at = t + (lengths[h] + 20) * 8 * 36 // 100
+                    cocotb.start_soon(unstall(free_at))
+            seen = len(b.pops)
+
+    async def unstall(at):
+        while b.now < at and not stop[0]:
+            await RisingEdge(dut.clk)
+        b.stalled.discard(es)
+
+    async def best_effort():
+        # about 70% of the port's line rate
+        while not stop[1]:
+            length = rng.choice((60, 120, 300))
+            b.commit_batch([plain(1, new_head(length), CLASS_BE, (1 << es) | (1 << 6),
+                                  length=length)])
+            for _ in range(rng.randint(300, 700)):
+                await RisingEdge(dut.clk)
+
+    stop = [False, False]
+    cocotb.start_soon(egress())
+    cocotb.start_soon(best_effort())
+    base = 0x600
+    for i, (is_late, n_busy) in enumerate(zip(late, busy)):
+        cycle = base + i
+        b.set_cycle(cycle)
+        start = b.now
+        for offset in range(period):
+            if offset == 10:
+                for f in others[:n_busy]:
+                    b.commit_batch([tt(9, new_head(60), f, i + 1, cycle, **args)])
+                    due.setdefault(cycle + 1, []).append(f)
+            if offset == (1420 if is_late else 20):
+                h = new_head(60)
+                b.commit_batch([tt(8, h, flow, i + 1, cycle, **args)])
+                commits[h] = (b.now, i + 1)
+                due.setdefault(cycle + 1, []).append(flow)
+            if offset == period - lead - 200:
+                for f in due.get(cycle, []):
+                    for port in (2, es):
+                        b.event(dispatch(port, f, cycle, launch=0x1000 + i))
+                        if f == flow and port == es:
+                            dispatches.append(b.now)
+            await RisingEdge(dut.clk)
+        assert b.now - start >= period
+    stop[1] = True
+    cycle = base + len(late)
+    b.set_cycle(cycle)
+    for f in due.get(cycle, []):
+        for port in (2, es):
+            b.event(dispatch(port, f, cycle, launch=0x1000 + len(late)))
+    await b.idle(1000)
+    stop[0] = True
+    await b.idle(50)
+    b.check(drained=True)
+
+    # the flow's frames on the end-system port: race pops and launch requests
+    left = []
+    for t, q, h in b.pops:
+        if q == race_queue and h in commits:
+            left.append((t, commits[h][1], "race"))
+    for t, (port, entry, _, _) in zip(b.ttq_times, b.ttqs):
+        if port == es and entry["head"] in commits:
+            left.append((t, commits[entry["head"]][1], "dispatch"))
+    left.sort()
+    dut._log.info("frames on the end-system port: %s", left)
+    assert [s for _, s, _ in left] == list(range(1, len(late) + 1)), left
+    raced = [s for _, s, how in left if how == "race"]
+    assert raced and len(raced) < len(late), "the race queue never refused or never admitted"
+    for h, (taken, seq) in commits.items():
+        if seq not in raced:
+            continue
+        at_head = b.head_seen[(race_queue, h)]
+        later = [t for t in dispatches if t > taken]
+        assert not later or at_head < later[0], (
+            f"race entry of {seq} reached the head at {at_head}, next dispatch at {later[0]}")
