@@ -14,6 +14,8 @@ port, clone-and-race delivery and fault-tolerant clock synchronization.
 * `Design review <design_review.html>`_ (``design_review.rst``)
 * `Test plan <test_plan.html>`_ (``test_plan.rst``): cases from the
   protocol models
+* `Synthesis results <synthesis.html>`_ (``synthesis.rst``)
+* `Known issues <known_issues.html>`_ (``known_issues.rst``)
 * Unit pages: `buffer system <units/bufsys.html>`_,
   `lookup engine <units/cls.html>`_,
   `commit stage and queues <units/fwd.html>`_,
