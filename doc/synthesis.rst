@@ -94,50 +94,50 @@ These are the five endpoints of least slack in each unit, over all its
 clocks, from the same timing report. The depth counts the cells between
 the launching register or port and the capturing register.
 
-================  =======================================  =========================================  ========  =====
-unit              start                                    end                                        slack ps  depth
-================  =======================================  =========================================  ========  =====
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``               40.0     43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``               43.1     43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``               45.8     51
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``               65.8     50
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``               91.1     50
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``         17.0     37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``        17.0     37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``       17.0     37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``       17.0     37
-``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``        28.6     35
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                 1365.8     17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                 1365.8     17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                 1365.8     17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                 1365.8     17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                 1365.8     17
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                     54.5    121
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                     76.2    120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                     84.5    120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                     94.7    120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                     95.9    119
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``               15.4     47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``               21.9     47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``               60.7     46
-``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                        78.0     47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``               85.2     46
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                         1175.1     22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                         1175.1     22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                         1224.0     21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                         1224.2     21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                              1268.5     20
+================  =======================================  ============================================  ========  =====
+unit              start                                    end                                           slack ps  depth
+================  =======================================  ============================================  ========  =====
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``              40.0      43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``              43.1      43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``              45.8      51
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``              65.8      50
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``              91.1      50
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``        17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``       17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``      17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``      17.0      37
+``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``       28.6      35
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                  1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                  1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                  1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                  1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                  1365.8    17
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                    54.5      121
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                    76.2      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                    84.5      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                    94.7      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                    95.9      119
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``              15.4      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``              21.9      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``              60.7      46
+``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                       78.0      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``              85.2      46
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                          1175.1    22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                          1175.1    22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                          1224.0    21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                          1224.2    21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                               1268.5    20
 ``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[33][11]``                   -86.3     42
 ``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[32][11]``                   -69.2     42
 ``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.refill_fix``                           -29.6     34
 ``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[0]``  -16.0     30
 ``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[1]``  -16.0     30
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[39]``                       -136.7     44
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[38]``                       -111.0     44
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_carry``                        -108.3     44
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[39]``                        -136.7    44
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[38]``                        -111.0    44
+``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_carry``                         -108.3    44
 ``als_timing``    ``cfg_icycle_len[1]``                    ``u_tbase.eff_base[47]``                      -95.4     42
 ``als_timing``    ``cfg_icycle_len[0]``                    ``u_sched.l2_start[39]``                      -94.5     47
-================  =======================================  =========================================  ========  =====
+================  =======================================  ============================================  ========  =====
 
 The two units with negative timing slack miss it on these paths:
 
