@@ -26,6 +26,35 @@ def load_rows(table):
     return rows
 
 
+EQY_SCRIPT = """[gold]
+read_verilog -I{inc} {gold}
+prep -top {top}
+
+[gate]
+read_verilog -I{inc} {gate}
+prep -top {top}
+
+[strategy sat]
+use sat
+depth 5
+"""
+
+
+def prove_equivalent(row, work, path, mutated):
+    """A row whose test is eqy:MODULE is proved equal to the original
+    module by eqy; an undecided or failed proof is no pass."""
+    top = row["test"].split(":", 1)[1]
+    script = work / "mutant.eqy"
+    script.write_text(EQY_SCRIPT.format(inc=Path("rtl/include").resolve(), gold=Path(path).resolve(),
+                                        gate=mutated.resolve(), top=top))
+    with open(work / "eqy.log", "w") as log:
+        proc = subprocess.run(["eqy", "-f", str(script), "-d", str(work / "eqy")],
+                              stdout=log, stderr=subprocess.STDOUT)
+    if proc.returncode == 0:
+        return row, "proved equivalent (eqy)", ""
+    return row, "SURVIVED", "eqy did not prove it equivalent"
+
+
 def run_one(row, build, seed, limit):
     work = build / f"m{row['id']}"
     if work.exists():
@@ -43,6 +72,8 @@ def run_one(row, build, seed, limit):
         index = places[0]
     lines[index] = lines[index].replace(row["old"], row["new"], 1)
     target.write_text("".join(lines))
+    if row["test"].startswith("eqy:"):
+        return prove_equivalent(row, work, path, target)
     suite, _, case = row["test"].partition(":")
     cmd = ["make", "-s", f"test-{suite}", f"RTL={work / 'rtl'}", f"BUILD={work}",
            f"SEED={seed}", f"TESTCASE={case}"]
@@ -102,7 +133,7 @@ def main():
     killed = 0
     for row, verdict, note in results:
         print(f"mutant {row['id']} {row['place']} [{row['test']}]: {verdict} {note}".rstrip())
-        killed += verdict == "killed"
+        killed += verdict in ("killed", "proved equivalent (eqy)")
     failed = len(results) - killed
     print(f"mutants: {killed} passed, {failed} failed")
     sys.exit(0 if failed == 0 else 1)

@@ -81,8 +81,13 @@ class EgressTb:
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         cocotb.start_soon(self.run())
-        while not int(dut.init_done.value):
+        # the clearing sweep takes 4,096 cycles
+        for _ in range(4200):
+            if int(dut.init_done.value):
+                break
             await FallingEdge(dut.clk)
+        else:
+            raise AssertionError("init_done missing")
 
     def drive_queues(self):
         nonempty, heads = 0, 0
@@ -216,8 +221,14 @@ class EgressTb:
         dut.cfg_sc_switch_req.value = 1
         await FallingEdge(dut.clk)
         dut.cfg_sc_switch_req.value = 0
-        while not int(dut.sc_bank_active.value):
+        # a switch takes effect at the start of cluster cycle G + 1 or G + 2
+        limit = (3 * (self.len << int(dut.cfg_cluster_k.value)) * 1000) // CLK_PS
+        for _ in range(limit):
+            if int(dut.sc_bank_active.value):
+                break
             await FallingEdge(dut.clk)
+        else:
+            raise AssertionError(f"bank switch not seen within {limit} cycles")
 
 
 def check_frames(tb, port, expect):
@@ -259,6 +270,13 @@ async def test_class_order(dut):
         (bytes((1 + i) & 0xFF for i in range(300)), {41: 0, 40: 0}),
     ])
     assert tb.sent[port][1]["launch"] == launch
+    headers = [tm.header_word(qe_word(0, 60, tc_add=1, src=3), port),
+               tm.header_word(qe_word(head_tt, 90, tag_set=1, src=4), port, tt=True, launch=launch),
+               tm.header_word(qe_word(0, 100, tag_set=1, kind=1, src=3), port),
+               tm.header_word(qe_word(0, 200, src=3), port),
+               tm.header_word(qe_word(0, 300, src=3), port)]
+    for frame, want in zip(tb.sent[port], headers):
+        assert frame["header"] == want, f"header {frame['header']:#x}, expected {want:#x}"
     assert sorted(r & 0x7FF for r in tb.releases) == sorted(heads)
     assert all(r >> 11 == 1 for r in tb.releases)
 

@@ -48,8 +48,13 @@ class SchedTb:
         await ClockCycles(dut.clk, 5)
         dut.rst_n.value = 1
         cocotb.start_soon(self.monitor())
-        while wait_init and not int(dut.init_done.value):
+        # the clearing sweep takes 4,096 cycles
+        for _ in range(4200):
+            if not wait_init or int(dut.init_done.value):
+                break
             await RisingEdge(dut.clk)
+        else:
+            raise AssertionError("init_done missing")
 
     async def monitor(self):
         dut = self.dut
@@ -89,6 +94,18 @@ class SchedTb:
                 return int(dut.tbl_rdata.value)
             await FallingEdge(dut.clk)
         raise AssertionError("tbl_done missing")
+
+    async def wait_for(self, signal, value, cycles, what):
+        """Cycle watchdog: wait at most `cycles` core cycles for a signal value."""
+        for _ in range(cycles):
+            if int(signal.value) == value:
+                return
+            await FallingEdge(self.dut.clk)
+        raise AssertionError(f"{what} not seen within {cycles} cycles")
+
+    def switch_limit(self):
+        # a switch takes effect at the start of cluster cycle G + 1 or G + 2
+        return (3 * (self.len << self.k) * 1000) // CLK_PS
 
     async def load(self, bank, sched):
         base = {0: 0, 1: 0}
@@ -180,8 +197,7 @@ async def bring_up(tb, sched):
     switch_cycle = await tb.switch()
     g = tb.la_cluster_cycle(len(tb.cluster) - 1)
     assert switch_cycle == (g + 1) << tb.k, f"switch at {switch_cycle}, lookahead cycle {g}"
-    while not int(tb.dut.sc_bank_active.value):
-        await RisingEdge(tb.dut.clk)
+    await tb.wait_for(tb.dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
     return switch_cycle >> tb.k
 
 

@@ -1,6 +1,7 @@
 """Schedule engine and time base cases through als_timing: TT dispatch disabled,
-event backpressure, table range and error answers, and local time across an
-offset step. Expected values come from the schedule model."""
+event backpressure, table range and error answers, local time across an
+offset step, and the integration cycle number across large steps. Expected
+values come from the schedule model."""
 
 import random
 
@@ -47,8 +48,7 @@ async def test_tt_disabled(dut):
     dut.cfg_sc_tt_en.value = 0
     await tb.load(1, sched)
     await tb.switch()
-    while not int(dut.sc_bank_active.value):
-        await FallingEdge(dut.clk)
+    await tb.wait_for(dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
     cc_len = tb.len << tb.k
     start_cc = tb.cluster[-1] // cc_len + 1
 
@@ -88,8 +88,7 @@ async def test_event_backpressure(dut):
     await tb.start()
     await tb.load(1, sched)
     await tb.switch()
-    while not int(dut.sc_bank_active.value):
-        await FallingEdge(dut.clk)
+    await tb.wait_for(dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
     cc_len = tb.len << tb.k
     first_cc = tb.cluster[-1] // cc_len + 1
     await wait_cluster(tb, first_cc * cc_len)
@@ -195,8 +194,7 @@ async def test_table_answers(dut):
         await expect(tm.OP_WRITE, tm.sched_addr(bank, tm.KIND_LIST, 1), tm.desc_word(0, 1),
                      pending=True)
     await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 9), pending=True)
-    while int(dut.sc_switch_pending.value):
-        await FallingEdge(dut.clk)
+    await tb.wait_for(dut.sc_switch_pending, 0, tb.switch_limit(), "bank switch")
     await ClockCycles(dut.clk, 200)
     await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 9), entry, active=1)
     await expect(tm.OP_WRITE, tm.sched_addr(0, tm.KIND_DISPATCH, 9), entry, active=1)
@@ -257,3 +255,59 @@ async def test_local_time_across_step(dut):
         ahead = [s for s in samples if s[0] < eff and s[1] == new_offset and s[2] == eff]
         assert len(ahead) >= 21, f"step {step}: announced in {len(ahead)} samples before it applied"
         dut._log.info("step %d ns announced %d samples ahead", step, len(ahead))
+
+
+@cocotb.test()
+async def test_cycle_tracking(dut):
+    """At the minimum integration cycle with TT disabled, a forward step of three
+    cycles and more and a backward step of more than one: tb_cycle_num follows the
+    model of cluster time with one fixed latency, moves by one with each
+    tb_cycle_pulse and never back, and tb_cycle_start is always the start of
+    cycle tb_cycle_num with a zero fraction."""
+    tb = SchedTb(dut, 4096, 0)
+    await tb.start(wait_init=False)
+    dut.cfg_sc_tt_en.value = 0
+    cycle_cycles = (tb.len * 1000) // CLK_PS
+    trace = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            trace.append((int(dut.tb_cluster_ns.value), int(dut.tb_cycle_num.value),
+                          int(dut.tb_cycle_start.value), int(dut.tb_cycle_pulse.value)))
+
+    cocotb.start_soon(watch())
+    for step in (3 * tb.len + 1000, -(tb.len + 1000)):
+        await tb.wait_for(dut.tb_cycle_pulse, 1, cycle_cycles + 50, "cycle pulse")
+        await ClockCycles(dut.clk, 100)
+        await FallingEdge(dut.clk)
+        dut.cfg_tb_corr_offset.value = (step << 16) & MASK64
+        dut.cfg_tb_corr_valid.value = 1
+        await FallingEdge(dut.clk)
+        dut.cfg_tb_corr_valid.value = 0
+        await ClockCycles(dut.clk, 2 * cycle_cycles)
+    await ClockCycles(dut.clk, 2 * cycle_cycles)
+
+    for n, (cluster, number, start, pulse) in enumerate(trace):
+        assert start == (number * tb.len) << 16, \
+            f"sample {n}: cycle {number} starts at {start:#x}, expected {(number * tb.len) << 16:#x}"
+        if n:
+            moved = number - trace[n - 1][1]
+            assert moved in (0, 1), f"sample {n}: cycle number moved by {moved}"
+            assert pulse == moved, f"sample {n}: pulse {pulse} with a move of {moved}"
+
+    # the model on the same cluster time, allowing a fixed pipeline latency
+    model = tm.cycle_numbers([t[0] for t in trace], tb.len)
+    numbers = [t[1] for t in trace]
+    lags = [d for d in range(4) if numbers[d:] == model[:len(model) - d]]
+    if not lags:
+        first = next(i for i in range(1, len(trace)) if numbers[i] != model[i - 1])
+        raise AssertionError(f"sample {first}: cycle {numbers[first]}, model {model[first - 1]} "
+                             f"one cycle earlier at cluster time {trace[first - 1][0]} ns")
+
+    # both steps really happened: three pulses in a row, and time behind the cycle start
+    pulses = [t[3] for t in trace]
+    assert any(pulses[i:i + 3] == [1, 1, 1] for i in range(len(pulses))), "no run of pulses"
+    assert any(t[0] < t[2] >> 16 for t in trace), "cluster time never went back"
+    assert numbers[-1] == model[-1 - lags[0]] and numbers[-1] >= 8, numbers[-1]
+    dut._log.info("%d cycles tracked, latency %d core cycle(s)", numbers[-1], lags[0])
