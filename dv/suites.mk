@@ -125,3 +125,7 @@ test-fwd:
 	$(RUN) --top tb_fwd --module test_fwd --pythonpath dv/unit/fwd \
 	  -f $(RTL)/fwd/fwd.f --source dv/unit/fwd/tb_fwd.sv $(FWD_CHECKERS) \
 	  --build $(BUILD)/$(SIM)/fwd
+
+TEST_SUITES += test-top-regs
+test-top-regs:
+	$(TOP_RUN) --module test_top_regs --build $(BUILD)/$(SIM)/top_regs

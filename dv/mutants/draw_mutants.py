@@ -129,7 +129,7 @@ def main():
         rows = ["# Deliberate test bugs. Each row is applied alone to a copy of rtl/ by",
                 "# run_mutants.py and run against the named test; the product never holds them.",
                 "id\tplace\tkind\tunit\told\tnew\ttest"]
-    next_id = sum(1 for line in rows if line[:1].isdigit()) + 1
+    next_id = max([int(line.split("\t")[0]) for line in rows if line[:1].isdigit()] or [0]) + 1
     for place, kind in drawn:
         if place in have:
             continue

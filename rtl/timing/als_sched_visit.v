@@ -142,14 +142,19 @@ module als_sched_visit (
   // The differences are taken modulo 8, and below 4 means at or after.
   function bank_of;
     input [2:0] cc;
+    input [2:0] switch_cc;
+    input [2:0] cand_cc;
+    input switch_pending;
+    input decide;
+    input bank_active;
     reg [2:0] d_pend, d_cand;
     begin
-      d_pend = cc - sw_cc3;
-      d_cand = cc - sw_cand3;
-      if ((sc_switch_pending && d_pend < 3'd4) || (sw_decide && d_cand < 3'd4)) begin
-        bank_of = ~sc_bank_active;
+      d_pend = cc - switch_cc;
+      d_cand = cc - cand_cc;
+      if ((switch_pending && d_pend < 3'd4) || (decide && d_cand < 3'd4)) begin
+        bank_of = ~bank_active;
       end else begin
-        bank_of = sc_bank_active;
+        bank_of = bank_active;
       end
     end
   endfunction
@@ -246,6 +251,9 @@ module als_sched_visit (
     end
   end
 
+  // A parked list is placed at the lookahead's cluster cycle and counts as
+  // behind, so it always waits at the next one. A change of the cluster
+  // size would otherwise leave it ahead and skip a cluster cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       v2_valid <= 1'b0;
@@ -273,13 +281,13 @@ module als_sched_visit (
       v2_prev  <= la_prev;
       for (i = 0; i < 2; i = i + 1) begin
         v2_bank[i]   <= v1_bank[i];
-        v2_cc[i]     <= v1_cc[i];
+        v2_cc[i]     <= v1_parked[i] ? la_cc3 : v1_cc[i];
         v2_addr[i]   <= v1_addr[i];
         v2_end[i]    <= v1_end[i];
         v2_parked[i] <= v1_parked[i];
         v2_hvalid[i] <= v1_hvalid[i];
         v2_due[i]    <= c2_due[i];
-        v2_behind[i] <= c2_rel[i][2] || c2_rel[i] == 3'd0;
+        v2_behind[i] <= c2_rel[i][2] || c2_rel[i] == 3'd0 || v1_parked[i];
         v2_delta[i]  <= c2_delta[i];
         v2_m16[i]    <= c2_m16[i];
         v2_head[i]   <= v1_head[i];
@@ -401,21 +409,19 @@ module als_sched_visit (
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      c4_list[i]    = (i == 0) ? {1'b0, v3_port} : NP5 + {1'b0, v3_port};
+      c4_list[i] = (i == 0) ? {1'b0, v3_port} : NP5 + {1'b0, v3_port};
       c4_consume[i] = v4_take && (v3_kind == (i == 1));
-      c4_next[i]    = v3_addr[i] + 1'b1;
-      c4_move[i]    = v3_valid && ((c4_consume[i] && c4_next[i] == v3_end[i]) || v3_parked[i]);
-      // A parked list always waits at the cluster cycle after the
-      // lookahead's, so a change of the cluster size cannot leave it ahead.
-      c4_cc[i]      = v3_parked[i] ? la_cc3 + 1'b1 :
-          (c4_consume[i] || v3_behind[i]) ? v3_cc[i] + 1'b1 : v3_cc[i];
-      c4_bank[i]    = bank_of(c4_cc[i]);
-      c4_d[i]       = (c4_bank[i] ? 6'd2 * NP6 : 6'd0) + ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
-      c4_base[i]    = desc_base[c4_d[i]*DW+:DW];
-      c4_count[i]   = desc_count[c4_d[i]*DW+:DW];
-      c4_read[i]    = 1'b0;
-      c4_raddr[i]   = c4_next[i];
-      c4_rbank[i]   = v3_bank[i];
+      c4_next[i] = v3_addr[i] + 1'b1;
+      c4_move[i] = v3_valid && ((c4_consume[i] && c4_next[i] == v3_end[i]) || v3_parked[i]);
+      c4_cc[i] = (c4_consume[i] || v3_behind[i]) ? v3_cc[i] + 1'b1 : v3_cc[i];
+      c4_bank[i] =
+          bank_of(c4_cc[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
+      c4_d[i] = (c4_bank[i] ? 6'd2 * NP6 : 6'd0) + ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
+      c4_base[i] = desc_base[c4_d[i]*DW+:DW];
+      c4_count[i] = desc_count[c4_d[i]*DW+:DW];
+      c4_read[i] = 1'b0;
+      c4_raddr[i] = c4_next[i];
+      c4_rbank[i] = v3_bank[i];
       if (c4_move[i]) begin
         c4_read[i]  = c4_count[i] != {DW{1'b0}};
         c4_raddr[i] = c4_base[i];
