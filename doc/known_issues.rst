@@ -9,18 +9,10 @@ does not fail the target.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - Test
-     - What fails
-     - Status
-   * - ``test_top_corner::bank_switch_with_dispatches_pending``
-     - ``TT_MISS`` of port 8 reads 2 where the model expects 4 around a
-       bank switch with dispatches pending. Every frame on every port
-       matches the model.
-     - Not yet judged whether the model's reading of the bank-switch rule
-       or the design is wrong.
+No test fails on the design as it stands (last run of ``make test``).
+Top-level tests on Verilator stop at time 0 in the transmit MAC checker,
+before the testbench has driven the resets, so only the simulator runs of
+the top-level suite are in ``make test``.
 
 Features not built
 ------------------
