@@ -52,10 +52,10 @@ The figures were measured by ``make synth`` on the RTL of the working
 tree, ahead of the last commit. ``als_fwd`` and ``als_timing`` were still
 being changed: the run took the files as they stood at its start, and
 ``build/synth/UNIT/sources.txt`` lists the commit and the blob id of every
-file that a unit read. The rows of ``als_cls``, ``als_bufsys`` and
-``als_fwd`` were measured again after their timing fixes, one unit at a
-time with ``make synth SYNTH_UNITS=UNIT``, on the working tree as it stood
-then. Cells include the macros, and the area is the Liberty cell area in
+file that a unit read. The rows of ``als_cls``, ``als_bufsys``,
+``als_fwd`` and ``als_timing`` were measured again after their timing
+fixes with ``make synth SYNTH_UNITS=UNIT``, on the working tree as it
+stood then. Cells include the macros, and the area is the Liberty cell area in
 square micrometres, with the share of the macros in parentheses.
 
 Two slack figures are given. The worst slack per clock comes from the
@@ -79,8 +79,8 @@ unit                cells   flip-flops  area (macros)        worst slack per clo
                                                              xgmii_tx 54
 ``als_regs``        70,209      18,485  30,036 (19,630)      core 15                         met, 9
 ``als_host``         1,275         331  182 (0)              core 1,175                      met, 1,282
-``als_fwd``         37,250       7,999  36,462 (30,821)      core -86                        met, 12
-``als_timing``      79,852      21,996  30,407 (16,511)      core -137                       met, 16
+``als_fwd``         36,392       8,402  36,505 (30,821)      core 24                         met, 7
+``als_timing``      81,510      22,604  30,720 (16,511)      core 14                         met, 6
 ==================  ======  ==========  ===================  ==============================  ============
 
 No unit has a latch. The macros are 13 in ``als_cls``, 33 in
@@ -94,63 +94,53 @@ These are the five endpoints of least slack in each unit, over all its
 clocks, from the same timing report. The depth counts the cells between
 the launching register or port and the capturing register.
 
-================  =======================================  ============================================  ========  =====
-unit              start                                    end                                           slack ps  depth
-================  =======================================  ============================================  ========  =====
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``              40.0      43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``              43.1      43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``              45.8      51
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``              65.8      50
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``              91.1      50
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``        17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``       17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``      17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``      17.0      37
-``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``       28.6      35
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                  1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                  1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                  1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                  1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                  1365.8    17
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                    54.5      121
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                    76.2      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                    84.5      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                    94.7      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                    95.9      119
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``              15.4      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``              21.9      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``              60.7      46
-``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                       78.0      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``              85.2      46
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                          1175.1    22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                          1175.1    22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                          1224.0    21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                          1224.2    21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                               1268.5    20
-``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[33][11]``                   -86.3     42
-``als_fwd``       ``u_rfilt.s2_entry[14]``                 ``u_qm.held_cells[32][11]``                   -69.2     42
-``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.refill_fix``                           -29.6     34
-``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[0]``  -16.0     30
-``als_fwd``       ``u_qm.cmd_lo_rd[0]``                    ``u_qm.u_link_ram.g_macros.write_addr_q[1]``  -16.0     30
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[39]``                        -136.7    44
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_lo[38]``                        -111.0    44
-``als_timing``    ``cfg_tb_rate[0]``                       ``u_tbase.acc_carry``                         -108.3    44
-``als_timing``    ``cfg_icycle_len[1]``                    ``u_tbase.eff_base[47]``                      -95.4     42
-``als_timing``    ``cfg_icycle_len[0]``                    ``u_sched.l2_start[39]``                      -94.5     47
-================  =======================================  ============================================  ========  =====
+================  =======================================  ======================================================  ========  =====
+unit              start                                    end                                                     slack ps  depth
+================  =======================================  ======================================================  ========  =====
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``                        40.0      43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``                        43.1      43
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``                        45.8      51
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``                        65.8      50
+``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``                        91.1      50
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``                  17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``                 17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``                17.0      37
+``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``                17.0      37
+``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``                 28.6      35
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                            1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                            1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                            1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                            1365.8    17
+``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                            1365.8    17
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                              54.5      121
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                              76.2      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                              84.5      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                              94.7      120
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                              95.9      119
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``                        15.4      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``                        21.9      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``                        60.7      46
+``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                                 78.0      47
+``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``                        85.2      46
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                                    1175.1    22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                                    1175.1    22
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                                    1224.0    21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                                    1224.2    21
+``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                                         1268.5    20
+``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[5]``                                    24.2      33
+``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[12]``                                   24.2      33
+``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[23]``                                   24.2      33
+``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[28]``                                   24.2      33
+``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[39]``                                   24.2      33
+``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[33]``  14.4      28
+``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[34]``  14.4      28
+``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[35]``  14.4      28
+``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[37]``  14.4      28
+``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[38]``  14.4      28
+================  =======================================  ======================================================  ========  =====
 
-The two units with negative timing slack miss it on these paths:
-
-- ``als_fwd``: the queue manager adds the frame's cells to the held cells
-  of a queue (``held_cells``) after the admission decision, in the cycle of
-  the admission.
-- ``als_timing``: the time base adds ``cfg_tb_rate`` to the 40-bit
-  accumulator (``acc_lo``, ``acc_carry``) directly from the input port,
-  and ``cfg_icycle_len`` enters wide sums in the time base (``eff_base``)
-  and the schedule engine (``l2_start``) in the cycle in which it is read.
-
-In the first run ``als_cls``, ``als_bufsys`` and ``als_fwd`` missed the
-clock as well, and were changed as follows.
+In the first run ``als_cls``, ``als_bufsys``, ``als_fwd`` and
+``als_timing`` missed the clock, and were changed as follows.
 
 - ``als_cls`` (first -85 ps): the policer subtracted the flow time from
   the 48-bit TAT straight off the RAM wrapper's read mux, whose select
@@ -175,9 +165,28 @@ clock as well, and were changed as follows.
   starts one cycle after its handshake, the queue room checks are
   registered, and an event starts no earlier than its second cycle of
   valid, so no input port reaches the RAM address through a select. The
-  queue limits of the queue manager are registered on entry. The
-  admission of the queue manager (``held_cells``, -86 ps) and its refill
-  logic (-30 ps) still miss the clock.
+  queue limits of the queue manager are registered on entry. After that the
+  queue manager still added the admitted cells to ``held_cells`` behind the
+  admission decision (-86 ps), and its refill check (``refill_fix``, -30
+  ps) and link RAM write address (-16 ps) went through a 44-way select of
+  the appended queue. The admitted cells are now added one cycle later,
+  and the check of that cycle adds them to the frame's cells, against a
+  room per queue (limit less cells) kept in registers. The pool counts
+  take in an admission one cycle later as well, and a command is written
+  into its FIFO whether or not a copy is granted, with only the pointer
+  waiting for the grant. The appended port stays one-hot, so the tail of
+  its queue is picked per port.
+- ``als_timing`` (first -137 ps): the time base added ``cfg_tb_rate`` to
+  the 40-bit accumulator straight from the input port, and
+  ``cfg_icycle_len`` entered wide sums in the time base (``eff_base``, -95
+  ps) and the schedule engine (``l2_start``, -95 ps). Both are now
+  registered on entry, with ``cfg_sc_tt_en``, which reached the table RAM
+  address. The paths that came up behind them were changed too. The next
+  cycle boundary is no longer an adder behind the crossing decision, the
+  cycle position takes its upper half a cycle late, the egress wire-free
+  time and frame registers no longer wait for the pop grant, a head's
+  launch offset is masked a stage early, and the schedule table read
+  address is formed for both outcomes of ``sev_ready`` and chosen last.
 
 Not done
 --------

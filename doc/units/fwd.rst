@@ -211,12 +211,20 @@ when the rest is taken.
 
 To keep the reserve arithmetic out of the admission cycle, the room used
 in cycle c is computed from the counts at the start of cycle c - 1, limited
-to 31, less every copy admitted in cycle c - 1 (floor zero). Pops in cycle
-c - 1 therefore count one cycle late, and an admission of a reserved class
-in cycle c - 1 is subtracted in full, so the room used is never larger
-than the true room. The cell counts of the queues are exact: a queue's
-cells count from admission until its entry is popped, and a pop in the
-same cycle as an admission is counted after it.
+to 31, less every copy admitted in cycle c - 1 (floor zero). The pool
+counts take in the copies of an admission one cycle after it, and
+``sts_pool_free`` takes them off until then. Pops in cycle c - 1 therefore
+count one cycle late, and an admission of a reserved class in cycle c - 2
+or c - 1 is subtracted in full, so the room used is never larger than the
+true room.
+
+The cell counts of the queues are exact: a queue's cells count from
+admission until its entry is popped, and a pop in the same cycle as an
+admission is counted after it. The cells admitted in cycle c are added to
+the queue's count at the end of cycle c + 1, and the check in cycle c + 1
+adds them to the frame's own cells. The queue limits are registered on
+entry and kept as a room per queue, so a change of ``cfg_qlim_cells``
+applies from the second cycle after it.
 Each refused copy is counted ``CEV_QUEUE_FULL``, indexed by queue. A port
 whose transmit side is stalled or in reset therefore fills only its own
 queues up to their cell limits.

@@ -17,7 +17,10 @@ starts at zero after core reset and advances by ``cfg_tb_rate`` (ns per
 core cycle with 32 fraction bits) in every core cycle. The accumulator
 keeps all 32 fraction bits, so a rate change of one LSB is not lost, and
 ``tb_local`` shows the upper 16 of them. Local time is never stepped. A
-change of ``cfg_tb_rate`` takes effect in the next cycle.
+change of ``cfg_tb_rate`` takes effect one cycle later than it would
+straight from the port, because ``als_timing`` registers ``cfg_tb_rate``,
+``cfg_icycle_len`` and ``cfg_sc_tt_en`` on entry. A rate applied in cycle
+t is first added at the end of cycle t + 1.
 
 Cluster time is local time plus the offset, ``tb_cluster = tb_local +
 tb_offset`` modulo 2^64, where ``tb_offset`` is a two's-complement 48.16
@@ -39,7 +42,8 @@ integration cycles (``K = cfg_cluster_k``, at most 7), and a TT period of
 ``2^k`` cycles begins at every cycle number whose low ``k`` bits are zero.
 ``cfg_icycle_len`` must be at least ``TB_MIN_ICYCLE_NS`` (4,096 ns), and
 ``cfg_icycle_len`` and ``cfg_cluster_k`` are changed only while
-``cfg_sc_tt_en`` is low.
+``cfg_sc_tt_en`` is low. A new ``cfg_icycle_len`` moves the coming
+boundary three core cycles after the change.
 
 Offset correction
 ~~~~~~~~~~~~~~~~~
@@ -91,7 +95,7 @@ stays stable for 32 cycles.
    * - ``tb_smp_offset_eff``
      - the local time ``eff`` of the armed step, or of the last step applied
    * - ``tb_smp_rate``
-     - ``cfg_tb_rate``
+     - the rate in force in that cycle (``cfg_tb_rate`` of the cycle before)
 
 A step is armed at the start of its integration cycle, half a cycle (at
 least 2,048 ns, about 23 samples at the minimum cycle length) before it
@@ -191,8 +195,8 @@ that cluster time plus ``lead`` is in.
 
 While ``cfg_sc_tt_en`` is low, heads that become due are passed over with
 no event, so the lists stay in step with cluster time and start issuing
-as soon as the bit rises. This holds for dispatch and release entries
-alike.
+one core cycle after the bit rises. This holds for dispatch and release
+entries alike.
 
 Pending launch and protected launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

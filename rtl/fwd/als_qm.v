@@ -116,7 +116,6 @@ module als_qm (
   endgenerate
 
   assign q_nonempty = head_valid;
-  assign sts_pool_free = QPOOL_ENTRIES[CNT_W-1:0] - used_total;
 
   // ---------------------------------------------------------------------
   // Admission
@@ -133,12 +132,18 @@ module als_qm (
   wire [CNT_W+1:0] pool_free = {2'b00, sts_pool_free};
   // The pool room is registered from the counts at the start of a cycle
   // and used in the next, less the copies admitted in between; pops of
-  // that cycle count one cycle late. This keeps the reserve arithmetic out
-  // of the admission cycle and never admits more than the exact room.
+  // that cycle count one cycle late. The counts take in the copies of an
+  // admission one cycle after it, and the free count takes them off until
+  // then. This keeps the reserve arithmetic out of the admission cycle and
+  // never admits more than the exact room.
   reg [ROOM_W-1:0] room_pcf;
   reg [ROOM_W-1:0] room_race;
   reg [ROOM_W-1:0] room_other;
   reg [3:0] adm_count_last;
+  reg [QTYPE_W-1:0] adm_qtype_last;
+
+  assign sts_pool_free = QPOOL_ENTRIES[CNT_W-1:0] - used_total -
+      {{(CNT_W - 4) {1'b0}}, adm_count_last};
 
   wire [ROOM_W-1:0] room_class = (adm_qtype == QTYPE_PCF) ? room_pcf :
       (adm_qtype == QTYPE_RACE) ? room_race : room_other;
@@ -157,9 +162,21 @@ module als_qm (
     end
   end
 
+  // The cells admitted in one cycle are added to their queues in the next,
+  // so no add follows the grant. Each queue keeps its room (limit less
+  // cells) in registers as well, and the check adds the cells still being
+  // added to the frame's, so it stays exact. Two frames need at most 62
+  // cells, so the room is kept as its low six bits and two flags, negative
+  // (after a limit was lowered) and 64 or more.
+  reg [QUEUES-1:0] held_add_q;
+  reg [FRAME_CELLS_W-1:0] held_add_cells;
+  reg [QUEUES-1:0] room_neg;
+  reg [QUEUES-1:0] room_big;
+  reg [FRAME_CELLS_W:0] room_low[0:QUEUES-1];
+
   reg [PORT_MASK_W-1:0] adm_fits;
   reg [PORT_MASK_W-1:0] adm_cand;
-  reg [CELL_COUNT_W:0] adm_sum;
+  reg [FRAME_CELLS_W:0] adm_need;
   reg [QUEUE_W-1:0] adm_queue;
   integer p;
   integer q;
@@ -170,9 +187,10 @@ module als_qm (
   always @(*) begin
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
       adm_queue = {p[PORT_W-1:0], adm_qtype};
-      adm_sum = {1'b0, held_cells[adm_queue]} +
-          {{(CELL_COUNT_W + 1 - FRAME_CELLS_W) {1'b0}}, adm_cells};
-      adm_fits[p] = adm_sum <= {1'b0, qlim[adm_queue*CELL_COUNT_W+:CELL_COUNT_W]};
+      adm_need = {1'b0, adm_cells} +
+          (held_add_q[adm_queue] ? {1'b0, held_add_cells} : {(FRAME_CELLS_W + 1) {1'b0}});
+      adm_fits[p] = !room_neg[adm_queue] &
+          (room_big[adm_queue] | (adm_need <= room_low[adm_queue]));
     end
     adm_cand = adm_mask & adm_fits & {PORT_MASK_W{adm_valid}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
@@ -195,7 +213,8 @@ module als_qm (
   // ---------------------------------------------------------------------
   // Pool accounting
   // ---------------------------------------------------------------------
-  wire [CNT_W-1:0] adm_add = {{(CNT_W - 4) {1'b0}}, adm_count};
+  wire [CNT_W-1:0] adm_add = {{(CNT_W - 4) {1'b0}}, adm_count_last};
+  wire adm_hi_last = (adm_qtype_last == QTYPE_PCF) | (adm_qtype_last == QTYPE_RACE);
   wire [CNT_W-1:0] pop_sub = {{(CNT_W - 1) {1'b0}}, q_pop_valid};
 
   always @(posedge clk or negedge rst_n) begin
@@ -208,22 +227,34 @@ module als_qm (
       room_race      <= {ROOM_W{1'b0}};
       room_other     <= {ROOM_W{1'b0}};
       adm_count_last <= 4'd0;
+      adm_qtype_last <= QTYPE_PCF;
     end else begin
       room_pcf <= clamp_room(pool_free - {2'b00, short_race});
       room_race <= clamp_room(pool_free - {2'b00, short_pcf});
       room_other <= clamp_room(pool_free - {2'b00, short_pcf} - {2'b00, short_race});
       adm_count_last <= adm_count;
+      adm_qtype_last <= adm_qtype;
       used_total <= used_total + adm_add - pop_sub;
-      used_pcf <= used_pcf + ((adm_qtype == QTYPE_PCF) ? adm_add : {CNT_W{1'b0}}) -
+      used_pcf <= used_pcf + ((adm_qtype_last == QTYPE_PCF) ? adm_add : {CNT_W{1'b0}}) -
           ((pop_qtype == QTYPE_PCF) ? pop_sub : {CNT_W{1'b0}});
-      used_race <= used_race + ((adm_qtype == QTYPE_RACE) ? adm_add : {CNT_W{1'b0}}) -
+      used_race <= used_race + ((adm_qtype_last == QTYPE_RACE) ? adm_add : {CNT_W{1'b0}}) -
           ((pop_qtype == QTYPE_RACE) ? pop_sub : {CNT_W{1'b0}});
-      used_other <= used_other + (adm_hi ? {CNT_W{1'b0}} : adm_add) -
+      used_other <= used_other + (adm_hi_last ? {CNT_W{1'b0}} : adm_add) -
           (((pop_qtype == QTYPE_RC) | (pop_qtype == QTYPE_BE)) ? pop_sub : {CNT_W{1'b0}});
     end
   end
 
-  wire [CELL_COUNT_W-1:0] adm_cells_wide = {{(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, adm_cells};
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_add_cells <= {FRAME_CELLS_W{1'b0}};
+    end else begin
+      held_add_cells <= adm_cells;
+    end
+  end
+
+  wire [CELL_COUNT_W-1:0] add_cells_wide = {
+    {(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, held_add_cells
+  };
   wire [CELL_COUNT_W-1:0] pop_cells_wide = {{(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, pop_cells};
   genvar gh;
   generate
@@ -231,12 +262,24 @@ module als_qm (
       localparam [QUEUE_W-1:0] QI = gh;
       wire held_add = adm_grant[QI[QUEUE_W-1:QTYPE_W]] & (adm_qtype == QI[QTYPE_W-1:0]);
       wire held_sub = q_pop_valid & (q_pop_queue == QI);
+      wire [CELL_COUNT_W-1:0] held_next = held_cells[gh] +
+          (held_add_q[gh] ? add_cells_wide : {CELL_COUNT_W{1'b0}}) -
+          (held_sub ? pop_cells_wide : {CELL_COUNT_W{1'b0}});
+      wire [CELL_COUNT_W+1:0] room_next = {2'b00, qlim[gh*CELL_COUNT_W+:CELL_COUNT_W]} -
+          {2'b00, held_next};
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+          held_add_q[gh] <= 1'b0;
           held_cells[gh] <= {CELL_COUNT_W{1'b0}};
-        end else if (held_add | held_sub) begin
-          held_cells[gh] <= held_cells[gh] + (held_add ? adm_cells_wide : {CELL_COUNT_W{1'b0}}) -
-              (held_sub ? pop_cells_wide : {CELL_COUNT_W{1'b0}});
+          room_neg[gh]   <= 1'b0;
+          room_big[gh]   <= 1'b0;
+          room_low[gh]   <= {(FRAME_CELLS_W + 1) {1'b0}};
+        end else begin
+          held_add_q[gh] <= held_add;
+          held_cells[gh] <= held_next;
+          room_neg[gh]   <= room_next[CELL_COUNT_W+1];
+          room_big[gh]   <= |room_next[CELL_COUNT_W:FRAME_CELLS_W+1];
+          room_low[gh]   <= room_next[FRAME_CELLS_W:0];
         end
       end
     end
@@ -285,32 +328,40 @@ module als_qm (
   reg [PORT_MASK_W-1:0] work_direct;
   reg [PORT_MASK_W-1:0] work_append_cand;
   reg [PORT_MASK_W-1:0] work_append;
-  reg [QUEUE_W-1:0] work_append_queue;
+  reg [PORT_MASK_W-1:0] work_listed;
+  reg [PORT_MASK_W-1:0] work_lower;
+  reg [QPOOL_W-1:0] work_tail[0:PORT_MASK_W-1];
+  reg [QPOOL_W-1:0] append_tail;
   reg [QUEUE_W-1:0] wq;
 
+  // The queue state is looked up per port and the appended port is kept
+  // one-hot, so the pick does not go through a 44-way select on its way to
+  // the link RAM.
   always @(*) begin
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
       wq = {p[PORT_W-1:0], work_qtype};
       work_busy[p] = refill_valid & (refill_queue == wq);
-      work_empty[p] = !head_valid[wq] & (list_count[wq] == {(QPOOL_W + 1) {1'b0}}) & !work_busy[p];
+      work_listed[p] = list_count[wq] != {(QPOOL_W + 1) {1'b0}};
+      work_empty[p] = !head_valid[wq] & !work_listed[p] & !work_busy[p];
+      work_tail[p] = list_tail[wq];
     end
     work_direct = work_mask & work_empty;
     work_append_cand = work_mask & ~work_empty & ~work_busy & {PORT_MASK_W{alloc_valid}};
-    work_append = {PORT_MASK_W{1'b0}};
-    work_append_queue = {QUEUE_W{1'b0}};
-    for (p = PORT_MASK_W - 1; p >= 0; p = p - 1) begin
-      if (work_append_cand[p]) begin
-        work_append = {PORT_MASK_W{1'b0}};
-        work_append[p] = 1'b1;
-        work_append_queue = {p[PORT_W-1:0], work_qtype};
-      end
+    work_lower[0] = 1'b0;
+    for (p = 1; p < PORT_MASK_W; p = p + 1) begin
+      work_lower[p] = work_lower[p-1] | work_append_cand[p-1];
+    end
+    work_append = work_append_cand & ~work_lower;
+    append_tail = {QPOOL_W{1'b0}};
+    for (p = 0; p < PORT_MASK_W; p = p + 1) begin
+      append_tail = append_tail | (work_tail[p] & {QPOOL_W{work_append[p]}});
     end
   end
 
   wire append_en = work_append != {PORT_MASK_W{1'b0}};
   wire [PORT_MASK_W-1:0] work_left = work_mask & ~work_direct & ~work_append;
   wire work_done = work_any & (work_left == {PORT_MASK_W{1'b0}});
-  wire append_link = append_en & (list_count[work_append_queue] != {(QPOOL_W + 1) {1'b0}});
+  wire append_link = (work_append & work_listed) != {PORT_MASK_W{1'b0}};
 
   // ---------------------------------------------------------------------
   // Refill of an empty head register from its list
@@ -359,7 +410,7 @@ module als_qm (
       .rd_addr(list_head[refill_start_queue]),
       .rd_data(pool_link_rd),
       .wr_en  (append_link),
-      .wr_addr(list_tail[work_append_queue]),
+      .wr_addr(append_tail),
       .wr_data(alloc_index)
   );
 
@@ -384,8 +435,7 @@ module als_qm (
       refill_valid <= refill_start;
       refill_queue <= refill_start_queue;
       refill_addr <= list_head[refill_start_queue];
-      refill_fix   <= refill_start & append_link &
-          (list_tail[work_append_queue] == list_head[refill_start_queue]);
+      refill_fix <= refill_start & append_link & (append_tail == list_head[refill_start_queue]);
       refill_fix_link <= alloc_index;
     end
   end
@@ -404,7 +454,7 @@ module als_qm (
       wire queue_pop = q_pop_valid & (q_pop_queue == QI);
       wire queue_direct = work_direct[QI[QUEUE_W-1:QTYPE_W]] & (work_qtype == QI[QTYPE_W-1:0]);
       wire queue_refill = refill_valid & (refill_queue == QI);
-      wire queue_append = append_en & (work_append_queue == QI);
+      wire queue_append = work_append[QI[QUEUE_W-1:QTYPE_W]] & (work_qtype == QI[QTYPE_W-1:0]);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -447,11 +497,17 @@ module als_qm (
   // ---------------------------------------------------------------------
   // Command FIFO pointers
   // ---------------------------------------------------------------------
+  // A request is written at the write pointer whether or not a copy is
+  // admitted, so the write enable waits for no grant; only the pointer
+  // moves on a grant. A full FIFO is never written.
+  wire cmd_hi_write = adm_valid & adm_hi & (cmd_hi_count != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+  wire cmd_lo_write = adm_valid & !adm_hi & (cmd_lo_count != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+
   always @(posedge clk) begin
-    if (adm_push & adm_hi) begin
+    if (cmd_hi_write) begin
       cmd_hi[cmd_hi_wr] <= {adm_grant, adm_qtype, adm_entry};
     end
-    if (adm_push & !adm_hi) begin
+    if (cmd_lo_write) begin
       cmd_lo[cmd_lo_wr] <= {adm_grant, adm_qtype, adm_entry};
     end
     if (work_hi & !work_done) begin

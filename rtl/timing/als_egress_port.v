@@ -272,6 +272,7 @@ module als_egress_port #(
   wire                  wf_ne = wf_count != 2'd0;
   wire                  wf_space = ({1'b0, wf_count} + {1'b0, rd_out}) < DEPTH;
   reg                   wf_push_hdr;
+  reg                   wf_write_hdr;
   reg  [BUF_WORD_W-1:0] wf_hdr_word;
   reg                   wf_pop;
 
@@ -322,9 +323,31 @@ module als_egress_port #(
 
   wire picked = pick_tt || pick_q;
 
+  // A pick that may still lose the pop grant already loads the frame
+  // registers and the header slot of the word FIFO, which are unused until
+  // the pick is made, so the grant reaches only the state and pointers.
+  wire pick_try = pick_tt || want_q;
+
+  // The end of a picked frame is written to proj_free one cycle after the
+  // pick, so the pop grant does not reach its enable. The guard pipeline is
+  // held then and reads no proj_free.
+  reg proj_pick;
+  reg [LW-1:0] proj_pick_end;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      proj_pick     <= 1'b0;
+      proj_pick_end <= {LW{1'b0}};
+    end else begin
+      proj_pick     <= picked && !IS_HOST;
+      proj_pick_end <= pick_tt ? g4_tend : g4_end;
+    end
+  end
+
   always @* begin
-    wf_push_hdr = picked;
-    wf_hdr_word = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pk_len, pk_hdr};
+    wf_push_hdr  = picked;
+    wf_write_hdr = pick_try;
+    wf_hdr_word  = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pk_len, pk_hdr};
   end
 
   // reads
@@ -354,7 +377,9 @@ module als_egress_port #(
       rd_out <= rd_out + {1'b0, rd_take} - {1'b0, resp_valid};
 
       // projected wire-free time never lags cluster time
-      if (fd[LW-1] && !picked) begin
+      if (proj_pick) begin
+        proj_free <= proj_pick_end;
+      end else if (fd[LW-1]) begin
         proj_free <= g1_now;
       end
 
@@ -367,17 +392,16 @@ module als_egress_port #(
           if (flush_drop) begin
             rel_valid <= 1'b1;
             rel_data  <= {ONE_REF, tt_he[QE_HEAD_LSB+:CELL_W]};
-          end else if (picked) begin
-            fe_state   <= FE_READ;
+          end else if (pick_try) begin
             fe_head    <= pk_e[QE_HEAD_LSB+:CELL_W];
             fe_cell    <= pk_e[QE_HEAD_LSB+:CELL_W];
             fe_cell_ok <= 1'b1;
             fe_words   <= pk_len[LEN_W-1:5] + {5'd0, |pk_len[4:0]};
             fe_word    <= 6'd0;
             fe_race    <= !pick_tt && cand_q == QTYPE_RACE;
-            hold       <= {HOLD{1'b1}};
-            if (!IS_HOST) begin
-              proj_free <= pick_tt ? g4_tend : g4_end;
+            if (picked) begin
+              fe_state <= FE_READ;
+              hold     <= {HOLD{1'b1}};
             end
           end
         end
@@ -418,10 +442,12 @@ module als_egress_port #(
         wf_hdr[i]  <= 1'b0;
       end
     end else begin
+      if (wf_write_hdr || resp_valid) begin
+        wf_data[wf_wr] <= wf_write_hdr ? wf_hdr_word : resp_data;
+        wf_hdr[wf_wr]  <= wf_write_hdr;
+      end
       if (wf_push_hdr || resp_valid) begin
-        wf_data[wf_wr] <= wf_push_hdr ? wf_hdr_word : resp_data;
-        wf_hdr[wf_wr]  <= wf_push_hdr;
-        wf_wr          <= (DEPTH == 1) ? 1'b0 : ~wf_wr;
+        wf_wr <= (DEPTH == 1) ? 1'b0 : ~wf_wr;
       end
       if (wf_pop) begin
         wf_rd <= (DEPTH == 1) ? 1'b0 : ~wf_rd;

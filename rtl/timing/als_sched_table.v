@@ -135,11 +135,11 @@ module als_sched_table (
   // RAM ports
   wire ram_d_en = sweeping || ram_d_read || tbl_ram_d_go;
   wire ram_d_we = sweeping || (tbl_ram_d_go && tq_is_write);
-  wire [         DA:0] ram_d_a = sweeping ? sweep_addr : ram_d_read ? ram_d_addr :
+  wire [         DA:0] ram_d_a = sweeping ? sweep_addr : visit_busy ? ram_d_addr :
       {tq_bank, tq_index[DA-1:0]};
   wire ram_r_en = (sweeping && !sweep_addr[DA]) || ram_r_read || tbl_ram_r_go;
   wire ram_r_we = sweeping || (tbl_ram_r_go && tq_is_write);
-  wire [         RA:0] ram_r_a = sweeping ? sweep_addr[RA:0] : ram_r_read ? ram_r_addr :
+  wire [         RA:0] ram_r_a = sweeping ? sweep_addr[RA:0] : visit_busy ? ram_r_addr :
       {tq_bank, tq_index[RA-1:0]};
   wire [EW-1:0] ram_wdata = sweeping ? {EW{1'b0}} : tq_wdata;
 

@@ -223,7 +223,7 @@ module als_sched_visit (
   reg [      11:0] v2_delta [0:1];
   reg [      15:0] v2_m16   [0:1];
   reg [    LW-1:0] v2_base  [0:1];
-  reg              v2_bound [0:1];
+  reg [      31:0] v2_offset[0:1];
   reg [    EW-1:0] v2_head  [0:1];
   reg              v2_past  [0:1];
   reg [    LW-1:0] v2_prev;
@@ -271,7 +271,7 @@ module als_sched_visit (
         v2_delta[i]  <= 12'd0;
         v2_m16[i]    <= 16'd0;
         v2_base[i]   <= {LW{1'b0}};
-        v2_bound[i]  <= 1'b0;
+        v2_offset[i] <= 32'd0;
         v2_head[i]   <= {EW{1'b0}};
         v2_past[i]   <= 1'b0;
       end
@@ -292,14 +292,14 @@ module als_sched_visit (
         v2_m16[i]    <= c2_m16[i];
         v2_head[i]   <= v1_head[i];
         v2_past[i]   <= c2_pastd[i][LW-1] || c2_pastd[i] == {LW{1'b0}};
-        v2_bound[i]  <= 1'b0;
+        v2_offset[i] <= c2_offset[i];
         if (c2_delta[i] == 12'd0) begin
           v2_base[i] <= la_start;
         end else if (c2_delta[i] == 12'd1) begin
           v2_base[i] <= la_next;
         end else if (!c2_delta[i][11]) begin
-          v2_base[i]  <= la_next2;
-          v2_bound[i] <= 1'b1;
+          v2_base[i]   <= la_next2;
+          v2_offset[i] <= 32'd0;
         end else begin
           v2_base[i] <= la_prev;
         end
@@ -372,8 +372,7 @@ module als_sched_visit (
         v3_parked[i] <= v2_parked[i];
         v3_hvalid[i] <= v2_hvalid[i];
         v3_behind[i] <= v2_behind[i];
-        v3_launch[i] <= v2_bound[i] ? v2_base[i] :
-            v2_base[i] + {{(LW - 32) {1'b0}}, v2_head[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W]};
+        v3_launch[i] <= v2_base[i] + {{(LW - 32) {1'b0}}, v2_offset[i]};
         v3_cycle[i] <= v2_m16[i] & c3_pmask[i];
         v3_head[i] <= v2_head[i];
         v3_past[i] <= v2_past[i];
@@ -399,12 +398,11 @@ module als_sched_visit (
   reg [   2:0] c4_cc     [0:1];
   reg          c4_bank   [0:1];
   reg [   5:0] c4_d      [0:1];
+  reg [   5:0] c4_d1     [0:1];
   reg [DW-1:0] c4_base   [0:1];
   reg [DW-1:0] c4_count  [0:1];
   reg [DW-1:0] c4_next   [0:1];
   reg          c4_read   [0:1];
-  reg [DW-1:0] c4_raddr  [0:1];
-  reg          c4_rbank  [0:1];
   reg [   4:0] c4_list   [0:1];
 
   always @* begin
@@ -416,27 +414,60 @@ module als_sched_visit (
       c4_cc[i] = (c4_consume[i] || v3_behind[i]) ? v3_cc[i] + 1'b1 : v3_cc[i];
       c4_bank[i] =
           bank_of(c4_cc[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
-      c4_d[i] = (c4_bank[i] ? 6'd2 * NP6 : 6'd0) + ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
-      c4_base[i] = desc_base[c4_d[i]*DW+:DW];
-      c4_count[i] = desc_count[c4_d[i]*DW+:DW];
+      // both banks' descriptors are read, and the bank picks one late
+      c4_d[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
+      c4_d1[i] = 6'd2 * NP6 + c4_d[i];
+      c4_base[i] = c4_bank[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
+      c4_count[i] = c4_bank[i] ? desc_count[c4_d1[i]*DW+:DW] : desc_count[c4_d[i]*DW+:DW];
       c4_read[i] = 1'b0;
-      c4_raddr[i] = c4_next[i];
-      c4_rbank[i] = v3_bank[i];
       if (c4_move[i]) begin
-        c4_read[i]  = c4_count[i] != {DW{1'b0}};
-        c4_raddr[i] = c4_base[i];
-        c4_rbank[i] = c4_bank[i];
+        c4_read[i] = c4_count[i] != {DW{1'b0}};
       end else if (c4_consume[i]) begin
         c4_read[i] = 1'b1;
       end
     end
   end
 
+  // The read address is formed for both outcomes of the take and chosen
+  // last, so sev_ready does not run through the descriptor lookup on its
+  // way to the RAM address.
+  reg [   2:0] c4_cc_take  [0:1];
+  reg [   2:0] c4_cc_wait  [0:1];
+  reg          c4_bank_take[0:1];
+  reg          c4_bank_wait[0:1];
+  reg          c4_move_take[0:1];
+  reg          c4_move_wait[0:1];
+  reg [DW-1:0] c4_base_take[0:1];
+  reg [DW-1:0] c4_base_wait[0:1];
+  reg [  DW:0] c4_addr_take[0:1];
+  reg [  DW:0] c4_addr_wait[0:1];
+  reg [  DW:0] c4_addr     [0:1];
+
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      c4_cc_take[i] = v3_cc[i] + 1'b1;
+      c4_cc_wait[i] = v3_behind[i] ? v3_cc[i] + 1'b1 : v3_cc[i];
+      c4_bank_take[i] =
+          bank_of(c4_cc_take[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
+      c4_bank_wait[i] =
+          bank_of(c4_cc_wait[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
+      c4_base_take[i] = c4_bank_take[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
+      c4_base_wait[i] = c4_bank_wait[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
+      c4_move_take[i] = c4_next[i] == v3_end[i] || v3_parked[i];
+      c4_move_wait[i] = v3_parked[i];
+      c4_addr_take[i] = c4_move_take[i] ? {c4_bank_take[i], c4_base_take[i]} :
+          {v3_bank[i], c4_next[i]};
+      c4_addr_wait[i] = c4_move_wait[i] ? {c4_bank_wait[i], c4_base_wait[i]} :
+          {v3_bank[i], c4_next[i]};
+      c4_addr[i] = c4_consume[i] ? c4_addr_take[i] : c4_addr_wait[i];
+    end
+  end
+
   // The region fits its RAM half, so the top address bits are zero
   assign ram_d_read = c4_read[0];
-  assign ram_d_addr = {c4_rbank[0], c4_raddr[0][SCH_DISPATCH_ADDR_W-1:0]};
+  assign ram_d_addr = {c4_addr[0][DW], c4_addr[0][SCH_DISPATCH_ADDR_W-1:0]};
   assign ram_r_read = c4_read[1];
-  assign ram_r_addr = {c4_rbank[1], c4_raddr[1][SCH_RELEASE_ADDR_W-1:0]};
+  assign ram_r_addr = {c4_addr[1][DW], c4_addr[1][SCH_RELEASE_ADDR_W-1:0]};
 
   // Stage 5: the list that each read belongs to
   reg       v5_read[0:1];

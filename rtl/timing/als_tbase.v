@@ -210,29 +210,50 @@ module als_tbase (
   reg  [    NS_W-1:0] cyc_start;
   reg  [    NS_W-1:0] cyc_next;
   reg                 cyc_pulse;
-  reg  [    NS_W-1:0] clu_s7;
+  reg  [    NS_W-1:0] cyc_sum;
+  reg  [LAUNCH_W-1:0] clu_s7;
+  reg  [        31:0] ofs_lo;
+  reg                 ofs_borrow;
+  reg  [   NS_W-33:0] ofs_clu_hi;
+  reg  [   NS_W-33:0] ofs_start_hi;
   wire [    NS_W-1:0] clu_ns_s6 = clu_s6[TIME_W-1:FRAC_W];
   wire [    NS_W-1:0] cross_diff = clu_ns_s6 - cyc_next;
   wire                cyc_cross = !cross_diff[NS_W-1];
+  wire                cyc_take = cyc_cross && cyc_next != cyc_start;
+  wire [        32:0] start_lo = {1'b0, clu_ns_s6[31:0]} - {1'b0, cyc_start[31:0]};
+  wire [        32:0] next_lo = {1'b0, clu_ns_s6[31:0]} - {1'b0, cyc_next[31:0]};
   wire [    NS_W-1:0] len_ns = {{(NS_W - 32) {1'b0}}, cfg_icycle_len};
 
+  // Outside a crossing the next boundary is reloaded from a registered sum,
+  // so the crossing decision selects sums rather than adder inputs. That sum
+  // is stale in the cycle after a crossing, where the boundary holds.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cyc_num   <= {ICYCLE_W{1'b0}};
-      cyc_start <= {NS_W{1'b0}};
-      cyc_next  <= {NS_W{1'b0}};
-      cyc_pulse <= 1'b0;
-      clu_s7    <= {NS_W{1'b0}};
+      cyc_num      <= {ICYCLE_W{1'b0}};
+      cyc_start    <= {NS_W{1'b0}};
+      cyc_next     <= {NS_W{1'b0}};
+      cyc_pulse    <= 1'b0;
+      cyc_sum      <= {NS_W{1'b0}};
+      clu_s7       <= {LAUNCH_W{1'b0}};
+      ofs_lo       <= 32'd0;
+      ofs_borrow   <= 1'b0;
+      ofs_clu_hi   <= {(NS_W - 32) {1'b0}};
+      ofs_start_hi <= {(NS_W - 32) {1'b0}};
     end else begin
-      clu_s7    <= clu_ns_s6;
-      cyc_pulse <= 1'b0;
-      if (cyc_cross && cyc_next != cyc_start) begin
+      clu_s7       <= clu_ns_s6[LAUNCH_W-1:0];
+      ofs_lo       <= cyc_take ? next_lo[31:0] : start_lo[31:0];
+      ofs_borrow   <= cyc_take ? next_lo[32] : start_lo[32];
+      ofs_clu_hi   <= clu_ns_s6[NS_W-1:32];
+      ofs_start_hi <= cyc_take ? cyc_next[NS_W-1:32] : cyc_start[NS_W-1:32];
+      cyc_pulse    <= 1'b0;
+      cyc_sum      <= cyc_start + len_ns;
+      if (cyc_take) begin
         cyc_num   <= cyc_num + 1'b1;
         cyc_start <= cyc_next;
         cyc_next  <= cyc_next + len_ns;
         cyc_pulse <= 1'b1;
-      end else begin
-        cyc_next <= cyc_start + len_ns;
+      end else if (!cyc_pulse) begin
+        cyc_next <= cyc_sum;
       end
     end
   end
@@ -241,8 +262,11 @@ module als_tbase (
   assign tb_cycle_start = {cyc_start, {FRAC_W{1'b0}}};
   assign tb_cycle_pulse = cyc_pulse;
 
-  // Position inside the cycle, clamped at zero after a backward step
-  wire [NS_W-1:0] ofs_diff = clu_s7 - cyc_start;
+  // Position inside the cycle, clamped at zero after a backward step. The
+  // low half of clu_s7 - cyc_start was taken a cycle early, against the
+  // start that the crossing decision was about to load, and the upper half
+  // is finished here with its borrow.
+  wire [NS_W-33:0] ofs_hi = ofs_clu_hi - ofs_start_hi - {{(NS_W - 33) {1'b0}}, ofs_borrow};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -253,13 +277,13 @@ module als_tbase (
     end else begin
       pos_num   <= cyc_num;
       pos_start <= cyc_start[LAUNCH_W-1:0];
-      pos_now   <= clu_s7[LAUNCH_W-1:0];
-      if (ofs_diff[NS_W-1]) begin
+      pos_now   <= clu_s7;
+      if (ofs_hi[NS_W-33]) begin
         pos_ofs <= 32'd0;
-      end else if (|ofs_diff[NS_W-2:32]) begin
+      end else if (|ofs_hi[NS_W-34:0]) begin
         pos_ofs <= 32'hffff_ffff;
       end else begin
-        pos_ofs <= ofs_diff[31:0];
+        pos_ofs <= ofs_lo;
       end
     end
   end

@@ -156,14 +156,34 @@ module als_timing (
   wire [ALL_PORTS-1:0] prot_valid;
   wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
 
+  // Rate, cycle length and the TT enable are registered on entry, because
+  // they go straight into wide sums in the time base and the schedule
+  // engine, or into the read address of its tables. A change takes effect
+  // one core cycle later than at the port.
+  reg [RATE_W-1:0] cfg_tb_rate_q;
+  reg [31:0] cfg_icycle_len_q;
+  reg cfg_sc_tt_en_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cfg_tb_rate_q    <= {RATE_W{1'b0}};
+      cfg_icycle_len_q <= 32'd0;
+      cfg_sc_tt_en_q   <= 1'b0;
+    end else begin
+      cfg_tb_rate_q    <= cfg_tb_rate;
+      cfg_icycle_len_q <= cfg_icycle_len;
+      cfg_sc_tt_en_q   <= cfg_sc_tt_en;
+    end
+  end
+
   // schedule lead: whole ns of SCHED_LEAD_CYCLES core cycles
-  wire [SCH_LEAD_W-1:0] sch_lead_ns = cfg_tb_rate[RATE_W-1-:SCH_LEAD_W];
+  wire [SCH_LEAD_W-1:0] sch_lead_ns = cfg_tb_rate_q[RATE_W-1-:SCH_LEAD_W];
 
   als_tbase u_tbase (
       .clk               (clk),
       .rst_n             (rst_n),
-      .cfg_tb_rate       (cfg_tb_rate),
-      .cfg_icycle_len    (cfg_icycle_len),
+      .cfg_tb_rate       (cfg_tb_rate_q),
+      .cfg_icycle_len    (cfg_icycle_len_q),
       .cfg_tb_corr_valid (cfg_tb_corr_valid),
       .cfg_tb_corr_offset(cfg_tb_corr_offset),
       .tb_local          (tb_local),
@@ -189,10 +209,10 @@ module als_timing (
       .clk                 (clk),
       .rst_n               (rst_n),
       .lead_ns             (sch_lead_ns),
-      .cfg_icycle_len      (cfg_icycle_len),
+      .cfg_icycle_len      (cfg_icycle_len_q),
       .cfg_cluster_k       (cfg_cluster_k),
       .cfg_sc_switch_req   (cfg_sc_switch_req),
-      .cfg_sc_tt_en        (cfg_sc_tt_en),
+      .cfg_sc_tt_en        (cfg_sc_tt_en_q),
       .pos_num             (pos_num),
       .pos_ofs             (pos_ofs),
       .pos_start           (pos_start),
