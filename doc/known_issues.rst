@@ -50,9 +50,9 @@ Missed or unmeasured figures
    * - Figure
      - Best result
      - Target
-   * - ``als_fwd`` at the core clock (``make synth``)
-     - −86 ps worst setup slack, on the admission decision into the held
-       cell counts of the queue manager (after one closure attempt)
+   * - Core clock margin of ``als_timing`` and ``als_fwd`` (``make synth``)
+     - +14 ps and +24 ps worst setup slack at the slow corner, from
+       synthesis alone (no placement or routing)
      - 2.778 ns, no negative slack
    * - ``als_port_10g`` XGMII transmit clock (``make synth``)
      - +54 ps, a logic depth of 121 in the transmit editor

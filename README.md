@@ -55,7 +55,7 @@ is model-checked. `doc/known_issues.rst` lists everything that is open.
 | Race clone start after the original's last byte | 59.2 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
 | Release delivery error | 0.98 port cycles | 1 port cycle | `make test-top-targets` |
-| Core clock, per unit, slow corner | see `doc/synthesis.rst`; `als_fwd` misses by 86 ps | 2.778 ns | `make synth` |
+| Core clock, worst setup slack of any unit, slow corner, synthesis only | +14 ps (`als_timing`) | 2.778 ns, no negative slack | `make synth` |
 
 ## Use
 
