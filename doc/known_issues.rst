@@ -55,7 +55,7 @@ Missed or unmeasured figures
        synthesis alone (no placement or routing)
      - 2.778 ns, no negative slack
    * - ``als_port_10g`` XGMII transmit clock (``make synth``)
-     - +54 ps, a logic depth of 121 in the transmit editor
+     - +82 ps, a logic depth of 119 in the transmit editor
      - met, but with little margin
    * - CI run time
      - see the last CI run

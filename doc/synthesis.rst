@@ -48,14 +48,10 @@ clock.
 Results
 -------
 
-The figures were measured by ``make synth`` on the RTL of the working
-tree, ahead of the last commit. ``als_fwd`` and ``als_timing`` were still
-being changed: the run took the files as they stood at its start, and
-``build/synth/UNIT/sources.txt`` lists the commit and the blob id of every
-file that a unit read. The rows of ``als_cls``, ``als_bufsys``,
-``als_fwd`` and ``als_timing`` were measured again after their timing
-fixes with ``make synth SYNTH_UNITS=UNIT``, on the working tree as it
-stood then. Cells include the macros, and the area is the Liberty cell area in
+The figures were measured by one run of ``make synth`` over every unit,
+on the RTL of the last commit with timing changes.
+``build/synth/UNIT/sources.txt`` lists the blob id of every file that a
+unit read. Cells include the macros, and the area is the Liberty cell area in
 square micrometres, with the share of the macros in parentheses.
 
 Two slack figures are given. The worst slack per clock comes from the
@@ -73,10 +69,10 @@ unit                cells   flip-flops  area (macros)        worst slack per clo
 ==================  ======  ==========  ===================  ==============================  ============
 ``als_cls``         19,267       4,406  24,186 (21,069)      core 40                         met, 27
 ``als_bufsys``      81,014      21,893  64,483 (51,787)      core 17                         met, 10
-``als_port_1g``     19,009       4,878  2,895 (0)            core 1,366, gmii_rx 3,911,      met, 1,244
-                                                             gmii_tx 3,479
-``als_port_10g``    22,537       5,169  3,365 (0)            core 1,354, xgmii_rx 2,265,     met, 6
-                                                             xgmii_tx 54
+``als_port_1g``     18,991       4,878  2,895 (0)            core 1,347, gmii_rx 3,936,      met, 1,232
+                                                             gmii_tx 3,499
+``als_port_10g``    22,559       5,169  3,371 (0)            core 1,370, xgmii_rx 1,567,     met, 1
+                                                             xgmii_tx 82
 ``als_regs``        70,209      18,485  30,036 (19,630)      core 15                         met, 9
 ``als_host``         1,275         331  182 (0)              core 1,175                      met, 1,282
 ``als_fwd``         36,392       8,402  36,505 (30,821)      core 24                         met, 7
@@ -112,7 +108,7 @@ unit              start                                    end                  
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                            1365.8    17
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                            1365.8    17
 ``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                            1365.8    17
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                              54.5      121
+``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                              81.5      119
 ``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                              76.2      120
 ``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                              84.5      120
 ``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                              94.7      120
