@@ -29,6 +29,13 @@ module als_afifo_checker #(
     input logic             rd_load
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_wr_pair_rst_n = 1'b0;
+  always @(posedge wr_clk) if (!wr_pair_rst_n) armed_wr_pair_rst_n <= 1'b1;
+  logic armed_rd_pair_rst_n = 1'b0;
+  always @(posedge rd_clk) if (!rd_pair_rst_n) armed_rd_pair_rst_n <= 1'b1;
+
   localparam int DEPTH = 1 << ADDR_W;
 
   function automatic logic [1:0] next_phase(input logic [1:0] phase);
@@ -46,18 +53,18 @@ module als_afifo_checker #(
 
   // Write side
   wr_flush_blocks :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n) wr_flush |-> !wr_ready);
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_flush |-> !wr_ready);
   wr_no_overflow :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n)
     wr_phase == 2'b00 |-> wr_used <= DEPTH);
   wr_phase_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n) wr_phase != $past(
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_phase != $past(
       wr_phase
   ) |-> wr_phase == next_phase(
       $past(wr_phase)
   ));
   wr_pointer_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n) wr_bin == $past(
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_bin == $past(
       wr_bin
   ) || wr_bin == $past(
       wr_bin
@@ -65,36 +72,36 @@ module als_afifo_checker #(
       wr_clear
   ));
   wr_clear_isolated :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n) wr_clear |-> peer_isolated(
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_clear |-> peer_isolated(
       wr_peer_phase
   ));
   wr_pointer_held :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n)
     wr_phase != 2'b00 && !wr_clear |=> $stable(
       wr_gray
   ));
   wr_gray_code :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n)
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n)
     wr_gray == (wr_bin ^ (wr_bin >> 1)));
 
   // Read side
   rd_flush_blocks :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n) rd_flush |-> !rd_valid);
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_flush |-> !rd_valid);
   rd_valid_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n)
     rd_valid && !rd_ready |=> (rd_valid && $stable(
       rd_data
   )) || rd_flush);
   rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n) rd_load |-> !rd_mem_empty);
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_load |-> !rd_mem_empty);
   rd_phase_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n) rd_phase != $past(
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_phase != $past(
       rd_phase
   ) |-> rd_phase == next_phase(
       $past(rd_phase)
   ));
   rd_pointer_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n) rd_bin == $past(
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_bin == $past(
       rd_bin
   ) || rd_bin == $past(
       rd_bin
@@ -102,11 +109,11 @@ module als_afifo_checker #(
       rd_clear
   ));
   rd_clear_isolated :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n) rd_clear |-> peer_isolated(
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_clear |-> peer_isolated(
       rd_peer_phase
   ));
   rd_pointer_held :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n)
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n)
     rd_phase != 2'b00 && !rd_clear |=> $stable(
       rd_gray
   ));

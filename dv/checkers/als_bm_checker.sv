@@ -40,6 +40,11 @@ module als_bm_checker (
     input logic [14:0] eg_rel_data
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   localparam int CELLS = 2048;
   localparam int ACC_STEP = 0;
   localparam int ACC_FREE = 2;
@@ -118,58 +123,58 @@ module als_bm_checker (
 
   // Ownership of cells
   a_alloc_free_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) alloc_now |-> !in_use[acc_cell]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) alloc_now |-> !in_use[acc_cell]);
   a_chain_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) !chain_bad);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !chain_bad);
   a_splice_free_cell :
-  assert property (@(posedge clk) disable iff (!rst_n) splice_wr_en |-> !in_use[splice_wr_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) splice_wr_en |-> !in_use[splice_wr_addr]);
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) in_use_count == CELLS - free_cells);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) in_use_count == CELLS - free_cells);
   a_chain_link_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n) link_wr_en |-> in_use[link_wr_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) link_wr_en |-> in_use[link_wr_addr]);
 
   // Grants
   a_one_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0({wr_gnt, rd_gnt}));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $onehot0({wr_gnt, rd_gnt}));
   a_wr_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) (wr_gnt & ~wr_req) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (wr_gnt & ~wr_req) == 0);
   a_rd_gnt_req :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt & ~rd_req) == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (rd_gnt & ~rd_req) == 0);
   a_rd_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) (rd_gnt != 0) |-> ##3 rd_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (rd_gnt != 0) |-> ##3 rd_valid);
 
   // Handshakes
   a_ref_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       ref_valid && !ref_ready |=> ref_valid && $stable(
       ref_data
   ));
   a_rf_rel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       rf_rel_valid && !rf_rel_ready |=> rf_rel_valid && $stable(
       rf_rel_data
   ));
   a_eg_rel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
       eg_rel_data
   ));
 
   for (genvar p = 0; p < 11; p++) begin : g_port
     a_rd_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         rd_req[p] && !rd_gnt[p] |=> rd_req[p] && $stable(
         rd_cell[p*11+:11]
     ) && $stable(
         rd_half[p]
     ));
     a_wr_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         wr_req[p] && !wr_gnt[p] |=> wr_req[p] && $stable(
         wr_addr[p*12+:12]
     ));
     a_acc_hold :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         acc_req[p] && !acc_done[p] |=> acc_req[p] && $stable(
         acc_op[p*2+:2]
     ) && $stable(
@@ -182,7 +187,7 @@ module als_bm_checker (
         acc_tail[p*11+:11]
     ));
     a_done_req :
-    assert property (@(posedge clk) disable iff (!rst_n) acc_done[p] |-> acc_req[p]);
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) acc_done[p] |-> acc_req[p]);
   end
 
 endmodule
@@ -196,10 +201,15 @@ module als_bm_ftab_checker (
     input logic [3:0] rmw_sub
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   a_count_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_busy |-> entry_count >= rmw_sub);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count >= rmw_sub);
   a_release_live_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) rmw_busy |-> entry_count != 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count != 0);
 
 endmodule
 

@@ -19,6 +19,11 @@ module als_cls_checker (
     arb_port
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   `include "als_params.vh"
   `include "als_frame.vh"
   `include "als_if.vh"
@@ -46,7 +51,7 @@ module als_cls_checker (
 
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed_rst_n);
 
   // Request handshake
   a_ready_onehot :

@@ -19,6 +19,11 @@ module als_egress_checker (
     rd_gnt
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   `include "als_params.vh"
   `include "als_frame.vh"
   `include "als_if.vh"
@@ -42,41 +47,41 @@ module als_egress_checker (
   input logic [ALL_PORTS-1:0] rd_gnt;
 
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n) q_pop_valid |-> q_nonempty[q_pop_queue]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) q_pop_valid |-> q_nonempty[q_pop_queue]);
 
   // a port whose transmit side is in reset keeps its queued frames
   a_flush_no_pop :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       q_pop_valid |-> !txq_flush[q_pop_queue[QUEUE_W-1:QTYPE_W]]);
 
   a_ttq_port :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       ttq_valid |-> ttq_data[TTQ_PORT_LSB+:PORT_W] < ALL_PORTS);
 
   a_rel_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
       eg_rel_data
   ));
 
   // egress hands back one reference per frame
   a_rel_count :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       eg_rel_valid |-> eg_rel_data[REL_COUNT_LSB+:REF_COUNT_W] == 1);
 
   genvar p;
   generate
     for (p = 0; p < ALL_PORTS; p++) begin : g_port
       a_txq_hold :
-      assert property (@(posedge clk) disable iff (!rst_n)
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
           txq_valid[p] && !txq_ready[p] && !txq_flush[p] ##1 !txq_flush[p]
           |-> txq_valid[p] && $stable(
           txq_data[p*TXB_W+:TXB_W]
       ));
       a_txq_flush :
-      assert property (@(posedge clk) disable iff (!rst_n) txq_flush[p] |-> !txq_valid[p]);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) txq_flush[p] |-> !txq_valid[p]);
       a_rd_hold :
-      assert property (@(posedge clk) disable iff (!rst_n) rd_req[p] && !rd_gnt[p] |=> rd_req[p]);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rd_req[p] && !rd_gnt[p] |=> rd_req[p]);
     end
   endgenerate
 

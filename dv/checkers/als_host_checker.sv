@@ -17,6 +17,11 @@ module als_host_checker (
     input logic        txq_ready
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   localparam int RXB_HDR_BIT = 67;
   localparam int RXB_EOF_BIT = 68;
 
@@ -40,11 +45,11 @@ module als_host_checker (
     end
   end
 
-  assert property (@(posedge clk) disable iff (!rst_n) !sys_ready |=> !s_axis_tready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !sys_ready |=> !s_axis_tready)
   else $error("s_axis_tready before sys_ready");
 
   // Valid holds with stable data until the transfer
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       m_axis_tvalid && !m_axis_tready |=> m_axis_tvalid && $stable(
       m_axis_tdata
   ) && $stable(
@@ -56,7 +61,7 @@ module als_host_checker (
   ))
   else $error("m_axis beat dropped or changed before tready");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       rxq_valid && !rxq_ready |=> rxq_valid && $stable(
       rxq_data
   ))

@@ -25,6 +25,11 @@ module als_ingress_checker #(
     input logic [30:0] cev_data
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   localparam int CEV_CODES = 22;
 
   // Lookups outstanding for this port
@@ -37,27 +42,27 @@ module als_ingress_checker #(
   end
 
   a_one_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n) lkq_valid |-> outstanding == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lkq_valid |-> outstanding == 0);
   a_no_stray_result :
-  assert property (@(posedge clk) disable iff (!rst_n) lkr_mine |-> outstanding == 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lkr_mine |-> outstanding == 1);
   a_lkq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       lkq_valid && !lkq_ready |=> lkq_valid && $stable(
       lkq_data
   ));
   a_cmq_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       cmq_valid && !cmq_ready |=> cmq_valid && $stable(
       cmq_data
   ));
   a_wr_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_req && !wr_gnt |=> wr_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_req && !wr_gnt |=> wr_req && $stable(
       wr_addr
   ) && $stable(
       wr_data
   ));
   a_acc_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_req && !acc_done |=> acc_req && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) acc_req && !acc_done |=> acc_req && $stable(
       acc_op
   ) && $stable(
       acc_aclass
@@ -65,9 +70,9 @@ module als_ingress_checker #(
       acc_n
   ));
   a_cev_code :
-  assert property (@(posedge clk) disable iff (!rst_n) cev_valid |-> cev_data[4:0] < CEV_CODES);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) cev_valid |-> cev_data[4:0] < CEV_CODES);
   a_commit_cells :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       cmq_valid |-> cmq_data[114:110] != 0 && cmq_data[114:110] <= 24);
 
 endmodule

@@ -8,6 +8,11 @@ module als_mac_rx_checker (
     input logic        wr_flush
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   logic in_frame;
   wire  is_hdr = wr_data[67];
   wire  is_eof = wr_data[68];
@@ -25,11 +30,11 @@ module als_mac_rx_checker (
   end
 
   write_when_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid |-> wr_ready);
   header_outside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && is_hdr |-> !in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && is_hdr |-> !in_frame);
   data_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !is_hdr |-> in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && !is_hdr |-> in_frame);
 
 endmodule
 

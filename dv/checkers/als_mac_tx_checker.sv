@@ -9,6 +9,11 @@ module als_mac_tx_checker #(
     input logic error
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   int gap;
   int length;
 
@@ -26,11 +31,11 @@ module als_mac_tx_checker #(
   end
 
   error_in_frame :
-  assert property (@(posedge clk) disable iff (!rst_n) error |-> active);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) error |-> active);
   frame_bounded :
-  assert property (@(posedge clk) disable iff (!rst_n) length <= 1536 + 8 + 16);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) length <= 1536 + 8 + 16);
   gap_kept :
-  assert property (@(posedge clk) disable iff (!rst_n) active && !$past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) active && !$past(
       active
   ) |-> gap >= (LANES > 1 ? 4 : 12));
 

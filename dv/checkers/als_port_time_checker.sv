@@ -9,8 +9,13 @@ module als_port_time_checker #(
     input logic [63:0] time_local
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   local_forward :
-  assert property (@(posedge clk) disable iff (!rst_n) time_valid && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) time_valid && $past(
       time_valid
   ) |-> time_local != $past(
       time_local

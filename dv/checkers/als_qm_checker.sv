@@ -13,9 +13,14 @@ module als_qm_checker (
     input logic [12:0] sts_pool_free
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n); a_pop_nonempty :
+  default disable iff (!rst_n || !armed_rst_n); a_pop_nonempty :
   assert property (q_pop_valid |-> q_nonempty[q_pop_queue]);
   a_pool_bound :
   assert property (sts_pool_free <= 13'd4096);

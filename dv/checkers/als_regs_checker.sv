@@ -24,6 +24,11 @@ module als_regs_checker (
     input logic         tbl_busy
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   // Nothing accepted or answered in reset
   // Flops take their reset value by the first edge in reset; the counter
   // starts at zero so the first edge of the run is never checked
@@ -47,13 +52,13 @@ module als_regs_checker (
   end
 
   // Responses hold until taken
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       s_axil_bvalid && !s_axil_bready |=> s_axil_bvalid && $stable(
       s_axil_bresp
   ))
   else $error("write response dropped or changed before bready");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       s_axil_rvalid && !s_axil_rready |=> s_axil_rvalid && $stable(
       s_axil_rdata
   ) && $stable(
@@ -62,26 +67,26 @@ module als_regs_checker (
   else $error("read response dropped or changed before rready");
 
   // Address and data are taken together, one write and one read at a time
-  assert property (@(posedge clk) disable iff (!rst_n) s_axil_awready == s_axil_wready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) s_axil_awready == s_axil_wready)
   else $error("awready and wready differ");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       s_axil_awready && s_axil_awvalid |-> s_axil_wvalid && !s_axil_bvalid)
   else $error("write accepted without data or with a response pending");
 
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       s_axil_arready && s_axil_arvalid |-> !s_axil_rvalid)
   else $error("read accepted with a response pending");
 
   // sys_ready never falls outside reset
-  assert property (@(posedge clk) disable iff (!rst_n) sys_ready |=> sys_ready)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) sys_ready |=> sys_ready)
   else $error("sys_ready fell");
 
   // Table request: one-cycle pulse, fields stable while the command runs
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |=> !tbl_req_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_req_valid |=> !tbl_req_valid)
   else $error("tbl_req_valid longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_busy && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_busy && $past(
       tbl_busy
   ) |-> $stable(
       tbl_req_target
@@ -94,7 +99,7 @@ module als_regs_checker (
   ))
   else $error("table request changed while busy");
 
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_req_valid |-> tbl_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_req_valid |-> tbl_busy)
   else $error("table request without a busy command");
 
 endmodule

@@ -29,9 +29,14 @@ module als_rfilt_checker (
     input logic [10:0] race_head
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   default clocking cb @(posedge clk);
   endclocking
-  default disable iff (!rst_n);
+  default disable iff (!rst_n || !armed_rst_n);
 
   // handshakes
   a_ref_stable :

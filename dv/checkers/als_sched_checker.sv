@@ -14,34 +14,39 @@ module als_sched_checker (
     input logic [ 3:0] v3_port
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   a_sev_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       sev_valid && !sev_ready |=> sev_valid && $stable(
       sev_data
   ));
 
   a_sev_port :
-  assert property (@(posedge clk) disable iff (!rst_n) sev_valid |-> sev_data[3:0] < 4'd11);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) sev_valid |-> sev_data[3:0] < 4'd11);
 
   a_issue_free :
-  assert property (@(posedge clk) disable iff (!rst_n) v4_issue |-> !sev_valid || sev_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) v4_issue |-> !sev_valid || sev_ready);
 
   // TT dispatch disabled: due heads pass without events
   a_tt_off_silent :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_sc_tt_en |-> !v4_issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !cfg_sc_tt_en |-> !v4_issue);
 
   a_tbl_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) tbl_done |=> !tbl_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_done |=> !tbl_done);
 
   a_bank_flip :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $changed(
       sc_bank_active
   ) |-> $fell(
       sc_switch_pending
   ));
 
   a_init_stays :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) init_done |=> init_done);
 
   c_switch :
   cover property (@(posedge clk) $fell(sc_switch_pending));

@@ -13,27 +13,32 @@ module als_tbase_checker (
     input logic [63:0] tb_smp_offset_eff
 );
 
+  // Properties hold once a reset has been seen, because some simulators
+  // start registers at random values before the first reset
+  logic armed_rst_n = 1'b0;
+  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+
   // local time never steps back
   a_local_monotonic :
-  assert property (@(posedge clk) disable iff (!rst_n) (tb_local - $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (tb_local - $past(
       tb_local
   )) < 64'h0000_0100_0000_0000);
 
   // published local, offset and cluster time belong to one cycle
   a_cluster_sum :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_cluster == tb_local + tb_offset);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tb_cluster == tb_local + tb_offset);
 
   // one cycle number per pulse
   a_cycle_step :
-  assert property (@(posedge clk) disable iff (!rst_n) tb_cycle_pulse |-> tb_cycle_num == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tb_cycle_pulse |-> tb_cycle_num == $past(
       tb_cycle_num
   ) + 32'd1);
   a_cycle_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) !tb_cycle_pulse |-> $stable(tb_cycle_num));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !tb_cycle_pulse |-> $stable(tb_cycle_num));
 
   // a sample changes only with its toggle
   a_sample_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) !$changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !$changed(
       tb_smp_toggle
   ) |-> $stable(
       tb_smp_local
@@ -45,7 +50,7 @@ module als_tbase_checker (
 
   // the offset changes at most once in any 64 cycles
   a_offset_once :
-  assert property (@(posedge clk) disable iff (!rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $changed(
       tb_offset
   ) |=> $stable(
       tb_offset
