@@ -717,7 +717,9 @@ write. Reset values are hexadecimal.
      - 0
    * - 0x520
      - CLUSTER_NS_LO
-     - 31:0 cluster time ns bits 31:0; the read latches bits 63:32
+     - 31:0 cluster time ns bits 31:0, as presented in the cycle ending
+       at the edge that accepts the read address; the read latches bits
+       63:32
      - RO
      - 0
    * - 0x524

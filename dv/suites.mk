@@ -129,3 +129,9 @@ test-fwd:
 TEST_SUITES += test-top-regs
 test-top-regs:
 	$(TOP_RUN) --module test_top_regs --build $(BUILD)/$(SIM)/top_regs
+
+TEST_SUITES += test-port-sweep
+test-port-sweep:
+	$(RUN) --top tb_port --module test_port_sweep --pythonpath dv/unit/port \
+	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
+	  --build $(BUILD)/$(SIM)/port_sweep

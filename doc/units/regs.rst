@@ -23,6 +23,9 @@ table answers SLVERR, and a read of it returns zero. ``awprot`` and
 The slave handles one write and one read at a time. A write is taken when
 both ``awvalid`` and ``wvalid`` are high, and the response follows two
 cycles after the address. Reads answer two cycles after the address.
+A read takes its value at the clock edge that accepts the read address,
+so a read of CLUSTER_NS_LO returns the cluster time that the time base
+presents in the cycle ending at that edge.
 
 While ``rst_n`` is low no channel is ready and ``bvalid`` and ``rvalid``
 are low, so no transfer is accepted in reset. From the first cycle after

@@ -226,9 +226,12 @@ class AlsEnv:
         hi = await self.read("REG_CLUSTER_NS_HI")
         task.cancel()
         ns = (hi << 32) | lo
-        # Taken as sampled in the cycle after the address handshake, so the
-        # origin is known to one core cycle either way.
-        sample_ps = seen[0] + CORE_PS if seen else get_sim_time("ps")
+        # The register block takes the cluster time at the clock edge that
+        # accepts the read address, so the origin is known to the 1 ns
+        # resolution of the register.
+        if not seen:
+            raise AssertionError("the cluster time read was not seen on the bus")
+        sample_ps = seen[0]
         self.t0_ps = sample_ps - ns * 1000
         self.log.info("time origin %d ps (cluster %d ns read)", self.t0_ps, ns)
 

@@ -10,6 +10,9 @@ RXERR_NONE, RXERR_FCS, RXERR_SYMBOL, RXERR_RUNT, RXERR_GIANT, RXERR_ABORT = rang
 
 MIN_WIRE = 64
 MAX_WIRE = 1536
+MIN_GAP = 12
+# receive stamp step for each XGMII lane before the start character
+XGMII_LANE_NS = 0.8
 
 # transmit header word fields
 TXH_LAUNCH_EN = 1 << 40
@@ -45,6 +48,12 @@ def rx_expect(wire, symbol=False):
     if fcs(wire[:-4]) != wire[-4:]:
         return RXERR_FCS, None
     return RXERR_NONE, bytes(wire[:-4])
+
+
+def xgmii_tx_gap(end_pos):
+    """Transmit gap in bytes after a terminate character at byte position
+    end_pos: the minimum gap rounded up to the next lane-0 start."""
+    return MIN_GAP + (-(end_pos + MIN_GAP)) % 8
 
 
 def tx_beats(stored, header):

@@ -50,12 +50,15 @@ is model-checked. `doc/known_issues.rst` lists everything that is open.
 
 | Target | Measured | Limit | Make target |
 | --- | --- | --- | --- |
-| TT launch error, 1G port under 90% best-effort load | 1.78 ns | 8.0 ns (one port cycle) | `make test-top-targets` |
-| TT launch error, 10G port under 90% best-effort load | 5.63 ns | 6.4 ns (one port cycle) | `make test-top-targets` |
+| TT launch error, 1G port under 90% best-effort load | 2.00 ns | 8.0 ns (one port cycle) | `make test-top-targets` |
+| TT launch error, 10G port under 90% best-effort load | 2.65 ns | 6.4 ns (one port cycle) | `make test-top-targets` |
 | Race clone start after the original's last byte | 59.2 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
-| Release delivery error | 0.98 port cycles | 1 port cycle | `make test-top-targets` |
+| Release delivery error | 0.28 port cycles | 1 port cycle | `make test-top-targets` |
 | Core clock, worst setup slack of any unit, slow corner, synthesis only | +14 ps (`als_timing`) | 2.778 ns, no negative slack | `make synth` |
+
+Launch errors are measured against a time origin read from the cluster
+time register, to its 1 ns resolution.
 
 ## Use
 
