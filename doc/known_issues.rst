@@ -10,9 +10,13 @@ Failing tests
 -------------
 
 No test fails on the design as it stands (last run of ``make test``).
-Top-level tests on Verilator stop at time 0 in the transmit MAC checker,
-before the testbench has driven the resets, so only the simulator runs of
-the top-level suite are in ``make test``.
+On Verilator, the top-level tests with every bound checker stop 6 ns
+into the run at the asynchronous FIFO checker (``wr_pointer_step``),
+before the resets have taken hold, although every checker is armed only
+after it has seen a reset. The cause is not found yet. The same modules
+without the checkers passed on Verilator for ``test_top_basic``,
+``test_top_tt``, ``test_top_corner`` and ``test_top_review``. ``make test``
+runs the top-level suite on the simulator only.
 
 Features not built
 ------------------
@@ -33,8 +37,8 @@ Features not built
      - Not written. The same properties are checked by bound assertions
        in simulation only.
    * - Coverage target (90% of lines and branches)
-     - Not in CI. One Verilator run of ``test_top_basic`` gave 66% of
-       lines.
+     - Not in CI. One Verilator run of ``test_top_basic``, without the
+       bound checkers, gave 66% of lines.
    * - Place and route, hold analysis, equivalence of netlists, synthesis
        of the whole top level
      - Not scripted. ``make synth`` synthesizes each unit alone.
@@ -66,6 +70,11 @@ Weaknesses
 
 Ports and FIFOs:
 
+- The frame-length sweep in ``make test`` sends every length from 64 to
+  1,536 bytes through the 10G port in both directions, but at 1G every
+  length only up to 200 bytes and every fifth length above, because every
+  length at 1G takes about ten minutes. ``make test-port-sweep-full``
+  sends every length at 1G too.
 - The asynchronous FIFO storage is a flop array inside ``als_afifo``
   (1,152 and 2,208 bits), not behind a RAM wrapper, because there is no
   two-clock RAM wrapper.

@@ -135,3 +135,9 @@ test-port-sweep:
 	$(RUN) --top tb_port --module test_port_sweep --pythonpath dv/unit/port \
 	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
 	  --build $(BUILD)/$(SIM)/port_sweep
+
+# Every length at 1G too; about ten minutes, so it is not part of make test
+test-port-sweep-full:
+	$(RUN) --top tb_port --module test_port_sweep --pythonpath dv/unit/port \
+	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
+	  --env ALS_SWEEP_1G_STEP=1 --build $(BUILD)/$(SIM)/port_sweep_full

@@ -1,5 +1,6 @@
 """Port block length sweep: wire lengths from 64 to 1,536 bytes through both MACs at the minimum gap."""
 
+import os
 import random
 import time
 
@@ -24,13 +25,14 @@ ALL_LENGTHS = list(range(pm.MIN_WIRE, pm.MAX_WIRE + 1))
 # does not fit the suite's time. Above 200 bytes the 1G streams take every fifth
 # length, which still reaches every length modulo 8, and the transmit
 # stream is offset by two so the two directions send different lengths.
-G_STEP = 5
+# ALS_SWEEP_1G_STEP=1 (make test-port-sweep-full) sends every length.
+G_STEP = int(os.environ.get("ALS_SWEEP_1G_STEP", "5"))
 G_DENSE_TO = 200
 
 
 def sparse_lengths(offset):
     lengths = list(range(pm.MIN_WIRE, G_DENSE_TO + 1))
-    lengths += list(range(G_DENSE_TO + 1 + offset, pm.MAX_WIRE + 1, G_STEP))
+    lengths += list(range(G_DENSE_TO + 1 + offset % G_STEP, pm.MAX_WIRE + 1, G_STEP))
     if lengths[-1] != pm.MAX_WIRE:
         lengths.append(pm.MAX_WIRE)
     return lengths
