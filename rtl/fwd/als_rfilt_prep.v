@@ -33,16 +33,7 @@ module als_rfilt_prep (
 
   localparam HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
 
-  function [3:0] popcount11;
-    input [PORT_MASK_W-1:0] mask;
-    integer b;
-    begin
-      popcount11 = 4'd0;
-      for (b = 0; b < PORT_MASK_W; b = b + 1) begin
-        popcount11 = popcount11 + {3'd0, mask[b]};
-      end
-    end
-  endfunction
+  `include "als_popcount.vh"
 
   wire [PORT_MASK_W-1:0] c_mask = cmq[CMQ_LKR_LSB+LKR_MASK_LSB+:PORT_MASK_W];
   wire [PORT_MASK_W-1:0] c_race = cmq[CMQ_LKR_LSB+LKR_RACE_MASK_LSB+:PORT_MASK_W];
