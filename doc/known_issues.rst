@@ -74,7 +74,8 @@ Ports and FIFOs:
   1,536 bytes through the 10G port in both directions, but at 1G every
   length only up to 200 bytes and every fifth length above, because every
   length at 1G takes about ten minutes. ``make test-port-sweep-full``
-  sends every length at 1G too.
+  sends every length at 1G too. It passed once in this form (1,473 frames
+  in each 1G direction, no failure) but is not run by CI.
 - The asynchronous FIFO storage is a flop array inside ``als_afifo``
   (1,152 and 2,208 bits), not behind a RAM wrapper, because there is no
   two-clock RAM wrapper.
