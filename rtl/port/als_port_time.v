@@ -154,7 +154,7 @@ module als_port_time #(
       time_cluster   <= local_next + offset_sel;
       // A load after the time base restarted (core reset) steps the copy,
       // so it is flagged invalid for that cycle
-      time_valid     <= locked & ~(err_valid & locked & ~err_small);
+      time_valid     <= locked & ~(err_valid & ~err_small);
     end
   end
 
