@@ -10,10 +10,6 @@ for the testbench and its transaction-level model. Where a unit page under
 ``doc/units`` gives more detail, the two agree, and a difference is a bug
 in one of them.
 
-The synchronization unit is not built yet. Its frames, parameters and
-protocol rules are fixed below, and its registers are the one gap in the
-register map (marked there).
-
 Clocks and resets
 -----------------
 
@@ -156,6 +152,12 @@ last keeps bytes 0 to n-1. The frames carry no FCS.
      - out
      - 10
      - zero
+   * - ``m_axis_tuser[79:16]``
+     - out
+     - 64
+     - receive time of a PCF copy (reason 2), the local time of its
+       first preamble byte at the receive pins as a 48.16 value; zero
+       for every other frame
 
 ``s_axis_tready`` is low in reset, until ``sys_ready``, in the cycle in
 which a header beat is formed and while the host ingress is full. A host
@@ -207,7 +209,9 @@ Frames on the network ports are Ethernet frames of 64 to 1,536 bytes from
 the first destination byte to the end of the FCS. Frames are stored
 without FCS, so a stored frame is 60 to 1,532 bytes, and every length in
 the registers, tables and counters is a stored length unless it says
-otherwise. A longer frame is a giant and a shorter one a runt. Multi-byte
+otherwise. A longer frame is a giant and a shorter one a runt. A frame
+from the host may be shorter than 60 bytes; every transmit MAC pads a
+frame shorter than 60 bytes with zero bytes to 60 before its FCS. Multi-byte
 fields are big-endian on the wire, and the switch writes a fresh FCS on
 every frame it sends. Byte offsets below count from the first destination
 byte.
@@ -352,6 +356,20 @@ and window edges are kept further than the largest step from the
 correction point. The effect of a step on each timed action is given in
 the timing unit page.
 
+The synchronization unit requests its steps in the first quarter of an
+integration cycle, and they take effect at the correction point of that
+same cycle. Steps from the register and from the unit that meet before
+one correction point add up. The time base refuses a request, whichever
+its source, that would make the step to be applied a quarter of an
+integration cycle or more while SC_CTRL.TT_EN is set, or that comes less
+than two core cycles after the previous request. A refused request
+changes nothing, is logged as CORR_REFUSED (port field 0 for the register,
+1 for the synchronization unit) and sets IRQ_STATUS.CORR_REFUSED.
+
+Cluster time runs at TB_RATE plus the rate adjustment of the
+synchronization unit (zero while the unit does not correct the rate).
+The port time copies follow both the offset and the rate.
+
 Timing parameters
 -----------------
 
@@ -404,20 +422,31 @@ Timing parameters
      - 1 to 255 integration cycles, 8 after reset, 0 off
      - SEQ_RESYNC; must exceed the longest flow period in integration
        cycles
-   * - acceptance window
-     - not fixed yet
-     - synchronization unit (not built); twice the maximum transmission
-       delay plus the compression delay, around the scheduled receive
-       point; a PCF whose permanence point falls outside is excluded and
-       counted
-   * - maximum transmission delay
-     - not fixed yet
-     - synchronization unit (not built); the permanence point of a PCF is
-       its receive time plus this delay minus its transparent clock
-   * - permanence
-     - not fixed yet
-     - a PCF is held until its age, transparent clock included, reaches the
-       maximum transmission delay
+   * - maximum transmission delay D
+     - 1 to 2^24 - 1 ns, 10,000 ns after reset
+     - SYNC_MAX_DELAY; the largest time from a PCF's dispatch to its
+       arrival, transparent clock included; a PCF with a larger
+       transparent clock is rejected
+   * - permanence point
+     - receive time plus D minus the transparent clock
+     - a PCF is held until local time reaches it, so its age, transparent
+       clock included, is D when it is used
+   * - acceptance window AW
+     - 0 to 2^24 - 1 ns, 1,000 ns after reset
+     - SYNC_ACCEPT; the whole width, centred on the scheduled receive
+       point ``n*L + D`` of cycle n; an integration frame whose permanence
+       point falls outside is out of schedule, excluded and counted
+   * - compression delay CD
+     - 0 to 65,535 ns, 256 ns after reset
+     - SYNC_COMP_DELAY; from the end of the acceptance window to the
+       dispatch point of a median of zero
+   * - PCF dispatch window
+     - ``n*L - AW/2`` to ``n*L + 2*D + AW + CD``
+     - published to egress while synchronized; protected on ports of
+       SYNC_PORTS in timely-block mode
+   * - parameter limits
+     - ``D + 3*AW/2 + CD < L/4``, ``2*D + AW + CD < L/2``
+     - so that every correction is known before the correction point
 
 Forwarding
 ----------
@@ -429,9 +458,12 @@ The lookup key is the destination MAC and VLAN ID. The rules apply in this
 order.
 
 1. A frame whose EtherType (after the VLAN and redundancy tags) equals
-   PCF_ETYPE is a PCF. It goes to the mask of its hash entry, or to no
-   port on a miss (PCFs are never flooded), and to the host with reason
-   PCF when HOST_CTRL.PCF_TO_HOST is set.
+   PCF_ETYPE is a PCF. It goes to the host with reason PCF when
+   HOST_CTRL.PCF_TO_HOST is set. While the synchronization unit is
+   disabled it also goes to the mask of its hash entry, or to no port on
+   a miss (PCFs are never flooded). While the unit is enabled, a PCF from
+   a network port goes to the unit instead, which relays it (see
+   "Synchronization unit").
 2. A frame addressed to SWITCH_MAC goes to the host only, as best effort
    with reason local.
 3. A hash hit gives the class and mask of the entry. A TT entry with a
@@ -551,12 +583,13 @@ write. Reset values are hexadecimal.
      - 0
    * - 0x008
      - IRQ_STATUS
-     - 0 ELOG, 1 ELOG_OVF, 2 TBL_DONE, 3 CNT_LOST
+     - 0 ELOG, 1 ELOG_OVF, 2 TBL_DONE, 3 CNT_LOST, 4 SYNC_STATE,
+       5 CORR_REFUSED
      - W1C
      - 0
    * - 0x00C
      - IRQ_ENABLE
-     - 3:0 one enable per IRQ_STATUS bit
+     - 5:0 one enable per IRQ_STATUS bit
      - RW
      - 0
    * - 0x010
@@ -778,11 +811,107 @@ write. Reset values are hexadecimal.
      - 31:0 entries lost, saturating
      - RO, WC
      - 0
-   * - 0x800 to 0x8FF
-     - synchronization unit
-     - not built; answers SLVERR
-     - 
-     - 
+   * - 0x800
+     - SYNC_CTRL
+     - 0 EN, 1 CM (compression master), 2 CS_EN (may start a coldstart
+       itself), 3 CORR_EN (correct the switch's own offset), 4 RATE_EN
+       (and rate), 5 RESTART (writing 1 returns to listening, reads 0)
+     - RW
+     - 0
+   * - 0x804
+     - SYNC_ID
+     - 7:0 OWN (sender number of the switch's own frames), 15:8 DOMAIN,
+       23:16 PRIORITY, 31:24 CM (sender number of the compression master,
+       for a switch that is not one)
+     - RW
+     - 10000010
+   * - 0x808
+     - SYNC_PORTS
+     - 9:0 ports towards synchronization masters, where relays and
+       compressed frames go
+     - RW
+     - 0
+   * - 0x80C
+     - SYNC_MEMBERS
+     - 15:0 masters that exist
+     - RW
+     - 0
+   * - 0x810
+     - SYNC_MAX_DELAY
+     - 23:0 D, ns
+     - RW
+     - 2710
+   * - 0x814
+     - SYNC_ACCEPT
+     - 23:0 AW, ns
+     - RW
+     - 3E8
+   * - 0x818
+     - SYNC_COMP_DELAY
+     - 15:0 CD, ns
+     - RW
+     - 100
+   * - 0x81C
+     - SYNC_THRESH
+     - 4:0 INT_MIN (senders to integrate), 12:8 SYNC_MIN (members in
+       schedule to stay synchronized)
+     - RW
+     - 202
+   * - 0x820
+     - SYNC_TIMERS
+     - 7:0 LISTEN, 15:8 TENTATIVE, 23:16 STABLE, in integration cycles
+     - RW
+     - 20302
+   * - 0x824
+     - SYNC_RATE
+     - 5:0 SHIFT of the rate correction
+     - RW
+     - 14
+   * - 0x828, 0x82C
+     - SYNC_DMAC_LO, SYNC_DMAC_HI
+     - destination MAC of the PCFs the switch sends, bits 31:0 and 47:32
+       (47:40 first on the wire)
+     - RW
+     - 1, 300
+   * - 0x830
+     - SYNC_CM_PORTS
+     - 9:0 ports the compression master's frames may arrive on
+     - RW
+     - 3FF
+   * - 0x840 + 4i
+     - SYNC_SENDER_PORTS(i), i = 0 to 15
+     - 9:0 ports the frames of master i may arrive on
+     - RW
+     - 3FF
+   * - 0x880
+     - SYNC_STATUS
+     - 2:0 STATE (0 disabled, 1 listening, 2 coldstart sent, 3 waiting
+       for acknowledge, 4 acknowledged, 5 tentative, 6 stable), 15:8 GOOD
+       (good cycles while tentative), 31:16 MEMBERS (membership of the last
+       compressed frame sent or followed)
+     - RO
+     - 0
+   * - 0x884
+     - SYNC_SEEN
+     - 15:0 masters in schedule, 31:16 masters only out of schedule, in
+       the last cycle checked
+     - RO
+     - 0
+   * - 0x888
+     - SYNC_LAST_CORR
+     - 31:0 last offset step requested by the unit, ns with 8 fraction
+       bits, two's complement
+     - RO
+     - 0
+   * - 0x88C
+     - SYNC_RATE_ADJ
+     - 31:0 rate adjustment in force, 2^-32 ns per core cycle, two's
+       complement
+     - RO
+     - 0
+
+Other addresses from 0x800 to 0x8FF answer SLVERR. A write to a
+synchronization register answers like the other registers.
 
 The register reset values give a 1 ms integration cycle, a rate of
 2.777... ns per core cycle (0x2_C71C71C7 in 8.32 fixed point), every port
@@ -829,6 +958,14 @@ write, so the datapath never sees half an entry.
    * - 4 COUNTER
      - code x 1,024 + index
      - READ (count in bits 47:0, sum in 111:64), WRITE
+   * - 5 SYNC
+     - sender slot 0 to 16 (16 the compression master)
+     - READ the slot's diagnostics: 31:0 deviation of its last permanent
+       integration frame from the scheduled receive point (ns with 8
+       fraction bits, two's complement), 63:32 integration cycle of its
+       last PCF, 67:64 type, 71:68 ingress port, 72 in schedule in the
+       last cycle checked, 73 held for permanence now, 111:96 membership
+       bits 15:0; all zero for a slot that has seen nothing since reset
 
 An operation that a target does not support, or an address out of range,
 ends with ERROR. Operations are READ 0, WRITE 1, INSERT 2, DELETE 3 and
@@ -1002,13 +1139,35 @@ are 32 bits. Counters wrap.
    * - 21
      - FLOW_LATE
      - flow
+   * - 22
+     - RX_DROP
+     - port
+   * - 23
+     - SYNC_REJECT
+     - reject reason 0 to 11
+   * - 24
+     - SYNC_STATE
+     - state entered 1 to 6
+   * - 25
+     - SYNC_CLIQUE
+     - 0 synchronous, 1 asynchronous
+   * - 26
+     - SYNC_WINDOW
+     - sender slot 0 to 16
+   * - 27
+     - SYNC_ACCEPT
+     - sender slot 0 to 16
 
 Error log
 ~~~~~~~~~
 
 The log holds 32 entries of cluster time, code, port and flow. Codes are
-1 WINDOW, 2 POLICED, 3 TT_MISS, 4 LATE_LAUNCH, 5 OVERDUE, 6 FLOW_LATE and 7
-HASH_FULL. An entry that finds the log full is dropped, counted in
+1 WINDOW, 2 POLICED, 3 TT_MISS, 4 LATE_LAUNCH, 5 OVERDUE, 6 FLOW_LATE, 7
+HASH_FULL, 8 PCF_REJECT, 9 SYNC_WINDOW, 10 SYNC_CLIQUE and 11
+CORR_REFUSED. For the synchronization codes the FLOW field holds the
+reject reason in bits 3:0 and the sender slot in bits 8:4 (PCF_REJECT,
+31 for a sender that has no slot), the sender slot (SYNC_WINDOW) or the
+clique kind (SYNC_CLIQUE). An entry that finds the log full is dropped, counted in
 ELOG_OVERFLOW and sets IRQ_STATUS.ELOG_OVF. Every entry written sets
 IRQ_STATUS.ELOG.
 
@@ -1025,6 +1184,11 @@ Errors
    * - FCS error, symbol error, runt, giant, receive FIFO overflow
      - frame dropped
      - RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT by port
+   * - frame dropped whole by the receive MAC (start of frame while its
+       FIFO is full or flushing, or before the port time copy has its
+       first sample)
+     - dropped at its start
+     - RX_DROP by port
    * - frame on a disabled port
      - dropped at its start
      - RX_DISABLED by port
@@ -1073,10 +1237,19 @@ Errors
    * - counter event lost
      - not counted
      - CNT_LOST, IRQ_STATUS.CNT_LOST
-   * - PCF rejected by the filter (type, domain, priority, sender,
-       port, integration cycle, acceptance window)
-     - dropped by the synchronization unit
-     - per reason (synchronization unit not built)
+   * - PCF rejected by the synchronization unit's filter, or its relay
+       copy lost
+     - dropped
+     - SYNC_REJECT by reason, logged PCF_REJECT
+   * - integration frame out of schedule
+     - not used for the median
+     - SYNC_WINDOW by sender, logged SYNC_WINDOW
+   * - clique detected
+     - the unit returns to listening
+     - SYNC_CLIQUE by kind, logged SYNC_CLIQUE
+   * - offset step refused (too large while TT is enabled, or too soon)
+     - nothing changes
+     - logged CORR_REFUSED, IRQ_STATUS.CORR_REFUSED
 
 Resets
 ------
@@ -1095,8 +1268,8 @@ No port accepts a transfer while the logic behind it is in reset.
      - every stored frame, queue, table and counter; the frame being
        received on each port; the frame on the wire of each transmit port
        is cut with an error
-     - nothing; the abort pulses of frames cut by the reset arrive before
-       the counter clear has ended and are not counted
+     - TX_ABORT for each frame cut on the wire, once the counter clear
+       has ended
      - host registers from the first cycle after reset; table commands
        and frames once SYS_STATUS.READY is set (the table sweeps take
        4,096 cycles)
@@ -1107,8 +1280,9 @@ No port accepts a transfer while the logic behind it is in reset.
      - RX_ABORT for a frame the core had begun
      - about 12 cycles of the slower clock after the later reset release
    * - port transmit
-     - the frame on the wire stops with no error marking, and the beats in
-       the transmit FIFO are lost; TT launch requests for the port are
+     - the frame on the wire ends with the interface's error code (GMII
+       ``tx_er``, XGMII error control character), and the beats in the
+       transmit FIFO are lost; TT launch requests for the port are
        dropped; queued frames are held
      - TX_ABORT for a frame egress had picked and for each dropped launch
        request
@@ -1165,6 +1339,324 @@ When requests meet
      - the pop removes the old head, the new entry is kept
    * - a status bit set and cleared (W1C) in the same cycle
      - stays set
+   * - offset steps from TB_CORR and from the synchronization unit before
+       one correction point
+     - added and applied together; each request is checked against the
+       limits with the steps already waiting
+   * - an offset step and a compressed or relayed PCF stored in the buffer
+     - the PCF's transparent clock counts in local time, which is never
+       stepped, so its residence is exact
+   * - a bank switch and a compressed PCF
+     - independent: PCFs use no schedule entry
+   * - two PCFs of one sender before the first's permanence point
+     - the second is rejected as DUPLICATE
+   * - a PCF becomes permanent and the compression point in one cycle
+     - the PCF is taken first when its permanence point is at or before
+       the compression point
+
+Synchronization unit
+--------------------
+
+The switch takes part in the two-step synchronization scheme of the
+reference "Reliable Synchronization for Multi-Hop Networks and its
+Realization in FPGA" (sections "Two-Step Clock Synchronization Service",
+"Single-Hop Synchronization Flow", "Multi-Hop Synchronization Flow" and
+"Four-Step Startup/Restart Service"). Synchronization masters are end
+systems with clocks of their own. They send integration frames at the
+start of every integration cycle. A switch configured as compression
+master (SYNC_CTRL.CM) holds each frame until its permanence point,
+takes the fault-tolerant median of the permanence points that fall in its
+acceptance window, corrects its own clock by it and sends one compressed
+frame to every port facing a master. A switch that is not the compression
+master relays the masters' frames towards it, relays the compressed frame
+back, and corrects its own clock from the compressed frame. Coldstart and
+coldstart acknowledge frames are relayed by every switch to every other
+synchronization port.
+
+The unit is enabled by SYNC_CTRL.EN. While it is disabled, a PCF is a
+frame like any other: it goes to the mask of its hash entry (see "Class
+and masks") with the transparent clock updated, and nothing reaches the
+unit. While it is enabled, a PCF received on a network port never goes
+to its hash entry's mask. It reaches the unit when its commit is good
+(FCS correct, length within limits, cells stored), and the unit alone
+decides what is relayed. A PCF copy to the host (HOST_CTRL.PCF_TO_HOST)
+is made in both cases. A PCF that the host sends directed (``s_axis_tuser``
+bit 11) goes to its mask as it is, so the host can send a diagnostic
+PCF to any port. The unit never sees PCFs from the host.
+
+Every time below is in ns. D is the maximum transmission delay
+(SYNC_MAX_DELAY), AW the acceptance window (SYNC_ACCEPT), CD the
+compression delay (SYNC_COMP_DELAY) and L the integration cycle
+(ICYCLE_LEN). The configuration must keep ``D + AW/2 + CD + AW`` below
+``L/4`` and ``2*D + AW + CD`` below ``L/2``.
+
+Filter
+~~~~~~
+
+A captured PCF is checked in this order, and the first rule that fails
+is its reject reason. A rejected PCF is dropped, counted in SYNC_REJECT
+by reason and logged as PCF_REJECT with its port, reason and sender.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Reason
+     - Name
+     - Rejected when
+   * - 0
+     - LENGTH
+     - the stored length is not 60 bytes or the frame is VLAN-tagged
+   * - 1
+     - TYPE
+     - the type is not 1, 2 or 3
+   * - 2
+     - DOMAIN
+     - the domain differs from SYNC_ID.DOMAIN
+   * - 3
+     - PRIORITY
+     - the priority differs from SYNC_ID.PRIORITY
+   * - 4
+     - SENDER
+     - a sender below 16 whose bit is clear in SYNC_MEMBERS; any other
+       sender unless this switch is not a compression master, the sender
+       is SYNC_ID.CM and the type is integration
+   * - 5
+     - PORT
+     - the ingress port is clear in SYNC_SENDER_PORTS of the master, or in
+       SYNC_CM_PORTS for the compression master
+   * - 6
+     - MEMBERSHIP
+     - from a master, the membership is not exactly the sender's own bit;
+       from the compression master, it is zero or has a bit outside
+       SYNC_MEMBERS
+   * - 7
+     - AGE
+     - the transparent clock is negative or above D
+   * - 8
+     - CYCLE
+     - the unit is tentative or stable, the type is integration and the
+       frame's integration cycle is outdated: ``(n - c) mod 2^32`` is 1
+       to 2^31 for the current cycle n and the frame's cycle c
+   * - 9
+     - DUPLICATE
+     - the sender already has a PCF held for permanence
+   * - 10
+     - RELAY_LATE
+     - (relay copy only) the relay could not start before the frame's
+       permanence point; the frame itself is kept
+   * - 11
+     - RELAY_FULL
+     - (relay copy only) the relay queue was full; the frame itself is
+       kept
+
+A PCF that passes is counted in SYNC_ACCEPT by sender slot (masters 0 to
+15, slot 16 for the compression master).
+
+Permanence
+~~~~~~~~~~
+
+The permanence point of a PCF received at local time R with transparent
+clock TC is ``P = R + D - TC`` in local time. The unit holds the PCF in
+its sender's slot until local time reaches P, and only then does the state
+machine or the compression see it, in the order of their permanence
+points (PCFs that become permanent in one core cycle are taken in slot
+order, one per cycle). The slot is held until then, so a second PCF of the
+same sender in that time is a duplicate. A core reset empties every slot.
+
+Relay
+~~~~~
+
+A PCF that passes the filter is relayed to every port of SYNC_PORTS other
+than its ingress port when it is a coldstart or coldstart acknowledge
+frame, or when this switch is not the compression master and it is an
+integration frame. The relay copy is a new frame built by the unit from
+the PCF's fields and sent through the buffer with the PCF reserves. It
+carries the same integration cycle, membership, priority, domain, type and
+sender, the destination address SYNC_DMAC, the source address SWITCH_MAC,
+and a transparent clock of the received value plus the residence time from
+the receive pins to the transmit pins, so a relayed PCF records its stay
+exactly at port resolution. Relay copies wait in a queue of 32 in arrival
+order. A relay copy that cannot start before the frame's permanence
+point is dropped (RELAY_LATE), so this switch never relays a PCF outside
+its dispatch window. A relay copy that finds the queue full is dropped
+(RELAY_FULL).
+
+Compression and the median
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In integration cycle n, the scheduled receive point of the masters'
+integration frames is ``S = n*L + D`` in cluster time, and the acceptance
+window is ``S - AW/2`` to ``S + AW/2``, both ends included. An integration
+frame from a master whose permanence point P (in cluster time) lies in the
+window and whose integration cycle is n is in schedule, and its deviation
+is ``P - S``. Any other integration frame that becomes permanent while the
+unit is tentative or stable is out of schedule, is counted in SYNC_WINDOW
+by sender and logged as SYNC_WINDOW, and never moves the median. A sender
+that is in schedule counts only as in schedule in that cycle, even when a
+second frame of it is out of schedule.
+
+At the compression point ``S + AW/2`` the compression master takes the
+fault-tolerant median of the k deviations in schedule, sorted as
+``v[0] <= ... <= v[k-1]``. It drops ``f`` values at each end and averages
+the two middle extremes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - f
+     - median
+   * - 1, 2
+     - 0
+     - ``(v[0] + v[k-1]) / 2``
+   * - 3, 4
+     - 1
+     - ``(v[1] + v[k-2]) / 2``
+   * - 5 to 16
+     - 2
+     - ``(v[2] + v[k-3]) / 2``
+
+The division by two is an arithmetic shift of the sum and rounds towards
+minus infinity at 2^-8 ns, the resolution of deviations. With k = 0
+nothing is compressed or sent. Otherwise the switch sends the compressed
+frame at its dispatch point ``S + AW/2 + CD + m`` in cluster time, where
+m is the median. It is an integration frame of cycle n with sender
+SYNC_ID.OWN, the union of the memberships in schedule (plus the switch's
+own bit when SYNC_ID.OWN is below 16), SYNC_ID's domain and priority, and a
+transparent clock that counts from the dispatch point to the frame's
+start on each transmit port. It goes to every port of SYNC_PORTS.
+
+A switch that is not the compression master takes, instead of a median,
+the deviation of the compressed frame from SYNC_ID.CM: its scheduled
+receive point is ``n*L + 2*D + AW/2 + CD``, its window AW wide around
+that, and its membership count is the number of bits set in its
+membership. Its clique checks run at the end of that window.
+
+Clock correction
+~~~~~~~~~~~~~~~~
+
+With SYNC_CTRL.CORR_EN set, the unit steps the cluster offset by minus the
+median (compression master) or minus the deviation of the compressed
+frame (other switches) in every cycle in which it has one. The request is
+made at the compression point, which lies in the first quarter of the
+cycle, and the time base applies it at the correction point of the same
+cycle, half an integration cycle after its start. SYNC_LAST_CORR shows the
+last step.
+
+With SYNC_CTRL.RATE_EN also set, each step c also moves the rate: the
+rate adjustment becomes ``A + ((-m * 2^24) >>> SYNC_RATE.SHIFT)`` in units
+of 2^-32 ns per core cycle, where ``-m`` is the step in units of 2^-8 ns,
+clipped to plus or minus ``TB_RATE >> 12`` (about 244 ppm). The time base
+runs at TB_RATE plus the adjustment. SYNC_RATE_ADJ shows it. A shift near
+``log2(L / 2.78) + 1`` gives a loop gain of about one half. A restart or
+disable clears the adjustment.
+
+Integrating moves the cluster offset so that the permanence point of the
+frame it integrates on (or the median of the frames, for the compression
+master) lands at its scheduled receive point in the frame's integration
+cycle. This step can be large, so TT dispatch should stay disabled until
+the unit is stable. The time base refuses a step of a quarter cycle or more
+while TT is enabled (see "Time").
+
+States
+~~~~~~
+
+The state machine runs one of the states below. Coldstart sent, waiting
+for acknowledge and acknowledged are used only when SYNC_CTRL.CS_EN lets
+the switch start the network itself, as a master would. Timers count
+integration cycles of the switch's own cluster time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - State
+     - What the switch does
+   * - listening
+     - Relays coldstart and acknowledge frames. Integrates when the
+       permanent integration frames of one integration cycle number,
+       whose permanence points lie within AW of the first, reach
+       SYNC_THRESH.INT_MIN senders (compression master) or when one
+       compressed frame has that many membership bits (other switches),
+       and becomes stable. Otherwise a permanent acknowledge frame makes
+       it tentative on the acknowledge's time line. With CS_EN, a
+       permanent coldstart frame makes it acknowledged, and after
+       SYNC_TIMERS.LISTEN cycles without one it sends a coldstart frame
+       of its own and goes to coldstart sent.
+   * - coldstart sent
+     - Sent its coldstart frame in this cycle. Goes to waiting for
+       acknowledge at the next cycle start. A coldstart from another
+       sender makes it acknowledged; integration frames as in listening.
+   * - waiting for acknowledge
+     - An acknowledge on its own time line makes it tentative. A
+       coldstart from another sender makes it acknowledged. At the end of
+       the cycle without either it returns to listening.
+   * - acknowledged
+     - Has taken the time line of the coldstart it acknowledges, drops
+       further coldstart frames, sends an acknowledge frame at the next
+       cycle start and becomes tentative.
+   * - tentative
+     - Compresses (compression master) or follows the compressed frame.
+       A newer coldstart (CS_EN) makes it acknowledged, and an acknowledge
+       on another time line moves it to that time line. At each
+       compression point it runs the clique checks, becomes stable after
+       SYNC_TIMERS.STABLE good cycles in a row (at least SYNC_MIN members
+       in schedule), and returns to listening after SYNC_TIMERS.TENTATIVE
+       cycles without becoming stable.
+   * - stable
+     - Compresses or follows. Drops coldstart and acknowledge frames after
+       relaying them. Runs the clique checks.
+
+An acknowledge frame is "on a time line" when its permanence point lies
+within AW/2 of that time line's scheduled receive point for the frame's
+integration cycle. The clique checks at each compression point use the
+senders in schedule (``in``) and the senders seen only out of schedule
+(``out``) in the cycle. With ``out > in`` the switch has found an
+asynchronous clique, and with ``in < SYNC_MIN`` while stable a synchronous
+clique. Either is counted in SYNC_CLIQUE and logged as SYNC_CLIQUE, and
+the switch returns to listening. A write of SYNC_CTRL.RESTART returns it to
+listening too. Every change of state is counted in SYNC_STATE by the state
+entered and sets IRQ_STATUS.SYNC_STATE.
+
+What the switch sends:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Frames sent by the switch itself
+   * - listening, coldstart sent, waiting for acknowledge
+     - relays; a coldstart frame (type 1, cycle 0, membership as for a
+       compressed frame) when the listen time ends, with CS_EN
+   * - acknowledged
+     - relays; one acknowledge frame (type 2) at the next cycle start
+   * - tentative, stable
+     - relays; the compressed frame of each cycle (compression master)
+
+The frames of the switch itself leave through the buffer like relayed
+ones, with the transparent clock counted from the moment the unit decides
+to send them. They go to every port of SYNC_PORTS.
+
+Dispatch window
+~~~~~~~~~~~~~~~
+
+While the unit is tentative or stable, it publishes the PCF dispatch
+window of each integration cycle n, ``n*L - AW/2`` to ``n*L + 2*D + AW +
+CD`` in cluster time, to egress. On a port of SYNC_PORTS in timely-block
+mode no frame other than a PCF or TT frame starts unless it ends before
+the window opens. In shuffling mode a PCF waits for the frame in
+transmission, and the transparent clock records the wait.
+
+Reset and configuration changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A core reset returns the unit to disabled with every slot, the relay
+queue, the median and the rate adjustment cleared. A PCF being relayed
+when the core reset comes is lost with the rest of the buffer. Clearing
+SYNC_CTRL.EN has the same effect on the unit's state, and setting it
+starts listening. The timing parameters and SYNC_PORTS may change only
+while EN is clear.
 
 Synchronization protocol
 ------------------------

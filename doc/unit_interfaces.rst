@@ -1,7 +1,7 @@
 Unit interfaces
 ===============
 
-The top level instantiates ten port blocks and six core blocks. Their
+The top level instantiates ten port blocks and seven core blocks. Their
 ports are listed below exactly as ``rtl/als_top.v`` connects them, and a
 unit that needs another port asks for a change to this page first. Widths
 come from ``rtl/include/als_params.vh``; packed buses (``*_data``) are laid
@@ -82,7 +82,8 @@ in place of the GMII pins.
    input  [TIME_W-1:0] tb_smp_local, tb_smp_offset, tb_smp_offset_next, tb_smp_offset_eff,
    input  [RATE_W-1:0] tb_smp_rate,
    output tx_late_pulse,                      // launch gate found its time passed
-   output tx_abort_pulse                      // frame cut by a FIFO reset
+   output tx_abort_pulse,                     // frame cut by a FIFO reset
+   output rx_drop_pulse                       // frame dropped whole by the receive MAC
 
 ``rxq_flush`` and ``txq_flush`` are high in the core domain from the
 moment either side's reset reaches the FIFO until both halves are empty
@@ -181,7 +182,18 @@ Commit stage and queues
    output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
    output eev_valid, output [EEV_W-1:0] eev_data,
    output [QPOOL_W:0] sts_pool_free,
-   output init_done
+   output init_done,
+   input  cfg_sync_en,
+   output pcf_cap_valid, output [PCFC_W-1:0] pcf_cap_data,
+   output hpcf_push_valid, output [TIME_W-1:0] hpcf_push_time,
+   input  hpcf_room
+
+``pcf_cap_valid`` is a one-cycle pulse for each PCF from a network port
+that a good commit takes while ``cfg_sync_en`` is high; such a PCF gets
+no copy other than the host's. ``hpcf_push_valid`` is a one-cycle pulse
+for each admitted host copy with reason PCF and carries its receive time.
+A host copy with reason PCF is admitted only while ``hpcf_room`` is high,
+and is otherwise refused and counted like a full queue.
 
 ``ev_done_valid`` is raised in the cycle a schedule event is finished,
 either because its launch request was taken by egress or because it
@@ -227,6 +239,10 @@ Timing and egress
    input  [10:0] txq_flush,
    input  [10:0] cfg_port_shuffle,
    input  pcf_win_valid, input [TIME_W-1:0] pcf_win_start, pcf_win_end,
+   input  [9:0] pcf_win_ports,
+   input  sync_corr_valid, input [TIME_W-1:0] sync_corr_offset,  // signed step
+   input  [RATE_W-1:0] sync_rate_adj,         // signed, added to cfg_tb_rate
+   output tb_corr_refused_valid, output tb_corr_refused_source,  // 0 register, 1 sync
    output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
    output init_done
 
@@ -236,8 +252,11 @@ cycles. ``tb_smp_local`` is local time in the cycle of the toggle. The
 offset in force is ``tb_smp_offset``, and ``tb_smp_offset_next`` takes its
 place when local time reaches ``tb_smp_offset_eff`` (equal offsets when no
 step is pending). Local time is never stepped; cluster time is local time
-plus the offset. The PCF dispatch window inputs are held low until the
-synchronization unit exists.
+plus the offset. The PCF dispatch window (cluster time) comes from the
+synchronization unit and applies to the ports in ``pcf_win_ports`` that
+are in timely-block mode. A step on ``sync_corr_valid`` that comes in the
+first quarter of an integration cycle is applied at that cycle's
+correction point.
 
 Register block and host port
 ----------------------------
@@ -258,17 +277,32 @@ table bus and collects the counter and error streams.
    input  tbl_tim_done, input [1:0] tbl_tim_status, input [TBL_DATA_W-1:0] tbl_tim_rdata,
    input  [CEV_STREAMS-1:0] cev_valid, input [CEV_STREAMS*CEV_W-1:0] cev_data,
    input  [EEV_STREAMS-1:0] eev_valid, input [EEV_STREAMS*EEV_W-1:0] eev_data,
-   input  [9:0] tx_late_pulse, tx_abort_pulse,
+   input  [9:0] tx_late_pulse, tx_abort_pulse, rx_drop_pulse,
+   input  tbl_sync_done, input [1:0] tbl_sync_status, input [TBL_DATA_W-1:0] tbl_sync_rdata,
+   output sync_reg_wr_valid, output [7:0] sync_reg_wr_addr,
+   output [31:0] sync_reg_wr_data, output [3:0] sync_reg_wr_strb,
+   input  sync_reg_wr_error,
+   output sync_reg_rd_valid, output [7:0] sync_reg_rd_addr,
+   input  [31:0] sync_reg_rd_data, input sync_reg_rd_error,
+   input  sync_state_pulse,
+   input  tb_corr_refused_valid, tb_corr_refused_source,
    input  [2:0] init_done,                    // lookup, commit, timing
    // status: sts_free_cells, sts_class_cells, sts_pool_free, tb_cluster_ns,
    //         tb_cycle_num, sc_bank_active, sc_switch_pending
    // configuration: every cfg_* output listed for the other blocks
 
 The counter streams are, in order, the eleven ingress streams, the lookup
-engine, the two commit-stage streams and the eleven egress streams
-(``CEV_STREAMS`` = 25). The error streams are the lookup engine and the
-commit stage (``EEV_STREAMS`` = 2). ``sys_ready`` rises once every
-``init_done`` is high and the counter RAM is clear.
+engine, the two commit-stage streams, the eleven egress streams and the
+two streams of the synchronization unit (``CEV_STREAMS`` = 27). The error
+streams are the lookup engine, the commit stage and the synchronization
+unit (``EEV_STREAMS`` = 3). Addresses 0x800 to 0x8FF go to the
+synchronization unit's registers: a write is a one-cycle
+``sync_reg_wr_valid`` with ``sync_reg_wr_error`` answered in the same
+cycle, and a read is a one-cycle ``sync_reg_rd_valid`` whose data and error
+come in the next cycle. Events on ``tx_abort_pulse`` that come before the
+counter clear has ended are held, one per port, and counted after it.
+``sys_ready`` rises once every ``init_done`` is high and the counter RAM
+is clear.
 
 ``als_host`` bridges the host AXI4-Stream to port 10.
 
@@ -278,4 +312,57 @@ commit stage (``EEV_STREAMS`` = 2). ``sys_ready`` rises once every
    // s_axis_* and m_axis_* as at the top level
    output rxq_valid, input rxq_ready, output [RXB_W-1:0] rxq_data,
    input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
-   input  cfg_pcf_to_host
+   input  cfg_pcf_to_host,
+   input  pcfb_valid, output pcfb_ready, input [RXB_W-1:0] pcfb_data,
+   input  hpcf_push_valid, input [TIME_W-1:0] hpcf_push_time,
+   output hpcf_room
+
+The host ingress stream carries the host's frames and the PCFs that the
+synchronization unit sends (``pcfb_*``, receive FIFO beats with a host
+header beat), taken whole, the unit's first when both wait at a frame
+boundary. ``s_axis_tready`` stays low while a frame of the unit is taken.
+Each ``hpcf_push_valid`` stores a receive time, and each frame of reason
+PCF sent on ``m_axis`` takes the oldest one into ``m_axis_tuser[79:16]``.
+``hpcf_room`` is high while at least four entries are free.
+
+Synchronization unit
+--------------------
+
+``als_sync`` holds the PCF filter, the permanence slots, the relay queue,
+the frame builder, the compression and median, the state machine, the
+correction and rate logic, and its own registers (0x800 to 0x8FF) so that
+its flip-flop count includes them.
+
+.. code-block:: verilog
+
+   input  clk, rst_n, sys_ready,
+   input  pcf_cap_valid, input [PCFC_W-1:0] pcf_cap_data,   // from als_fwd
+   output sync_en,                                          // SYNC_CTRL.EN
+   output pcfb_valid, input pcfb_ready, output [RXB_W-1:0] pcfb_data,  // to als_host
+   input  [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
+   input  [ICYCLE_W-1:0] tb_cycle_num, input tb_cycle_pulse,
+   input  [31:0] cfg_icycle_len, input [RATE_W-1:0] cfg_tb_rate,
+   input  [47:0] cfg_switch_mac, input [15:0] cfg_pcf_etype,
+   output sync_corr_valid, output [TIME_W-1:0] sync_corr_offset,
+   output [RATE_W-1:0] sync_rate_adj,
+   output pcf_win_valid, output [TIME_W-1:0] pcf_win_start, pcf_win_end,
+   output [9:0] pcf_win_ports,
+   input  reg_wr_valid, input [7:0] reg_wr_addr, input [31:0] reg_wr_data,
+   input  [3:0] reg_wr_strb, output reg_wr_error,
+   input  reg_rd_valid, input [7:0] reg_rd_addr,
+   output [31:0] reg_rd_data, output reg_rd_error,
+   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
+   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
+   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
+   output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
+   output eev_valid, output [EEV_W-1:0] eev_data,
+   output state_pulse                                       // IRQ_STATUS.SYNC_STATE
+
+The PCFs of ``pcfb_*`` carry ``HRX_TC_READY`` in their header beat, and
+their transparent clock field holds the received value minus the receive
+time (relays) or minus the local time of the dispatch point (the unit's
+own frames), so that the transmit MAC's add gives the residence time. The
+ingress of port 10 leaves the field of such a frame unchanged. In
+``als_top`` the net names are the port names with the prefix ``sync_``
+where the other side's name differs (``sync_reg_*``, ``tbl_sync_*``,
+``sync_state_pulse``).

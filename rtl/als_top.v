@@ -122,7 +122,7 @@ module als_top (
     output wire        m_axis_tvalid,
     input  wire        m_axis_tready,
     output wire        m_axis_tlast,
-    output wire [15:0] m_axis_tuser,
+    output wire [79:0] m_axis_tuser,
 
     input  wire [15:0] s_axil_awaddr,
     input  wire [ 2:0] s_axil_awprot,

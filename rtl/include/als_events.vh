@@ -23,7 +23,13 @@ localparam CEV_TX_LATE = 5'd18;      // port
 localparam CEV_TX_ABORT = 5'd19;     // port
 localparam CEV_LOOKUP_MISS = 5'd20;  // port
 localparam CEV_FLOW_LATE = 5'd21;    // flow
-localparam CEV_CODES = 22;
+localparam CEV_RX_DROP = 5'd22;      // port
+localparam CEV_SYNC_REJECT = 5'd23;  // reject reason
+localparam CEV_SYNC_STATE = 5'd24;   // state entered
+localparam CEV_SYNC_CLIQUE = 5'd25;  // clique kind
+localparam CEV_SYNC_WINDOW = 5'd26;  // sender slot
+localparam CEV_SYNC_ACCEPT = 5'd27;  // sender slot
+localparam CEV_CODES = 28;
 
 // Error log codes (EEV_CODE)
 localparam EEV_WINDOW = 4'd1;
@@ -33,3 +39,7 @@ localparam EEV_LATE_LAUNCH = 4'd4;
 localparam EEV_OVERDUE = 4'd5;
 localparam EEV_FLOW_LATE = 4'd6;
 localparam EEV_HASH_FULL = 4'd7;
+localparam EEV_PCF_REJECT = 4'd8;
+localparam EEV_SYNC_WINDOW = 4'd9;
+localparam EEV_SYNC_CLIQUE = 4'd10;
+localparam EEV_CORR_REFUSED = 4'd11;

@@ -70,6 +70,10 @@ localparam RXERR_ABORT = 3'd5;
 // Host header beat fields (RXB_HDR set on the host ingress)
 localparam HRX_MASK_LSB = 0;
 localparam HRX_DIRECTED_BIT = 11;
+// Set by the synchronization unit on the PCFs it sends through the host
+// ingress: the transparent clock field already holds minus the reference
+// time, so the ingress leaves it alone
+localparam HRX_TC_READY_BIT = 12;
 
 // Transmit FIFO beat, core to MAC. Each frame is one header beat
 // (TXB_HDR set, data = transmit header word) and its data beats.
@@ -97,3 +101,9 @@ localparam HOST_REASON_TABLE = 2'd0;
 localparam HOST_REASON_LOCAL = 2'd1;
 localparam HOST_REASON_PCF = 2'd2;
 localparam HOST_REASON_DIAG = 2'd3;
+
+// Host output tuser: ingress port, delivery reason, then the receive
+// time (local time) of a PCF copy, zero for other frames
+localparam HTU_PORT_LSB = 0;
+localparam HTU_REASON_LSB = 4;
+localparam HTU_TIME_LSB = 16;

@@ -133,6 +133,7 @@ localparam TBL_FLOW = 3'd1;
 localparam TBL_SEQ = 3'd2;
 localparam TBL_SCHED = 3'd3;
 localparam TBL_COUNTER = 3'd4;
+localparam TBL_SYNC = 3'd5;
 localparam TBL_OP_W = 3;
 localparam TBL_OP_READ = 3'd0;
 localparam TBL_OP_WRITE = 3'd1;
@@ -148,3 +149,18 @@ localparam TBL_ERROR = 2'd3;
 // Time samples, time base to every port time copy; a sample is held
 // stable for at least SAMPLE_HOLD_CYCLES core cycles after its toggle
 localparam SAMPLE_HOLD_CYCLES = 32;
+
+// PCF capture, commit stage to synchronization unit, one cycle wide: a
+// PCF from a network port taken by a good commit, its fields as received
+localparam PCFC_PORT_LSB = 0;
+localparam PCFC_TS_LSB = PCFC_PORT_LSB + PORT_W;
+localparam PCFC_TYPE_LSB = PCFC_TS_LSB + TIME_W;
+localparam PCFC_SENDER_LSB = PCFC_TYPE_LSB + PCF_TYPE_W;
+localparam PCFC_ICYCLE_LSB = PCFC_SENDER_LSB + PCF_SENDER_W;
+localparam PCFC_MEMBERSHIP_LSB = PCFC_ICYCLE_LSB + ICYCLE_W;
+localparam PCFC_PRIORITY_LSB = PCFC_MEMBERSHIP_LSB + PCF_MEMBERSHIP_W;
+localparam PCFC_DOMAIN_LSB = PCFC_PRIORITY_LSB + PCF_PRIORITY_W;
+localparam PCFC_TC_LSB = PCFC_DOMAIN_LSB + PCF_DOMAIN_W;
+localparam PCFC_LEN_LSB = PCFC_TC_LSB + TIME_W;
+localparam PCFC_VLAN_BIT = PCFC_LEN_LSB + LEN_W;
+localparam PCFC_W = PCFC_VLAN_BIT + 1;

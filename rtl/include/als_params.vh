@@ -97,4 +97,4 @@ localparam AXIL_DATA_W = 32;
 localparam HOST_DATA_W = 64;
 localparam HOST_KEEP_W = 8;
 localparam HOST_TUSER_IN_W = 12;
-localparam HOST_TUSER_OUT_W = 16;
+localparam HOST_TUSER_OUT_W = 80;

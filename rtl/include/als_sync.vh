@@ -1,0 +1,115 @@
+// Synchronization unit: states, reject reasons, registers and limits
+// Needs als_params.vh included first.
+
+// Synchronization states, as read in SYNC_STATUS.STATE and counted in
+// SYNC_STATE by the state entered
+localparam SYNC_STATE_W = 3;
+localparam SYNC_DISABLED = 3'd0;
+localparam SYNC_LISTEN = 3'd1;
+localparam SYNC_CS_SENT = 3'd2;
+localparam SYNC_CS_WAIT = 3'd3;
+localparam SYNC_ACKED = 3'd4;
+localparam SYNC_TENTATIVE = 3'd5;
+localparam SYNC_STABLE = 3'd6;
+
+// Sender slots: masters 0 to 15, then the compression master of a
+// switch that is not one itself
+localparam SYNC_SLOTS = SYNC_MASTERS + 1;
+localparam SYNC_SLOT_W = 5;
+localparam SYNC_SLOT_CM = 5'd16;
+
+// Reject reasons, the index of counter SYNC_REJECT and the low bits of
+// the FLOW field of error log entry PCF_REJECT, in the order checked
+localparam SYNC_REASON_W = 4;
+localparam SYNC_REJ_LENGTH = 4'd0;
+localparam SYNC_REJ_TYPE = 4'd1;
+localparam SYNC_REJ_DOMAIN = 4'd2;
+localparam SYNC_REJ_PRIORITY = 4'd3;
+localparam SYNC_REJ_SENDER = 4'd4;
+localparam SYNC_REJ_PORT = 4'd5;
+localparam SYNC_REJ_MEMBERSHIP = 4'd6;
+localparam SYNC_REJ_AGE = 4'd7;
+localparam SYNC_REJ_CYCLE = 4'd8;
+localparam SYNC_REJ_DUPLICATE = 4'd9;
+localparam SYNC_REJ_RELAY_LATE = 4'd10;
+localparam SYNC_REJ_RELAY_FULL = 4'd11;
+localparam SYNC_REASONS = 12;
+
+// Clique kinds, the index of counter SYNC_CLIQUE
+localparam SYNC_CLIQUE_SYNCHRONOUS = 1'b0;
+localparam SYNC_CLIQUE_ASYNCHRONOUS = 1'b1;
+
+// Register offsets inside the block at 0x800 (byte address bits 7:0)
+localparam SYNC_REG_CTRL = 8'h00;
+localparam SYNC_REG_ID = 8'h04;
+localparam SYNC_REG_PORTS = 8'h08;
+localparam SYNC_REG_MEMBERS = 8'h0C;
+localparam SYNC_REG_MAX_DELAY = 8'h10;
+localparam SYNC_REG_ACCEPT = 8'h14;
+localparam SYNC_REG_COMP_DELAY = 8'h18;
+localparam SYNC_REG_THRESH = 8'h1C;
+localparam SYNC_REG_TIMERS = 8'h20;
+localparam SYNC_REG_RATE = 8'h24;
+localparam SYNC_REG_DMAC_LO = 8'h28;
+localparam SYNC_REG_DMAC_HI = 8'h2C;
+localparam SYNC_REG_CM_PORTS = 8'h30;
+localparam SYNC_REG_SENDER_PORTS = 8'h40;  // + 4 * master, 16 registers
+localparam SYNC_REG_STATUS = 8'h80;
+localparam SYNC_REG_SEEN = 8'h84;
+localparam SYNC_REG_LAST_CORR = 8'h88;
+localparam SYNC_REG_RATE_ADJ = 8'h8C;
+
+// SYNC_CTRL bits
+localparam SYNC_CTRL_EN_BIT = 0;
+localparam SYNC_CTRL_CM_BIT = 1;
+localparam SYNC_CTRL_CS_EN_BIT = 2;
+localparam SYNC_CTRL_CORR_EN_BIT = 3;
+localparam SYNC_CTRL_RATE_EN_BIT = 4;
+localparam SYNC_CTRL_RESTART_BIT = 5;
+
+// Field positions
+localparam SYNC_ID_OWN_LSB = 0;
+localparam SYNC_ID_DOMAIN_LSB = 8;
+localparam SYNC_ID_PRIORITY_LSB = 16;
+localparam SYNC_ID_CM_LSB = 24;
+localparam SYNC_THRESH_INT_MIN_LSB = 0;
+localparam SYNC_THRESH_SYNC_MIN_LSB = 8;
+localparam SYNC_THRESH_W = 5;
+localparam SYNC_TIMERS_LISTEN_LSB = 0;
+localparam SYNC_TIMERS_TENTATIVE_LSB = 8;
+localparam SYNC_TIMERS_STABLE_LSB = 16;
+localparam SYNC_TIMER_W = 8;
+localparam SYNC_RATE_SHIFT_W = 6;
+localparam SYNC_STATUS_STATE_LSB = 0;
+localparam SYNC_STATUS_GOOD_LSB = 8;
+localparam SYNC_STATUS_MEMBERS_LSB = 16;
+localparam SYNC_SEEN_IN_LSB = 0;
+localparam SYNC_SEEN_OUT_LSB = 16;
+
+// Widths of the timing parameters, in ns
+localparam SYNC_DELAY_W = 24;
+localparam SYNC_ACCEPT_W = 24;
+localparam SYNC_COMP_DELAY_W = 16;
+
+// Reset values
+localparam SYNC_RST_CTRL = 32'h00000000;
+localparam SYNC_RST_ID = 32'h10000010;
+localparam SYNC_RST_PORTS = 32'h00000000;
+localparam SYNC_RST_MEMBERS = 32'h00000000;
+localparam SYNC_RST_MAX_DELAY = 32'h00002710;
+localparam SYNC_RST_ACCEPT = 32'h000003E8;
+localparam SYNC_RST_COMP_DELAY = 32'h00000100;
+localparam SYNC_RST_THRESH = 32'h00000202;
+localparam SYNC_RST_TIMERS = 32'h00020302;
+localparam SYNC_RST_RATE = 32'h00000014;
+localparam SYNC_RST_DMAC_LO = 32'h00000001;
+localparam SYNC_RST_DMAC_HI = 32'h00000300;
+localparam SYNC_RST_CM_PORTS = 32'h000003FF;
+localparam SYNC_RST_SENDER_PORTS = 32'h000003FF;
+
+// Fault-tolerant median: values dropped at each end by count
+localparam SYNC_DEV_W = 32;  // deviation, ns with 8 fraction bits, signed
+localparam SYNC_DEV_FRAC_W = 8;
+
+// Rate adjustment limit: TB_RATE >> SYNC_RATE_LIMIT_SHIFT (about 244 ppm)
+localparam SYNC_RATE_LIMIT_SHIFT = 12;
