@@ -362,7 +362,9 @@ same cycle. Steps from the register and from the unit that meet before
 one correction point add up. The time base refuses a request, whichever
 its source, that would make the step to be applied a quarter of an
 integration cycle or more while SC_CTRL.TT_EN is set, or that comes less
-than two core cycles after the previous request. A refused request
+than two core cycles after the previous request of the same source. A
+load of the synchronization unit (a new offset with a cycle number) is
+applied at once and refused on the same terms. A refused request
 changes nothing, is logged as CORR_REFUSED (port field 0 for the register,
 1 for the synchronization unit) and sets IRQ_STATUS.CORR_REFUSED.
 
@@ -423,7 +425,7 @@ Timing parameters
      - SEQ_RESYNC; must exceed the longest flow period in integration
        cycles
    * - maximum transmission delay D
-     - 1 to 2^24 - 1 ns, 10,000 ns after reset
+     - 1 to 2^24 - 1 ns, 24,000 ns after reset
      - SYNC_MAX_DELAY; the largest time from a PCF's dispatch to its
        arrival, transparent clock included; a PCF with a larger
        transparent clock is rejected
@@ -445,8 +447,10 @@ Timing parameters
      - published to egress while synchronized; protected on ports of
        SYNC_PORTS in timely-block mode
    * - parameter limits
-     - ``D + 3*AW/2 + CD < L/4``, ``2*D + AW + CD < L/2``
-     - so that every correction is known before the correction point
+     - ``D + 3*AW/2 + CD < L/4`` (compression master), ``2*D + 3*AW/2 +
+       CD < L/4`` (other switches)
+     - so that every correction is requested in the first quarter of
+       its cycle
 
 Forwarding
 ----------
@@ -840,7 +844,7 @@ write. Reset values are hexadecimal.
      - SYNC_MAX_DELAY
      - 23:0 D, ns
      - RW
-     - 2710
+     - 5DC0
    * - 0x814
      - SYNC_ACCEPT
      - 23:0 AW, ns
@@ -1387,8 +1391,20 @@ PCF to any port. The unit never sees PCFs from the host.
 Every time below is in ns. D is the maximum transmission delay
 (SYNC_MAX_DELAY), AW the acceptance window (SYNC_ACCEPT), CD the
 compression delay (SYNC_COMP_DELAY) and L the integration cycle
-(ICYCLE_LEN). The configuration must keep ``D + AW/2 + CD + AW`` below
-``L/4`` and ``2*D + AW + CD`` below ``L/2``.
+(ICYCLE_LEN). AW/2 means ``AW >> 1`` in whole ns. The configuration must
+keep ``D + 3*AW/2 + CD`` below ``L/4`` on a compression master and ``2*D +
+3*AW/2 + CD`` below ``L/4`` on a switch that is not one, so that every
+correction is requested in the first quarter of its cycle.
+
+D must cover the worst wait of a PCF on each hop: the wire time of the
+longest frame that can be in transmission when it is ready (12,336 ns for
+a 1,522-byte frame at 1G in shuffling mode, or the TT frames that a
+schedule places in the dispatch window), the PCFs queued ahead of it (672
+ns each at 1G) and the switch latency. Schedules keep TT launches on
+SYNC_PORTS out of the PCF dispatch window. When synchronization is used,
+RSV_PCF must be at least 11 x QLIM(PCF) + 32 cells, so that PCFs held by
+ports in transmit reset and by a stalled host never take the last cell of
+a compressed frame.
 
 Filter
 ~~~~~~
@@ -1418,9 +1434,11 @@ by reason and logged as PCF_REJECT with its port, reason and sender.
      - the priority differs from SYNC_ID.PRIORITY
    * - 4
      - SENDER
-     - a sender below 16 whose bit is clear in SYNC_MEMBERS; any other
-       sender unless this switch is not a compression master, the sender
-       is SYNC_ID.CM and the type is integration
+     - a sender equal to SYNC_ID.CM on a compression master; otherwise a
+       sender other than SYNC_ID.CM that is 16 or more or whose bit is
+       clear in SYNC_MEMBERS. A sender equal to SYNC_ID.CM (on a switch
+       that is not a compression master) is the compression master for
+       every type, whatever its number, and uses slot 16
    * - 5
      - PORT
      - the ingress port is clear in SYNC_SENDER_PORTS of the master, or in
@@ -1428,8 +1446,8 @@ by reason and logged as PCF_REJECT with its port, reason and sender.
    * - 6
      - MEMBERSHIP
      - from a master, the membership is not exactly the sender's own bit;
-       from the compression master, it is zero or has a bit outside
-       SYNC_MEMBERS
+       from the compression master, an integration frame's membership is
+       zero or has a bit outside SYNC_MEMBERS
    * - 7
      - AGE
      - the transparent clock is negative or above D
@@ -1477,10 +1495,12 @@ sender, the destination address SYNC_DMAC, the source address SWITCH_MAC,
 and a transparent clock of the received value plus the residence time from
 the receive pins to the transmit pins, so a relayed PCF records its stay
 exactly at port resolution. Relay copies wait in a queue of 32 in arrival
-order. A relay copy that cannot start before the frame's permanence
-point is dropped (RELAY_LATE), so this switch never relays a PCF outside
-its dispatch window. A relay copy that finds the queue full is dropped
-(RELAY_FULL).
+order. A relay copy that the unit cannot hand to the buffer before the
+frame's permanence point is dropped (RELAY_LATE), and one that finds the
+queue full is dropped (RELAY_FULL). A relay copy that waits in egress
+past the permanence point is still sent, but its transparent clock then
+exceeds D and every receiver rejects it (AGE), so no PCF takes effect
+outside its dispatch window.
 
 Compression and the median
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1488,15 +1508,19 @@ Compression and the median
 In integration cycle n, the scheduled receive point of the masters'
 integration frames is ``S = n*L + D`` in cluster time, and the acceptance
 window is ``S - AW/2`` to ``S + AW/2``, both ends included. An integration
-frame from a master whose permanence point P (in cluster time) lies in the
-window and whose integration cycle is n is in schedule, and its deviation
-is ``P - S``. Any other integration frame that becomes permanent while the
+frame from a master whose permanence point P (in cluster time, at its full
+resolution) lies in the window and whose integration cycle is n is in
+schedule, and its deviation is ``P - S``, truncated to 2^-8 ns. Any other integration frame that becomes permanent while the
 unit is tentative or stable is out of schedule, is counted in SYNC_WINDOW
 by sender and logged as SYNC_WINDOW, and never moves the median. A sender
 that is in schedule counts only as in schedule in that cycle, even when a
 second frame of it is out of schedule.
 
 At the compression point ``S + AW/2`` the compression master takes the
+fault-tolerant median. The median is taken 24 core cycles after the
+compression point, once every PCF whose permanence point is at or before
+it has been released (one per cycle, 17 slots at most); membership and
+deviation come from P, never from the release cycle. It takes the
 fault-tolerant median of the k deviations in schedule, sorted as
 ``v[0] <= ... <= v[k-1]``. It drops ``f`` values at each end and averages
 the two middle extremes:
@@ -1530,21 +1554,26 @@ start on each transmit port. It goes to every port of SYNC_PORTS.
 A switch that is not the compression master takes, instead of a median,
 the deviation of the compressed frame from SYNC_ID.CM: its scheduled
 receive point is ``n*L + 2*D + AW/2 + CD``, its window AW wide around
-that, and its membership count is the number of bits set in its
-membership. Its clique checks run at the end of that window.
+that. It only relays the masters' frames and never judges, counts or logs
+them. For its clique checks, ``in`` is the number of membership bits of
+the compressed frame in schedule, and ``out`` is 1 when the compression
+master's frame is out of schedule (counted SYNC_WINDOW in slot 16) and 0
+otherwise. Its checks run at the end of that window. A switch that is
+not a compression master must not set CS_EN.
 
 Clock correction
 ~~~~~~~~~~~~~~~~
 
 With SYNC_CTRL.CORR_EN set, the unit steps the cluster offset by minus the
 median (compression master) or minus the deviation of the compressed
-frame (other switches) in every cycle in which it has one. The request is
-made at the compression point, which lies in the first quarter of the
-cycle, and the time base applies it at the correction point of the same
-cycle, half an integration cycle after its start. SYNC_LAST_CORR shows the
-last step.
+frame (other switches) in every tentative or stable cycle in which it has
+one. The request is made at the compression point, which lies in the first
+quarter of the cycle, and the time base applies it at the correction point
+of the same cycle, half an integration cycle after its start.
+SYNC_LAST_CORR shows the last step requested.
 
-With SYNC_CTRL.RATE_EN also set, each step c also moves the rate: the
+With SYNC_CTRL.RATE_EN also set, each such step that the time base takes
+also moves the rate (integration steps and refused steps never do): the
 rate adjustment becomes ``A + ((-m * 2^24) >>> SYNC_RATE.SHIFT)`` in units
 of 2^-32 ns per core cycle, where ``-m`` is the step in units of 2^-8 ns,
 clipped to plus or minus ``TB_RATE >> 12`` (about 244 ppm). The time base
@@ -1552,12 +1581,17 @@ runs at TB_RATE plus the adjustment. SYNC_RATE_ADJ shows it. A shift near
 ``log2(L / 2.78) + 1`` gives a loop gain of about one half. A restart or
 disable clears the adjustment.
 
-Integrating moves the cluster offset so that the permanence point of the
-frame it integrates on (or the median of the frames, for the compression
-master) lands at its scheduled receive point in the frame's integration
-cycle. This step can be large, so TT dispatch should stay disabled until
-the unit is stable. The time base refuses a step of a quarter cycle or more
-while TT is enabled (see "Time").
+Taking a time line (integrating, or following a coldstart or
+acknowledge) loads the time base at once, whatever the phase of the
+switch's own cycle: a new offset such that the permanence point of the
+frame (or the median of the frames, for the compression master) lands at
+its scheduled receive point, together with the frame's integration cycle
+number c and that cycle's start ``c*L``. The unit then runs no
+compression, clique check, timer or frame of its own until it sees the
+time base in cycle c. A load is refused like a step while TT is enabled,
+and a refused load returns the unit to listening. The cycle start
+``c*L`` must stay below 2^48 ns (78 hours at L = 1 ms); masters number
+their cycles from 0 at each coldstart.
 
 States
 ~~~~~~
@@ -1655,8 +1689,17 @@ A core reset returns the unit to disabled with every slot, the relay
 queue, the median and the rate adjustment cleared. A PCF being relayed
 when the core reset comes is lost with the rest of the buffer. Clearing
 SYNC_CTRL.EN has the same effect on the unit's state, and setting it
-starts listening. The timing parameters and SYNC_PORTS may change only
-while EN is clear.
+starts listening. A frame that the unit has begun to hand to the buffer
+is always finished, but after EN is cleared or RESTART is written no
+frame is sent whose dispatch point has not come, and a step already
+armed in the time base is still applied. The timing parameters and
+SYNC_PORTS may change only while EN is clear.
+
+The unit's frames share the host ingress with the host's own frames and
+are taken at a frame boundary. The host must present each frame without
+gaps: a host frame that stops in mid-frame for more than 64 core cycles
+while a frame of the unit waits is cut, dropped and counted RX_ABORT on
+port 10.
 
 Synchronization protocol
 ------------------------

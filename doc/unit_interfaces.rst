@@ -241,6 +241,8 @@ Timing and egress
    input  pcf_win_valid, input [TIME_W-1:0] pcf_win_start, pcf_win_end,
    input  [9:0] pcf_win_ports,
    input  sync_corr_valid, input [TIME_W-1:0] sync_corr_offset,  // signed step
+   input  sync_load_valid, input [TIME_W-1:0] sync_load_offset,  // new offset
+   input  [ICYCLE_W-1:0] sync_load_cycle, input [TIME_W-1:0] sync_load_start,
    input  [RATE_W-1:0] sync_rate_adj,         // signed, added to cfg_tb_rate
    output tb_corr_refused_valid, output tb_corr_refused_source,  // 0 register, 1 sync
    output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
@@ -256,7 +258,10 @@ plus the offset. The PCF dispatch window (cluster time) comes from the
 synchronization unit and applies to the ports in ``pcf_win_ports`` that
 are in timely-block mode. A step on ``sync_corr_valid`` that comes in the
 first quarter of an integration cycle is applied at that cycle's
-correction point.
+correction point. A pulse on ``sync_load_valid`` replaces the offset, the
+cycle number and the cycle start at once (within a few cycles), unless TT
+is enabled, in which case it is refused with source 1. The spacing rule of
+two core cycles holds per source.
 
 Register block and host port
 ----------------------------
@@ -344,6 +349,9 @@ its flip-flop count includes them.
    input  [31:0] cfg_icycle_len, input [RATE_W-1:0] cfg_tb_rate,
    input  [47:0] cfg_switch_mac, input [15:0] cfg_pcf_etype,
    output sync_corr_valid, output [TIME_W-1:0] sync_corr_offset,
+   output sync_load_valid, output [TIME_W-1:0] sync_load_offset,
+   output [ICYCLE_W-1:0] sync_load_cycle, output [TIME_W-1:0] sync_load_start,
+   input  tb_corr_refused_valid, tb_corr_refused_source,
    output [RATE_W-1:0] sync_rate_adj,
    output pcf_win_valid, output [TIME_W-1:0] pcf_win_start, pcf_win_end,
    output [9:0] pcf_win_ports,

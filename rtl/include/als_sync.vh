@@ -96,7 +96,7 @@ localparam SYNC_RST_CTRL = 32'h00000000;
 localparam SYNC_RST_ID = 32'h10000010;
 localparam SYNC_RST_PORTS = 32'h00000000;
 localparam SYNC_RST_MEMBERS = 32'h00000000;
-localparam SYNC_RST_MAX_DELAY = 32'h00002710;
+localparam SYNC_RST_MAX_DELAY = 32'h00005DC0;
 localparam SYNC_RST_ACCEPT = 32'h000003E8;
 localparam SYNC_RST_COMP_DELAY = 32'h00000100;
 localparam SYNC_RST_THRESH = 32'h00000202;
@@ -113,3 +113,44 @@ localparam SYNC_DEV_FRAC_W = 8;
 
 // Rate adjustment limit: TB_RATE >> SYNC_RATE_LIMIT_SHIFT (about 244 ppm)
 localparam SYNC_RATE_LIMIT_SHIFT = 12;
+
+// Frame side. A slot's permanence point is compared in flops as a key of
+// whole ns, rounded up and taken modulo 2^SYNC_KEY_W. Held points lie
+// within 2^(SYNC_KEY_W-1) ns of local time, because D is below 2^24 ns.
+localparam SYNC_KEY_W = 25;
+// Slot RAM: row slot holds the PCF, row SYNC_DEV_ROW + slot its deviation.
+// The RAM is deeper than the slots need so that it maps to macros.
+localparam SYNC_RAM_DEPTH = 64;
+localparam SYNC_RAM_ADDR_W = 6;
+localparam SYNC_DEV_ROW = 32;
+localparam SYNC_ROW_POINT_LSB = 0;
+localparam SYNC_ROW_ICYCLE_LSB = SYNC_ROW_POINT_LSB + TIME_W;
+localparam SYNC_ROW_MEMBERSHIP_LSB = SYNC_ROW_ICYCLE_LSB + ICYCLE_W;
+localparam SYNC_ROW_TYPE_LSB = SYNC_ROW_MEMBERSHIP_LSB + 16;
+localparam SYNC_ROW_TYPE_W = 2;
+localparam SYNC_ROW_PORT_LSB = SYNC_ROW_TYPE_LSB + SYNC_ROW_TYPE_W;
+localparam SYNC_ROW_W = SYNC_ROW_PORT_LSB + PORT_W;
+// Relay queue of slot numbers in arrival order
+localparam SYNC_RELAY_DEPTH = 32;
+localparam SYNC_RELAY_PTR_W = 5;
+// Longest wait, in core cycles, from local time reaching a permanence point
+// to perm_valid at the control side: two cycles to find it due, up to
+// sixteen behind PCFs that fell due with it, one for the RAM read
+localparam SYNC_PERM_LAG_CYCLES = 19;
+// Frame builder: a host header beat and eight data beats
+localparam SYNC_FRAME_BEATS = 9;
+
+// Control side: time relative to the line reference, signed, 34 ns bits
+// and 16 fraction bits
+localparam SYNC_REL_W = 50;
+localparam SYNC_REL_NS_W = SYNC_REL_W - FRAC_W;
+// Configured times kept in half ns, signed
+localparam SYNC_HALF_W = 28;
+// Core cycles from the end of an acceptance window to its close, so that
+// every PCF whose permanence point lies in the window has been delivered
+localparam SYNC_CLOSE_MARGIN = 24;
+// Core cycles after a change of the line reference until the relative
+// time is valid again
+localparam SYNC_HOLD_CYCLES = 3;
+// Cycle starts to wait for a requested line step to show in the offset
+localparam SYNC_LINE_WAIT_CYCLES = 3;
