@@ -1781,6 +1781,16 @@ Decisions made with the model:
 * The switch must never relay a PCF outside its dispatch window. The
   model shows that a switch that shifts frames in time can keep one
   master stable in a clique of its own for ever.
+* A coldstart and an acknowledge that become permanent in our switch in
+  one cycle end in acknowledged on the coldstart's time line in either
+  order, because the acknowledge first makes it tentative and the newer
+  coldstart then makes it acknowledged.
+* In waiting for acknowledge, integration frames are handled as in
+  listening, as they are in coldstart sent.
+* When both time lines of a cycle lie within one permanence time, the
+  duplicate rule keeps only the first copy of a sender. The rule that a
+  sender seen on both counts for the receiver's own time line applies
+  when they lie further apart.
 
 Protocol models
 ---------------
@@ -1797,8 +1807,8 @@ Two Murphi models in ``model/`` are checked with rumur by ``make model``
      - Time
    * - ``sync.m``
      - no error found
-     - 28,676
-     - 86 to 113 s
+     - 31,937
+     - 24 to 186 s
    * - ``commit.m``
      - no error found
      - 5,828,799
@@ -1807,14 +1817,51 @@ Two Murphi models in ``model/`` are checked with rumur by ``make model``
 ``sync.m`` has four masters, our switch and a faulty switch. One step is
 one integration cycle. The faulty switch may stay silent or relay every
 frame to any subset of the masters. Coldstart frames open one of two time
-lines. The model checks that a stable system never restarts, that a
-clique of correct nodes is resolved within three integration cycles (a
-bound of two fails), and that every state can reach stable
-synchronization of all correct nodes. It leaves out real clock values,
-the median, permanence times, more than two time lines, a faulty switch
-that drops single frames, and a faulty master. Its constant
-``TIMING_FAULTS`` lets the faulty switch also shift frames by one phase;
-that variant breaks the clique bound, as stated above.
+lines. With ``SW_CS_EN`` (set in the checked model) our switch runs the
+states coldstart sent, waiting for acknowledge and acknowledged as in the
+state table, and sends its own coldstart and acknowledge frames to every
+master. Every receiver takes one PCF per sender per permanence time. In
+each cycle the model may place the two time lines within one permanence
+time, and then a master takes only the copy on the earlier time line.
+Our switch relays coldstart and acknowledge frames only before their
+permanence point, so always on the time line they came on.
+
+The model checks that a stable system never restarts, that a clique of
+correct nodes is resolved within three integration cycles (a bound of two
+fails), and that every state can reach stable synchronization of all
+correct nodes. It leaves out real clock values, the median, the order of
+frames inside one cycle, the time a step takes to reach the time base,
+more than two time lines, a faulty switch that drops single frames, a
+faulty master, and a line of two switches (a relay switch between masters
+and the compression master). Its constants give variants that are not
+part of ``make model``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant changed
+     - Result
+     - States
+     - Time
+   * - ``SW_CS_EN`` = 0
+     - no error found
+     - 28,676
+     - 18 s
+   * - ``TIMING_FAULTS`` = 1 (the faulty switch shifts frames by one phase)
+     - the clique bound fails
+     - 13,443 when stopped
+     - 8 s
+   * - ``LATE_RELAY`` = 1 (our switch may relay after the permanence point)
+     - no error found
+     - 35,831
+     - 493 s
+
+Late coldstart and acknowledge relays of a correct compression master
+therefore break none of the model's properties. The rule that the switch
+never relays a PCF after its permanence point rests on the timing-fault
+trace, where integration frames moved to another time line keep a master
+in a clique of its own, and on relay switches, which the model leaves
+out.
 
 ``commit.m`` has one TT flow with a period of one integration cycle and a
 dispatch lag of one period, 3-bit sequence numbers with a window of 2,

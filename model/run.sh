@@ -2,7 +2,10 @@
 # Build and check the protocol models; usage: model/run.sh [build-dir]
 set -u
 here=$(cd "$(dirname "$0")" && pwd)
-build=${1:-build/model}
+# make passes BUILD from its command line in the environment
+default=build/model
+if [ -n "${BUILD:-}" ]; then default="$BUILD/model"; fi
+build=${1:-$default}
 mkdir -p "$build" || exit 1
 status=0
 

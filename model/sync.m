@@ -6,7 +6,9 @@
 -- nodes that are synchronized in different phases form two cliques. A
 -- coldstart frame opens either time line. Switch 0 is ours and correct.
 -- Switch 1 fails by omission, possibly inconsistent; with TIMING_FAULTS = 1
--- it may also deliver every frame one phase off.
+-- it may also deliver every frame one phase off. With SW_CS_EN our switch
+-- may start the network itself and is then a sender of coldstart and
+-- acknowledge frames.
 
 const
   MASTERS : 4;
@@ -17,9 +19,12 @@ const
   STABLE_AFTER : 2;   -- good cycles in tentative before stable
   CLIQUE_BOUND : 3;   -- cycles a clique may last before it is resolved
   TIMING_FAULTS : 0;
+  SW_CS_EN : 1;       -- SYNC_CTRL.CS_EN of our switch
+  LATE_RELAY : 0;     -- 1 lets our switch relay after the permanence point
 
 type
   master_t : 0..MASTERS-1;
+  sender_t : 0..MASTERS;         -- MASTERS is our switch
   phase_t : 0..1;
   mask_t : 0..15;
   count_t : 0..MASTERS;
@@ -34,7 +39,7 @@ type
     good : good_t;
   end;
   -- frames seen by one receiver in one cycle, by kind, sender and phase
-  inbox_t : array [kind_t] of array [master_t] of array [phase_t] of boolean;
+  inbox_t : array [kind_t] of array [sender_t] of array [phase_t] of boolean;
 
 var
   master : array [master_t] of node_t;
@@ -109,9 +114,32 @@ begin
   undefine n.good;
 end;
 
+-- One PCF per sender per permanence time. When both time lines of a cycle
+-- lie within one permanence time, the copy on the earlier one (phase 0)
+-- holds the sender's slot and a later copy is a duplicate.
+procedure take_once(var b : inbox_t);
+begin
+  for s : sender_t do
+    if b[CS][s][0] | b[CA][s][0] | b[INT][s][0] then
+      for k : kind_t do
+        b[k][s][1] := false;
+      endfor;
+    endif;
+  endfor;
+end;
+
+procedure go_acked(var n : node_t; p : phase_t);
+begin
+  n.st := ACKED;
+  n.phase := p;
+  undefine n.timer;
+  undefine n.good;
+end;
+
 -- Senders of integration frames seen in phase p. A sender seen in both
--- phases reached us once in time and once shifted by the faulty switch,
--- so it counts for the receiver's own phase and never as out of schedule.
+-- phases reached us once in time and once shifted, on time lines further
+-- apart than the permanence time, so it counts for the receiver's own
+-- phase and never as out of schedule.
 function members(var b : inbox_t; p : phase_t) : count_t;
 var c : count_t;
 begin
@@ -134,10 +162,18 @@ end;
 
 function seen(var b : inbox_t; k : kind_t; p : phase_t) : boolean;
 begin
-  for s : master_t do
+  for s : sender_t do
     if b[k][s][p] then return true; endif;
   endfor;
   return false;
+end;
+
+-- Phase of the coldstart frames of one cycle. They share its time line,
+-- except a shifted copy, and the earlier (shifted) one wins.
+function cs_phase_of(var b : inbox_t) : phase_t;
+begin
+  if seen(b, CS, 1) then return 1; endif;
+  return 0;
 end;
 
 -- Integration: take the phase that alone has enough members
@@ -208,11 +244,7 @@ begin
       cover "master integrates" true;
       go_stable(master[i], p);
     elsif seen(b, CS, 0) | seen(b, CS, 1) then
-      -- the coldstart frames of one cycle share its time line, except a
-      -- shifted copy, and the earlier (shifted) one wins
-      master[i].st := ACKED;
-      if seen(b, CS, 1) then master[i].phase := 1; else master[i].phase := 0; endif;
-      undefine master[i].timer;
+      go_acked(master[i], cs_phase_of(b));
     elsif master[i].st = CS_SEND then
       master[i].st := CS_WAIT;
     elsif master[i].st = CS_WAIT then
@@ -233,10 +265,7 @@ begin
     -- A newer coldstart wins over a tentative time line. Without this,
     -- restarts that fall in different cycles stay staggered for ever.
     if seen(b, CS, 0) | seen(b, CS, 1) then
-      master[i].st := ACKED;
-      if seen(b, CS, 1) then master[i].phase := 1; else master[i].phase := 0; endif;
-      undefine master[i].timer;
-      undefine master[i].good;
+      go_acked(master[i], cs_phase_of(b));
     else
       sync_check(master[i], b);
     endif;
@@ -265,31 +294,58 @@ begin
   endif;
 end;
 
--- Our switch: state update from the frames of the masters
+-- Our switch: state update from the frames that became permanent in it.
+-- A coldstart and an acknowledge in one cycle end in acknowledged on the
+-- coldstart's time line in either order, so the coldstart is taken first.
 procedure switch_step(var b : inbox_t);
 var p : 0..2;
 begin
   switch sw.st
   case OFF:
-  case LISTEN:
+  case LISTEN, CS_SEND, CS_WAIT:
     p := integrate_phase(b);
     if p != 2 then
+      cover "switch integrates" true;
       go_stable(sw, p);
+    elsif SW_CS_EN = 1 & (seen(b, CS, 0) | seen(b, CS, 1)) then
+      cover "switch acknowledges" sw.st != LISTEN;
+      go_acked(sw, cs_phase_of(b));
+    elsif sw.st = CS_SEND then
+      sw.st := CS_WAIT;
+    elsif sw.st = CS_WAIT then
+      if seen(b, CA, sw.phase) then
+        cover "switch tentative on its own coldstart" true;
+        go_tentative(sw, sw.phase);
+      else
+        go_listen(sw);
+      endif;
     else
       ca_phase(b, p);
-      if p != 2 then go_tentative(sw, p); endif;
+      if p != 2 then
+        go_tentative(sw, p);
+      elsif SW_CS_EN = 1 then
+        if sw.timer = 1 then
+          sw.st := CS_SEND;
+          undefine sw.timer;
+        else
+          sw.timer := sw.timer - 1;
+        endif;
+      endif;
     endif;
+  case ACKED:
+    -- its acknowledge went out at the start of this cycle
+    go_tentative(sw, sw.phase);
   case TENTATIVE:
     ca_phase(b, p);
-    if p != 2 & p != sw.phase then
+    if SW_CS_EN = 1 & (seen(b, CS, 0) | seen(b, CS, 1)) then
+      go_acked(sw, cs_phase_of(b));
+    elsif p != 2 & p != sw.phase then
       go_tentative(sw, p);
     else
       sync_check(sw, b);
     endif;
   case STABLE:
     sync_check(sw, b);
-  else
-    error "switch in a master state";
   endswitch;
 end;
 
@@ -328,28 +384,38 @@ end;
 -- Faulty switch: mode 0 silent, 1 relays every frame to dst, 2 relays
 -- every frame to dst one phase off. A coldstart frame sent in this cycle
 -- opens time line cs_phase; before any node is synchronized the two time
--- lines are alike, so only phase 0 is tried.
-ruleset mode : 0..2; dst : mask_t; cs_phase : phase_t do
+-- lines are alike, so only phase 0 is tried. With near, the two time lines
+-- of the cycle lie within one permanence time, so a master takes only the
+-- first copy of each sender. With late (LATE_RELAY = 1 only), our switch
+-- relays the coldstart and acknowledge frames of this cycle after their
+-- permanence point, which puts them on the other time line.
+ruleset mode : 0..2; dst : mask_t; cs_phase : phase_t; near : boolean;
+        late : boolean do
   rule "integration cycle"
     ((mode = 0 & dst = 0)
      | (mode = 1 & dst != 0)
      | (mode = 2 & TIMING_FAULTS = 1 & dst != 0))
     & (cs_phase = 0 | any_synced())
+    & (!near | mode = 2 | late)
+    & (!late | LATE_RELAY = 1)
   ==>
-  var sent : inbox_t;           -- what the masters send this cycle
+  var sent : inbox_t;           -- what the masters and our switch send
   var at_sw : inbox_t;          -- what our switch takes in
   var inbox : array [master_t] of inbox_t;
   var was_stable : boolean;
   var p : phase_t;
+  var own : sender_t;
   begin
     was_stable := all_stable();
+    own := MASTERS;
 
-    -- masters send
-    for k : kind_t do for s : master_t do for q : phase_t do
+    for k : kind_t do for s : sender_t do for q : phase_t do
       sent[k][s][q] := false;
       at_sw[k][s][q] := false;
       for r : master_t do inbox[r][k][s][q] := false; endfor;
     endfor; endfor; endfor;
+
+    -- masters send
     for s : master_t do
       switch master[s].st
       case CS_SEND:
@@ -363,24 +429,44 @@ ruleset mode : 0..2; dst : mask_t; cs_phase : phase_t do
       endswitch;
     endfor;
 
-    -- our switch takes the frames in and updates its state first, so an
-    -- integration frame that synchronizes it is already compressed
+    -- our switch sends its own coldstart or acknowledge frame
+    switch sw.st
+    case CS_SEND:
+      sw.phase := cs_phase;
+      sent[CS][own][cs_phase] := true;
+    case ACKED:
+      sent[CA][own][sw.phase] := true;
+    else
+    endswitch;
+
+    -- our switch takes in the masters' frames and updates its state first,
+    -- so an integration frame that synchronizes it is already compressed
     if sw.st != OFF then
-      at_sw := sent;
+      for k : kind_t do for s : master_t do for q : phase_t do
+        at_sw[k][s][q] := sent[k][s][q];
+      endfor; endfor; endfor;
       switch_step(at_sw);
     endif;
 
-    -- our switch relays coldstart frames to every other master, and
-    -- compresses integration frames of its own phase into one frame
+    -- Our switch relays coldstart and acknowledge frames to every other
+    -- master before their permanence point, so on the time line they came
+    -- on, sends its own frames to every master, and compresses the
+    -- integration frames of its own phase into one frame.
     if sw.st != OFF then
-      for s : master_t do for q : phase_t do
+      for s : sender_t do for q : phase_t do
+        if late then p := 1 - q; else p := q; endif;
         for r : master_t do
           if r != s & master[r].st != OFF then
-            inbox[r][CS][s][q] := inbox[r][CS][s][q] | sent[CS][s][q];
-            inbox[r][CA][s][q] := inbox[r][CA][s][q] | sent[CA][s][q];
+            if s = own then
+              inbox[r][CS][s][q] := inbox[r][CS][s][q] | sent[CS][s][q];
+              inbox[r][CA][s][q] := inbox[r][CA][s][q] | sent[CA][s][q];
+            else
+              inbox[r][CS][s][p] := inbox[r][CS][s][p] | sent[CS][s][q];
+              inbox[r][CA][s][p] := inbox[r][CA][s][p] | sent[CA][s][q];
+            endif;
           endif;
         endfor;
-        if synced(sw) & q = sw.phase then
+        if s != own & synced(sw) & q = sw.phase then
           for r : master_t do
             if master[r].st != OFF then
               inbox[r][INT][s][q] := inbox[r][INT][s][q] | sent[INT][s][q];
@@ -405,8 +491,9 @@ ruleset mode : 0..2; dst : mask_t; cs_phase : phase_t do
       endfor; endfor; endfor;
     endif;
 
-    -- masters receive
+    -- masters take each sender once and act on it
     for r : master_t do
+      if near then take_once(inbox[r]); endif;
       master_step(r, inbox[r]);
     endfor;
 
