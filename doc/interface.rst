@@ -335,7 +335,12 @@ MAC adds the local time of the frame's start on the wire. Both are modulo
 2^64. Local time is never stepped, so a PCF that is stored across an
 offset correction still records its true residence. The time in the field
 counts from the first preamble byte at the receive pins to the first
-preamble byte at the transmit pins.
+preamble byte at the transmit pins. Both are clock edges at which the byte
+is driven onto the pins: on receive the edge at which the sending PHY
+drove it, one port cycle before the receive MAC samples it, and on
+transmit the edge at which the MAC drives it. Every receive time of the
+switch (frame timestamps, receive windows, PCF receive times) names that
+driving edge.
 
 Time
 ----
@@ -1608,12 +1613,16 @@ integration cycles of the switch's own cluster time.
    * - State
      - What the switch does
    * - listening
-     - Relays coldstart and acknowledge frames. Integrates when the
-       permanent integration frames of one integration cycle number,
-       whose permanence points lie within AW of the first, reach
-       SYNC_THRESH.INT_MIN senders (compression master) or when one
-       compressed frame has that many membership bits (other switches),
-       and becomes stable. Otherwise a permanent acknowledge frame makes
+     - Relays coldstart and acknowledge frames. The first permanent
+       integration frame opens a candidate time line, and the frames of
+       the same integration cycle number whose permanence points lie
+       within AW of the first join it. At the end of that window (AW after
+       the first permanence point), with SYNC_THRESH.INT_MIN senders or
+       more, the compression master integrates on the median of all of
+       them and becomes stable; otherwise the candidate is dropped and the
+       next frame opens a new one. A switch that is not the compression
+       master integrates on one compressed frame with that many
+       membership bits. Otherwise a permanent acknowledge frame makes
        it tentative on the acknowledge's time line. With CS_EN, a
        permanent coldstart frame makes it acknowledged, and after
        SYNC_TIMERS.LISTEN cycles without one it sends a coldstart frame
@@ -1723,7 +1732,10 @@ the configured members are in schedule, and an asynchronous clique when
 more senders are seen only out of schedule than in schedule, and it then
 restarts and integrates or coldstarts again.
 
-The protocol model fixed what each state does with every frame type. A
+The protocol model fixed what each state of a master does with every
+frame type, as the table below gives it. The switch follows its own
+"States" table above (for example, a listening switch becomes tentative
+on an acknowledge, where a listening master drops it). A
 state never ignores a frame silently by omission, and the model treats a
 frame that a state has no rule for as an error.
 
