@@ -15,6 +15,7 @@ port/als_mac_tx_edit.v
 port/als_mac_tx_1g.v
 port/als_mac_tx_10g.v
 port/als_port_time.v
+port/als_port_core.v
 port/als_port_1g.v
 port/als_port_10g.v
 bufsys/als_bm_arb.v

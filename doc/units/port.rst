@@ -9,8 +9,11 @@ MACs and the core. The pins are listed in the unit interfaces page, and
 the beat and header formats are those of ``rtl/include/als_frame.vh``.
 The port's own constants are in ``rtl/include/als_port.vh``.
 
-Every domain's reset passes through its own reset synchronizer in the
-block, so the block can take raw resets.
+Both blocks are built the same way. ``als_port_core`` holds everything
+that crosses a clock domain (reset synchronizers, the two port time
+copies, the FIFOs and the event pulse synchronizers), and the block adds
+only its two MACs and pins. Every domain's reset passes through its own
+reset synchronizer there, so the block can take raw resets.
 
 FIFOs
 -----
@@ -22,11 +25,19 @@ FIFOs
      - direction
      - depth (beats)
      - width
-   * - receive
+   * - receive, 1G
+     - port to core (``rxq_*``)
+     - 8
+     - ``RXB_W`` (72)
+   * - receive, 10G
      - port to core (``rxq_*``)
      - 16
      - ``RXB_W`` (72)
-   * - transmit
+   * - transmit, 1G
+     - core to port (``txq_*``)
+     - 16
+     - ``TXB_W`` (69)
+   * - transmit, 10G
      - core to port (``txq_*``)
      - 32
      - ``TXB_W`` (69)
@@ -37,6 +48,12 @@ later, and a beat written by the core is visible to the MAC 3 to 4 port
 cycles later. In every beat, data byte ``k`` is frame byte ``8i + k``, and
 ``NB`` holds the number of valid bytes modulo 8 (0 means eight). Only the
 end beat of a frame may be partly filled.
+
+A 1G port moves a beat every 64 ns, ten times slower than a 10G port, so
+its FIFOs have half the entries and still ride out a core stall five
+times as long as the 10G FIFOs do (512 ns against 102 ns on receive).
+The 1G transmit FIFO still holds the eight data beats that a frame needs
+before it starts, plus the header and the read register.
 
 Receive
 -------
@@ -50,9 +67,17 @@ Start of frame is the first preamble byte at the pins, as a local time
 taken from the port's receive copy at full port resolution:
 
 * GMII: the rising edge at which the delimiter is sampled, minus 7 byte
-  times (56 ns), so a shortened preamble does not move the stamp.
-* XGMII: the rising edge at which the start character is sampled, plus
-  0.8 ns for every lane before it (3.2 ns for a start in lane 4).
+  times and one port cycle (64 ns), so a shortened preamble does not
+  move the stamp and the stamp names the edge at which the PHY drove the
+  first byte.
+* XGMII: the rising edge at which the start character is sampled, minus
+  one port cycle, plus 0.8 ns for every lane before it (3.2 ns for a start
+  in lane 4).
+
+Both ends of the transparent clock are therefore driving edges: the
+transmit MAC's edge on one side and the sending PHY's edge on the other,
+so the clock counts the whole residence and only the wire between two
+pins is left out.
 
 The MAC does not touch the transparent-clock field. ``als_ingress``
 subtracts the header's stamp.
@@ -89,8 +114,12 @@ FCS. Only the first matching row applies.
 A frame whose delimiter arrives while the FIFO is full or flushing, while
 the previous frame's end beat is still waiting, or before the receive
 time copy has taken its first sample, is dropped whole and never reaches
-the core. Nothing is counted for it. An XGMII start must be in lane 0 or
-lane 4, and a start in lane 0 directly after a terminate word is dropped.
+the core. An XGMII start must be in lane 0 or lane 4, and a start in
+lane 0 directly after a terminate word is dropped too. Every frame dropped
+whole raises ``rx_drop_pulse`` for one core cycle (counted RX_DROP). The
+pulse crosses through a toggle that only a reset of both the core and the
+receive domain clears, so frames dropped while the core alone is in reset
+still send their pulses, which reach the core while it is held in reset.
 The FIFO drains at the core clock, so it fills only while the core stops
 reading (``rxq_ready`` low). A stall of 16 beats at 10G is 100 ns.
 
@@ -100,15 +129,23 @@ Transmit
 The core writes a header beat (the transmit header word, ``TXH_*``) and
 the frame's data beats, without FCS. The MAC takes the header off the
 FIFO and loads the first data word. It starts the frame once eight data
-beats are in hand (every stored frame has at least eight), the gap after
-the previous frame has passed and, for a scheduled frame, the launch gate
-has fired. It then sends the preamble, the edited frame and a fresh FCS.
-The core must keep the rest of the frame coming at line rate.
+beats are in hand or the frame's end beat is already in the FIFO, the gap
+after the previous frame has passed and, for a scheduled frame, the launch
+gate has fired. It then sends the preamble, the edited frame and a fresh
+FCS. The core must keep the rest of the frame coming at line rate.
+
+A frame stored with fewer than 60 bytes (one from the host, for example)
+is padded with zero bytes to 60, and the FCS covers the padded frame. A
+14-byte frame, for example, leaves as its 14 bytes, 46 zero bytes and
+the FCS of all 60. Bytes of the end beat past ``NB`` are ignored.
 
 The minimum gap is 12 byte times. On XGMII every frame starts in lane 0
-and the gap is rounded up to whole words (12 to 19 bytes). A frame is sent
-as it is stored, so the core must not hand over one shorter than 60
-bytes.
+and the gap is rounded up to whole words (12 to 19 bytes).
+
+The XGMII MAC works in two stages. The frame stage takes words from the
+editor and decides starts, ends and gaps, and the line stage one cycle
+later runs the CRC and builds the wire words, so the editor's 64-bit add
+and the CRC never share a cycle.
 
 Edits
 ~~~~~
@@ -133,8 +170,9 @@ Launch gate
 ~~~~~~~~~~~
 
 A frame with ``TXH_LAUNCH_EN`` waits at the head until the gate fires.
-In each cycle the gate compares the cluster time of the next port edge,
-at which the first preamble byte would be driven, with the launch time
+In each cycle the gate compares the cluster time of the port edge at
+which the first preamble byte would be driven (the next edge on GMII, the
+one after it on XGMII, because of the line stage), with the launch time
 (``TXH_LAUNCH``, cluster ns, low 40 bits, compared modulo 2^40). It fires
 at the first edge no earlier than half a port period before the launch
 time, which is the edge nearest to it. If that edge is already more than
@@ -148,12 +186,21 @@ Cut frames
 ~~~~~~~~~~
 
 If the transmit FIFO is flushed while a frame is on the wire (a core
-reset), or runs dry inside a frame, the MAC ends the frame with TX_ER on
-GMII or a word of error characters on XGMII, drops what is left of the
-frame, and raises ``tx_abort_pulse`` once. The pulse is raised when the
-FIFO runs again, so a frame cut by a core reset is reported after the
-core comes back. A frame that is only partly in the FIFO when the flush
-starts is lost without a report.
+reset), runs dry inside a frame, or the transmit domain is reset, the MAC
+ends the frame with the interface's error code, drops what is left of
+the frame, and raises ``tx_abort_pulse`` once. The error code is one byte
+time with ``tx_er`` and ``tx_en`` both high on GMII, and one word of
+error characters (0xFE, every ``txc`` bit set) on XGMII, after which the
+wire is idle.
+
+For a flush or an underrun the pulse is raised when the FIFO runs again,
+so a frame cut by a core reset is reported only after the core reset has
+been released. The pulse toggle is cleared only by a reset of both the
+core and the transmit domain, so the core reset alone does not lose it.
+For a transmit reset, the synchronized reset request reaches the MAC two
+port cycles before the MAC's own reset does. The MAC uses those cycles to
+put the error code on the wire and raise the pulse at once. A frame that
+is only partly in the FIFO when a flush starts is lost without a report.
 
 Port time
 ---------
@@ -219,9 +266,9 @@ handshake steps and was not measured.
      - unaffected
    * - transmit domain
      - unaffected
-     - the frame on the wire stops at once with no error marking (the
-       outputs go idle), and the beats in the transmit FIFO are lost.
-       Nothing is reported. Egress sees ``txq_flush`` and pushes nothing.
+     - the frame on the wire ends with the error code and is reported by
+       ``tx_abort_pulse``, and the beats in the transmit FIFO are lost.
+       Egress sees ``txq_flush`` and pushes nothing.
    * - core
      - the MAC drops the frame in progress and every frame that starts
        before the FIFO runs again
@@ -233,15 +280,19 @@ A port domain in reset sends idle and ignores its inputs. The event
 pulses cross through toggles that are reset only when both domains are
 in reset, so a reset of one side alone cannot fake an event.
 
+The transmit MAC's own reset follows the transmit reset request by two
+clocked steps, so it takes effect only while the transmit clock runs.
+When the core and the transmit domain are reset together, the pair reset
+resets the MAC at once and the wire goes idle with no error code.
+
 Measured figures
 ----------------
 
 The unit testbench ``dv/unit/port/test_port.py`` measured these on the
-simulator with seed 1 (``tools/simrun.py --top tb_port --module
-test_port``, tests ``test_launch``, ``test_port_time``,
-``test_rx_lengths_*`` and ``test_tx_frames``). Port clocks ran at 8.002,
-7.998, 6.398 and 6.402 ns against a 2.778 ns core clock, with samples
-every 32 core cycles.
+simulator with seed 1 (``make test-port``, tests ``test_launch``,
+``test_port_time``, ``test_rx_lengths_*`` and ``test_tx_frames``). Port
+clocks ran at 8.002, 7.998, 6.398 and 6.402 ns against a 2.778 ns core
+clock, with samples every 32 core cycles.
 
 .. list-table::
    :header-rows: 1
@@ -251,8 +302,8 @@ every 32 core cycles.
      - 10G
      - target
    * - launch error, 72 launches across an offset step of -500 ns
-     - 3.94 ns (0.49 cycle)
-     - 3.00 ns (0.47 cycle)
+     - 3.93 ns (0.49 cycle)
+     - 3.12 ns (0.49 cycle)
      - one port cycle
    * - port copy error over 120 us with a +200 ppm rate step, largest of
        the receive and transmit copies

@@ -1,4 +1,6 @@
 // Port FIFO handshakes, pointer steps and the reset handshake
+`include "als_checker_arm.svh"
+
 module als_afifo_checker #(
     parameter WIDTH  = 72,
     parameter ADDR_W = 4
@@ -8,8 +10,8 @@ module als_afifo_checker #(
     input logic             wr_valid,
     input logic             wr_ready,
     input logic             wr_flush,
-    input logic [ ADDR_W:0] wr_bin,
-    input logic [ ADDR_W:0] wr_gray,
+    input logic [ ADDR_W:0] wr_pointer,
+    input logic [ ADDR_W:0] wr_pointer_gray,
     input logic [ ADDR_W:0] wr_used,
     input logic [      1:0] wr_phase,
     input logic [      1:0] wr_peer_phase,
@@ -20,21 +22,17 @@ module als_afifo_checker #(
     input logic             rd_ready,
     input logic [WIDTH-1:0] rd_data,
     input logic             rd_flush,
-    input logic [ ADDR_W:0] rd_bin,
-    input logic [ ADDR_W:0] rd_gray,
+    input logic [ ADDR_W:0] rd_pointer,
+    input logic [ ADDR_W:0] rd_pointer_gray,
     input logic [      1:0] rd_phase,
     input logic [      1:0] rd_peer_phase,
     input logic             rd_clear,
-    input logic             rd_mem_empty,
+    input logic             rd_storage_empty,
     input logic             rd_load
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_wr_pair_rst_n = 1'b0;
-  always @(posedge wr_clk) if (!wr_pair_rst_n) armed_wr_pair_rst_n <= 1'b1;
-  logic armed_rd_pair_rst_n = 1'b0;
-  always @(posedge rd_clk) if (!rd_pair_rst_n) armed_rd_pair_rst_n <= 1'b1;
+  `ALS_ARM(wr_clk, wr_pair_rst_n)
+  `ALS_ARM(rd_clk, rd_pair_rst_n)
 
   localparam int DEPTH = 1 << ADDR_W;
 
@@ -64,10 +62,10 @@ module als_afifo_checker #(
       $past(wr_phase)
   ));
   wr_pointer_step :
-  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_bin == $past(
-      wr_bin
-  ) || wr_bin == $past(
-      wr_bin
+  assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n) wr_pointer == $past(
+      wr_pointer
+  ) || wr_pointer == $past(
+      wr_pointer
   ) + 1'b1 || $past(
       wr_clear
   ));
@@ -78,11 +76,11 @@ module als_afifo_checker #(
   wr_pointer_held :
   assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n)
     wr_phase != 2'b00 && !wr_clear |=> $stable(
-      wr_gray
+      wr_pointer_gray
   ));
   wr_gray_code :
   assert property (@(posedge wr_clk) disable iff (!wr_pair_rst_n || !armed_wr_pair_rst_n)
-    wr_gray == (wr_bin ^ (wr_bin >> 1)));
+    wr_pointer_gray == (wr_pointer ^ (wr_pointer >> 1)));
 
   // Read side
   rd_flush_blocks :
@@ -93,7 +91,7 @@ module als_afifo_checker #(
       rd_data
   )) || rd_flush);
   rd_no_underflow :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_load |-> !rd_mem_empty);
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_load |-> !rd_storage_empty);
   rd_phase_step :
   assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_phase != $past(
       rd_phase
@@ -101,10 +99,10 @@ module als_afifo_checker #(
       $past(rd_phase)
   ));
   rd_pointer_step :
-  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_bin == $past(
-      rd_bin
-  ) || rd_bin == $past(
-      rd_bin
+  assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n) rd_pointer == $past(
+      rd_pointer
+  ) || rd_pointer == $past(
+      rd_pointer
   ) + 1'b1 || $past(
       rd_clear
   ));
@@ -115,7 +113,7 @@ module als_afifo_checker #(
   rd_pointer_held :
   assert property (@(posedge rd_clk) disable iff (!rd_pair_rst_n || !armed_rd_pair_rst_n)
     rd_phase != 2'b00 && !rd_clear |=> $stable(
-      rd_gray
+      rd_pointer_gray
   ));
 
 endmodule
@@ -124,28 +122,28 @@ bind als_afifo als_afifo_checker #(
     .WIDTH (WIDTH),
     .ADDR_W(ADDR_W)
 ) u_afifo_checker (
-    .wr_clk       (wr_clk),
-    .wr_pair_rst_n(wr_pair_rst_n),
-    .wr_valid     (wr_valid),
-    .wr_ready     (wr_ready),
-    .wr_flush     (wr_flush),
-    .wr_bin       (wr_bin),
-    .wr_gray      (wr_gray),
-    .wr_used      (wr_used),
-    .wr_phase     (wr_phase),
-    .wr_peer_phase(wr_peer_phase),
-    .wr_clear     (wr_clear),
-    .rd_clk       (rd_clk),
-    .rd_pair_rst_n(rd_pair_rst_n),
-    .rd_valid     (rd_valid),
-    .rd_ready     (rd_ready),
-    .rd_data      (rd_data),
-    .rd_flush     (rd_flush),
-    .rd_bin       (rd_bin),
-    .rd_gray      (rd_gray),
-    .rd_phase     (rd_phase),
-    .rd_peer_phase(rd_peer_phase),
-    .rd_clear     (rd_clear),
-    .rd_mem_empty (rd_mem_empty),
-    .rd_load      (rd_load)
+    .wr_clk          (wr_clk),
+    .wr_pair_rst_n   (wr_pair_rst_n),
+    .wr_valid        (wr_valid),
+    .wr_ready        (wr_ready),
+    .wr_flush        (wr_flush),
+    .wr_pointer      (wr_pointer),
+    .wr_pointer_gray (wr_pointer_gray),
+    .wr_used         (wr_used),
+    .wr_phase        (wr_phase),
+    .wr_peer_phase   (wr_peer_phase),
+    .wr_clear        (wr_clear),
+    .rd_clk          (rd_clk),
+    .rd_pair_rst_n   (rd_pair_rst_n),
+    .rd_valid        (rd_valid),
+    .rd_ready        (rd_ready),
+    .rd_data         (rd_data),
+    .rd_flush        (rd_flush),
+    .rd_pointer      (rd_pointer),
+    .rd_pointer_gray (rd_pointer_gray),
+    .rd_phase        (rd_phase),
+    .rd_peer_phase   (rd_peer_phase),
+    .rd_clear        (rd_clear),
+    .rd_storage_empty(rd_storage_empty),
+    .rd_load         (rd_load)
 );

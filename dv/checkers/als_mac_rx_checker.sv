@@ -1,4 +1,6 @@
 // Receive packer beat order: header, data beats, end beat
+`include "als_checker_arm.svh"
+
 module als_mac_rx_checker (
     input logic        clk,
     input logic        rst_n,
@@ -8,10 +10,7 @@ module als_mac_rx_checker (
     input logic        wr_flush
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   logic in_frame;
   wire  is_hdr = wr_data[67];

@@ -1,5 +1,7 @@
 // Port time copy: once locked, local time only moves forward, by less
 // than two nominal periods a cycle
+`include "als_checker_arm.svh"
+
 module als_port_time_checker #(
     parameter logic [63:0] PERIOD = 64'd524288
 ) (
@@ -9,10 +11,7 @@ module als_port_time_checker #(
     input logic [63:0] time_local
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   local_forward :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) time_valid && $past(

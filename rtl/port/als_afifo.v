@@ -5,8 +5,9 @@
 // the other half has stopped looking at them, and both sides see a flush
 // level until the FIFO runs again.
 module als_afifo #(
-    parameter WIDTH  = 72,
-    parameter ADDR_W = 4
+    parameter WIDTH    = 72,
+    parameter ADDR_W   = 4,
+    parameter MARK_BIT = 0
 ) (
     wr_clk,
     wr_rst_n,
@@ -20,7 +21,8 @@ module als_afifo #(
     rd_ready,
     rd_data,
     rd_flush,
-    rd_level
+    rd_level,
+    rd_mark
 );
 
   `include "als_params.vh"
@@ -39,66 +41,70 @@ module als_afifo #(
   output wire [WIDTH-1:0] rd_data;
   output wire rd_flush;
   output wire [ADDR_W+1:0] rd_level;
+  output wire rd_mark;
 
   localparam DEPTH = 1 << ADDR_W;
   localparam PTR_W = ADDR_W + 1;
 
   // Storage is a flop array below the RAM macro size, written in the
   // write domain and read through the read pointer mux.
-  reg     [WIDTH-1:0] fifo_mem        [0:DEPTH-1];
+  reg     [       WIDTH-1:0] fifo_storage          [0:DEPTH-1];
 
   // The pointers and the handshake are cleared asynchronously only while
   // both sides are in reset; a reset of one side alone goes through the
   // handshake below.
-  wire                pair_rst_n_raw;
-  wire                wr_pair_rst_n;
-  wire                rd_pair_rst_n;
+  wire                       pair_rst_n_in;
+  wire                       wr_pair_rst_n;
+  wire                       rd_pair_rst_n;
 
-  wire                wr_own_req;
-  wire                wr_peer_req;
-  wire                rd_own_req;
-  wire                rd_peer_req;
-  wire    [AFP_W-1:0] wr_phase;
-  wire    [AFP_W-1:0] rd_phase;
-  wire    [AFP_W-1:0] wr_peer_phase;
-  wire    [AFP_W-1:0] rd_peer_phase;
-  wire                wr_clear;
-  wire                rd_clear;
-  wire                wr_active;
-  wire                rd_active;
+  wire                       wr_own_reset_request;
+  wire                       wr_peer_reset_request;
+  wire                       rd_own_reset_request;
+  wire                       rd_peer_reset_request;
+  wire    [FIFO_PHASE_W-1:0] wr_phase;
+  wire    [FIFO_PHASE_W-1:0] rd_phase;
+  wire    [FIFO_PHASE_W-1:0] wr_peer_phase;
+  wire    [FIFO_PHASE_W-1:0] rd_peer_phase;
+  wire                       wr_clear;
+  wire                       rd_clear;
+  wire                       wr_active;
+  wire                       rd_active;
 
-  reg     [PTR_W-1:0] wr_bin;
-  reg     [PTR_W-1:0] wr_gray;
-  wire    [PTR_W-1:0] wr_rd_gray_sync;
-  reg     [PTR_W-1:0] wr_rd_bin_sync;
-  wire    [PTR_W-1:0] wr_used;
-  wire                wr_full;
-  wire                wr_push;
-  wire    [PTR_W-1:0] wr_bin_inc;
+  reg     [       PTR_W-1:0] wr_pointer;
+  reg     [       PTR_W-1:0] wr_pointer_gray;
+  wire    [       PTR_W-1:0] wr_read_gray_sync;
+  reg     [       PTR_W-1:0] wr_read_pointer;
+  wire    [       PTR_W-1:0] wr_used;
+  wire                       wr_full;
+  wire                       wr_push;
+  wire    [       PTR_W-1:0] wr_pointer_next;
 
-  reg     [PTR_W-1:0] rd_bin;
-  reg     [PTR_W-1:0] rd_gray;
-  wire    [PTR_W-1:0] rd_wr_gray_sync;
-  reg     [PTR_W-1:0] rd_wr_bin_sync;
-  wire                rd_mem_empty;
-  wire                rd_load;
-  wire    [PTR_W-1:0] rd_bin_inc;
-  reg                 rd_out_valid;
-  reg     [WIDTH-1:0] rd_out_data;
+  reg     [       PTR_W-1:0] rd_pointer;
+  reg     [       PTR_W-1:0] rd_pointer_gray;
+  wire    [       PTR_W-1:0] rd_write_gray_sync;
+  reg     [       PTR_W-1:0] rd_write_pointer;
+  wire                       rd_storage_empty;
+  wire                       rd_load;
+  wire    [       PTR_W-1:0] rd_pointer_next;
+  reg                        rd_head_valid;
+  reg     [       WIDTH-1:0] rd_head_data;
+  wire    [       PTR_W-1:0] rd_used;
+  reg     [       DEPTH-1:0] rd_entry_mark;
 
-  integer             bit_index;
+  integer                    bit_index;
+  integer                    entry_index;
 
-  assign pair_rst_n_raw = wr_rst_n | rd_rst_n;
+  assign pair_rst_n_in = wr_rst_n | rd_rst_n;
 
   als_rst_sync u_wr_pair_rst (
       .clk      (wr_clk),
-      .rst_n_in (pair_rst_n_raw),
+      .rst_n_in (pair_rst_n_in),
       .rst_n_out(wr_pair_rst_n)
   );
 
   als_rst_sync u_rd_pair_rst (
       .clk      (rd_clk),
-      .rst_n_in (pair_rst_n_raw),
+      .rst_n_in (pair_rst_n_in),
       .rst_n_out(rd_pair_rst_n)
   );
 
@@ -110,7 +116,7 @@ module als_afifo #(
       .clk  (wr_clk),
       .rst_n(wr_pair_rst_n),
       .d    ({~rd_rst_n, ~wr_rst_n}),
-      .q    ({wr_peer_req, wr_own_req})
+      .q    ({wr_peer_reset_request, wr_own_reset_request})
   );
 
   als_sync_bit #(
@@ -120,12 +126,12 @@ module als_afifo #(
       .clk  (rd_clk),
       .rst_n(rd_pair_rst_n),
       .d    ({~wr_rst_n, ~rd_rst_n}),
-      .q    ({rd_peer_req, rd_own_req})
+      .q    ({rd_peer_reset_request, rd_own_reset_request})
   );
 
   // Handshake phases
   als_sync_bit #(
-      .WIDTH      (AFP_W),
+      .WIDTH      (FIFO_PHASE_W),
       .RESET_VALUE(1'b1)
   ) u_wr_phase_sync (
       .clk  (wr_clk),
@@ -135,7 +141,7 @@ module als_afifo #(
   );
 
   als_sync_bit #(
-      .WIDTH      (AFP_W),
+      .WIDTH      (FIFO_PHASE_W),
       .RESET_VALUE(1'b1)
   ) u_rd_phase_sync (
       .clk  (rd_clk),
@@ -145,27 +151,27 @@ module als_afifo #(
   );
 
   als_afifo_ctl u_wr_ctl (
-      .clk         (wr_clk),
-      .pair_rst_n  (wr_pair_rst_n),
-      .own_rst_req (wr_own_req),
-      .peer_rst_req(wr_peer_req),
-      .peer_phase  (wr_peer_phase),
-      .phase       (wr_phase),
-      .clear       (wr_clear),
-      .active      (wr_active),
-      .flush       (wr_flush)
+      .clk               (wr_clk),
+      .pair_rst_n        (wr_pair_rst_n),
+      .own_reset_request (wr_own_reset_request),
+      .peer_reset_request(wr_peer_reset_request),
+      .peer_phase        (wr_peer_phase),
+      .phase             (wr_phase),
+      .clear             (wr_clear),
+      .active            (wr_active),
+      .flush             (wr_flush)
   );
 
   als_afifo_ctl u_rd_ctl (
-      .clk         (rd_clk),
-      .pair_rst_n  (rd_pair_rst_n),
-      .own_rst_req (rd_own_req),
-      .peer_rst_req(rd_peer_req),
-      .peer_phase  (rd_peer_phase),
-      .phase       (rd_phase),
-      .clear       (rd_clear),
-      .active      (rd_active),
-      .flush       (rd_flush)
+      .clk               (rd_clk),
+      .pair_rst_n        (rd_pair_rst_n),
+      .own_reset_request (rd_own_reset_request),
+      .peer_reset_request(rd_peer_reset_request),
+      .peer_phase        (rd_peer_phase),
+      .phase             (rd_phase),
+      .clear             (rd_clear),
+      .active            (rd_active),
+      .flush             (rd_flush)
   );
 
   // Pointer synchronizers
@@ -174,8 +180,8 @@ module als_afifo #(
   ) u_wr_ptr_sync (
       .clk  (wr_clk),
       .rst_n(wr_pair_rst_n),
-      .d    (rd_gray),
-      .q    (wr_rd_gray_sync)
+      .d    (rd_pointer_gray),
+      .q    (wr_read_gray_sync)
   );
 
   als_sync_bit #(
@@ -183,78 +189,90 @@ module als_afifo #(
   ) u_rd_ptr_sync (
       .clk  (rd_clk),
       .rst_n(rd_pair_rst_n),
-      .d    (wr_gray),
-      .q    (rd_wr_gray_sync)
+      .d    (wr_pointer_gray),
+      .q    (rd_write_gray_sync)
   );
 
   always @(*) begin
-    wr_rd_bin_sync[PTR_W-1] = wr_rd_gray_sync[PTR_W-1];
-    rd_wr_bin_sync[PTR_W-1] = rd_wr_gray_sync[PTR_W-1];
+    wr_read_pointer[PTR_W-1]  = wr_read_gray_sync[PTR_W-1];
+    rd_write_pointer[PTR_W-1] = rd_write_gray_sync[PTR_W-1];
     for (bit_index = PTR_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
-      wr_rd_bin_sync[bit_index] = wr_rd_bin_sync[bit_index+1] ^ wr_rd_gray_sync[bit_index];
-      rd_wr_bin_sync[bit_index] = rd_wr_bin_sync[bit_index+1] ^ rd_wr_gray_sync[bit_index];
+      wr_read_pointer[bit_index]  = wr_read_pointer[bit_index+1] ^ wr_read_gray_sync[bit_index];
+      rd_write_pointer[bit_index] = rd_write_pointer[bit_index+1] ^ rd_write_gray_sync[bit_index];
     end
   end
 
   // Write side
-  assign wr_used    = wr_bin - wr_rd_bin_sync;
+  assign wr_used    = wr_pointer - wr_read_pointer;
   assign wr_full    = wr_used[PTR_W-1];
   assign wr_ready   = wr_active & ~wr_full;
   assign wr_push    = wr_valid & wr_ready;
-  assign wr_bin_inc = wr_bin + 1'b1;
+  assign wr_pointer_next = wr_pointer + 1'b1;
 
   always @(posedge wr_clk or negedge wr_pair_rst_n) begin
     if (!wr_pair_rst_n) begin
-      wr_bin  <= {PTR_W{1'b0}};
-      wr_gray <= {PTR_W{1'b0}};
+      wr_pointer <= {PTR_W{1'b0}};
+      wr_pointer_gray <= {PTR_W{1'b0}};
     end else if (wr_clear) begin
-      wr_bin  <= {PTR_W{1'b0}};
-      wr_gray <= {PTR_W{1'b0}};
+      wr_pointer <= {PTR_W{1'b0}};
+      wr_pointer_gray <= {PTR_W{1'b0}};
     end else if (wr_push) begin
-      wr_bin  <= wr_bin_inc;
-      wr_gray <= wr_bin_inc ^ (wr_bin_inc >> 1);
+      wr_pointer <= wr_pointer_next;
+      wr_pointer_gray <= wr_pointer_next ^ (wr_pointer_next >> 1);
     end
   end
 
   always @(posedge wr_clk) begin
     if (wr_push) begin
-      fifo_mem[wr_bin[ADDR_W-1:0]] <= wr_data;
+      fifo_storage[wr_pointer[ADDR_W-1:0]] <= wr_data;
     end
   end
 
   // Read side
-  assign rd_mem_empty = (rd_bin == rd_wr_bin_sync);
-  assign rd_load = rd_active & ~rd_mem_empty & (~rd_out_valid | rd_ready);
-  assign rd_bin_inc = rd_bin + 1'b1;
-  assign rd_valid = rd_active & rd_out_valid;
-  assign rd_data = rd_out_data;
-  assign rd_level = {1'b0, rd_wr_bin_sync - rd_bin} + {{ADDR_W + 1{1'b0}}, rd_out_valid};
+  assign rd_storage_empty = (rd_pointer == rd_write_pointer);
+  assign rd_load = rd_active & ~rd_storage_empty & (~rd_head_valid | rd_ready);
+  assign rd_pointer_next = rd_pointer + 1'b1;
+  assign rd_valid = rd_active & rd_head_valid;
+  assign rd_data = rd_head_data;
+  assign rd_used = rd_write_pointer - rd_pointer;
+  assign rd_level = {1'b0, rd_used} + {{ADDR_W + 1{1'b0}}, rd_head_valid};
+
+  // Mark bit seen in any beat the read side holds, so that a reader can
+  // tell whether the end of a frame is already in the FIFO
+  always @(*) begin
+    for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
+      rd_entry_mark[entry_index] = fifo_storage[entry_index][MARK_BIT] &
+          ({1'b0, entry_index[ADDR_W-1:0] - rd_pointer[ADDR_W-1:0]} < rd_used);
+    end
+  end
+
+  assign rd_mark = (rd_head_valid & rd_head_data[MARK_BIT]) | (|rd_entry_mark);
 
   always @(posedge rd_clk or negedge rd_pair_rst_n) begin
     if (!rd_pair_rst_n) begin
-      rd_bin       <= {PTR_W{1'b0}};
-      rd_gray      <= {PTR_W{1'b0}};
-      rd_out_valid <= 1'b0;
+      rd_pointer      <= {PTR_W{1'b0}};
+      rd_pointer_gray <= {PTR_W{1'b0}};
+      rd_head_valid   <= 1'b0;
     end else if (rd_clear) begin
-      rd_bin       <= {PTR_W{1'b0}};
-      rd_gray      <= {PTR_W{1'b0}};
-      rd_out_valid <= 1'b0;
+      rd_pointer      <= {PTR_W{1'b0}};
+      rd_pointer_gray <= {PTR_W{1'b0}};
+      rd_head_valid   <= 1'b0;
     end else begin
       if (rd_load) begin
-        rd_bin  <= rd_bin_inc;
-        rd_gray <= rd_bin_inc ^ (rd_bin_inc >> 1);
+        rd_pointer <= rd_pointer_next;
+        rd_pointer_gray <= rd_pointer_next ^ (rd_pointer_next >> 1);
       end
       if (rd_load) begin
-        rd_out_valid <= 1'b1;
+        rd_head_valid <= 1'b1;
       end else if (rd_valid & rd_ready) begin
-        rd_out_valid <= 1'b0;
+        rd_head_valid <= 1'b0;
       end
     end
   end
 
   always @(posedge rd_clk) begin
     if (rd_load) begin
-      rd_out_data <= fifo_mem[rd_bin[ADDR_W-1:0]];
+      rd_head_data <= fifo_storage[rd_pointer[ADDR_W-1:0]];
     end
   end
 

@@ -5,8 +5,8 @@
 module als_afifo_ctl (
     clk,
     pair_rst_n,
-    own_rst_req,
-    peer_rst_req,
+    own_reset_request,
+    peer_reset_request,
     peer_phase,
     phase,
     clear,
@@ -19,8 +19,8 @@ module als_afifo_ctl (
 
   input wire clk;
   input wire pair_rst_n;
-  input wire own_rst_req;
-  input wire peer_rst_req;
+  input wire own_reset_request;
+  input wire peer_reset_request;
   input wire [1:0] peer_phase;
   output reg [1:0] phase;
   output wire clear;
@@ -29,44 +29,44 @@ module als_afifo_ctl (
 
   reg  cleared;
   wire peer_isolated;
-  wire cause;
+  wire reset_cause;
 
-  assign cause = own_rst_req | peer_rst_req;
-  assign peer_isolated = (peer_phase == AFP_ISOLATE) | (peer_phase == AFP_CLEARED);
-  assign clear = (phase == AFP_ISOLATE) & peer_isolated & ~cleared;
-  assign active = (phase == AFP_RUN) & ~cause;
-  assign flush = (phase != AFP_RUN) | cause;
+  assign reset_cause = own_reset_request | peer_reset_request;
+  assign peer_isolated = (peer_phase == FIFO_PHASE_ISOLATE) | (peer_phase == FIFO_PHASE_CLEARED);
+  assign clear = (phase == FIFO_PHASE_ISOLATE) & peer_isolated & ~cleared;
+  assign active = (phase == FIFO_PHASE_RUN) & ~reset_cause;
+  assign flush = (phase != FIFO_PHASE_RUN) | reset_cause;
 
   // phase steps
   always @(posedge clk or negedge pair_rst_n) begin
     if (!pair_rst_n) begin
-      phase   <= AFP_CLEARED;
+      phase   <= FIFO_PHASE_CLEARED;
       cleared <= 1'b1;
     end else begin
       case (phase)
-        AFP_RUN: begin
+        FIFO_PHASE_RUN: begin
           cleared <= 1'b0;
-          if ((peer_phase == AFP_ISOLATE) | (cause & (peer_phase == AFP_RUN))) begin
-            phase <= AFP_ISOLATE;
+          if ((peer_phase == FIFO_PHASE_ISOLATE) | (reset_cause & (peer_phase == FIFO_PHASE_RUN))) begin
+            phase <= FIFO_PHASE_ISOLATE;
           end
         end
-        AFP_ISOLATE: begin
+        FIFO_PHASE_ISOLATE: begin
           if (clear) begin
             cleared <= 1'b1;
           end
           // the pointer cleared last cycle has settled before the phase moves
           if (cleared) begin
-            phase <= AFP_CLEARED;
+            phase <= FIFO_PHASE_CLEARED;
           end
         end
-        AFP_CLEARED: begin
-          if (~own_rst_req & ((peer_phase == AFP_CLEARED) | (peer_phase == AFP_READY))) begin
-            phase <= AFP_READY;
+        FIFO_PHASE_CLEARED: begin
+          if (~own_reset_request & ((peer_phase == FIFO_PHASE_CLEARED) | (peer_phase == FIFO_PHASE_READY))) begin
+            phase <= FIFO_PHASE_READY;
           end
         end
         default: begin
-          if ((peer_phase == AFP_READY) | (peer_phase == AFP_RUN)) begin
-            phase <= AFP_RUN;
+          if ((peer_phase == FIFO_PHASE_READY) | (peer_phase == FIFO_PHASE_RUN)) begin
+            phase <= FIFO_PHASE_RUN;
           end
         end
       endcase

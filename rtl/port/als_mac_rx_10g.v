@@ -12,7 +12,8 @@ module als_mac_rx_10g (
     wr_valid,
     wr_ready,
     wr_data,
-    wr_flush
+    wr_flush,
+    drop_pulse
 );
 
   `include "als_params.vh"
@@ -29,13 +30,17 @@ module als_mac_rx_10g (
   input wire wr_ready;
   output wire [RXB_W-1:0] wr_data;
   input wire wr_flush;
+  output wire drop_pulse;
 
-  localparam [TIME_W-1:0] LANE4_ADJUST = 64'd4 * BYTE_TIME_10G;
+  // The stamp names the edge at which the start character reached the
+  // pins, one edge before it is sampled, plus a lane-4 start's offset
+  localparam [TIME_W-1:0] LANE0_ADJUST = PERIOD_10G;
+  localparam [TIME_W-1:0] LANE4_ADJUST = 64'd4 * BYTE_TIME_10G - PERIOD_10G;
 
-  localparam XR_IDLE = 2'd0;
-  localparam XR_PRE4 = 2'd1;
-  localparam XR_DATA = 2'd2;
-  localparam XR_SKIP = 2'd3;
+  localparam RX_IDLE = 2'd0;
+  localparam RX_PREAMBLE_LANE4 = 2'd1;
+  localparam RX_DATA = 2'd2;
+  localparam RX_SKIP = 2'd3;
 
   reg     [      63:0] rxd_s1;
   reg     [       7:0] rxc_s1;
@@ -48,14 +53,14 @@ module als_mac_rx_10g (
   wire                 start_lane4;
   wire                 sfd_lane0_ok;
   wire                 sfd_lane4_ok;
-  wire                 any_end_char;
+  wire                 any_end_character;
   wire                 in_data;
   wire    [      63:0] view_data;
-  wire    [       7:0] view_ctrl;
-  wire    [       3:0] view_len;
-  reg     [       3:0] first_ctrl;
-  reg                  first_found;
-  reg                  first_is_term;
+  wire    [       7:0] view_control;
+  wire    [       3:0] view_bytes;
+  reg     [       3:0] first_control_lane;
+  reg                  first_control_found;
+  reg                  first_control_terminate;
   wire    [       3:0] push_count;
   reg     [       7:0] push_mask;
   wire    [ CRC_W-1:0] crc_base;
@@ -72,7 +77,7 @@ module als_mac_rx_10g (
   // Input registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxd_s1 <= {8{XGC_IDLE}};
+      rxd_s1 <= {8{XGMII_IDLE}};
       rxc_s1 <= 8'hFF;
     end else begin
       rxd_s1 <= xgmii_rxd;
@@ -81,32 +86,32 @@ module als_mac_rx_10g (
   end
 
   // Starts
-  assign start_lane0 = rxc_s1[0] & (rxd_s1[7:0] == XGC_START);
-  assign start_lane4 = rxc_s1[4] & (rxd_s1[39:32] == XGC_START);
+  assign start_lane0 = rxc_s1[0] & (rxd_s1[7:0] == XGMII_START);
+  assign start_lane4 = rxc_s1[4] & (rxd_s1[39:32] == XGMII_START);
   assign sfd_lane0_ok = (rxc_s1[7:1] == 7'd0) & (rxd_s1[63:56] == ETH_SFD);
   assign sfd_lane4_ok = (rxc_s1[3:0] == 4'd0) & (rxd_s1[31:24] == ETH_SFD);
 
   // Data view: the whole word in a frame, its upper half in the
   // delimiter word of a lane-4 start
-  assign in_data = (rx_state == XR_DATA) | ((rx_state == XR_PRE4) & sfd_lane4_ok);
-  assign view_data = (rx_state == XR_PRE4) ? {32'd0, rxd_s1[63:32]} : rxd_s1;
-  assign view_ctrl = (rx_state == XR_PRE4) ? {4'd0, rxc_s1[7:4]} : rxc_s1;
-  assign view_len = (rx_state == XR_PRE4) ? 4'd4 : 4'd8;
+  assign in_data = (rx_state == RX_DATA) | ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
+  assign view_data = (rx_state == RX_PREAMBLE_LANE4) ? {32'd0, rxd_s1[63:32]} : rxd_s1;
+  assign view_control = (rx_state == RX_PREAMBLE_LANE4) ? {4'd0, rxc_s1[7:4]} : rxc_s1;
+  assign view_bytes = (rx_state == RX_PREAMBLE_LANE4) ? 4'd4 : 4'd8;
 
   always @(*) begin
-    first_ctrl    = 4'd0;
-    first_found   = 1'b0;
-    first_is_term = 1'b0;
+    first_control_lane    = 4'd0;
+    first_control_found   = 1'b0;
+    first_control_terminate = 1'b0;
     for (lane = 7; lane >= 0; lane = lane - 1) begin
-      if (view_ctrl[lane]) begin
-        first_ctrl    = lane[3:0];
-        first_found   = 1'b1;
-        first_is_term = (view_data[lane*8+:8] == XGC_TERM);
+      if (view_control[lane]) begin
+        first_control_lane    = lane[3:0];
+        first_control_found   = 1'b1;
+        first_control_terminate = (view_data[lane*8+:8] == XGMII_TERMINATE);
       end
     end
   end
 
-  assign push_count = first_found ? first_ctrl : view_len;
+  assign push_count = first_control_found ? first_control_lane : view_bytes;
 
   always @(*) begin
     for (lane = 0; lane < 8; lane = lane + 1) begin
@@ -114,25 +119,25 @@ module als_mac_rx_10g (
     end
   end
 
-  assign any_end_char = |(rxc_s1 & {
-    rxd_s1[63:56] == XGC_TERM || rxd_s1[63:56] == XGC_IDLE,
-    rxd_s1[55:48] == XGC_TERM || rxd_s1[55:48] == XGC_IDLE,
-    rxd_s1[47:40] == XGC_TERM || rxd_s1[47:40] == XGC_IDLE,
-    rxd_s1[39:32] == XGC_TERM || rxd_s1[39:32] == XGC_IDLE,
-    rxd_s1[31:24] == XGC_TERM || rxd_s1[31:24] == XGC_IDLE,
-    rxd_s1[23:16] == XGC_TERM || rxd_s1[23:16] == XGC_IDLE,
-    rxd_s1[15:8] == XGC_TERM || rxd_s1[15:8] == XGC_IDLE,
-    rxd_s1[7:0] == XGC_TERM || rxd_s1[7:0] == XGC_IDLE
+  assign any_end_character = |(rxc_s1 & {
+    rxd_s1[63:56] == XGMII_TERMINATE || rxd_s1[63:56] == XGMII_IDLE,
+    rxd_s1[55:48] == XGMII_TERMINATE || rxd_s1[55:48] == XGMII_IDLE,
+    rxd_s1[47:40] == XGMII_TERMINATE || rxd_s1[47:40] == XGMII_IDLE,
+    rxd_s1[39:32] == XGMII_TERMINATE || rxd_s1[39:32] == XGMII_IDLE,
+    rxd_s1[31:24] == XGMII_TERMINATE || rxd_s1[31:24] == XGMII_IDLE,
+    rxd_s1[23:16] == XGMII_TERMINATE || rxd_s1[23:16] == XGMII_IDLE,
+    rxd_s1[15:8] == XGMII_TERMINATE || rxd_s1[15:8] == XGMII_IDLE,
+    rxd_s1[7:0] == XGMII_TERMINATE || rxd_s1[7:0] == XGMII_IDLE
   });
 
   // Frame events
-  assign sof = ((rx_state == XR_IDLE) & start_lane0 & sfd_lane0_ok) | ((rx_state == XR_PRE4) & sfd_lane4_ok);
-  assign sof_time = (rx_state == XR_PRE4) ? rx_lane4_time : time_local;
+  assign sof = ((rx_state == RX_IDLE) & start_lane0 & sfd_lane0_ok) | ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
+  assign sof_time = (rx_state == RX_PREAMBLE_LANE4) ? rx_lane4_time : time_local - LANE0_ADJUST;
   assign push = in_data;
-  assign eof = in_data & first_found;
-  assign eof_symbol = ~first_is_term;
+  assign eof = in_data & first_control_found;
+  assign eof_symbol = ~first_control_terminate;
 
-  assign crc_base = (rx_state == XR_PRE4) ? CRC_INIT : rx_crc;
+  assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;
 
   als_mac_crc #(
       .LANES(8)
@@ -145,39 +150,39 @@ module als_mac_rx_10g (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_state      <= XR_IDLE;
+      rx_state      <= RX_IDLE;
       rx_crc        <= CRC_INIT;
       rx_lane4_time <= {TIME_W{1'b0}};
     end else begin
       case (rx_state)
-        XR_IDLE: begin
+        RX_IDLE: begin
           rx_crc <= CRC_INIT;
           if (start_lane0) begin
-            rx_state <= sfd_lane0_ok ? XR_DATA : XR_SKIP;
+            rx_state <= sfd_lane0_ok ? RX_DATA : RX_SKIP;
           end else if (start_lane4) begin
-            rx_state      <= XR_PRE4;
+            rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
           end
         end
-        XR_PRE4: begin
+        RX_PREAMBLE_LANE4: begin
           if (!sfd_lane4_ok) begin
-            rx_state <= any_end_char ? XR_IDLE : XR_SKIP;
-          end else if (first_found) begin
-            rx_state <= first_is_term ? XR_IDLE : XR_SKIP;
+            rx_state <= any_end_character ? RX_IDLE : RX_SKIP;
+          end else if (first_control_found) begin
+            rx_state <= first_control_terminate ? RX_IDLE : RX_SKIP;
           end else begin
             rx_crc   <= crc_next;
-            rx_state <= XR_DATA;
+            rx_state <= RX_DATA;
           end
         end
-        XR_DATA: begin
+        RX_DATA: begin
           rx_crc <= crc_next;
-          if (first_found) begin
-            rx_state <= first_is_term ? XR_IDLE : XR_SKIP;
+          if (first_control_found) begin
+            rx_state <= first_control_terminate ? RX_IDLE : RX_SKIP;
           end
         end
         default: begin
-          if (any_end_char) begin
-            rx_state <= XR_IDLE;
+          if (any_end_character) begin
+            rx_state <= RX_IDLE;
           end
         end
       endcase
@@ -189,8 +194,9 @@ module als_mac_rx_10g (
   ) u_pack (
       .clk       (clk),
       .rst_n     (rst_n),
-      .sof       (sof & time_valid),
+      .sof       (sof),
       .sof_time  (sof_time),
+      .time_valid(time_valid),
       .push      (push),
       .push_data (view_data),
       .push_count(push_count),
@@ -200,7 +206,8 @@ module als_mac_rx_10g (
       .wr_valid  (wr_valid),
       .wr_ready  (wr_ready),
       .wr_data   (wr_data),
-      .wr_flush  (wr_flush)
+      .wr_flush  (wr_flush),
+      .drop_pulse(drop_pulse)
   );
 
 endmodule

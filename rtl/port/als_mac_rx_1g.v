@@ -13,7 +13,8 @@ module als_mac_rx_1g (
     wr_valid,
     wr_ready,
     wr_data,
-    wr_flush
+    wr_flush,
+    drop_pulse
 );
 
   `include "als_params.vh"
@@ -31,13 +32,15 @@ module als_mac_rx_1g (
   input wire wr_ready;
   output wire [RXB_W-1:0] wr_data;
   input wire wr_flush;
+  output wire drop_pulse;
 
-  // The stamp names the first preamble byte: the delimiter is sampled
-  // seven byte times after it.
-  localparam [TIME_W-1:0] SOF_ADJUST = 64'd7 * PERIOD_1G;
+  // The stamp names the edge at which the first preamble byte reached the
+  // pins: the delimiter follows seven byte times later, and it is sampled
+  // one edge after the PHY drove it.
+  localparam [TIME_W-1:0] SOF_ADJUST = 64'd8 * PERIOD_1G;
 
   localparam RX_IDLE = 2'd0;
-  localparam RX_PRE = 2'd1;
+  localparam RX_PREAMBLE = 2'd1;
   localparam RX_DATA = 2'd2;
   localparam RX_SKIP = 2'd3;
 
@@ -47,7 +50,7 @@ module als_mac_rx_1g (
 
   reg  [      1:0] rx_state;
   reg  [CRC_W-1:0] rx_crc;
-  reg              rx_symbol;
+  reg              rx_symbol_error;
   wire [CRC_W-1:0] rx_crc_next;
 
   wire             sof;
@@ -68,7 +71,7 @@ module als_mac_rx_1g (
   end
 
   // Framing
-  assign sof  = rx_dv_s1 & ~rx_er_s1 & (rxd_s1 == ETH_SFD) & ((rx_state == RX_IDLE) | (rx_state == RX_PRE));
+  assign sof  = rx_dv_s1 & ~rx_er_s1 & (rxd_s1 == ETH_SFD) & ((rx_state == RX_IDLE) | (rx_state == RX_PREAMBLE));
   assign push = rx_dv_s1 & (rx_state == RX_DATA);
   assign eof = ~rx_dv_s1 & (rx_state == RX_DATA);
 
@@ -76,18 +79,18 @@ module als_mac_rx_1g (
     if (!rst_n) begin
       rx_state  <= RX_IDLE;
       rx_crc    <= CRC_INIT;
-      rx_symbol <= 1'b0;
+      rx_symbol_error <= 1'b0;
     end else begin
       case (rx_state)
-        RX_IDLE, RX_PRE: begin
+        RX_IDLE, RX_PREAMBLE: begin
           rx_crc    <= CRC_INIT;
-          rx_symbol <= 1'b0;
+          rx_symbol_error <= 1'b0;
           if (!rx_dv_s1) begin
             rx_state <= RX_IDLE;
           end else if (sof) begin
             rx_state <= RX_DATA;
-          end else if ((rxd_s1 == ETH_PRE) & ~rx_er_s1) begin
-            rx_state <= RX_PRE;
+          end else if ((rxd_s1 == ETH_PREAMBLE) & ~rx_er_s1) begin
+            rx_state <= RX_PREAMBLE;
           end else begin
             rx_state <= RX_SKIP;
           end
@@ -95,7 +98,7 @@ module als_mac_rx_1g (
         RX_DATA: begin
           if (rx_dv_s1) begin
             rx_crc    <= rx_crc_next;
-            rx_symbol <= rx_symbol | rx_er_s1;
+            rx_symbol_error <= rx_symbol_error | rx_er_s1;
           end else begin
             rx_state <= RX_IDLE;
           end
@@ -123,18 +126,20 @@ module als_mac_rx_1g (
   ) u_pack (
       .clk       (clk),
       .rst_n     (rst_n),
-      .sof       (sof & time_valid),
+      .sof       (sof),
       .sof_time  (time_local - SOF_ADJUST),
+      .time_valid(time_valid),
       .push      (push),
       .push_data (rxd_s1),
       .push_count(4'd1),
       .eof       (eof),
-      .eof_symbol(rx_symbol),
+      .eof_symbol(rx_symbol_error),
       .eof_fcs_ok(rx_crc == CRC_RESIDUE),
       .wr_valid  (wr_valid),
       .wr_ready  (wr_ready),
       .wr_data   (wr_data),
-      .wr_flush  (wr_flush)
+      .wr_flush  (wr_flush),
+      .drop_pulse(drop_pulse)
   );
 
 endmodule

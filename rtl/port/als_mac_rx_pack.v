@@ -2,7 +2,8 @@
 // of a frame into FIFO beats: a header beat with the start-of-frame time,
 // full data beats, and an end beat with the byte count and error code.
 // The last four bytes are held back until the frame ends, so the FCS
-// never leaves the packer.
+// never leaves the packer. A frame that cannot start is dropped whole and
+// raises drop_pulse.
 module als_mac_rx_pack #(
     parameter LANES = 8
 ) (
@@ -10,6 +11,7 @@ module als_mac_rx_pack #(
     rst_n,
     sof,
     sof_time,
+    time_valid,
     push,
     push_data,
     push_count,
@@ -19,7 +21,8 @@ module als_mac_rx_pack #(
     wr_valid,
     wr_ready,
     wr_data,
-    wr_flush
+    wr_flush,
+    drop_pulse
 );
 
   `include "als_params.vh"
@@ -30,6 +33,7 @@ module als_mac_rx_pack #(
   input wire rst_n;
   input wire sof;
   input wire [TIME_W-1:0] sof_time;
+  input wire time_valid;
   input wire push;
   input wire [LANES*8-1:0] push_data;
   input wire [3:0] push_count;
@@ -40,39 +44,41 @@ module als_mac_rx_pack #(
   input wire wr_ready;
   output reg [RXB_W-1:0] wr_data;
   input wire wr_flush;
+  output reg drop_pulse;
 
-  localparam BUF_BYTES = RXP_HOLD_BYTES + LANES - 1;
-  localparam BUF_W = BUF_BYTES * 8;
+  localparam HOLD_BUFFER_BYTES = RX_PACK_HOLD_BYTES + LANES - 1;
+  localparam HOLD_BUFFER_W = HOLD_BUFFER_BYTES * 8;
 
-  localparam PK_IDLE = 2'd0;
-  localparam PK_FRAME = 2'd1;
-  localparam PK_END = 2'd2;
-  localparam PK_DROP = 2'd3;
+  localparam PACK_IDLE = 2'd0;
+  localparam PACK_FRAME = 2'd1;
+  localparam PACK_END = 2'd2;
+  localparam PACK_DROP = 2'd3;
 
-  reg     [            1:0] pack_state;
-  reg     [      BUF_W-1:0] pack_buf;
-  reg     [RXP_COUNT_W-1:0] pack_count;
-  reg     [RXP_TOTAL_W-1:0] pack_total;
-  reg                       pack_symbol;
-  reg                       pack_fcs_ok;
-  reg                       end_valid;
-  reg     [      RXB_W-1:0] end_data;
+  reg     [                1:0] pack_state;
+  reg     [  HOLD_BUFFER_W-1:0] pack_hold;
+  reg     [RX_PACK_COUNT_W-1:0] pack_count;
+  reg     [RX_PACK_TOTAL_W-1:0] pack_total;
+  reg                           pack_symbol;
+  reg                           pack_fcs_ok;
+  reg                           end_valid;
+  reg     [          RXB_W-1:0] end_data;
 
-  reg     [    LANES*8-1:0] push_masked;
-  wire    [      BUF_W-1:0] ins_buf;
-  wire    [RXP_COUNT_W-1:0] ins_count;
-  wire    [RXP_TOTAL_W-1:0] ins_total;
-  wire                      ins_giant;
-  wire                      ins_pop;
-  wire    [            2:0] tail_count;
-  reg     [  RXB_ERR_W-1:0] tail_err;
-  wire    [      RXB_W-1:0] tail_beat;
-  wire    [      RXB_W-1:0] head_beat;
-  wire    [      RXB_W-1:0] pop_beat;
-  wire    [      RXB_W-1:0] giant_beat;
-  wire    [      RXB_W-1:0] abort_beat;
-  reg                       want;
-  integer                   lane;
+  reg     [        LANES*8-1:0] push_masked;
+  wire    [  HOLD_BUFFER_W-1:0] insert_hold;
+  wire    [RX_PACK_COUNT_W-1:0] insert_count;
+  wire    [RX_PACK_TOTAL_W-1:0] insert_total;
+  wire                          insert_giant;
+  wire                          insert_pop;
+  wire    [                2:0] tail_count;
+  reg     [      RXB_ERR_W-1:0] tail_error;
+  wire    [          RXB_W-1:0] tail_beat;
+  wire    [          RXB_W-1:0] head_beat;
+  wire    [          RXB_W-1:0] pop_beat;
+  wire    [          RXB_W-1:0] giant_beat;
+  wire    [          RXB_W-1:0] abort_beat;
+  reg                           beat_wanted;
+  wire                          sof_taken;
+  integer                       lane;
 
   // Byte insert and pop
   always @(*) begin
@@ -81,137 +87,145 @@ module als_mac_rx_pack #(
     end
   end
 
-  assign ins_buf = pack_buf | ({{BUF_W - LANES * 8{1'b0}}, push_masked} << {pack_count, 3'b000});
-  assign ins_count = pack_count + {1'b0, push_count};
-  assign ins_total = pack_total + {{RXP_TOTAL_W - 4{1'b0}}, push_count};
-  assign ins_giant = push & (ins_total > MAX_FRAME_WIRE);
-  assign ins_pop = push & (ins_count >= RXP_HOLD_BYTES);
+  assign insert_hold = pack_hold | ({{HOLD_BUFFER_W - LANES * 8{1'b0}}, push_masked} << {pack_count, 3'b000});
+  assign insert_count = pack_count + {1'b0, push_count};
+  assign insert_total = pack_total + {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count};
+  assign insert_giant = push & (insert_total > MAX_FRAME_WIRE);
+  assign insert_pop = push & (insert_count >= RX_PACK_HOLD_BYTES);
 
   // Beats
   assign tail_count = pack_count[2:0] - 3'd4;
 
   always @(*) begin
     if (pack_symbol) begin
-      tail_err = RXERR_SYMBOL;
+      tail_error = RXERR_SYMBOL;
     end else if (pack_total < MIN_FRAME_WIRE) begin
-      tail_err = RXERR_RUNT;
+      tail_error = RXERR_RUNT;
     end else if (!pack_fcs_ok) begin
-      tail_err = RXERR_FCS;
+      tail_error = RXERR_FCS;
     end else begin
-      tail_err = RXERR_NONE;
+      tail_error = RXERR_NONE;
     end
   end
 
   assign head_beat  = {RXERR_NONE, 1'b0, 1'b1, 3'd0, sof_time};
-  assign pop_beat   = {RXERR_NONE, 1'b0, 1'b0, 3'd0, ins_buf[63:0]};
-  assign tail_beat  = {tail_err, 1'b1, 1'b0, tail_count, pack_buf[63:0]};
-  assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_buf[63:0]};
-  assign abort_beat = {RXERR_ABORT, 1'b1, 1'b0, 3'd0, pack_buf[63:0]};
+  assign pop_beat   = {RXERR_NONE, 1'b0, 1'b0, 3'd0, insert_hold[63:0]};
+  assign tail_beat  = {tail_error, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
+  assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
+  assign abort_beat = {RXERR_ABORT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
+
+  // A frame starts only with a stamp, an idle packer and room for its
+  // header beat
+  assign sof_taken  = sof & time_valid & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
 
   // Write select: a beat goes out only when the FIFO takes it, because
   // the wire cannot wait.
   always @(*) begin
-    want    = 1'b0;
+    beat_wanted    = 1'b0;
     wr_data = end_data;
     if (end_valid) begin
-      want = 1'b1;
+      beat_wanted = 1'b1;
     end else begin
       case (pack_state)
-        PK_IDLE: begin
-          want    = sof;
+        PACK_IDLE: begin
+          beat_wanted    = sof & time_valid;
           wr_data = head_beat;
         end
-        PK_FRAME: begin
-          want    = ins_pop & ~ins_giant;
+        PACK_FRAME: begin
+          beat_wanted    = insert_pop & ~insert_giant;
           wr_data = pop_beat;
         end
-        PK_END: begin
-          want    = 1'b1;
+        PACK_END: begin
+          beat_wanted    = 1'b1;
           wr_data = tail_beat;
         end
         default: begin
-          want = 1'b0;
+          beat_wanted = 1'b0;
         end
       endcase
     end
   end
 
-  assign wr_valid = want & wr_ready;
+  assign wr_valid = beat_wanted & wr_ready;
 
   // Frame state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pack_state  <= PK_IDLE;
-      pack_buf    <= {BUF_W{1'b0}};
-      pack_count  <= {RXP_COUNT_W{1'b0}};
-      pack_total  <= {RXP_TOTAL_W{1'b0}};
+      pack_state  <= PACK_IDLE;
+      pack_hold    <= {HOLD_BUFFER_W{1'b0}};
+      pack_count  <= {RX_PACK_COUNT_W{1'b0}};
+      pack_total  <= {RX_PACK_TOTAL_W{1'b0}};
       pack_symbol <= 1'b0;
       pack_fcs_ok <= 1'b0;
       end_valid   <= 1'b0;
       end_data    <= {RXB_W{1'b0}};
+      drop_pulse  <= 1'b0;
     end else begin
+      drop_pulse <= sof & ~sof_taken;
       if (end_valid & (wr_ready | wr_flush)) begin
         end_valid <= 1'b0;
       end
 
       case (pack_state)
-        PK_IDLE: begin
+        PACK_IDLE: begin
           // a 10G start in lane 4 brings its first bytes with it
           if (sof) begin
-            pack_buf    <= {{BUF_W - LANES * 8{1'b0}}, push ? push_masked : {LANES * 8{1'b0}}};
-            pack_count  <= push ? {1'b0, push_count} : {RXP_COUNT_W{1'b0}};
-            pack_total  <= push ? {{RXP_TOTAL_W - 4{1'b0}}, push_count} : {RXP_TOTAL_W{1'b0}};
+            pack_hold <= {
+              {HOLD_BUFFER_W - LANES * 8{1'b0}}, push ? push_masked : {LANES * 8{1'b0}}
+            };
+            pack_count <= push ? {1'b0, push_count} : {RX_PACK_COUNT_W{1'b0}};
+            pack_total  <= push ? {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count} : {RX_PACK_TOTAL_W{1'b0}};
             pack_symbol <= eof_symbol;
             pack_fcs_ok <= eof_fcs_ok;
-            if (!end_valid & wr_ready) begin
-              pack_state <= eof ? PK_END : PK_FRAME;
+            if (sof_taken) begin
+              pack_state <= eof ? PACK_END : PACK_FRAME;
             end else begin
-              pack_state <= eof ? PK_IDLE : PK_DROP;
+              pack_state <= eof ? PACK_IDLE : PACK_DROP;
             end
           end
         end
 
-        PK_FRAME: begin
+        PACK_FRAME: begin
           if (wr_flush) begin
-            pack_state <= eof ? PK_IDLE : PK_DROP;
-          end else if (ins_giant) begin
+            pack_state <= eof ? PACK_IDLE : PACK_DROP;
+          end else if (insert_giant) begin
             end_valid  <= 1'b1;
             end_data   <= giant_beat;
-            pack_state <= eof ? PK_IDLE : PK_DROP;
-          end else if (ins_pop & ~wr_ready) begin
+            pack_state <= eof ? PACK_IDLE : PACK_DROP;
+          end else if (insert_pop & ~wr_ready) begin
             end_valid  <= 1'b1;
             end_data   <= abort_beat;
-            pack_state <= eof ? PK_IDLE : PK_DROP;
+            pack_state <= eof ? PACK_IDLE : PACK_DROP;
           end else begin
             if (push) begin
-              pack_total <= ins_total;
-              if (ins_pop) begin
-                pack_buf   <= ins_buf >> 64;
-                pack_count <= ins_count - 5'd8;
+              pack_total <= insert_total;
+              if (insert_pop) begin
+                pack_hold  <= insert_hold >> 64;
+                pack_count <= insert_count - 5'd8;
               end else begin
-                pack_buf   <= ins_buf;
-                pack_count <= ins_count;
+                pack_hold  <= insert_hold;
+                pack_count <= insert_count;
               end
             end
             if (eof) begin
               pack_symbol <= eof_symbol;
               pack_fcs_ok <= eof_fcs_ok;
-              pack_state  <= PK_END;
+              pack_state  <= PACK_END;
             end
           end
         end
 
-        PK_END: begin
+        PACK_END: begin
           if (!wr_ready & !wr_flush) begin
             end_valid <= 1'b1;
             end_data  <= tail_beat;
           end
-          pack_state <= PK_IDLE;
+          pack_state <= PACK_IDLE;
         end
 
         default: begin
           if (eof) begin
-            pack_state <= PK_IDLE;
+            pack_state <= PACK_IDLE;
           end
         end
       endcase

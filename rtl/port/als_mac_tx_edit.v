@@ -1,8 +1,9 @@
 // Transmit frame editor shared by the 1G and 10G MACs. It takes the
 // header beat off the FIFO, holds the frame until the MAC starts it, and
 // hands out the data words with the copy kind and the transparent-clock
-// field rewritten. The FIFO head serves as a one-word lookahead, so the
-// 64-bit add on a field that straddles two words is done in one pass.
+// field rewritten, padded with zero words up to the minimum frame. The
+// FIFO head serves as a one-word lookahead, so the 64-bit add on a field
+// that straddles two words is done in one pass.
 module als_mac_tx_edit #(
     parameter LEVEL_W = 7
 ) (
@@ -13,14 +14,15 @@ module als_mac_tx_edit #(
     fifo_data,
     fifo_level,
     fifo_flush,
-    hdr_valid,
-    hdr_word,
+    fifo_mark,
+    header_valid,
+    header_word,
     start,
     start_time,
     drop,
     word_valid,
     word_data,
-    word_nb,
+    word_bytes,
     word_last,
     word_ready
 );
@@ -36,50 +38,57 @@ module als_mac_tx_edit #(
   input wire [TXB_W-1:0] fifo_data;
   input wire [LEVEL_W-1:0] fifo_level;
   input wire fifo_flush;
-  output wire hdr_valid;
-  output reg [TXB_DATA_W-1:0] hdr_word;
+  input wire fifo_mark;
+  output wire header_valid;
+  output reg [TXB_DATA_W-1:0] header_word;
   input wire start;
   input wire [TIME_W-1:0] start_time;
   input wire drop;
   output wire word_valid;
   output reg [63:0] word_data;
-  output wire [2:0] word_nb;
+  output reg [2:0] word_bytes;
   output wire word_last;
   input wire word_ready;
 
-  localparam ED_HDR = 2'd0;
-  localparam ED_HELD = 2'd1;
-  localparam ED_STREAM = 2'd2;
-  localparam ED_DISCARD = 2'd3;
+  localparam EDIT_HEADER = 2'd0;
+  localparam EDIT_HELD = 2'd1;
+  localparam EDIT_STREAM = 2'd2;
+  localparam EDIT_DISCARD = 2'd3;
 
   // Field positions inside the frame words
   localparam TAG_WORD = 1;
   localparam TAG_WORD_VLAN = 2;
   localparam TAG_KIND_POS = 55;
   localparam TAG_KIND_POS_VLAN = 23;
-  localparam TC_WORD = 3;
-  localparam TC_WORD_VLAN = 4;
+  localparam CLOCK_FIELD_WORD = 3;
+  localparam CLOCK_FIELD_WORD_VLAN = 4;
 
-  reg  [          1:0] edit_state;
-  reg                  cur_valid;
-  reg  [         63:0] cur_data;
-  reg  [          2:0] cur_nb;
-  reg                  cur_last;
-  reg  [TXE_IDX_W-1:0] cur_index;
-  reg  [   TIME_W-1:0] edit_time;
-  reg  [         31:0] tc_low;
+  reg     [                1:0] edit_state;
+  reg                           current_valid;
+  reg     [               63:0] current_data;
+  reg     [                2:0] current_bytes;
+  reg                           current_last;
+  reg                           current_pad;
+  reg     [TX_WORD_INDEX_W-1:0] current_index;
+  reg     [         TIME_W-1:0] edit_time;
+  reg     [               31:0] clock_field_low;
 
-  wire                 hdr_tag_set;
-  wire                 hdr_tag_kind;
-  wire                 hdr_tc_add;
-  wire                 hdr_vlan;
-  wire                 head_is_hdr;
-  wire                 consume;
-  wire                 load;
-  wire                 need_ahead;
-  wire [         63:0] tc_split_window;
-  wire [         63:0] tc_split_new;
-  wire [         63:0] tc_whole_new;
+  wire                          header_tag_set;
+  wire                          header_tag_kind;
+  wire                          header_clock_add;
+  wire                          header_vlan;
+  wire                          head_is_header;
+  wire                          consume;
+  wire                          load;
+  wire                          need_lookahead;
+  wire    [               63:0] clock_field_window;
+  wire    [               63:0] clock_field_split;
+  wire    [               63:0] clock_field_whole;
+  wire                          pad_follows;
+  wire                          pad_last_short;
+  reg     [               63:0] word_edited;
+  reg     [                7:0] word_lanes;
+  integer                       lane;
 
   // Eight bytes of a little-endian word read as a big-endian field
   function [63:0] swap_bytes;
@@ -98,109 +107,140 @@ module als_mac_tx_edit #(
     end
   endfunction
 
-  assign hdr_tag_set = hdr_word[TXH_TAG_SET_BIT];
-  assign hdr_tag_kind = hdr_word[TXH_TAG_KIND_BIT];
-  assign hdr_tc_add = hdr_word[TXH_TC_ADD_BIT];
-  assign hdr_vlan = hdr_word[TXH_VLAN_BIT];
-  assign head_is_hdr = fifo_data[TXB_HDR_BIT];
+  assign header_tag_set = header_word[TXH_TAG_SET_BIT];
+  assign header_tag_kind = header_word[TXH_TAG_KIND_BIT];
+  assign header_clock_add = header_word[TXH_TC_ADD_BIT];
+  assign header_vlan = header_word[TXH_VLAN_BIT];
+  assign head_is_header = fifo_data[TXB_HDR_BIT];
 
   // Word flow
   assign consume = word_valid & word_ready;
-  assign load = fifo_valid & (((edit_state == ED_HELD) & ~cur_valid) |
-                             ((edit_state == ED_STREAM) & (~cur_valid | consume) & ~cur_last));
-  assign fifo_ready = (edit_state == ED_HDR) | (edit_state == ED_DISCARD) | load;
-  assign need_ahead = hdr_tc_add & ~hdr_vlan & (cur_index == TC_WORD) & ~cur_last;
+  assign load = fifo_valid & (((edit_state == EDIT_HELD) & ~current_valid) |
+                             ((edit_state == EDIT_STREAM) & (~current_valid | consume) & ~current_last));
+  assign fifo_ready = (edit_state == EDIT_HEADER) | (edit_state == EDIT_DISCARD) | load;
+  assign need_lookahead = header_clock_add & ~header_vlan & (current_index == CLOCK_FIELD_WORD) & ~current_last;
 
-  assign hdr_valid = (edit_state == ED_HELD) & cur_valid & (fifo_level >= TX_START_BEATS - 1);
-  assign word_valid = (edit_state == ED_STREAM) & cur_valid & (~need_ahead | fifo_valid);
-  assign word_nb = cur_nb;
-  assign word_last = cur_last;
+  // A frame shorter than TX_START_BEATS data beats starts once all of it
+  // is in hand
+  assign header_valid = (edit_state == EDIT_HELD) & current_valid & ((fifo_level >= TX_START_BEATS - 1) | current_last | fifo_mark);
+  assign word_valid = (edit_state == EDIT_STREAM) & current_valid & (~need_lookahead | fifo_valid);
+
+  // Padding: the last stored word before word 7 is followed by zero
+  // words, and a last word 7 of fewer than 4 bytes is stretched to 4
+  assign pad_follows = current_last & (current_index < TX_PAD_LAST_WORD);
+  assign pad_last_short = current_last & (current_index == TX_PAD_LAST_WORD) & (current_bytes != 3'd0) & (current_bytes < TX_PAD_LAST_BYTES);
+  assign word_last = current_last & ~pad_follows;
+
+  always @(*) begin
+    if (pad_follows) begin
+      word_bytes = 3'd0;
+    end else if (pad_last_short) begin
+      word_bytes = TX_PAD_LAST_BYTES;
+    end else begin
+      word_bytes = current_bytes;
+    end
+  end
 
   // Field edits
   // The field spans the upper half of word 3 and the lower half of the
   // FIFO head, or all of word 4 behind a VLAN tag.
-  assign tc_split_window = {fifo_data[31:0], cur_data[63:32]};
-  assign tc_split_new = swap_bytes(swap_bytes(tc_split_window) + edit_time);
-  assign tc_whole_new = swap_bytes(swap_bytes(cur_data) + edit_time);
+  assign clock_field_window = {fifo_data[31:0], current_data[63:32]};
+  assign clock_field_split  = swap_bytes(swap_bytes(clock_field_window) + edit_time);
+  assign clock_field_whole  = swap_bytes(swap_bytes(current_data) + edit_time);
 
   always @(*) begin
-    word_data = cur_data;
-    if (hdr_tag_set) begin
-      if (!hdr_vlan & (cur_index == TAG_WORD)) begin
-        word_data[TAG_KIND_POS] = hdr_tag_kind;
+    word_edited = current_data;
+    if (header_tag_set & ~current_pad) begin
+      if (!header_vlan & (current_index == TAG_WORD)) begin
+        word_edited[TAG_KIND_POS] = header_tag_kind;
       end
-      if (hdr_vlan & (cur_index == TAG_WORD_VLAN)) begin
-        word_data[TAG_KIND_POS_VLAN] = hdr_tag_kind;
+      if (header_vlan & (current_index == TAG_WORD_VLAN)) begin
+        word_edited[TAG_KIND_POS_VLAN] = header_tag_kind;
       end
     end
-    if (hdr_tc_add) begin
-      if (!hdr_vlan & (cur_index == TC_WORD)) begin
-        word_data[63:32] = tc_split_new[31:0];
+    if (header_clock_add & ~current_pad) begin
+      if (!header_vlan & (current_index == CLOCK_FIELD_WORD)) begin
+        word_edited[63:32] = clock_field_split[31:0];
       end
-      if (!hdr_vlan & (cur_index == TC_WORD_VLAN)) begin
-        word_data[31:0] = tc_low;
+      if (!header_vlan & (current_index == CLOCK_FIELD_WORD_VLAN)) begin
+        word_edited[31:0] = clock_field_low;
       end
-      if (hdr_vlan & (cur_index == TC_WORD_VLAN)) begin
-        word_data = tc_whole_new;
+      if (header_vlan & (current_index == CLOCK_FIELD_WORD_VLAN)) begin
+        word_edited = clock_field_whole;
       end
+    end
+  end
+
+  // Bytes past the end of a last word are zero, because padding may
+  // follow them
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      word_lanes[lane] = ~current_last | (current_bytes == 3'd0) | (lane < current_bytes);
+      word_data[lane*8+:8] = word_lanes[lane] ? word_edited[lane*8+:8] : 8'd0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      edit_state <= ED_HDR;
-      hdr_word   <= {TXB_DATA_W{1'b0}};
-      cur_valid  <= 1'b0;
-      cur_data   <= 64'd0;
-      cur_nb     <= 3'd0;
-      cur_last   <= 1'b0;
-      cur_index  <= {TXE_IDX_W{1'b0}};
-      edit_time  <= {TIME_W{1'b0}};
-      tc_low     <= 32'd0;
+      edit_state      <= EDIT_HEADER;
+      header_word     <= {TXB_DATA_W{1'b0}};
+      current_valid   <= 1'b0;
+      current_data    <= 64'd0;
+      current_bytes   <= 3'd0;
+      current_last    <= 1'b0;
+      current_pad     <= 1'b0;
+      current_index   <= {TX_WORD_INDEX_W{1'b0}};
+      edit_time       <= {TIME_W{1'b0}};
+      clock_field_low <= 32'd0;
     end else if (fifo_flush) begin
-      edit_state <= ED_HDR;
-      cur_valid  <= 1'b0;
+      edit_state <= EDIT_HEADER;
+      current_valid <= 1'b0;
     end else begin
       if (load) begin
-        cur_valid <= 1'b1;
-        cur_data  <= fifo_data[63:0];
-        cur_nb    <= fifo_data[TXB_NB_LSB+:TXB_NB_W];
-        cur_last  <= fifo_data[TXB_EOF_BIT];
+        current_valid <= 1'b1;
+        current_data  <= fifo_data[63:0];
+        current_bytes <= fifo_data[TXB_NB_LSB+:TXB_NB_W];
+        current_last  <= fifo_data[TXB_EOF_BIT];
+        current_pad   <= 1'b0;
+      end else if (consume & pad_follows) begin
+        current_data  <= 64'd0;
+        current_bytes <= (current_index == TX_PAD_LAST_WORD - 1) ? TX_PAD_LAST_BYTES : 3'd0;
+        current_pad   <= 1'b1;
       end else if (consume) begin
-        cur_valid <= 1'b0;
+        current_valid <= 1'b0;
       end
-      if (consume & (cur_index != {TXE_IDX_W{1'b1}})) begin
-        cur_index <= cur_index + 1'b1;
+      if (consume & (current_index != {TX_WORD_INDEX_W{1'b1}})) begin
+        current_index <= current_index + 1'b1;
       end
-      if (consume & need_ahead) begin
-        tc_low <= tc_split_new[63:32];
+      if (consume & need_lookahead) begin
+        clock_field_low <= clock_field_split[63:32];
       end
 
       case (edit_state)
-        ED_HDR: begin
-          if (fifo_valid & head_is_hdr) begin
-            hdr_word   <= fifo_data[63:0];
-            edit_state <= ED_HELD;
-            cur_index  <= {TXE_IDX_W{1'b0}};
+        EDIT_HEADER: begin
+          if (fifo_valid & head_is_header) begin
+            header_word <= fifo_data[63:0];
+            edit_state <= EDIT_HELD;
+            current_index <= {TX_WORD_INDEX_W{1'b0}};
           end
         end
-        ED_HELD: begin
+        EDIT_HELD: begin
           if (start) begin
             edit_time  <= start_time;
-            edit_state <= ED_STREAM;
+            edit_state <= EDIT_STREAM;
           end
         end
-        ED_STREAM: begin
+        EDIT_STREAM: begin
           if (drop) begin
-            cur_valid  <= 1'b0;
-            edit_state <= (cur_valid & cur_last) ? ED_HDR : ED_DISCARD;
-          end else if (consume & cur_last) begin
-            edit_state <= ED_HDR;
+            current_valid <= 1'b0;
+            edit_state <= (current_valid & current_last) ? EDIT_HEADER : EDIT_DISCARD;
+          end else if (consume & word_last) begin
+            edit_state <= EDIT_HEADER;
           end
         end
         default: begin
           if (fifo_valid & fifo_data[TXB_EOF_BIT]) begin
-            edit_state <= ED_HDR;
+            edit_state <= EDIT_HEADER;
           end
         end
       endcase

@@ -1,7 +1,7 @@
 // One 10G network port: XGMII receive and transmit MACs, a port time copy
 // in each port clock domain, and the two FIFOs that cross into the core.
-// Each domain's reset passes through its own reset synchronizer, and each
-// FIFO flushes as a whole when either of its sides is reset.
+// The domain crossings are those of als_port_core; only the MACs and pins
+// are the block's own.
 module als_port_10g #(
     parameter PORT = 0
 ) (
@@ -30,7 +30,8 @@ module als_port_10g #(
     tb_smp_offset_eff,
     tb_smp_rate,
     tx_late_pulse,
-    tx_abort_pulse
+    tx_abort_pulse,
+    rx_drop_pulse
 );
 
   `include "als_params.vh"
@@ -63,76 +64,88 @@ module als_port_10g #(
   input wire [RATE_W-1:0] tb_smp_rate;
   output wire tx_late_pulse;
   output wire tx_abort_pulse;
+  output wire rx_drop_pulse;
 
-  localparam TX_LEVEL_W = TX_FIFO_ADDR_W + 2;
+  localparam TX_LEVEL_W = TX_FIFO_ADDR_W_10G + 2;
 
-  wire                  core_rst_n;
   wire                  rx_rst_n;
-  wire                  tx_rst_n;
-
   wire [    TIME_W-1:0] rx_time_local;
-  wire [    TIME_W-1:0] rx_time_cluster;
   wire                  rx_time_valid;
+  wire                  rx_write_valid;
+  wire                  rx_write_ready;
+  wire [     RXB_W-1:0] rx_write_data;
+  wire                  rx_write_flush;
+  wire                  rx_drop_port;
+
+  wire                  tx_mac_rst_n;
+  wire                  tx_cut_request;
   wire [    TIME_W-1:0] tx_time_local;
   wire [    TIME_W-1:0] tx_time_cluster;
   wire                  tx_time_valid;
-
-  wire                  rx_wr_valid;
-  wire                  rx_wr_ready;
-  wire [     RXB_W-1:0] rx_wr_data;
-  wire                  rx_wr_flush;
-
-  wire                  tx_rd_valid;
-  wire                  tx_rd_ready;
-  wire [     TXB_W-1:0] tx_rd_data;
-  wire                  tx_rd_flush;
-  wire [TX_LEVEL_W-1:0] tx_rd_level;
-
+  wire                  tx_read_valid;
+  wire                  tx_read_ready;
+  wire [     TXB_W-1:0] tx_read_data;
+  wire                  tx_read_flush;
+  wire [TX_LEVEL_W-1:0] tx_read_level;
+  wire                  tx_read_mark;
   wire                  tx_late_port;
   wire                  tx_abort_port;
-  wire                  event_pair_rst_n;
-  wire                  event_tx_rst_n;
-  wire                  event_core_rst_n;
 
   // The copies follow rate changes through their own frequency loop, so
-  // the broadcast rate is not used, and receive stamps use local time only.
-  wire                  unused_ok = &{1'b0, tb_smp_rate, rx_time_cluster};
+  // the broadcast rate is not used.
+  wire                  unused_ok = &{1'b0, tb_smp_rate};
 
-  // Resets
-  als_rst_sync u_core_rst (
-      .clk      (clk),
-      .rst_n_in (rst_n),
-      .rst_n_out(core_rst_n)
-  );
-
-  als_rst_sync u_rx_rst (
-      .clk      (xgmii_rx_clk),
-      .rst_n_in (xgmii_rx_rst_n),
-      .rst_n_out(rx_rst_n)
-  );
-
-  als_rst_sync u_tx_rst (
-      .clk      (xgmii_tx_clk),
-      .rst_n_in (xgmii_tx_rst_n),
-      .rst_n_out(tx_rst_n)
+  als_port_core #(
+      .PERIOD        (PERIOD_10G),
+      .RX_FIFO_ADDR_W(RX_FIFO_ADDR_W_10G),
+      .TX_FIFO_ADDR_W(TX_FIFO_ADDR_W_10G)
+  ) u_core (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .rx_clk            (xgmii_rx_clk),
+      .rx_rst_n_in       (xgmii_rx_rst_n),
+      .tx_clk            (xgmii_tx_clk),
+      .tx_rst_n_in       (xgmii_tx_rst_n),
+      .rxq_valid         (rxq_valid),
+      .rxq_ready         (rxq_ready),
+      .rxq_data          (rxq_data),
+      .rxq_flush         (rxq_flush),
+      .txq_valid         (txq_valid),
+      .txq_ready         (txq_ready),
+      .txq_data          (txq_data),
+      .txq_flush         (txq_flush),
+      .tb_smp_toggle     (tb_smp_toggle),
+      .tb_smp_local      (tb_smp_local),
+      .tb_smp_offset     (tb_smp_offset),
+      .tb_smp_offset_next(tb_smp_offset_next),
+      .tb_smp_offset_eff (tb_smp_offset_eff),
+      .tx_late_pulse     (tx_late_pulse),
+      .tx_abort_pulse    (tx_abort_pulse),
+      .rx_drop_pulse     (rx_drop_pulse),
+      .rx_rst_n          (rx_rst_n),
+      .rx_time_local     (rx_time_local),
+      .rx_time_valid     (rx_time_valid),
+      .rx_write_valid    (rx_write_valid),
+      .rx_write_ready    (rx_write_ready),
+      .rx_write_data     (rx_write_data),
+      .rx_write_flush    (rx_write_flush),
+      .rx_drop_port      (rx_drop_port),
+      .tx_mac_rst_n      (tx_mac_rst_n),
+      .tx_cut_request    (tx_cut_request),
+      .tx_time_local     (tx_time_local),
+      .tx_time_cluster   (tx_time_cluster),
+      .tx_time_valid     (tx_time_valid),
+      .tx_read_valid     (tx_read_valid),
+      .tx_read_ready     (tx_read_ready),
+      .tx_read_data      (tx_read_data),
+      .tx_read_flush     (tx_read_flush),
+      .tx_read_level     (tx_read_level),
+      .tx_read_mark      (tx_read_mark),
+      .tx_late_port      (tx_late_port),
+      .tx_abort_port     (tx_abort_port)
   );
 
   // Receive
-  als_port_time #(
-      .PERIOD(PERIOD_10G)
-  ) u_rx_time (
-      .clk            (xgmii_rx_clk),
-      .rst_n          (rx_rst_n),
-      .smp_toggle     (tb_smp_toggle),
-      .smp_local      (tb_smp_local),
-      .smp_offset     (tb_smp_offset),
-      .smp_offset_next(tb_smp_offset_next),
-      .smp_offset_eff (tb_smp_offset_eff),
-      .time_local     (rx_time_local),
-      .time_cluster   (rx_time_cluster),
-      .time_valid     (rx_time_valid)
-  );
-
   als_mac_rx_10g u_rx_mac (
       .clk       (xgmii_rx_clk),
       .rst_n     (rx_rst_n),
@@ -140,77 +153,26 @@ module als_port_10g #(
       .xgmii_rxc (xgmii_rxc),
       .time_local(rx_time_local),
       .time_valid(rx_time_valid),
-      .wr_valid  (rx_wr_valid),
-      .wr_ready  (rx_wr_ready),
-      .wr_data   (rx_wr_data),
-      .wr_flush  (rx_wr_flush)
-  );
-
-  als_afifo #(
-      .WIDTH (RXB_W),
-      .ADDR_W(RX_FIFO_ADDR_W)
-  ) u_rx_fifo (
-      .wr_clk  (xgmii_rx_clk),
-      .wr_rst_n(rx_rst_n),
-      .wr_valid(rx_wr_valid),
-      .wr_ready(rx_wr_ready),
-      .wr_data (rx_wr_data),
-      .wr_flush(rx_wr_flush),
-      .rd_clk  (clk),
-      .rd_rst_n(core_rst_n),
-      .rd_valid(rxq_valid),
-      .rd_ready(rxq_ready),
-      .rd_data (rxq_data),
-      .rd_flush(rxq_flush),
-      // the receive side does not need the fill level
-      .rd_level()
+      .wr_valid  (rx_write_valid),
+      .wr_ready  (rx_write_ready),
+      .wr_data   (rx_write_data),
+      .wr_flush  (rx_write_flush),
+      .drop_pulse(rx_drop_port)
   );
 
   // Transmit
-  als_afifo #(
-      .WIDTH (TXB_W),
-      .ADDR_W(TX_FIFO_ADDR_W)
-  ) u_tx_fifo (
-      .wr_clk  (clk),
-      .wr_rst_n(core_rst_n),
-      .wr_valid(txq_valid),
-      .wr_ready(txq_ready),
-      .wr_data (txq_data),
-      .wr_flush(txq_flush),
-      .rd_clk  (xgmii_tx_clk),
-      .rd_rst_n(tx_rst_n),
-      .rd_valid(tx_rd_valid),
-      .rd_ready(tx_rd_ready),
-      .rd_data (tx_rd_data),
-      .rd_flush(tx_rd_flush),
-      .rd_level(tx_rd_level)
-  );
-
-  als_port_time #(
-      .PERIOD(PERIOD_10G)
-  ) u_tx_time (
-      .clk            (xgmii_tx_clk),
-      .rst_n          (tx_rst_n),
-      .smp_toggle     (tb_smp_toggle),
-      .smp_local      (tb_smp_local),
-      .smp_offset     (tb_smp_offset),
-      .smp_offset_next(tb_smp_offset_next),
-      .smp_offset_eff (tb_smp_offset_eff),
-      .time_local     (tx_time_local),
-      .time_cluster   (tx_time_cluster),
-      .time_valid     (tx_time_valid)
-  );
-
   als_mac_tx_10g #(
       .LEVEL_W(TX_LEVEL_W)
   ) u_tx_mac (
       .clk         (xgmii_tx_clk),
-      .rst_n       (tx_rst_n),
-      .fifo_valid  (tx_rd_valid),
-      .fifo_ready  (tx_rd_ready),
-      .fifo_data   (tx_rd_data),
-      .fifo_level  (tx_rd_level),
-      .fifo_flush  (tx_rd_flush),
+      .rst_n       (tx_mac_rst_n),
+      .fifo_valid  (tx_read_valid),
+      .fifo_ready  (tx_read_ready),
+      .fifo_data   (tx_read_data),
+      .fifo_level  (tx_read_level),
+      .fifo_flush  (tx_read_flush),
+      .fifo_mark   (tx_read_mark),
+      .cut_request (tx_cut_request),
       .time_local  (tx_time_local),
       .time_valid  (tx_time_valid),
       .time_cluster(tx_time_cluster),
@@ -218,41 +180,6 @@ module als_port_10g #(
       .xgmii_txc   (xgmii_txc),
       .late_pulse  (tx_late_port),
       .abort_pulse (tx_abort_port)
-  );
-
-  // Event pulses into the core. Their toggles are reset only when both
-  // domains are, because a toggle cleared by one side alone would look
-  // like an event to the other.
-  assign event_pair_rst_n = rst_n | xgmii_tx_rst_n;
-
-  als_rst_sync u_event_tx_rst (
-      .clk      (xgmii_tx_clk),
-      .rst_n_in (event_pair_rst_n),
-      .rst_n_out(event_tx_rst_n)
-  );
-
-  als_rst_sync u_event_core_rst (
-      .clk      (clk),
-      .rst_n_in (event_pair_rst_n),
-      .rst_n_out(event_core_rst_n)
-  );
-
-  als_sync_pulse u_late_sync (
-      .src_clk  (xgmii_tx_clk),
-      .src_rst_n(event_tx_rst_n),
-      .src_pulse(tx_late_port),
-      .dst_clk  (clk),
-      .dst_rst_n(event_core_rst_n),
-      .dst_pulse(tx_late_pulse)
-  );
-
-  als_sync_pulse u_abort_sync (
-      .src_clk  (xgmii_tx_clk),
-      .src_rst_n(event_tx_rst_n),
-      .src_pulse(tx_abort_port),
-      .dst_clk  (clk),
-      .dst_rst_n(event_core_rst_n),
-      .dst_pulse(tx_abort_pulse)
   );
 
 endmodule

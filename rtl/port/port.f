@@ -12,5 +12,6 @@ als_mac_tx_edit.v
 als_mac_tx_1g.v
 als_mac_tx_10g.v
 als_port_time.v
+als_port_core.v
 als_port_1g.v
 als_port_10g.v

@@ -34,6 +34,7 @@ module tb_port;
   wire g_txq_flush;
   wire g_tx_late_pulse;
   wire g_tx_abort_pulse;
+  wire g_rx_drop_pulse;
 
   wire x_rxq_valid;
   logic x_rxq_ready = 1'b1;
@@ -45,6 +46,7 @@ module tb_port;
   wire x_txq_flush;
   wire x_tx_late_pulse;
   wire x_tx_abort_pulse;
+  wire x_rx_drop_pulse;
 
   logic tb_smp_toggle = 1'b0;
   logic [63:0] tb_smp_local = '0;
@@ -64,6 +66,8 @@ module tb_port;
   logic [31:0] g_abort_count = '0;
   logic [31:0] x_late_count = '0;
   logic [31:0] x_abort_count = '0;
+  logic [31:0] g_drop_count = '0;
+  logic [31:0] x_drop_count = '0;
   wire          x_rx_start = (xgmii_rxc[0] && xgmii_rxd[7:0] == 8'hFB) || (xgmii_rxc[4] && xgmii_rxd[39:32] == 8'hFB);
   wire x_tx_start = xgmii_txc[0] && xgmii_txd[7:0] == 8'hFB;
 
@@ -90,6 +94,8 @@ module tb_port;
     if (g_tx_abort_pulse) g_abort_count <= g_abort_count + 1;
     if (x_tx_late_pulse) x_late_count <= x_late_count + 1;
     if (x_tx_abort_pulse) x_abort_count <= x_abort_count + 1;
+    if (g_rx_drop_pulse) g_drop_count <= g_drop_count + 1;
+    if (x_rx_drop_pulse) x_drop_count <= x_drop_count + 1;
   end
 
   als_port_1g #(
@@ -122,7 +128,8 @@ module tb_port;
       .tb_smp_offset_eff (tb_smp_offset_eff),
       .tb_smp_rate       (tb_smp_rate),
       .tx_late_pulse     (g_tx_late_pulse),
-      .tx_abort_pulse    (g_tx_abort_pulse)
+      .tx_abort_pulse    (g_tx_abort_pulse),
+      .rx_drop_pulse     (g_rx_drop_pulse)
   );
 
   als_port_10g #(
@@ -153,7 +160,8 @@ module tb_port;
       .tb_smp_offset_eff (tb_smp_offset_eff),
       .tb_smp_rate       (tb_smp_rate),
       .tx_late_pulse     (x_tx_late_pulse),
-      .tx_abort_pulse    (x_tx_abort_pulse)
+      .tx_abort_pulse    (x_tx_abort_pulse),
+      .rx_drop_pulse     (x_rx_drop_pulse)
   );
 
 endmodule

@@ -3,6 +3,8 @@ port time copies and single-domain resets, against port_model."""
 
 import logging
 import random
+import struct
+import zlib
 
 import cocotb
 from cocotb.clock import Clock
@@ -109,6 +111,9 @@ class Env:
     def __init__(self, dut):
         self.dut = dut
         self.toggle = 0
+        # cleared to hold the time base samples, so a copy reset meanwhile
+        # stays without its first sample
+        self.sampling = True
 
     async def setup(self, offset_ns=0):
         dut = self.dut
@@ -152,6 +157,8 @@ class Env:
         while True:
             await Timer(SAMPLE_INTERVAL * CORE_PS - CORE_PS // 2, "ps")
             await RisingEdge(dut.clk)
+            if not self.sampling:
+                continue
             n = self.tb.edge_index(get_sim_time("ps"))
             local, cur, nxt, eff, rate = self.tb.sample(n)
             dut.tb_smp_local.value = local & pm.MASK64
@@ -213,8 +220,8 @@ def check_rx(mon, sent, env, period_ps, tolerance_ns):
         assert got["err"] == err, f"length {len(frame_wire)}: error {got['err']} expected {err}"
         if err == pm.RXERR_NONE:
             assert bytes(got["data"]) == stored, f"length {len(frame_wire)}: data differ"
-            # sampled one port edge after the source drove it
-            t_edge = start[0] + period_ps + start[1] * period_ps / 8
+            # the edge at which the source drove the first byte
+            t_edge = start[0] + start[1] * period_ps / 8
             expected = env.expect_ts(t_edge)
             error = got["ts"] / Q16 - expected
             worst = max(worst, abs(error))
@@ -449,10 +456,10 @@ async def test_port_time(dut):
     env = Env(dut)
     await env.setup()
     copies = [
-        (dut.g_rx_clk, dut.u_p1g.u_rx_time.time_local, G_RX_PS, "1G rx"),
-        (dut.g_tx_clk, dut.u_p1g.u_tx_time.time_local, G_TX_PS, "1G tx"),
-        (dut.x_rx_clk, dut.u_p10g.u_rx_time.time_local, X_RX_PS, "10G rx"),
-        (dut.x_tx_clk, dut.u_p10g.u_tx_time.time_local, X_TX_PS, "10G tx"),
+        (dut.g_rx_clk, dut.u_p1g.u_core.u_rx_time.time_local, G_RX_PS, "1G rx"),
+        (dut.g_tx_clk, dut.u_p1g.u_core.u_tx_time.time_local, G_TX_PS, "1G tx"),
+        (dut.x_rx_clk, dut.u_p10g.u_core.u_rx_time.time_local, X_RX_PS, "10G rx"),
+        (dut.x_tx_clk, dut.u_p10g.u_core.u_tx_time.time_local, X_TX_PS, "10G tx"),
     ]
     worst = {name: 0.0 for *_, name in copies}
 
@@ -527,30 +534,86 @@ async def test_reset_rx(dut):
             await Timer(20, "us")
 
 
+class PinRecorder:
+    """Transmit pins at every port clock edge, with the edge time."""
+
+    def __init__(self, dut, prefix):
+        self.prefix = prefix
+        if prefix == "g":
+            self.clk, self.pins = dut.g_tx_clk, (dut.gmii_tx_en, dut.gmii_tx_er, dut.gmii_txd)
+        else:
+            self.clk, self.pins = dut.x_tx_clk, (dut.xgmii_txc, dut.xgmii_txd)
+        self.samples = []
+        self.task = cocotb.start_soon(self.run())
+
+    async def run(self):
+        while True:
+            await RisingEdge(self.clk)
+            await ReadOnly()
+            self.samples.append((get_sim_time("ps"), tuple(int(p.value) for p in self.pins)))
+
+    def since(self, t_ps):
+        return [values for t, values in self.samples if t >= t_ps]
+
+
+def check_cut_on_wire(recorder, t_reset):
+    """The frame on the wire when the reset came ends with the interface's
+    error code and then goes idle."""
+    samples = recorder.since(t_reset)
+    if recorder.prefix == "g":
+        # TX_ER with TX_EN for at least one cycle, then TX_EN low
+        end = next(i for i, (en, _, _) in enumerate(samples) if not en)
+        assert end > 0, "1G frame went idle at the reset without TX_ER"
+        assert samples[end - 1][1] == 1, "1G cut frame does not end with TX_ER"
+        assert all(not en for en, _, _ in samples[end:end + 8]), "1G wire active after the cut"
+    else:
+        idle = (0xFF, 0x0707070707070707)
+        end = next(i for i, word in enumerate(samples) if word == idle)
+        assert end > 0, "10G frame went idle at the reset without an error character"
+        ctrl, data = samples[end - 1]
+        lanes = [k for k in range(8) if (ctrl >> k) & 1 and (data >> (8 * k)) & 0xFF == 0xFE]
+        assert lanes, f"10G cut frame does not end with /E/ (txc {ctrl:02x}, txd {data:016x})"
+        assert all(word == idle for word in samples[end:end + 8]), "10G wire active after the cut"
+
+
+async def watch_pulses(signal, times):
+    while True:
+        await RisingEdge(signal)
+        times.append(get_sim_time("ps"))
+
+
 @cocotb.test(timeout_time=500, timeout_unit="us")
 async def test_reset_tx(dut):
     """Transmit domain and core resets alone in mid-frame: the cut frame
-    ends in error (core reset) or is cut (transmit reset), the FIFO is
+    ends with the interface's error code on the wire, one abort pulse
+    reaches the core (after the core reset is released), the FIFO is
     flushed, and a frame pushed in the first cycle the FIFO is ready is
     sent intact."""
     env = Env(dut)
     await env.setup()
     long = ether(1500, 31)
     after = ether(100, 32)
+    recorders = {"g": PinRecorder(dut, "g"), "x": PinRecorder(dut, "x")}
+    pulse_times = {"g": [], "x": []}
+    cocotb.start_soon(watch_pulses(dut.g_tx_abort_pulse, pulse_times["g"]))
+    cocotb.start_soon(watch_pulses(dut.x_tx_abort_pulse, pulse_times["x"]))
     for reset_name in ("core", "tx"):
         for prefix, sink, clk, rst, abort_count in (("g", env.g_sink, dut.g_tx_clk, dut.g_tx_rst_n, dut.g_abort_count),
                                                     ("x", env.x_sink, dut.x_tx_clk, dut.x_tx_rst_n, dut.x_abort_count)):
             if reset_name == "core":
                 rst = dut.rst_n
             aborts = int(abort_count.value)
+            pulses_before = len(pulse_times[prefix])
             sender = cocotb.start_soon(env.send_tx(prefix, pm.tx_beats(long, 0)))
             await Timer(5000 if prefix == "g" else 600, "ns")
             # egress stops pushing at the flush
             sender.cancel()
             getattr(dut, prefix + "_txq_valid").value = 0
+            t_reset = get_sim_time("ps")
             rst.value = 0
             await Timer(200, "ns")
             rst.value = 1
+            t_release = get_sim_time("ps")
             ready = getattr(dut, prefix + "_txq_ready")
             while not int(ready.value):
                 await FallingEdge(dut.clk)
@@ -564,13 +627,150 @@ async def test_reset_tx(dut):
                 cut_error = 1 in (cut.ctrl or [])
             data = frame_body(cut)
             assert pm.fcs(data[:-4]) != data[-4:] or len(data) < 64, "cut frame looks good"
+            assert cut_error, f"{prefix} {reset_name}: cut frame carries no error"
+            check_cut_on_wire(recorders[prefix], t_reset)
+            assert int(abort_count.value) == aborts + 1, f"{prefix} {reset_name}: abort pulses"
+            # the core must be out of reset when the pulse reaches it
+            new_pulses = pulse_times[prefix][pulses_before:]
+            assert len(new_pulses) == 1, f"{prefix} {reset_name}: {len(new_pulses)} abort pulses"
             if reset_name == "core":
-                assert cut_error, "cut frame carries no error"
-                assert int(abort_count.value) == aborts + 1, "abort pulse after core reset"
+                assert new_pulses[0] > t_release, f"{prefix} core: abort pulse inside the core reset"
             assert frame_body(good) == after + pm.fcs(after), \
                 f"{prefix} {reset_name}: frame after reset"
             assert sink.empty()
+            recorders[prefix].samples.clear()
             await Timer(20, "us")
+
+
+def padded_wire(stored):
+    """Independent expectation for a short frame: zero bytes up to 60,
+    then the CRC-32 of the padded bytes, least significant byte first."""
+    padded = stored + bytes(max(0, 60 - len(stored)))
+    return padded + struct.pack("<I", zlib.crc32(padded) & 0xFFFFFFFF)
+
+
+def beats_with_fill(stored, header, rng):
+    """Transmit beats whose unused bytes in the last beat are random, as
+    the core may leave them."""
+    beats = pm.tx_beats(stored, header)
+    tail = len(stored) % 8
+    if tail:
+        fill = rng.getrandbits(8 * (8 - tail)) << (8 * tail)
+        beats[-1] |= fill
+    return beats
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_tx_padding(dut):
+    """Frames shorter than 60 bytes leave both MACs padded with zero bytes
+    to 60, with an FCS over the padded frame, whether each is alone in the
+    FIFO or they come back to back."""
+    env = Env(dut)
+    await env.setup()
+    rng = random.Random(61)
+    lengths = [14, 42, 59, 1, 7, 8, 55, 56, 57, 60, 61]
+    for prefix, sink, period in (("g", env.g_sink, G_TX_PS), ("x", env.x_sink, X_TX_PS)):
+        # one at a time: nothing behind the short frame in the FIFO
+        for length in lengths:
+            stored = bytes(rng.getrandbits(8) for _ in range(length))
+            await env.send_tx(prefix, beats_with_fill(stored, 0, rng))
+            frame = await with_timeout(sink.recv(), 20, "us")
+            assert frame_body(frame) == padded_wire(stored), f"{prefix} frame of {length} bytes"
+            assert sink.empty()
+        # back to back, with the minimum gap kept after each padded frame
+        items = [bytes(rng.getrandbits(8) for _ in range(length)) for length in (14, 42, 59, 64, 14)]
+        for stored in items:
+            await env.send_tx(prefix, beats_with_fill(stored, 0, rng))
+        previous_end = None
+        for stored in items:
+            frame = await with_timeout(sink.recv(), 20, "us")
+            assert frame_body(frame) == padded_wire(stored), f"{prefix} back-to-back frame of {len(stored)} bytes"
+            if previous_end is not None:
+                assert frame.sim_time_start - previous_end >= 12 * period / (8 if prefix == "x" else 1) - 1
+            previous_end = frame.sim_time_end
+        dut._log.warning("%s padding: %d single and %d back-to-back frames checked", prefix, len(lengths), len(items))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_rx_drop(dut):
+    """Frames dropped whole are counted once each in the core clock: starts
+    while the receive FIFO is full, while it is flushed by a core reset and
+    before the receive time copy has its first sample."""
+    env = Env(dut)
+    await env.setup()
+    long = ether(400, 71)
+    short = ether(100, 72)
+    sources = (("g", env.g_src, GmiiFrame, dut.g_drop_count, dut.g_rx_rst_n),
+               ("x", env.x_src, XgmiiFrame, dut.x_drop_count, dut.x_rx_rst_n))
+
+    # FIFO full: the core stops reading during a long frame and three more
+    for prefix, src, cls, drops, _ in sources:
+        mon = env.g_mon if prefix == "g" else env.x_mon
+        ready = getattr(dut, prefix + "_rxq_ready")
+        base, before = len(mon.frames), int(drops.value)
+        ready.value = 0
+        await src.send(cls.from_payload(long))
+        for _ in range(3):
+            await src.send(cls.from_payload(short))
+        await src.wait()
+        await Timer(200, "ns")
+        ready.value = 1
+        await Timer(1, "us")
+        await src.send(cls.from_payload(short))
+        await src.wait()
+        await Timer(2, "us")
+        got = mon.frames[base:]
+        assert [f["err"] for f in got] == [pm.RXERR_ABORT, pm.RXERR_NONE], [f["err"] for f in got]
+        assert int(drops.value) - before == 3, f"{prefix} full FIFO: {int(drops.value) - before} drops counted for 3"
+
+    # FIFO flushed: two frames arrive while the core is in reset
+    before = {prefix: int(drops.value) for prefix, _, _, drops, _ in sources}
+    dut.rst_n.value = 0
+    await Timer(500, "ns")
+    for _ in range(2):
+        for _, src, cls, _, _ in sources:
+            await src.send(cls.from_payload(short))
+    for _, src, _, _, _ in sources:
+        await src.wait()
+    await Timer(200, "ns")
+    dut.rst_n.value = 1
+    await Timer(3, "us")
+    for prefix, _, _, drops, _ in sources:
+        assert int(drops.value) - before[prefix] == 2, \
+            f"{prefix} core reset: {int(drops.value) - before[prefix]} drops counted for 2"
+    await Timer(20, "us")
+
+    # No first sample: the samples stop, the receive domains are reset and
+    # two frames arrive; the samples then resume and a frame passes
+    before = {prefix: int(drops.value) for prefix, _, _, drops, _ in sources}
+    env.sampling = False
+    await Timer(200, "ns")
+    for _, _, _, _, rst in sources:
+        rst.value = 0
+    await Timer(200, "ns")
+    for _, _, _, _, rst in sources:
+        rst.value = 1
+    await Timer(2, "us")
+    for _ in range(2):
+        for _, src, cls, _, _ in sources:
+            await src.send(cls.from_payload(short))
+    for _, src, _, _, _ in sources:
+        await src.wait()
+    await Timer(1, "us")
+    for prefix, _, _, drops, _ in sources:
+        assert int(drops.value) - before[prefix] == 2, \
+            f"{prefix} no sample: {int(drops.value) - before[prefix]} drops counted for 2"
+    env.sampling = True
+    await Timer(5, "us")
+    for prefix, src, cls, drops, _ in sources:
+        mon = env.g_mon if prefix == "g" else env.x_mon
+        base, count = len(mon.frames), int(drops.value)
+        await src.send(cls.from_payload(short))
+        await src.wait()
+        await Timer(2, "us")
+        assert [bytes(f["data"]) for f in mon.frames[base:]] == [short], f"{prefix} frame after the first sample"
+        assert int(drops.value) == count, f"{prefix} drop counted for a received frame"
+        assert not mon.violations, mon.violations
 
 
 @cocotb.test(timeout_time=150, timeout_unit="us")
