@@ -24,10 +24,11 @@ bufsys/als_bm_ftab.v
 bufsys/als_bm.v
 bufsys/als_ingress.v
 bufsys/als_bufsys.v
-cls/als_cls_arb.v
+cls/als_cls_arbiter.v
 cls/als_cls_time.v
 cls/als_cls_hash.v
 cls/als_cls_flow.v
+cls/als_cls_response.v
 cls/als_cls.v
 fwd/als_fwd_fifo.v
 fwd/als_rfilt_arb.v

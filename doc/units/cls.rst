@@ -23,15 +23,26 @@ cycle ``t + 4``.
 When several sources want the next slot, the arbiter grants in this order:
 
 1. requests of ports 8 and 9,
-2. requests with ``LKQ_ENDED`` set,
-3. a pending table command,
-4. every other request,
-5. the policer scrub.
+2. a policer scrub step that is due,
+3. requests with ``LKQ_ENDED`` set,
+4. a pending table command,
+5. every other request,
+6. the policer scrub.
 
-Within levels 1, 2 and 4 the grant goes round robin, to the first
+Within levels 1, 3 and 5 the grant goes round robin, to the first
 requesting port after the port granted last. A 10G request therefore waits
 at most eight cycles (the slot in progress and the other 10G port).
 Requests are not taken before ``init_done``.
+
+The scrub takes every slot that nobody else wants, so after ``init_done``
+a slot starts every four cycles. It also has a share of one slot in 16
+(``CLS_SCRUB_SHARE``): once 15 slots in a row have gone to lookups and
+commands, the next step is due and goes ahead of everything except 10G
+requests. A port has at most one lookup outstanding and asks again at the
+earliest ten cycles after its grant, so a 10G port never takes two slots
+of any three, and a due step waits at most two slots. Lookups therefore
+get at least 15 slots in 16, about 84 million a second, which is twice the
+42 million minimum-size frames a second of all ports and the host.
 
 Within its slot a lookup reads the hash table in the second cycle, the
 flow table and the policer state in the fourth cycle, and writes the
@@ -229,7 +240,11 @@ configuration inputs are read while the lookup is in the pipeline. Note that the
 arrival cycle is right only if the time base moves ``tb_cycle_start`` and
 ``tb_cycle_num`` to a new cycle before any frame that starts in it is
 looked up, which holds because a request leaves the ingress at least 24
-byte times after the frame's start.
+byte times after the frame's start. A frame whose start waited in its
+receive FIFO for more than an integration cycle (only while its ingress
+has no spare cell) gets a negative ``d`` and is far, so a TT original of
+it fails its window, but its ``LKR_CYCLE`` and bank are those of cycle
+``N - 1``.
 
 The flow fields come from bank ``b``. With ``D = (sc_bank_switch_cycle -
 c) mod 2^32``, ``b = not sc_bank_active`` when ``1 <= D <= 256`` (the frame
@@ -304,11 +319,20 @@ dropped (``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
 ``EEV_POLICED``.
 
 The state holds 48 bits of ns and compares them modulo ``2^48``. To keep
-that right for a flow that stays idle for days, slots with nothing else to
-do step through the flows (one flow per slot) and clear a valid state
-whose ``TAT`` lies ``2^46`` ns or more away from the local time of the
-current integration cycle's start (``tb_cycle_start - tb_offset``). A
-cleared state acts exactly as a ``TAT`` far in the past.
+that right for a flow that stays idle for days, the scrub steps through
+the flows (one flow per step) and clears a valid state whose ``TAT`` lies
+``2^46`` ns or more away from the local time of the current integration
+cycle's start (``tb_cycle_start - tb_offset``). A cleared state acts
+exactly as a ``TAT`` far in the past.
+
+Two scrub steps are at most 18 slots (72 cycles) apart under any load the
+ports can offer, so every flow's state is checked at least once every
+1,024 x 72 = 73,728 cycles (204.8 us at 360 MHz). The bound rests on the
+one outstanding lookup per port, which the engine does not check. A state can go wrong only after ``2^47`` ns
+(about 39 hours) without a check, so the margin is large. The unit test
+``test_scrub_full_load`` (``make test-cls``) keeps every slot busy, with the
+10G ports asking as often as an ingress can, and checks both the gap and
+that an idle flow is cleared within the bound.
 
 RAMs
 ----

@@ -1,5 +1,7 @@
 // Assertions of the lookup engine: slot spacing, fixed latencies, the
 // request handshake and the table command pulse.
+`include "als_checker_arm.svh"
+
 module als_cls_checker (
     clk,
     rst_n,
@@ -13,16 +15,13 @@ module als_cls_checker (
     eev_valid,
     init_done,
     take_lookup,
-    take_cmd,
+    take_command,
     take_scrub,
-    cmd_busy,
-    arb_port
+    command_busy,
+    arbiter_port
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   `include "als_params.vh"
   `include "als_frame.vh"
@@ -41,13 +40,13 @@ module als_cls_checker (
   input logic eev_valid;
   input logic init_done;
   input logic take_lookup;
-  input logic take_cmd;
+  input logic take_command;
   input logic take_scrub;
-  input logic cmd_busy;
-  input logic [PORT_W-1:0] arb_port;
+  input logic command_busy;
+  input logic [PORT_W-1:0] arbiter_port;
 
   logic take_any;
-  assign take_any = take_lookup || take_cmd || take_scrub;
+  assign take_any = take_lookup || take_command || take_scrub;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -67,7 +66,7 @@ module als_cls_checker (
 
   // One slot source at a time, four cycles apart
   a_one_source :
-  assert property ($onehot0({take_lookup, take_cmd, take_scrub}));
+  assert property ($onehot0({take_lookup, take_command, take_scrub}));
   a_slot_spacing :
   assert property (take_any |=> !take_any [* (CLS_SLOT_CYCLES - 1)]);
 
@@ -78,16 +77,16 @@ module als_cls_checker (
   assert property (lkr_valid |-> $past(take_lookup, CLS_LATENCY));
   a_response_port :
   assert property (take_lookup |-> ##CLS_LATENCY lkr_data[LKR_PORT_LSB+:PORT_W] == $past(
-      arb_port, CLS_LATENCY
+      arbiter_port, CLS_LATENCY
   ));
   a_table_latency :
-  assert property (take_cmd |-> ##CLS_TBL_LATENCY tbl_done);
+  assert property (take_command |-> ##CLS_TBL_LATENCY tbl_done);
   a_done_has_command :
-  assert property (tbl_done |-> $past(take_cmd, CLS_TBL_LATENCY) && cmd_busy);
+  assert property (tbl_done |-> $past(take_command, CLS_TBL_LATENCY) && command_busy);
   a_counter_with_slot :
   assert property (cev_valid |-> lkr_valid);
   a_error_with_slot :
-  assert property (eev_valid |-> $past(take_lookup || take_cmd, CLS_LATENCY));
+  assert property (eev_valid |-> $past(take_lookup || take_command, CLS_LATENCY));
 
   // 10G requests wait at most two slots
   a_fast_wait_8 :

@@ -5,17 +5,17 @@ module als_cls_hash (
     clk,
     rst_n,
     sweep_en,
-    sweep_addr,
+    sweep_address,
     hash_go_s1,
-    hash_cmd_s1,
+    hash_command_s1,
     hash_key_s1,
-    cmd_op,
-    cmd_addr,
-    cmd_wdata,
+    command_operation,
+    command_address,
+    command_write_data,
     hash_hit_s3,
     hash_result_s3,
     hash_status,
-    hash_rdata
+    hash_read_data
 );
 
   `include "als_params.vh"
@@ -26,17 +26,17 @@ module als_cls_hash (
   input wire clk;
   input wire rst_n;
   input wire sweep_en;
-  input wire [HASH_BUCKET_W-1:0] sweep_addr;
+  input wire [HASH_BUCKET_W-1:0] sweep_address;
   input wire hash_go_s1;
-  input wire hash_cmd_s1;
+  input wire hash_command_s1;
   input wire [HE_KEY_W-1:0] hash_key_s1;
-  input wire [TBL_OP_W-1:0] cmd_op;
-  input wire [TBL_ADDR_W-1:0] cmd_addr;
-  input wire [HE_W-1:0] cmd_wdata;
+  input wire [TBL_OP_W-1:0] command_operation;
+  input wire [TBL_ADDR_W-1:0] command_address;
+  input wire [HE_W-1:0] command_write_data;
   output reg hash_hit_s3;
   output reg [HE_RESULT_W-1:0] hash_result_s3;
   output reg [TBL_STATUS_W-1:0] hash_status;
-  output reg [TBL_DATA_W-1:0] hash_rdata;
+  output reg [TBL_DATA_W-1:0] hash_read_data;
 
   localparam PLACES = 2 * HASH_WAYS + HASH_CAM_ENTRIES;
   localparam PLACE_W = 4;
@@ -44,14 +44,14 @@ module als_cls_hash (
   // Bucket RAM ports
   reg bank0_en;
   reg bank0_we;
-  reg [HASH_BUCKET_W-1:0] bank0_addr;
-  reg [HASH_ROW_W-1:0] bank0_wdata;
-  wire [HASH_ROW_W-1:0] bank0_rdata;
+  reg [HASH_BUCKET_W-1:0] bank0_address;
+  reg [HASH_ROW_W-1:0] bank0_write_data;
+  wire [HASH_ROW_W-1:0] bank0_read_data;
   reg bank1_en;
   reg bank1_we;
-  reg [HASH_BUCKET_W-1:0] bank1_addr;
-  reg [HASH_ROW_W-1:0] bank1_wdata;
-  wire [HASH_ROW_W-1:0] bank1_rdata;
+  reg [HASH_BUCKET_W-1:0] bank1_address;
+  reg [HASH_ROW_W-1:0] bank1_write_data;
+  wire [HASH_ROW_W-1:0] bank1_read_data;
 
   // CAM entries
   reg [HASH_CAM_ENTRIES*HE_W-1:0] cam_entries;
@@ -59,7 +59,7 @@ module als_cls_hash (
 
   // Stage registers
   reg hash_go_s2;
-  reg hash_cmd_s2;
+  reg hash_command_s2;
   reg [HE_KEY_W-1:0] hash_key_s2;
   reg [HASH_BUCKET_W-1:0] hash_bucket0_s2;
   reg [HASH_BUCKET_W-1:0] hash_bucket1_s2;
@@ -89,7 +89,7 @@ module als_cls_hash (
   reg [HASH_WAY_W-1:0] free_way1_s2;
   reg [HASH_CAM_W-1:0] free_cam_s2;
   reg free_cam_any_s2;
-  wire [HE_W-1:0] cmd_entry;
+  wire [HE_W-1:0] command_entry;
   wire index_ok;
   wire index_cam;
   reg [HE_W-1:0] index_entry_s2;
@@ -129,43 +129,43 @@ module als_cls_hash (
   // Second cycle: bucket read
   assign hash_h0_s1 = hash0(hash_key_s1);
   assign hash_h1_s1 = hash1(hash_key_s1);
-  assign hash_by_index_s1 = hash_cmd_s1 && (cmd_op == TBL_OP_READ || cmd_op == TBL_OP_WRITE);
+  assign hash_by_index_s1 = hash_command_s1 && (command_operation == TBL_OP_READ || command_operation == TBL_OP_WRITE);
 
   always @(*) begin
     bank0_en = 1'b0;
     bank0_we = 1'b0;
-    bank0_addr = hash_h0_s1;
-    bank0_wdata = bank0_rdata;
+    bank0_address = hash_h0_s1;
+    bank0_write_data = bank0_read_data;
     bank1_en = 1'b0;
     bank1_we = 1'b0;
-    bank1_addr = hash_h1_s1;
-    bank1_wdata = bank1_rdata;
+    bank1_address = hash_h1_s1;
+    bank1_write_data = bank1_read_data;
     if (sweep_en) begin
       bank0_en = 1'b1;
       bank0_we = 1'b1;
-      bank0_addr = sweep_addr;
-      bank0_wdata = {HASH_ROW_W{1'b0}};
+      bank0_address = sweep_address;
+      bank0_write_data = {HASH_ROW_W{1'b0}};
       bank1_en = 1'b1;
       bank1_we = 1'b1;
-      bank1_addr = sweep_addr;
-      bank1_wdata = {HASH_ROW_W{1'b0}};
+      bank1_address = sweep_address;
+      bank1_write_data = {HASH_ROW_W{1'b0}};
     end else if (hash_go_s1) begin
       bank0_en = 1'b1;
       bank1_en = 1'b1;
       if (hash_by_index_s1) begin
-        bank0_addr = cmd_addr[HASH_WAY_W+:HASH_BUCKET_W];
-        bank1_addr = cmd_addr[HASH_WAY_W+:HASH_BUCKET_W];
+        bank0_address = command_address[HASH_WAY_W+:HASH_BUCKET_W];
+        bank1_address = command_address[HASH_WAY_W+:HASH_BUCKET_W];
       end
     end else if (write_bank0_s3 || write_bank1_s3) begin
       // Rows still hold the slot's own read, because no slot reads in between
       bank0_en = write_bank0_s3;
       bank0_we = write_bank0_s3;
-      bank0_addr = write_bucket_s3;
-      bank0_wdata[write_way_s3*HE_W+:HE_W] = write_entry_s3;
+      bank0_address = write_bucket_s3;
+      bank0_write_data[write_way_s3*HE_W+:HE_W] = write_entry_s3;
       bank1_en = write_bank1_s3;
       bank1_we = write_bank1_s3;
-      bank1_addr = write_bucket_s3;
-      bank1_wdata[write_way_s3*HE_W+:HE_W] = write_entry_s3;
+      bank1_address = write_bucket_s3;
+      bank1_write_data[write_way_s3*HE_W+:HE_W] = write_entry_s3;
     end
   end
 
@@ -177,9 +177,9 @@ module als_cls_hash (
       .clk  (clk),
       .en   (bank0_en),
       .we   (bank0_we),
-      .addr (bank0_addr),
-      .wdata(bank0_wdata),
-      .rdata(bank0_rdata)
+      .addr (bank0_address),
+      .wdata(bank0_write_data),
+      .rdata(bank0_read_data)
   );
 
   als_ram_sp #(
@@ -190,9 +190,9 @@ module als_cls_hash (
       .clk  (clk),
       .en   (bank1_en),
       .we   (bank1_we),
-      .addr (bank1_addr),
-      .wdata(bank1_wdata),
-      .rdata(bank1_rdata)
+      .addr (bank1_address),
+      .wdata(bank1_write_data),
+      .rdata(bank1_read_data)
   );
 
   // CAM compare
@@ -200,7 +200,7 @@ module als_cls_hash (
     if (!rst_n) begin
       cam_match_s2 <= {HASH_CAM_ENTRIES{1'b0}};
       hash_go_s2 <= 1'b0;
-      hash_cmd_s2 <= 1'b0;
+      hash_command_s2 <= 1'b0;
       hash_key_s2 <= {HE_KEY_W{1'b0}};
       hash_bucket0_s2 <= {HASH_BUCKET_W{1'b0}};
       hash_bucket1_s2 <= {HASH_BUCKET_W{1'b0}};
@@ -210,15 +210,15 @@ module als_cls_hash (
             (cam_entries[i*HE_W+HE_KEY_LSB+:HE_KEY_W] == hash_key_s1);
       end
       hash_go_s2 <= hash_go_s1 && !sweep_en;
-      hash_cmd_s2 <= hash_cmd_s1 && hash_go_s1 && !sweep_en;
+      hash_command_s2 <= hash_command_s1 && hash_go_s1 && !sweep_en;
       hash_key_s2 <= hash_key_s1;
-      hash_bucket0_s2 <= bank0_addr;
-      hash_bucket1_s2 <= bank1_addr;
+      hash_bucket0_s2 <= bank0_address;
+      hash_bucket1_s2 <= bank1_address;
     end
   end
 
   // Key compare over both rows and the CAM
-  assign rows_s2 = {bank1_rdata, bank0_rdata};
+  assign rows_s2 = {bank1_read_data, bank0_read_data};
 
   genvar g;
   generate
@@ -240,7 +240,7 @@ module als_cls_hash (
     end
 
     if (place_s2 < 2 * HASH_WAYS) begin
-      found_entry_s2 = rows_s2[place_s2*HE_W+:HE_W];
+      found_entry_s2 = rows_s2[place_s2[HASH_WAY_W:0]*HE_W+:HE_W];
     end else begin
       found_entry_s2 = cam_entries[place_s2[HASH_CAM_W-1:0]*HE_W+:HE_W];
     end
@@ -257,9 +257,9 @@ module als_cls_hash (
     free_way0_s2 = {HASH_WAY_W{1'b0}};
     free_way1_s2 = {HASH_WAY_W{1'b0}};
     for (i = HASH_WAYS - 1; i >= 0; i = i - 1) begin
-      if (bank0_rdata[i*HE_W+HE_VALID_BIT]) used0_s2 = used0_s2 + 1'b1;
+      if (bank0_read_data[i*HE_W+HE_VALID_BIT]) used0_s2 = used0_s2 + 1'b1;
       else free_way0_s2 = i[HASH_WAY_W-1:0];
-      if (bank1_rdata[i*HE_W+HE_VALID_BIT]) used1_s2 = used1_s2 + 1'b1;
+      if (bank1_read_data[i*HE_W+HE_VALID_BIT]) used1_s2 = used1_s2 + 1'b1;
       else free_way1_s2 = i[HASH_WAY_W-1:0];
     end
     free_cam_any_s2 = 1'b0;
@@ -271,19 +271,21 @@ module als_cls_hash (
       end
     end
 
-    if (!cmd_addr[HASH_BANK_BIT]) begin
-      index_entry_s2 = bank0_rdata[cmd_addr[HASH_WAY_W-1:0]*HE_W+:HE_W];
+    if (!command_address[HASH_BANK_BIT]) begin
+      index_entry_s2 = bank0_read_data[command_address[HASH_WAY_W-1:0]*HE_W+:HE_W];
     end else begin
-      index_entry_s2 = bank1_rdata[cmd_addr[HASH_WAY_W-1:0]*HE_W+:HE_W];
+      index_entry_s2 = bank1_read_data[command_address[HASH_WAY_W-1:0]*HE_W+:HE_W];
     end
     if (index_cam) begin
-      index_entry_s2 = cam_entries[cmd_addr[HASH_CAM_W-1:0]*HE_W+:HE_W];
+      index_entry_s2 = cam_entries[command_address[HASH_CAM_W-1:0]*HE_W+:HE_W];
     end
   end
 
-  assign cmd_entry = {cmd_wdata[HE_W-1:HE_VALID_BIT+1], 1'b1, cmd_wdata[HE_KEY_W-1:0]};
-  assign index_ok  = cmd_addr < HASH_INDEXES;
-  assign index_cam = cmd_addr >= HASH_CAM_BASE;
+  assign command_entry = {
+    command_write_data[HE_W-1:HE_VALID_BIT+1], 1'b1, command_write_data[HE_KEY_W-1:0]
+  };
+  assign index_ok = command_address < HASH_INDEXES;
+  assign index_cam = command_address >= HASH_CAM_BASE;
 
   // Lookup result and command decision
   always @(posedge clk or negedge rst_n) begin
@@ -291,7 +293,7 @@ module als_cls_hash (
       hash_hit_s3 <= 1'b0;
       hash_result_s3 <= {HE_RESULT_W{1'b0}};
       hash_status <= TBL_OK;
-      hash_rdata <= {TBL_DATA_W{1'b0}};
+      hash_read_data <= {TBL_DATA_W{1'b0}};
       write_bank0_s3 <= 1'b0;
       write_bank1_s3 <= 1'b0;
       write_cam_s3 <= 1'b0;
@@ -308,36 +310,36 @@ module als_cls_hash (
         hash_result_s3 <= found_s2 ? found_entry_s2[HE_W-1:HE_RESULT_LSB] : {HE_RESULT_W{1'b0}};
       end
 
-      if (hash_cmd_s2) begin
+      if (hash_command_s2) begin
         hash_status <= TBL_OK;
-        hash_rdata  <= {TBL_DATA_W{1'b0}};
-        case (cmd_op)
+        hash_read_data <= {TBL_DATA_W{1'b0}};
+        case (command_operation)
           TBL_OP_READ: begin
             if (index_ok) begin
-              hash_rdata[HE_W-1:0] <= index_entry_s2;
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= cmd_addr[HE_LOC_W-1:0];
+              hash_read_data[HE_W-1:0] <= index_entry_s2;
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= command_address[HE_LOC_W-1:0];
             end else begin
               hash_status <= TBL_ERROR;
             end
           end
           TBL_OP_WRITE: begin
             if (index_ok) begin
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= cmd_addr[HE_LOC_W-1:0];
-              write_bank0_s3 <= !index_cam && !cmd_addr[HASH_BANK_BIT];
-              write_bank1_s3 <= !index_cam && cmd_addr[HASH_BANK_BIT];
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= command_address[HE_LOC_W-1:0];
+              write_bank0_s3 <= !index_cam && !command_address[HASH_BANK_BIT];
+              write_bank1_s3 <= !index_cam && command_address[HASH_BANK_BIT];
               write_cam_s3 <= index_cam;
-              write_way_s3 <= cmd_addr[HASH_WAY_W-1:0];
-              write_cam_index_s3 <= cmd_addr[HASH_CAM_W-1:0];
-              write_entry_s3 <= cmd_wdata;
-              write_bucket_s3 <= cmd_addr[HASH_WAY_W+:HASH_BUCKET_W];
+              write_way_s3 <= command_address[HASH_WAY_W-1:0];
+              write_cam_index_s3 <= command_address[HASH_CAM_W-1:0];
+              write_entry_s3 <= command_write_data;
+              write_bucket_s3 <= command_address[HASH_WAY_W+:HASH_BUCKET_W];
             end else begin
               hash_status <= TBL_ERROR;
             end
           end
           TBL_OP_INSERT: begin
-            write_entry_s3 <= cmd_entry;
+            write_entry_s3 <= command_entry;
             if (found_s2) begin
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= found_loc_s2;
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= found_loc_s2;
               write_bank0_s3 <= place_s2 < HASH_WAYS;
               write_bank1_s3 <= place_s2 >= HASH_WAYS && place_s2 < 2 * HASH_WAYS;
               write_cam_s3 <= place_s2 >= 2 * HASH_WAYS;
@@ -345,17 +347,17 @@ module als_cls_hash (
               write_cam_index_s3 <= place_s2[HASH_CAM_W-1:0];
               write_bucket_s3 <= place_s2 < HASH_WAYS ? hash_bucket0_s2 : hash_bucket1_s2;
             end else if (used0_s2 != HASH_WAYS && used0_s2 <= used1_s2) begin
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= {2'b00, hash_bucket0_s2, free_way0_s2};
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= {2'b00, hash_bucket0_s2, free_way0_s2};
               write_bank0_s3 <= 1'b1;
               write_way_s3 <= free_way0_s2;
               write_bucket_s3 <= hash_bucket0_s2;
             end else if (used1_s2 != HASH_WAYS) begin
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= {2'b01, hash_bucket1_s2, free_way1_s2};
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= {2'b01, hash_bucket1_s2, free_way1_s2};
               write_bank1_s3 <= 1'b1;
               write_way_s3 <= free_way1_s2;
               write_bucket_s3 <= hash_bucket1_s2;
             end else if (free_cam_any_s2) begin
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= HASH_CAM_BASE + {{(HE_LOC_W - HASH_CAM_W) {1'b0}}, free_cam_s2};
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= HASH_CAM_BASE + {{(HE_LOC_W - HASH_CAM_W) {1'b0}}, free_cam_s2};
               write_cam_s3 <= 1'b1;
               write_cam_index_s3 <= free_cam_s2;
             end else begin
@@ -364,12 +366,12 @@ module als_cls_hash (
           end
           TBL_OP_DELETE, TBL_OP_SEARCH: begin
             if (found_s2) begin
-              hash_rdata[HE_W-1:0] <= found_entry_s2;
-              hash_rdata[HE_LOC_LSB+:HE_LOC_W] <= found_loc_s2;
+              hash_read_data[HE_W-1:0] <= found_entry_s2;
+              hash_read_data[HE_LOC_LSB+:HE_LOC_W] <= found_loc_s2;
             end else begin
               hash_status <= TBL_NOT_FOUND;
             end
-            if (cmd_op == TBL_OP_DELETE && found_s2) begin
+            if (command_operation == TBL_OP_DELETE && found_s2) begin
               write_bank0_s3 <= place_s2 < HASH_WAYS;
               write_bank1_s3 <= place_s2 >= HASH_WAYS && place_s2 < 2 * HASH_WAYS;
               write_cam_s3 <= place_s2 >= 2 * HASH_WAYS;

@@ -1,7 +1,8 @@
 +incdir+../include
 ../common/als_ram_sp.v
-als_cls_arb.v
+als_cls_arbiter.v
 als_cls_time.v
 als_cls_hash.v
 als_cls_flow.v
+als_cls_response.v
 als_cls.v

@@ -65,6 +65,9 @@ localparam PS_AGE_BIT = 46;
 localparam CLS_SLOT_CYCLES = 4;
 localparam CLS_LATENCY = 8;
 localparam CLS_TBL_LATENCY = 4;
+// The policer scrub takes at least one slot in CLS_SCRUB_SHARE
+localparam CLS_SCRUB_SHARE = 16;
+localparam CLS_SCRUB_WAIT_W = 4;
 // Frames arriving up to this many integration cycles before the
 // switch cycle use the old bank
 localparam CLS_BANK_LOOKAHEAD = 256;

@@ -38,6 +38,12 @@ TBL_HASH, TBL_FLOW = 0, 1
 BE, RC, TT, PCF = 0, 1, 2, 3
 HOST = 10
 CAM_BASE = 2048
+FLOWS = 1024
+
+# Policer scrub: at least one slot in SCRUB_SHARE, and a due step waits at
+# most two slots behind 10G requests
+SCRUB_SHARE = 16
+SCRUB_SLOTS_MAX = SCRUB_SHARE + 2
 
 
 def pack(layout, **fields):

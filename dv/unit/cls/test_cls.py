@@ -356,7 +356,7 @@ async def install_random(env, rng, count, flows=True):
 
 @cocotb.test()
 async def test_full_rate(dut):
-    """Every port sends back to back; one slot every four cycles, latency eight."""
+    """Every port sends back to back; lookups get 15 slots in 16, latency eight."""
     env = Env(dut)
     rng = random.Random(2)
     env.tb.update(offset=ns(5000), cycle_start=ns(300000), cycle_num=3)
@@ -375,8 +375,11 @@ async def test_full_rate(dut):
                      ended=int(rng.random() < 0.2))
     await env.drain()
     slots = [e[0] for e in env.log if e[1] == "lookup"]
-    gaps = {b - a for a, b in zip(slots, slots[1:])}
-    assert gaps == {SLOT}, f"slot spacing {gaps}"
+    gaps = [b - a for a, b in zip(slots, slots[1:])]
+    # the scrub takes one slot in SCRUB_SHARE
+    assert set(gaps) <= {SLOT, 2 * SLOT}, f"slot spacing {set(gaps)}"
+    scrubbed = gaps.count(2 * SLOT)
+    assert scrubbed <= len(slots) // (m.SCRUB_SHARE - 1) + 1, f"{scrubbed} slots lost to the scrub"
     assert len(slots) == sum(1 for _ in slots) and len(slots) > 250
     env.check()
 
@@ -590,3 +593,86 @@ async def test_policer_idle_flow(dut):
     results = env.check()
     verdicts = [r[3]["why"] for r in results if r[1] == "lookup"]
     assert verdicts == [0, P["LKR_DROP_POLICED"], 0, P["LKR_DROP_POLICED"]], verdicts
+
+
+@cocotb.test()
+async def test_scrub_full_load(dut):
+    """At full slot use the scrub still reaches every flow within its bound."""
+    env = Env(dut)
+    rng = random.Random(7)
+    await env.start()
+    flow = 1023
+    dmac = 0x0F0000000001
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x004, flow))
+    env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(1000, 1))
+    await env.drain()
+    env.send(0, dmac=dmac, ts=ns(1000))
+    await env.drain()
+    env.check()
+
+    # The state of the flow is now more than 2^47 ns old, so the next frame
+    # of the flow conforms only if the scrub has cleared it.
+    later = 1000 + (1 << 47) + 5000
+    env.tb.update(cycle_start=ns(later))
+    env.apply()
+
+    # Ports 0 to 7 and the host always wait; a 10G port asks again ten
+    # cycles after its grant, the earliest an ingress can.
+    bound = m.FLOWS * m.SCRUB_SLOTS_MAX * SLOT
+    fast_grant = {8: -100, 9: -100}
+    scrub_cycles = []
+    start = env.cycle
+    seen = len(env.log)
+    probe_sent = False
+    while env.cycle < start + bound + 200:
+        await RisingEdge(dut.clk)
+        if int(dut.take_scrub.value):
+            scrub_cycles.append(env.cycle)
+        for entry in env.log[seen:]:
+            if entry[1] == "lookup" and entry[2]["port"] in fast_grant:
+                fast_grant[entry[2]["port"]] = entry[0]
+        seen = len(env.log)
+        for port in range(PORTS):
+            if port in fast_grant:
+                if not env.queues[port] and env.cycle >= fast_grant[port] + 10:
+                    env.send(port, dmac=rng.getrandbits(47), ts=ns(later))
+                    fast_grant[port] = env.cycle + 1000
+            elif len(env.queues[port]) < 2:
+                env.send(port, dmac=rng.getrandbits(47), ts=ns(later),
+                         ended=int(rng.random() < 0.3))
+        if not probe_sent and env.cycle >= start + bound:
+            env.send(3, dmac=dmac, ts=ns(later + 1000))
+            probe_sent = True
+    await env.drain()
+
+    assert scrub_cycles, "no scrub step at full slot use"
+    gaps = [b - a for a, b in zip([start] + scrub_cycles, scrub_cycles)]
+    lookups = [e[0] for e in env.log if e[1] == "lookup" and e[0] > start + 100]
+    slots = (lookups[-1] - lookups[0]) // SLOT + 1
+    dut._log.info("scrub steps %d, longest gap %d cycles, %d lookups in %d slots",
+                  len(scrub_cycles), max(gaps), len(lookups), slots)
+    assert max(gaps) <= m.SCRUB_SLOTS_MAX * SLOT, f"scrub gap {max(gaps)} cycles"
+    assert len(lookups) * m.SCRUB_SHARE >= slots * (m.SCRUB_SHARE - 1), "lookup rate"
+    results = env.check()
+    probe = [r for r in results if r[1] == "lookup" and r[2]["dmac"] == dmac]
+    assert probe and not probe[-1][3]["drop"], "idle flow not scrubbed within the bound"
+
+
+@cocotb.test()
+async def test_arrival_two_cycles_old(dut):
+    """A frame looked up more than an integration cycle after its start gets
+    its own arrival cycle. Known to fail: the engine only tells the current
+    cycle from the one before, and gives such a frame the one before."""
+    env = Env(dut)
+    length = 100000
+    env.tb.update(offset=0, cycle_start=ns(10 * length), cycle_num=10)
+    await env.start()
+    for offset in (1000, 50000):
+        env.send(2, dmac=0x0F0000000002, ts=ns(8 * length + offset))
+    await env.drain()
+    for slot, got in sorted(env.lkr.items()):
+        # cycle 0 starts at time 0 here, so the arrival cycle is A // L
+        true_cycle = 8
+        assert m.lkr_unpack(got)["cycle"] == true_cycle, \
+            f"arrival cycle {m.lkr_unpack(got)['cycle']}, frame started in cycle {true_cycle}"
+    assert env.lkr, "no response"
