@@ -31,13 +31,18 @@ cls/als_cls_flow.v
 cls/als_cls_response.v
 cls/als_cls.v
 fwd/als_fwd_fifo.v
-fwd/als_rfilt_arb.v
-fwd/als_rfilt_qfull.v
-fwd/als_rfilt_evq.v
-fwd/als_rfilt_prep.v
+fwd/als_rfilt_arbiter.v
+fwd/als_rfilt_queue_full.v
+fwd/als_rfilt_event_queue.v
+fwd/als_rfilt_request.v
+fwd/als_rfilt_verdict.v
+fwd/als_rfilt_issue.v
 fwd/als_rfilt_judge.v
+fwd/als_rfilt_admit.v
+fwd/als_rfilt_out.v
 fwd/als_rfilt.v
 fwd/als_qm_free.v
+fwd/als_qm_command_fifo.v
 fwd/als_qm.v
 fwd/als_fwd.v
 timing/als_tbase.v

@@ -12,6 +12,27 @@ and hands queued copies to the queue manager. The queue manager keeps 44
 FIFO queues (PCF, race, RC and BE for each of the eleven ports) as linked
 lists in a pool of 4,096 entries, and egress pops them.
 
+The commit stage is split by pipeline stage, and each module registers
+its results into the next stage.
+
+========================  ======================================================
+Module                    Contents
+========================  ======================================================
+``als_rfilt_issue``       stage 0: operation choice, commit arbiter
+                          (``als_rfilt_arbiter``), table and sweep control,
+                          queue room, checks of the request alone
+                          (``als_rfilt_request``)
+``als_rfilt_judge``       stage 1: forwarding of the flow state word, verdict
+                          (``als_rfilt_verdict``), PCF capture
+``als_rfilt_admit``       stage 2: admission, pending ports, launch decision,
+                          write back
+``als_rfilt_out``         stage 3: reference, release and event FIFOs
+                          (``als_rfilt_event_queue``), queue-full counts
+                          (``als_rfilt_queue_full``)
+``als_qm``                queue manager, with the free list (``als_qm_free``)
+                          and the command FIFOs (``als_qm_command_fifo``)
+========================  ======================================================
+
 The ports of ``als_fwd`` are listed in ``doc/unit_interfaces.rst``. Fields
 and widths named here are defined in ``rtl/include/als_fwd_tables.vh``,
 ``als_if.vh`` and ``als_params.vh``.
@@ -19,8 +40,8 @@ and widths named here are defined in ``rtl/include/als_fwd_tables.vh``,
 Flow state word
 ---------------
 
-Each of the 1,024 flows has one 128-bit word in a 1R1W RAM. The same word
-is the data word of table target ``TBL_SEQ``. After a core reset the
+Each of the 1,024 flows has one 147-bit word in a 1R1W RAM. Its low 128
+bits are the data word of table target ``TBL_SEQ``. After a core reset the
 commit stage clears every word (1,024 cycles) before it raises
 ``init_done``.
 
@@ -36,6 +57,10 @@ Bits       Field              Meaning
 37:29      ``FS_DISP``        period of the latest dispatch event handled
 82:38      slot 0             hold slot, layout below
 127:83     slot 1             hold slot, layout below
+131:128    ``FS_SRC0``        source port of the frame in slot 0
+135:132    ``FS_SRC1``        source port of the frame in slot 1
+146:136    ``FS_ES_QUEUED``   end-system ports whose race queue may still hold
+                              a frame of the flow
 =========  =================  ==================================================
 
 A hold slot has these fields, counted from the slot's lowest bit.
@@ -60,8 +85,8 @@ as a signed 9-bit number, is at least 2^k. The ninth bit keeps a slot due
 one period ahead apart from one that has passed when k is 7.
 
 ``TBL_SEQ`` takes the flow index in ``tbl_req_addr[9:0]``. A read returns
-the word. A write replaces bits 37:0 and leaves both hold slots as they
-are, so the host can force a resynchronization (``FS_SYNC`` = 0) without
+bits 127:0 of the word. A write replaces bits 37:0 and leaves the rest as
+it is, so the host can force a resynchronization (``FS_SYNC`` = 0) without
 leaking the references of held frames. Any other operation, or an address
 of 1,024 or more, completes with ``TBL_ERROR``. A request is taken when it
 is valid and no earlier request is in progress. ``tbl_done`` follows two
@@ -134,6 +159,19 @@ Queue entries carry the head cell, length, VLAN flag, ingress port and the
 lookup's host reason. PCF, RC and BE entries leave the tag as received
 (``QE_TAG_SET`` = 0).
 
+While ``cfg_sync_en`` is high, a PCF commit from a network port (0 to 9)
+that is not marked as dropped keeps only the host bit of ``LKR_MASK``, and
+the stage 1 register sends its fields, port, receive time, length and VLAN
+flag to the synchronization unit as a one-cycle ``pcf_cap_valid``. The
+decision and the capture use the same sample of ``cfg_sync_en``.
+
+A host copy whose host reason is ``HOST_REASON_PCF`` is admitted only
+while ``hpcf_room`` is high in its admission cycle. Without room the copy
+is refused and counted ``CEV_QUEUE_FULL`` like one to a full queue. Each
+admitted copy of that reason gives a one-cycle ``hpcf_push_valid`` in the
+following cycle with the frame's receive time, so the host port can pair
+the time with the frame it sends.
+
 For a TT frame let H be ``LKR_HOLD_MASK`` without the host, and R be
 ``LKR_RACE_MASK`` without the host and without end-system ports
 (``cfg_port_es``). Let E be the ports of H that face end systems and have
@@ -160,11 +198,17 @@ hold disabled (``cfg_port_hold`` clear).
    admission cycle. An older frame is therefore never overtaken on an
    end-system port, neither while it waits for its dispatch nor between
    its dispatch event and its launch, which follows at most about twice the
-   schedule lead later. A flow with a lag of one period whose race copy was
-   once refused keeps using its dispatches as long as each frame arrives
-   before the dispatch of the one before it.
+   schedule lead later. A bound assertion checks that each launch request
+   to such a port is taken by egress within the 255 cycles. The time from
+   there to the wire is not checked. A flow with a lag of one period whose
+   race copy was once refused keeps using its dispatches as long as each
+   frame arrives before the dispatch of the one before it.
 6. The slot's pending ports are H without the ports of E whose race entry
    was admitted. A refused race copy therefore leaves its port in the slot.
+7. Every port of E whose race entry was admitted is set in
+   ``FS_ES_QUEUED``. A commit or event of the flow clears the bits of ports
+   whose race queue holds no admitted entry (cells counted from admission
+   to pop, with the last cycle's admissions).
 
 The due period is computed from the tag's source period T, the flow's
 period exponent k (``LKR_PERIOD_LOG2``) and lag (``LKR_LAG``). With C the
@@ -222,9 +266,10 @@ The cell counts of the queues are exact: a queue's cells count from
 admission until its entry is popped, and a pop in the same cycle as an
 admission is counted after it. The cells admitted in cycle c are added to
 the queue's count at the end of cycle c + 1, and the check in cycle c + 1
-adds them to the frame's own cells. The queue limits are registered on
-entry and kept as a room per queue, so a change of ``cfg_qlim_cells``
-applies from the second cycle after it.
+adds them to the frame's own cells. The room per queue (limit less
+cells) is kept in registers, so a change of ``cfg_qlim_cells`` applies from
+the next cycle. The pool reserves are registered on entry and apply from
+the second cycle after a change.
 Each refused copy is counted ``CEV_QUEUE_FULL``, indexed by queue. A port
 whose transmit side is stalled or in reset therefore fills only its own
 queues up to their cell limits.
@@ -240,6 +285,10 @@ whose due period matches E.
 Event       Slot state           Action
 ==========  ===================  =================================================
 dispatch    port pending         launch request, port cleared from the slot
+dispatch    port pending, set    no launch, port cleared, reference returned
+            in ``FS_ES_QUEUED``  through ``rel_*``, ``CEV_QUEUE_FULL`` for the
+            and race queue not   port's race queue
+            empty
 dispatch    port not pending     nothing (already served or not in the mask)
 dispatch    no matching slot     miss: ``CEV_TT_MISS`` by port, ``EEV_TT_MISS``
 release     port pending         launch request, port cleared (served)
@@ -247,7 +296,8 @@ release     otherwise            nothing, and no miss
 ==========  ===================  =================================================
 
 A launch request (``ttq_*``) carries the port, the slot's frame as a queue
-entry with the tag rewritten to an original when the frame has a tag
+entry with its source port (``FS_SRC0`` or ``FS_SRC1``) and with the tag
+rewritten to an original when the frame has a tag
 (``QE_TAG_SET`` = ``HS_TAG``, ``QE_TAG_KIND`` = ``KIND_ORIGINAL``), the
 event's launch time, and ``TTQ_RELEASE`` for a release. It hands one
 reference to egress. It is not offered before every reference count
@@ -258,6 +308,14 @@ there. ``ev_done_*`` names the
 event's port in the cycle its launch request is taken, or in the cycle an
 event without a launch leaves the commit stage's event queue, so events
 finish in the order they were taken.
+
+The second dispatch row keeps the frames of a flow in order on an
+end-system port without hold whose race queue stays backed up for more
+than a period. Frame N waits there as a race copy, the race copy of N+1
+is refused and N+1 is held, so its dispatch would overtake N. Because the queue is
+checked as a whole, a dispatch is also dropped when the queue holds only
+other flows' frames, as long as the flow's bit has not been cleared since
+its last race copy.
 
 A slot stays valid after its last port is served until its due period has
 passed, so the dispatch that follows a release of the same period finds
@@ -338,11 +396,15 @@ Queue manager
 -------------
 
 Each queue is a head register in flops and a linked list in the pool,
-with the list's head, tail and length in flops. ``q_head`` and
+with the list's head, tail and a flag that it holds entries in flops. A
+refill that takes the list's tail clears the flag. ``q_head`` and
 ``q_nonempty`` show the head registers. A commit's admitted entries wait
 in one of two command FIFOs, PCF and race before RC and BE, until the
 frame's reference count has been accepted by the buffer manager, so
-egress can never return a reference that is not yet counted. A command
+egress can never return a reference that is not yet counted. A command is
+written into its FIFO in its admission cycle, and the FIFO's count takes
+it in one cycle later, with the room given to the commit stage counting
+it in between. A command
 writes every target queue that is empty into its head register in one
 cycle, and appends to the other queues one per cycle through the pool. A
 pop clears the head register, and the next entry of the list is read
@@ -354,13 +416,17 @@ admitted entries.
 Interface between als_rfilt and als_qm
 --------------------------------------
 
-=================  =========  ==========================================================
-Signal             Direction  Meaning
-=================  =========  ==========================================================
-``adm_valid``      to qm      admission request of one commit
-``adm_data``       to qm      entry, queue type and wanted ports (``ADM_*``)
-``adm_grant``      from qm    admitted ports, in the same cycle
-``adm_room``       from qm    free places in the fuller command FIFO
-``enq_go_valid``   to qm      reference count of the oldest waiting command accepted
-``enq_go_hi``      to qm      that command is PCF or race
-=================  =========  ==========================================================
+==================  =========  ==========================================================
+Signal              Direction  Meaning
+==================  =========  ==========================================================
+``adm_valid``       to qm      admission request of one commit
+``adm_data``        to qm      entry, queue type and wanted ports (``ADM_*``)
+``adm_qtype_hot``   to qm      queue type, one-hot, registered apart
+``adm_cells``       to qm      cells of the frame
+``adm_cells_pair``  to qm      cells of the frame and of the last cycle's frame
+``race_empty``      from qm    race queues without an admitted entry
+``adm_grant``       from qm    admitted ports, in the same cycle
+``adm_room``        from qm    free places in the fuller command FIFO
+``enq_go_valid``    to qm      reference count of the oldest waiting command accepted
+``enq_go_hi``       to qm      that command is PCF or race
+==================  =========  ==========================================================

@@ -1,5 +1,8 @@
 // Assertions on the queue manager: queue order against the admissions,
-// pops of non-empty queues only, and the pool count
+// pops of non-empty queues only, room in the command FIFOs and the pool
+// count
+`include "als_checker_arm.svh"
+
 module als_qm_checker (
     input logic clk,
     input logic rst_n,
@@ -10,13 +13,13 @@ module als_qm_checker (
     input logic [44*32-1:0] q_head,
     input logic q_pop_valid,
     input logic [5:0] q_pop_queue,
-    input logic [12:0] sts_pool_free
+    input logic [12:0] sts_pool_free,
+    input logic admission_high,
+    input logic [3:0] high_fill,
+    input logic [3:0] low_fill
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   default clocking cb @(posedge clk);
   endclocking
@@ -26,6 +29,11 @@ module als_qm_checker (
   assert property (sts_pool_free <= 13'd4096);
   a_grant_wanted :
   assert property ((adm_grant & ~adm_data[44:34]) == 11'd0);
+
+  // Every admission of a taken commit finds a free place in its command
+  // FIFO, which a full FIFO would silently drop
+  a_cmd_room :
+  assert property (adm_valid |-> (admission_high ? high_fill : low_fill) < 4'd8);
 
   logic [31:0] expected[44][$];
   int queued;
@@ -60,14 +68,17 @@ module als_qm_checker (
 endmodule
 
 bind als_qm als_qm_checker u_qm_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .adm_valid    (adm_valid),
-    .adm_data     (adm_data),
-    .adm_grant    (adm_grant),
-    .q_nonempty   (q_nonempty),
-    .q_head       (q_head),
-    .q_pop_valid  (q_pop_valid),
-    .q_pop_queue  (q_pop_queue),
-    .sts_pool_free(sts_pool_free)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .adm_valid     (adm_valid),
+    .adm_data      (adm_data),
+    .adm_grant     (adm_grant),
+    .q_nonempty    (q_nonempty),
+    .q_head        (q_head),
+    .q_pop_valid   (q_pop_valid),
+    .q_pop_queue   (q_pop_queue),
+    .sts_pool_free (sts_pool_free),
+    .admission_high(admission_high),
+    .high_fill     (high_fill),
+    .low_fill      (low_fill)
 );

@@ -1,5 +1,8 @@
-// Assertions on the commit stage: handshakes, and every sequence number at
-// most once and in order on each port and copy kind
+// Assertions on the commit stage: handshakes, room for every taken commit,
+// the launch bound behind the end-system race hold, and every sequence
+// number at most once and in order on each port and copy kind
+`include "als_checker_arm.svh"
+
 module als_rfilt_checker (
     input logic clk,
     input logic rst_n,
@@ -17,6 +20,20 @@ module als_rfilt_checker (
     input logic sev_valid,
     input logic sev_ready,
     input logic [10:0] cfg_port_es,
+    input logic [10:0] cfg_port_hold,
+    // room of the output queues
+    input logic commit_taken,
+    input logic pick_valid,
+    input logic start_commit,
+    input logic ref_push,
+    input logic [3:0] ref_count,
+    input logic rel_push,
+    input logic [3:0] rel_count,
+    input logic evq_push,
+    input logic [3:0] evq_count,
+    // launch requests decided, stage 2
+    input logic launch_valid,
+    input logic [3:0] launch_port,
     // accepted copies, stage 1
     input logic accept_valid,
     input logic accept_resync,
@@ -29,10 +46,7 @@ module als_rfilt_checker (
     input logic [10:0] race_head
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   default clocking cb @(posedge clk);
   endclocking
@@ -51,6 +65,54 @@ module als_rfilt_checker (
   assert property ($onehot0(cmq_ready));
   a_sev_ready_valid :
   assert property (sev_ready |-> sev_valid);
+
+  // A taken commit starts in the next cycle and finds room in every queue
+  // it writes, so nothing is dropped or overwritten behind the handshake
+  a_commit_starts :
+  assert property (commit_taken |=> pick_valid ##1 start_commit);
+  a_ref_room :
+  assert property (ref_push |-> ref_count < 4'd8);
+  a_rel_room :
+  assert property (rel_push |-> rel_count < 4'd8);
+  a_evq_room :
+  assert property (evq_push |-> evq_count < 4'd8);
+
+  // Races to an end-system port without hold are held back for 255 cycles
+  // after a launch request to it is decided, which assumes that the request
+  // is taken by egress within that time. Launch requests leave in the order
+  // they were decided.
+  localparam int LAUNCH_GUARD = 255;
+  longint unsigned cycle_count;
+  longint unsigned launch_decided[$];
+  bit launch_guarded[$];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle_count = 0;
+      launch_decided.delete();
+      launch_guarded.delete();
+    end else begin
+      cycle_count++;
+      if (ttq_valid && ttq_ready && launch_decided.size() != 0) begin
+        if (launch_guarded[0]) begin
+          a_launch_within_guard :
+          assert (cycle_count - launch_decided[0] <= LAUNCH_GUARD)
+          else
+            $error(
+                "launch request to end-system port %0d taken %0d cycles after its decision",
+                ttq_data[3:0],
+                cycle_count - launch_decided[0]
+            );
+        end
+        void'(launch_decided.pop_front());
+        void'(launch_guarded.pop_front());
+      end
+      if (launch_valid) begin
+        launch_decided.push_back(cycle_count);
+        launch_guarded.push_back(cfg_port_es[launch_port] && !cfg_port_hold[launch_port]);
+      end
+    end
+  end
 
   // sequence numbers per flow, port and kind
   int unsigned frame_flow[int];
@@ -124,12 +186,24 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .sev_valid    (sev_valid),
     .sev_ready    (sev_ready),
     .cfg_port_es  (cfg_port_es),
-    .accept_valid (s1_commit & n_accept_tt & u_judge.c_rtag),
-    .accept_resync(!u_judge.w_sync),
-    .accept_flow  (s1_flow),
-    .accept_seq   (u_judge.c_seq),
-    .accept_head  (u_judge.c_head),
-    .race_grant   (s2_grant),
-    .race_tt      (s2_commit & (s2_qtype == 2'd1)),
-    .race_head    (s2_entry[10:0])
+    .cfg_port_hold(cfg_port_hold),
+    .commit_taken (|cmq_ready),
+    .pick_valid   (u_issue.pick_valid),
+    .start_commit (commit_s1),
+    .ref_push     (ref_push_s3),
+    .ref_count    (ref_count),
+    .rel_push     (rel_push_s3),
+    .rel_count    (rel_count),
+    .evq_push     (evq_push_s3),
+    .evq_count    (evq_count),
+    .launch_valid (u_admit.launch_s2),
+    .launch_port  (event_port_s2),
+    .accept_valid (commit_s1 & u_judge.accept_s1 & u_judge.u_verdict.request_tag),
+    .accept_resync(!u_judge.u_verdict.stored_sync),
+    .accept_flow  (flow_s1),
+    .accept_seq   (u_judge.u_verdict.request_seq),
+    .accept_head  (u_judge.u_verdict.request_head),
+    .race_grant   (u_admit.grant_s2),
+    .race_tt      (commit_s2 & (queue_type_s2 == 2'd1)),
+    .race_head    (entry_s2[10:0])
 );

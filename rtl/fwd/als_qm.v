@@ -9,6 +9,9 @@ module als_qm (
     rst_n,
     adm_valid,
     adm_data,
+    adm_qtype_hot,
+    adm_cells,
+    adm_cells_pair,
     adm_grant,
     adm_room,
     enq_go_valid,
@@ -21,6 +24,7 @@ module als_qm (
     cfg_pool_rsv_race,
     cfg_qlim_cells,
     sts_pool_free,
+    race_empty,
     init_done
 );
 
@@ -33,6 +37,9 @@ module als_qm (
   input wire rst_n;
   input wire adm_valid;
   input wire [ADM_W-1:0] adm_data;
+  input wire [QTYPES-1:0] adm_qtype_hot;
+  input wire [FRAME_CELLS_W-1:0] adm_cells;
+  input wire [FRAME_CELLS_W:0] adm_cells_pair;
   output reg [PORT_MASK_W-1:0] adm_grant;
   output wire [QM_CMD_CNT_W-1:0] adm_room;
   input wire enq_go_valid;
@@ -45,13 +52,13 @@ module als_qm (
   input wire [QPOOL_W-1:0] cfg_pool_rsv_race;
   input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
   output wire [QPOOL_W:0] sts_pool_free;
+  output reg [PORT_MASK_W-1:0] race_empty;
   output reg init_done;
 
-  localparam CMD_W = QE_W + QTYPE_W + PORT_MASK_W;
-  localparam CMD_PTR_W = QM_CMD_CNT_W - 1;
+  localparam COMMAND_W = QE_W + QTYPE_W + PORT_MASK_W;
   localparam ROOM_W = 5;
   localparam ROOM_MAX = (1 << ROOM_W) - 1;
-  localparam CNT_W = QPOOL_W + 1;
+  localparam COUNT_W = QPOOL_W + 1;
 
   function [FRAME_CELLS_W-1:0] cells_of;
     input [LEN_W-1:0] length;
@@ -64,9 +71,9 @@ module als_qm (
 
   // Room of one class, clamped to 0..31
   function [ROOM_W-1:0] clamp_room;
-    input [CNT_W+1:0] room;
+    input [COUNT_W+1:0] room;
     begin
-      if (room[CNT_W+1]) begin
+      if (room[COUNT_W+1]) begin
         clamp_room = {ROOM_W{1'b0}};
       end else if (room > ROOM_MAX) begin
         clamp_room = ROOM_MAX[ROOM_W-1:0];
@@ -89,15 +96,15 @@ module als_qm (
   // ---------------------------------------------------------------------
   reg [QUEUES-1:0] head_valid;
   reg [QE_W-1:0] head_entry[0:QUEUES-1];
-  reg [QPOOL_W:0] list_count[0:QUEUES-1];
+  reg [QUEUES-1:0] list_listed;
   reg [QPOOL_W-1:0] list_head[0:QUEUES-1];
   reg [QPOOL_W-1:0] list_tail[0:QUEUES-1];
   reg [CELL_COUNT_W-1:0] held_cells[0:QUEUES-1];
 
-  reg [CNT_W-1:0] used_pcf;
-  reg [CNT_W-1:0] used_race;
-  reg [CNT_W-1:0] used_other;
-  reg [CNT_W-1:0] used_total;
+  reg [COUNT_W-1:0] used_pcf;
+  reg [COUNT_W-1:0] used_race;
+  reg [COUNT_W-1:0] used_other;
+  reg [COUNT_W-1:0] used_total;
 
   genvar gq;
   generate
@@ -111,16 +118,30 @@ module als_qm (
   // ---------------------------------------------------------------------
   // Admission
   // ---------------------------------------------------------------------
-  wire [QE_W-1:0] adm_entry = adm_data[ADM_ENTRY_LSB+:QE_W];
-  wire [QTYPE_W-1:0] adm_qtype = adm_data[ADM_QTYPE_LSB+:QTYPE_W];
-  wire [PORT_MASK_W-1:0] adm_mask = adm_data[ADM_MASK_LSB+:PORT_MASK_W];
-  wire [FRAME_CELLS_W-1:0] adm_cells = cells_of(adm_entry[QE_LEN_LSB+:LEN_W]);
+  wire [QE_W-1:0] admission_entry = adm_data[ADM_ENTRY_LSB+:QE_W];
+  wire [QTYPE_W-1:0] admission_qtype = adm_data[ADM_QTYPE_LSB+:QTYPE_W];
+  wire [PORT_MASK_W-1:0] admission_mask = adm_data[ADM_MASK_LSB+:PORT_MASK_W];
 
-  wire [CNT_W-1:0] short_pcf = ({1'b0, cfg_pool_rsv_pcf} > used_pcf) ?
-      {1'b0, cfg_pool_rsv_pcf} - used_pcf : {CNT_W{1'b0}};
-  wire [CNT_W-1:0] short_race = ({1'b0, cfg_pool_rsv_race} > used_race) ?
-      {1'b0, cfg_pool_rsv_race} - used_race : {CNT_W{1'b0}};
-  wire [CNT_W+1:0] pool_free = {2'b00, sts_pool_free};
+  // The reserves are registered on entry, because they meet the pool counts
+  // in the room arithmetic
+  reg [QPOOL_W-1:0] reserve_pcf;
+  reg [QPOOL_W-1:0] reserve_race;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      reserve_pcf  <= {QPOOL_W{1'b0}};
+      reserve_race <= {QPOOL_W{1'b0}};
+    end else begin
+      reserve_pcf  <= cfg_pool_rsv_pcf;
+      reserve_race <= cfg_pool_rsv_race;
+    end
+  end
+
+  wire [COUNT_W-1:0] shortfall_pcf = ({1'b0, reserve_pcf} > used_pcf) ? {1'b0, reserve_pcf} - used_pcf :
+      {COUNT_W{1'b0}};
+  wire [COUNT_W-1:0] shortfall_race = ({1'b0, reserve_race} > used_race) ? {1'b0, reserve_race} - used_race :
+      {COUNT_W{1'b0}};
+  wire [COUNT_W+1:0] pool_free = {2'b00, sts_pool_free};
   // The pool room is registered from the counts at the start of a cycle
   // and used in the next, less the copies admitted in between; pops of
   // that cycle count one cycle late. The counts take in the copies of an
@@ -130,28 +151,29 @@ module als_qm (
   reg [ROOM_W-1:0] room_pcf;
   reg [ROOM_W-1:0] room_race;
   reg [ROOM_W-1:0] room_other;
-  reg [3:0] adm_count_last;
-  reg [QTYPE_W-1:0] adm_qtype_last;
+  reg [PORT_MASK_W-1:0] admission_grant_last;
+  wire [3:0] admission_count_last = popcount11(admission_grant_last);
+  reg [QTYPE_W-1:0] admission_qtype_last;
 
-  assign sts_pool_free = QPOOL_ENTRIES[CNT_W-1:0] - used_total -
-      {{(CNT_W - 4) {1'b0}}, adm_count_last};
+  assign sts_pool_free = QPOOL_ENTRIES[COUNT_W-1:0] - used_total -
+      {{(COUNT_W - 4) {1'b0}}, admission_count_last};
 
-  wire [ROOM_W-1:0] room_class = (adm_qtype == QTYPE_PCF) ? room_pcf :
-      (adm_qtype == QTYPE_RACE) ? room_race : room_other;
-  wire [ROOM_W-1:0] adm_pool_room = (room_class > {1'b0, adm_count_last}) ?
-      room_class - {1'b0, adm_count_last} : {ROOM_W{1'b0}};
-
-  // Queue limits are registered on entry, because they meet the queue
-  // counts in the admission cycle.
-  reg [QUEUES*CELL_COUNT_W-1:0] qlim;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      qlim <= {(QUEUES * CELL_COUNT_W) {1'b0}};
-    end else begin
-      qlim <= cfg_qlim_cells;
+  // Each class's room is found before the class is picked, so the queue
+  // type of the request only selects at the end
+  function [ROOM_W-1:0] room_left;
+    input [ROOM_W-1:0] room;
+    input [3:0] taken;
+    begin
+      room_left = (room > {1'b0, taken}) ? room - {1'b0, taken} : {ROOM_W{1'b0}};
     end
-  end
+  endfunction
+
+  wire [ROOM_W-1:0] room_pcf_left = room_left(room_pcf, admission_count_last);
+  wire [ROOM_W-1:0] room_race_left = room_left(room_race, admission_count_last);
+  wire [ROOM_W-1:0] room_other_left = room_left(room_other, admission_count_last);
+  wire [ROOM_W-1:0] admission_pool_room = (room_pcf_left & {ROOM_W{adm_qtype_hot[QTYPE_PCF]}}) |
+      (room_race_left & {ROOM_W{adm_qtype_hot[QTYPE_RACE]}}) |
+      (room_other_left & {ROOM_W{adm_qtype_hot[QTYPE_RC] | adm_qtype_hot[QTYPE_BE]}});
 
   // The cells admitted in one cycle are added to their queues in the next,
   // so no add follows the grant. Each queue keeps its room (limit less
@@ -159,148 +181,171 @@ module als_qm (
   // added to the frame's, so it stays exact. Two frames need at most 62
   // cells, so the room is kept as its low six bits and two flags, negative
   // (after a limit was lowered) and 64 or more.
-  reg [QUEUES-1:0] held_add_q;
-  reg [FRAME_CELLS_W-1:0] held_add_cells;
-  reg [QUEUES-1:0] room_neg;
+  reg [QUEUES-1:0] held_added;
+  reg [FRAME_CELLS_W-1:0] held_added_cells;
+  reg [QUEUES-1:0] room_negative;
   reg [QUEUES-1:0] room_big;
   reg [FRAME_CELLS_W:0] room_low[0:QUEUES-1];
 
-  reg [PORT_MASK_W-1:0] adm_fits;
-  reg [PORT_MASK_W-1:0] adm_cand;
-  reg [FRAME_CELLS_W:0] adm_need;
-  reg [QUEUE_W-1:0] adm_queue;
+  reg [PORT_MASK_W-1:0] admission_fits;
+  reg [PORT_MASK_W-1:0] admission_candidates;
+  reg [QUEUE_W-1:0] admission_queue;
+  reg admission_queue_fits;
   integer p;
   integer q;
+  integer t;
+
+  // The frame's cells, alone and with those of the last cycle's frame, come
+  // registered from the commit stage
+  wire [FRAME_CELLS_W:0] admission_need_alone = {1'b0, adm_cells};
+  wire [FRAME_CELLS_W:0] admission_need_with = adm_cells_pair;
 
   // Copies that fit their queue take the pool room in port order: each
   // counts the candidates below it in a tree of its own rather than a
-  // chain through all ports.
+  // chain through all ports. Each of the port's four queues is checked,
+  // and the one-hot queue type, which the commit stage registers for this,
+  // picks the result.
   always @(*) begin
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
-      adm_queue = {p[PORT_W-1:0], adm_qtype};
-      adm_need = {1'b0, adm_cells} +
-          (held_add_q[adm_queue] ? {1'b0, held_add_cells} : {(FRAME_CELLS_W + 1) {1'b0}});
-      adm_fits[p] = !room_neg[adm_queue] &
-          (room_big[adm_queue] | (adm_need <= room_low[adm_queue]));
+      admission_fits[p] = 1'b0;
+      for (t = 0; t < QTYPES; t = t + 1) begin
+        admission_queue = {p[PORT_W-1:0], t[QTYPE_W-1:0]};
+        admission_queue_fits = !room_negative[admission_queue] & (room_big[admission_queue] |
+            (held_added[admission_queue] ? (admission_need_with <= room_low[admission_queue]) :
+            (admission_need_alone <= room_low[admission_queue])));
+        admission_fits[p] = admission_fits[p] | (admission_queue_fits & adm_qtype_hot[t]);
+      end
     end
-    adm_cand = adm_mask & adm_fits & {PORT_MASK_W{adm_valid}};
+    admission_candidates = admission_mask & admission_fits & {PORT_MASK_W{adm_valid}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
-      adm_grant[p] = adm_cand[p] &
-          ({1'b0, popcount11(adm_cand & ~({PORT_MASK_W{1'b1}} << p))} < adm_pool_room);
+      adm_grant[p] = admission_candidates[p] &
+          ({1'b0, popcount11(admission_candidates & ~({PORT_MASK_W{1'b1}} << p))} <
+           admission_pool_room);
     end
   end
 
-  wire [3:0] adm_count = popcount11(adm_grant);
-  wire adm_push = adm_valid & (adm_grant != {PORT_MASK_W{1'b0}});
-  wire adm_hi = (adm_qtype == QTYPE_PCF) | (adm_qtype == QTYPE_RACE);
+  // Some copy is granted exactly when some copy fits and the pool has room
+  // for one, because the lowest candidate counts none below it. This keeps
+  // the command pointers off the grant tree.
+  wire admission_push = adm_valid & (admission_candidates != {PORT_MASK_W{1'b0}}) & (admission_pool_room != {ROOM_W{1'b0}});
+  wire admission_high = adm_qtype_hot[QTYPE_PCF] | adm_qtype_hot[QTYPE_RACE];
 
-  // ---------------------------------------------------------------------
-  // Pop
-  // ---------------------------------------------------------------------
-  wire [LEN_W-1:0] pop_len = head_entry[q_pop_queue][QE_LEN_LSB+:LEN_W];
-  wire [FRAME_CELLS_W-1:0] pop_cells = cells_of(pop_len);
-  wire [QTYPE_W-1:0] pop_qtype = q_pop_queue[QTYPE_W-1:0];
+  // pop
+  wire [QTYPE_W-1:0] pop_queue_type = q_pop_queue[QTYPE_W-1:0];
 
   // ---------------------------------------------------------------------
   // Pool accounting
   // ---------------------------------------------------------------------
-  wire [CNT_W-1:0] adm_add = {{(CNT_W - 4) {1'b0}}, adm_count_last};
-  wire adm_hi_last = (adm_qtype_last == QTYPE_PCF) | (adm_qtype_last == QTYPE_RACE);
-  wire [CNT_W-1:0] pop_sub = {{(CNT_W - 1) {1'b0}}, q_pop_valid};
+  wire [COUNT_W-1:0] admission_add = {{(COUNT_W - 4) {1'b0}}, admission_count_last};
+  wire admission_high_last = (admission_qtype_last == QTYPE_PCF) | (admission_qtype_last == QTYPE_RACE);
+  wire [COUNT_W-1:0] pop_sub = {{(COUNT_W - 1) {1'b0}}, q_pop_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      used_pcf       <= {CNT_W{1'b0}};
-      used_race      <= {CNT_W{1'b0}};
-      used_other     <= {CNT_W{1'b0}};
-      used_total     <= {CNT_W{1'b0}};
-      room_pcf       <= {ROOM_W{1'b0}};
-      room_race      <= {ROOM_W{1'b0}};
-      room_other     <= {ROOM_W{1'b0}};
-      adm_count_last <= 4'd0;
-      adm_qtype_last <= QTYPE_PCF;
+      used_pcf             <= {COUNT_W{1'b0}};
+      used_race            <= {COUNT_W{1'b0}};
+      used_other           <= {COUNT_W{1'b0}};
+      used_total           <= {COUNT_W{1'b0}};
+      room_pcf             <= {ROOM_W{1'b0}};
+      room_race            <= {ROOM_W{1'b0}};
+      room_other           <= {ROOM_W{1'b0}};
+      admission_grant_last <= {PORT_MASK_W{1'b0}};
+      admission_qtype_last <= QTYPE_PCF;
     end else begin
-      room_pcf <= clamp_room(pool_free - {2'b00, short_race});
-      room_race <= clamp_room(pool_free - {2'b00, short_pcf});
-      room_other <= clamp_room(pool_free - {2'b00, short_pcf} - {2'b00, short_race});
-      adm_count_last <= adm_count;
-      adm_qtype_last <= adm_qtype;
-      used_total <= used_total + adm_add - pop_sub;
-      used_pcf <= used_pcf + ((adm_qtype_last == QTYPE_PCF) ? adm_add : {CNT_W{1'b0}}) -
-          ((pop_qtype == QTYPE_PCF) ? pop_sub : {CNT_W{1'b0}});
-      used_race <= used_race + ((adm_qtype_last == QTYPE_RACE) ? adm_add : {CNT_W{1'b0}}) -
-          ((pop_qtype == QTYPE_RACE) ? pop_sub : {CNT_W{1'b0}});
-      used_other <= used_other + (adm_hi_last ? {CNT_W{1'b0}} : adm_add) -
-          (((pop_qtype == QTYPE_RC) | (pop_qtype == QTYPE_BE)) ? pop_sub : {CNT_W{1'b0}});
+      room_pcf <= clamp_room(pool_free - {2'b00, shortfall_race});
+      room_race <= clamp_room(pool_free - {2'b00, shortfall_pcf});
+      room_other <= clamp_room(pool_free - {2'b00, shortfall_pcf} - {2'b00, shortfall_race});
+      admission_grant_last <= adm_grant;
+      admission_qtype_last <= admission_qtype;
+      used_total <= used_total + admission_add - pop_sub;
+      used_pcf <= used_pcf + ((admission_qtype_last == QTYPE_PCF) ? admission_add : {COUNT_W{1'b0}}) -
+          ((pop_queue_type == QTYPE_PCF) ? pop_sub : {COUNT_W{1'b0}});
+      used_race <= used_race + ((admission_qtype_last == QTYPE_RACE) ? admission_add : {COUNT_W{1'b0}}) -
+          ((pop_queue_type == QTYPE_RACE) ? pop_sub : {COUNT_W{1'b0}});
+      used_other <= used_other + (admission_high_last ? {COUNT_W{1'b0}} : admission_add) -
+          (((pop_queue_type == QTYPE_RC) | (pop_queue_type == QTYPE_BE)) ? pop_sub : {COUNT_W{1'b0}});
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      held_add_cells <= {FRAME_CELLS_W{1'b0}};
+      held_added_cells <= {FRAME_CELLS_W{1'b0}};
     end else begin
-      held_add_cells <= adm_cells;
+      held_added_cells <= adm_cells;
     end
   end
 
-  wire [CELL_COUNT_W-1:0] add_cells_wide = {
-    {(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, held_add_cells
+  wire [CELL_COUNT_W-1:0] added_cells_wide = {
+    {(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, held_added_cells
   };
-  wire [CELL_COUNT_W-1:0] pop_cells_wide = {{(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, pop_cells};
   genvar gh;
   generate
     for (gh = 0; gh < QUEUES; gh = gh + 1) begin : g_held
-      localparam [QUEUE_W-1:0] QI = gh;
-      wire held_add = adm_grant[QI[QUEUE_W-1:QTYPE_W]] & (adm_qtype == QI[QTYPE_W-1:0]);
-      wire held_sub = q_pop_valid & (q_pop_queue == QI);
+      localparam [QUEUE_W-1:0] QUEUE_INDEX = gh;
+      wire held_add_now = adm_grant[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & adm_qtype_hot[QUEUE_INDEX[QTYPE_W-1:0]];
+      wire held_pop = q_pop_valid & (q_pop_queue == QUEUE_INDEX);
+
+      // Cells of the head entry, found per queue so that a pop needs no
+      // select of the popped queue's length
+      wire [FRAME_CELLS_W-1:0] head_cells = cells_of(head_entry[gh][QE_LEN_LSB+:LEN_W]);
+      wire [CELL_COUNT_W-1:0] pop_cells_wide = {
+        {(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, head_cells
+      };
       wire [CELL_COUNT_W-1:0] held_next = held_cells[gh] +
-          (held_add_q[gh] ? add_cells_wide : {CELL_COUNT_W{1'b0}}) -
-          (held_sub ? pop_cells_wide : {CELL_COUNT_W{1'b0}});
-      wire [CELL_COUNT_W+1:0] room_next = {2'b00, qlim[gh*CELL_COUNT_W+:CELL_COUNT_W]} -
+          (held_added[gh] ? added_cells_wide : {CELL_COUNT_W{1'b0}}) -
+          (held_pop ? pop_cells_wide : {CELL_COUNT_W{1'b0}});
+      wire [CELL_COUNT_W+1:0] room_next = {2'b00, cfg_qlim_cells[gh*CELL_COUNT_W+:CELL_COUNT_W]} -
           {2'b00, held_next};
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          held_add_q[gh] <= 1'b0;
+          held_added[gh] <= 1'b0;
           held_cells[gh] <= {CELL_COUNT_W{1'b0}};
-          room_neg[gh]   <= 1'b0;
-          room_big[gh]   <= 1'b0;
-          room_low[gh]   <= {(FRAME_CELLS_W + 1) {1'b0}};
+          room_negative[gh] <= 1'b0;
+          room_big[gh] <= 1'b0;
+          room_low[gh] <= {(FRAME_CELLS_W + 1) {1'b0}};
         end else begin
-          held_add_q[gh] <= held_add;
+          held_added[gh] <= held_add_now;
           held_cells[gh] <= held_next;
-          room_neg[gh]   <= room_next[CELL_COUNT_W+1];
-          room_big[gh]   <= |room_next[CELL_COUNT_W:FRAME_CELLS_W+1];
-          room_low[gh]   <= room_next[FRAME_CELLS_W:0];
+          room_negative[gh] <= room_next[CELL_COUNT_W+1];
+          room_big[gh] <= |room_next[CELL_COUNT_W:FRAME_CELLS_W+1];
+          room_low[gh] <= room_next[FRAME_CELLS_W:0];
         end
       end
     end
   endgenerate
 
+  // Race queues that hold no admitted entry, counting the admissions of the
+  // last cycle, which are not in the cell counts yet
+  reg [QUEUE_W-1:0] race_queue;
+
+  always @(*) begin
+    for (p = 0; p < PORT_MASK_W; p = p + 1) begin
+      race_queue = {p[PORT_W-1:0], QTYPE_RACE};
+      race_empty[p] = (held_cells[race_queue] == {CELL_COUNT_W{1'b0}}) & !held_added[race_queue];
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Command FIFOs: PCF and race ahead of RC and BE
   // ---------------------------------------------------------------------
-  reg [CMD_W-1:0] cmd_hi[0:QM_CMD_DEPTH-1];
-  reg [CMD_W-1:0] cmd_lo[0:QM_CMD_DEPTH-1];
-  reg [CMD_PTR_W-1:0] cmd_hi_rd;
-  reg [CMD_PTR_W-1:0] cmd_hi_wr;
-  reg [CMD_PTR_W-1:0] cmd_lo_rd;
-  reg [CMD_PTR_W-1:0] cmd_lo_wr;
-  reg [QM_CMD_CNT_W-1:0] cmd_hi_count;
-  reg [QM_CMD_CNT_W-1:0] cmd_lo_count;
-  reg [QM_CMD_CNT_W-1:0] cmd_hi_go;
-  reg [QM_CMD_CNT_W-1:0] cmd_lo_go;
+  wire [COMMAND_W-1:0] high_head;
+  wire [COMMAND_W-1:0] low_head;
+  wire [QM_CMD_CNT_W-1:0] high_fill;
+  wire [QM_CMD_CNT_W-1:0] low_fill;
+  reg [QM_CMD_CNT_W-1:0] high_go_count;
+  reg [QM_CMD_CNT_W-1:0] low_go_count;
 
-  wire [QM_CMD_CNT_W-1:0] cmd_hi_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - cmd_hi_count;
-  wire [QM_CMD_CNT_W-1:0] cmd_lo_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - cmd_lo_count;
-  assign adm_room = (cmd_hi_free < cmd_lo_free) ? cmd_hi_free : cmd_lo_free;
+  wire [QM_CMD_CNT_W-1:0] high_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - high_fill;
+  wire [QM_CMD_CNT_W-1:0] low_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - low_fill;
+  assign adm_room = (high_free < low_free) ? high_free : low_free;
 
-  wire work_hi = (cmd_hi_go != {QM_CMD_CNT_W{1'b0}});
-  wire work_lo = !work_hi & (cmd_lo_go != {QM_CMD_CNT_W{1'b0}});
-  wire work_any = work_hi | work_lo;
-  wire [CMD_W-1:0] work_cmd = work_hi ? cmd_hi[cmd_hi_rd] : cmd_lo[cmd_lo_rd];
-  wire [QE_W-1:0] work_entry = work_cmd[QE_W-1:0];
-  wire [QTYPE_W-1:0] work_qtype = work_cmd[QE_W+:QTYPE_W];
-  wire [PORT_MASK_W-1:0] work_mask = work_any ? work_cmd[QE_W+QTYPE_W+:PORT_MASK_W] :
+  wire work_high = (high_go_count != {QM_CMD_CNT_W{1'b0}});
+  wire work_low = !work_high & (low_go_count != {QM_CMD_CNT_W{1'b0}});
+  wire work_any = work_high | work_low;
+  wire [COMMAND_W-1:0] work_command = work_high ? high_head : low_head;
+  wire [QE_W-1:0] work_entry = work_command[QE_W-1:0];
+  wire [QTYPE_W-1:0] work_qtype = work_command[QE_W+:QTYPE_W];
+  wire [PORT_MASK_W-1:0] work_mask = work_any ? work_command[QE_W+QTYPE_W+:PORT_MASK_W] :
       {PORT_MASK_W{1'b0}};
 
   // ---------------------------------------------------------------------
@@ -310,7 +355,7 @@ module als_qm (
   reg [QUEUE_W-1:0] refill_queue;
   reg [QPOOL_W-1:0] refill_addr;
   reg refill_fix;
-  reg [QPOOL_W-1:0] refill_fix_link;
+  reg [QPOOL_W-1:0] refill_fixed_link;
   wire alloc_valid;
   wire [QPOOL_W-1:0] alloc_index;
 
@@ -323,18 +368,18 @@ module als_qm (
   reg [PORT_MASK_W-1:0] work_lower;
   reg [QPOOL_W-1:0] work_tail[0:PORT_MASK_W-1];
   reg [QPOOL_W-1:0] append_tail;
-  reg [QUEUE_W-1:0] wq;
+  reg [QUEUE_W-1:0] work_queue;
 
   // The queue state is looked up per port and the appended port is kept
   // one-hot, so the pick does not go through a 44-way select on its way to
   // the link RAM.
   always @(*) begin
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
-      wq = {p[PORT_W-1:0], work_qtype};
-      work_busy[p] = refill_valid & (refill_queue == wq);
-      work_listed[p] = list_count[wq] != {(QPOOL_W + 1) {1'b0}};
-      work_empty[p] = !head_valid[wq] & !work_listed[p] & !work_busy[p];
-      work_tail[p] = list_tail[wq];
+      work_queue = {p[PORT_W-1:0], work_qtype};
+      work_busy[p] = refill_valid & (refill_queue == work_queue);
+      work_listed[p] = list_listed[work_queue];
+      work_empty[p] = !head_valid[work_queue] & !work_listed[p] & !work_busy[p];
+      work_tail[p] = list_tail[work_queue];
     end
     work_direct = work_mask & work_empty;
     work_append_cand = work_mask & ~work_empty & ~work_busy & {PORT_MASK_W{alloc_valid}};
@@ -351,7 +396,14 @@ module als_qm (
 
   wire append_en = work_append != {PORT_MASK_W{1'b0}};
   wire [PORT_MASK_W-1:0] work_left = work_mask & ~work_direct & ~work_append;
-  wire work_done = work_any & (work_left == {PORT_MASK_W{1'b0}});
+
+  // A command is done when at most one of its queues is not written
+  // directly and that one is appended now. This is found without the
+  // append pick, which keeps the pick's chain off the FIFO counts.
+  wire [PORT_MASK_W-1:0] work_indirect = work_mask & ~work_empty;
+  wire work_one_indirect = (work_indirect & (work_indirect - 1'b1)) == {PORT_MASK_W{1'b0}};
+  wire work_done = work_any & ((work_indirect == {PORT_MASK_W{1'b0}}) |
+      (work_one_indirect & ((work_indirect & work_append_cand) != {PORT_MASK_W{1'b0}})));
   wire append_link = (work_append & work_listed) != {PORT_MASK_W{1'b0}};
 
   // ---------------------------------------------------------------------
@@ -360,19 +412,34 @@ module als_qm (
   reg [QUEUES-1:0] refill_need;
   reg refill_start;
   reg [QUEUE_W-1:0] refill_start_queue;
+  reg [QPOOL_W-1:0] refill_start_head;
+  reg [QPOOL_W-1:0] refill_start_tail;
+  reg [PORT_MASK_W-1:0] refill_start_port;
 
   always @(*) begin
     refill_start = 1'b0;
     refill_start_queue = {QUEUE_W{1'b0}};
+    refill_start_head = {QPOOL_W{1'b0}};
+    refill_start_tail = {QPOOL_W{1'b0}};
     for (q = QUEUES - 1; q >= 0; q = q - 1) begin
-      refill_need[q] = !head_valid[q] && (list_count[q] != {(QPOOL_W + 1) {1'b0}}) &&
+      refill_need[q] = !head_valid[q] && list_listed[q] &&
           !(refill_valid && refill_queue == q[QUEUE_W-1:0]);
       if (refill_need[q]) begin
         refill_start = 1'b1;
         refill_start_queue = q[QUEUE_W-1:0];
+        refill_start_head = list_head[q];
+        refill_start_tail = list_tail[q];
       end
     end
+    refill_start_port = {{(PORT_MASK_W - 1) {1'b0}}, 1'b1} << refill_start_queue[QUEUE_W-1:QTYPE_W];
   end
+
+  // An append to the list being refilled, which holds one entry; the link
+  // read for the refill is then stale. The list's entry count is checked
+  // ahead of the append pick, which only has to hit the refilled queue.
+  wire refill_one_entry = refill_start_head == refill_start_tail;
+  wire append_to_refill = ((work_append & refill_start_port) != {PORT_MASK_W{1'b0}}) &
+      (work_qtype == refill_start_queue[QTYPE_W-1:0]);
 
   wire [QE_W-1:0] pool_entry_rd;
   wire [QPOOL_W-1:0] pool_link_rd;
@@ -384,7 +451,7 @@ module als_qm (
   ) u_entry_ram (
       .clk    (clk),
       .rd_en  (refill_start),
-      .rd_addr(list_head[refill_start_queue]),
+      .rd_addr(refill_start_head),
       .rd_data(pool_entry_rd),
       .wr_en  (append_en),
       .wr_addr(alloc_index),
@@ -398,7 +465,7 @@ module als_qm (
   ) u_link_ram (
       .clk    (clk),
       .rd_en  (refill_start),
-      .rd_addr(list_head[refill_start_queue]),
+      .rd_addr(refill_start_head),
       .rd_data(pool_link_rd),
       .wr_en  (append_link),
       .wr_addr(append_tail),
@@ -421,19 +488,19 @@ module als_qm (
       refill_queue <= {QUEUE_W{1'b0}};
       refill_addr <= {QPOOL_W{1'b0}};
       refill_fix <= 1'b0;
-      refill_fix_link <= {QPOOL_W{1'b0}};
+      refill_fixed_link <= {QPOOL_W{1'b0}};
     end else begin
       refill_valid <= refill_start;
       refill_queue <= refill_start_queue;
-      refill_addr <= list_head[refill_start_queue];
-      refill_fix <= refill_start & append_link & (append_tail == list_head[refill_start_queue]);
-      refill_fix_link <= alloc_index;
+      refill_addr <= refill_start_head;
+      refill_fix <= refill_start & append_to_refill & refill_one_entry;
+      refill_fixed_link <= alloc_index;
     end
   end
 
   // A one-entry list can be appended to in the cycle its entry is read for
   // the head register; the RAM then returns the old link, so take the new one.
-  wire [QPOOL_W-1:0] refill_link = refill_fix ? refill_fix_link : pool_link_rd;
+  wire [QPOOL_W-1:0] refill_link = refill_fix ? refill_fixed_link : pool_link_rd;
 
   // ---------------------------------------------------------------------
   // Queue registers
@@ -441,18 +508,23 @@ module als_qm (
   genvar gr;
   generate
     for (gr = 0; gr < QUEUES; gr = gr + 1) begin : g_queue
-      localparam [QUEUE_W-1:0] QI = gr;
-      wire queue_pop = q_pop_valid & (q_pop_queue == QI);
-      wire queue_direct = work_direct[QI[QUEUE_W-1:QTYPE_W]] & (work_qtype == QI[QTYPE_W-1:0]);
-      wire queue_refill = refill_valid & (refill_queue == QI);
-      wire queue_append = work_append[QI[QUEUE_W-1:QTYPE_W]] & (work_qtype == QI[QTYPE_W-1:0]);
+      localparam [QUEUE_W-1:0] QUEUE_INDEX = gr;
+      wire queue_pop = q_pop_valid & (q_pop_queue == QUEUE_INDEX);
+      wire queue_direct = work_direct[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (work_qtype == QUEUE_INDEX[QTYPE_W-1:0]);
+      wire queue_refill = refill_valid & (refill_queue == QUEUE_INDEX);
+      wire queue_append = work_append[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (work_qtype == QUEUE_INDEX[QTYPE_W-1:0]);
+
+      // The list keeps entries after a refill unless the refill took its
+      // tail. An append in the refill's first cycle has moved the tail
+      // already, and none comes in its second.
+      wire refill_took_tail = refill_addr == list_tail[gr];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          head_valid[gr] <= 1'b0;
-          list_count[gr] <= {(QPOOL_W + 1) {1'b0}};
-          list_head[gr]  <= {QPOOL_W{1'b0}};
-          list_tail[gr]  <= {QPOOL_W{1'b0}};
+          head_valid[gr]  <= 1'b0;
+          list_listed[gr] <= 1'b0;
+          list_head[gr]   <= {QPOOL_W{1'b0}};
+          list_tail[gr]   <= {QPOOL_W{1'b0}};
         end else begin
           if (queue_pop) begin
             head_valid[gr] <= 1'b0;
@@ -461,15 +533,15 @@ module als_qm (
             head_valid[gr] <= 1'b1;
           end
           if (queue_refill) begin
-            list_head[gr]  <= refill_link;
-            list_count[gr] <= list_count[gr] - 1'b1;
+            list_head[gr]   <= refill_link;
+            list_listed[gr] <= !refill_took_tail;
           end
           if (queue_append) begin
-            if (list_count[gr] == {(QPOOL_W + 1) {1'b0}}) begin
+            if (!list_listed[gr]) begin
               list_head[gr] <= alloc_index;
             end
-            list_tail[gr]  <= alloc_index;
-            list_count[gr] <= list_count[gr] + 1'b1;
+            list_tail[gr]   <= alloc_index;
+            list_listed[gr] <= 1'b1;
           end
         end
       end
@@ -486,65 +558,66 @@ module als_qm (
   endgenerate
 
   // ---------------------------------------------------------------------
-  // Command FIFO pointers
+  // Command FIFOs
   // ---------------------------------------------------------------------
-  // A request is written at the write pointer whether or not a copy is
-  // admitted, so the write enable waits for no grant; only the pointer
-  // moves on a grant. A full FIFO is never written.
-  wire cmd_hi_write = adm_valid & adm_hi & (cmd_hi_count != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
-  wire cmd_lo_write = adm_valid & !adm_hi & (cmd_lo_count != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+  // A request is written whether or not a copy is admitted, so the write
+  // enable waits for no grant; only a push keeps it. A full FIFO is never
+  // written.
+  wire high_write = adm_valid & admission_high & (high_fill != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+  wire low_write = adm_valid & !admission_high & (low_fill != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+  wire high_pop = work_high & work_done;
+  wire low_pop = work_low & work_done;
+  wire go_high = enq_go_valid & enq_go_hi;
+  wire go_low = enq_go_valid & !enq_go_hi;
 
-  always @(posedge clk) begin
-    if (cmd_hi_write) begin
-      cmd_hi[cmd_hi_wr] <= {adm_grant, adm_qtype, adm_entry};
-    end
-    if (cmd_lo_write) begin
-      cmd_lo[cmd_lo_wr] <= {adm_grant, adm_qtype, adm_entry};
-    end
-    if (work_hi & !work_done) begin
-      cmd_hi[cmd_hi_rd][QE_W+QTYPE_W+:PORT_MASK_W] <= work_left;
-    end
-    if (work_lo & !work_done) begin
-      cmd_lo[cmd_lo_rd][QE_W+QTYPE_W+:PORT_MASK_W] <= work_left;
-    end
-  end
+  als_qm_command_fifo #(
+      .WIDTH   (COMMAND_W),
+      .DEPTH   (QM_CMD_DEPTH),
+      .COUNT_W (QM_CMD_CNT_W),
+      .MASK_LSB(QE_W + QTYPE_W),
+      .MASK_W  (PORT_MASK_W)
+  ) u_command_high (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (high_write),
+      .write_data ({adm_grant, admission_qtype, admission_entry}),
+      .push       (admission_push & admission_high),
+      .pop        (high_pop),
+      .head_update(work_high & !work_done),
+      .head_mask  (work_left),
+      .head       (high_head),
+      .fill       (high_fill)
+  );
 
-  wire hi_pop = work_hi & work_done;
-  wire lo_pop = work_lo & work_done;
-  wire go_hi = enq_go_valid & enq_go_hi;
-  wire go_lo = enq_go_valid & !enq_go_hi;
+  als_qm_command_fifo #(
+      .WIDTH   (COMMAND_W),
+      .DEPTH   (QM_CMD_DEPTH),
+      .COUNT_W (QM_CMD_CNT_W),
+      .MASK_LSB(QE_W + QTYPE_W),
+      .MASK_W  (PORT_MASK_W)
+  ) u_command_low (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write      (low_write),
+      .write_data ({adm_grant, admission_qtype, admission_entry}),
+      .push       (admission_push & !admission_high),
+      .pop        (low_pop),
+      .head_update(work_low & !work_done),
+      .head_mask  (work_left),
+      .head       (low_head),
+      .fill       (low_fill)
+  );
 
+  // commands whose reference count has been taken
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cmd_hi_rd    <= {CMD_PTR_W{1'b0}};
-      cmd_hi_wr    <= {CMD_PTR_W{1'b0}};
-      cmd_lo_rd    <= {CMD_PTR_W{1'b0}};
-      cmd_lo_wr    <= {CMD_PTR_W{1'b0}};
-      cmd_hi_count <= {QM_CMD_CNT_W{1'b0}};
-      cmd_lo_count <= {QM_CMD_CNT_W{1'b0}};
-      cmd_hi_go    <= {QM_CMD_CNT_W{1'b0}};
-      cmd_lo_go    <= {QM_CMD_CNT_W{1'b0}};
+      high_go_count <= {QM_CMD_CNT_W{1'b0}};
+      low_go_count  <= {QM_CMD_CNT_W{1'b0}};
     end else begin
-      if (adm_push & adm_hi) begin
-        cmd_hi_wr <= cmd_hi_wr + 1'b1;
-      end
-      if (adm_push & !adm_hi) begin
-        cmd_lo_wr <= cmd_lo_wr + 1'b1;
-      end
-      if (hi_pop) begin
-        cmd_hi_rd <= cmd_hi_rd + 1'b1;
-      end
-      if (lo_pop) begin
-        cmd_lo_rd <= cmd_lo_rd + 1'b1;
-      end
-      cmd_hi_count <= cmd_hi_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, adm_push & adm_hi} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, hi_pop};
-      cmd_lo_count <= cmd_lo_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, adm_push & !adm_hi} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, lo_pop};
-      cmd_hi_go <= cmd_hi_go + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_hi} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, hi_pop};
-      cmd_lo_go <= cmd_lo_go + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_lo} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, lo_pop};
+      high_go_count <= high_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_high} -
+          {{(QM_CMD_CNT_W - 1) {1'b0}}, high_pop};
+      low_go_count <= low_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_low} -
+          {{(QM_CMD_CNT_W - 1) {1'b0}}, low_pop};
     end
   end
 

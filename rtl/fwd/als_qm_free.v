@@ -22,20 +22,20 @@ module als_qm_free (
   output wire [QPOOL_W-1:0] alloc_index;
 
   localparam READY_DEPTH = 4;
-  localparam READY_CNT_W = 3;
+  localparam READY_COUNT_W = 3;
 
-  reg [QPOOL_W:0] free_unused;
-  reg [QPOOL_W-1:0] free_rd_ptr;
-  reg [QPOOL_W-1:0] free_wr_ptr;
-  reg [QPOOL_W:0] free_count;
-  reg free_rd_pending;
-  wire [QPOOL_W-1:0] free_rd_data;
-  wire [READY_CNT_W-1:0] ready_count;
+  reg [QPOOL_W:0] unused_next;
+  reg [QPOOL_W-1:0] read_pointer;
+  reg [QPOOL_W-1:0] write_pointer;
+  reg [QPOOL_W:0] freed_count;
+  reg read_pending;
+  wire [QPOOL_W-1:0] read_data;
+  wire [READY_COUNT_W-1:0] ready_count;
 
   wire ready_low =
-      ({1'b0, ready_count} + {{READY_CNT_W{1'b0}}, free_rd_pending}) < (READY_DEPTH - 1);
-  wire fill_unused = ready_low & !free_unused[QPOOL_W];
-  wire fill_ram = ready_low & free_unused[QPOOL_W] & (free_count != {(QPOOL_W + 1) {1'b0}});
+      ({1'b0, ready_count} + {{READY_COUNT_W{1'b0}}, read_pending}) < (READY_DEPTH - 1);
+  wire fill_unused = ready_low & !unused_next[QPOOL_W];
+  wire fill_ram = ready_low & unused_next[QPOOL_W] & (freed_count != {(QPOOL_W + 1) {1'b0}});
 
   als_ram_1r1w #(
       .DEPTH (QPOOL_ENTRIES),
@@ -44,44 +44,44 @@ module als_qm_free (
   ) u_free_ram (
       .clk    (clk),
       .rd_en  (fill_ram),
-      .rd_addr(free_rd_ptr),
-      .rd_data(free_rd_data),
+      .rd_addr(read_pointer),
+      .rd_data(read_data),
       .wr_en  (free_valid),
-      .wr_addr(free_wr_ptr),
+      .wr_addr(write_pointer),
       .wr_data(free_index)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_unused     <= {(QPOOL_W + 1) {1'b0}};
-      free_rd_ptr     <= {QPOOL_W{1'b0}};
-      free_wr_ptr     <= {QPOOL_W{1'b0}};
-      free_count      <= {(QPOOL_W + 1) {1'b0}};
-      free_rd_pending <= 1'b0;
+      unused_next   <= {(QPOOL_W + 1) {1'b0}};
+      read_pointer  <= {QPOOL_W{1'b0}};
+      write_pointer <= {QPOOL_W{1'b0}};
+      freed_count   <= {(QPOOL_W + 1) {1'b0}};
+      read_pending  <= 1'b0;
     end else begin
       if (fill_unused) begin
-        free_unused <= free_unused + 1'b1;
+        unused_next <= unused_next + 1'b1;
       end
       if (fill_ram) begin
-        free_rd_ptr <= free_rd_ptr + 1'b1;
+        read_pointer <= read_pointer + 1'b1;
       end
       if (free_valid) begin
-        free_wr_ptr <= free_wr_ptr + 1'b1;
+        write_pointer <= write_pointer + 1'b1;
       end
-      free_count <= free_count + {{QPOOL_W{1'b0}}, free_valid} - {{QPOOL_W{1'b0}}, fill_ram};
-      free_rd_pending <= fill_ram;
+      freed_count  <= freed_count + {{QPOOL_W{1'b0}}, free_valid} - {{QPOOL_W{1'b0}}, fill_ram};
+      read_pending <= fill_ram;
     end
   end
 
   als_fwd_fifo #(
-      .WIDTH(QPOOL_W),
-      .DEPTH(READY_DEPTH),
-      .CNT_W(READY_CNT_W)
+      .WIDTH  (QPOOL_W),
+      .DEPTH  (READY_DEPTH),
+      .COUNT_W(READY_COUNT_W)
   ) u_ready (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push      (fill_unused | free_rd_pending),
-      .push_data (free_rd_pending ? free_rd_data : free_unused[QPOOL_W-1:0]),
+      .push      (fill_unused | read_pending),
+      .push_data (read_pending ? read_data : unused_next[QPOOL_W-1:0]),
       .pop       (alloc_take),
       .head_valid(alloc_valid),
       .head_data (alloc_index),

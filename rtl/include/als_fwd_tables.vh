@@ -1,8 +1,10 @@
 // Commit stage and queue manager: flow state word, table access and the
 // interface between als_rfilt and als_qm. Needs als_params.vh and als_if.vh.
 
-// Flow state word, one per flow; also the TBL_SEQ table data word
-localparam FS_W = TBL_DATA_W;
+// Flow state word, one per flow. Its low TBL_DATA_W bits are the TBL_SEQ
+// table data word. Above them lie the source ports of the two hold slots
+// and the end-system ports whose race queue may still hold a frame of the
+// flow.
 localparam FS_SEQ_LSB = 0;
 localparam FS_SEQ_W = SEQ_W;
 localparam FS_SYNC_BIT = 16;
@@ -15,6 +17,10 @@ localparam FS_DISP_LSB = 29;
 localparam FS_SEQ_PART_W = 38;
 localparam FS_SLOT0_LSB = 38;
 localparam FS_SLOT1_LSB = 83;
+localparam FS_SRC0_LSB = TBL_DATA_W;
+localparam FS_SRC1_LSB = FS_SRC0_LSB + PORT_W;
+localparam FS_ES_QUEUED_LSB = FS_SRC1_LSB + PORT_W;
+localparam FS_W = FS_ES_QUEUED_LSB + PORT_MASK_W;
 
 // Period numbers kept in the word: the low bits of an integration cycle
 // number, one bit wider than the tag's source period so that a slot due

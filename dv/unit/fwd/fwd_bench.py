@@ -39,6 +39,14 @@ def encode_commit(r):
     w = put(w, P["CMQ_KIND_BIT"], 1, r.kind)
     w = put(w, P["CMQ_SEQ_LSB"], 16, r.seq)
     w = put(w, P["CMQ_TAG_PERIOD_LSB"], 8, r.tag_period)
+    w = put(w, P["CMQ_TS_LSB"], 64, r.ts)
+    w = put(w, P["CMQ_PCF_TYPE_LSB"], P["PCF_TYPE_W"], r.pcf_type)
+    w = put(w, P["CMQ_PCF_SENDER_LSB"], 8, r.pcf_sender)
+    w = put(w, P["CMQ_PCF_ICYCLE_LSB"], 32, r.pcf_icycle)
+    w = put(w, P["CMQ_PCF_MEMBERSHIP_LSB"], 32, r.pcf_membership)
+    w = put(w, P["CMQ_PCF_PRIORITY_LSB"], 8, r.pcf_priority)
+    w = put(w, P["CMQ_PCF_DOMAIN_LSB"], 8, r.pcf_domain)
+    w = put(w, P["CMQ_PCF_TC_LSB"], 64, r.pcf_tc)
     return w
 
 
@@ -100,6 +108,8 @@ class Bench:
         self.ev_done = []
         self.cev = []
         self.eev = []
+        self.caps = []
+        self.pushes = []
         self.out = {}               # head -> references still out
         self.errors = []
         self.tbl_req = None
@@ -154,6 +164,8 @@ class Bench:
         d.cfg_seq_resync.value = c.resync
         d.cfg_pool_rsv_pcf.value = c.rsv_pcf
         d.cfg_pool_rsv_race.value = c.rsv_race
+        d.cfg_sync_en.value = int(c.sync_en)
+        d.hpcf_room.value = int(c.hpcf_room)
         lim = 0
         for q, v in enumerate(c.qlim):
             lim |= v << (12 * q)
@@ -314,6 +326,10 @@ class Bench:
                                                         P["CEV_W"])))
             if d.eev_valid.value == 1:
                 self.eev.append(decode_eev(int(d.eev_data.value)))
+            if d.pcf_cap_valid.value == 1:
+                self.caps.append(int(d.pcf_cap_data.value))
+            if d.hpcf_push_valid.value == 1:
+                self.pushes.append(int(d.hpcf_push_time.value))
             if d.tbl_done.value == 1:
                 self.tbl_resp = (int(d.tbl_status.value), int(d.tbl_rdata.value))
                 self.tbl_req = None
@@ -346,6 +362,11 @@ class Bench:
                         f"missing {Counter(m.cev) - Counter(self.cev)}")
         if self.eev != m.eev:
             errs.append(f"error log {self.eev} != expected {m.eev}")
+        if self.caps != m.cap:
+            errs.append(f"PCF captures {[hex(c) for c in self.caps]} != expected "
+                        f"{[hex(c) for c in m.cap]}")
+        if self.pushes != m.push:
+            errs.append(f"host PCF receive times {self.pushes} != expected {m.push}")
         free = int(self.dut.sts_pool_free.value)
         if free != m.pool_free():
             errs.append(f"pool free {free} != expected {m.pool_free()}")

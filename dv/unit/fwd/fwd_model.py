@@ -44,6 +44,14 @@ class Commit:
     seq: int = 0
     tag_period: int = 0
     drop: bool = False
+    ts: int = 0
+    pcf_type: int = 0
+    pcf_sender: int = 0
+    pcf_icycle: int = 0
+    pcf_membership: int = 0
+    pcf_priority: int = 0
+    pcf_domain: int = 0
+    pcf_tc: int = 0
 
 
 @dataclass
@@ -64,6 +72,7 @@ class Slot:
     length: int = 0
     tag: bool = False
     vlan: bool = False
+    src: int = 0
 
 
 @dataclass
@@ -75,6 +84,7 @@ class FlowState:
     disp_valid: bool = False
     disp: int = 0
     slots: list = field(default_factory=lambda: [Slot(), Slot()])
+    es_queued: int = 0      # end-system ports whose race queue may hold a frame
 
 
 @dataclass
@@ -85,6 +95,8 @@ class Config:
     resync: int = 0
     rsv_pcf: int = 0
     rsv_race: int = 0
+    sync_en: bool = False
+    hpcf_room: bool = True
     qlim: list = field(default_factory=lambda: [4095] * (PORTS * 4))
 
 
@@ -101,6 +113,9 @@ class FwdModel:
         self.rel = []           # (head, count)
         self.ttq = []           # (port, entry dict, launch, release)
         self.ev_done = []       # ports in order
+        self.cap = []           # PCF capture words, in order
+        self.push = []          # receive times of host PCF copies, in order
+        self.rx_time = 0
         self.rr_last = PORTS - 1
         self.last_launch = {}   # port -> cycle a launch request was decided
         self.room_last = dict(self.used)
@@ -147,20 +162,37 @@ class FwdModel:
         room = self._room(qtype)
         granted = 0
         c = cells(entry["len"])
+        host_pcf = entry["reason"] == P["HOST_REASON_PCF"]
         for p in bits(want):
             q = p * 4 + qtype
+            if p == HOST and host_pcf and not self.cfg.hpcf_room:
+                continue
             if self.held[q] + c <= self.cfg.qlim[q] and room > 0:
                 granted |= 1 << p
                 room -= 1
         for p in bits(want & ~granted):
             self.cev.append((P["CEV_QUEUE_FULL"], p * 4 + qtype))
         self.adm_now += len(bits(granted))
+        if granted >> HOST & 1 and host_pcf:
+            self.push.append(self.rx_time)
         for p in bits(granted):
             q = p * 4 + qtype
             self.held[q] += c
             self.queues[q].append(dict(entry))
             self.used[qtype if qtype in (Q_PCF, Q_RACE) else "other"] += 1
         return granted
+
+    @staticmethod
+    def capture_word(r):
+        fields = [("PCFC_PORT_LSB", r.port), ("PCFC_TS_LSB", r.ts), ("PCFC_TYPE_LSB", r.pcf_type),
+                  ("PCFC_SENDER_LSB", r.pcf_sender), ("PCFC_ICYCLE_LSB", r.pcf_icycle),
+                  ("PCFC_MEMBERSHIP_LSB", r.pcf_membership), ("PCFC_PRIORITY_LSB", r.pcf_priority),
+                  ("PCFC_DOMAIN_LSB", r.pcf_domain), ("PCFC_TC_LSB", r.pcf_tc),
+                  ("PCFC_LEN_LSB", r.length), ("PCFC_VLAN_BIT", int(r.vlan))]
+        w = 0
+        for name, value in fields:
+            w |= value << P[name]
+        return w
 
     def pop(self, q):
         entry = self.queues[q].pop(0)
@@ -183,6 +215,7 @@ class FwdModel:
         entry = dict(head=r.head, len=r.length, tag_set=0, kind=0,
                      tc_add=int(r.cls == CLASS_PCF), vlan=int(r.vlan), src=r.port,
                      reason=r.reason)
+        self.rx_time = r.ts
         if r.drop:
             return self._ref(r, 0)
         if r.flow_valid and r.max_len and r.length > r.max_len:
@@ -190,7 +223,11 @@ class FwdModel:
             return self._ref(r, 0)
         if r.cls != CLASS_TT:
             qtype = {CLASS_PCF: Q_PCF, CLASS_RC: Q_RC}.get(r.cls, Q_BE)
-            g = self.admit(qtype, r.mask, entry)
+            mask = r.mask
+            if self.cfg.sync_en and r.cls == CLASS_PCF and r.port < HOST:
+                self.cap.append(self.capture_word(r))
+                mask &= 1 << HOST
+            g = self.admit(qtype, mask, entry)
             return self._ref(r, len(bits(g)))
 
         entry.update(tag_set=int(r.rtag), kind=P["KIND_CLONE"])
@@ -249,6 +286,7 @@ class FwdModel:
                 trim |= 1 << p
                 left -= 1
         es_want = 0
+        empty = sum(1 << p for p in range(PORTS) if self.held[p * 4 + Q_RACE] == 0)
         if alloc is not None:
             other = fs.slots[1 - alloc]
             keep = other.pend if other.valid else 0
@@ -261,9 +299,12 @@ class FwdModel:
         room_before = want
         g = self.admit_trimmed(want, race | host | es_want, entry)
         del room_before
-        pend = hold & ~(es_want & g) if alloc is not None else 0
+        pend = 0
         if alloc is not None:
-            fs.slots[alloc] = Slot(True, due, pend, r.head, r.length, r.rtag, r.vlan)
+            raced = es_want & g
+            pend = hold & ~raced
+            fs.es_queued = raced | (fs.es_queued & ~empty)
+            fs.slots[alloc] = Slot(True, due, pend, r.head, r.length, r.rtag, r.vlan, r.port)
         return self._ref(r, len(bits(g)) + len(bits(pend)))
 
     def admit_trimmed(self, want, full, entry):
@@ -292,13 +333,23 @@ class FwdModel:
         if not e.release:
             if not fs.disp_valid or e.cycle > fs.disp:
                 fs.disp_valid, fs.disp = True, e.cycle
-        if match:
+        empty = sum(1 << p for p in range(PORTS) if self.held[p * 4 + Q_RACE] == 0)
+        queued = fs.es_queued & ~empty
+        fs.es_queued = queued
+        if match and fs.slots[match[0]].pend >> e.port & 1 and queued >> e.port & 1:
+            # an older frame may still wait in the port's race queue
+            s = fs.slots[match[0]]
+            s.pend &= ~(1 << e.port)
+            self.rel.append((s.head, 1))
+            self.refs[s.head] -= 1
+            self.cev.append((P["CEV_QUEUE_FULL"], e.port * 4 + Q_RACE))
+        elif match:
             s = fs.slots[match[0]]
             if s.pend >> e.port & 1:
                 self.last_launch[e.port] = now
                 s.pend &= ~(1 << e.port)
                 entry = dict(head=s.head, len=s.length, tag_set=int(s.tag), kind=0, tc_add=0,
-                             vlan=int(s.vlan), src=0, reason=0)
+                             vlan=int(s.vlan), src=s.src, reason=0)
                 self.ttq.append((e.port, entry, e.launch, int(e.release)))
         elif not e.release:
             self.cev.append((P["CEV_TT_MISS"], e.port))

@@ -45,7 +45,13 @@ module tb_fwd (
     eev_valid,
     eev_data,
     sts_pool_free,
-    init_done
+    init_done,
+    cfg_sync_en,
+    pcf_cap_valid,
+    pcf_cap_data,
+    hpcf_push_valid,
+    hpcf_push_time,
+    hpcf_room
 );
 
   `include "als_params.vh"
@@ -98,6 +104,12 @@ module tb_fwd (
   output wire [EEV_W-1:0] eev_data;
   output wire [QPOOL_W:0] sts_pool_free;
   output wire init_done;
+  input wire cfg_sync_en;
+  output wire pcf_cap_valid;
+  output wire [PCFC_W-1:0] pcf_cap_data;
+  output wire hpcf_push_valid;
+  output wire [TIME_W-1:0] hpcf_push_time;
+  input wire hpcf_room;
 
   als_fwd u_fwd (
       .clk(clk),
@@ -145,7 +157,13 @@ module tb_fwd (
       .eev_valid(eev_valid),
       .eev_data(eev_data),
       .sts_pool_free(sts_pool_free),
-      .init_done(init_done)
+      .init_done(init_done),
+      .cfg_sync_en(cfg_sync_en),
+      .pcf_cap_valid(pcf_cap_valid),
+      .pcf_cap_data(pcf_cap_data),
+      .hpcf_push_valid(hpcf_push_valid),
+      .hpcf_push_time(hpcf_push_time),
+      .hpcf_room(hpcf_room)
   );
 
 endmodule

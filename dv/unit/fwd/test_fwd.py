@@ -205,6 +205,48 @@ async def test_end_system_order(dut):
 
 
 @cocotb.test()
+async def test_end_system_backlog(dut):
+    """The race queue of an end-system port without hold stays backed up
+    for more than a period: frame 1 waits in it while frame 2's race copy
+    is refused. Frame 2 must not leave that port ahead of frame 1, so its
+    dispatch there sends nothing and returns its reference; once the queue
+    has drained, frame 3 is held and sent by its dispatch."""
+    es = 4
+    race_queue = es * 4 + Q_RACE
+    cfg = Config(window=16, es=1 << es, hold=0)
+    cfg.qlim[race_queue] = 1
+    b = Bench(dut, cfg)
+    await b.start()
+    b.stalled = {es}
+    flow = 19
+    args = dict(hold=(1 << es) | (1 << 2), plog2=3)
+    for n, cycle in enumerate((0x100, 0x108)):
+        b.set_cycle(cycle)
+        b.commit_batch([tt(0, 120 + n, flow, n + 1, cycle, **args)])
+        await b.idle()
+        for port in (2, es):
+            b.event(dispatch(port, flow, cycle))
+        await b.idle()
+    b.stalled = set()
+    await b.idle()
+    b.set_qlim(race_queue, 0)
+    b.set_cycle(0x110)
+    b.commit_batch([tt(0, 122, flow, 3, 0x110, **args)])
+    await b.idle()
+    for port in (2, es):
+        b.event(dispatch(port, flow, 0x110))
+    await b.idle()
+    b.check(drained=True)
+    left = [(t, h) for t, q, h in b.pops if q == race_queue]
+    left += [(t, e["head"]) for t, (port, e, _, _) in zip(b.ttq_times, b.ttqs) if port == es]
+    left.sort()
+    heads = [h for _, h in left if h in (120, 121, 122)]
+    assert heads == sorted(heads) and len(set(heads)) == len(heads), left
+    assert heads == [120, 122], left
+    assert b.rels == [(121, 1)], b.rels
+
+
+@cocotb.test()
 async def test_release_then_dispatch(dut):
     """A release serves an end-system port with hold, so the dispatch of the
     same period counts no miss; with no frame the release counts nothing
@@ -227,6 +269,39 @@ async def test_release_then_dispatch(dut):
     b.check(drained=True)
     assert [c for c in b.cev if c[0] == P["CEV_TT_MISS"]] == [(P["CEV_TT_MISS"], es)]
     assert b.ttqs[0][3] == 1
+
+
+@cocotb.test()
+async def test_held_source_port(dut):
+    """Held frames keep the port they came in on: launch requests from
+    both slots of a flow, from a release and from a dispatch, carry the
+    frame's source port, also after a table write of the flow."""
+    es = 5
+    b = Bench(dut, Config(window=16, es=1 << es, hold=1 << es))
+    await b.start()
+    flow = 17
+    hold = (1 << 2) | (1 << es)
+    b.set_cycle(0x300)
+    b.commit_batch([tt(9, 110, flow, 1, 0x300, hold=hold, plog2=2, kind=1),
+                    tt(10, 111, 18, 1, 0x300, hold=1 << 3, plog2=2)])
+    await b.idle()
+    b.set_cycle(0x302)
+    b.commit_batch([tt(6, 112, flow, 2, 0x300, hold=hold, plog2=2, lag=1)])
+    await b.idle()
+    status, _ = await b.table(P["TBL_OP_WRITE"], flow,
+                              2 | 1 << P["FS_SYNC_BIT"] | 2 << P["FS_PLOG2_LSB"])
+    assert status == P["TBL_OK"]
+    b.event(release(es, flow, 0x300))
+    b.event(dispatch(2, flow, 0x300))
+    b.event(dispatch(3, 18, 0x300))
+    await b.idle()
+    b.set_cycle(0x304)
+    for port in (es, 2):
+        b.event(dispatch(port, flow, 0x304))
+    await b.idle()
+    b.check(drained=True)
+    got = [(t[0], t[1]["head"], t[1]["src"]) for t in b.ttqs]
+    assert got == [(es, 110, 9), (2, 110, 9), (3, 111, 10), (es, 112, 6), (2, 112, 6)], got
 
 
 @cocotb.test()
@@ -382,6 +457,23 @@ async def test_queue_stress(dut):
 
 
 @cocotb.test()
+async def test_command_backlog(dut):
+    """Multicast commits to every port while egress pops nothing, so the
+    appends fall behind and the command FIFOs fill; commits then wait for
+    room, and every copy is still queued once and in order."""
+    b = Bench(dut, Config())
+    await b.start()
+    b.stalled = set(range(11))
+    for i in range(40):
+        b.commit_batch([plain(i % 3, 300 + i, CLASS_BE, (1 << 11) - 1)])
+    await b.idle(100)
+    b.check()
+    b.stalled = set()
+    await b.idle(200)
+    b.check(drained=True)
+
+
+@cocotb.test()
 async def test_table_write_resync(dut):
     """A table write clears the window's synchronization, so the next copy
     is accepted whatever its number."""
@@ -524,7 +616,7 @@ async def test_sweep_before_event(dut):
     lead = 128
     b = Bench(dut, Config(window=16))
     await b.start()
-    sweep_ptr = dut.u_fwd.u_rfilt.sweep_ptr
+    sweep_pointer = dut.u_fwd.u_rfilt.u_issue.sweep_pointer
     hold = (1 << 2) | (1 << 3)
     flows = (0, 1, 2, 1000, 1023)
     cycle = 0x500
@@ -544,7 +636,7 @@ async def test_sweep_before_event(dut):
             for _ in range(1100):
                 await RisingEdge(dut.clk)
         else:
-            while int(sweep_ptr.value) < 700:
+            while int(sweep_pointer.value) < 700:
                 await RisingEdge(dut.clk)
         load = cocotb.start_soon(_be_load(b, (0, 8), 1 << 6, lead + 40, load_head))
         load_head += 2 * (lead + 40)
@@ -554,7 +646,7 @@ async def test_sweep_before_event(dut):
         for _ in range(lead):
             await RisingEdge(dut.clk)
         assert not b.sev, f"{len(b.sev)} events of period {cycle:#x} not taken before its end"
-        ptr_at_pulse = int(sweep_ptr.value)
+        pointer_at_pulse = int(sweep_pointer.value)
         cycle += 1
         b.set_cycle(cycle, pulse=True)
         while any(s[1] == "event" for s in b.scheduled):
@@ -562,9 +654,9 @@ async def test_sweep_before_event(dut):
         b.model.sweep(cycle)
         await load
         await b.idle()
-        dut._log.info("period %#x ended with the sweep at flow %d", cycle - 1, ptr_at_pulse)
+        dut._log.info("period %#x ended with the sweep at flow %d", cycle - 1, pointer_at_pulse)
         if rnd == 1:
-            assert ptr_at_pulse < 1000, "the running pass had passed the held flows"
+            assert pointer_at_pulse < 1000, "the running pass had passed the held flows"
     for _ in range(2200):
         await RisingEdge(dut.clk)
     await b.idle()
@@ -691,3 +783,63 @@ async def test_race_before_next_dispatch(dut):
         later = [t for t in dispatches if t > taken]
         assert not later or at_head < later[0], (
             f"race entry of {seq} reached the head at {at_head}, next dispatch at {later[0]}")
+
+
+@cocotb.test()
+async def test_sync_capture_and_host_room(dut):
+    """While the synchronization unit is enabled, a PCF from a network port
+    is captured with its fields and keeps only its host copy; a host PCF copy
+    is refused as a full queue while the host port has no room for its
+    receive time, and each admitted one pushes that time."""
+    cfg = Config(sync_en=True)
+    b = Bench(dut, cfg)
+    await b.start()
+    reason_pcf = P["HOST_REASON_PCF"]
+    allnet = (1 << 10) - 1
+
+    def pcf(port, head, mask, n, length=60, vlan=False):
+        r = plain(port, head, CLASS_PCF, mask, length=length)
+        r.reason = reason_pcf if mask & HOSTBIT else 0
+        r.vlan = vlan
+        r.ts = 0x1234_5678_9ABC_0000 + n * 0x1_0001
+        r.pcf_type, r.pcf_sender, r.pcf_icycle = 3, n % 16, 0x8000_0000 + n
+        r.pcf_membership, r.pcf_priority, r.pcf_domain = 1 << (n % 16), 5, 7
+        r.pcf_tc = (0x7FF << 16) + n
+        return r
+
+    # captured: network ports, with and without a host copy
+    b.commit_batch([pcf(0, 10, allnet | HOSTBIT, 1), pcf(3, 11, allnet, 2),
+                    pcf(9, 12, 0x3 | HOSTBIT, 3, vlan=True), pcf(8, 13, HOSTBIT, 4, length=64)])
+    await b.idle()
+    b.check()
+    assert len(b.caps) == 4 and len(b.pushes) == 3
+
+    # a dropped commit and a host PCF are not captured; other classes pass
+    r = pcf(1, 14, allnet | HOSTBIT, 5)
+    r.drop = True
+    b.commit_batch([r, pcf(10, 15, 0x3, 6), plain(2, 16, CLASS_BE, 0x30)])
+    await b.idle()
+    b.check()
+
+    # no room in the host port: the host copy is refused and counted
+    cfg.hpcf_room = False
+    b._drive_cfg()
+    await b.idle(4)
+    b.commit_batch([pcf(4, 17, allnet | HOSTBIT, 7)])
+    await b.idle()
+    b.check()
+    assert (P["CEV_QUEUE_FULL"], 10 * 4 + Q_PCF) in b.cev
+
+    # disabled: the PCF goes to its whole mask and nothing is captured
+    cfg.sync_en = False
+    cfg.hpcf_room = True
+    b._drive_cfg()
+    await b.idle(4)
+    b.commit_batch([pcf(5, 18, 0x0F | HOSTBIT, 8)])
+    await b.idle()
+    b.check()
+    assert len(b.caps) == 5 and len(b.pushes) == 4
+    for _ in range(200):
+        await RisingEdge(dut.clk)
+    await b.idle()
+    b.check(drained=True)

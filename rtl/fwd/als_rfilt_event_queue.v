@@ -2,12 +2,12 @@
 // request waits until every reference count written before it has been
 // taken by the buffer manager, so egress never returns a reference of a
 // frame whose count is not yet in the frame table.
-module als_rfilt_evq (
+module als_rfilt_event_queue (
     clk,
     rst_n,
     push,
     push_launch,
-    push_ttq,
+    push_request,
     refs_ahead,
     ref_taken,
     ttq_valid,
@@ -27,7 +27,7 @@ module als_rfilt_evq (
   input wire rst_n;
   input wire push;
   input wire push_launch;
-  input wire [TTQ_W-1:0] push_ttq;
+  input wire [TTQ_W-1:0] push_request;
   input wire [RF_FIFO_CNT_W-1:0] refs_ahead;
   input wire ref_taken;
   output wire ttq_valid;
@@ -37,53 +37,53 @@ module als_rfilt_evq (
   output wire [PORT_W-1:0] ev_done_port;
   output reg [RF_FIFO_CNT_W-1:0] count;
 
-  localparam PTR_W = RF_FIFO_CNT_W - 1;
+  localparam POINTER_W = RF_FIFO_CNT_W - 1;
 
-  reg [TTQ_W-1:0] evq_ttq[0:RF_EVQ_DEPTH-1];
-  reg [RF_EVQ_DEPTH-1:0] evq_launch;
-  reg [RF_FIFO_CNT_W-1:0] evq_ahead[0:RF_EVQ_DEPTH-1];
-  reg [PTR_W-1:0] evq_rd;
-  reg [PTR_W-1:0] evq_wr;
+  reg [TTQ_W-1:0] queue_request[0:RF_EVQ_DEPTH-1];
+  reg [RF_EVQ_DEPTH-1:0] queue_launch;
+  reg [RF_FIFO_CNT_W-1:0] queue_refs_ahead[0:RF_EVQ_DEPTH-1];
+  reg [POINTER_W-1:0] read_pointer;
+  reg [POINTER_W-1:0] write_pointer;
   integer i;
 
   wire head_valid = count != {RF_FIFO_CNT_W{1'b0}};
-  wire head_launch = evq_launch[evq_rd];
-  wire head_clear = evq_ahead[evq_rd] == {RF_FIFO_CNT_W{1'b0}};
+  wire head_launch = queue_launch[read_pointer];
+  wire head_clear = queue_refs_ahead[read_pointer] == {RF_FIFO_CNT_W{1'b0}};
 
   assign ttq_valid = head_valid & head_launch & head_clear;
-  assign ttq_data = evq_ttq[evq_rd];
+  assign ttq_data = queue_request[read_pointer];
   assign ev_done_valid = head_valid & (!head_launch | (head_clear & ttq_ready));
-  assign ev_done_port = evq_ttq[evq_rd][TTQ_PORT_LSB+:PORT_W];
+  assign ev_done_port = queue_request[read_pointer][TTQ_PORT_LSB+:PORT_W];
 
   always @(posedge clk) begin
     if (push) begin
-      evq_ttq[evq_wr] <= push_ttq;
+      queue_request[write_pointer] <= push_request;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      evq_rd <= {PTR_W{1'b0}};
-      evq_wr <= {PTR_W{1'b0}};
+      read_pointer <= {POINTER_W{1'b0}};
+      write_pointer <= {POINTER_W{1'b0}};
       count <= {RF_FIFO_CNT_W{1'b0}};
-      evq_launch <= {RF_EVQ_DEPTH{1'b0}};
+      queue_launch <= {RF_EVQ_DEPTH{1'b0}};
       for (i = 0; i < RF_EVQ_DEPTH; i = i + 1) begin
-        evq_ahead[i] <= {RF_FIFO_CNT_W{1'b0}};
+        queue_refs_ahead[i] <= {RF_FIFO_CNT_W{1'b0}};
       end
     end else begin
       for (i = 0; i < RF_EVQ_DEPTH; i = i + 1) begin
-        if (push && evq_wr == i[PTR_W-1:0]) begin
-          evq_launch[i] <= push_launch;
-          evq_ahead[i]  <= refs_ahead;
-        end else if (ref_taken && evq_ahead[i] != {RF_FIFO_CNT_W{1'b0}}) begin
-          evq_ahead[i] <= evq_ahead[i] - 1'b1;
+        if (push && write_pointer == i[POINTER_W-1:0]) begin
+          queue_launch[i] <= push_launch;
+          queue_refs_ahead[i] <= refs_ahead;
+        end else if (ref_taken && queue_refs_ahead[i] != {RF_FIFO_CNT_W{1'b0}}) begin
+          queue_refs_ahead[i] <= queue_refs_ahead[i] - 1'b1;
         end
       end
       if (push) begin
-        evq_wr <= evq_wr + 1'b1;
+        write_pointer <= write_pointer + 1'b1;
       end
       if (ev_done_valid) begin
-        evq_rd <= evq_rd + 1'b1;
+        read_pointer <= read_pointer + 1'b1;
       end
       count <= count + {{(RF_FIFO_CNT_W - 1) {1'b0}}, push} -
           {{(RF_FIFO_CNT_W - 1) {1'b0}}, ev_done_valid};
