@@ -13,21 +13,17 @@ Time base
 ---------
 
 Local time is 48 bits of ns with a 16-bit fraction (``tb_local``). It
-starts at zero after core reset and advances by ``cfg_tb_rate`` (ns per
-core cycle with 32 fraction bits) in every core cycle. The accumulator
-keeps all 32 fraction bits, so a rate change of one LSB is not lost, and
-``tb_local`` shows the upper 16 of them. Local time is never stepped. A
-change of ``cfg_tb_rate`` takes effect one cycle later than it would
-straight from the port, because ``als_timing`` registers ``cfg_tb_rate``,
-``cfg_icycle_len`` and ``cfg_sc_tt_en`` on entry. A rate applied in cycle
-t is first added at the end of cycle t + 1.
-
-Cluster time is local time plus the offset, ``tb_cluster = tb_local +
-tb_offset`` modulo 2^64, where ``tb_offset`` is a two's-complement 48.16
-value that starts at zero. ``tb_cluster_ns`` is the same sum in full
-64-bit ns (local time counts on above 2^48 ns there), for status only. The
-published ``tb_local``, ``tb_offset`` and ``tb_cluster`` of one cycle
-always belong together.
+starts at zero after core reset and advances in every core cycle by the
+rate, ``cfg_tb_rate`` (ns per core cycle with 32 fraction bits) plus the
+signed adjustment ``sync_rate_adj`` of the synchronization unit, added
+modulo 2^40. The accumulator keeps all 32 fraction bits, so a rate change
+of one LSB is not lost, and ``tb_local`` shows the upper 16 of them. Local
+time is never stepped. ``als_timing`` registers ``cfg_icycle_len`` and
+``cfg_sc_tt_en`` on entry, and adds the rate and the adjustment in halves
+over two stages. A rate applied in cycle t is first added at the end of
+cycle t + 1 while the adjustment is zero and at the end of cycle t + 2
+otherwise, and an adjustment applied in cycle t at the end of cycle t + 3.
+The schedule lead follows ``cfg_tb_rate`` alone.
 
 Integration cycles
 ~~~~~~~~~~~~~~~~~~
@@ -43,36 +39,76 @@ integration cycles (``K = cfg_cluster_k``, at most 7), and a TT period of
 ``cfg_icycle_len`` must be at least ``TB_MIN_ICYCLE_NS`` (4,096 ns), and
 ``cfg_icycle_len`` and ``cfg_cluster_k`` are changed only while
 ``cfg_sc_tt_en`` is low. A new ``cfg_icycle_len`` moves the coming
-boundary three core cycles after the change.
+boundary four core cycles after the change, and no boundary is crossed in
+the core cycle after that move.
 
 Offset correction
 ~~~~~~~~~~~~~~~~~
 
-A pulse on ``cfg_tb_corr_valid`` requests a step of the offset by the
-signed 48.16 value ``cfg_tb_corr_offset``. Steps requested before a
-correction is armed add up, and two requests must be at least two core
-cycles apart. The pending step is armed in the cycle of
-``tb_cycle_pulse`` and applied once, at the correction point of that
-integration cycle, which is cluster time ``tb_cycle_start + (cfg_icycle_len
->> 1)`` ns measured with the old offset. In local time that is
+Steps of the offset come from two sources: the register block
+(``cfg_tb_corr_valid`` with the signed 48.16 step ``cfg_tb_corr_offset``)
+and the synchronization unit (``sync_corr_valid`` with
+``sync_corr_offset``). Each integration cycle has one correction point,
+cluster time ``tb_cycle_start + (cfg_icycle_len >> 1)`` ns measured with
+the offset in force at the cycle start. In local time that is
 
 .. code-block:: python
 
    eff = tb_cycle_start + ((icycle_len >> 1) << 16) - offset_old   # mod 2**64
 
 ``tb_offset`` changes to ``offset_old + step`` in the first cycle whose
-``tb_local`` is at or past ``eff``. A step requested after the cycle's
-pulse waits for the next integration cycle, so the offset changes at
-most once per integration cycle.
+``tb_local`` is at or past ``eff``, so the offset changes at most once per
+integration cycle.
+
+A register step requested before the cycle of ``tb_cycle_pulse`` waits
+for that pulse, and one requested in that cycle or later waits for the
+next one. A synchronization step waits in the same way, except that one
+requested in the first quarter of the current cycle is applied at the
+correction point of that same cycle. The first quarter runs from the cycle
+of ``tb_cycle_pulse`` for as long as ``tb_cluster_ns`` two core cycles
+before the request was below ``tb_cycle_start + cfg_icycle_len / 4``. All
+steps that wait for one correction point add up and are applied together. A step that reaches
+the next cycle start without having been applied, which only a shorter
+``cfg_icycle_len`` can cause, is applied at the new cycle's correction
+point, and the steps that waited for that cycle start wait one cycle more.
 
 For example, with a 100,000 ns cycle that starts at cluster time
-5,000,000 ns and an offset of +20 ns, a step of -500 ns requested in that
-cycle before its pulse is applied when local time reaches 5,049,980 ns,
-and cluster time then goes on from 5,049,500 ns.
+5,000,000 ns and an offset of +20 ns, a register step of -300 ns requested
+in the cycle before and a synchronization step of -200 ns requested 5,000
+ns into the cycle are applied together when local time reaches
+5,049,980 ns, and cluster time then goes on from 5,049,500 ns.
 
-While ``cfg_sc_tt_en`` is high, a step must be smaller than a quarter of
-an integration cycle in magnitude. Larger steps (the first integration)
-are taken with TT disabled.
+Limits
+~~~~~~
+
+The time base refuses a request, of either source, when
+
+* ``cfg_sc_tt_en`` is set and the step that would then wait for the
+  request's correction point (the steps already waiting plus this one) is
+  a quarter of an integration cycle or more in magnitude, compared exactly
+  in 48.16, or
+* it comes less than two core cycles after the previous request of either
+  source, refused or not. When both sources request in the same cycle the
+  synchronization step is taken (unless it is itself too soon) and the
+  register step is refused.
+
+A refused request changes nothing at the outputs. Each refusal raises
+``tb_corr_refused_valid`` for one core cycle with
+``tb_corr_refused_source`` (0 register, 1 synchronization unit), two core
+cycles after a request refused as too soon and four after one refused for
+its size. When both sources are refused in the same
+cycle the register's refusal follows one cycle later, and further
+refusals of a source whose refusal is still waiting are reported once.
+Large steps (the first integration) are taken with TT disabled. A step
+that was taken with TT disabled is applied even if TT is enabled before
+its correction point.
+
+Inside, a request passes two adder stages, which split the 66-bit sums at
+bit 26. The sum is written to the waiting step at once and the limit is
+judged beside it. A refused sum is undone in the next cycle from a copy,
+and a request two cycles later adds to the copy. While a waiting step is
+being added to or undone, the samples keep announcing the previous
+``tb_smp_offset_next``.
 
 Samples for the port time copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -93,14 +129,16 @@ stays stable for 32 cycles.
    * - ``tb_smp_offset_next``
      - the offset after the armed step, or ``tb_smp_offset`` when none is armed
    * - ``tb_smp_offset_eff``
-     - the local time ``eff`` of the armed step, or of the last step applied
+     - the local time ``eff`` of the current cycle's correction point, which
+       the time base sets four core cycles after ``tb_cycle_pulse``
    * - ``tb_smp_rate``
-     - the rate in force in that cycle (``cfg_tb_rate`` of the cycle before)
+     - the rate in force in that cycle, ``cfg_tb_rate`` plus ``sync_rate_adj``
 
 A step is armed at the start of its integration cycle, half a cycle (at
 least 2,048 ns, about 23 samples at the minimum cycle length) before it
-takes effect, so every port copy learns ``offset_next`` and ``eff`` before
-local time reaches ``eff``.
+takes effect, and a synchronization step of the first quarter at least a
+quarter cycle (about 11 samples) before, so every port copy learns
+``offset_next`` and ``eff`` before local time reaches ``eff``.
 The port copies track local time and switch to the new offset at ``eff``
 on their own, which keeps launches exact across a step. Residence and
 age measurements use local time and never see the step.
@@ -171,12 +209,15 @@ in the flow table.
 Lists, visits and timing
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The engine keeps one prefetched entry (the head) per list. It visits the
-two lists of one port per cycle in a round of ``SCH_SLOTS`` (12) cycles,
+Each list has a position (bank, entry address, end and cluster cycle),
+and the entry at that position is its head. The engine visits the two
+lists of one port per cycle in a round of ``SCH_SLOTS`` (12) cycles,
 ports 0 to 10 and then one slot for table access, so every head is
-checked every 12 cycles. A visit issues at most one event, the earlier of
-the port's two heads when both are due, and starts the read of that
-list's next entry. With ``sev_ready`` high, the event of a head that is
+checked every 12 cycles. The heads are not held in the engine: in the
+cycle before a visit, both heads of the port are read from the dispatch
+and release RAMs at the lists' positions, so they reach the visit with
+the list state. A visit issues at most one event, the earlier of the
+port's two heads when both are due, and moves that list on. With ``sev_ready`` high, the event of a head that is
 due in cycle ``t`` is on ``sev_valid`` by cycle ``t + SCH_ISSUE_MAX_CYCLES``
 (24), where "due" means that ``tb_cluster`` in whole ns plus ``lead`` has
 reached ``launch_ns``, and never before ``t``. Launches of one port must
@@ -202,7 +243,8 @@ Pending launch and protected launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 When an event is issued, the engine latches its launch time as the port's
-pending launch, together with a count of outstanding events. Every
+pending launch one core cycle later, together with a count of outstanding
+events. Every
 ``ev_done_valid`` for the port lowers the count, and the pending launch
 clears when the count reaches zero. While more than one event is
 outstanding the latch keeps the earliest launch of them.
@@ -215,9 +257,9 @@ The protected launch of port ``p`` is the earliest of
 * the launch time of every TT launch request of port ``p`` that waits in
   egress and whose frame has not yet been picked.
 
-A head's launch time is recomputed at each visit and held while the
-list's next entry is read, so the value never goes missing between an
-issue and the next visit. A held value that lies in the past is dropped
+A head's launch time is recomputed at each visit and held until the next
+visit of the list, so the value never goes missing between an issue and
+the next visit, also in the cycle before the pending launch is latched. A held value that lies in the past is dropped
 at the next visit. With ``cfg_sc_tt_en`` low only the pending launch and
 the waiting requests count.
 
@@ -227,7 +269,7 @@ Bank switch
 ``sc_bank_active`` is the bank in force after reset (bank 0) or after the
 last switch. A rising edge of ``cfg_sc_switch_req`` with no switch pending
 decides a switch and raises ``sc_switch_pending``. It takes effect at the
-first cluster-cycle boundary whose entries no list has prefetched yet:
+first cluster-cycle boundary whose entries no list has reached yet:
 with ``G`` the cluster cycle of cluster time plus ``lead``, that is the
 start of cluster cycle ``G + 1`` when no list with entries has moved to
 ``G + 1``, and of ``G + 2`` otherwise. ``sc_bank_switch_cycle`` shows the
@@ -439,6 +481,53 @@ Egress has one counter stream per port (``cev_*`` slice ``p``). It sends
 length plus 4 on network ports, stored length on the host port) in the
 cycle the last beat is pushed, and ``CEV_TX_ABORT`` (index ``p``) for
 each drop described above.
+
+Synthesis
+---------
+
+The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
+corner, synthesis alone). The worst setup slack is 256 ps, on the 40-bit
+local time accumulator, which is short of the 10% margin (278 ps). The
+time base adds the offset steps in two stages split at bit 26, so that no
+carry chain of a stage runs past about 40 bits.
+
+The flip-flops are spread as follows (22,677 in all).
+
+.. list-table::
+   :header-rows: 1
+
+   * - group
+     - flip-flops
+   * - egress word FIFOs (one 256-bit word per 1G port, two per 10G and
+       host port)
+     - 3,598
+   * - egress TT request queues (four per port)
+     - 3,008
+   * - egress guard pipelines
+     - 5,822
+   * - egress frame engines, push sides, counters, arbiters
+     - 1,278
+   * - schedule list state (position, lookahead launch)
+     - 1,540
+   * - schedule visit pipeline
+     - 1,128
+   * - list descriptors
+     - 1,056
+   * - table requests and RAM read copies
+     - 270
+   * - pending and protected launches
+     - 1,250
+   * - lookahead position, bank switch, event register
+     - 763
+   * - time base: cluster-time pipeline, samples, steps, cycles, entry
+       registers
+     - 2,964
+
+The list heads are not held in flip-flops: they are read from the
+schedule RAMs in the cycle before each visit. The word FIFOs hold the
+fewest words that keep each port at line rate with the 256-bit buffer
+read, and a launch spacing of 24 cycles allows six requests of one port
+within the lead, so neither was cut further.
 
 Top-level unit
 --------------

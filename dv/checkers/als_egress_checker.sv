@@ -1,4 +1,6 @@
 // Egress assertions
+`include "als_checker_arm.svh"
+
 module als_egress_checker (
     clk,
     rst_n,
@@ -19,10 +21,7 @@ module als_egress_checker (
     rd_gnt
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   `include "als_params.vh"
   `include "als_frame.vh"

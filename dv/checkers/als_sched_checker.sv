@@ -1,4 +1,6 @@
 // Schedule engine assertions
+`include "als_checker_arm.svh"
+
 module als_sched_checker (
     input logic        clk,
     input logic        rst_n,
@@ -14,10 +16,7 @@ module als_sched_checker (
     input logic [ 3:0] v3_port
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   a_sev_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)

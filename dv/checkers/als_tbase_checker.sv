@@ -1,4 +1,6 @@
 // Time base assertions
+`include "als_checker_arm.svh"
+
 module als_tbase_checker (
     input logic        clk,
     input logic        rst_n,
@@ -10,13 +12,19 @@ module als_tbase_checker (
     input logic        tb_smp_toggle,
     input logic [63:0] tb_smp_local,
     input logic [63:0] tb_smp_offset_next,
-    input logic [63:0] tb_smp_offset_eff
+    input logic [63:0] tb_smp_offset_eff,
+    input logic        sync_load_valid
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
+
+  // a time line load of the synchronization unit may set any cycle number
+  // and offset; it reaches the outputs within eight cycles
+  logic [7:0] load_recent;
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) load_recent <= '0;
+    else load_recent <= {load_recent[6:0], sync_load_valid};
+  wire loading = sync_load_valid || |load_recent;
 
   // local time never steps back
   a_local_monotonic :
@@ -30,11 +38,11 @@ module als_tbase_checker (
 
   // one cycle number per pulse
   a_cycle_step :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tb_cycle_pulse |-> tb_cycle_num == $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading) tb_cycle_pulse |-> tb_cycle_num == $past(
       tb_cycle_num
   ) + 32'd1);
   a_cycle_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !tb_cycle_pulse |-> $stable(tb_cycle_num));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading) !tb_cycle_pulse |-> $stable(tb_cycle_num));
 
   // a sample changes only with its toggle
   a_sample_stable :
@@ -48,9 +56,9 @@ module als_tbase_checker (
       tb_smp_offset_eff
   ));
 
-  // the offset changes at most once in any 64 cycles
+  // the offset changes at most once in any 64 cycles, loads aside
   a_offset_once :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $changed(
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading) $changed(
       tb_offset
   ) |=> $stable(
       tb_offset

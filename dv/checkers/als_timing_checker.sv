@@ -1,4 +1,6 @@
 // Timing and egress interface assertions
+`include "als_checker_arm.svh"
+
 module als_timing_checker (
     input logic clk,
     input logic rst_n,
@@ -8,10 +10,7 @@ module als_timing_checker (
     input logic init_done
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   a_tbl_done_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_done |=> !tbl_done);

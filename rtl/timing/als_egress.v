@@ -37,6 +37,7 @@ module als_egress (
     pcf_win_valid,
     pcf_win_start,
     pcf_win_end,
+    pcf_win_ports,
     cev_valid,
     cev_data
 );
@@ -80,94 +81,136 @@ module als_egress (
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
   input wire [TIME_W-1:0] pcf_win_end;
+  input wire [ALL_PORTS-1:0] pcf_win_ports;
   output wire [ALL_PORTS-1:0] cev_valid;
   output wire [ALL_PORTS*CEV_W-1:0] cev_data;
 
   localparam NP = ALL_PORTS;
-  localparam [PORT_W:0] NP5 = NP;
 
   integer i;
 
   // Launch requests
   wire [PORT_W-1:0] tt_port = ttq_data[TTQ_PORT_LSB+:PORT_W];
   wire [NP-1:0] tt_full;
-  wire tt_port_ok = tt_port < NP;
-  assign ttq_ready = !tt_port_ok || !tt_full[tt_port];
+  reg tt_port_full;
 
-  // Pop arbiter, round robin
+  // a port number past the last port is never full
+  always @* begin
+    tt_port_full = 1'b0;
+    for (i = 0; i < NP; i = i + 1) begin
+      if (tt_port == i[PORT_W-1:0]) begin
+        tt_port_full = tt_full[i];
+      end
+    end
+  end
+
+  assign ttq_ready = !tt_port_full;
+
+  // Pop arbiter, round robin. The ports after the last grant are tried
+  // first, through a registered mask, and the one-hot grant is encoded, so
+  // the path from the queue flags to the pop stays short.
   wire [        NP-1:0] pop_req;
   wire [NP*QTYPE_W-1:0] pop_qtype;
   reg  [        NP-1:0] pop_gnt;
-  reg  [    PORT_W-1:0] pop_last;
-  reg  [    PORT_W-1:0] c_pop_sel;
-  reg                   c_pop_any;
-  reg  [      PORT_W:0] c_pop_idx;
+  reg  [        NP-1:0] pop_after;
+  reg  [        NP-1:0] c_pop_seen_after;
+  reg  [        NP-1:0] c_pop_seen_all;
+  reg  [        NP-1:0] c_pop_next_after;
+  wire [        NP-1:0] pop_req_after = pop_req & pop_after;
+  wire                  pop_any_after = |pop_req_after;
 
   always @* begin
-    c_pop_any = 1'b0;
-    c_pop_sel = {PORT_W{1'b0}};
-    for (i = NP; i >= 1; i = i - 1) begin
-      c_pop_idx = {1'b0, pop_last} + i[PORT_W:0];
-      if (c_pop_idx >= NP5) begin
-        c_pop_idx = c_pop_idx - NP5;
-      end
-      if (pop_req[c_pop_idx[PORT_W-1:0]]) begin
-        c_pop_any = 1'b1;
-        c_pop_sel = c_pop_idx[PORT_W-1:0];
+    c_pop_seen_after = {NP{1'b0}};
+    c_pop_seen_all   = {NP{1'b0}};
+    for (i = 1; i < NP; i = i + 1) begin
+      c_pop_seen_after[i] = c_pop_seen_after[i-1] || pop_req_after[i-1];
+      c_pop_seen_all[i]   = c_pop_seen_all[i-1] || pop_req[i-1];
+    end
+    pop_gnt = pop_any_after ? pop_req_after & ~c_pop_seen_after : pop_req & ~c_pop_seen_all;
+    q_pop_valid = |pop_req;
+    q_pop_queue = {QUEUE_W{1'b0}};
+    for (i = 0; i < NP; i = i + 1) begin
+      if (pop_gnt[i]) begin
+        q_pop_queue = q_pop_queue | {i[PORT_W-1:0], pop_qtype[i*QTYPE_W+:QTYPE_W]};
       end
     end
-    pop_gnt = {NP{1'b0}};
-    pop_gnt[c_pop_sel] = c_pop_any;
-    q_pop_valid = c_pop_any;
-    q_pop_queue = {c_pop_sel, pop_qtype[c_pop_sel*QTYPE_W+:QTYPE_W]};
+    c_pop_next_after = {NP{1'b0}};
+    for (i = 1; i < NP; i = i + 1) begin
+      c_pop_next_after[i] = c_pop_next_after[i-1] || pop_gnt[i-1];
+    end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pop_last <= NP - 1;
-    end else if (c_pop_any) begin
-      pop_last <= c_pop_sel;
+      pop_after <= {NP{1'b1}};
+    end else if (q_pop_valid) begin
+      pop_after <= c_pop_next_after;
     end
   end
 
-  // Reference releases, round robin into one output register
+  // Reference releases, round robin into one output register, with the
+  // same mask as the pops
   wire [      NP-1:0] rel_valid;
   wire [NP*REL_W-1:0] rel_data;
   reg  [      NP-1:0] rel_ack;
-  reg  [  PORT_W-1:0] rel_last;
-  reg  [  PORT_W-1:0] c_rel_sel;
-  reg                 c_rel_any;
-  reg  [    PORT_W:0] c_rel_idx;
+  reg  [      NP-1:0] rel_after;
+  reg  [      NP-1:0] c_rel_seen_after;
+  reg  [      NP-1:0] c_rel_seen_all;
+  reg  [      NP-1:0] c_rel_next_after;
+  reg  [      NP-1:0] c_rel_gnt;
+  reg  [   REL_W-1:0] c_rel_data;
+  wire [      NP-1:0] rel_valid_after = rel_valid & rel_after;
+  wire                rel_any = |rel_valid;
   wire                rel_load = !eg_rel_valid || eg_rel_ready;
 
   always @* begin
-    c_rel_any = 1'b0;
-    c_rel_sel = {PORT_W{1'b0}};
-    for (i = NP; i >= 1; i = i - 1) begin
-      c_rel_idx = {1'b0, rel_last} + i[PORT_W:0];
-      if (c_rel_idx >= NP5) begin
-        c_rel_idx = c_rel_idx - NP5;
+    c_rel_seen_after = {NP{1'b0}};
+    c_rel_seen_all   = {NP{1'b0}};
+    for (i = 1; i < NP; i = i + 1) begin
+      c_rel_seen_after[i] = c_rel_seen_after[i-1] || rel_valid_after[i-1];
+      c_rel_seen_all[i]   = c_rel_seen_all[i-1] || rel_valid[i-1];
+    end
+    c_rel_gnt = |rel_valid_after ? rel_valid_after & ~c_rel_seen_after :
+        rel_valid & ~c_rel_seen_all;
+    c_rel_data = {REL_W{1'b0}};
+    c_rel_next_after = {NP{1'b0}};
+    for (i = 0; i < NP; i = i + 1) begin
+      if (c_rel_gnt[i]) begin
+        c_rel_data = c_rel_data | rel_data[i*REL_W+:REL_W];
       end
-      if (rel_valid[c_rel_idx[PORT_W-1:0]]) begin
-        c_rel_any = 1'b1;
-        c_rel_sel = c_rel_idx[PORT_W-1:0];
+      if (i > 0) begin
+        c_rel_next_after[i] = c_rel_next_after[i-1] || c_rel_gnt[i-1];
       end
     end
-    rel_ack = {NP{1'b0}};
-    rel_ack[c_rel_sel] = c_rel_any && rel_load;
+    rel_ack = c_rel_gnt & {NP{rel_load}};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_last     <= NP - 1;
+      rel_after    <= {NP{1'b1}};
       eg_rel_valid <= 1'b0;
       eg_rel_data  <= {REL_W{1'b0}};
     end else if (rel_load) begin
-      eg_rel_valid <= c_rel_any;
-      if (c_rel_any) begin
-        eg_rel_data <= rel_data[c_rel_sel*REL_W+:REL_W];
-        rel_last    <= c_rel_sel;
+      eg_rel_valid <= rel_any;
+      if (rel_any) begin
+        eg_rel_data <= c_rel_data;
+        rel_after   <= c_rel_next_after;
       end
+    end
+  end
+
+  // Cluster time and the earliest start of a guarded frame, registered once
+  // for all ports
+  reg [LAUNCH_W-1:0] now_q;
+  reg [LAUNCH_W-1:0] now_start_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      now_q       <= {LAUNCH_W{1'b0}};
+      now_start_q <= {LAUNCH_W{1'b0}};
+    end else begin
+      now_q       <= now;
+      now_start_q <= now + EG_START_NS;
     end
   end
 
@@ -180,11 +223,12 @@ module als_egress (
       ) u_port (
           .clk        (clk),
           .rst_n      (rst_n),
-          .now        (now),
+          .now        (now_q),
+          .now_start  (now_start_q),
           .prot_v     (prot_valid[p]),
           .prot_t     (prot_time[p*LAUNCH_W+:LAUNCH_W]),
           .cfg_shuffle(cfg_port_shuffle[p]),
-          .win_valid  (pcf_win_valid),
+          .win_valid  (pcf_win_valid && pcf_win_ports[p]),
           .win_start  (pcf_win_start[FRAC_W+:LAUNCH_W]),
           .win_end    (pcf_win_end[FRAC_W+:LAUNCH_W]),
           .q_nonempty (q_nonempty[p*QTYPES+:QTYPES]),

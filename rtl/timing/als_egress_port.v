@@ -9,6 +9,7 @@ module als_egress_port #(
     clk,
     rst_n,
     now,
+    now_start,
     prot_v,
     prot_t,
     cfg_shuffle,
@@ -53,7 +54,9 @@ module als_egress_port #(
 
   input wire clk;
   input wire rst_n;
+  // cluster time and the earliest guarded start, both registered by als_egress
   input wire [LAUNCH_W-1:0] now;
+  input wire [LAUNCH_W-1:0] now_start;
   input wire prot_v;
   input wire [LAUNCH_W-1:0] prot_t;
   input wire cfg_shuffle;
@@ -108,9 +111,9 @@ module als_egress_port #(
   reg [LW-1:0] tt_mem_l[0:EG_TTQ_DEPTH-1];
   reg [EG_TTQ_PTR_W-1:0] tt_rd, tt_wr;
   reg  [EG_TTQ_PTR_W:0] tt_count;
-  wire                  tt_ne = tt_count != 0;
-  wire [      QE_W-1:0] tt_he = tt_mem_e[tt_rd];
-  wire [        LW-1:0] tt_hl = tt_mem_l[tt_rd];
+  wire                  tt_not_empty = tt_count != 0;
+  wire [      QE_W-1:0] tt_head_entry = tt_mem_e[tt_rd];
+  wire [        LW-1:0] tt_head_launch = tt_mem_l[tt_rd];
   reg                   tt_pop;
   assign tt_full = tt_count == EG_TTQ_DEPTH;
 
@@ -118,8 +121,8 @@ module als_egress_port #(
   // passed the four guard stages, so the projected wire-free time that the
   // pick leaves behind belongs to this request and not to an older one.
   reg  [HOLD-1:0] tt_new;
-  wire            tt_head_moves = tt_pop || (tt_push && !tt_ne);
-  wire            tt_ready_to_pick = tt_ne && !(|tt_new);
+  wire            tt_head_moves = tt_pop || (tt_push && !tt_not_empty);
+  wire            tt_ready_to_pick = tt_not_empty && !(|tt_new);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -170,96 +173,94 @@ module als_egress_port #(
   reg [QTYPE_W-1:0] g1_q, g2_q, g3_q, g4_q;
   reg [LEN_W-1:0] g1_len;
   reg [LEN_W-1:0] g1_tlen;
-  reg [LW-1:0] g1_tl;
-  reg [LW-1:0] g1_now;
-  reg g1_pv, g2_pv, g3_pv;
-  reg [LW-1:0] g1_pt, g2_pt, g3_pt;
+  reg [LW-1:0] g1_tt_launch;
+  reg g1_prot_valid, g1_tt_valid, g2_prot_valid, g3_prot_valid;
+  reg [LW-1:0] g1_prot_time, g2_prot_time, g3_prot_time;
   reg [LW-1:0] g2_start, g3_start;
   reg [LW-1:0] g2_tstart;
   reg [15:0] g2_dur, g2_tdur;
   reg [LW-1:0] g3_end, g3_tend, g4_end, g4_tend;
   reg g4_pass;
 
-  wire [LW-1:0] pd = prot_t - tt_hl;
-  wire [LW-1:0] now_s = g1_now + EG_START_NS;
-  wire [LW-1:0] fd = proj_free - now_s;
-  wire [LW-1:0] ftd = proj_free - g1_tl;
+  wire [LW-1:0] guard_prot_tt_diff = g1_prot_time - g1_tt_launch;
+  wire [LW-1:0] guard_free_now_diff = proj_free - now_start;
+  wire [LW-1:0] guard_free_tt_diff = proj_free - g1_tt_launch;
   // wire time in ns, rounded up from the 16-bit fraction
   wire [31:0] dur_c_q16 = ({21'd0, g1_len} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
   wire [31:0] dur_t_q16 = ({21'd0, g1_tlen} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
   wire [15:0] dur_c = dur_c_q16[31:16] + {15'd0, |dur_c_q16[15:0]};
   wire [15:0] dur_t = dur_t_q16[31:16] + {15'd0, |dur_t_q16[15:0]};
-  wire [LW-1:0] pe = g3_pt - g3_end;
-  wire [LW-1:0] we_s = win_start - g3_end;
-  wire [LW-1:0] we_e = g3_start - win_end;
-  wire win_ok = cfg_shuffle || !win_valid || g3_q == QTYPE_PCF || !we_s[LW-1] || !we_e[LW-1];
+  wire [LW-1:0] guard_prot_end_diff = g3_prot_time - g3_end;
+  wire [LW-1:0] window_start_diff = win_start - g3_end;
+  wire [LW-1:0] window_end_diff = g3_start - win_end;
+  wire win_ok = cfg_shuffle || !win_valid || g3_q == QTYPE_PCF || !window_start_diff[LW-1] || !window_end_diff[LW-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      g1_v      <= 1'b0;
-      g2_v      <= 1'b0;
-      g3_v      <= 1'b0;
-      g4_v      <= 1'b0;
-      g1_q      <= QTYPE_PCF;
-      g2_q      <= QTYPE_PCF;
-      g3_q      <= QTYPE_PCF;
-      g4_q      <= QTYPE_PCF;
-      g1_len    <= {LEN_W{1'b0}};
-      g1_tlen   <= {LEN_W{1'b0}};
-      g1_tl     <= {LW{1'b0}};
-      g1_now    <= {LW{1'b0}};
-      g1_pv     <= 1'b0;
-      g2_pv     <= 1'b0;
-      g3_pv     <= 1'b0;
-      g1_pt     <= {LW{1'b0}};
-      g2_pt     <= {LW{1'b0}};
-      g3_pt     <= {LW{1'b0}};
-      g2_start  <= {LW{1'b0}};
-      g3_start  <= {LW{1'b0}};
-      g2_tstart <= {LW{1'b0}};
-      g2_dur    <= 16'd0;
-      g2_tdur   <= 16'd0;
-      g3_end    <= {LW{1'b0}};
-      g3_tend   <= {LW{1'b0}};
-      g4_end    <= {LW{1'b0}};
-      g4_tend   <= {LW{1'b0}};
-      g4_pass   <= 1'b0;
+      g1_v          <= 1'b0;
+      g2_v          <= 1'b0;
+      g3_v          <= 1'b0;
+      g4_v          <= 1'b0;
+      g1_q          <= QTYPE_PCF;
+      g2_q          <= QTYPE_PCF;
+      g3_q          <= QTYPE_PCF;
+      g4_q          <= QTYPE_PCF;
+      g1_len        <= {LEN_W{1'b0}};
+      g1_tlen       <= {LEN_W{1'b0}};
+      g1_tt_launch  <= {LW{1'b0}};
+      g1_prot_valid <= 1'b0;
+      g1_tt_valid   <= 1'b0;
+      g2_prot_valid <= 1'b0;
+      g3_prot_valid <= 1'b0;
+      g1_prot_time  <= {LW{1'b0}};
+      g2_prot_time  <= {LW{1'b0}};
+      g3_prot_time  <= {LW{1'b0}};
+      g2_start      <= {LW{1'b0}};
+      g3_start      <= {LW{1'b0}};
+      g2_tstart     <= {LW{1'b0}};
+      g2_dur        <= 16'd0;
+      g2_tdur       <= 16'd0;
+      g3_end        <= {LW{1'b0}};
+      g3_tend       <= {LW{1'b0}};
+      g4_end        <= {LW{1'b0}};
+      g4_tend       <= {LW{1'b0}};
+      g4_pass       <= 1'b0;
     end else begin
-      // stage 1: candidate and the protected launch
-      g1_v      <= cand_v && !hold_any;
-      g1_q      <= cand_q;
-      g1_len    <= cand_e[QE_LEN_LSB+:LEN_W];
-      g1_tlen   <= tt_he[QE_LEN_LSB+:LEN_W];
-      g1_tl     <= tt_hl;
-      g1_now    <= now;
-      g1_pv     <= prot_v || tt_ne;
-      g1_pt     <= (prot_v && (!tt_ne || pd[LW-1])) ? prot_t : tt_hl;
+      // stage 1: candidate, protected launch and the waiting request
+      g1_v <= cand_v && !hold_any;
+      g1_q <= cand_q;
+      g1_len <= cand_e[QE_LEN_LSB+:LEN_W];
+      g1_tlen <= tt_head_entry[QE_LEN_LSB+:LEN_W];
+      g1_tt_launch <= tt_head_launch;
+      g1_prot_valid <= prot_v;
+      g1_tt_valid <= tt_not_empty;
+      g1_prot_time <= prot_t;
 
-      // stage 2: projected start and wire time
-      g2_v      <= g1_v && !hold_any;
-      g2_q      <= g1_q;
-      g2_pv     <= g1_pv;
-      g2_pt     <= g1_pt;
-      g2_start  <= fd[LW-1] ? now_s : proj_free;
-      g2_tstart <= ftd[LW-1] ? g1_tl : proj_free;
-      g2_dur    <= dur_c;
-      g2_tdur   <= dur_t;
+      // stage 2: protected launch, projected start and wire time
+      g2_v <= g1_v && !hold_any;
+      g2_q <= g1_q;
+      g2_prot_valid <= g1_prot_valid || g1_tt_valid;
+      g2_prot_time     <= (g1_prot_valid && (!g1_tt_valid || guard_prot_tt_diff[LW-1])) ? g1_prot_time : g1_tt_launch;
+      g2_start <= guard_free_now_diff[LW-1] ? now_start : proj_free;
+      g2_tstart <= guard_free_tt_diff[LW-1] ? g1_tt_launch : proj_free;
+      g2_dur <= dur_c;
+      g2_tdur <= dur_t;
 
       // stage 3: projected end
-      g3_v      <= g2_v && !hold_any;
-      g3_q      <= g2_q;
-      g3_pv     <= g2_pv;
-      g3_pt     <= g2_pt;
-      g3_start  <= g2_start;
-      g3_end    <= g2_start + {24'd0, g2_dur};
-      g3_tend   <= g2_tstart + {24'd0, g2_tdur};
+      g3_v <= g2_v && !hold_any;
+      g3_q <= g2_q;
+      g3_prot_valid <= g2_prot_valid;
+      g3_prot_time <= g2_prot_time;
+      g3_start <= g2_start;
+      g3_end <= g2_start + {24'd0, g2_dur};
+      g3_tend <= g2_tstart + {24'd0, g2_tdur};
 
       // stage 4: guard verdict
-      g4_v      <= g3_v && !hold_any;
-      g4_q      <= g3_q;
-      g4_end    <= g3_end;
-      g4_tend   <= g3_tend;
-      g4_pass   <= IS_HOST || ((!g3_pv || !pe[LW-1]) && win_ok);
+      g4_v <= g3_v && !hold_any;
+      g4_q <= g3_q;
+      g4_end <= g3_end;
+      g4_tend <= g3_tend;
+      g4_pass <= IS_HOST || ((!g3_prot_valid || !guard_prot_end_diff[LW-1]) && win_ok);
     end
   end
 
@@ -292,34 +293,35 @@ module als_egress_port #(
   reg push_busy;
   wire match = g4_v && g4_q == cand_q && cand_v && !hold_any;
   wire can_pick = fe_state == FE_IDLE && wf_space && !rel_valid && !hold_any;
-  wire flush_drop = can_pick && txq_flush && tt_ne && !wf_ne && !push_busy;
+  wire flush_drop = can_pick && txq_flush && tt_not_empty && !wf_ne && !push_busy;
   wire pick_pcf = can_pick && !txq_flush && match && g4_pass && cand_q == QTYPE_PCF;
   wire pcf_undecided = cand_v && cand_q == QTYPE_PCF && !match;
   wire pick_tt = can_pick && !txq_flush && !pick_pcf && !pcf_undecided && tt_ready_to_pick;
-  wire want_q = can_pick && !txq_flush && match && g4_pass && (cand_q == QTYPE_PCF || !tt_ne);
+  wire want_q = can_pick && !txq_flush && match && g4_pass && (cand_q == QTYPE_PCF || !tt_not_empty);
   wire pick_q = want_q && pop_gnt;
 
   always @* begin
     pop_req   = want_q;
-    pop_qtype = cand_q;
+    // a pop request implies g4_q == cand_q; the register is closer to the pop
+    pop_qtype = g4_q;
     tt_pop    = pick_tt || flush_drop;
   end
 
   // header of the picked frame
-  wire [ QE_W-1:0] pk_e = pick_tt ? tt_he : cand_e;
-  wire [LEN_W-1:0] pk_len = pk_e[QE_LEN_LSB+:LEN_W];
-  wire             pk_launch_en = pick_tt && !IS_HOST;
-  wire [     63:0] pk_hdr;
-  assign pk_hdr[TXH_LAUNCH_LSB+:LAUNCH_W] = pk_launch_en ? tt_hl : {LAUNCH_W{1'b0}};
-  assign pk_hdr[TXH_LAUNCH_EN_BIT] = pk_launch_en;
-  assign pk_hdr[TXH_TAG_SET_BIT] = pk_e[QE_TAG_SET_BIT];
-  assign pk_hdr[TXH_TAG_KIND_BIT] = pk_e[QE_TAG_KIND_BIT];
-  assign pk_hdr[TXH_TC_ADD_BIT] = pk_e[QE_TC_ADD_BIT];
-  assign pk_hdr[TXH_VLAN_BIT] = pk_e[QE_VLAN_BIT];
-  assign pk_hdr[47:45] = 3'd0;
-  assign pk_hdr[TXH_SRC_PORT_LSB+:PORT_W] = pk_e[QE_SRC_PORT_LSB+:PORT_W];
-  assign pk_hdr[TXH_REASON_LSB+:TXH_REASON_W] = pk_e[QE_REASON_LSB+:2];
-  assign pk_hdr[63:54] = 10'd0;
+  wire [ QE_W-1:0] pick_entry = pick_tt ? tt_head_entry : cand_e;
+  wire [LEN_W-1:0] pick_length = pick_entry[QE_LEN_LSB+:LEN_W];
+  wire             pick_launch_enable = pick_tt && !IS_HOST;
+  wire [     63:0] pick_header;
+  assign pick_header[TXH_LAUNCH_LSB+:LAUNCH_W] = pick_launch_enable ? tt_head_launch : {LAUNCH_W{1'b0}};
+  assign pick_header[TXH_LAUNCH_EN_BIT] = pick_launch_enable;
+  assign pick_header[TXH_TAG_SET_BIT] = pick_entry[QE_TAG_SET_BIT];
+  assign pick_header[TXH_TAG_KIND_BIT] = pick_entry[QE_TAG_KIND_BIT];
+  assign pick_header[TXH_TC_ADD_BIT] = pick_entry[QE_TC_ADD_BIT];
+  assign pick_header[TXH_VLAN_BIT] = pick_entry[QE_VLAN_BIT];
+  assign pick_header[47:45] = 3'd0;
+  assign pick_header[TXH_SRC_PORT_LSB+:PORT_W] = pick_entry[QE_SRC_PORT_LSB+:PORT_W];
+  assign pick_header[TXH_REASON_LSB+:TXH_REASON_W] = pick_entry[QE_REASON_LSB+:2];
+  assign pick_header[63:54] = 10'd0;
 
   wire picked = pick_tt || pick_q;
 
@@ -347,7 +349,7 @@ module als_egress_port #(
   always @* begin
     wf_push_hdr  = picked;
     wf_write_hdr = pick_try;
-    wf_hdr_word  = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pk_len, pk_hdr};
+    wf_hdr_word  = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pick_length, pick_header};
   end
 
   // reads
@@ -379,8 +381,8 @@ module als_egress_port #(
       // projected wire-free time never lags cluster time
       if (proj_pick) begin
         proj_free <= proj_pick_end;
-      end else if (fd[LW-1]) begin
-        proj_free <= g1_now;
+      end else if (guard_free_now_diff[LW-1]) begin
+        proj_free <= now;
       end
 
       if (rel_valid && rel_ack) begin
@@ -391,12 +393,12 @@ module als_egress_port #(
         FE_IDLE: begin
           if (flush_drop) begin
             rel_valid <= 1'b1;
-            rel_data  <= {ONE_REF, tt_he[QE_HEAD_LSB+:CELL_W]};
+            rel_data  <= {ONE_REF, tt_head_entry[QE_HEAD_LSB+:CELL_W]};
           end else if (pick_try) begin
-            fe_head    <= pk_e[QE_HEAD_LSB+:CELL_W];
-            fe_cell    <= pk_e[QE_HEAD_LSB+:CELL_W];
+            fe_head    <= pick_entry[QE_HEAD_LSB+:CELL_W];
+            fe_cell    <= pick_entry[QE_HEAD_LSB+:CELL_W];
             fe_cell_ok <= 1'b1;
-            fe_words   <= pk_len[LEN_W-1:5] + {5'd0, |pk_len[4:0]};
+            fe_words   <= pick_length[LEN_W-1:5] + {5'd0, |pick_length[4:0]};
             fe_word    <= 6'd0;
             fe_race    <= !pick_tt && cand_q == QTYPE_RACE;
             if (picked) begin
@@ -457,18 +459,28 @@ module als_egress_port #(
   end
 
   // Push side
-  wire [BUF_WORD_W-1:0] ph_word = wf_data[wf_rd];
-  wire                  ph_hdr = wf_hdr[wf_rd];
-  reg  [           1:0] ph_beat;
-  reg  [     LEN_W-1:0] ph_left;
-  reg  [     LEN_W-1:0] ph_len;
-  reg                   ph_cut;
-  wire                  ph_eof = ph_left <= 8;
-  wire                  ph_discard = txq_flush || (ph_cut && !ph_hdr);
-  wire [     TXB_W-1:0] beat_hdr = {1'b0, 1'b1, 3'd0, ph_word[63:0]};
-  wire [          63:0] beat_word = ph_word[ph_beat*64+:64];
-  wire [     TXB_W-1:0] beat_dat = {ph_eof, 1'b0, ph_eof ? ph_left[2:0] : 3'd0, beat_word};
-  wire                  push_now = wf_ne && !ph_discard && txq_ready;
+  wire [BUF_WORD_W-1:0] ph_word;
+  wire                  ph_hdr;
+
+  generate
+    if (DEPTH == 1) begin : g_one_word
+      assign ph_word = wf_data[0];
+      assign ph_hdr  = wf_hdr[0];
+    end else begin : g_words
+      assign ph_word = wf_data[wf_rd];
+      assign ph_hdr  = wf_hdr[wf_rd];
+    end
+  endgenerate
+  reg  [      1:0] ph_beat;
+  reg  [LEN_W-1:0] ph_left;
+  reg  [LEN_W-1:0] ph_len;
+  reg              ph_cut;
+  wire             ph_eof = ph_left <= 8;
+  wire             ph_discard = txq_flush || (ph_cut && !ph_hdr);
+  wire [TXB_W-1:0] beat_hdr = {1'b0, 1'b1, 3'd0, ph_word[63:0]};
+  wire [     63:0] beat_word = ph_word[ph_beat*64+:64];
+  wire [TXB_W-1:0] beat_dat = {ph_eof, 1'b0, ph_eof ? ph_left[2:0] : 3'd0, beat_word};
+  wire             push_now = wf_ne && !ph_discard && txq_ready;
 
   assign txq_valid = wf_ne && !ph_discard;
   assign txq_data  = ph_hdr ? beat_hdr : beat_dat;

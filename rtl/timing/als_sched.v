@@ -83,9 +83,31 @@ module als_sched (
   localparam [3:0] LAST_SLOT = SCH_SLOTS - 1;
   localparam [PORT_W-1:0] NP4 = NP;
 
+  // A cycle start plus or minus a multiple of the length. The length
+  // reaches the lower 32 bits only, and the upper 8 take the carry or
+  // borrow from increments made beside the sum.
+  function [LW-1:0] start_move;
+    input [LW-1:0] start;
+    input [32:0] length;
+    input down;
+    reg [33:0] low;
+    reg [LW-33:0] high;
+    begin
+      high = start[LW-1:32];
+      if (down) begin
+        low = {2'b00, start[31:0]} - {1'b0, length};
+        start_move = {low[33] ? high - 1'b1 : high, low[31:0]};
+      end else begin
+        low = {2'b00, start[31:0]} + {1'b0, length};
+        start_move = {
+          low[33] ? high + {{(LW - 34) {1'b0}}, 2'd2} : low[32] ? high + 1'b1 : high, low[31:0]
+        };
+      end
+    end
+  endfunction
+
   // Lookahead position: cluster position plus the lead, in three stages
   wire [6:0] k_mask = (7'd1 << cfg_cluster_k) - 7'd1;
-  wire [LW-1:0] len_l = {{(LW - 32) {1'b0}}, cfg_icycle_len};
   wire [31:0] la_sum1_c = pos_ofs + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
   wire [33:0] la_sum2_c = {2'b00, pos_ofs} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
       {2'b00, cfg_icycle_len};
@@ -94,6 +116,9 @@ module als_sched (
   reg [33:0] l1_sum2;
   reg [ICYCLE_W-1:0] l1_num;
   reg [LW-1:0] l1_start, l1_now;
+  reg [31:0] l1_next_lo;
+  reg l1_next_carry;
+  reg [LW-33:0] l1_start_hi_inc;
   reg [ICYCLE_W-1:0] l2_num;
   reg [31:0] l2_ofs;
   reg [LW-1:0] l2_start, l2_now;
@@ -108,43 +133,49 @@ module als_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l1_sum1   <= 32'd0;
-      l1_sum2   <= 34'd0;
-      l1_num    <= {ICYCLE_W{1'b0}};
-      l1_start  <= {LW{1'b0}};
-      l1_now    <= {LW{1'b0}};
-      l2_num    <= {ICYCLE_W{1'b0}};
-      l2_ofs    <= 32'd0;
-      l2_start  <= {LW{1'b0}};
-      l2_now    <= {LW{1'b0}};
-      la_base16 <= 16'd0;
-      la_cc     <= {ICYCLE_W{1'b0}};
-      la_idx    <= 7'd0;
-      la_ofs    <= 32'd0;
-      la_start  <= {LW{1'b0}};
-      la_prev   <= {LW{1'b0}};
-      la_next   <= {LW{1'b0}};
-      la_next2  <= {LW{1'b0}};
-      la_now    <= {LW{1'b0}};
+      l1_sum1         <= 32'd0;
+      l1_sum2         <= 34'd0;
+      l1_num          <= {ICYCLE_W{1'b0}};
+      l1_start        <= {LW{1'b0}};
+      l1_now          <= {LW{1'b0}};
+      l1_next_lo      <= 32'd0;
+      l1_next_carry   <= 1'b0;
+      l1_start_hi_inc <= {(LW - 32) {1'b0}};
+      l2_num          <= {ICYCLE_W{1'b0}};
+      l2_ofs          <= 32'd0;
+      l2_start        <= {LW{1'b0}};
+      l2_now          <= {LW{1'b0}};
+      la_base16       <= 16'd0;
+      la_cc           <= {ICYCLE_W{1'b0}};
+      la_idx          <= 7'd0;
+      la_ofs          <= 32'd0;
+      la_start        <= {LW{1'b0}};
+      la_prev         <= {LW{1'b0}};
+      la_next         <= {LW{1'b0}};
+      la_next2        <= {LW{1'b0}};
+      la_now          <= {LW{1'b0}};
     end else begin
-      l1_sum1   <= la_sum1_c;
-      l1_sum2   <= la_sum2_c;
-      l1_num    <= pos_num;
-      l1_start  <= pos_start;
-      l1_now    <= pos_now;
-      l2_num    <= l1_num + {{(ICYCLE_W - 1) {1'b0}}, l2_wrap};
-      l2_ofs    <= l2_wrap ? l1_sum2[31:0] : l1_sum1;
-      l2_start  <= l2_wrap ? l1_start + len_l : l1_start;
-      l2_now    <= l1_now;
+      l1_sum1 <= la_sum1_c;
+      l1_sum2 <= la_sum2_c;
+      l1_num <= pos_num;
+      l1_start <= pos_start;
+      l1_now <= pos_now;
+      {l1_next_carry, l1_next_lo} <= {1'b0, pos_start[31:0]} + {1'b0, cfg_icycle_len};
+      l1_start_hi_inc <= pos_start[LW-1:32] + 1'b1;
+      l2_num <= l1_num + {{(ICYCLE_W - 1) {1'b0}}, l2_wrap};
+      l2_ofs <= l2_wrap ? l1_sum2[31:0] : l1_sum1;
+      l2_start  <= !l2_wrap ? l1_start :
+          {l1_next_carry ? l1_start_hi_inc : l1_start[LW-1:32], l1_next_lo};
+      l2_now <= l1_now;
       la_base16 <= l2_num[15:0] & ~{9'd0, k_mask};
-      la_cc     <= l2_num >> cfg_cluster_k;
-      la_idx    <= l2_num[6:0] & k_mask;
-      la_ofs    <= l2_ofs;
-      la_start  <= l2_start;
-      la_prev   <= l2_start - len_l;
-      la_next   <= l2_start + len_l;
-      la_next2  <= l2_start + {len_l[LW-2:0], 1'b0};
-      la_now    <= l2_now;
+      la_cc <= l2_num >> cfg_cluster_k;
+      la_idx <= l2_num[6:0] & k_mask;
+      la_ofs <= l2_ofs;
+      la_start <= l2_start;
+      la_prev <= start_move(l2_start, {1'b0, cfg_icycle_len}, 1'b1);
+      la_next <= start_move(l2_start, {1'b0, cfg_icycle_len}, 1'b0);
+      la_next2 <= start_move(l2_start, {cfg_icycle_len, 1'b0}, 1'b0);
+      la_now <= l2_now;
     end
   end
 
@@ -178,15 +209,23 @@ module als_sched (
     end
   end
 
-  // Visit round: ports 0 to 10, then one slot left to table access
+  // Visit round: ports 0 to 10, then one slot left to table access. The
+  // heads of a port are read from the tables in the cycle before its visit.
   reg  [PORT_W-1:0] slot;
-  wire              visit_start = init_done && slot < NP4;
+  reg               visit_read_q;
+  wire [PORT_W-1:0] slot_next = (slot == LAST_SLOT) ? {PORT_W{1'b0}} : slot + 1'b1;
+  wire              visit_read = init_done && slot_next < NP4;
+  wire              visit_start = visit_read_q && slot < NP4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot <= {PORT_W{1'b0}};
-    end else if (init_done) begin
-      slot <= (slot == LAST_SLOT) ? {PORT_W{1'b0}} : slot + 1'b1;
+      slot         <= {PORT_W{1'b0}};
+      visit_read_q <= 1'b0;
+    end else begin
+      visit_read_q <= visit_read;
+      if (init_done) begin
+        slot <= slot_next;
+      end
     end
   end
 
@@ -221,6 +260,8 @@ module als_sched (
       .cfg_sc_tt_en     (cfg_sc_tt_en),
       .visit_start      (visit_start),
       .visit_port       (slot),
+      .visit_read       (visit_read),
+      .visit_read_port  (slot_next),
       .la_idx           (la_idx),
       .la_ofs           (la_ofs),
       .la_cc3           (la_cc[2:0]),
@@ -307,6 +348,24 @@ module als_sched (
     end
   end
 
+  // The issue reaches the pending launches one cycle after the event
+  // register, which the held lookahead of the consumed head covers.
+  reg              pend_issue;
+  reg [PORT_W-1:0] pend_port;
+  reg [    LW-1:0] pend_launch;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_issue  <= 1'b0;
+      pend_port   <= {PORT_W{1'b0}};
+      pend_launch <= {LW{1'b0}};
+    end else begin
+      pend_issue  <= v4_issue;
+      pend_port   <= v3_port;
+      pend_launch <= iss_launch;
+    end
+  end
+
   // Per port: pending launch, lookahead of the two heads, protected launch
   genvar gp;
   generate
@@ -320,9 +379,9 @@ module als_sched (
       reg prot_v;
       reg [LW-1:0] prot_t;
 
-      wire issue_p = v4_issue && v3_port == PN;
+      wire issue_p = pend_issue && pend_port == PN;
       wire done_p = ev_done_valid && ev_done_port == PN && pend_cnt != 3'd0;
-      wire [LW-1:0] issue_diff = iss_launch - pend_time;
+      wire [LW-1:0] issue_diff = pend_launch - pend_time;
       wire issue_first = pend_cnt == 3'd0 || (done_p && pend_cnt == 3'd1);
       wire issue_earlier = issue_diff >= {1'b1, {(LW - 1) {1'b0}}};
 
@@ -350,7 +409,7 @@ module als_sched (
             pend_cnt <= pend_cnt - 1'b1;
           end
           if (issue_p && (issue_first || issue_earlier)) begin
-            pend_time <= iss_launch;
+            pend_time <= pend_launch;
           end
 
           if (look_valid && look_port == PN) begin

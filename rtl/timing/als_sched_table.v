@@ -113,15 +113,26 @@ module als_sched_table (
   wire [PORT_W-1:0] tq_list_port = tq_index[SCH_LIST_PORT_LSB+:PORT_W];
   wire tq_is_read = tq_op == TBL_OP_READ;
   wire tq_is_write = tq_op == TBL_OP_WRITE;
-  wire                 tq_range = !tq_addr[SCH_ADDR_ZERO_BIT] && (
-      (tq_kind == SCH_KIND_DISPATCH && {1'b0, tq_index} < DISPATCH_SIZE) ||
-      (tq_kind == SCH_KIND_RELEASE && {1'b0, tq_index} < RELEASE_SIZE) ||
-      (tq_kind == SCH_KIND_LIST && tq_index[11:5] == 7'd0 && tq_list_port < NP));
   wire tq_bank_free = tq_bank != sc_bank_active && !sc_switch_pending && !bank_used[tq_bank];
   wire [DW-1:0] tq_new_base = tq_wdata[SCH_D_BASE_LSB+:DW];
   wire [DW-1:0] tq_new_count = tq_wdata[SCH_D_COUNT_LSB+:DW];
-  wire [DW:0] tq_dsum = {1'b0, tq_new_base} + {1'b0, tq_new_count};
-  wire tq_dfit = tq_list_kind ? tq_dsum <= RELEASE_SIZE : tq_dsum <= DISPATCH_SIZE;
+
+  // The checks that depend on the request alone are made as it is taken,
+  // so that only the bank state is left between the request register and
+  // the RAM enable.
+  reg tq_range;
+  reg tq_dfit;
+  wire [1:0] req_kind = tbl_req_addr[SCH_ADDR_KIND_LSB+:SCH_ADDR_KIND_W];
+  wire [11:0] req_index = tbl_req_addr[SCH_ADDR_INDEX_LSB+:SCH_ADDR_INDEX_W];
+  wire [PORT_W-1:0] req_list_port = req_index[SCH_LIST_PORT_LSB+:PORT_W];
+  wire req_range = !tbl_req_addr[SCH_ADDR_ZERO_BIT] && (
+      (req_kind == SCH_KIND_DISPATCH && {1'b0, req_index} < DISPATCH_SIZE) ||
+      (req_kind == SCH_KIND_RELEASE && {1'b0, req_index} < RELEASE_SIZE) ||
+      (req_kind == SCH_KIND_LIST && req_index[11:5] == 7'd0 && req_list_port < NP));
+  wire [DW:0] req_dsum = {1'b0, tbl_req_wdata[SCH_D_BASE_LSB+:DW]} +
+      {1'b0, tbl_req_wdata[SCH_D_COUNT_LSB+:DW]};
+  wire req_dfit = req_index[SCH_LIST_KIND_BIT] ? req_dsum <= RELEASE_SIZE :
+      req_dsum <= DISPATCH_SIZE;
   wire                 tq_ok = (tq_is_read || tq_is_write) && tq_range &&
       (tq_is_read || (tq_bank_free && (tq_kind != SCH_KIND_LIST || tq_dfit)));
   wire [          5:0] tq_d = (tq_bank ? 6'd2 * NP6 : 6'd0) + (tq_list_kind ? NP6 : 6'd0) +
@@ -176,6 +187,8 @@ module als_sched_table (
       tq_op      <= 3'd0;
       tq_addr    <= 16'd0;
       tq_wdata   <= {EW{1'b0}};
+      tq_range   <= 1'b0;
+      tq_dfit    <= 1'b0;
       tq_rd_wait <= 1'b0;
       tq_rd_kind <= 1'b0;
       tbl_done   <= 1'b0;
@@ -192,6 +205,8 @@ module als_sched_table (
         tq_op    <= tbl_req_op;
         tq_addr  <= tbl_req_addr;
         tq_wdata <= tbl_req_wdata[EW-1:0];
+        tq_range <= req_range;
+        tq_dfit  <= req_dfit;
       end
       if (tq_valid && init_done) begin
         if (tq_rd_wait) begin
@@ -214,8 +229,9 @@ module als_sched_table (
             d_base[tq_d]  <= tq_new_base;
             d_count[tq_d] <= tq_new_count;
           end else begin
-            tbl_rdata[SCH_D_BASE_LSB+:DW]  <= d_base[tq_d];
-            tbl_rdata[SCH_D_COUNT_LSB+:DW] <= d_count[tq_d];
+            // tq_ok holds the port below 11, so tq_d stays below ND
+            tbl_rdata[SCH_D_BASE_LSB+:DW]  <= (tq_d < ND) ? d_base[tq_d] : {DW{1'b0}};
+            tbl_rdata[SCH_D_COUNT_LSB+:DW] <= (tq_d < ND) ? d_count[tq_d] : {DW{1'b0}};
           end
         end else if (tbl_ram_d_go || tbl_ram_r_go) begin
           if (tq_is_write) begin

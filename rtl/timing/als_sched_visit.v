@@ -11,6 +11,8 @@ module als_sched_visit (
     cfg_sc_tt_en,
     visit_start,
     visit_port,
+    visit_read,
+    visit_read_port,
     la_idx,
     la_ofs,
     la_cc3,
@@ -71,6 +73,8 @@ module als_sched_visit (
   input wire cfg_sc_tt_en;
   input wire visit_start;
   input wire [PORT_W-1:0] visit_port;
+  input wire visit_read;
+  input wire [PORT_W-1:0] visit_read_port;
   input wire [6:0] la_idx;
   input wire [31:0] la_ofs;
   input wire [2:0] la_cc3;
@@ -105,23 +109,60 @@ module als_sched_visit (
   output wire [LW-1:0] iss_launch;
   output reg look_valid;
   output reg [PORT_W-1:0] look_port;
-  output wire look_v0;
-  output wire [LW-1:0] look_t0;
-  output wire look_v1;
-  output wire [LW-1:0] look_t1;
+  output reg look_v0;
+  output reg [LW-1:0] look_t0;
+  output reg look_v1;
+  output reg [LW-1:0] look_t1;
 
   integer i;
 
   // List state, index kind * NP + port
   reg ls_bank[0:NL-1];
-  reg [2:0] ls_cc[0:NL-1];
+  reg [2:0] list_cluster_cycle[0:NL-1];
   reg [DW-1:0] ls_addr[0:NL-1];
   reg [DW-1:0] ls_end[0:NL-1];
   reg ls_parked[0:NL-1];
-  reg ls_hvalid[0:NL-1];
-  reg [EW-1:0] ls_head[0:NL-1];
-  reg [LW-1:0] ls_la[0:NL-1];
-  reg ls_lav[0:NL-1];
+  reg [LW-1:0] list_launch[0:NL-1];
+  reg list_launch_valid[0:NL-1];
+
+  // The list state is read through these rows, with the lists picked by
+  // constant indexes, so that a 5-bit list number never reads past the 22
+  // lists; a number past them, which the port numbers never give, reads
+  // zero. Rows 0 and 1: the visit; 2 and 3: the head read; 4 and 5: the
+  // lookahead.
+  localparam ROW_W = 1 + 3 + DW + DW + 1 + LW + 1;
+  reg [4:0] row_list[0:5];
+  reg [ROW_W-1:0] row[0:5];
+  integer r;
+  integer k;
+
+  always @* begin
+    for (r = 0; r < 6; r = r + 1) begin
+      row[r] = {ROW_W{1'b0}};
+      for (k = 0; k < NL; k = k + 1) begin
+        if (row_list[r] == k[4:0]) begin
+          row[r] = {
+            ls_bank[k],
+            list_cluster_cycle[k],
+            ls_addr[k],
+            ls_end[k],
+            ls_parked[k],
+            list_launch[k],
+            list_launch_valid[k]
+          };
+        end
+      end
+    end
+  end
+
+  // fields of a row
+  localparam ROW_BANK = ROW_W - 1;
+  localparam ROW_CC = ROW_W - 2;
+  localparam ROW_ADDR = ROW_W - 5;
+  localparam ROW_END = ROW_W - 5 - DW;
+  localparam ROW_PARKED = LW + 1;
+  localparam ROW_LAUNCH = LW;
+  localparam ROW_LAUNCH_VALID = 0;
 
   // Lists with entries that have moved to the next cluster cycle, and banks in use
   reg [2:0] c_ahead;
@@ -130,13 +171,29 @@ module als_sched_visit (
     committed_next = 1'b0;
     bank_used = 2'b00;
     for (i = 0; i < NL; i = i + 1) begin
-      c_ahead = ls_cc[i] - la_cc3;
+      c_ahead = list_cluster_cycle[i] - la_cc3;
       if (!ls_parked[i] && c_ahead == 3'd1) begin
         committed_next = 1'b1;
       end
       bank_used[ls_bank[i]] = 1'b1;
     end
   end
+
+  // One field of the descriptor bus; an index past the 44 descriptors, which
+  // the port numbers never give, reads zero
+  function [DW-1:0] desc_field;
+    input [ND*DW-1:0] bus;
+    input [5:0] index;
+    integer d;
+    begin
+      desc_field = {DW{1'b0}};
+      for (d = 0; d < ND; d = d + 1) begin
+        if (index == d[5:0]) begin
+          desc_field = bus[d*DW+:DW];
+        end
+      end
+    end
+  endfunction
 
   // Bank of a cluster cycle: the new bank from the decided switch cycle on.
   // The differences are taken modulo 8, and below 4 means at or after.
@@ -159,22 +216,34 @@ module als_sched_visit (
     end
   endfunction
 
+  // The heads are read from the tables one cycle ahead of the visit, with
+  // the address and bank of each list, so the entry arrives with the list
+  // state. A parked list reads nothing.
+  wire [4:0] read_list0 = {1'b0, visit_read_port};
+  wire [4:0] read_list1 = NP5 + {1'b0, visit_read_port};
+
+  // The region fits its RAM half, so the top address bits are zero
+
+  assign ram_d_read = visit_read && !row[2][ROW_PARKED];
+  assign ram_d_addr = {row[2][ROW_BANK], row[2][ROW_END+SCH_DISPATCH_ADDR_W-:SCH_DISPATCH_ADDR_W]};
+  assign ram_r_read = visit_read && !row[3][ROW_PARKED];
+  assign ram_r_addr = {row[3][ROW_BANK], row[3][ROW_END+SCH_RELEASE_ADDR_W-:SCH_RELEASE_ADDR_W]};
+  assign visit_busy = visit_read;
+
   // Visit stage 1: list state of one port
   reg              v1_valid;
   reg [PORT_W-1:0] v1_port;
-  reg              v1_bank  [0:1];
-  reg [       2:0] v1_cc    [0:1];
-  reg [    DW-1:0] v1_addr  [0:1];
-  reg [    DW-1:0] v1_end   [0:1];
-  reg              v1_parked[0:1];
-  reg              v1_hvalid[0:1];
-  reg [    EW-1:0] v1_head  [0:1];
-  reg [    LW-1:0] v1_la    [0:1];
-  reg [       4:0] c1_list  [0:1];
+  reg [       2:0] v1_cc        [0:1];
+  reg [    DW-1:0] v1_addr      [0:1];
+  reg [    DW-1:0] v1_end       [0:1];
+  reg              v1_parked    [0:1];
+  reg [    EW-1:0] v1_head      [0:1];
+  reg [    LW-1:0] v1_la        [0:1];
+  reg [       4:0] visit_list_s1[0:1];
 
   always @* begin
-    c1_list[0] = {1'b0, visit_port};
-    c1_list[1] = NP5 + {1'b0, visit_port};
+    visit_list_s1[0] = {1'b0, visit_port};
+    visit_list_s1[1] = NP5 + {1'b0, visit_port};
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -182,12 +251,10 @@ module als_sched_visit (
       v1_valid <= 1'b0;
       v1_port  <= {PORT_W{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v1_bank[i]   <= 1'b0;
         v1_cc[i]     <= 3'd0;
         v1_addr[i]   <= {DW{1'b0}};
         v1_end[i]    <= {DW{1'b0}};
         v1_parked[i] <= 1'b1;
-        v1_hvalid[i] <= 1'b0;
         v1_head[i]   <= {EW{1'b0}};
         v1_la[i]     <= {LW{1'b0}};
       end
@@ -196,14 +263,12 @@ module als_sched_visit (
       v1_port  <= visit_port;
       if (visit_start) begin
         for (i = 0; i < 2; i = i + 1) begin
-          v1_bank[i]   <= ls_bank[c1_list[i]];
-          v1_cc[i]     <= ls_cc[c1_list[i]];
-          v1_addr[i]   <= ls_addr[c1_list[i]];
-          v1_end[i]    <= ls_end[c1_list[i]];
-          v1_parked[i] <= ls_parked[c1_list[i]];
-          v1_hvalid[i] <= ls_hvalid[c1_list[i]];
-          v1_head[i]   <= ls_head[c1_list[i]];
-          v1_la[i]     <= ls_la[c1_list[i]];
+          v1_cc[i]     <= row[i][ROW_CC-:3];
+          v1_addr[i]   <= row[i][ROW_ADDR-:DW];
+          v1_end[i]    <= row[i][ROW_END-:DW];
+          v1_parked[i] <= row[i][ROW_PARKED];
+          v1_head[i]   <= (i == 0) ? ram_d_rdata : ram_r_rdata;
+          v1_la[i]     <= row[i][ROW_LAUNCH-:LW];
         end
       end
     end
@@ -212,42 +277,40 @@ module als_sched_visit (
   // Visit stage 2: due check, cycle distance and launch base
   reg              v2_valid;
   reg [PORT_W-1:0] v2_port;
-  reg              v2_bank  [0:1];
-  reg [       2:0] v2_cc    [0:1];
-  reg [    DW-1:0] v2_addr  [0:1];
-  reg [    DW-1:0] v2_end   [0:1];
-  reg              v2_parked[0:1];
-  reg              v2_hvalid[0:1];
-  reg              v2_due   [0:1];
-  reg              v2_behind[0:1];
-  reg [      11:0] v2_delta [0:1];
-  reg [      15:0] v2_m16   [0:1];
-  reg [    LW-1:0] v2_base  [0:1];
-  reg [      31:0] v2_offset[0:1];
-  reg [    EW-1:0] v2_head  [0:1];
-  reg              v2_past  [0:1];
+  reg [       2:0] v2_cc              [0:1];
+  reg [    DW-1:0] v2_addr            [0:1];
+  reg [    DW-1:0] v2_end             [0:1];
+  reg              v2_parked          [0:1];
+  reg              v2_due             [0:1];
+  reg              v2_behind          [0:1];
+  reg [      11:0] v2_delta           [0:1];
+  reg [      15:0] v2_cycle_number    [0:1];
+  reg [    LW-1:0] v2_base            [0:1];
+  reg [      31:0] v2_offset          [0:1];
+  reg [    EW-1:0] v2_head            [0:1];
+  reg              v2_past            [0:1];
   reg [    LW-1:0] v2_prev;
 
-  reg [       2:0] c2_rel   [0:1];
-  reg              c2_due   [0:1];
-  reg [      11:0] c2_delta [0:1];
-  reg [      15:0] c2_m16   [0:1];
-  reg [      11:0] c2_relk  [0:1];
-  reg [    LW-1:0] c2_pastd [0:1];
-  reg [       6:0] c2_index [0:1];
-  reg [      31:0] c2_offset[0:1];
+  reg [       2:0] c2_rel             [0:1];
+  reg              c2_due             [0:1];
+  reg [      11:0] c2_delta           [0:1];
+  reg [      15:0] cycle_number_s2    [0:1];
+  reg [      11:0] cluster_offset_s2  [0:1];
+  reg [    LW-1:0] launch_past_diff_s2[0:1];
+  reg [       6:0] c2_index           [0:1];
+  reg [      31:0] c2_offset          [0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
       c2_index[i] = v1_head[i][SCH_E_INDEX_LSB+:SCH_E_INDEX_W];
       c2_offset[i] = v1_head[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
       c2_rel[i] = v1_cc[i] - la_cc3;
-      c2_due[i] = v1_hvalid[i] && !v1_parked[i] && (c2_rel[i][2] ||
+      c2_due[i] = !v1_parked[i] && (c2_rel[i][2] ||
           (c2_rel[i] == 3'd0 && {c2_index[i], c2_offset[i]} <= {la_idx, la_ofs}));
-      c2_relk[i] = {{9{c2_rel[i][2]}}, c2_rel[i]} << cfg_cluster_k;
-      c2_delta[i] = c2_relk[i] + {5'd0, c2_index[i]} - {5'd0, la_idx};
-      c2_m16[i] = la_base16 + {{4{c2_relk[i][11]}}, c2_relk[i]} + {9'd0, c2_index[i]};
-      c2_pastd[i] = v1_la[i] - la_now;
+      cluster_offset_s2[i] = {{9{c2_rel[i][2]}}, c2_rel[i]} << cfg_cluster_k;
+      c2_delta[i] = cluster_offset_s2[i] + {5'd0, c2_index[i]} - {5'd0, la_idx};
+      cycle_number_s2[i] = la_base16 + {{4{cluster_offset_s2[i][11]}}, cluster_offset_s2[i]} + {9'd0, c2_index[i]};
+      launch_past_diff_s2[i] = v1_la[i] - la_now;
     end
   end
 
@@ -260,39 +323,35 @@ module als_sched_visit (
       v2_port  <= {PORT_W{1'b0}};
       v2_prev  <= {LW{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v2_bank[i]   <= 1'b0;
-        v2_cc[i]     <= 3'd0;
-        v2_addr[i]   <= {DW{1'b0}};
-        v2_end[i]    <= {DW{1'b0}};
-        v2_parked[i] <= 1'b1;
-        v2_hvalid[i] <= 1'b0;
-        v2_due[i]    <= 1'b0;
-        v2_behind[i] <= 1'b0;
-        v2_delta[i]  <= 12'd0;
-        v2_m16[i]    <= 16'd0;
-        v2_base[i]   <= {LW{1'b0}};
-        v2_offset[i] <= 32'd0;
-        v2_head[i]   <= {EW{1'b0}};
-        v2_past[i]   <= 1'b0;
+        v2_cc[i]           <= 3'd0;
+        v2_addr[i]         <= {DW{1'b0}};
+        v2_end[i]          <= {DW{1'b0}};
+        v2_parked[i]       <= 1'b1;
+        v2_due[i]          <= 1'b0;
+        v2_behind[i]       <= 1'b0;
+        v2_delta[i]        <= 12'd0;
+        v2_cycle_number[i] <= 16'd0;
+        v2_base[i]         <= {LW{1'b0}};
+        v2_offset[i]       <= 32'd0;
+        v2_head[i]         <= {EW{1'b0}};
+        v2_past[i]         <= 1'b0;
       end
     end else begin
       v2_valid <= v1_valid;
       v2_port  <= v1_port;
       v2_prev  <= la_prev;
       for (i = 0; i < 2; i = i + 1) begin
-        v2_bank[i]   <= v1_bank[i];
-        v2_cc[i]     <= v1_parked[i] ? la_cc3 : v1_cc[i];
-        v2_addr[i]   <= v1_addr[i];
-        v2_end[i]    <= v1_end[i];
-        v2_parked[i] <= v1_parked[i];
-        v2_hvalid[i] <= v1_hvalid[i];
-        v2_due[i]    <= c2_due[i];
-        v2_behind[i] <= c2_rel[i][2] || c2_rel[i] == 3'd0 || v1_parked[i];
-        v2_delta[i]  <= c2_delta[i];
-        v2_m16[i]    <= c2_m16[i];
-        v2_head[i]   <= v1_head[i];
-        v2_past[i]   <= c2_pastd[i][LW-1] || c2_pastd[i] == {LW{1'b0}};
-        v2_offset[i] <= c2_offset[i];
+        v2_cc[i]           <= v1_parked[i] ? la_cc3 : v1_cc[i];
+        v2_addr[i]         <= v1_addr[i];
+        v2_end[i]          <= v1_end[i];
+        v2_parked[i]       <= v1_parked[i];
+        v2_due[i]          <= c2_due[i];
+        v2_behind[i]       <= c2_rel[i][2] || c2_rel[i] == 3'd0 || v1_parked[i];
+        v2_delta[i]        <= c2_delta[i];
+        v2_cycle_number[i] <= cycle_number_s2[i];
+        v2_head[i]         <= v1_head[i];
+        v2_past[i]         <= launch_past_diff_s2[i][LW-1] || launch_past_diff_s2[i] == {LW{1'b0}};
+        v2_offset[i]       <= c2_offset[i];
         if (c2_delta[i] == 12'd0) begin
           v2_base[i] <= la_start;
         end else if (c2_delta[i] == 12'd1) begin
@@ -310,13 +369,15 @@ module als_sched_visit (
   // Visit stage 3: launch times and the choice between the two heads
   reg v3_valid;
   reg [PORT_W-1:0] v3_port;
-  reg v3_bank[0:1];
   reg [2:0] v3_cc[0:1];
   reg [DW-1:0] v3_addr[0:1];
   reg [DW-1:0] v3_end[0:1];
   reg v3_parked[0:1];
-  reg v3_hvalid[0:1];
   reg v3_behind[0:1];
+  reg [31:0] v3_launch_lo[0:1];
+  reg v3_launch_carry[0:1];
+  reg [LW-33:0] v3_launch_hi[0:1];
+  reg [LW-33:0] v3_launch_hi_inc[0:1];
   reg [LW-1:0] v3_launch[0:1];
   reg [15:0] v3_cycle[0:1];
   reg [EW-1:0] v3_head[0:1];
@@ -346,17 +407,18 @@ module als_sched_visit (
       v3_kind  <= 1'b0;
       v3_prev  <= {LW{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v3_bank[i]   <= 1'b0;
-        v3_cc[i]     <= 3'd0;
-        v3_addr[i]   <= {DW{1'b0}};
-        v3_end[i]    <= {DW{1'b0}};
-        v3_parked[i] <= 1'b1;
-        v3_hvalid[i] <= 1'b0;
-        v3_behind[i] <= 1'b0;
-        v3_launch[i] <= {LW{1'b0}};
-        v3_cycle[i]  <= 16'd0;
-        v3_head[i]   <= {EW{1'b0}};
-        v3_past[i]   <= 1'b0;
+        v3_cc[i]            <= 3'd0;
+        v3_addr[i]          <= {DW{1'b0}};
+        v3_end[i]           <= {DW{1'b0}};
+        v3_parked[i]        <= 1'b1;
+        v3_behind[i]        <= 1'b0;
+        v3_launch_lo[i]     <= 32'd0;
+        v3_launch_carry[i]  <= 1'b0;
+        v3_launch_hi[i]     <= {(LW - 32) {1'b0}};
+        v3_launch_hi_inc[i] <= {(LW - 32) {1'b0}};
+        v3_cycle[i]         <= 16'd0;
+        v3_head[i]          <= {EW{1'b0}};
+        v3_past[i]          <= 1'b0;
       end
     end else begin
       v3_valid <= v2_valid;
@@ -365,18 +427,25 @@ module als_sched_visit (
       v3_due   <= v2_due[0] || v2_due[1];
       v3_kind  <= !(v2_due[0] && (!v2_due[1] || d_first));
       for (i = 0; i < 2; i = i + 1) begin
-        v3_bank[i] <= v2_bank[i];
         v3_cc[i] <= v2_cc[i];
         v3_addr[i] <= v2_addr[i];
         v3_end[i] <= v2_end[i];
         v3_parked[i] <= v2_parked[i];
-        v3_hvalid[i] <= v2_hvalid[i];
         v3_behind[i] <= v2_behind[i];
-        v3_launch[i] <= v2_base[i] + {{(LW - 32) {1'b0}}, v2_offset[i]};
-        v3_cycle[i] <= v2_m16[i] & c3_pmask[i];
+        {v3_launch_carry[i], v3_launch_lo[i]} <= {1'b0, v2_base[i][31:0]} + {1'b0, v2_offset[i]};
+        v3_launch_hi[i] <= v2_base[i][LW-1:32];
+        v3_launch_hi_inc[i] <= v2_base[i][LW-1:32] + 1'b1;
+        v3_cycle[i] <= v2_cycle_number[i] & c3_pmask[i];
         v3_head[i] <= v2_head[i];
         v3_past[i] <= v2_past[i];
       end
+    end
+  end
+
+  // The launch time's upper bits take the carry of the lower 32 here
+  always @* begin
+    for (i = 0; i < 2; i = i + 1) begin
+      v3_launch[i] = {v3_launch_carry[i] ? v3_launch_hi_inc[i] : v3_launch_hi[i], v3_launch_lo[i]};
     end
   end
 
@@ -385,7 +454,6 @@ module als_sched_visit (
   // keep pace with cluster time.
   wire v4_take = v3_valid && v3_due && (out_free || !cfg_sc_tt_en);
 
-  assign visit_busy = v3_valid;
   assign iss_valid  = v4_take && cfg_sc_tt_en;
   assign iss_port   = v3_port;
   assign iss_kind   = v3_kind;
@@ -402,7 +470,6 @@ module als_sched_visit (
   reg [DW-1:0] c4_base   [0:1];
   reg [DW-1:0] c4_count  [0:1];
   reg [DW-1:0] c4_next   [0:1];
-  reg          c4_read   [0:1];
   reg [   4:0] c4_list   [0:1];
 
   always @* begin
@@ -417,31 +484,24 @@ module als_sched_visit (
       // both banks' descriptors are read, and the bank picks one late
       c4_d[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
       c4_d1[i] = 6'd2 * NP6 + c4_d[i];
-      c4_base[i] = c4_bank[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
-      c4_count[i] = c4_bank[i] ? desc_count[c4_d1[i]*DW+:DW] : desc_count[c4_d[i]*DW+:DW];
-      c4_read[i] = 1'b0;
-      if (c4_move[i]) begin
-        c4_read[i] = c4_count[i] != {DW{1'b0}};
-      end else if (c4_consume[i]) begin
-        c4_read[i] = 1'b1;
-      end
+      c4_base[i] = c4_bank[i] ? desc_field(desc_base, c4_d1[i]) : desc_field(desc_base, c4_d[i]);
+      c4_count[i] = c4_bank[i] ? desc_field(desc_count, c4_d1[i]) : desc_field(desc_count, c4_d[i]);
     end
   end
 
-  // The read address is formed for both outcomes of the take and chosen
-  // last, so sev_ready does not run through the descriptor lookup on its
-  // way to the RAM address.
-  reg [   2:0] c4_cc_take  [0:1];
-  reg [   2:0] c4_cc_wait  [0:1];
-  reg          c4_bank_take[0:1];
-  reg          c4_bank_wait[0:1];
-  reg          c4_move_take[0:1];
-  reg          c4_move_wait[0:1];
-  reg [DW-1:0] c4_base_take[0:1];
-  reg [DW-1:0] c4_base_wait[0:1];
-  reg [  DW:0] c4_addr_take[0:1];
-  reg [  DW:0] c4_addr_wait[0:1];
-  reg [  DW:0] c4_addr     [0:1];
+  // The new base and count are formed for both outcomes of the take and
+  // chosen last, so sev_ready does not run through the descriptor lookup;
+  // their sum, the list end, is taken in stage 5.
+  reg [   2:0] c4_cc_take   [0:1];
+  reg [   2:0] c4_cc_wait   [0:1];
+  reg          c4_bank_take [0:1];
+  reg          c4_bank_wait [0:1];
+  reg [DW-1:0] c4_base_take [0:1];
+  reg [DW-1:0] c4_base_wait [0:1];
+  reg [DW-1:0] c4_count_take[0:1];
+  reg [DW-1:0] c4_count_wait[0:1];
+  reg [DW-1:0] c4_move_base [0:1];
+  reg [DW-1:0] c4_move_count[0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
@@ -451,42 +511,57 @@ module als_sched_visit (
           bank_of(c4_cc_take[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
       c4_bank_wait[i] =
           bank_of(c4_cc_wait[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
-      c4_base_take[i] = c4_bank_take[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
-      c4_base_wait[i] = c4_bank_wait[i] ? desc_base[c4_d1[i]*DW+:DW] : desc_base[c4_d[i]*DW+:DW];
-      c4_move_take[i] = c4_next[i] == v3_end[i] || v3_parked[i];
-      c4_move_wait[i] = v3_parked[i];
-      c4_addr_take[i] = c4_move_take[i] ? {c4_bank_take[i], c4_base_take[i]} :
-          {v3_bank[i], c4_next[i]};
-      c4_addr_wait[i] = c4_move_wait[i] ? {c4_bank_wait[i], c4_base_wait[i]} :
-          {v3_bank[i], c4_next[i]};
-      c4_addr[i] = c4_consume[i] ? c4_addr_take[i] : c4_addr_wait[i];
+      c4_base_take[i] = c4_bank_take[i] ? desc_field(desc_base, c4_d1[i]) :
+          desc_field(desc_base, c4_d[i]);
+      c4_base_wait[i] = c4_bank_wait[i] ? desc_field(desc_base, c4_d1[i]) :
+          desc_field(desc_base, c4_d[i]);
+      c4_count_take[i] = c4_bank_take[i] ? desc_field(desc_count, c4_d1[i]) :
+          desc_field(desc_count, c4_d[i]);
+      c4_count_wait[i] = c4_bank_wait[i] ? desc_field(desc_count, c4_d1[i]) :
+          desc_field(desc_count, c4_d[i]);
+      c4_move_base[i] = c4_consume[i] ? c4_base_take[i] : c4_base_wait[i];
+      c4_move_count[i] = c4_consume[i] ? c4_count_take[i] : c4_count_wait[i];
     end
   end
 
-  // The region fits its RAM half, so the top address bits are zero
-  assign ram_d_read = c4_read[0];
-  assign ram_d_addr = {c4_addr[0][DW], c4_addr[0][SCH_DISPATCH_ADDR_W-1:0]};
-  assign ram_r_read = c4_read[1];
-  assign ram_r_addr = {c4_addr[1][DW], c4_addr[1][SCH_RELEASE_ADDR_W-1:0]};
-
-  // Stage 5: the list that each read belongs to
-  reg       v5_read[0:1];
-  reg [4:0] v5_list[0:1];
+  // Stage 5: the new list end and the head's launch time are written.
+  // The next visit of the port is seven cycles later, and the lookahead
+  // below takes the launch time from these registers in the meantime.
+  reg              v5_valid;
+  reg [PORT_W-1:0] v5_port;
+  reg [       4:0] v5_list      [0:1];
+  reg              v5_move      [0:1];
+  reg [    DW-1:0] v5_base      [0:1];
+  reg [    DW-1:0] v5_count     [0:1];
+  reg              v5_launch_set[0:1];
+  reg              v5_launch_clr[0:1];
+  reg [    LW-1:0] v5_launch    [0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_valid <= 1'b0;
-      look_port  <= {PORT_W{1'b0}};
+      v5_valid <= 1'b0;
+      v5_port  <= {PORT_W{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v5_read[i] <= 1'b0;
-        v5_list[i] <= 5'd0;
+        v5_list[i]       <= 5'd0;
+        v5_move[i]       <= 1'b0;
+        v5_base[i]       <= {DW{1'b0}};
+        v5_count[i]      <= {DW{1'b0}};
+        v5_launch_set[i] <= 1'b0;
+        v5_launch_clr[i] <= 1'b0;
+        v5_launch[i]     <= {LW{1'b0}};
       end
     end else begin
-      look_valid <= v3_valid;
-      look_port  <= v3_port;
+      v5_valid <= v3_valid;
+      v5_port  <= v3_port;
       for (i = 0; i < 2; i = i + 1) begin
-        v5_read[i] <= c4_read[i];
         v5_list[i] <= c4_list[i];
+        v5_move[i] <= c4_move[i];
+        v5_base[i] <= c4_move_base[i];
+        v5_count[i] <= c4_move_count[i];
+        v5_launch_set[i] <= v3_valid && ((!v3_parked[i] && !c4_consume[i]) ||
+            (c4_move[i] && v3_parked[i] && c4_count[i] != {DW{1'b0}}));
+        v5_launch_clr[i] <= v3_valid && !c4_consume[i] && v3_past[i];
+        v5_launch[i] <= (!v3_parked[i] && !c4_consume[i]) ? v3_launch[i] : v3_prev;
       end
     end
   end
@@ -497,55 +572,69 @@ module als_sched_visit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NL; i = i + 1) begin
-        ls_bank[i]   <= 1'b0;
-        ls_cc[i]     <= 3'd0;
-        ls_addr[i]   <= {DW{1'b0}};
-        ls_end[i]    <= {DW{1'b0}};
-        ls_parked[i] <= 1'b1;
-        ls_hvalid[i] <= 1'b0;
-        ls_head[i]   <= {EW{1'b0}};
-        ls_la[i]     <= {LW{1'b0}};
-        ls_lav[i]    <= 1'b0;
+        ls_bank[i]            <= 1'b0;
+        list_cluster_cycle[i] <= 3'd0;
+        ls_addr[i]            <= {DW{1'b0}};
+        ls_end[i]             <= {DW{1'b0}};
+        ls_parked[i]          <= 1'b1;
+        list_launch[i]        <= {LW{1'b0}};
+        list_launch_valid[i]  <= 1'b0;
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (v3_valid) begin
-          if (v3_hvalid[i] && !c4_consume[i]) begin
-            ls_la[c4_list[i]]  <= v3_launch[i];
-            ls_lav[c4_list[i]] <= 1'b1;
-          end else if (c4_move[i] && v3_parked[i] && c4_count[i] != {DW{1'b0}}) begin
-            ls_la[c4_list[i]]  <= v3_prev;
-            ls_lav[c4_list[i]] <= 1'b1;
-          end else if (!c4_consume[i] && v3_past[i]) begin
-            ls_lav[c4_list[i]] <= 1'b0;
-          end
-
           if (c4_move[i]) begin
-            ls_cc[c4_list[i]]     <= c4_cc[i];
-            ls_bank[c4_list[i]]   <= c4_bank[i];
-            ls_addr[c4_list[i]]   <= c4_base[i];
-            ls_end[c4_list[i]]    <= c4_base[i] + c4_count[i];
-            ls_parked[c4_list[i]] <= c4_count[i] == {DW{1'b0}};
-            ls_hvalid[c4_list[i]] <= 1'b0;
+            list_cluster_cycle[c4_list[i]] <= c4_cc[i];
+            ls_bank[c4_list[i]]            <= c4_bank[i];
+            ls_addr[c4_list[i]]            <= c4_base[i];
+            ls_parked[c4_list[i]]          <= c4_count[i] == {DW{1'b0}};
           end else if (c4_consume[i]) begin
-            ls_addr[c4_list[i]]   <= c4_next[i];
-            ls_hvalid[c4_list[i]] <= 1'b0;
+            ls_addr[c4_list[i]] <= c4_next[i];
           end
         end
-        if (v5_read[i]) begin
-          ls_head[v5_list[i]]   <= (i == 0) ? ram_d_rdata : ram_r_rdata;
-          ls_hvalid[v5_list[i]] <= 1'b1;
+        if (v5_move[i]) begin
+          ls_end[v5_list[i]] <= v5_base[i] + v5_count[i];
+        end
+        if (v5_launch_set[i]) begin
+          list_launch[v5_list[i]]       <= v5_launch[i];
+          list_launch_valid[v5_list[i]] <= 1'b1;
+        end else if (v5_launch_clr[i]) begin
+          list_launch_valid[v5_list[i]] <= 1'b0;
         end
       end
     end
   end
 
-  // Lookahead of the port visited two cycles ago
-  wire [4:0] look_list1 = NP5 + {1'b0, look_port};
+  // Lookahead of the port of stage 5, with its writes taken first, one
+  // cycle later
+  wire [4:0] look_list0 = {1'b0, v5_port};
+  wire [4:0] look_list1 = NP5 + {1'b0, v5_port};
 
-  assign look_v0 = ls_lav[{1'b0, look_port}];
-  assign look_t0 = ls_la[{1'b0, look_port}];
-  assign look_v1 = ls_lav[look_list1];
-  assign look_t1 = ls_la[look_list1];
+  always @* begin
+    row_list[0] = visit_list_s1[0];
+    row_list[1] = visit_list_s1[1];
+    row_list[2] = read_list0;
+    row_list[3] = read_list1;
+    row_list[4] = look_list0;
+    row_list[5] = look_list1;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      look_valid <= 1'b0;
+      look_port  <= {PORT_W{1'b0}};
+      look_v0    <= 1'b0;
+      look_t0    <= {LW{1'b0}};
+      look_v1    <= 1'b0;
+      look_t1    <= {LW{1'b0}};
+    end else begin
+      look_valid <= v5_valid;
+      look_port  <= v5_port;
+      look_v0    <= v5_launch_set[0] || (!v5_launch_clr[0] && row[4][ROW_LAUNCH_VALID]);
+      look_t0    <= v5_launch_set[0] ? v5_launch[0] : row[4][ROW_LAUNCH-:LW];
+      look_v1    <= v5_launch_set[1] || (!v5_launch_clr[1] && row[5][ROW_LAUNCH_VALID]);
+      look_t1    <= v5_launch_set[1] ? v5_launch[1] : row[5][ROW_LAUNCH-:LW];
+    end
+  end
 
 endmodule

@@ -68,6 +68,16 @@ module als_timing (
     pcf_win_valid,
     pcf_win_start,
     pcf_win_end,
+    pcf_win_ports,
+    sync_corr_valid,
+    sync_corr_offset,
+    sync_load_valid,
+    sync_load_offset,
+    sync_load_cycle,
+    sync_load_start,
+    sync_rate_adj,
+    tb_corr_refused_valid,
+    tb_corr_refused_source,
     cev_valid,
     cev_data,
     init_done
@@ -145,6 +155,16 @@ module als_timing (
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
   input wire [TIME_W-1:0] pcf_win_end;
+  input wire [9:0] pcf_win_ports;
+  input wire sync_corr_valid;
+  input wire [TIME_W-1:0] sync_corr_offset;
+  input wire sync_load_valid;
+  input wire [TIME_W-1:0] sync_load_offset;
+  input wire [ICYCLE_W-1:0] sync_load_cycle;
+  input wire [TIME_W-1:0] sync_load_start;
+  input wire [RATE_W-1:0] sync_rate_adj;
+  output wire tb_corr_refused_valid;
+  output wire tb_corr_refused_source;
   output wire [10:0] cev_valid;
   output wire [11*CEV_W-1:0] cev_data;
   output wire init_done;
@@ -159,50 +179,90 @@ module als_timing (
   // Rate, cycle length and the TT enable are registered on entry, because
   // they go straight into wide sums in the time base and the schedule
   // engine, or into the read address of its tables. A change takes effect
-  // one core cycle later than at the port.
-  reg [RATE_W-1:0] cfg_tb_rate_q;
+  // one core cycle later than at the port. The rate and the adjustment of
+  // the synchronization unit are added in halves over two stages, so a
+  // change of the rate takes effect two cycles later, and one of the
+  // adjustment three. While the adjustment is zero the rate bypasses the
+  // sum, so that without a rate correction a new rate applies one cycle
+  // after the port.
+  reg [SCH_LEAD_W-1:0] sch_lead_ns;
+  reg [RATE_W-1:0] rate_adjust_q;
+  reg [RATE_W/2-1:0] rate_low_q;
+  reg rate_low_carry;
+  reg [RATE_W/2-1:0] rate_high_config_q;
+  reg [RATE_W/2-1:0] rate_high_adjust_q;
+  reg [RATE_W-1:0] rate_effective_q;
+  reg rate_adjust_zero;
+  wire [RATE_W/2:0] rate_low_sum = {1'b0, cfg_tb_rate[RATE_W/2-1:0]} +
+      {1'b0, rate_adjust_q[RATE_W/2-1:0]};
   reg [31:0] cfg_icycle_len_q;
   reg cfg_sc_tt_en_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cfg_tb_rate_q    <= {RATE_W{1'b0}};
-      cfg_icycle_len_q <= 32'd0;
-      cfg_sc_tt_en_q   <= 1'b0;
+      sch_lead_ns        <= {SCH_LEAD_W{1'b0}};
+      rate_adjust_q      <= {RATE_W{1'b0}};
+      rate_low_q         <= {(RATE_W / 2) {1'b0}};
+      rate_low_carry     <= 1'b0;
+      rate_high_config_q <= {(RATE_W / 2) {1'b0}};
+      rate_high_adjust_q <= {(RATE_W / 2) {1'b0}};
+      rate_effective_q   <= {RATE_W{1'b0}};
+      rate_adjust_zero   <= 1'b1;
+      cfg_icycle_len_q   <= 32'd0;
+      cfg_sc_tt_en_q     <= 1'b0;
     end else begin
-      cfg_tb_rate_q    <= cfg_tb_rate;
+      sch_lead_ns <= cfg_tb_rate[RATE_W-1-:SCH_LEAD_W];
+      rate_adjust_q <= sync_rate_adj;
+      rate_low_q <= rate_low_sum[RATE_W/2-1:0];
+      rate_low_carry <= rate_low_sum[RATE_W/2];
+      rate_high_config_q <= cfg_tb_rate[RATE_W-1:RATE_W/2];
+      rate_high_adjust_q <= rate_adjust_q[RATE_W-1:RATE_W/2];
+      rate_adjust_zero <= rate_adjust_q == {RATE_W{1'b0}};
+      rate_effective_q <= rate_adjust_zero ? cfg_tb_rate : {
+        rate_high_config_q + rate_high_adjust_q + {{(RATE_W / 2 - 1) {1'b0}}, rate_low_carry},
+        rate_low_q
+      };
       cfg_icycle_len_q <= cfg_icycle_len;
-      cfg_sc_tt_en_q   <= cfg_sc_tt_en;
+      cfg_sc_tt_en_q <= cfg_sc_tt_en;
     end
   end
 
-  // schedule lead: whole ns of SCHED_LEAD_CYCLES core cycles
-  wire [SCH_LEAD_W-1:0] sch_lead_ns = cfg_tb_rate_q[RATE_W-1-:SCH_LEAD_W];
+  // The schedule lead, whole ns of SCHED_LEAD_CYCLES core cycles, follows
+  // cfg_tb_rate alone and not the adjustment
 
   als_tbase u_tbase (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_tb_rate       (cfg_tb_rate_q),
-      .cfg_icycle_len    (cfg_icycle_len_q),
-      .cfg_tb_corr_valid (cfg_tb_corr_valid),
-      .cfg_tb_corr_offset(cfg_tb_corr_offset),
-      .tb_local          (tb_local),
-      .tb_cluster        (tb_cluster),
-      .tb_offset         (tb_offset),
-      .tb_cycle_start    (tb_cycle_start),
-      .tb_cluster_ns     (tb_cluster_ns),
-      .tb_cycle_num      (tb_cycle_num),
-      .tb_cycle_pulse    (tb_cycle_pulse),
-      .tb_smp_toggle     (tb_smp_toggle),
-      .tb_smp_local      (tb_smp_local),
-      .tb_smp_offset     (tb_smp_offset),
-      .tb_smp_offset_next(tb_smp_offset_next),
-      .tb_smp_offset_eff (tb_smp_offset_eff),
-      .tb_smp_rate       (tb_smp_rate),
-      .pos_num           (pos_num),
-      .pos_ofs           (pos_ofs),
-      .pos_start         (pos_start),
-      .pos_now           (pos_now)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cfg_tb_rate           (rate_effective_q),
+      .cfg_icycle_len        (cfg_icycle_len_q),
+      .cfg_sc_tt_en          (cfg_sc_tt_en_q),
+      .cfg_tb_corr_valid     (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset    (cfg_tb_corr_offset),
+      .sync_corr_valid       (sync_corr_valid),
+      .sync_corr_offset      (sync_corr_offset),
+      .sync_load_valid       (sync_load_valid),
+      .sync_load_offset      (sync_load_offset),
+      .sync_load_cycle       (sync_load_cycle),
+      .sync_load_start       (sync_load_start),
+      .tb_corr_refused_valid (tb_corr_refused_valid),
+      .tb_corr_refused_source(tb_corr_refused_source),
+      .tb_local              (tb_local),
+      .tb_cluster            (tb_cluster),
+      .tb_offset             (tb_offset),
+      .tb_cycle_start        (tb_cycle_start),
+      .tb_cluster_ns         (tb_cluster_ns),
+      .tb_cycle_num          (tb_cycle_num),
+      .tb_cycle_pulse        (tb_cycle_pulse),
+      .tb_smp_toggle         (tb_smp_toggle),
+      .tb_smp_local          (tb_smp_local),
+      .tb_smp_offset         (tb_smp_offset),
+      .tb_smp_offset_next    (tb_smp_offset_next),
+      .tb_smp_offset_eff     (tb_smp_offset_eff),
+      .tb_smp_rate           (tb_smp_rate),
+      .pos_num               (pos_num),
+      .pos_ofs               (pos_ofs),
+      .pos_start             (pos_start),
+      .pos_now               (pos_now)
   );
 
   als_sched u_sched (
@@ -274,6 +334,7 @@ module als_timing (
       .pcf_win_valid   (pcf_win_valid),
       .pcf_win_start   (pcf_win_start),
       .pcf_win_end     (pcf_win_end),
+      .pcf_win_ports   ({1'b0, pcf_win_ports}),
       .cev_valid       (cev_valid),
       .cev_data        (cev_data)
   );

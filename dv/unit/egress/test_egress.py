@@ -68,7 +68,9 @@ class EgressTb:
                      "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data", "q_nonempty",
                      "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half", "rd_data", "rd_next",
                      "txq_flush", "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start",
-                     "pcf_win_end", "txq_ready"]:
+                     "pcf_win_end", "txq_ready", "pcf_win_ports", "sync_corr_valid",
+                     "sync_corr_offset", "sync_rate_adj", "sync_load_valid", "sync_load_offset",
+                     "sync_load_cycle", "sync_load_start"]:
             getattr(dut, name).value = 0
         dut.cfg_tb_rate.value = RATE
         dut.cfg_icycle_len.value = self.len

@@ -123,15 +123,18 @@ async def test_transmit_reset_holds_frames(dut):
 
 @cocotb.test()
 async def test_timely_block_window(dut):
-    """Port 5 in timely-block mode keeps best-effort frames out of the PCF dispatch
-    window while a PCF inside the window leaves at once; in shuffling mode the
-    window holds nothing back."""
+    """Port 5 in timely-block mode and listed in pcf_win_ports keeps best-effort
+    frames out of the PCF dispatch window while a PCF inside the window leaves at
+    once; in shuffling mode, or in timely-block mode without its bit in
+    pcf_win_ports, the window holds nothing back."""
     tb = CaseTb(dut, 100000)
     await tb.start()
     port = 5
     results = {}
-    for mode, shuffle in (("block", 0), ("shuffle", 1)):
+    for mode, shuffle, listed in (("block", 0, 1), ("shuffle", 1, 1), ("unlisted", 0, 0)):
         dut.cfg_port_shuffle.value = shuffle << port
+        # the other ports are listed, so only port 5's own bit decides
+        dut.pcf_win_ports.value = 0x3FF & ~((1 - listed) << port)
         win_start = tb.now + 10000
         win_end = win_start + 3000
         dut.pcf_win_start.value = win_start << 16
@@ -163,6 +166,7 @@ async def test_timely_block_window(dut):
     assert not results["block"][0], f"frames in the window in timely block: {results['block'][0]}"
     assert results["block"][1] <= 1500, f"PCF waited {results['block'][1]} ns in timely block"
     assert results["shuffle"][0], "shuffling mode kept the window free"
+    assert results["unlisted"][0], "a port outside pcf_win_ports kept the window free"
     dut._log.info("PCF inside the window left after %d ns", results["block"][1])
 
 

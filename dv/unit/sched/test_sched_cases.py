@@ -311,3 +311,247 @@ async def test_cycle_tracking(dut):
     assert any(t[0] < t[2] >> 16 for t in trace), "cluster time never went back"
     assert numbers[-1] == model[-1 - lags[0]] and numbers[-1] >= 8, numbers[-1]
     dut._log.info("%d cycles tracked, latency %d core cycle(s)", numbers[-1], lags[0])
+
+
+class StepTb(SchedTb):
+    """Steps from both sources, with a log of refusals; expected offsets come from
+    the correction-point rule of the time base model."""
+
+    def __init__(self, dut, icycle_len):
+        super().__init__(dut, icycle_len, 0)
+        self.refusals = []
+        self.expected = []
+
+    async def start(self, wait_init=True):
+        await super().start(wait_init)
+        cocotb.start_soon(self.watch_refusals())
+
+    async def watch_refusals(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            if int(dut.tb_corr_refused_valid.value):
+                self.refusals.append((self.cycle, int(dut.tb_corr_refused_source.value)))
+
+    async def next_cycle(self):
+        """Waits for tb_cycle_pulse; returns the new cycle's start in ns."""
+        await self.wait_for(self.dut.tb_cycle_pulse, 1, (self.len * 1000) // CLK_PS + 50,
+                            "cycle pulse")
+        start_ns = int(self.dut.tb_cycle_start.value) >> 16
+        await FallingEdge(self.dut.clk)
+        return start_ns
+
+    async def request(self, register_ns=None, sync_ns=None):
+        """Steps on the register and the synchronization inputs in one cycle."""
+        await self.requests([(register_ns, sync_ns)])
+
+    async def requests(self, steps):
+        """(register, synchronization) steps in consecutive cycles, None for none."""
+        dut = self.dut
+        await FallingEdge(dut.clk)
+        for register_ns, sync_ns in steps:
+            dut.cfg_tb_corr_valid.value = 0 if register_ns is None else 1
+            dut.cfg_tb_corr_offset.value = to_q16(register_ns or 0)
+            dut.sync_corr_valid.value = 0 if sync_ns is None else 1
+            dut.sync_corr_offset.value = to_q16(sync_ns or 0)
+            await FallingEdge(dut.clk)
+        dut.cfg_tb_corr_valid.value = 0
+        dut.sync_corr_valid.value = 0
+
+    def expect(self, start_ns, step_q16):
+        """The offset in force now moves by step_q16 at this cycle's correction point."""
+        before = self.offset[-1]
+        eff = tm.correction_point_local(start_ns, self.len, before)
+        self.expected.append((eff, (before + step_q16) & MASK64))
+
+    def check_changes(self):
+        changes = [i for i in range(1, len(self.offset)) if self.offset[i] != self.offset[i - 1]]
+        got = [(self.local[i], self.offset[i], self.local[i - 1]) for i in changes]
+        assert len(got) == len(self.expected), \
+            f"{len(got)} offset changes, expected {len(self.expected)}: {got}"
+        for (local, offset, local_before), (eff, want) in zip(got, self.expected):
+            assert offset == want, f"offset {offset:#x}, expected {want:#x}"
+            assert local >= eff > local_before, f"step at local {local:#x}, eff {eff:#x}"
+
+
+def to_q16(ns):
+    return (round(ns * 65536)) & MASK64
+
+
+@cocotb.test()
+async def test_sync_step_quarter(dut):
+    """A synchronization step in the first quarter of a cycle is applied at that
+    cycle's correction point, one after the quarter at the next cycle's, and a
+    register step waiting for a cycle adds up with a synchronization step of its
+    first quarter into one change."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    cycle_cycles = (tb.len * 1000) // CLK_PS
+
+    # first quarter (1,024 ns): 100 cycles in
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 100)
+    await tb.request(sync_ns=300)
+    tb.expect(start, to_q16(300))
+
+    # after the quarter: 500 cycles in, applied in the next cycle
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 500)
+    await tb.request(sync_ns=-200)
+    start = await tb.next_cycle()
+    tb.expect(start, to_q16(-200))
+
+    # a register step waits for the next cycle and meets a synchronization step there
+    await ClockCycles(dut.clk, cycle_cycles // 2)
+    await tb.next_cycle()
+    await ClockCycles(dut.clk, 200)
+    await tb.request(register_ns=150.5)
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 50)
+    await tb.request(sync_ns=250)
+    tb.expect(start, to_q16(400.5))
+
+    await ClockCycles(dut.clk, 2 * cycle_cycles)
+    tb.check_changes()
+    assert not tb.refusals, f"refused: {tb.refusals}"
+
+
+@cocotb.test()
+async def test_rate_adjust(dut):
+    """sync_rate_adj is added to cfg_tb_rate: local time advances by the sum in every
+    cycle, and the port time samples publish the sum, for a faster and a slower
+    adjustment."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    for adjust in (RATE >> 13, -(RATE >> 12), 0):
+        dut.sync_rate_adj.value = adjust & ((1 << 40) - 1)
+        await ClockCycles(dut.clk, 10)
+        mark = len(tb.local)
+        rates = set()
+        last = int(dut.tb_smp_toggle.value)
+        for _ in range(200):
+            await FallingEdge(dut.clk)
+            if int(dut.tb_smp_toggle.value) != last:
+                last = int(dut.tb_smp_toggle.value)
+                rates.add(int(dut.tb_smp_rate.value))
+        allowed = tm.local_step_q16(RATE + adjust)
+        moves = {b - a for a, b in zip(tb.local[mark:], tb.local[mark + 1:])}
+        assert moves <= allowed, f"adjust {adjust}: local time moved by {moves}, not {allowed}"
+        assert rates == {RATE + adjust}, f"adjust {adjust}: samples carry {rates}"
+
+
+@cocotb.test()
+async def test_step_limits(dut):
+    """With TT enabled a step of a quarter cycle or more is refused, also when it is
+    the sum with a step already waiting, and so is a request less than two cycles
+    after the previous one (of the two sources in one cycle, the register's); a
+    refused request changes nothing and is reported once with its source. With TT
+    disabled a large step is taken."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    quarter = tb.len / 4
+    refusals = []
+
+    # exactly a quarter, both signs, refused; just below it taken
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 600)
+    await tb.request(register_ns=quarter)
+    refusals.append(0)
+    await ClockCycles(dut.clk, 5)
+    await tb.request(register_ns=-quarter)
+    refusals.append(0)
+    await ClockCycles(dut.clk, 5)
+    await tb.request(register_ns=quarter - 1 / 65536)
+    start = await tb.next_cycle()
+    tb.expect(start, to_q16(quarter - 1 / 65536))
+
+    # a register step of 600 ns waits; a synchronization step of 500 ns in the next
+    # cycle's first quarter would make 1,100 ns and is refused
+    await ClockCycles(dut.clk, 600)
+    await tb.request(register_ns=600)
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 50)
+    await tb.request(sync_ns=500)
+    refusals.append(1)
+    tb.expect(start, to_q16(600))
+
+    # two register requests in consecutive cycles: the second is refused, and a
+    # third two cycles after the second is taken
+    await ClockCycles(dut.clk, 600)
+    await tb.requests([(100, None), (200, None), (None, None), (-20, None)])
+    refusals.append(0)
+    start = await tb.next_cycle()
+    tb.expect(start, to_q16(80))
+
+    # both sources in one cycle of the next cycle's first quarter: the register's
+    # is refused
+    await ClockCycles(dut.clk, (tb.len * 1000) // CLK_PS // 2)
+    start = await tb.next_cycle()
+    await ClockCycles(dut.clk, 50)
+    await tb.request(register_ns=70, sync_ns=-50)
+    refusals.append(0)
+    tb.expect(start, to_q16(-50))
+
+    # TT disabled: a step of three quarters is taken
+    dut.cfg_sc_tt_en.value = 0
+    await ClockCycles(dut.clk, 600)
+    await tb.request(register_ns=3 * quarter)
+    start = await tb.next_cycle()
+    tb.expect(start, to_q16(3 * quarter))
+
+    await ClockCycles(dut.clk, 2 * (tb.len * 1000) // CLK_PS)
+    tb.check_changes()
+    assert [source for _, source in tb.refusals] == refusals, \
+        f"refusals {tb.refusals}, expected sources {refusals}"
+
+
+@cocotb.test()
+async def test_time_line_load(dut):
+    """A load of the synchronization unit replaces offset, cycle number and cycle
+    start at once while TT is disabled, backwards as well as forwards, and is
+    refused (source 1) with nothing changed while TT is enabled."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    dut.cfg_sc_tt_en.value = 0
+
+    async def load(offset_ns, cycle):
+        await FallingEdge(dut.clk)
+        dut.sync_load_valid.value = 1
+        dut.sync_load_offset.value = to_q16(offset_ns)
+        dut.sync_load_cycle.value = cycle
+        dut.sync_load_start.value = (cycle * tb.len) << 16
+        await FallingEdge(dut.clk)
+        dut.sync_load_valid.value = 0
+        await ClockCycles(dut.clk, 20)
+
+    def check(cycle):
+        num = int(dut.tb_cycle_num.value)
+        start = int(dut.tb_cycle_start.value) >> 16
+        cluster = int(dut.tb_cluster.value) >> 16
+        assert num in (cycle, cycle + 1), f"cycle {num}, loaded {cycle}"
+        assert start == num * tb.len, f"cycle start {start} in cycle {num}"
+        assert start <= cluster < start + tb.len, f"cluster {cluster} outside cycle {num}"
+
+    await tb.next_cycle()
+    # forwards by many cycles: the cluster time lands 100 ns into cycle 5,000
+    local = int(dut.tb_local.value) >> 16
+    await load(5000 * tb.len + 100 - local, 5000)
+    check(5000)
+    # backwards to cycle 3
+    local = int(dut.tb_local.value) >> 16
+    await load(3 * tb.len + 700 - local, 3)
+    check(3)
+    # two cycles on, the boundaries still follow the loaded time line
+    await tb.next_cycle()
+    await tb.next_cycle()
+    check(5)
+
+    # refused while TT is enabled
+    dut.cfg_sc_tt_en.value = 1
+    await ClockCycles(dut.clk, 4)
+    before = (int(dut.tb_offset.value), int(dut.tb_cycle_num.value))
+    await load(123456, 77)
+    assert (int(dut.tb_offset.value), int(dut.tb_cycle_num.value)) in (
+        before, (before[0], before[1] + 1)), "refused load changed the time base"
+    assert (tb.cycle, 1) in tb.refusals or any(src == 1 for _, src in tb.refusals), \
+        f"no refusal of source 1: {tb.refusals}"
