@@ -52,10 +52,15 @@ timing/als_sched.v
 timing/als_egress_port.v
 timing/als_egress.v
 timing/als_timing.v
-regs/als_regs_evfifo.v
-regs/als_regs_cbank.v
-regs/als_regs_cnt.v
-regs/als_regs_elog.v
+regs/als_regs_event_fifo.v
+regs/als_regs_counter_update.v
+regs/als_regs_counter_bank.v
+regs/als_regs_counter_lanes.v
+regs/als_regs_counter_access.v
+regs/als_regs_counters.v
+regs/als_regs_error_log.v
+regs/als_regs_config.v
+regs/als_regs_table.v
 regs/als_regs.v
 regs/als_host.v
 als_top.v

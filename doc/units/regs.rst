@@ -4,10 +4,42 @@ Register block and host port
 The host sees the switch through a 32-bit AXI4-Lite slave (``als_regs``)
 and a 64-bit AXI4-Stream pair (``als_host``). ``als_regs`` holds every
 configuration register of the core, reads the status of the buffer, the
-queues, the time base and the schedule, runs table commands on the table
-bus, counts the events of every unit in RAM and keeps the error log. The
-same names are used in ``rtl/include/als_regmap.vh`` and, with an ``ALS_``
-prefix, in ``sw/include/als_regs.h``.
+queues, the time base and the schedule, passes the synchronization
+registers on to the synchronization unit, runs table commands on the
+table bus, counts the events of every unit in RAM and keeps the error log.
+The same names are used in ``rtl/include/als_regmap.vh`` and, with an
+``ALS_`` prefix, in ``sw/include/als_regs.h``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Module
+     - Contents
+   * - ``als_regs``
+     - AXI4-Lite channels, address decode and read data, synchronization
+       register forwarding, status, interrupt, lost-event count
+   * - ``als_regs_config``
+     - configuration registers and IRQ_ENABLE, with their read values
+   * - ``als_regs_table``
+     - TBL_DATA, TBL_ADDR and TBL_CMD, the table bus request and its end
+   * - ``als_regs_counters``
+     - counter engine: the stream banks and their input stages, and the
+       instances below
+   * - ``als_regs_counter_lanes``
+     - event FIFOs of the port streams and pending counts of the pulses
+   * - ``als_regs_counter_bank``
+     - one counter bank: arbiter, RAM and read-modify-write pipeline
+   * - ``als_regs_counter_update``
+     - new value of a counter word for an increment or a table write
+   * - ``als_regs_counter_access``
+     - table access to the counters across the banks
+   * - ``als_regs_error_log``
+     - error log
+   * - ``als_regs_event_fifo``
+     - small event FIFO in flops
+   * - ``als_host``
+     - host AXI4-Stream bridge to port 10
 
 Register access
 ---------------
@@ -26,6 +58,17 @@ cycles after the address. Reads answer two cycles after the address.
 A read takes its value at the clock edge that accepts the read address,
 so a read of CLUSTER_NS_LO returns the cluster time that the time base
 presents in the cycle ending at that edge.
+
+Addresses 0x800 to 0x8FF belong to the synchronization unit, which keeps
+its own registers. A write there is passed on as a one-cycle
+``sync_reg_wr_valid`` in the cycle that takes the write, with the low
+eight address bits, the data and the strobes, and the unit answers
+``sync_reg_wr_error`` in the same cycle. We issue a read as a one-cycle
+``sync_reg_rd_valid`` in the cycle before the read address is accepted,
+because the unit registers its read data and the response must still
+come two cycles after the address. An error of the unit answers SLVERR.
+The unit decides which of its offsets exist, so an unused offset in that
+range answers SLVERR from the unit.
 
 While ``rst_n`` is low no channel is ready and ``bvalid`` and ``rvalid``
 are low, so no transfer is accepted in reset. From the first cycle after
@@ -66,12 +109,14 @@ that any write clears the register.
    * - 0x008
      - IRQ_STATUS
      - 0 ELOG (entry logged), 1 ELOG_OVF (entry lost),
-       2 TBL_DONE (table command ended), 3 CNT_LOST (counter event lost)
+       2 TBL_DONE (table command ended), 3 CNT_LOST (counter event lost),
+       4 SYNC_STATE (``sync_state_pulse``), 5 CORR_REFUSED
+       (``tb_corr_refused_valid``)
      - W1C
      - 0
    * - 0x00C
      - IRQ_ENABLE
-     - 3:0 one enable per IRQ_STATUS bit
+     - 5:0 one enable per IRQ_STATUS bit
      - RW
      - 0
    * - 0x010
@@ -302,11 +347,15 @@ that any write clears the register.
      - 31:0 entries lost, saturating
      - RO, WC
      - 0
+   * - 0x800 to 0x8FC
+     - synchronization registers
+     - held by the synchronization unit, fields as in the register map of
+       the interface specification
+     - unit
+     - unit
 
-The addresses 0x800 to 0x8FF are kept for the synchronization unit and
-answer SLVERR until it exists. ``irq`` is high while any bit is set in
-both IRQ_STATUS and IRQ_ENABLE. A status bit that is set and cleared in
-the same cycle stays set.
+``irq`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
+status bit that is set and cleared in the same cycle stays set.
 
 Reset values
 ------------
@@ -344,10 +393,12 @@ a write of TBL_CMD with GO set starts the command. ``als_regs`` raises
 ``tbl_req_valid`` for one cycle with the target, the operation, the
 address and the 128-bit data, and holds all of them stable until the
 command ends. The owner of the target (lookup engine for ``TBL_HASH`` and
-``TBL_FLOW``, commit stage for ``TBL_SEQ``, timing for ``TBL_SCHED``)
-answers with a one-cycle ``tbl_*_done`` and its status and read data. The
-owner writes the whole entry in one RAM write, so the datapath never sees
-half an entry.
+``TBL_FLOW``, commit stage for ``TBL_SEQ``, timing for ``TBL_SCHED``,
+synchronization unit for ``TBL_SYNC``) answers with a one-cycle
+``tbl_*_done`` and its status and read data. Target ``TBL_COUNTER`` goes
+to the counter engine inside the block instead of the bus. The owner
+writes the whole entry in one RAM write, so the datapath never sees half
+an entry.
 
 When the command ends, BUSY falls, DONE rises, RESULT takes the owner's
 status and IRQ_STATUS.TBL_DONE is set. A read or search loads the read
@@ -364,15 +415,22 @@ Counters
 
 Every counter event (``cev_*``) names a code, an index and a 16-bit
 value. The counter number used with target ``TBL_COUNTER`` is
-``code * 1024 + index``. A read returns the event count in
-TBL_DATA bits 47:0 and the sum of the event values in bits 111:64. For
-``CEV_RX_OK`` and ``CEV_TX_OK`` these are the frame count and the byte
-count of port p. Flow counters are 32 bits and have no value sum. A write
-sets the count and the sum. Counters wrap.
+``code * 1024 + index``. A read returns the event count in TBL_DATA bits
+47:0 and the sum of the event values in bits 111:64. For ``CEV_RX_OK``
+and ``CEV_TX_OK`` these are the frame count and the byte count of port p.
+Flow counters are 32 bits and have no value sum. A write sets the count
+and the sum. Counters wrap.
+
+The counter streams are, in order, the eleven ingress streams (0 to 10),
+the lookup engine (11), the two commit-stage streams (12 and 13), the
+eleven egress streams (14 to 24) and the two streams of the
+synchronization unit (25 and 26). Each code comes from the streams listed
+below and no other, because every stream that may report in every cycle
+has a bank of its own and only that bank holds its codes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 24 18 30 10
+   :widths: 30 16 34 10
 
    * - Code
      - Index
@@ -388,106 +446,333 @@ sets the count and the sum. Counters wrap.
      - 48 and sum
    * - FLOW_MAXLEN
      - flow 0 to 1,023
-     - ingress streams, lookup engine or commit stage
+     - ingress streams, commit stream 0
      - 32
-   * - FLOW_ACCEPT, FLOW_DUP, FLOW_STALE, FLOW_WINDOW, FLOW_POLICED,
-       FLOW_OVERDUE, FLOW_LATE
+   * - FLOW_ACCEPT, FLOW_DUP, FLOW_STALE, FLOW_LATE
      - flow 0 to 1,023
-     - lookup engine or commit stage
+     - commit stream 0
+     - 32
+   * - FLOW_WINDOW, FLOW_POLICED
+     - flow 0 to 1,023
+     - lookup engine
+     - 32
+   * - FLOW_OVERDUE
+     - flow 0 to 1,023
+     - commit stream 1
      - 32
    * - QUEUE_FULL
      - queue 0 to 43
-     - lookup engine or commit stage
+     - commit stream 1
      - 48
    * - TT_MISS
      - port 0 to 10
-     - commit stage or egress stream of that port
+     - commit stream 0, egress stream of that port
      - 48
    * - LOOKUP_MISS
      - port 0 to 10
-     - lookup engine or commit stage
+     - lookup engine
      - 48
    * - TX_OK, TX_LATE, TX_ABORT
      - port 0 to 10
      - egress stream of that port; ``tx_late_pulse[p]`` and
        ``tx_abort_pulse[p]`` count TX_LATE and TX_ABORT of port p
      - 48 and sum
+   * - RX_DROP
+     - port 0 to 9
+     - ``rx_drop_pulse[p]``
+     - 48
+   * - SYNC_REJECT
+     - reason 0 to 11
+     - synchronization stream 0
+     - 48
+   * - SYNC_ACCEPT
+     - sender slot 0 to 16
+     - synchronization stream 0
+     - 48
+   * - SYNC_STATE
+     - state 1 to 6
+     - synchronization stream 1
+     - 48
+   * - SYNC_CLIQUE
+     - 0 synchronous, 1 asynchronous
+     - synchronization stream 1
+     - 48
+   * - SYNC_WINDOW
+     - sender slot 0 to 16
+     - synchronization stream 1
+     - 48
 
-A unit reports a code only from the streams listed. An event with any
-other code, or with an index out of range, is not counted but adds one to
-CNT_LOST. Events that arrive before the counter clear has ended are not
-counted, because the ports discard frames until ``sys_ready``.
+An event with a code that its stream does not report, or with an index
+out of range, is not counted but adds one to CNT_LOST, and so does an
+event that finds its FIFO or pending count full. Events that arrive
+before the counter clear has ended are not counted, because the ports
+discard frames until ``sys_ready``. The exception is ``tx_abort_pulse``:
+a core reset cuts the frames on the wire, and the aborts that come before
+the clear has ended are held, one per port, and counted after it.
 
 Counter engine
 ~~~~~~~~~~~~~~
 
-The counters sit in sixteen banks, each a 1R1W RAM with its own
-read-modify-write pipeline that takes one event per cycle. An event reads
-its counter, adds one to the count and the value to the sum in the next
-cycle, and writes in the cycle after. The two writes still in flight are
-forwarded to the adder, so back-to-back events on one counter are never
-lost.
+The counters sit in twelve banks. Each bank is a RAM with its own
+read-modify-write pipeline that takes one operation per cycle. An event is
+picked, registered, reads its counter word, adds one to the count (and
+the value to the sum) in the next cycle and writes in the cycle after.
+The two writes still in flight are forwarded, so back-to-back events on
+one counter are never lost. We form the new word from each of the three
+possible old words (the RAM and the two writes in flight) and pick one
+afterwards, because the forwarding select fans out across the whole word
+and would otherwise sit in front of the adders. Wide adds are split in
+24-bit halves with a carry select. Flow counters are
+packed two to a 64-bit word (flow f in the low half for even f), and the
+wide counters take one word each.
 
-The eleven ingress streams fill two lanes (ports 0 to 5 and 6 to 10), the
-eleven egress streams two more, and the transmit pulses a fifth. A port
-stream reports at most one event every 8 cycles. A lane of at most six
-such streams is therefore busy at most 6 of every 8 cycles, and its round
-robin reaches a waiting stream within 5 cycles. Each port stream has a
-2-entry event FIFO. One entry covers the 5-cycle wait, because the next
-event comes 8 cycles later, and the second absorbs two events that arrive
-closer than 8 cycles once.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 20 20
 
-The lookup engine and the two commit streams may report in every cycle.
-Their events go to eleven code banks, one per code they report. Each code
-comes from one unit at most once per cycle, so a code bank keeps up with
-it. These streams have 4-entry FIFOs, which cover two streams that report
-the same code in the same cycles for up to four cycles. A stream that
-reports in every cycle cannot make up a lost cycle later, so two of these
-streams must not report one code in most cycles, or the FIFO fills and
-events are lost (and counted in CNT_LOST).
-
-The FLOW_MAXLEN bank also takes the ingress streams, which report a frame
-longer than its flow allows. The lookup and commit streams go first there,
-and an ingress event takes a cycle that they leave free. Such events come
-at most once per frame, at most 49 million times a second over all ports
-(one every 7 cycles), so a 2-entry FIFO holds them unless the lookup and
-commit streams report FLOW_MAXLEN in nearly every cycle.
-
-The twenty transmit pulses set 2-bit pending counts, and the pulse lane
-serves one per cycle in round robin. A pulse therefore waits at most 20
-cycles, and a port reports at most one late launch and one abort per
-frame, at least 24 cycles apart on a 10G port.
+   * - Bank
+     - Inputs and codes
+     - Words
+     - Read copy
+   * - RX_LO, RX_HI
+     - ingress streams 0 to 5 and 6 to 10, codes 0 to 7
+     - 128 x 96
+     - no
+   * - TX_LO, TX_HI
+     - egress streams 0 to 5 and 6 to 10, codes 16 to 19
+     - 64 x 96
+     - no
+   * - PULSE
+     - 30 pulses, TX_LATE, TX_ABORT, RX_DROP
+     - 128 x 64
+     - no
+   * - MAXLEN_LO, MAXLEN_HI
+     - FLOW_MAXLEN of ingress streams 0 to 5 and 6 to 10
+     - 512 x 64
+     - no
+   * - LOOKUP
+     - lookup engine: FLOW_WINDOW, FLOW_POLICED, LOOKUP_MISS
+     - 1,040 x 64
+     - yes
+   * - COMMIT0
+     - commit stream 0: FLOW_MAXLEN, FLOW_ACCEPT, FLOW_DUP, FLOW_STALE,
+       FLOW_LATE, TT_MISS
+     - 2,576 x 64
+     - yes
+   * - COMMIT1
+     - commit stream 1: FLOW_OVERDUE, QUEUE_FULL
+     - 576 x 64
+     - yes
+   * - SYNC_FRAME
+     - synchronization stream 0: SYNC_REJECT, SYNC_ACCEPT
+     - 128 x 64
+     - yes
+   * - SYNC_STATE
+     - synchronization stream 1: SYNC_STATE, SYNC_CLIQUE, SYNC_WINDOW
+     - 128 x 64
+     - yes
 
 A counter can be held in more than one bank (RX_NOCELL in both receive
-lanes, TX_OK in both transmit lanes and the pulse lane, TT_MISS in those
-and its code bank). A read adds the banks. A write sets the first bank
-that holds the counter and clears the others.
+lanes, TX_OK in both transmit lanes, TX_LATE and TX_ABORT in the transmit
+lanes and the pulse lane, TT_MISS in the transmit lanes and COMMIT0,
+FLOW_MAXLEN in both MAXLEN lanes and COMMIT0). A read adds the banks. A
+write sets the first bank that holds the counter and clears the others.
 
-A table command reaches a bank only in a cycle in which the bank takes no
-event, so host accesses never delay events. Each bank's read passes
-through the same pipeline as an increment and returns the count with
-every event that entered the bank before it, and none after. A write
-replaces the count and sum in the cycle it passes the bank, and only
-events taken after that cycle count on top of it. Banks of one
-counter are read in the same command, a few cycles apart at most. While a
-bank has an event in every cycle the command stays busy.
+The lookup engine, the commit streams and the synchronization streams may
+report in every cycle. Each of them has a stream bank that holds every
+code it reports, so the bank takes its event in the cycle after it comes
+(one input register and one placing register in front), and nothing
+waits. Losslessness at line rate therefore needs no FIFO for these
+streams, whatever codes and counters they hit.
 
-After reset every bank writes zero to all of its entries, 1,024 cycles
-for the largest, and then sets SYS_STATUS.CNT_CLEAR.
+The port streams report at most one event every 8 cycles. Each has a
+2-entry event FIFO whose head asks its lane bank, or its lane's MAXLEN
+bank for a flow too long at ingress. A lane of at most six streams is busy
+at most 6 of every 8 cycles, and its round robin reaches a waiting stream
+within 5 cycles, 6 when a table access takes a cycle. One FIFO entry
+covers that wait, because the next event comes 8 cycles later, and the
+second absorbs two events that arrive closer than 8 cycles once. The two
+MAXLEN banks take ingress FLOW_MAXLEN events of their lane, so the
+FLOW_MAXLEN of all eleven ingress streams and of commit stream 0 in every
+cycle are all counted.
+
+The thirty pulses (``tx_late_pulse``, ``tx_abort_pulse``,
+``rx_drop_pulse``) set 2-bit pending counts, and the pulse lane serves one
+per cycle in round robin. A port reports at most one late launch, one
+abort and one receive drop per frame. At line rate that is one of each
+every 24 cycles on a 10G port and every 242 cycles on a 1G port (a
+minimum frame of 84 byte times), 0.35 pulses per cycle over all ports, so
+a pending count never reaches its limit of 3.
+
+A table access visits the banks that hold the counter one at a time,
+lowest bank first, one per cycle. A lane bank gives the access the next
+cycle ahead of its events, which its inputs absorb as above. A stream
+bank reads through a second copy of its RAM, which every write of the
+bank also writes, with the same forwarding from the two writes in
+flight. A read therefore never waits for a free cycle: it returns the
+count with every event that entered the bank before it and none after,
+and TBL_STATUS.BUSY falls within ``CNT_READ_BOUND`` = 12 cycles of the
+edge that takes the GO write, whatever the event load. No counter is
+held in more than three banks. A bound assertion in the checker holds
+every counter read to that bound, counted from the start of the counter
+command. The results of the banks are merged, then
+added in two 24-bit halves, the high half one cycle after the low half
+with its carry.
+
+A write to a stream bank needs the bank's pipeline and takes a cycle in
+which its stream reports nothing, so it waits while the stream reports in
+every cycle. Writes to lane banks take the next cycle like reads.
+
+After reset every bank writes zero to all of its words, 2,576 cycles for
+COMMIT0, and then sets SYS_STATUS.CNT_CLEAR. The table owners take 4,096
+cycles for their own sweeps, so ``sys_ready`` is not delayed by it.
+
+RAM, flip-flops and timing
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The RAM wrappers turn an array of more than 4,096 bits into register-file
+macros and a smaller one into flip-flops. Every counter array is sized
+past that limit, because one macro is smaller than the flops and read
+multiplexers of a 3,072-bit array. A stream bank's RAM is split into
+regions of up to 512 words, each with its own write enable, so its
+delayed write address drives only the macros of one region. A last
+region of fewer than 128 words is padded to 128 words (the 16 TT_MISS and
+LOOKUP_MISS counters, the 64 QUEUE_FULL counters, the 64-word transmit
+lanes). The error log RAM has 64 entries for the same reason, of which
+the log uses 32.
+
+Figures of ``make synth SYNTH_UNITS="als_regs als_host"`` (synthesis only,
+slow corner) before and after this design:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 22 22
+
+   * - ``als_regs``
+     - before
+     - after
+   * - flip-flops
+     - 18,485
+     - 10,332
+   * - cells
+     - 70,209
+     - 49,129
+   * - macros (fakeregfile)
+     - 72
+     - 93
+   * - area (um2), macros included
+     - 30,036
+     - 32,479
+   * - worst setup slack at 2,778 ps
+     - +15 ps
+     - +450 ps
+   * - ``als_host`` flip-flops
+     - 331
+     - 751
+   * - ``als_host`` macros, area (um2)
+     - 0, 186
+     - 1, 685
+   * - ``als_host`` worst setup slack
+     - +1,191 ps
+     - +878 ps
+
+Where the flip-flops go, from the synthesized netlist:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - Before: group
+     - Flip-flops
+   * - small counter arrays in flops (QUEUE_FULL, TT_MISS, LOOKUP_MISS)
+     - 4,608
+   * - pulse lane array in flops
+     - 3,072
+   * - error log array in flops
+     - 2,624
+   * - lane banks (5): pipelines and RAM wrapper registers
+     - 2,367
+   * - code banks (11): pipelines and RAM wrapper registers
+     - 2,365
+   * - configuration registers
+     - 1,040
+   * - port stream event FIFOs (22 x 2 entries)
+     - 1,232
+   * - error log control, error stream FIFOs
+     - 386
+   * - counter table access, pulse pending counts, lost-event sum
+     - 324
+   * - lookup and commit event FIFOs (3 x 4 entries)
+     - 189
+   * - table command and shadow registers
+     - 169
+   * - AXI4-Lite, status, interrupt, CNT_LOST
+     - 109
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 20
+
+   * - After: group
+     - Flip-flops
+   * - lane banks (7): pipelines and RAM wrapper registers
+     - 2,894
+   * - stream bank read copies, RAM wrapper registers
+     - 1,786
+   * - configuration registers
+     - 1,042
+   * - stream bank pipelines (5)
+     - 980
+   * - stream bank RAMs, RAM wrapper registers
+     - 866
+   * - port stream event FIFOs (22 x 2 entries)
+     - 1,232
+   * - counter table access
+     - 450
+   * - error stream FIFOs (3 x 4 entries)
+     - 237
+   * - error log RAM wrapper registers
+     - 172
+   * - table command and shadow registers
+     - 170
+   * - error log control and overflow count
+     - 153
+   * - stream input and place registers
+     - 142
+   * - AXI4-Lite, status, interrupt, CNT_LOST
+     - 111
+   * - pulse pending counts, lost-event sum
+     - 97
+
+Most of what is left sits in the RAM wrappers, which keep a delayed write
+word and a read word of every macro region in flops (``rtl/common``), and
+in the configuration registers, which drive the core in parallel.
+
+The read copies of the stream banks cost 37 of the 93 macros, and they are
+why the area of ``als_regs`` grew by 8% while its flip-flops fell by 44%.
+They are what a bounded read costs when a stream may report in every
+cycle, because a read-modify-write RAM with one read port has no free read
+cycle at that load. ``als_host`` grew by the receive-time FIFO (one macro
+and its wrapper registers) and by the 64-bit time carried in every beat of
+its output buffer.
 
 Error log
 ---------
 
 The log keeps 32 entries of cluster time (64-bit ns), code, port and
-flow. It is written from the lookup engine's and the commit stage's error
-streams and from ``tx_late_pulse`` (code ``EEV_LATE_LAUNCH``, the port,
-flow 0). Each error stream has a 4-entry FIFO and each late pulse a
-pending bit, and the log takes one of them per cycle in round robin. The
-time is the cluster time when the entry is written, at most a few cycles
-after the event. The head entry is shown in ELOG_TIME_LO, ELOG_TIME_HI and
-ELOG_INFO, and ELOG_POP removes it. An entry that finds the log full, or
-its FIFO full, is dropped, counted in ELOG_OVERFLOW and sets
-IRQ_STATUS.ELOG_OVF. Every entry written sets IRQ_STATUS.ELOG.
+flow. It is written from the error streams of the lookup engine, the
+commit stage and the synchronization unit, from ``tx_late_pulse`` (code
+``EEV_LATE_LAUNCH``, the port, flow 0) and from
+``tb_corr_refused_valid`` (code ``EEV_CORR_REFUSED``, port field
+``tb_corr_refused_source``, 0 for the register and 1 for the unit, flow
+0). Each error stream has a 4-entry FIFO, each late pulse and the refusal
+a pending bit, and the log takes one of them per cycle in round robin.
+The time is the cluster time when the entry is written, at most a few
+cycles after the event. The head entry is shown in ELOG_TIME_LO,
+ELOG_TIME_HI and ELOG_INFO, and ELOG_POP removes it. An entry that finds
+the log full, or its FIFO or pending bit full, is dropped, counted in
+ELOG_OVERFLOW (one cycle later) and sets IRQ_STATUS.ELOG_OVF. Every entry
+written sets IRQ_STATUS.ELOG.
 
 Host port
 ---------
@@ -498,22 +783,63 @@ ones, and the last keeps bytes 0 to n-1. ``als_host`` puts a header beat
 in front of each frame (``RXB_HDR`` set, ``HRX_MASK`` from ``tuser[10:0]``
 and ``HRX_DIRECTED`` from ``tuser[11]`` of the first beat) and passes the
 data beats to the host ingress. The byte count of the last beat is its
-number of bytes modulo 8 (0 means 8). A frame shorter than 60 bytes ends
-with ``RXERR_RUNT``. A frame longer than 1,532 bytes is cut at the beat
-that passes the limit, which ends with ``RXERR_GIANT``, and the rest is
-discarded. A ``tkeep`` pattern other than the above ends the frame with
-``RXERR_SYMBOL``. ``s_axis_tready`` is low in reset, until ``sys_ready``,
-in the cycle that sends a header beat and while the host ingress is full.
+number of bytes modulo 8 (0 means 8). The host may send frames shorter
+than 60 bytes, which the transmit MACs pad, so only a frame shorter than
+its 14-byte Ethernet header ends with ``RXERR_RUNT``. A frame longer than
+1,532 bytes is cut at the beat that passes the limit, which ends with
+``RXERR_GIANT``, and the rest is discarded. A ``tkeep`` pattern other
+than the above ends the frame with ``RXERR_SYMBOL``. ``s_axis_tready`` is
+low in reset, until ``sys_ready``, in the cycle that sends a header beat,
+while the host ingress is full and while a frame of the synchronization
+unit is taken.
+
+The synchronization unit sends its PCFs on ``pcfb_*`` as receive beats
+with their own host header beat (``HRX_TC_READY`` set). A frame of the
+unit starts only at a frame boundary of the host ingress, ahead of a host
+frame that waits there, and is then taken whole before the host goes on.
+So the host ingress always sees whole frames, each behind its header.
+
+The host must send each frame without gaps. We count the cycles in which
+a host frame has begun, ``s_axis_tvalid`` is low and ``pcfb_valid`` is
+high, and restart the count whenever one of them fails. In the 65th such
+cycle in a row, or the first later one in which the host ingress has
+room, the host frame is cut. ``als_host`` then sends a last beat with
+``RXB_EOF`` set, byte count 0 and ``RXERR_ABORT``, so the ingress drops
+the frame and counts RX_ABORT on port 10. The unit's frame goes next. The
+rest of the host frame is then taken on ``s_axis_*`` and discarded up to
+its ``tlast``, between the unit's frames. For example, a host that stops
+for 64 cycles with a unit frame waiting keeps its frame, one that stops
+for 65 loses it, and one that stops for 500 cycles with no unit frame
+waiting keeps it. A unit frame that arrives in the middle of a stall waits
+its own 65 cycles before the cut. The tail of a giant is discarded in the
+same way, so it never holds back a frame of the unit.
 
 Frames for the host leave port 10 of egress. ``als_host`` drops the
 transmit header word, keeps its source port and reason, and presents the
-data beats on ``m_axis_*`` with ``tuser[3:0]`` the ingress port and
-``tuser[5:4]`` the reason, on every beat. The launch, tag and
-transparent-clock fields of the header are not applied on the host port.
-While ``cfg_pcf_to_host`` is low, frames with reason ``HOST_REASON_PCF``
-are discarded here as well. A host that holds ``m_axis_tready`` low
-stops only egress port 10. Its queues then fill to their limits, and the
-other ports go on.
+data beats on ``m_axis_*`` with ``tuser[3:0]`` the ingress port,
+``tuser[5:4]`` the reason and, for reason ``HOST_REASON_PCF``,
+``tuser[79:16]`` the receive time of the PCF, on every beat. The time is
+zero for every other reason. The launch, tag and transparent-clock fields
+of the header are not applied on the host port. While
+``cfg_pcf_to_host`` is low, frames with reason ``HOST_REASON_PCF`` are
+discarded here as well. A host that holds ``m_axis_tready`` low stops
+only egress port 10. Its queues then fill to their limits, and the other
+ports go on.
+
+The receive times come from the commit stage, one ``hpcf_push_valid``
+with ``hpcf_push_time`` for each admitted host copy of reason PCF, in the
+order the copies enter the host's PCF queue. They wait in a FIFO of 128
+entries, and every PCF frame that reaches ``als_host``, also one that is
+discarded here, takes the oldest. The FIFO is a RAM wrapper of 128 x 64
+bits, which maps to one register-file macro. That macro is no larger than
+a 16-entry flop array, and with 128 entries the FIFO never limits the PCF
+queue below its reset limit of 16 cells. ``hpcf_room`` is high while at
+least four entries are free, and the commit stage refuses host PCF copies
+while it is low. The oldest time is read from the RAM into a head
+register, so a time must be pushed at least three cycles before the
+header beat of its frame is taken on ``txq_*``. A frame that comes
+sooner goes out with a time of zero and leaves its time to the next PCF
+frame, and the bound checker flags it.
 
 Unit tests
 ----------
@@ -523,21 +849,40 @@ alone, with the checkers of ``dv/checkers`` bound in. The register model
 is written from this page and takes its constants from
 ``sw/include/als_regs.h``. ``test_regs`` checks the reset value and access
 of every register, an access held through reset and taken in the first
-cycle after it, table commands against a model of the three table owners
-(including a timeout and refused shadow writes), every counter after
-3,000 cycles with all 25 streams and the transmit pulses at the rates
-above, reads of a counter under load, the error log with overflow and the
-interrupt. ``test_host`` sends frames both ways with random back-pressure
-on both sides and long host stalls, the runt, giant and keep errors, PCF
-discard and a reset in mid-frame.
+cycle after it, the synchronization registers against a model of the unit
+(forwarded address, data and strobes, SLVERR from the unit, the response
+time of a local register), table commands against a model of the four
+table owners (including a timeout and refused shadow writes), every
+counter after 3,000 cycles with all 27 streams and random pulses, reads
+of a counter under load, the synchronization counters and their index
+ranges, events from the wrong stream, aborts held over the counter clear,
+the error log with overflow and the refused-step entry, the interrupt
+bits, and the worst case of the counter engine.
+
+The worst case runs 4,000 cycles in which every stream reports one
+counter in every cycle it can at line rate: all eleven ingress streams
+every 8 cycles in the same cycle (FLOW_MAXLEN of one flow, then RX_NOCELL
+of one class), every egress stream every 8 cycles, the lookup, commit and
+synchronization streams in every cycle (commit stream 0 on the same
+FLOW_MAXLEN counter as the ingress), and the pulses of every port at its
+minimum frame time. Hot counters are read during the load, each read
+must have ended ``CNT_READ_BOUND`` cycles after its GO, and afterwards
+CNT_LOST must be zero and every counter must equal the test's own count
+of what it drove.
+
+``test_host`` sends frames both ways with random back-pressure on both
+sides and long host stalls, short frames around 14 bytes, the runt, giant
+and keep errors, PCF discard, a reset in mid-frame, frames of the
+synchronization unit merged with host frames, the PCF receive times in
+``tuser`` (with a discarded PCF in the middle) and ``hpcf_room`` over a
+full FIFO. Its gap test stalls a host frame mid-frame for 64 and 65
+cycles with a unit frame waiting, for 65 and 500 cycles with none, and
+for 364 and 365 cycles with a unit frame that arrives 300 cycles in, and
+checks that a cut frame ends with ``RXERR_ABORT`` after the beats taken
+before the stall, that the unit's frame comes next and that none of the
+discarded tail is passed on.
 
 .. code-block:: sh
 
-   python3 tools/simrun.py --top als_regs --module test_regs \
-       --pythonpath dv/unit/regs -f rtl/regs/regs.f \
-       --source dv/checkers/als_regs_checker.sv --incdir rtl/include \
-       --build build/regs/regs
-   python3 tools/simrun.py --top als_host --module test_host \
-       --pythonpath dv/unit/regs -f rtl/regs/regs.f \
-       --source dv/checkers/als_host_checker.sv --incdir rtl/include \
-       --build build/regs/host
+   make test-regs test-host BUILD=build/regs
+   make test-regs test-host SIM=verilator BUILD=build/regs

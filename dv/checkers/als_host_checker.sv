@@ -1,26 +1,40 @@
 // AXI4-Stream and port FIFO rules of als_host
-module als_host_checker (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        sys_ready,
-    input logic        s_axis_tvalid,
-    input logic        s_axis_tready,
-    input logic [63:0] m_axis_tdata,
-    input logic [ 7:0] m_axis_tkeep,
-    input logic        m_axis_tvalid,
-    input logic        m_axis_tlast,
-    input logic [15:0] m_axis_tuser,
-    input logic        m_axis_tready,
-    input logic        rxq_valid,
-    input logic        rxq_ready,
-    input logic [71:0] rxq_data,
-    input logic        txq_ready
+`include "als_checker_arm.svh"
+
+module als_host_checker #(
+    parameter int TUSER_W = 16
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               sys_ready,
+    input logic               s_axis_tvalid,
+    input logic               s_axis_tready,
+    input logic [       63:0] m_axis_tdata,
+    input logic [        7:0] m_axis_tkeep,
+    input logic               m_axis_tvalid,
+    input logic               m_axis_tlast,
+    input logic [TUSER_W-1:0] m_axis_tuser,
+    input logic               m_axis_tready,
+    input logic               rxq_valid,
+    input logic               rxq_ready,
+    input logic [       71:0] rxq_data,
+    input logic               txq_ready,
+    input logic               pcfb_valid,
+    input logic               pcfb_ready,
+    input logic               rx_sync_frame,
+    input logic               s_axis_tlast,
+    input logic               hpcf_push_valid,
+    input logic               hpcf_room,
+    input logic [        7:0] time_count,
+    input logic               time_pop,
+    input logic               time_head_valid,
+    input logic               host_enable,
+    input logic [        1:0] rx_count,
+    input logic               rx_cut,
+    input logic               rx_data_push
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   localparam int RXB_HDR_BIT = 67;
   localparam int RXB_EOF_BIT = 68;
@@ -83,6 +97,63 @@ module als_host_checker (
     end
   end
 
+  // The host is held while a frame of the synchronization unit is taken
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      rx_sync_frame |-> !s_axis_tready)
+  else $error("s_axis_tready inside a frame of the synchronization unit");
+
+  // Host gap rule, from the s_axis handshakes: a host frame is open from a
+  // beat taken without tlast to the beat taken with it
+  logic host_open;
+  logic host_cut;
+  logic [7:0] host_gap;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      host_open <= 1'b0;
+      host_cut  <= 1'b0;
+      host_gap  <= 8'd0;
+    end else begin
+      if (s_axis_tvalid && s_axis_tready) begin
+        host_open <= !s_axis_tlast;
+        if (s_axis_tlast) begin
+          host_cut <= 1'b0;
+        end
+      end
+      if (rx_cut) begin
+        host_cut <= 1'b1;
+      end
+      if (host_open && !s_axis_tvalid && pcfb_valid) begin
+        host_gap <= (host_gap == 8'd255) ? host_gap : host_gap + 8'd1;
+      end else begin
+        host_gap <= 8'd0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      rx_cut |-> host_open && !host_cut && host_gap >= 8'd64)
+  else $error("host frame cut before a stall of 65 cycles with a waiting unit frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      host_enable && host_open && !host_cut && host_gap >= 8'd64 && !s_axis_tvalid && pcfb_valid &&
+      rx_count != 2'd2 |-> rx_cut)
+  else $error("host frame not cut after a stall of 65 cycles with a waiting unit frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) host_cut |-> !rx_data_push)
+  else $error("tail of a cut host frame passed on");
+
+  // Receive times: never pushed into a full FIFO, always there for a PCF
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      hpcf_push_valid |-> time_count != 8'd128)
+  else $error("PCF receive time pushed into a full FIFO");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) time_pop |-> time_head_valid)
+  else $error("PCF copy sent without its receive time");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      hpcf_room |-> time_count <= 8'd124)
+  else $error("hpcf_room high with fewer than four free entries");
+
 endmodule
 
-bind als_host als_host_checker u_als_host_checker (.*);
+bind als_host als_host_checker #(.TUSER_W(HOST_TUSER_OUT_W)) u_als_host_checker (.*);

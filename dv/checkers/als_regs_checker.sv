@@ -1,4 +1,6 @@
 // AXI4-Lite slave and table bus rules of als_regs
+`include "als_checker_arm.svh"
+
 module als_regs_checker (
     input logic         clk,
     input logic         rst_n,
@@ -21,13 +23,18 @@ module als_regs_checker (
     input logic [  2:0] tbl_req_op,
     input logic [ 15:0] tbl_req_addr,
     input logic [127:0] tbl_req_wdata,
-    input logic         tbl_busy
+    input logic         tbl_busy,
+    input logic         counter_command_valid,
+    input logic         counter_command_done,
+    input logic         sync_reg_rd_valid,
+    input logic         sync_reg_wr_valid
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  // A counter read ends within this many cycles (CNT_READ_BOUND)
+  localparam int COUNTER_READ_BOUND = 12;
+  localparam logic [2:0] OP_READ = 3'd0;
+
+  `ALS_ARM(clk, rst_n)
 
   // Nothing accepted or answered in reset
   // Flops take their reset value by the first edge in reset; the counter
@@ -101,6 +108,37 @@ module als_regs_checker (
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_req_valid |-> tbl_busy)
   else $error("table request without a busy command");
+
+  // Counter reads are bounded
+  logic [7:0] counter_cycles;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      counter_cycles <= 8'd0;
+    end else if (counter_command_valid) begin
+      counter_cycles <= 8'd1;
+    end else if (counter_command_done) begin
+      counter_cycles <= 8'd0;
+    end else if ((counter_cycles != 8'd0) && (counter_cycles != 8'hFF)) begin
+      counter_cycles <= counter_cycles + 8'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      (counter_cycles != 8'd0) && (tbl_req_op == OP_READ) |-> counter_cycles <= COUNTER_READ_BOUND)
+  else $error("counter read not served within its bound");
+
+  // Synchronization register accesses are one cycle wide and one per access
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      sync_reg_rd_valid |=> !sync_reg_rd_valid)
+  else $error("sync_reg_rd_valid longer than one cycle");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      sync_reg_rd_valid |=> s_axil_arready && s_axil_arvalid)
+  else $error("synchronization read issued without the read that follows");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      sync_reg_wr_valid |-> s_axil_awready && s_axil_awvalid && s_axil_wvalid)
+  else $error("synchronization write outside a write transfer");
 
 endmodule
 

@@ -19,7 +19,9 @@ localparam IRQ_ELOG_BIT = 0;
 localparam IRQ_ELOG_OVF_BIT = 1;
 localparam IRQ_TBL_DONE_BIT = 2;
 localparam IRQ_CNT_LOST_BIT = 3;
-localparam IRQ_W = 4;
+localparam IRQ_SYNC_STATE_BIT = 4;
+localparam IRQ_CORR_REFUSED_BIT = 5;
+localparam IRQ_W = 6;
 localparam RST_IRQ_ENABLE = 32'h00000000;
 
 // Ports
@@ -137,6 +139,14 @@ localparam ELOG_INFO_VALID_BIT = 31;
 localparam ELOG_DEPTH = 32;
 localparam ELOG_ADDR_W = 5;
 localparam ELOG_COUNT_W = 6;
+// The log RAM has twice the entries the log uses, so that it is larger than
+// 4,096 bits and maps to register-file macros instead of flops
+localparam ELOG_RAM_DEPTH = 64;
+
+// Synchronization registers: byte addresses 0x800 to 0x8FF go to the
+// synchronization unit, which decodes the low eight bits
+localparam REG_SYNC_BASE = 16'h0800;
+localparam SYNC_REG_ADDR_W = 8;
 
 // Counter numbers for target TBL_COUNTER: code * 1024 + index
 localparam CNT_CODE_STRIDE = 32'h00000400;
@@ -144,55 +154,235 @@ localparam CNT_COUNT_W = 48;
 localparam CNT_SUM_W = 48;
 localparam CNT_FLOW_COUNT_W = 32;
 localparam CNT_RDATA_SUM_LSB = 64;
+// Field of a counter word: one wide count (and sum), or one of two 32-bit
+// counts packed in a 64-bit word
+localparam CNT_FIELD_WIDE = 2'd0;
+localparam CNT_FIELD_LOW = 2'd1;
+localparam CNT_FIELD_HIGH = 2'd2;
 
-// Counter banks. Lanes take the port streams by stream and hold the
-// codes those streams report. Code banks take the lookup and commit
-// streams by code. A counter is the sum of every bank that holds it.
-localparam CNT_BANKS = 16;
+// Counter banks. Lanes take the port streams and the pulses by stream and
+// hold the codes those streams report. A stream bank takes one stream that
+// may report in every cycle and holds every code of that stream. A counter
+// is the sum of every bank that holds it.
+localparam CNT_BANKS = 12;
 localparam CNT_BANK_W = 4;
-localparam CBANK_RX_LO = 4'd0;        // ingress streams 0 to 5
-localparam CBANK_RX_HI = 4'd1;        // ingress streams 6 to 10
-localparam CBANK_TX_LO = 4'd2;        // egress streams 0 to 5
-localparam CBANK_TX_HI = 4'd3;        // egress streams 6 to 10
-localparam CBANK_TX_PULSE = 4'd4;     // tx_late_pulse, tx_abort_pulse
-localparam CBANK_FLOW_MAXLEN = 4'd5;
-localparam CBANK_FLOW_ACCEPT = 4'd6;
-localparam CBANK_FLOW_DUP = 4'd7;
-localparam CBANK_FLOW_STALE = 4'd8;
-localparam CBANK_FLOW_WINDOW = 4'd9;
-localparam CBANK_FLOW_POLICED = 4'd10;
-localparam CBANK_FLOW_OVERDUE = 4'd11;
-localparam CBANK_FLOW_LATE = 4'd12;
-localparam CBANK_QUEUE_FULL = 4'd13;
-localparam CBANK_TT_MISS = 4'd14;
-localparam CBANK_LOOKUP_MISS = 4'd15;
-localparam CODE_BANKS = 11;
-localparam CODE_BANK_FIRST = 5;
+localparam CBANK_RX_LO = 4'd0;         // ingress streams 0 to 5, codes 0 to 7
+localparam CBANK_RX_HI = 4'd1;         // ingress streams 6 to 10
+localparam CBANK_TX_LO = 4'd2;         // egress streams 0 to 5, codes 16 to 19
+localparam CBANK_TX_HI = 4'd3;         // egress streams 6 to 10
+localparam CBANK_PULSE = 4'd4;         // tx_late_pulse, tx_abort_pulse, rx_drop_pulse
+localparam CBANK_MAXLEN_LO = 4'd5;     // FLOW_MAXLEN of ingress streams 0 to 5
+localparam CBANK_MAXLEN_HI = 4'd6;     // FLOW_MAXLEN of ingress streams 6 to 10
+localparam CBANK_LOOKUP = 4'd7;        // lookup stream
+localparam CBANK_COMMIT0 = 4'd8;       // commit stream 0
+localparam CBANK_COMMIT1 = 4'd9;       // commit stream 1
+localparam CBANK_SYNC_FRAME = 4'd10;   // synchronization stream 0
+localparam CBANK_SYNC_STATE = 4'd11;   // synchronization stream 1
+localparam LANE_BANKS = 7;
 
 // Lane layouts: receive lanes hold codes 0 to 7, transmit lanes 16 to 19,
-// each at code slot * 16 + index
+// the pulse lane codes 18, 19 and 22, each at code bits * 16 + index. The
+// pulse lane and the small stream banks are sized past 4,096 bits so that
+// they map to one register-file macro, which is smaller than the flops.
 localparam LANE_INDEX_W = 4;
+localparam PORT_BANK_DEPTH = 16;
 localparam RX_LANE_DEPTH = 128;
 localparam RX_LANE_ADDR_W = 7;
 localparam TX_LANE_DEPTH = 64;
 localparam TX_LANE_ADDR_W = 6;
-localparam TX_LANE_FIRST_CODE = 16;
-localparam FLOW_BANK_DEPTH = 1024;
-localparam QUEUE_BANK_DEPTH = 64;
-localparam QUEUE_BANK_ADDR_W = 6;
-localparam PORT_BANK_DEPTH = 16;
+localparam PULSE_LANE_DEPTH = 128;
+localparam PULSE_LANE_ADDR_W = 7;
+localparam LANE_WORD_W = 96;
+localparam CNT_WORD_W = 64;
+
+// Flow counters sit two to a word, 512 words a code
+localparam FLOW_WORDS = 512;
+localparam FLOW_WORD_W = 9;
+localparam MAXLEN_LANE_DEPTH = 512;
+localparam MAXLEN_LANE_ADDR_W = 9;
+
+// Stream banks: flow codes in slots of FLOW_WORDS, then the wide counters
+localparam LOOKUP_BANK_DEPTH = 1040;     // WINDOW, POLICED, 16 LOOKUP_MISS
+localparam LOOKUP_BANK_ADDR_W = 11;
+localparam COMMIT0_BANK_DEPTH = 2576;    // MAXLEN, ACCEPT, DUP, STALE, LATE, 16 TT_MISS
+localparam COMMIT0_BANK_ADDR_W = 12;
+localparam COMMIT1_BANK_DEPTH = 576;     // OVERDUE, 64 QUEUE_FULL
+localparam COMMIT1_BANK_ADDR_W = 10;
+localparam QUEUE_INDEXES = 64;
+localparam SYNC_BANK_DEPTH = 128;
+localparam SYNC_BANK_ADDR_W = 7;
+localparam SYNC_INDEX_W = 5;
+localparam CNT_PLACE_ADDR_W = 12;
+
+// Index ranges of the synchronization codes
+localparam SYNC_REJECT_INDEXES = 12;
+localparam SYNC_STATE_INDEX_FIRST = 1;
+localparam SYNC_STATE_INDEX_LAST = 6;
+localparam SYNC_CLIQUE_INDEXES = 2;
+localparam SYNC_SLOT_INDEXES = 17;
 
 // Stream numbers of the counter inputs
-localparam CEV_STREAMS = 25;
-localparam EEV_STREAMS = 2;
+localparam CEV_STREAMS = 27;
+localparam EEV_STREAMS = 3;
 localparam CEV_INGRESS_FIRST = 0;
 localparam CEV_LOOKUP = 11;
 localparam CEV_COMMIT_FIRST = 12;
 localparam CEV_EGRESS_FIRST = 14;
+localparam CEV_SYNC_FIRST = 25;
 localparam LANE_STREAMS_LO = 6;
 localparam LANE_STREAMS_HI = 5;
 
 // Event FIFO depths, from the stream rates
-localparam PORT_EVQ_DEPTH = 2;
-localparam CORE_EVQ_DEPTH = 4;
-localparam ELOG_EVQ_DEPTH = 4;
+localparam PORT_EVENT_DEPTH = 2;
+localparam ELOG_EVENT_DEPTH = 4;
+
+// A counter read ends within this many cycles of its start (bound assertion)
+localparam CNT_READ_BOUND = 12;
+
+// Add of two 48-bit values in halves with a carry select, so that a wide
+// add fits in a cycle behind the multiplexers in front of it
+function [47:0] cnt_split_add;
+  input [47:0] a;
+  input [47:0] b;
+  reg [24:0] low;
+  reg [23:0] high_plain;
+  reg [23:0] high_carry;
+  begin
+    low = {1'b0, a[23:0]} + {1'b0, b[23:0]};
+    high_plain = a[47:24] + b[47:24];
+    high_carry = a[47:24] + b[47:24] + 24'd1;
+    cnt_split_add = {low[24] ? high_carry : high_plain, low[23:0]};
+  end
+endfunction
+
+// Place of a counter in a bank: held flag, field and word address. Needs
+// als_events.vh included first.
+function [CNT_PLACE_ADDR_W+2:0] cnt_place;
+  input [CNT_BANK_W-1:0] bank;
+  input [4:0] code;
+  input [9:0] index;
+  reg place_held;
+  reg [1:0] place_field;
+  reg [CNT_PLACE_ADDR_W-1:0] place_addr;
+  reg index_port;
+  reg [1:0] flow_field;
+  reg [CNT_PLACE_ADDR_W-1:0] flow_word;
+  begin
+    place_held = 1'b0;
+    place_field = CNT_FIELD_WIDE;
+    place_addr = {CNT_PLACE_ADDR_W{1'b0}};
+    index_port = (index < PORT_BANK_DEPTH);
+    flow_field = index[0] ? CNT_FIELD_HIGH : CNT_FIELD_LOW;
+    flow_word = {{(CNT_PLACE_ADDR_W - FLOW_WORD_W) {1'b0}}, index[9:1]};
+    case (bank)
+      CBANK_RX_LO, CBANK_RX_HI: begin
+        place_held = (code <= CEV_RX_DISABLED) && index_port;
+        place_addr[RX_LANE_ADDR_W-1:0] = {code[2:0], index[LANE_INDEX_W-1:0]};
+      end
+      CBANK_TX_LO, CBANK_TX_HI: begin
+        place_held = (code >= CEV_TT_MISS) && (code <= CEV_TX_ABORT) && index_port;
+        place_addr[TX_LANE_ADDR_W-1:0] = {code[1:0], index[LANE_INDEX_W-1:0]};
+      end
+      CBANK_PULSE: begin
+        place_held = ((code == CEV_TX_LATE) || (code == CEV_TX_ABORT) || (code == CEV_RX_DROP)) && index_port;
+        place_addr[PULSE_LANE_ADDR_W-1:0] = {code[2:0], index[LANE_INDEX_W-1:0]};
+      end
+      CBANK_MAXLEN_LO, CBANK_MAXLEN_HI: begin
+        place_held  = (code == CEV_FLOW_MAXLEN);
+        place_field = flow_field;
+        place_addr  = flow_word;
+      end
+      CBANK_LOOKUP: begin
+        place_field = flow_field;
+        case (code)
+          CEV_FLOW_WINDOW: begin
+            place_held = 1'b1;
+            place_addr = flow_word;
+          end
+          CEV_FLOW_POLICED: begin
+            place_held = 1'b1;
+            place_addr = flow_word + FLOW_WORDS;
+          end
+          CEV_LOOKUP_MISS: begin
+            place_held  = index_port;
+            place_field = CNT_FIELD_WIDE;
+            place_addr  = 2 * FLOW_WORDS + {8'd0, index[LANE_INDEX_W-1:0]};
+          end
+          default: place_held = 1'b0;
+        endcase
+      end
+      CBANK_COMMIT0: begin
+        place_field = flow_field;
+        case (code)
+          CEV_FLOW_MAXLEN: begin
+            place_held = 1'b1;
+            place_addr = flow_word;
+          end
+          CEV_FLOW_ACCEPT: begin
+            place_held = 1'b1;
+            place_addr = flow_word + FLOW_WORDS;
+          end
+          CEV_FLOW_DUP: begin
+            place_held = 1'b1;
+            place_addr = flow_word + 2 * FLOW_WORDS;
+          end
+          CEV_FLOW_STALE: begin
+            place_held = 1'b1;
+            place_addr = flow_word + 3 * FLOW_WORDS;
+          end
+          CEV_FLOW_LATE: begin
+            place_held = 1'b1;
+            place_addr = flow_word + 4 * FLOW_WORDS;
+          end
+          CEV_TT_MISS: begin
+            place_held  = index_port;
+            place_field = CNT_FIELD_WIDE;
+            place_addr  = 5 * FLOW_WORDS + {8'd0, index[LANE_INDEX_W-1:0]};
+          end
+          default: place_held = 1'b0;
+        endcase
+      end
+      CBANK_COMMIT1: begin
+        place_field = flow_field;
+        case (code)
+          CEV_FLOW_OVERDUE: begin
+            place_held = 1'b1;
+            place_addr = flow_word;
+          end
+          CEV_QUEUE_FULL: begin
+            place_held  = (index < QUEUE_INDEXES);
+            place_field = CNT_FIELD_WIDE;
+            place_addr  = FLOW_WORDS + {6'd0, index[5:0]};
+          end
+          default: place_held = 1'b0;
+        endcase
+      end
+      CBANK_SYNC_FRAME: begin
+        place_held = ((code == CEV_SYNC_REJECT) && (index < SYNC_REJECT_INDEXES)) ||
+            ((code == CEV_SYNC_ACCEPT) && (index < SYNC_SLOT_INDEXES));
+        place_addr[SYNC_BANK_ADDR_W-1:0] = {
+          1'b0, code == CEV_SYNC_ACCEPT, index[SYNC_INDEX_W-1:0]
+        };
+      end
+      CBANK_SYNC_STATE: begin
+        case (code)
+          CEV_SYNC_STATE: begin
+            place_held = (index >= SYNC_STATE_INDEX_FIRST) && (index <= SYNC_STATE_INDEX_LAST);
+            place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd0, index[SYNC_INDEX_W-1:0]};
+          end
+          CEV_SYNC_CLIQUE: begin
+            place_held = (index < SYNC_CLIQUE_INDEXES);
+            place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd1, index[SYNC_INDEX_W-1:0]};
+          end
+          CEV_SYNC_WINDOW: begin
+            place_held = (index < SYNC_SLOT_INDEXES);
+            place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd2, index[SYNC_INDEX_W-1:0]};
+          end
+          default: place_held = 1'b0;
+        endcase
+      end
+      default: place_held = 1'b0;
+    endcase
+    cnt_place = {place_held, place_field, place_addr};
+  end
+endfunction

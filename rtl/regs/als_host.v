@@ -1,9 +1,12 @@
 // Host port bridge: AXI4-Stream frames from the host become receive beats
 // of port 10, each frame led by a header beat with the egress mask and the
 // directed flag from tuser, and transmit beats of egress port 10 become
-// AXI4-Stream frames with the ingress port and reason in tuser. Each
-// direction has a two-entry output buffer, so every ready depends only on
-// flops and a stalled host holds back egress port 10 alone.
+// AXI4-Stream frames with the ingress port, reason and PCF receive time in
+// tuser. The synchronization unit's frames join the receive side whole, at
+// frame boundaries and ahead of the host, and a host frame that stalls for
+// more than 64 cycles while one waits is cut as aborted. Each direction has
+// a two-entry output buffer, so every ready depends only on flops and a
+// stalled host holds back egress port 10 alone.
 module als_host (
     clk,
     rst_n,
@@ -26,7 +29,13 @@ module als_host (
     txq_valid,
     txq_ready,
     txq_data,
-    cfg_pcf_to_host
+    cfg_pcf_to_host,
+    pcfb_valid,
+    pcfb_ready,
+    pcfb_data,
+    hpcf_push_valid,
+    hpcf_push_time,
+    hpcf_room
 );
 
   `include "als_params.vh"
@@ -54,8 +63,17 @@ module als_host (
   output wire txq_ready;
   input wire [TXB_W-1:0] txq_data;
   input wire cfg_pcf_to_host;
+  input wire pcfb_valid;
+  output wire pcfb_ready;
+  input wire [RXB_W-1:0] pcfb_data;
+  input wire hpcf_push_valid;
+  input wire [TIME_W-1:0] hpcf_push_time;
+  output reg hpcf_room;
 
   localparam LEN_CNT_W = LEN_W + 1;
+  localparam HOST_MIN_FRAME = OFS_ETYPE + 2;
+  localparam GAP_LIMIT = 64;
+  localparam GAP_W = 7;
   localparam TX_ENTRY_W = HOST_DATA_W + HOST_KEEP_W + 1 + HOST_TUSER_OUT_W;
 
   reg host_enable;
@@ -69,8 +87,10 @@ module als_host (
   end
 
   // Host to switch
+  reg rx_sync_frame;
   reg rx_in_frame;
   reg rx_dropping;
+  reg [GAP_W-1:0] rx_gap;
   reg rx_keep_error;
   reg [LEN_CNT_W-1:0] rx_length;
   reg [1:0] rx_count;
@@ -79,11 +99,29 @@ module als_host (
   reg [RXB_W-1:0] rx_buffer[0:1];
 
   wire rx_space = (rx_count != 2'd2);
-  wire rx_header_push = host_enable && s_axis_tvalid && !rx_in_frame && !rx_dropping && rx_space;
-  assign s_axis_tready = host_enable && (rx_dropping || (rx_in_frame && rx_space));
+  wire rx_sync_boundary = !rx_in_frame && !rx_sync_frame;
+  wire rx_boundary = rx_sync_boundary && !rx_dropping;
+
+  // A frame of the synchronization unit starts at a boundary ahead of the
+  // host and then holds the buffer until its last beat. The tail of a cut
+  // or giant host frame is discarded between the unit's frames and never
+  // holds one back.
+  assign pcfb_ready = host_enable && rx_space && (rx_sync_frame || rx_sync_boundary);
+  wire rx_sync_push = pcfb_valid && pcfb_ready;
+  wire rx_sync_last = pcfb_data[RXB_EOF_BIT] && !pcfb_data[RXB_HDR_BIT];
+
+  // Host gap cut, once the host has stalled mid-frame for more than
+  // GAP_LIMIT cycles in a row while a frame of the unit waits
+  wire rx_gap_full = (rx_gap == GAP_LIMIT[GAP_W-1:0]);
+  wire rx_cut = host_enable && rx_in_frame && !s_axis_tvalid && pcfb_valid && rx_gap_full &&
+      rx_space;
+
+  wire rx_header_push = host_enable && s_axis_tvalid && rx_boundary && !pcfb_valid && rx_space;
+  assign s_axis_tready = host_enable && !rx_sync_frame &&
+      (rx_dropping || (rx_in_frame && rx_space));
   wire rx_fire = s_axis_tvalid && s_axis_tready;
   wire rx_data_push = rx_fire && rx_in_frame;
-  wire rx_push = rx_header_push || rx_data_push;
+  wire rx_push = rx_header_push || rx_data_push || rx_sync_push || rx_cut;
   wire rx_pop = rxq_valid && rxq_ready;
 
   // Beat byte count; the keep must be packed from byte 0, and full before the last beat
@@ -119,7 +157,7 @@ module als_host (
       rx_error = RXERR_SYMBOL;
     end else if (rx_giant) begin
       rx_error = RXERR_GIANT;
-    end else if (rx_length_next < MIN_FRAME_STORED) begin
+    end else if (rx_length_next < HOST_MIN_FRAME) begin
       rx_error = RXERR_RUNT;
     end else begin
       rx_error = RXERR_NONE;
@@ -130,7 +168,12 @@ module als_host (
 
   always @(*) begin
     rx_beat = {RXB_W{1'b0}};
-    if (rx_header_push) begin
+    if (rx_sync_push) begin
+      rx_beat = pcfb_data;
+    end else if (rx_cut) begin
+      rx_beat[RXB_EOF_BIT] = 1'b1;
+      rx_beat[RXB_ERR_LSB+:RXB_ERR_W] = RXERR_ABORT;
+    end else if (rx_header_push) begin
       rx_beat[RXB_HDR_BIT] = 1'b1;
       rx_beat[RXB_DATA_LSB+HRX_MASK_LSB+:PORT_MASK_W] = s_axis_tuser[PORT_MASK_W-1:0];
       rx_beat[RXB_DATA_LSB+HRX_DIRECTED_BIT] = s_axis_tuser[HRX_DIRECTED_BIT];
@@ -146,14 +189,19 @@ module als_host (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      rx_sync_frame <= 1'b0;
       rx_in_frame   <= 1'b0;
       rx_dropping   <= 1'b0;
+      rx_gap        <= {GAP_W{1'b0}};
       rx_keep_error <= 1'b0;
       rx_length     <= {LEN_CNT_W{1'b0}};
       rx_count      <= 2'd0;
       rx_wr_ptr     <= 1'b0;
       rx_rd_ptr     <= 1'b0;
     end else begin
+      if (rx_sync_push) begin
+        rx_sync_frame <= !rx_sync_last;
+      end
       if (rx_header_push) begin
         rx_in_frame   <= 1'b1;
         rx_keep_error <= 1'b0;
@@ -165,8 +213,17 @@ module als_host (
           rx_in_frame <= 1'b0;
           rx_dropping <= !s_axis_tlast;
         end
+      end else if (rx_cut) begin
+        rx_in_frame <= 1'b0;
+        rx_dropping <= 1'b1;
       end else if (rx_fire && rx_dropping && s_axis_tlast) begin
         rx_dropping <= 1'b0;
+      end
+
+      if (!rx_in_frame || s_axis_tvalid || !pcfb_valid) begin
+        rx_gap <= {GAP_W{1'b0}};
+      end else if (!rx_gap_full) begin
+        rx_gap <= rx_gap + 1'b1;
       end
 
       if (rx_push) begin
@@ -192,10 +249,89 @@ module als_host (
   assign rxq_valid = (rx_count != 2'd0);
   assign rxq_data  = rx_buffer[rx_rd_ptr];
 
+  // PCF receive times, one per admitted host PCF copy, in queue order.
+  // The FIFO sits in a RAM wrapper of 128 entries, which maps to one
+  // register-file macro no larger than a 16-entry flop array, so the room
+  // signal never limits the PCF queue below its reset limit of 16 cells.
+  localparam TIME_DEPTH = 128;
+  localparam TIME_ADDR_W = 7;
+  localparam TIME_COUNT_W = TIME_ADDR_W + 1;
+  localparam TIME_ROOM = 4;
+  localparam integer TIME_ROOM_LIMIT_NUM = TIME_DEPTH - TIME_ROOM;
+  localparam [TIME_COUNT_W-1:0] TIME_ROOM_LIMIT = TIME_ROOM_LIMIT_NUM[TIME_COUNT_W-1:0];
+
+  reg [TIME_COUNT_W-1:0] time_ram_count;
+  reg [TIME_ADDR_W-1:0] time_wr_ptr;
+  reg [TIME_ADDR_W-1:0] time_rd_ptr;
+  reg time_rd_pending;
+  reg time_head_valid;
+  reg [TIME_W-1:0] time_head;
+  wire [TIME_W-1:0] time_rd_data;
+  wire time_pop;
+  wire time_head_pop = time_pop && time_head_valid;
+  wire [TIME_COUNT_W-1:0] time_count = time_ram_count + {{TIME_ADDR_W{1'b0}}, time_head_valid} +
+      {{TIME_ADDR_W{1'b0}}, time_rd_pending};
+  wire time_push = hpcf_push_valid && (time_count != TIME_DEPTH[TIME_COUNT_W-1:0]);
+  wire time_rd_issue = (time_ram_count != {TIME_COUNT_W{1'b0}}) && !time_rd_pending &&
+      (!time_head_valid || time_head_pop);
+  wire [TIME_COUNT_W-1:0] time_count_next = time_count + {{TIME_ADDR_W{1'b0}}, time_push} -
+      {{TIME_ADDR_W{1'b0}}, time_head_pop};
+
+  als_ram_1r1w #(
+      .DEPTH (TIME_DEPTH),
+      .WIDTH (TIME_W),
+      .ADDR_W(TIME_ADDR_W)
+  ) u_time_ram (
+      .clk    (clk),
+      .rd_en  (time_rd_issue),
+      .rd_addr(time_rd_ptr),
+      .rd_data(time_rd_data),
+      .wr_en  (time_push),
+      .wr_addr(time_wr_ptr),
+      .wr_data(hpcf_push_time)
+  );
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      time_ram_count  <= {TIME_COUNT_W{1'b0}};
+      time_wr_ptr     <= {TIME_ADDR_W{1'b0}};
+      time_rd_ptr     <= {TIME_ADDR_W{1'b0}};
+      time_rd_pending <= 1'b0;
+      time_head_valid <= 1'b0;
+      hpcf_room       <= 1'b0;
+    end else begin
+      if (time_push) begin
+        time_wr_ptr <= time_wr_ptr + 1'b1;
+      end
+      if (time_rd_issue) begin
+        time_rd_ptr <= time_rd_ptr + 1'b1;
+      end
+      if (time_push && !time_rd_issue) begin
+        time_ram_count <= time_ram_count + 1'b1;
+      end else if (time_rd_issue && !time_push) begin
+        time_ram_count <= time_ram_count - 1'b1;
+      end
+      time_rd_pending <= time_rd_issue;
+      if (time_rd_pending) begin
+        time_head_valid <= 1'b1;
+      end else if (time_head_pop) begin
+        time_head_valid <= 1'b0;
+      end
+      hpcf_room <= (time_count_next <= TIME_ROOM_LIMIT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (time_rd_pending) begin
+      time_head <= time_rd_data;
+    end
+  end
+
   // Switch to host
   reg tx_discard;
   reg [PORT_W-1:0] tx_port;
   reg [TXH_REASON_W-1:0] tx_reason;
+  reg [TIME_W-1:0] tx_time;
   reg [1:0] tx_count;
   reg tx_wr_ptr;
   reg tx_rd_ptr;
@@ -211,15 +347,20 @@ module als_host (
   wire tx_pop = m_axis_tvalid && m_axis_tready;
   wire [HOST_KEEP_W-1:0] tx_keep = (tx_eof && (tx_nb != 3'd0)) ?
       ~({HOST_KEEP_W{1'b1}} << tx_nb) : {HOST_KEEP_W{1'b1}};
+  wire tx_header_pcf = (tx_header_reason == HOST_REASON_PCF);
   wire [HOST_TUSER_OUT_W-1:0] tx_user = {
-    {(HOST_TUSER_OUT_W - PORT_W - TXH_REASON_W) {1'b0}}, tx_reason, tx_port
+    tx_time, {(HTU_TIME_LSB - PORT_W - TXH_REASON_W) {1'b0}}, tx_reason, tx_port
   };
+
+  // Every PCF copy takes its time, also one discarded here, to keep the order
+  assign time_pop = tx_fire && tx_header && tx_header_pcf;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tx_discard <= 1'b0;
       tx_port    <= {PORT_W{1'b0}};
       tx_reason  <= {TXH_REASON_W{1'b0}};
+      tx_time    <= {TIME_W{1'b0}};
       tx_count   <= 2'd0;
       tx_wr_ptr  <= 1'b0;
       tx_rd_ptr  <= 1'b0;
@@ -227,7 +368,8 @@ module als_host (
       if (tx_fire && tx_header) begin
         tx_port <= txq_data[TXB_DATA_LSB+TXH_SRC_PORT_LSB+:PORT_W];
         tx_reason <= tx_header_reason;
-        tx_discard <= (tx_header_reason == HOST_REASON_PCF) && !cfg_pcf_to_host;
+        tx_time <= (tx_header_pcf && time_head_valid) ? time_head : {TIME_W{1'b0}};
+        tx_discard <= tx_header_pcf && !cfg_pcf_to_host;
       end else if (tx_fire && tx_eof) begin
         tx_discard <= 1'b0;
       end

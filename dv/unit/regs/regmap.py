@@ -41,7 +41,7 @@ def _mask(bits):
 def registers():
     regs = [
         Reg("ID", C["REG_ID"], 0xFFFFFFFF, "RO", C["RST_ID"]),
-        Reg("IRQ_ENABLE", C["REG_IRQ_ENABLE"], _mask(4), "RW", 0),
+        Reg("IRQ_ENABLE", C["REG_IRQ_ENABLE"], _mask(C["IRQ_W"]), "RW", 0),
         Reg("PORT_EN", C["REG_PORT_EN"], _mask(11), "RW", C["RST_PORT_EN"], "cfg_port_en"),
         Reg("PORT_ES", C["REG_PORT_ES"], _mask(11), "RW", C["RST_PORT_ES"], "cfg_port_es"),
         Reg("PORT_HOLD", C["REG_PORT_HOLD"], _mask(11), "RW", C["RST_PORT_HOLD"], "cfg_port_hold"),
@@ -83,7 +83,7 @@ def registers():
         Reg("ELOG_INFO", C["REG_ELOG_INFO"], 0x8003FFFF, "RO", 0),
         Reg("ELOG_OVERFLOW", C["REG_ELOG_OVERFLOW"], 0xFFFFFFFF, "WC", 0),
         Reg("CNT_LOST", C["REG_CNT_LOST"], 0xFFFFFFFF, "WC", 0),
-        Reg("IRQ_STATUS", C["REG_IRQ_STATUS"], _mask(4), "W1C", 0),
+        Reg("IRQ_STATUS", C["REG_IRQ_STATUS"], _mask(C["IRQ_W"]), "W1C", 0),
     ]
     for p in range(PORTS):
         regs.append(Reg(f"FLOOD_MASK{p}", C["REG_FLOOD_MASK_BASE"] + 4 * p, _mask(11), "RW",
@@ -103,11 +103,44 @@ def registers():
     return regs
 
 
+# Synchronization registers, answered by the synchronization unit: offset
+# inside the block, implemented bits, access and reset value
+def sync_registers():
+    regs = [
+        ("SYNC_CTRL", 0x1F, "RW", C["RST_SYNC_CTRL"]),
+        ("SYNC_ID", 0xFFFFFFFF, "RW", C["RST_SYNC_ID"]),
+        ("SYNC_PORTS", 0x3FF, "RW", C["RST_SYNC_PORTS"]),
+        ("SYNC_MEMBERS", 0xFFFF, "RW", C["RST_SYNC_MEMBERS"]),
+        ("SYNC_MAX_DELAY", 0xFFFFFF, "RW", C["RST_SYNC_MAX_DELAY"]),
+        ("SYNC_ACCEPT", 0xFFFFFF, "RW", C["RST_SYNC_ACCEPT"]),
+        ("SYNC_COMP_DELAY", 0xFFFF, "RW", C["RST_SYNC_COMP_DELAY"]),
+        ("SYNC_THRESH", 0x1F1F, "RW", C["RST_SYNC_THRESH"]),
+        ("SYNC_TIMERS", 0xFFFFFF, "RW", C["RST_SYNC_TIMERS"]),
+        ("SYNC_RATE", 0x3F, "RW", C["RST_SYNC_RATE"]),
+        ("SYNC_DMAC_LO", 0xFFFFFFFF, "RW", C["RST_SYNC_DMAC_LO"]),
+        ("SYNC_DMAC_HI", 0xFFFF, "RW", C["RST_SYNC_DMAC_HI"]),
+        ("SYNC_CM_PORTS", 0x3FF, "RW", C["RST_SYNC_CM_PORTS"]),
+        ("SYNC_STATUS", 0xFFFFFF07, "RO", 0),
+        ("SYNC_SEEN", 0xFFFFFFFF, "RO", 0),
+        ("SYNC_LAST_CORR", 0xFFFFFFFF, "RO", 0),
+        ("SYNC_RATE_ADJ", 0xFFFFFFFF, "RO", 0),
+    ]
+    out = [(name, C["REG_" + name] - C["REG_SYNC_CTRL"], mask, access, reset)
+           for name, mask, access, reset in regs]
+    for i in range(16):
+        out.append((f"SYNC_SENDER_PORTS{i}", C["REG_SYNC_SENDER_PORTS_BASE"] - C["REG_SYNC_CTRL"] + 4 * i,
+                    0x3FF, "RW", C["RST_SYNC_SENDER_PORTS"]))
+    return out
+
+
 def counter_number(code, index):
     return code * C["CNT_CODE_STRIDE"] + index
 
 
 # Codes each stream group may report, from the counter table of the document
+SYNC_INDEXES = {C["CEV_SYNC_REJECT"]: range(12), C["CEV_SYNC_STATE"]: range(1, 7),
+                C["CEV_SYNC_CLIQUE"]: range(2), C["CEV_SYNC_WINDOW"]: range(17),
+                C["CEV_SYNC_ACCEPT"]: range(17)}
 RX_CODES = [C[f"CEV_{n}"] for n in ("RX_OK", "RX_FCS", "RX_SYMBOL", "RX_RUNT", "RX_GIANT",
                                      "RX_ABORT", "RX_DISABLED")]
 TX_CODES = [C[f"CEV_{n}"] for n in ("TX_OK", "TX_LATE", "TX_ABORT", "TT_MISS")]

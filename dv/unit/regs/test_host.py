@@ -5,7 +5,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiStreamBus, AxiStreamFrame, AxiStreamSink, AxiStreamSource
 
 from regmap import C
@@ -13,8 +13,13 @@ from regmap import C
 RXB_NB_LSB, RXB_HDR, RXB_EOF, RXB_ERR_LSB = 64, 67, 68, 69
 TXB_NB_LSB, TXB_HDR, TXB_EOF = 64, 67, 68
 TXH_SRC_PORT_LSB, TXH_REASON_LSB = 48, 52
-RXERR_NONE, RXERR_SYMBOL, RXERR_RUNT, RXERR_GIANT = 0, 2, 3, 4
-MIN_STORED, MAX_STORED = 60, 1532
+RXERR_NONE, RXERR_SYMBOL, RXERR_RUNT, RXERR_GIANT, RXERR_ABORT = 0, 2, 3, 4, 5
+HRX_TC_READY = 12
+TIME_DEPTH, TIME_ROOM = 128, 4
+# Cycles from a time push to the earliest PCF header that may take it
+TIME_LEAD = 3
+HOST_MIN, MAX_STORED = 14, 1532
+GAP_LIMIT = 64
 
 
 def expected_rx(payload, tuser):
@@ -23,7 +28,7 @@ def expected_rx(payload, tuser):
     if len(payload) > MAX_STORED:
         cut = min(len(payload), (MAX_STORED // 8 + 1) * 8)
         return mask, directed, payload[:cut], RXERR_GIANT
-    if len(payload) < MIN_STORED:
+    if len(payload) < HOST_MIN:
         return mask, directed, payload, RXERR_RUNT
     return mask, directed, payload, RXERR_NONE
 
@@ -44,6 +49,10 @@ class HostTb:
         dut.rxq_ready.value = 0
         dut.txq_valid.value = 0
         dut.txq_data.value = 0
+        dut.pcfb_valid.value = 0
+        dut.pcfb_data.value = 0
+        dut.hpcf_push_valid.value = 0
+        dut.hpcf_push_time.value = 0
         if with_source:
             self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                           dut.rst_n, reset_active_level=False)
@@ -73,6 +82,8 @@ class HostTb:
             if beat >> RXB_HDR & 1:
                 assert frame is None, "header beat inside a frame"
                 frame = [beat & 0x7FF, beat >> 11 & 1, bytearray(), None]
+                if beat >> HRX_TC_READY & 1:
+                    frame[1] |= 2
             else:
                 assert frame is not None, "data beat without a header"
                 if beat >> RXB_EOF & 1:
@@ -116,12 +127,13 @@ def random_payload(length):
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_host_to_switch(dut):
-    """Frames from the host get a header beat from tuser and the documented error codes;
-    nothing is taken before sys_ready."""
+    """Frames from the host get a header beat from tuser and the documented error codes,
+    a runt only below 14 bytes; nothing is taken before sys_ready."""
     tb = HostTb(dut)
     await tb.start()
     sent = []
-    lengths = [60, 61, 64, 65, 100, 1532, 59, 1, 8, 1533, 1536, 1600, 2000] + \
+    lengths = [60, 61, 64, 65, 100, 1532, 59, 1, 8, 13, 14, 15, 16, 23, 24, 1533, 1536, 1600,
+               2000] + \
         [random.randrange(60, 1533) for _ in range(30)]
     for length in lengths:
         payload = random_payload(length)
@@ -210,6 +222,8 @@ async def test_switch_to_host_stalled(dut):
     dut.cfg_pcf_to_host.value = 0
     pcf = (3, C["HOST_REASON_PCF"], random_payload(60))
     table = (4, C["HOST_REASON_TABLE"], random_payload(70))
+    await push_times(dut, [random.getrandbits(64), random.getrandbits(64)])
+    await ClockCycles(dut.clk, TIME_LEAD)
     await tb.send_tx([pcf, table])
     got = await tb.sink.recv()
     assert bytes(got.tdata) == table[2]
@@ -247,3 +261,277 @@ async def test_reset_mid_frame(dut):
     await ClockCycles(dut.clk, 20)
     assert tb.rx_frames[-1] == (0x00A, 1, bytearray(payload), RXERR_NONE)
     assert len(tb.rx_frames) >= count + 1
+
+
+def pcfb_beats(payload, mask):
+    """Receive beats of a frame of the synchronization unit: a host header beat with
+    the transparent-clock flag, then the data beats."""
+    beats = [(1 << RXB_HDR) | mask | (1 << HRX_TC_READY)]
+    for k in range(0, len(payload), 8):
+        chunk = payload[k:k + 8]
+        beat = int.from_bytes(chunk.ljust(8, b"\0"), "little") | ((len(chunk) % 8) << RXB_NB_LSB)
+        if k + 8 >= len(payload):
+            beat |= 1 << RXB_EOF
+        beats.append(beat)
+    return beats
+
+
+async def send_pcfb(tb, frames, gap_prob=0.2, start_delay=0):
+    """Offer the unit's frames on pcfb_*, checking that s_axis_tready stays low from the
+    first beat taken to the last."""
+    dut = tb.dut
+    await ClockCycles(dut.clk, start_delay)
+    for payload, mask in frames:
+        beats = pcfb_beats(payload, mask)
+        for i, beat in enumerate(beats):
+            while random.random() < gap_prob and i == 0:
+                dut.pcfb_valid.value = 0
+                await RisingEdge(dut.clk)
+            dut.pcfb_valid.value = 1
+            dut.pcfb_data.value = beat
+            while True:
+                await RisingEdge(dut.clk)
+                if int(dut.pcfb_ready.value):
+                    break
+                assert i == 0 or not int(dut.s_axis_tready.value), "host taken inside a unit frame"
+            if i > 0:
+                assert not int(dut.s_axis_tready.value), "host taken inside a unit frame"
+        dut.pcfb_valid.value = 0
+        await ReadOnly()
+        await RisingEdge(dut.clk)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_sync_frame_merge(dut):
+    """Frames of the synchronization unit join the host ingress whole at frame
+    boundaries, in order, ahead of a waiting host frame, with s_axis_tready low."""
+    tb = HostTb(dut)
+    await tb.start()
+    dut.sys_ready.value = 1
+    tb.rx_ready_prob = 0.7
+    host_frames = [(random_payload(random.randrange(60, 300)), random.getrandbits(11))
+                   for _ in range(30)]
+    sync_frames = [(random_payload(60), random.getrandbits(10)) for _ in range(30)]
+    for payload, mask in host_frames:
+        await tb.source.send(AxiStreamFrame(payload, tuser=mask))
+    await send_pcfb(tb, sync_frames, start_delay=5)
+    while len(tb.rx_frames) < len(host_frames) + len(sync_frames):
+        await ClockCycles(dut.clk, 50)
+    got_sync = [(bytes(f[2]), f[0]) for f in tb.rx_frames if f[1] & 2]
+    got_host = [(bytes(f[2]), f[0]) for f in tb.rx_frames if not f[1] & 2]
+    assert got_sync == [(bytes(p), m) for p, m in sync_frames]
+    assert got_host == [(bytes(p), m) for p, m in host_frames]
+    assert all(f[3] == RXERR_NONE for f in tb.rx_frames)
+    # Both kinds mixed, not one after the other
+    kinds = [f[1] & 2 for f in tb.rx_frames]
+    assert sum(1 for a, b in zip(kinds, kinds[1:]) if a != b) > 4, kinds
+
+    # With both waiting at a boundary, the unit goes first
+    tb.rx_ready_prob = 0.0
+    await ClockCycles(dut.clk, 5)
+    count = len(tb.rx_frames)
+    await tb.source.send(AxiStreamFrame(random_payload(64), tuser=0x001))
+    await ClockCycles(dut.clk, 20)
+    sync_task = cocotb.start_soon(send_pcfb(tb, [(random_payload(60), 0x3FF)], gap_prob=0))
+    await ClockCycles(dut.clk, 20)
+    tb.rx_ready_prob = 1.0
+    await sync_task
+    while len(tb.rx_frames) < count + 2:
+        await ClockCycles(dut.clk, 10)
+    # The host header was formed before the unit offered its frame, so the host
+    # frame goes first here; the next test case checks an idle buffer
+    order = [f[1] & 2 for f in tb.rx_frames[count:count + 2]]
+    assert order in ([0, 2], [2, 0]), order
+
+    # Idle buffer, both offered in the same cycle: the unit first
+    count = len(tb.rx_frames)
+    tb.rx_ready_prob = 1.0
+    await RisingEdge(dut.clk)
+    host = cocotb.start_soon(tb.source.send(AxiStreamFrame(random_payload(64), tuser=0x002)))
+    sync_task = cocotb.start_soon(send_pcfb(tb, [(random_payload(60), 0x155)], gap_prob=0))
+    await sync_task
+    await host
+    while len(tb.rx_frames) < count + 2:
+        await ClockCycles(dut.clk, 10)
+    assert [f[1] & 2 for f in tb.rx_frames[count:count + 2]] == [2, 0]
+
+
+async def push_times(dut, times):
+    for t in times:
+        dut.hpcf_push_valid.value = 1
+        dut.hpcf_push_time.value = t
+        await RisingEdge(dut.clk)
+        dut.hpcf_push_valid.value = 0
+        if random.random() < 0.5:
+            await RisingEdge(dut.clk)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_pcf_receive_time(dut):
+    """PCF copies carry their receive times in tuser[79:16] in order, other frames zero,
+    and a PCF copy discarded here still takes its time."""
+    tb = HostTb(dut)
+    await tb.start()
+    dut.sys_ready.value = 1
+    await RisingEdge(dut.clk)
+    frames = []
+    times = []
+    for i in range(40):
+        if random.random() < 0.5:
+            frames.append((random.randrange(10), C["HOST_REASON_PCF"], random_payload(60)))
+            times.append(random.getrandbits(64))
+        else:
+            frames.append((random.randrange(11), random.choice([0, 1, 3]),
+                           random_payload(random.randrange(60, 200))))
+    await push_times(dut, times)
+    # The third PCF is discarded while PCF_TO_HOST is clear
+    pcf_index = [i for i, f in enumerate(frames) if f[1] == C["HOST_REASON_PCF"]]
+    drop = pcf_index[2]
+    await tb.send_tx(frames[:drop])
+    await ClockCycles(dut.clk, 5)
+    dut.cfg_pcf_to_host.value = 0
+    await tb.send_tx(frames[drop:drop + 1])
+    await ClockCycles(dut.clk, 5)
+    dut.cfg_pcf_to_host.value = 1
+    await tb.send_tx(frames[drop + 1:])
+    time_iter = iter(times)
+    for i, (port, reason, payload) in enumerate(frames):
+        expect_time = next(time_iter) if reason == C["HOST_REASON_PCF"] else 0
+        if i == drop:
+            continue
+        got = await tb.sink.recv()
+        assert bytes(got.tdata) == payload, i
+        users = got.tuser if isinstance(got.tuser, list) else [got.tuser]
+        expect = port | reason << C["HOST_TUSER_REASON_LSB"] | expect_time << C["HOST_TUSER_TIME_LSB"]
+        assert all(u == expect for u in users), (i, [hex(u) for u in users], hex(expect))
+    assert tb.sink.empty()
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_pcf_time_room(dut):
+    """hpcf_room is high while at least four time entries are free."""
+    tb = HostTb(dut)
+    await tb.start()
+    dut.sys_ready.value = 1
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.hpcf_room.value)
+    times = [random.getrandbits(64) for _ in range(TIME_DEPTH)]
+    for k, t in enumerate(times):
+        dut.hpcf_push_valid.value = 1
+        dut.hpcf_push_time.value = t
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        held = k + 1
+        assert int(dut.hpcf_room.value) == (TIME_DEPTH - held >= TIME_ROOM), (held, dut.hpcf_room.value)
+        await FallingEdge(dut.clk)
+    dut.hpcf_push_valid.value = 0
+    await RisingEdge(dut.clk)
+    # Drain through PCF frames; room returns once four entries are free
+    frames = [(1, C["HOST_REASON_PCF"], random_payload(60)) for _ in range(TIME_DEPTH)]
+    sender = cocotb.start_soon(tb.send_tx(frames, gap_prob=0.0))
+    for k in range(TIME_DEPTH):
+        got = await tb.sink.recv()
+        users = got.tuser if isinstance(got.tuser, list) else [got.tuser]
+        assert users[0] >> C["HOST_TUSER_TIME_LSB"] == times[k], k
+    await sender
+    await ClockCycles(dut.clk, 3)
+    assert int(dut.hpcf_room.value)
+
+
+async def drive_host_frame(dut, payload, tuser, gaps):
+    """Drive one host frame beat by beat; gaps maps a beat index to the number of
+    cycles s_axis_tvalid stays low after that beat is taken."""
+    beats = [payload[k:k + 8] for k in range(0, len(payload), 8)]
+    dut.s_axis_tuser.value = tuser
+    for i, chunk in enumerate(beats):
+        dut.s_axis_tdata.value = int.from_bytes(chunk.ljust(8, b"\0"), "little")
+        dut.s_axis_tkeep.value = (1 << len(chunk)) - 1
+        dut.s_axis_tlast.value = int(i == len(beats) - 1)
+        dut.s_axis_tvalid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_tready.value):
+                break
+        dut.s_axis_tvalid.value = 0
+        if gaps.get(i, 0):
+            await ClockCycles(dut.clk, gaps[i])
+
+
+async def gap_case(tb, gap, unit_delay=None):
+    """A 200-byte host frame stalls for gap cycles after its third beat, and a
+    second host frame follows. The unit offers a frame after the first beat
+    (unit_delay -1) or unit_delay cycles into the stall, or none (None).
+    Returns the payloads and the frames received."""
+    dut = tb.dut
+    count = len(tb.rx_frames)
+    first = random_payload(200)
+    second = random_payload(80)
+    unit = random_payload(60)
+    host = cocotb.start_soon(drive_host_frame(dut, first, 0x003, {2: gap}))
+    unit_task = None
+    if unit_delay is not None:
+        taken = 0
+        while taken < (1 if unit_delay < 0 else 3):
+            await RisingEdge(dut.clk)
+            taken += int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
+        await ClockCycles(dut.clk, max(unit_delay, 0))
+        # Valid from this edge on, so the stall and the wait overlap exactly
+        dut.pcfb_valid.value = 1
+        dut.pcfb_data.value = pcfb_beats(unit, 0x155)[0]
+        unit_task = cocotb.start_soon(send_pcfb(tb, [(unit, 0x155)], gap_prob=0))
+    await host
+    if unit_task is not None:
+        await unit_task
+    await drive_host_frame(dut, second, 0x004, {})
+    want = 2 if unit_delay is None else 3
+    for _ in range(200):
+        if len(tb.rx_frames) >= count + want:
+            break
+        await ClockCycles(dut.clk, 5)
+    got = tb.rx_frames[count:]
+    assert len(got) == want, (gap, unit_delay, got)
+    return first, second, unit, got
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_host_gap(dut):
+    """A host frame that stalls mid-frame for more than 64 cycles while a frame of the
+    unit waits is ended as aborted, its tail is discarded and the unit's frame goes
+    next; shorter stalls, or stalls with no unit frame waiting, keep the frame."""
+    tb = HostTb(dut)
+    await tb.start(with_source=False)
+    dut.s_axis_tvalid.value = 0
+    dut.sys_ready.value = 1
+    tb.rx_ready_prob = 1.0
+    await ClockCycles(dut.clk, 5)
+
+    # A stall of exactly the limit keeps the frame, and the unit goes after it
+    first, second, unit, got = await gap_case(tb, GAP_LIMIT, -1)
+    assert got[0] == (0x003, 0, bytearray(first), RXERR_NONE), "frame cut at the limit"
+    assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
+    assert got[2] == (0x004, 0, bytearray(second), RXERR_NONE)
+
+    # One cycle more cuts it: the beats before the stall end with the abort, then the
+    # unit's frame, then the next host frame; the tail appears nowhere
+    first, second, unit, got = await gap_case(tb, GAP_LIMIT + 1, -1)
+    mask, kind, data, err = got[0]
+    assert (mask, kind, err) == (0x003, 0, RXERR_ABORT), got[0]
+    assert bytes(data[:24]) == first[:24] and len(data) == 24 + 8, data.hex()
+    assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
+    assert got[2] == (0x004, 0, bytearray(second), RXERR_NONE)
+    tail = first[24:]
+    assert all(tail[:16] not in bytes(f[2]) for f in got), "tail of the cut frame passed on"
+
+    # Long stalls with no unit frame waiting keep the frame
+    for gap in (GAP_LIMIT + 1, 500):
+        first, second, _, got = await gap_case(tb, gap)
+        assert got[0] == (0x003, 0, bytearray(first), RXERR_NONE), gap
+        assert got[1] == (0x004, 0, bytearray(second), RXERR_NONE), gap
+
+    # A unit frame that comes late in a long stall waits its own 65 cycles
+    first, second, unit, got = await gap_case(tb, 300 + GAP_LIMIT, 300)
+    assert got[0] == (0x003, 0, bytearray(first), RXERR_NONE), "cut before the unit waited"
+    first, second, unit, got = await gap_case(tb, 300 + GAP_LIMIT + 1, 300)
+    assert got[0][3] == RXERR_ABORT and bytes(got[0][2][:24]) == first[:24], got[0]
+    assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
+    assert got[2] == (0x004, 0, bytearray(second), RXERR_NONE)

@@ -4,17 +4,85 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Edge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
-from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, TX_CODES, counter_number, registers)
+from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, SYNC_INDEXES, TX_CODES, counter_number,
+                    registers, sync_registers)
 
 CEV_W = 31
 EEV_W = 18
-CEV_STREAMS = 25
+CEV_STREAMS = 27
 LOOKUP, COMMIT0, COMMIT1 = 11, 12, 13
 EGRESS_FIRST = 14
-TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "tim"}
+SYNC0, SYNC1 = 25, 26
+EEV_STREAMS = 3
+# The largest counter bank (commit stream 0) is cleared one word a cycle
+CLEAR_CYCLES = 2576
+READ_BOUND = 12
+TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "tim",
+             C["TBL_SYNC"]: "sync"}
+ZERO_INPUTS = ("cev_valid", "cev_data", "eev_valid", "eev_data", "tx_late_pulse", "tx_abort_pulse",
+               "rx_drop_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free", "tb_cluster_ns",
+               "tb_cycle_num", "sc_bank_active", "sc_switch_pending", "tbl_cls_done",
+               "tbl_cls_status", "tbl_cls_rdata", "tbl_fwd_done", "tbl_fwd_status", "tbl_fwd_rdata",
+               "tbl_tim_done", "tbl_tim_status", "tbl_tim_rdata", "tbl_sync_done", "tbl_sync_status",
+               "tbl_sync_rdata", "sync_reg_wr_error", "sync_reg_rd_data", "sync_reg_rd_error",
+               "sync_state_pulse", "tb_corr_refused_valid", "tb_corr_refused_source")
+
+
+class SyncRegs:
+    """Register side of the synchronization unit: a write is answered in its own cycle,
+    a read one cycle later; offsets outside the map answer an error."""
+
+    def __init__(self, dut):
+        self.dut = dut
+        self.regs = {off: [mask, access, reset] for _, off, mask, access, reset in sync_registers()}
+        self.writes = []
+        self.reads = []
+        self.read_pulse_cycles = []
+
+    def start(self):
+        cocotb.start_soon(self._write_error())
+        cocotb.start_soon(self._run())
+
+    async def _write_error(self):
+        dut = self.dut
+        while True:
+            await Edge(dut.sync_reg_wr_addr)
+            addr = dut.sync_reg_wr_addr.value
+            dut.sync_reg_wr_error.value = int(addr.is_resolvable and int(addr) not in self.regs)
+
+    async def _run(self):
+        dut = self.dut
+        cycle = 0
+        while True:
+            await ReadOnly()
+            rd = dut.sync_reg_rd_valid.value == 1 and dut.rst_n.value == 1
+            if rd:
+                rd_addr = int(dut.sync_reg_rd_addr.value)
+            wr = dut.sync_reg_wr_valid.value == 1 and dut.rst_n.value == 1
+            if wr:
+                wr_addr = int(dut.sync_reg_wr_addr.value)
+                wr_data = int(dut.sync_reg_wr_data.value)
+                strb = int(dut.sync_reg_wr_strb.value)
+            await RisingEdge(dut.clk)
+            cycle += 1
+            if wr:
+                self.writes.append((wr_addr, wr_data, strb))
+                reg = self.regs.get(wr_addr)
+                if reg and reg[1] == "RW":
+                    lanes = sum(0xFF << (8 * k) for k in range(4) if strb >> k & 1)
+                    reg[2] = (reg[2] & ~lanes | wr_data & lanes) & reg[0]
+            if rd:
+                self.reads.append(rd_addr)
+                self.read_pulse_cycles.append(cycle)
+                reg = self.regs.get(rd_addr)
+                dut.sync_reg_rd_data.value = reg[2] if reg else random.getrandbits(32)
+                dut.sync_reg_rd_error.value = int(reg is None)
+            else:
+                dut.sync_reg_rd_data.value = random.getrandbits(32)
+                dut.sync_reg_rd_error.value = random.getrandbits(1)
 
 
 def cev(code, index, value):
@@ -33,13 +101,10 @@ class Tb:
     async def start(self, init_done=7):
         dut = self.dut
         cocotb.start_soon(Clock(dut.clk, 2778, unit="ps").start())
-        for name in ("cev_valid", "cev_data", "eev_valid", "eev_data", "tx_late_pulse",
-                     "tx_abort_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free",
-                     "tb_cluster_ns", "tb_cycle_num", "sc_bank_active", "sc_switch_pending",
-                     "tbl_cls_done", "tbl_cls_status", "tbl_cls_rdata", "tbl_fwd_done",
-                     "tbl_fwd_status", "tbl_fwd_rdata", "tbl_tim_done", "tbl_tim_status",
-                     "tbl_tim_rdata"):
+        for name in ZERO_INPUTS:
             getattr(dut, name).value = 0
+        self.sync = SyncRegs(dut)
+        self.sync.start()
         dut.init_done.value = 0
         dut.rst_n.value = 0
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
@@ -189,7 +254,7 @@ async def test_reset_values_and_access(dut):
                 assert cfg_value(dut, reg) == shadow[reg.addr], f"{reg.name} output"
 
     # Unmapped addresses answer SLVERR and read zero
-    for addr in (0x0014, 0x0170, 0x0220, 0x03B0, 0x0800, 0x08FC, 0xFFFC):
+    for addr in (0x0014, 0x0170, 0x0220, 0x03B0, 0x07FC, 0x0900, 0xFFFC):
         value, resp = await tb.read(addr)
         assert resp == AxiResp.SLVERR and value == 0, f"read of {addr:#x}"
         assert await tb.write(addr, 0xFFFFFFFF) == AxiResp.SLVERR, f"write of {addr:#x}"
@@ -253,8 +318,7 @@ async def test_access_in_reset_and_first_cycle(dut):
     dut.s_axil_arvalid.value = 0
     dut.s_axil_bready.value = 1
     dut.s_axil_rready.value = 1
-    for name in ("cev_valid", "eev_valid", "tx_late_pulse", "tx_abort_pulse", "tbl_cls_done",
-                 "tbl_fwd_done", "tbl_tim_done", "tb_cluster_ns"):
+    for name in ZERO_INPUTS:
         getattr(dut, name).value = 0
     dut.init_done.value = 7
     dut.rst_n.value = 0
@@ -318,7 +382,7 @@ async def test_table_commands(dut):
     """Table commands reach their owner with the shadow contents and report the owner's answer."""
     tb = Tb(dut)
     await tb.start(init_done=0)
-    await ClockCycles(dut.clk, 1100)
+    await ClockCycles(dut.clk, CLEAR_CYCLES + 20)
     status, _ = await tb.read(C["REG_SYS_STATUS"])
     assert status & 3 == 2, f"counter clear should be done, sys_ready low: {status:#x}"
     resp = await tb.write(C["REG_TBL_CMD"], C["TBL_FLOW"] | 1 << 31)
@@ -392,7 +456,7 @@ async def drive_streams(tb, model, cycles, hot=None):
     commit streams and the transmit pulses as often as the document allows."""
     dut = tb.dut
     phase = [random.randrange(8) for _ in range(CEV_STREAMS)]
-    last_pulse = [[-100] * 10, [-100] * 10]
+    last_pulse = [[-100] * 10, [-100] * 10, [-100] * 10]
     flows = 16
     for cycle in range(cycles):
         valid = 0
@@ -418,8 +482,9 @@ async def drive_streams(tb, model, cycles, hot=None):
                 data |= cev(code, s, value) << (CEV_W * e)
                 model.event(code, s, value, True)
         for s, codes in ((LOOKUP, ("FLOW_WINDOW", "FLOW_POLICED", "LOOKUP_MISS")),
-                         (COMMIT0, ("FLOW_ACCEPT", "FLOW_DUP", "FLOW_STALE", "FLOW_LATE")),
-                         (COMMIT1, ("FLOW_OVERDUE", "FLOW_MAXLEN", "QUEUE_FULL", "TT_MISS"))):
+                         (COMMIT0, ("FLOW_ACCEPT", "FLOW_DUP", "FLOW_STALE", "FLOW_LATE",
+                                    "FLOW_MAXLEN", "TT_MISS")),
+                         (COMMIT1, ("FLOW_OVERDUE", "QUEUE_FULL"))):
             code = C["CEV_" + random.choice(codes)]
             if code == C["CEV_QUEUE_FULL"]:
                 index = random.randrange(44)
@@ -431,25 +496,30 @@ async def drive_streams(tb, model, cycles, hot=None):
             valid |= 1 << s
             data |= cev(code, index, value) << (CEV_W * s)
             model.event(code, index, value, False)
-        late = abort = 0
+        for s, codes in ((SYNC0, ("SYNC_REJECT", "SYNC_ACCEPT")),
+                         (SYNC1, ("SYNC_STATE", "SYNC_CLIQUE", "SYNC_WINDOW"))):
+            code = C["CEV_" + random.choice(codes)]
+            index = random.choice(SYNC_INDEXES[code])
+            valid |= 1 << s
+            data |= cev(code, index, random.getrandbits(16)) << (CEV_W * s)
+            model.event(code, index, 0, False)
+        pulses = [0, 0, 0]
         for p in range(10):
-            for kind in (0, 1):
+            for kind, code in enumerate(("TX_LATE", "TX_ABORT", "RX_DROP")):
                 if cycle - last_pulse[kind][p] >= 24 and random.random() < 0.1:
                     last_pulse[kind][p] = cycle
-                    if kind == 0:
-                        late |= 1 << p
-                        model.event(C["CEV_TX_LATE"], p, 0, True)
-                    else:
-                        abort |= 1 << p
-                        model.event(C["CEV_TX_ABORT"], p, 0, True)
+                    pulses[kind] |= 1 << p
+                    model.event(C["CEV_" + code], p, 0, True)
         dut.cev_valid.value = valid
         dut.cev_data.value = data
-        dut.tx_late_pulse.value = late
-        dut.tx_abort_pulse.value = abort
+        dut.tx_late_pulse.value = pulses[0]
+        dut.tx_abort_pulse.value = pulses[1]
+        dut.rx_drop_pulse.value = pulses[2]
         await RisingEdge(dut.clk)
     dut.cev_valid.value = 0
     dut.tx_late_pulse.value = 0
     dut.tx_abort_pulse.value = 0
+    dut.rx_drop_pulse.value = 0
 
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
@@ -477,8 +547,8 @@ async def test_counters_full_rate(dut):
     lost, _ = await tb.read(C["REG_CNT_LOST"])
     assert lost == 0, f"{lost} counter events lost"
     numbers = set(model.count)
-    for code in range(22):
-        numbers.add(counter_number(code, 10))
+    for code in range(28):
+        numbers.add(counter_number(code, SYNC_INDEXES[code][-1] if code in SYNC_INDEXES else 10))
     for n in sorted(numbers):
         count, total = await tb.counter(n)
         exp_count, exp_sum = model.expect(n)
@@ -500,9 +570,24 @@ async def test_counters_full_rate(dut):
     assert await tb.counter(n) == (6, 1064)
 
     # Unknown counter numbers end with TBL_ERROR
-    for bad in (counter_number(22, 0), counter_number(C["CEV_RX_OK"], 16), 0x8000):
+    for bad in (counter_number(28, 0), counter_number(C["CEV_RX_OK"], 16), 0x8000,
+                counter_number(C["CEV_RX_DROP"], 16), counter_number(C["CEV_SYNC_REJECT"], 12),
+                counter_number(C["CEV_SYNC_STATE"], 0), counter_number(C["CEV_SYNC_STATE"], 7),
+                counter_number(C["CEV_SYNC_CLIQUE"], 2), counter_number(C["CEV_SYNC_WINDOW"], 17),
+                counter_number(C["CEV_SYNC_ACCEPT"], 17)):
         result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], bad)
         assert result == C["TBL_ERROR"], hex(bad)
+
+    # A code from a stream that does not report it is lost and counted
+    for stream, code in ((LOOKUP, C["CEV_FLOW_ACCEPT"]), (COMMIT1, C["CEV_TT_MISS"]),
+                         (SYNC0, C["CEV_SYNC_STATE"]), (SYNC1, C["CEV_SYNC_ACCEPT"])):
+        dut.cev_valid.value = 1 << stream
+        dut.cev_data.value = cev(code, 1, 0) << (CEV_W * stream)
+        await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 4
+    await tb.write(C["REG_CNT_LOST"], 0)
 
     # An event outside the counter table is lost and counted
     await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_CNT_LOST_BIT"])
@@ -527,8 +612,8 @@ async def test_error_log(dut):
     await tb.write(C["REG_IRQ_ENABLE"], (1 << C["IRQ_ELOG_BIT"]) | (1 << C["IRQ_ELOG_OVF_BIT"]))
     sent = []
     for i in range(40):
-        stream = i % 2
-        code, port, flow = random.randrange(1, 8), random.randrange(11), random.randrange(1024)
+        stream = i % EEV_STREAMS
+        code, port, flow = random.randrange(1, 12), random.randrange(11), random.randrange(1024)
         dut.tb_cluster_ns.value = 1_000_000 + 10 * i
         dut.eev_valid.value = 1 << stream
         dut.eev_data.value = (code | port << 4 | flow << 8) << (EEV_W * stream)
@@ -572,3 +657,301 @@ async def test_error_log(dut):
     assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & 3 == 0 and not int(dut.irq.value)
     await tb.write(C["REG_ELOG_OVERFLOW"], 0)
     assert (await tb.read(C["REG_ELOG_OVERFLOW"]))[0] == 0
+
+
+async def timed_read(dut, addr):
+    """Read with the AXI4-Lite pins driven directly; returns data, response and the
+    cycles from the address to the response."""
+    await RisingEdge(dut.clk)
+    dut.s_axil_araddr.value = addr
+    dut.s_axil_arvalid.value = 1
+    dut.s_axil_rready.value = 1
+    cycles = 0
+    while True:
+        await RisingEdge(dut.clk)
+        cycles += 1
+        await ReadOnly()
+        if int(dut.s_axil_arready.value):
+            await RisingEdge(dut.clk)
+            dut.s_axil_arvalid.value = 0
+            cycles += 1
+            await ReadOnly()
+            break
+    while not int(dut.s_axil_rvalid.value):
+        await RisingEdge(dut.clk)
+        cycles += 1
+        await ReadOnly()
+    result = int(dut.s_axil_rdata.value), int(dut.s_axil_rresp.value), cycles
+    await RisingEdge(dut.clk)
+    return result
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_sync_registers(dut):
+    """0x800 to 0x8FF reach the synchronization unit with the timing of the other
+    registers, and its errors answer SLVERR."""
+    tb = Tb(dut)
+    await tb.start()
+    base = C["REG_SYNC_CTRL"]
+    regs = sync_registers()
+    for name, off, mask, access, reset in regs:
+        value, resp = await tb.read(base + off)
+        assert resp == AxiResp.OKAY and value == reset, f"{name}: {value:#x} {resp}"
+    shadow = {off: reset for _, off, _, _, reset in regs}
+    for name, off, mask, access, _ in regs:
+        value = random.getrandbits(32)
+        nbytes, offset = random.choice([(4, 0), (1, 1), (2, 2), (2, 0)])
+        before = len(tb.sync.writes)
+        assert await tb.write(base + off, value, nbytes, offset) == AxiResp.OKAY, name
+        assert len(tb.sync.writes) == before + 1, f"{name}: one write pulse expected"
+        addr, data, strb = tb.sync.writes[-1]
+        lanes_strb = sum(1 << (offset + k) for k in range(nbytes))
+        assert addr == off and strb == lanes_strb, (name, addr, strb)
+        lanes = sum(0xFF << (8 * (offset + k)) for k in range(nbytes))
+        assert data & lanes == value & lanes, name
+        if access == "RW":
+            shadow[off] = (shadow[off] & ~lanes | value & lanes) & mask
+        got, resp = await tb.read(base + off)
+        assert resp == AxiResp.OKAY and got == shadow[off], f"{name}: {got:#x} {shadow[off]:#x}"
+
+    # Offsets the unit does not know answer SLVERR both ways and read zero
+    for off in (0x34, 0x3C, 0x90, 0xFC):
+        before = len(tb.sync.writes)
+        assert await tb.write(base + off, 0x1234) == AxiResp.SLVERR, hex(off)
+        assert len(tb.sync.writes) == before + 1
+        value, resp = await tb.read(base + off)
+        assert resp == AxiResp.SLVERR, hex(off)
+    # Neighbours outside the block are not forwarded
+    before = len(tb.sync.reads), len(tb.sync.writes)
+    assert (await tb.read(0x0900))[1] == AxiResp.SLVERR
+    assert await tb.write(0x07FC, 1) == AxiResp.SLVERR
+    assert (len(tb.sync.reads), len(tb.sync.writes)) == before
+
+    # Same response time as a local register, and one read pulse per read
+    _, _, local_cycles = await timed_read(dut, C["REG_PORT_EN"])
+    reads = len(tb.sync.reads)
+    data, resp, sync_cycles = await timed_read(dut, base + 0x04)
+    assert sync_cycles == local_cycles, (sync_cycles, local_cycles)
+    assert resp == 0 and data == shadow[0x04]
+    assert len(tb.sync.reads) == reads + 1
+    _, resp, _ = await timed_read(dut, base + 0x90)
+    assert resp == 2
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_sync_events_and_irq(dut):
+    """Synchronization counters count by index range, out-of-range events are lost,
+    IRQ bits 4 and 5 follow their pulses, and a refused step is logged."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    model = CounterModel()
+    expect_lost = 0
+    events = []
+    for code, indexes in SYNC_INDEXES.items():
+        for index in range(-1, 20):
+            events.append((code, index))
+    random.shuffle(events)
+    for code, index in events:
+        if index < 0:
+            continue
+        stream = SYNC0 if code in (C["CEV_SYNC_REJECT"], C["CEV_SYNC_ACCEPT"]) else SYNC1
+        for _ in range(random.randrange(1, 4)):
+            dut.cev_valid.value = 1 << stream
+            dut.cev_data.value = cev(code, index, 7) << (CEV_W * stream)
+            if index in indexes_of(code):
+                model.event(code, index, 0, False)
+            else:
+                expect_lost += 1
+            await RisingEdge(dut.clk)
+    for p in range(10):
+        for _ in range(p % 3 + 1):
+            dut.cev_valid.value = 0
+            dut.rx_drop_pulse.value = 1 << p
+            model.event(C["CEV_RX_DROP"], p, 0, True)
+            await RisingEdge(dut.clk)
+            dut.rx_drop_pulse.value = 0
+            await ClockCycles(dut.clk, 3)
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 10)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == expect_lost
+    for code, indexes in list(SYNC_INDEXES.items()) + [(C["CEV_RX_DROP"], range(10))]:
+        for index in indexes:
+            n = counter_number(code, index)
+            got = await tb.counter(n)
+            assert got[0] == model.expect(n)[0], f"code {code} index {index}: {got}"
+
+    # Interrupt bits 4 and 5
+    await tb.write(C["REG_IRQ_STATUS"], 0x3F)
+    await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_SYNC_STATE_BIT"])
+    assert (await tb.read(C["REG_IRQ_ENABLE"]))[0] == 1 << C["IRQ_SYNC_STATE_BIT"]
+    dut.sync_state_pulse.value = 1
+    await RisingEdge(dut.clk)
+    dut.sync_state_pulse.value = 0
+    await ClockCycles(dut.clk, 3)
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] == 1 << C["IRQ_SYNC_STATE_BIT"]
+    assert int(dut.irq.value)
+    await tb.write(C["REG_IRQ_STATUS"], 1 << C["IRQ_SYNC_STATE_BIT"])
+    await ClockCycles(dut.clk, 2)
+    assert not int(dut.irq.value)
+
+    await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_CORR_REFUSED_BIT"])
+    entries = (await tb.read(C["REG_ELOG_STATUS"]))[0]
+    for source in (1, 0):
+        dut.tb_corr_refused_valid.value = 1
+        dut.tb_corr_refused_source.value = source
+        await RisingEdge(dut.clk)
+        dut.tb_corr_refused_valid.value = 0
+        await ClockCycles(dut.clk, 2)
+    await ClockCycles(dut.clk, 3)
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CORR_REFUSED_BIT"])
+    assert int(dut.irq.value)
+    assert (await tb.read(C["REG_ELOG_STATUS"]))[0] == entries + 2
+    for _ in range(entries):
+        await tb.write(C["REG_ELOG_POP"], 0)
+    for source in (1, 0):
+        info, _ = await tb.read(C["REG_ELOG_INFO"])
+        assert info == (1 << 31) | C["EEV_CORR_REFUSED"] | source << 4, hex(info)
+        await tb.write(C["REG_ELOG_POP"], 0)
+
+    # Error stream 2 is the synchronization unit
+    dut.eev_valid.value = 1 << 2
+    dut.eev_data.value = (C["EEV_PCF_REJECT"] | 3 << 4 | (5 | 16 << 4) << 8) << (EEV_W * 2)
+    await RisingEdge(dut.clk)
+    dut.eev_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    info, _ = await tb.read(C["REG_ELOG_INFO"])
+    assert info == (1 << 31) | C["EEV_PCF_REJECT"] | 3 << 4 | (5 | 16 << 4) << 8, hex(info)
+
+    # Synchronization table target goes to its own owner
+    result, _, _ = await tb.table(C["TBL_SYNC"], C["TBL_OP_WRITE"], 4, 0xABCDEF)
+    assert result == C["TBL_OK"]
+    result, rdata, _ = await tb.table(C["TBL_SYNC"], C["TBL_OP_READ"], 4)
+    assert result == C["TBL_OK"] and rdata == 0xABCDEF
+    assert tb.owner_requests[-1][0] == C["TBL_SYNC"]
+
+
+def indexes_of(code):
+    return SYNC_INDEXES[code]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_abort_held_during_clear(dut):
+    """Transmit aborts before the counter clear has ended are held, one per port, and
+    counted after it; other pulses in that time are not counted."""
+    tb = Tb(dut)
+    await tb.start()
+    await ClockCycles(dut.clk, 20)
+    for port, times in ((3, 2), (5, 1), (9, 3)):
+        for _ in range(times):
+            dut.tx_abort_pulse.value = 1 << port
+            dut.tx_late_pulse.value = 1 << port
+            dut.rx_drop_pulse.value = 1 << port
+            await RisingEdge(dut.clk)
+            dut.tx_abort_pulse.value = 0
+            dut.tx_late_pulse.value = 0
+            dut.rx_drop_pulse.value = 0
+            await ClockCycles(dut.clk, 30)
+    assert not int(dut.sys_ready.value), "the test must run during the counter clear"
+    await tb.wait_ready()
+    await ClockCycles(dut.clk, 50)
+    for port in range(10):
+        expected = 1 if port in (3, 5, 9) else 0
+        assert (await tb.counter(counter_number(C["CEV_TX_ABORT"], port)))[0] == expected, port
+        assert (await tb.counter(counter_number(C["CEV_TX_LATE"], port)))[0] == 0, port
+        assert (await tb.counter(counter_number(C["CEV_RX_DROP"], port)))[0] == 0, port
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+
+async def drive_worst_case(tb, model, cycles):
+    """Every stream reports one counter in every cycle it can at line rate: the port
+    streams every 8 cycles, all in the same cycle; the lookup, commit and
+    synchronization streams in every cycle; the 10G ports' pulses every 24 cycles
+    and the 1G ports' every 242 cycles (one minimum frame)."""
+    dut = tb.dut
+    hot_flow, hot_class, hot_queue, hot_port, hot_slot = 5, 2, 5, 3, 3
+    for cycle in range(cycles):
+        valid = 0
+        data = 0
+        if cycle % 8 == 0:
+            for s in range(11):
+                if cycle % 16 == 0:
+                    code, index = C["CEV_FLOW_MAXLEN"], hot_flow
+                else:
+                    code, index = C["CEV_RX_NOCELL"], hot_class
+                value = random.randrange(60, 1533)
+                valid |= 1 << s
+                data |= cev(code, index, value) << (CEV_W * s)
+                model.event(code, index, value, code != C["CEV_FLOW_MAXLEN"])
+                e = EGRESS_FIRST + s
+                code = C["CEV_TX_ABORT"] if s == hot_port else C["CEV_TX_OK"]
+                value = random.randrange(60, 1533)
+                valid |= 1 << e
+                data |= cev(code, s, value) << (CEV_W * e)
+                model.event(code, s, value, True)
+        streams = ((LOOKUP, C["CEV_FLOW_WINDOW"], hot_flow),
+                   (COMMIT0, C["CEV_FLOW_MAXLEN"], hot_flow),
+                   (COMMIT1, C["CEV_FLOW_OVERDUE"] if cycle % 2 else C["CEV_QUEUE_FULL"],
+                    hot_flow if cycle % 2 else hot_queue),
+                   (SYNC0, C["CEV_SYNC_ACCEPT"], hot_slot),
+                   (SYNC1, C["CEV_SYNC_WINDOW"], hot_slot))
+        for s, code, index in streams:
+            valid |= 1 << s
+            data |= cev(code, index, random.getrandbits(16)) << (CEV_W * s)
+            model.event(code, index, 0, False)
+        pulses = 0
+        for p in range(10):
+            if cycle % (24 if p >= 8 else 242) == 0:
+                pulses |= 1 << p
+        for code in ("TX_LATE", "TX_ABORT", "RX_DROP"):
+            for p in range(10):
+                if pulses >> p & 1:
+                    model.event(C["CEV_" + code], p, 0, True)
+        dut.cev_valid.value = valid
+        dut.cev_data.value = data
+        dut.tx_late_pulse.value = pulses
+        dut.tx_abort_pulse.value = pulses
+        dut.rx_drop_pulse.value = pulses
+        await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    dut.tx_late_pulse.value = 0
+    dut.tx_abort_pulse.value = 0
+    dut.rx_drop_pulse.value = 0
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_counters_worst_case(dut):
+    """No event is lost when every stream reports the same counter at its full rate,
+    every count is exact, and a read under that load ends within the read bound."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    model = CounterModel()
+    driver = cocotb.start_soon(drive_worst_case(tb, model, 4000))
+    hot = [counter_number(C["CEV_FLOW_MAXLEN"], 5), counter_number(C["CEV_TX_ABORT"], 3),
+           counter_number(C["CEV_FLOW_WINDOW"], 5), counter_number(C["CEV_SYNC_WINDOW"], 3),
+           counter_number(C["CEV_RX_NOCELL"], 2), counter_number(C["CEV_QUEUE_FULL"], 5)]
+    reads = 0
+    while not driver.done():
+        n = hot[reads % len(hot)]
+        before = model.count.get(n, 0)
+        await tb.write(C["REG_TBL_ADDR"], n)
+        cmd = C["TBL_COUNTER"] | (C["TBL_OP_READ"] << C["TBL_CMD_OP_LSB"]) | (1 << C["TBL_CMD_GO_BIT"])
+        assert await tb.write(C["REG_TBL_CMD"], cmd) == AxiResp.OKAY
+        await ClockCycles(dut.clk, READ_BOUND)
+        status, _ = await tb.read(C["REG_TBL_STATUS"])
+        assert status & 1 == 0 and status & 2, f"read of {n:#x} still busy after {READ_BOUND} cycles"
+        count, _ = await tb.read(C["REG_TBL_DATA_BASE"])
+        high, _ = await tb.read(C["REG_TBL_DATA_BASE"] + 4)
+        count |= (high & 0xFFFF) << 32
+        after = model.count.get(n, 0)
+        assert before <= count <= after, f"read of {n:#x}: {count} outside [{before}, {after}]"
+        reads += 1
+    assert reads > 20, reads
+    await ClockCycles(dut.clk, 40)
+
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0, "events lost"
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"]) == 0
+    for n in sorted(model.count):
+        got = await tb.counter(n)
+        assert got == model.expect(n), f"counter {n:#x}: {got}, expected {model.expect(n)}"

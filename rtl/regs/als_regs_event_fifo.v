@@ -1,5 +1,5 @@
 // Small event FIFO in flops with a show-ahead head
-module als_regs_evfifo #(
+module als_regs_event_fifo #(
     parameter DEPTH = 2,
     parameter PTR_W = 1,
     parameter WIDTH = 8

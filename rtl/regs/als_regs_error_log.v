@@ -2,13 +2,15 @@
 // streams wait in small FIFOs and the late-launch pulses in pending bits,
 // and one of them is written per cycle with the cluster time of that
 // cycle. An entry that finds the log or its own FIFO full is counted lost.
-module als_regs_elog (
+module als_regs_error_log (
     clk,
     rst_n,
     enable,
     eev_valid,
     eev_data,
     tx_late_pulse,
+    corr_refused_valid,
+    corr_refused_source,
     time_ns,
     pop,
     overflow_clear,
@@ -33,6 +35,8 @@ module als_regs_elog (
   input wire [EEV_STREAMS-1:0] eev_valid;
   input wire [EEV_STREAMS*EEV_W-1:0] eev_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
+  input wire corr_refused_valid;
+  input wire corr_refused_source;
   input wire [FULL_NS_W-1:0] time_ns;
   input wire pop;
   input wire overflow_clear;
@@ -45,7 +49,12 @@ module als_regs_elog (
   output reg overflow_pulse;
 
   localparam ENTRY_W = FULL_NS_W + EEV_W;
-  localparam SOURCES = EEV_STREAMS + 1;
+  localparam SOURCES = EEV_STREAMS + 2;
+  localparam SOURCE_W = 3;
+  localparam integer LATE_NUM = EEV_STREAMS;
+  localparam integer REFUSED_NUM = EEV_STREAMS + 1;
+  localparam [SOURCE_W-1:0] LATE_SOURCE = LATE_NUM[SOURCE_W-1:0];
+  localparam [SOURCE_W-1:0] REFUSED_SOURCE = REFUSED_NUM[SOURCE_W-1:0];
 
   integer i;
   genvar s;
@@ -59,8 +68,8 @@ module als_regs_elog (
 
   generate
     for (s = 0; s < EEV_STREAMS; s = s + 1) begin : g_stream
-      als_regs_evfifo #(
-          .DEPTH(ELOG_EVQ_DEPTH),
+      als_regs_event_fifo #(
+          .DEPTH(ELOG_EVENT_DEPTH),
           .PTR_W(2),
           .WIDTH(EEV_W)
       ) u_fifo (
@@ -104,47 +113,86 @@ module als_regs_elog (
     end
   end
 
-  // Round robin over the two streams and the late launches
-  reg [1:0] source_ptr;
-  reg [1:0] source_pick;
-  reg [1:0] source_index;
+  // Refused offset steps; a second refusal before the first is logged is lost
+  reg  refused_pending;
+  reg  refused_source;
+  wire refused_take;
+  wire refused_lost = enable & corr_refused_valid & refused_pending & ~refused_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      refused_pending <= 1'b0;
+      refused_source  <= 1'b0;
+    end else if (enable && corr_refused_valid && (!refused_pending || refused_take)) begin
+      refused_pending <= 1'b1;
+      refused_source  <= corr_refused_source;
+    end else if (refused_take) begin
+      refused_pending <= 1'b0;
+    end
+  end
+
+  // Round robin over the error streams, the late launches and the refusals
+  reg [SOURCE_W-1:0] source_ptr;
+  reg [SOURCE_W-1:0] source_pick;
+  reg [SOURCE_W:0] source_index;
   reg source_found;
-  wire [SOURCES-1:0] source_valid = {late_found, stream_valid};
+  wire [SOURCES-1:0] source_valid = {refused_pending, late_found, stream_valid};
+
+  reg source_hit;
+  integer j;
 
   always @(*) begin
     source_found = 1'b0;
-    source_pick  = 2'd0;
+    source_pick  = {SOURCE_W{1'b0}};
     for (i = 0; i < SOURCES; i = i + 1) begin
-      source_index = source_ptr + i[1:0];
+      source_index = {1'b0, source_ptr} + i[SOURCE_W:0];
       if (source_index >= SOURCES) begin
-        source_index = source_index - SOURCES[1:0];
+        source_index = source_index - SOURCES[SOURCE_W:0];
       end
-      if (!source_found && source_valid[source_index]) begin
+      source_hit = 1'b0;
+      for (j = 0; j < SOURCES; j = j + 1) begin
+        if (source_index == j[SOURCE_W:0]) begin
+          source_hit = source_valid[j];
+        end
+      end
+      if (!source_found && source_hit) begin
         source_found = 1'b1;
-        source_pick  = source_index;
+        source_pick  = source_index[SOURCE_W-1:0];
       end
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      source_ptr <= 2'd0;
+      source_ptr <= {SOURCE_W{1'b0}};
     end else if (source_found) begin
-      source_ptr <= (source_pick == SOURCES - 1) ? 2'd0 : source_pick + 2'd1;
+      source_ptr <= (source_pick == SOURCES - 1) ? {SOURCE_W{1'b0}} : source_pick + 1'b1;
     end
   end
 
-  assign stream_pop = {EEV_STREAMS{source_found}} & (2'b01 << source_pick);
-  assign late_take  = source_found && (source_pick == EEV_STREAMS);
+  generate
+    for (s = 0; s < EEV_STREAMS; s = s + 1) begin : g_pop
+      assign stream_pop[s] = source_found && (source_pick == s);
+    end
+  endgenerate
+  assign late_take = source_found && (source_pick == LATE_SOURCE);
+  assign refused_take = source_found && (source_pick == REFUSED_SOURCE);
 
   reg [EEV_W-1:0] new_info;
   always @(*) begin
     new_info = {EEV_W{1'b0}};
-    if (source_pick == EEV_STREAMS) begin
+    if (source_pick == LATE_SOURCE) begin
       new_info[EEV_CODE_LSB+:EEV_CODE_W] = EEV_LATE_LAUNCH;
       new_info[EEV_PORT_LSB+:PORT_W] = late_port;
+    end else if (source_pick == REFUSED_SOURCE) begin
+      new_info[EEV_CODE_LSB+:EEV_CODE_W] = EEV_CORR_REFUSED;
+      new_info[EEV_PORT_LSB+:PORT_W] = {{(PORT_W - 1) {1'b0}}, refused_source};
     end else begin
-      new_info = stream_data[source_pick[0]*EEV_W+:EEV_W];
+      for (i = 0; i < EEV_STREAMS; i = i + 1) begin
+        if (source_pick == i[SOURCE_W-1:0]) begin
+          new_info = stream_data[i*EEV_W+:EEV_W];
+        end
+      end
     end
   end
 
@@ -163,16 +211,16 @@ module als_regs_elog (
   assign entry_count = ram_count + head_valid + rd_pending;
 
   als_ram_1r1w #(
-      .DEPTH (ELOG_DEPTH),
+      .DEPTH (ELOG_RAM_DEPTH),
       .WIDTH (ENTRY_W),
-      .ADDR_W(ELOG_ADDR_W)
+      .ADDR_W(ELOG_ADDR_W + 1)
   ) u_ram (
       .clk    (clk),
       .rd_en  (rd_issue),
-      .rd_addr(rd_ptr),
+      .rd_addr({1'b0, rd_ptr}),
       .rd_data(rd_entry),
       .wr_en  (log_write),
-      .wr_addr(wr_ptr),
+      .wr_addr({1'b0, wr_ptr}),
       .wr_data({time_ns, new_info})
   );
 
@@ -211,12 +259,14 @@ module als_regs_elog (
     end
   end
 
-  // Overflow count and interrupt pulses
+  // Overflow count and interrupt pulses; the losses of a cycle are added
+  // in the next one to keep the round robin out of the adder path
   reg  [ 3:0] lost_sum;
-  wire [32:0] overflow_next = {1'b0, overflow_count} + {29'd0, lost_sum};
+  reg  [ 3:0] lost_total;
+  wire [32:0] overflow_next = {1'b0, overflow_count} + {29'd0, lost_total};
 
   always @(*) begin
-    lost_sum = {3'd0, log_drop};
+    lost_sum = {3'd0, log_drop} + {3'd0, refused_lost};
     for (i = 0; i < EEV_STREAMS; i = i + 1) begin
       lost_sum = lost_sum + {3'd0, stream_lost[i]};
     end
@@ -228,9 +278,11 @@ module als_regs_elog (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       overflow_count <= 32'd0;
+      lost_total     <= 4'd0;
       write_pulse    <= 1'b0;
       overflow_pulse <= 1'b0;
     end else begin
+      lost_total     <= lost_sum;
       write_pulse    <= log_write;
       overflow_pulse <= (lost_sum != 4'd0);
       if (overflow_clear) begin
