@@ -12,7 +12,8 @@ build=${1:?build folder}
 shift
 units=("$@")
 if [ ${#units[@]} -eq 0 ]; then
-  units=(als_cls als_bufsys als_port_1g als_port_10g als_regs als_host als_fwd als_timing)
+  units=(als_cls als_bufsys als_port_1g als_port_10g als_regs als_host als_fwd als_timing als_sync
+    als_top)
 fi
 
 platform=${PLATFORM_DIR:-/opt/orfs/flow/platforms/asap7}
@@ -61,13 +62,15 @@ unit_list() {
     als_regs | als_host) echo rtl/regs/regs.f ;;
     als_fwd) echo rtl/fwd/fwd.f ;;
     als_timing) echo rtl/timing/timing.f ;;
+    als_sync) echo rtl/sync/sync.f ;;
+    als_top) echo rtl/als.f ;;
     *) return 1 ;;
   esac
 }
 
 unit_sdc() {
   case $1 in
-    als_port_1g | als_port_10g) echo syn/$1.sdc ;;
+    als_port_1g | als_port_10g | als_top) echo syn/$1.sdc ;;
     *) echo syn/als_core.sdc ;;
   esac
 }

@@ -10,6 +10,9 @@ import sys
 from pathlib import Path
 
 
+SYNC_FLOP_LIMIT = 3000
+
+
 class ReportError(Exception):
     pass
 
@@ -107,6 +110,10 @@ def unit_summary(build, unit):
         else:
             verdict = "met" if slack[0] >= 0 else "MISSED"
             lines.append(f"clock {name} {period} ps: worst slack {slack[0]:.1f} ps ({verdict}) at {register(slack[1])}")
+    if unit == "als_sync":
+        # The specification's limit for the synchronization unit of sixteen masters
+        verdict = "met" if usage["flops"] <= SYNC_FLOP_LIMIT else "MISSED"
+        lines.append(f"flip-flops {usage['flops']} against the limit of {SYNC_FLOP_LIMIT} ({verdict})")
     estimate = re.search(r"\[FLOW-040\] (.*)", log)
     lines.append(f"estimate: {estimate.group(1) if estimate else 'no FLOW-040 note'}")
     lines.append("worst paths (slack ps, logic depth, start -> end):")
