@@ -1,5 +1,5 @@
-# Clocks of every domain, in ps (the unit of the ASAP7 libraries). The
-# domains are unrelated and meet only in the synchronizers and
+# Clocks of every domain of the whole switch, in ps (the unit of the
+# ASAP7 libraries). The domains are unrelated and meet only in the synchronizers and
 # asynchronous FIFOs.
 create_clock -name core -period 2778 [get_ports clk]
 foreach p {0 1 2 3 4 5 6 7} {
@@ -17,3 +17,29 @@ set_clock_groups -asynchronous \
   -group {gmii4_rx} -group {gmii4_tx} -group {gmii5_rx} -group {gmii5_tx} \
   -group {gmii6_rx} -group {gmii6_tx} -group {gmii7_rx} -group {gmii7_tx} \
   -group {xgmii8_rx} -group {xgmii8_tx} -group {xgmii9_rx} -group {xgmii9_tx}
+
+# Data ports get a fifth of their own clock outside the block, as for
+# the units; resets stay untimed, because they are not buffered before
+# placement
+set core_period 2778
+set port_ports {clk rst_n}
+foreach p {0 1 2 3 4 5 6 7} {
+  set rx_ports [get_ports [list gmii${p}_rxd* gmii${p}_rx_dv gmii${p}_rx_er]]
+  set tx_ports [get_ports [list gmii${p}_txd* gmii${p}_tx_en gmii${p}_tx_er]]
+  set_input_delay 1600 -clock gmii${p}_rx $rx_ports
+  set_output_delay 1600 -clock gmii${p}_tx $tx_ports
+  lappend port_ports gmii${p}_*
+}
+foreach p {8 9} {
+  set rx_ports [get_ports [list xgmii${p}_rxd* xgmii${p}_rxc*]]
+  set tx_ports [get_ports [list xgmii${p}_txd* xgmii${p}_txc*]]
+  set_input_delay 1280 -clock xgmii${p}_rx $rx_ports
+  set_output_delay 1280 -clock xgmii${p}_tx $tx_ports
+  lappend port_ports xgmii${p}_*
+}
+
+# Host, register and interrupt ports are in the core clock
+set_input_delay [expr {$core_period / 5.0}] -clock core \
+  [delete_from_list [all_inputs] [get_ports $port_ports]]
+set_output_delay [expr {$core_period / 5.0}] -clock core \
+  [delete_from_list [all_outputs] [get_ports $port_ports]]
