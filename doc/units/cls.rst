@@ -246,10 +246,13 @@ has no spare cell) gets a negative ``d`` and is far, so a TT original of
 it fails its window, but its ``LKR_CYCLE`` and bank are those of cycle
 ``N - 1``.
 
-The flow fields come from bank ``b``. With ``D = (sc_bank_switch_cycle -
-c) mod 2^32``, ``b = not sc_bank_active`` when ``1 <= D <= 256`` (the frame
-arrived before a switch that has been decided but not yet reached), and
-``b = sc_bank_active`` otherwise. ``LKR_BANK`` carries ``b``.
+The flow fields come from bank ``b``. The schedule engine publishes
+``sc_bank_switch_cycle`` when a switch takes effect, together with the new
+``sc_bank_active``. With ``D = (sc_bank_switch_cycle - c) mod 2^32``, ``b
+= not sc_bank_active`` when ``1 <= D <= 256`` (the frame arrived before the
+switch that has just taken effect, and is looked up after it), and ``b =
+sc_bank_active`` otherwise, which includes every frame looked up while a
+switch is still pending. ``LKR_BANK`` carries ``b``.
 
 Class and masks
 ---------------

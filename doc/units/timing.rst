@@ -273,12 +273,15 @@ first cluster-cycle boundary whose entries no list has reached yet:
 with ``G`` the cluster cycle of cluster time plus ``lead``, that is the
 start of cluster cycle ``G + 1`` when no list with entries has moved to
 ``G + 1``, and of ``G + 2`` otherwise. ``sc_bank_switch_cycle`` shows the
-integration cycle number of that boundary from the decision on. Every
+integration cycle number of that boundary once the switch has taken
+effect, together with the new ``sc_bank_active``, so the lookup engine
+gives a frame that arrives while the switch is pending the bank still in
+force. Every
 list that moves into that cluster cycle or later takes its descriptor
 from the new bank, and a list waiting without entries reads its
-descriptor again. In the cycle that ``tb_cycle_num`` reaches
-``sc_bank_switch_cycle``, ``sc_bank_active`` flips and
-``sc_switch_pending`` falls.
+descriptor again. In the cycle that ``tb_cycle_num`` reaches the decided
+boundary, ``sc_bank_active`` flips, ``sc_bank_switch_cycle`` takes the
+boundary and ``sc_switch_pending`` falls.
 
 Dispatches pending across the boundary are not affected. Heads and events
 of earlier cluster cycles are still issued from the old bank, even when

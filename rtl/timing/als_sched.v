@@ -186,7 +186,11 @@ module als_sched (
   reg  [         2:0] sw_cc3;
   wire                sw_decide = init_done && cfg_sc_switch_req && !sw_req_q && !sc_switch_pending;
   wire [ICYCLE_W-1:0] sw_cand = la_cc + (committed_next ? 32'd2 : 32'd1);
-  wire [ICYCLE_W-1:0] sw_diff = tb_cycle_num - sc_bank_switch_cycle;
+  // The switch cycle is published only when the switch takes effect, so the
+  // lookup engine gives a frame that arrives while a switch is pending the
+  // bank that is still active
+  reg  [ICYCLE_W-1:0] sw_cycle_pending;
+  wire [ICYCLE_W-1:0] sw_diff = tb_cycle_num - sw_cycle_pending;
   wire                sw_reached = sw_diff < {1'b1, {(ICYCLE_W - 1) {1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
@@ -196,15 +200,17 @@ module als_sched (
       sc_switch_pending    <= 1'b0;
       sc_bank_active       <= 1'b0;
       sc_bank_switch_cycle <= {ICYCLE_W{1'b0}};
+      sw_cycle_pending     <= {ICYCLE_W{1'b0}};
     end else begin
       sw_req_q <= cfg_sc_switch_req;
       if (sw_decide) begin
         sc_switch_pending    <= 1'b1;
         sw_cc3               <= sw_cand[2:0];
-        sc_bank_switch_cycle <= sw_cand << cfg_cluster_k;
+        sw_cycle_pending     <= sw_cand << cfg_cluster_k;
       end else if (sc_switch_pending && sw_reached) begin
-        sc_switch_pending <= 1'b0;
-        sc_bank_active    <= ~sc_bank_active;
+        sc_switch_pending    <= 1'b0;
+        sc_bank_active       <= ~sc_bank_active;
+        sc_bank_switch_cycle <= sw_cycle_pending;
       end
     end
   end

@@ -127,7 +127,8 @@ class SchedTb:
         dut.cfg_sc_switch_req.value = 0
         await FallingEdge(dut.clk)
         assert int(dut.sc_switch_pending.value) == 1
-        return int(dut.sc_bank_switch_cycle.value)
+        # the decided boundary; sc_bank_switch_cycle shows it once it is reached
+        return int(dut.u_sched.sw_cycle_pending.value)
 
     def la_cluster_cycle(self, cycle_index):
         return (self.cluster[cycle_index] + self.lead) // (self.len << self.k)
@@ -200,6 +201,8 @@ async def bring_up(tb, sched):
     g = tb.la_cluster_cycle(len(tb.cluster) - 1)
     assert switch_cycle == (g + 1) << tb.k, f"switch at {switch_cycle}, lookahead cycle {g}"
     await tb.wait_for(tb.dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
+    published = int(tb.dut.sc_bank_switch_cycle.value)
+    assert published == switch_cycle, f"published switch cycle {published}, decided {switch_cycle}"
     return switch_cycle >> tb.k
 
 
