@@ -111,6 +111,7 @@ module als_mac_tx_10g #(
   reg     [  END_LANES-1:0] end_ctrl;
   integer                   lane;
   integer                   last_count;
+  reg     [            1:0] fcs_byte;
 
   // Launch times hold the low 40 bits of nanoseconds, so the gate leaves
   // the upper bits of cluster time unused.
@@ -219,12 +220,15 @@ module als_mac_tx_10g #(
   // Last word and tail: data, FCS, terminate, then idles
   always @(*) begin
     last_count = {28'd0, frame_bytes_s1};
+    fcs_byte   = 2'd0;
     for (lane = 0; lane < END_LANES; lane = lane + 1) begin
       if (lane < last_count) begin
         end_data[lane*8+:8] = frame_data_s1[(lane%8)*8+:8];
         end_ctrl[lane]      = 1'b0;
       end else if (lane < last_count + FCS_BYTES) begin
-        end_data[lane*8+:8] = line_fcs[((lane-last_count)%4)*8+:8];
+        // the two low bits of the difference are the FCS byte, 0 to 3
+        fcs_byte = lane[1:0] - last_count[1:0];
+        end_data[lane*8+:8] = line_fcs[fcs_byte*8+:8];
         end_ctrl[lane]      = 1'b0;
       end else if (lane == last_count + FCS_BYTES) begin
         end_data[lane*8+:8] = XGMII_TERMINATE;
