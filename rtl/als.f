@@ -18,10 +18,13 @@ port/als_port_time.v
 port/als_port_core.v
 port/als_port_1g.v
 port/als_port_10g.v
-bufsys/als_bm_arb.v
+bufsys/als_bm_arbiter.v
 bufsys/als_bm_alloc.v
 bufsys/als_bm_ftab.v
 bufsys/als_bm.v
+bufsys/als_ingress_header.v
+bufsys/als_ingress_receive.v
+bufsys/als_ingress_commit.v
 bufsys/als_ingress.v
 bufsys/als_bufsys.v
 cls/als_cls_arbiter.v

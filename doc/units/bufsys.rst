@@ -5,7 +5,11 @@ The buffer system stores every received frame. It holds one ``als_ingress``
 per port (port 10 is the host) and the buffer manager ``als_bm``. An
 ingress packs the 64-bit receive beats into 256-bit words and writes them
 into 64-byte cells, asks the lookup engine where the frame goes, and
-finally sends the commit request or frees the frame. The buffer manager
+finally sends the commit request or frees the frame. It has three parts:
+the receive stage ``als_ingress_receive`` stores the frame and issues the
+accounting requests, ``als_ingress_header`` holds the header bytes, and the
+commit stage ``als_ingress_commit`` takes the finished frame, waits for its
+lookup result and sends the commit request. The buffer manager
 owns the 2,048 cells (4,096 words in sixteen 256 by 256 single-port
 macros), grants one buffer access per cycle, keeps the cell links and the
 free list, and counts the references of committed frames.
@@ -41,10 +45,19 @@ header beat is taken.
 
 For a PCF (bytes 12 and 13 equal ``cfg_pcf_etype``) the ingress subtracts
 the frame's receive time from the transparent-clock field (bytes 28 to 35)
-before the bytes are written, modulo 2^64. The first word is held back
-until the lower half of the field is in. ``CMQ_PCF_TC`` carries the field
-as received, before the subtraction, and ``CMQ_PCF_TYPE`` carries byte 24
-when it is below 16 and zero otherwise.
+before the bytes are written, modulo 2^64. Both halves are taken from the
+registered header bytes. The lower half is written into its word one
+cycle after its beat, and the first word is held back until the upper half
+has been patched with the borrow one cycle later. ``CMQ_PCF_TC`` carries
+the field as received, before the subtraction, and ``CMQ_PCF_TYPE``
+carries byte 24 when it is below 16 and zero otherwise.
+
+A 10G port and the host queue a whole word for its write while the next
+one is assembled. A 1G port delivers a beat every 23 cycles, far slower
+than its write slots, so it keeps one word and parks at most one beat
+while that word waits for its write. The buffer manager takes the write
+data in the cycle after the grant, and the word stays unchanged until
+then.
 
 A frame is committed only after its last write has been granted. The
 commit request is held until the commit stage takes it, while the next
@@ -88,6 +101,39 @@ before.
      - always
      -
 
+The buffer manager registers its answer, so the decision of one
+operation and the arithmetic of the next never share a cycle. It reads a
+port's pre-class count when it picks the port's request, which is safe
+because only that port's own operations change it, and works out there
+how many of the operation's cells go back to the port's reserve.
+
+No adder waits for a decision. Every count is kept as a base, one cycle
+behind, plus the pending change of the cycle before, and a decision only
+selects the next pending change. Because ``unused_c`` is the larger of 0
+and ``cfg_rsv_c - cells_c``, ``shared`` is the least of four linear bounds:
+``free - unused_pre``, less the TT reserve room, the PCF reserve room,
+both, or neither. Each rule of the table is then a sign test of a
+registered headroom (the quota room, a reserve room or a bound), the
+pending change and a term of the operation. For example, a charge of
+``n`` cells to TT passes the shared rule when every bound plus ``n`` covers
+the cells that go back to the pre-class reserve, and the two bounds
+without the TT room cover them alone. The headroom is registered clipped
+to the range -256 to 255. A pending change and an operation term
+together stay within 100 cells, so the clipped tests give the same answer
+as exact ones. The status counts ``sts_free_cells`` and
+``sts_class_cells`` are the base, so they show an operation one cycle
+after its answer.
+
+The pre-class reserve of a 10G port covers the bytes that arrive before
+the class of its frame is charged. A 10G port delivers 3.5 bytes per core
+cycle. From its 24th byte a frame waits at most 2 cycles for its request,
+8 for a lookup slot and 8 for the response, then 1 to raise the charge,
+and the charge is answered within 3 cycles plus one for each of the other
+ten ports. That is at most 32 cycles, or 111 bytes, so the frame holds at
+most 135 bytes (three cells) when it is charged, and with the spare it
+uses four pre-class cells, which is ``R_p``. A 1G port takes 11 bytes in
+the same time and needs two cells, its ``R_p``.
+
 Best-effort and rate-constrained frames can therefore never take the last
 ``unused_tt`` TT cells, the last ``unused_pcf`` PCF cells, or the cells that
 keep each port's pre-class reserve. A TT frame on a 10G port can take four
@@ -129,6 +175,9 @@ the first that applies in this order.
        counted by the lookup engine)
      - ``CEV_RX_DISABLED``
      - port
+   * - lookup drop whose ``LKR_DROP_WHY`` is none
+     - ``CEV_RX_DROP``
+     - port
    * - flow valid and length above ``LKR_MAX_LEN``
      - ``CEV_FLOW_MAXLEN``
      - flow
@@ -139,9 +188,8 @@ the first that applies in this order.
      - ``CEV_RX_OK``, value = stored length
      - port
 
-The lookup engine only logs window and policer drops. A drop with
-``LKR_DROP_WHY`` = none is freed and not counted. Lengths are stored
-lengths (wire length minus FCS).
+The lookup engine only logs window and policer drops. It sends no drop
+without a reason, so ``CEV_RX_DROP`` from an ingress points to a fault. Lengths are stored lengths (wire length minus FCS).
 
 Buffer access and latencies
 ---------------------------
@@ -160,9 +208,9 @@ reads. A slot whose owner does not ask goes round robin to any requester.
    * - read grant to ``rd_valid`` (``RD_LATENCY``)
      - 3
    * - accounting request to result
-     - 2 (one more per competing port)
+     - 3 (one more per competing port)
    * - lookup result to commit request, frame ended
-     - 3 (4 when the frame's cells must first be charged)
+     - 3 (5 when the frame's cells must first be charged)
    * - ``ref_data`` with count 0 to cells free
      - 1
    * - release to cells free

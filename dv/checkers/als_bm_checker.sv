@@ -1,4 +1,6 @@
 // Buffer manager invariants and handshakes, bound into als_bm and als_bm_ftab.
+`include "als_checker_arm.svh"
+
 module als_bm_checker (
     input logic clk,
     input logic rst_n,
@@ -11,15 +13,15 @@ module als_bm_checker (
     input logic [54:0] acc_n,
     input logic [120:0] acc_head,
     input logic [120:0] acc_tail,
-    input logic rel_free_valid,
-    input logic [10:0] rel_free_head,
-    input logic [10:0] rel_free_tail,
-    input logic [4:0] rel_free_n,
-    input logic link_wr_en,
-    input logic [10:0] link_wr_addr,
-    input logic [10:0] link_wr_data,
-    input logic splice_wr_en,
-    input logic [10:0] splice_wr_addr,
+    input logic release_free_valid,
+    input logic [10:0] release_free_head,
+    input logic [10:0] release_free_tail,
+    input logic [4:0] release_free_cells,
+    input logic link_write_en,
+    input logic [10:0] link_write_address,
+    input logic [10:0] link_write_data,
+    input logic splice_write_en,
+    input logic [10:0] splice_write_address,
     input logic [11:0] free_cells,
     input logic [10:0] wr_req,
     input logic [10:0] wr_gnt,
@@ -40,10 +42,7 @@ module als_bm_checker (
     input logic [14:0] eg_rel_data
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   localparam int CELLS = 2048;
   localparam int ACC_STEP = 0;
@@ -60,50 +59,58 @@ module als_bm_checker (
   logic chain_bad;
   logic [CELLS-1:0] in_use_next;
   int in_use_count_next;
+  // The allocator answers a cycle after it decides, and its free count
+  // is resolved a cycle after that, so the count is compared with the
+  // cells in use one cycle back, the operation answered then included
+  int answer_delta;
+  int in_use_answered;
 
   // A link written in this cycle already counts
   function automatic logic [10:0] next_link(logic [10:0] from_cell);
-    if (link_wr_en && link_wr_addr == from_cell) return link_wr_data;
+    if (link_write_en && link_write_address == from_cell) return link_write_data;
     return shadow_link[from_cell];
   endfunction
 
   always_comb begin
     automatic logic [10:0] walk_cell;
-    automatic int n;
+    automatic int cells;
     in_use_next = in_use;
     in_use_count_next = in_use_count;
     chain_bad = 1'b0;
     alloc_now = 1'b0;
+    answer_delta = 0;
     for (int p = 0; p < 11; p++) begin
       if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_STEP) begin
         alloc_now = 1'b1;
       end
       if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_FREE) begin
         walk_cell = acc_head[p*11+:11];
-        n = acc_n[p*5+:5];
-        for (int k = 0; k < n; k++) begin
+        cells = acc_n[p*5+:5];
+        for (int k = 0; k < cells; k++) begin
           if ($isunknown(walk_cell) || !in_use_next[walk_cell]) chain_bad = 1'b1;
           in_use_next[walk_cell] = 1'b0;
-          if (k == n - 1 && walk_cell !== acc_tail[p*11+:11]) chain_bad = 1'b1;
+          if (k == cells - 1 && walk_cell !== acc_tail[p*11+:11]) chain_bad = 1'b1;
           walk_cell = next_link(walk_cell);
         end
-        in_use_count_next -= n;
+        in_use_count_next -= cells;
+        answer_delta -= cells;
       end
     end
-    if (rel_free_valid) begin
-      walk_cell = rel_free_head;
-      n = rel_free_n;
-      for (int k = 0; k < n; k++) begin
+    if (release_free_valid) begin
+      walk_cell = release_free_head;
+      cells = release_free_cells;
+      for (int k = 0; k < cells; k++) begin
         if ($isunknown(walk_cell) || !in_use_next[walk_cell]) chain_bad = 1'b1;
         in_use_next[walk_cell] = 1'b0;
-        if (k == n - 1 && walk_cell !== rel_free_tail) chain_bad = 1'b1;
+        if (k == cells - 1 && walk_cell !== release_free_tail) chain_bad = 1'b1;
         walk_cell = next_link(walk_cell);
       end
-      in_use_count_next -= n;
+      in_use_count_next -= cells;
     end
     if (alloc_now) begin
       in_use_next[acc_cell] = 1'b1;
       in_use_count_next += 1;
+      answer_delta += 1;
     end
   end
 
@@ -111,14 +118,16 @@ module als_bm_checker (
     if (!rst_n) begin
       in_use <= '0;
       in_use_count <= 0;
+      in_use_answered <= 0;
     end else begin
       in_use <= in_use_next;
       in_use_count <= in_use_count_next;
+      in_use_answered <= in_use_count + answer_delta;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (link_wr_en) shadow_link[link_wr_addr] <= link_wr_data;
+    if (link_write_en) shadow_link[link_write_address] <= link_write_data;
   end
 
   // Ownership of cells
@@ -127,20 +136,20 @@ module als_bm_checker (
   a_chain_in_use :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !chain_bad);
   a_splice_free_cell :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) splice_wr_en |-> !in_use[splice_wr_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) splice_write_en |-> !in_use[splice_write_address]);
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) in_use_count == CELLS - free_cells);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) in_use_answered == CELLS - free_cells);
   a_chain_link_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) link_wr_en |-> in_use[link_wr_addr]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) link_write_en |-> in_use[link_write_address]);
 
   // Grants
   a_one_grant :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $onehot0({wr_gnt, rd_gnt}));
-  a_wr_gnt_req :
+  a_write_grant_request :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (wr_gnt & ~wr_req) == 0);
-  a_rd_gnt_req :
+  a_read_grant_request :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (rd_gnt & ~rd_req) == 0);
-  a_rd_latency :
+  a_read_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) (rd_gnt != 0) |-> ##3 rd_valid);
 
   // Handshakes
@@ -149,31 +158,31 @@ module als_bm_checker (
       ref_valid && !ref_ready |=> ref_valid && $stable(
       ref_data
   ));
-  a_rf_rel_hold :
+  a_rf_release_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       rf_rel_valid && !rf_rel_ready |=> rf_rel_valid && $stable(
       rf_rel_data
   ));
-  a_eg_rel_hold :
+  a_eg_release_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
       eg_rel_data
   ));
 
   for (genvar p = 0; p < 11; p++) begin : g_port
-    a_rd_hold :
+    a_read_hold :
     assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         rd_req[p] && !rd_gnt[p] |=> rd_req[p] && $stable(
         rd_cell[p*11+:11]
     ) && $stable(
         rd_half[p]
     ));
-    a_wr_hold :
+    a_write_hold :
     assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         wr_req[p] && !wr_gnt[p] |=> wr_req[p] && $stable(
         wr_addr[p*12+:12]
     ));
-    a_acc_hold :
+    a_access_hold :
     assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
         acc_req[p] && !acc_done[p] |=> acc_req[p] && $stable(
         acc_op[p*2+:2]
@@ -186,7 +195,7 @@ module als_bm_checker (
     ) && $stable(
         acc_tail[p*11+:11]
     ));
-    a_done_req :
+    a_done_request :
     assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) acc_done[p] |-> acc_req[p]);
   end
 
@@ -201,10 +210,7 @@ module als_bm_ftab_checker (
     input logic [3:0] rmw_sub
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
   a_count_not_negative :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count >= rmw_sub);
@@ -214,44 +220,44 @@ module als_bm_ftab_checker (
 endmodule
 
 bind als_bm als_bm_checker u_bm_checker (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .acc_req       (acc_req),
-    .acc_done      (acc_done),
-    .acc_result    (acc_result),
-    .acc_cell      (acc_cell),
-    .acc_op        (acc_op),
-    .acc_aclass    (acc_aclass),
-    .acc_n         (acc_n),
-    .acc_head      (acc_head),
-    .acc_tail      (acc_tail),
-    .rel_free_valid(rel_free_valid),
-    .rel_free_head (rel_free_head),
-    .rel_free_tail (rel_free_tail),
-    .rel_free_n    (rel_free_n),
-    .link_wr_en    (acc1_link_wr),
-    .link_wr_addr  (acc1_link_prev),
-    .link_wr_data  (acc1_addr[11:1]),
-    .splice_wr_en  (splice_wr_en),
-    .splice_wr_addr(splice_wr_addr),
-    .free_cells    (sts_free_cells),
-    .wr_req        (wr_req),
-    .wr_gnt        (wr_gnt),
-    .wr_addr       (wr_addr),
-    .rd_req        (rd_req),
-    .rd_gnt        (rd_gnt),
-    .rd_cell       (rd_cell),
-    .rd_half       (rd_half),
-    .rd_valid      (rd_valid),
-    .ref_valid     (ref_valid),
-    .ref_ready     (ref_ready),
-    .ref_data      (ref_data),
-    .rf_rel_valid  (rf_rel_valid),
-    .rf_rel_ready  (rf_rel_ready),
-    .rf_rel_data   (rf_rel_data),
-    .eg_rel_valid  (eg_rel_valid),
-    .eg_rel_ready  (eg_rel_ready),
-    .eg_rel_data   (eg_rel_data)
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .acc_req             (acc_req),
+    .acc_done            (acc_done),
+    .acc_result          (acc_result),
+    .acc_cell            (acc_cell),
+    .acc_op              (acc_op),
+    .acc_aclass          (acc_aclass),
+    .acc_n               (acc_n),
+    .acc_head            (acc_head),
+    .acc_tail            (acc_tail),
+    .release_free_valid  (release_free_valid),
+    .release_free_head   (release_free_head),
+    .release_free_tail   (release_free_tail),
+    .release_free_cells  (release_free_cells),
+    .link_write_en       (access_link_write_s1),
+    .link_write_address  (access_link_previous_s1),
+    .link_write_data     (access_address_s1[11:1]),
+    .splice_write_en     (splice_write_en),
+    .splice_write_address(splice_write_address),
+    .free_cells          (sts_free_cells),
+    .wr_req              (wr_req),
+    .wr_gnt              (wr_gnt),
+    .wr_addr             (wr_addr),
+    .rd_req              (rd_req),
+    .rd_gnt              (rd_gnt),
+    .rd_cell             (rd_cell),
+    .rd_half             (rd_half),
+    .rd_valid            (rd_valid),
+    .ref_valid           (ref_valid),
+    .ref_ready           (ref_ready),
+    .ref_data            (ref_data),
+    .rf_rel_valid        (rf_rel_valid),
+    .rf_rel_ready        (rf_rel_ready),
+    .rf_rel_data         (rf_rel_data),
+    .eg_rel_valid        (eg_rel_valid),
+    .eg_rel_ready        (eg_rel_ready),
+    .eg_rel_data         (eg_rel_data)
 );
 
 bind als_bm_ftab als_bm_ftab_checker u_ftab_checker (

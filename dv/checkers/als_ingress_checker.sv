@@ -1,4 +1,6 @@
 // Ingress handshakes and lookup bookkeeping, bound into every als_ingress.
+`include "als_checker_arm.svh"
+
 module als_ingress_checker #(
     parameter int PORT = 0
 ) (
@@ -25,12 +27,9 @@ module als_ingress_checker #(
     input logic [30:0] cev_data
 );
 
-  // Properties hold once a reset has been seen, because some simulators
-  // start registers at random values before the first reset
-  logic armed_rst_n = 1'b0;
-  always @(posedge clk) if (!rst_n) armed_rst_n <= 1'b1;
+  `ALS_ARM(clk, rst_n)
 
-  localparam int CEV_CODES = 22;
+  localparam int CEV_CODES = 23;  // up to RX_DROP
 
   // Lookups outstanding for this port
   int  outstanding;

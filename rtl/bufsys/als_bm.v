@@ -109,70 +109,89 @@ module als_bm (
   genvar gi;
 
   // Arbiter
-  wire gnt_valid;
-  wire gnt_read;
-  wire [PORT_W-1:0] gnt_port;
+  wire arbiter_valid;
+  wire arbiter_read;
+  wire [PORT_W-1:0] arbiter_port;
   wire link_block;
 
-  als_bm_arb u_arb (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .wr_req    (wr_req),
-      .wr_tier   (wr_tier),
-      .wr_link_en(wr_link_en),
-      .rd_req    (rd_req),
-      .rd_first  (rd_first),
-      .rd_race   (rd_race),
-      .link_block(link_block),
-      .wr_gnt    (wr_gnt),
-      .rd_gnt    (rd_gnt),
-      .gnt_valid (gnt_valid),
-      .gnt_read  (gnt_read),
-      .gnt_port  (gnt_port)
+  als_bm_arbiter u_arbiter (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .wr_req       (wr_req),
+      .wr_tier      (wr_tier),
+      .wr_link_en   (wr_link_en),
+      .rd_req       (rd_req),
+      .rd_first     (rd_first),
+      .rd_race      (rd_race),
+      .link_block   (link_block),
+      .wr_gnt       (wr_gnt),
+      .rd_gnt       (rd_gnt),
+      .arbiter_valid(arbiter_valid),
+      .arbiter_read (arbiter_read),
+      .arbiter_port (arbiter_port)
   );
 
+  // Per-port request buses padded to every value of a port number, so
+  // no index can pass their end
+  localparam PORT_SLOTS = 1 << PORT_W;
+  localparam PAD = PORT_SLOTS - ALL_PORTS;
+  wire [PORT_SLOTS-1:0] rd_half_slots = {{PAD{1'b0}}, rd_half};
+  wire [PORT_SLOTS-1:0] wr_link_en_slots = {{PAD{1'b0}}, wr_link_en};
+  wire [PORT_SLOTS*CELL_W-1:0] wr_link_prev_slots = {{(PAD * CELL_W) {1'b0}}, wr_link_prev};
+  wire [PORT_SLOTS*CELL_W-1:0] rd_cell_slots = {{(PAD * CELL_W) {1'b0}}, rd_cell};
+  wire [PORT_SLOTS*BUF_ADDR_W-1:0] wr_addr_slots = {{(PAD * BUF_ADDR_W) {1'b0}}, wr_addr};
+  wire [PORT_SLOTS*BUF_WORD_W-1:0] wr_data_slots = {{(PAD * BUF_WORD_W) {1'b0}}, wr_data};
+
   // Access stage: the granted request is registered and drives the RAMs
-  reg acc1_valid;
-  reg acc1_read;
-  reg [PORT_W-1:0] acc1_port;
-  reg [BUF_ADDR_W-1:0] acc1_addr;
-  reg [BUF_WORD_W-1:0] acc1_wdata;
-  reg acc1_link_wr;
-  reg [CELL_W-1:0] acc1_link_prev;
+  reg access_valid_s1;
+  reg access_read_s1;
+  reg access_write_s1;
+  reg access_link_read_s1;
+  reg [PORT_W-1:0] access_port_s1;
+  reg [BUF_ADDR_W-1:0] access_address_s1;
+  wire [BUF_WORD_W-1:0] access_write_data_s1;
+  reg access_link_write_s1;
+  reg [CELL_W-1:0] access_link_previous_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc1_valid <= 1'b0;
-      acc1_read <= 1'b0;
-      acc1_port <= {PORT_W{1'b0}};
-      acc1_addr <= {BUF_ADDR_W{1'b0}};
-      acc1_link_wr <= 1'b0;
-      acc1_link_prev <= {CELL_W{1'b0}};
+      access_valid_s1 <= 1'b0;
+      access_read_s1 <= 1'b0;
+      access_write_s1 <= 1'b0;
+      access_link_read_s1 <= 1'b0;
+      access_port_s1 <= {PORT_W{1'b0}};
+      access_address_s1 <= {BUF_ADDR_W{1'b0}};
+      access_link_write_s1 <= 1'b0;
+      access_link_previous_s1 <= {CELL_W{1'b0}};
     end else begin
-      acc1_valid <= gnt_valid;
-      acc1_read <= gnt_read;
-      acc1_port <= gnt_port;
-      acc1_link_wr <= gnt_valid && !gnt_read && wr_link_en[gnt_port];
-      acc1_link_prev <= wr_link_prev[gnt_port*CELL_W+:CELL_W];
-      if (gnt_read) begin
-        acc1_addr <= {rd_cell[gnt_port*CELL_W+:CELL_W], rd_half[gnt_port]};
+      access_valid_s1 <= arbiter_valid;
+      access_read_s1 <= arbiter_read;
+      access_write_s1 <= !arbiter_read;
+      access_link_read_s1 <= arbiter_valid && arbiter_read && rd_half_slots[arbiter_port];
+      access_port_s1 <= arbiter_port;
+      access_link_write_s1 <= arbiter_valid && !arbiter_read && wr_link_en_slots[arbiter_port];
+      access_link_previous_s1 <= wr_link_prev_slots[arbiter_port*CELL_W+:CELL_W];
+      if (arbiter_read) begin
+        access_address_s1 <= {
+          rd_cell_slots[arbiter_port*CELL_W+:CELL_W], rd_half_slots[arbiter_port]
+        };
       end else begin
-        acc1_addr <= wr_addr[gnt_port*BUF_ADDR_W+:BUF_ADDR_W];
+        access_address_s1 <= wr_addr_slots[arbiter_port*BUF_ADDR_W+:BUF_ADDR_W];
       end
     end
   end
 
-  // Write data needs no reset
-  always @(posedge clk) begin
-    acc1_wdata <= wr_data[gnt_port*BUF_WORD_W+:BUF_WORD_W];
-  end
+  // An ingress keeps its word unchanged for one cycle after the grant, so
+  // the write data is taken from it in the access cycle and not copied.
+  assign access_write_data_s1 = wr_data_slots[access_port_s1*BUF_WORD_W+:BUF_WORD_W];
 
-  wire [BANK_W-1:0] acc1_bank = acc1_addr[BUF_ADDR_W-1-:BANK_W];
-  wire [ROW_W-1:0] acc1_row = acc1_addr[ROW_W-1:0];
-  wire acc1_link_rd = acc1_valid && acc1_read && acc1_addr[0];
+  wire [BANK_W-1:0] access_bank_s1 = access_address_s1[BUF_ADDR_W-1-:BANK_W];
+  wire [ROW_W-1:0] access_row_s1 = access_address_s1[ROW_W-1:0];
+  // The link read and the bank write enable have registers of their own,
+  // because the bank enables load the read flag heavily.
 
   // Frame buffer banks
-  wire [BUF_WORD_W-1:0] bank_rdata[0:BANKS-1];
+  wire [BUF_WORD_W-1:0] bank_read_data[0:BANKS-1];
   generate
     for (gi = 0; gi < BANKS; gi = gi + 1) begin : g_bank
       als_ram_sp #(
@@ -181,23 +200,23 @@ module als_bm (
           .ADDR_W(ROW_W)
       ) u_bank (
           .clk  (clk),
-          .en   (acc1_valid && (acc1_bank == gi)),
-          .we   (!acc1_read),
-          .addr (acc1_row),
-          .wdata(acc1_wdata),
-          .rdata(bank_rdata[gi])
+          .en   (access_valid_s1 && (access_bank_s1 == gi)),
+          .we   (access_write_s1),
+          .addr (access_row_s1),
+          .wdata(access_write_data_s1),
+          .rdata(bank_read_data[gi])
       );
     end
   endgenerate
 
   // Cell link table, shared by chaining writes, splices, free-list pops
   // and the link returned with a cell's second word
-  wire pop_rd_en;
-  wire [CELL_W-1:0] pop_rd_addr;
-  wire splice_wr_en;
-  wire [CELL_W-1:0] splice_wr_addr;
-  wire [CELL_W-1:0] splice_wr_data;
-  wire [CELL_W-1:0] link_rd_data;
+  wire pop_read_en;
+  wire [CELL_W-1:0] pop_read_address;
+  wire splice_write_en;
+  wire [CELL_W-1:0] splice_write_address;
+  wire [CELL_W-1:0] splice_write_data;
+  wire [CELL_W-1:0] link_read_data;
 
   als_ram_1r1w #(
       .DEPTH (CELLS),
@@ -205,110 +224,110 @@ module als_bm (
       .ADDR_W(CELL_W)
   ) u_links (
       .clk    (clk),
-      .rd_en  (acc1_link_rd || pop_rd_en),
-      .rd_addr(acc1_link_rd ? acc1_addr[BUF_ADDR_W-1:1] : pop_rd_addr),
-      .rd_data(link_rd_data),
-      .wr_en  (acc1_link_wr || splice_wr_en),
-      .wr_addr(acc1_link_wr ? acc1_link_prev : splice_wr_addr),
-      .wr_data(acc1_link_wr ? acc1_addr[BUF_ADDR_W-1:1] : splice_wr_data)
+      .rd_en  (access_link_read_s1 || pop_read_en),
+      .rd_addr(access_link_read_s1 ? access_address_s1[BUF_ADDR_W-1:1] : pop_read_address),
+      .rd_data(link_read_data),
+      .wr_en  (access_link_write_s1 || splice_write_en),
+      .wr_addr(access_link_write_s1 ? access_link_previous_s1 : splice_write_address),
+      .wr_data(access_link_write_s1 ? access_address_s1[BUF_ADDR_W-1:1] : splice_write_data)
   );
 
   // Read data stage
-  reg acc2_valid;
-  reg [PORT_W-1:0] acc2_port;
-  reg acc2_half;
-  reg [BANK_W-1:0] acc2_bank;
+  reg access_valid_s2;
+  reg [PORT_W-1:0] access_port_s2;
+  reg access_half_s2;
+  reg [BANK_W-1:0] access_bank_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc2_valid <= 1'b0;
-      acc2_port <= {PORT_W{1'b0}};
-      acc2_half <= 1'b0;
-      acc2_bank <= {BANK_W{1'b0}};
+      access_valid_s2 <= 1'b0;
+      access_port_s2 <= {PORT_W{1'b0}};
+      access_half_s2 <= 1'b0;
+      access_bank_s2 <= {BANK_W{1'b0}};
       rd_valid <= 1'b0;
       rd_port <= {PORT_W{1'b0}};
       rd_resp_half <= 1'b0;
       rd_next <= {CELL_W{1'b0}};
     end else begin
-      acc2_valid <= acc1_valid && acc1_read;
-      acc2_port <= acc1_port;
-      acc2_half <= acc1_addr[0];
-      acc2_bank <= acc1_bank;
-      rd_valid <= acc2_valid;
-      rd_port <= acc2_port;
-      rd_resp_half <= acc2_half;
-      if (acc2_valid && acc2_half) begin
-        rd_next <= link_rd_data;
+      access_valid_s2 <= access_valid_s1 && access_read_s1;
+      access_port_s2 <= access_port_s1;
+      access_half_s2 <= access_address_s1[0];
+      access_bank_s2 <= access_bank_s1;
+      rd_valid <= access_valid_s2;
+      rd_port <= access_port_s2;
+      rd_resp_half <= access_half_s2;
+      if (access_valid_s2 && access_half_s2) begin
+        rd_next <= link_read_data;
       end
     end
   end
 
   always @(posedge clk) begin
-    if (acc2_valid) begin
-      rd_data <= bank_rdata[acc2_bank];
+    if (access_valid_s2) begin
+      rd_data <= bank_read_data[access_bank_s2];
     end
   end
 
   // Allocator and frame table
-  wire rel_free_valid;
-  wire [CELL_W-1:0] rel_free_head;
-  wire [CELL_W-1:0] rel_free_tail;
-  wire [FRAME_CELLS_W-1:0] rel_free_n;
-  wire [CLASS_W-1:0] rel_free_class;
+  wire release_free_valid;
+  wire [CELL_W-1:0] release_free_head;
+  wire [CELL_W-1:0] release_free_tail;
+  wire [FRAME_CELLS_W-1:0] release_free_cells;
+  wire [CLASS_W-1:0] release_free_class;
   wire [SPLICE_W:0] splice_count;
 
   als_bm_alloc u_alloc (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .acc_req        (acc_req),
-      .acc_op         (acc_op),
-      .acc_aclass     (acc_aclass),
-      .acc_n          (acc_n),
-      .acc_head       (acc_head),
-      .acc_tail       (acc_tail),
-      .acc_done       (acc_done),
-      .acc_result     (acc_result),
-      .acc_cell       (acc_cell),
-      .cfg_quota      (cfg_quota),
-      .cfg_rsv_tt     (cfg_rsv_tt),
-      .cfg_rsv_pcf    (cfg_rsv_pcf),
-      .rel_free_valid (rel_free_valid),
-      .rel_free_head  (rel_free_head),
-      .rel_free_tail  (rel_free_tail),
-      .rel_free_n     (rel_free_n),
-      .rel_free_class (rel_free_class),
-      .splice_count   (splice_count),
-      .link_rd_busy   (acc1_link_rd),
-      .link_wr_busy   (acc1_link_wr),
-      .pop_rd_en      (pop_rd_en),
-      .pop_rd_addr    (pop_rd_addr),
-      .link_rd_data   (link_rd_data),
-      .splice_wr_en   (splice_wr_en),
-      .splice_wr_addr (splice_wr_addr),
-      .splice_wr_data (splice_wr_data),
-      .link_block     (link_block),
-      .sts_free_cells (sts_free_cells),
-      .sts_class_cells(sts_class_cells)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .acc_req             (acc_req),
+      .acc_op              (acc_op),
+      .acc_aclass          (acc_aclass),
+      .acc_n               (acc_n),
+      .acc_head            (acc_head),
+      .acc_tail            (acc_tail),
+      .acc_done            (acc_done),
+      .acc_result          (acc_result),
+      .acc_cell            (acc_cell),
+      .cfg_quota           (cfg_quota),
+      .cfg_rsv_tt          (cfg_rsv_tt),
+      .cfg_rsv_pcf         (cfg_rsv_pcf),
+      .release_free_valid  (release_free_valid),
+      .release_free_head   (release_free_head),
+      .release_free_tail   (release_free_tail),
+      .release_free_cells  (release_free_cells),
+      .release_free_class  (release_free_class),
+      .splice_count        (splice_count),
+      .link_read_busy      (access_link_read_s1),
+      .link_write_busy     (access_link_write_s1),
+      .pop_read_en         (pop_read_en),
+      .pop_read_address    (pop_read_address),
+      .link_read_data      (link_read_data),
+      .splice_write_en     (splice_write_en),
+      .splice_write_address(splice_write_address),
+      .splice_write_data   (splice_write_data),
+      .link_block          (link_block),
+      .sts_free_cells      (sts_free_cells),
+      .sts_class_cells     (sts_class_cells)
   );
 
   als_bm_ftab u_ftab (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .ref_valid     (ref_valid),
-      .ref_ready     (ref_ready),
-      .ref_data      (ref_data),
-      .rf_rel_valid  (rf_rel_valid),
-      .rf_rel_ready  (rf_rel_ready),
-      .rf_rel_data   (rf_rel_data),
-      .eg_rel_valid  (eg_rel_valid),
-      .eg_rel_ready  (eg_rel_ready),
-      .eg_rel_data   (eg_rel_data),
-      .splice_count  (splice_count),
-      .rel_free_valid(rel_free_valid),
-      .rel_free_head (rel_free_head),
-      .rel_free_tail (rel_free_tail),
-      .rel_free_n    (rel_free_n),
-      .rel_free_class(rel_free_class)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ref_valid         (ref_valid),
+      .ref_ready         (ref_ready),
+      .ref_data          (ref_data),
+      .rf_rel_valid      (rf_rel_valid),
+      .rf_rel_ready      (rf_rel_ready),
+      .rf_rel_data       (rf_rel_data),
+      .eg_rel_valid      (eg_rel_valid),
+      .eg_rel_ready      (eg_rel_ready),
+      .eg_rel_data       (eg_rel_data),
+      .splice_count      (splice_count),
+      .release_free_valid(release_free_valid),
+      .release_free_head (release_free_head),
+      .release_free_tail (release_free_tail),
+      .release_free_cells(release_free_cells),
+      .release_free_class(release_free_class)
   );
 
   // Nothing to sweep: cells come from a counter and the frame table is

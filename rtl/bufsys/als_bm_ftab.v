@@ -16,11 +16,11 @@ module als_bm_ftab (
     eg_rel_ready,
     eg_rel_data,
     splice_count,
-    rel_free_valid,
-    rel_free_head,
-    rel_free_tail,
-    rel_free_n,
-    rel_free_class
+    release_free_valid,
+    release_free_head,
+    release_free_tail,
+    release_free_cells,
+    release_free_class
 );
 
   `include "als_params.vh"
@@ -40,11 +40,11 @@ module als_bm_ftab (
   output wire eg_rel_ready;
   input wire [REL_W-1:0] eg_rel_data;
   input wire [SPLICE_W:0] splice_count;
-  output wire rel_free_valid;
-  output wire [CELL_W-1:0] rel_free_head;
-  output wire [CELL_W-1:0] rel_free_tail;
-  output wire [FRAME_CELLS_W-1:0] rel_free_n;
-  output wire [CLASS_W-1:0] rel_free_class;
+  output wire release_free_valid;
+  output wire [CELL_W-1:0] release_free_head;
+  output wire [CELL_W-1:0] release_free_tail;
+  output wire [FRAME_CELLS_W-1:0] release_free_cells;
+  output wire [CLASS_W-1:0] release_free_class;
 
   wire [CELL_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_W];
   wire [CELL_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_W];
@@ -55,7 +55,7 @@ module als_bm_ftab (
   reg rmw_busy;
   reg [CELL_W-1:0] rmw_head;
   reg [REF_COUNT_W-1:0] rmw_sub;
-  reg rel_prefer_eg;
+  reg release_prefer_eg;
 
   // Room for this engine's free and one more from the ingress
   wire can_free = splice_count <= SPLICE_DEPTH - 3;
@@ -64,18 +64,18 @@ module als_bm_ftab (
   wire ref_now = ref_valid && !rmw_busy && ((ref_count != 0) || can_free);
   wire ref_write = ref_now && (ref_count != 0);
   wire ref_free = ref_now && (ref_count == 0);
-  wire rel_slot = !rmw_busy && !ref_valid && can_free;
-  wire take_eg = rel_slot && eg_rel_valid && (rel_prefer_eg || !rf_rel_valid);
-  wire take_rf = rel_slot && rf_rel_valid && !take_eg;
-  wire [REL_W-1:0] rel_data = take_eg ? eg_rel_data : rf_rel_data;
+  wire release_slot = !rmw_busy && !ref_valid && can_free;
+  wire take_eg = release_slot && eg_rel_valid && (release_prefer_eg || !rf_rel_valid);
+  wire take_rf = release_slot && rf_rel_valid && !take_eg;
+  wire [REL_W-1:0] release_data = take_eg ? eg_rel_data : rf_rel_data;
 
   assign ref_ready = ref_now;
   assign eg_rel_ready = take_eg;
   assign rf_rel_ready = take_rf;
 
   // Entry RAM
-  wire [FT_W-1:0] entry_rdata;
-  wire [REF_COUNT_W-1:0] entry_count = entry_rdata[FT_COUNT_LSB+:REF_COUNT_W];
+  wire [FT_W-1:0] entry_read_data;
+  wire [REF_COUNT_W-1:0] entry_count = entry_read_data[FT_COUNT_LSB+:REF_COUNT_W];
   wire rmw_free = rmw_busy && (entry_count <= rmw_sub);
   wire rmw_write = rmw_busy && !rmw_free;
 
@@ -85,13 +85,13 @@ module als_bm_ftab (
   assign ref_entry[FT_CLASS_LSB+:CLASS_W] = ref_class;
   assign ref_entry[FT_COUNT_LSB+:REF_COUNT_W] = ref_count;
 
-  wire [FT_W-1:0] rmw_entry = {entry_count - rmw_sub, entry_rdata[FT_COUNT_LSB-1:0]};
+  wire [FT_W-1:0] rmw_entry = {entry_count - rmw_sub, entry_read_data[FT_COUNT_LSB-1:0]};
 
   wire ram_en = ref_write || take_eg || take_rf || rmw_write;
   wire ram_we = ref_write || rmw_write;
-  wire [CELL_W-1:0] ram_addr = rmw_busy ? rmw_head : ref_write ? ref_head :
-      rel_data[REL_HEAD_LSB+:CELL_W];
-  wire [FT_W-1:0] ram_wdata = rmw_busy ? rmw_entry : ref_entry;
+  wire [CELL_W-1:0] ram_address = rmw_busy ? rmw_head : ref_write ? ref_head :
+      release_data[REL_HEAD_LSB+:CELL_W];
+  wire [FT_W-1:0] ram_write_data = rmw_busy ? rmw_entry : ref_entry;
 
   als_ram_sp #(
       .DEPTH (CELLS),
@@ -101,9 +101,9 @@ module als_bm_ftab (
       .clk  (clk),
       .en   (ram_en),
       .we   (ram_we),
-      .addr (ram_addr),
-      .wdata(ram_wdata),
-      .rdata(entry_rdata)
+      .addr (ram_address),
+      .wdata(ram_write_data),
+      .rdata(entry_read_data)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -111,22 +111,22 @@ module als_bm_ftab (
       rmw_busy <= 1'b0;
       rmw_head <= {CELL_W{1'b0}};
       rmw_sub <= {REF_COUNT_W{1'b0}};
-      rel_prefer_eg <= 1'b0;
+      release_prefer_eg <= 1'b0;
     end else begin
       rmw_busy <= take_eg || take_rf;
       if (take_eg || take_rf) begin
-        rmw_head <= rel_data[REL_HEAD_LSB+:CELL_W];
-        rmw_sub <= rel_data[REL_COUNT_LSB+:REF_COUNT_W];
-        rel_prefer_eg <= !take_eg;
+        rmw_head <= release_data[REL_HEAD_LSB+:CELL_W];
+        rmw_sub <= release_data[REL_COUNT_LSB+:REF_COUNT_W];
+        release_prefer_eg <= !take_eg;
       end
     end
   end
 
   // Freed frames to the allocator
-  assign rel_free_valid = ref_free || rmw_free;
-  assign rel_free_head = rmw_busy ? rmw_head : ref_head;
-  assign rel_free_tail = rmw_busy ? entry_rdata[FT_TAIL_LSB+:CELL_W] : ref_tail;
-  assign rel_free_n = rmw_busy ? entry_rdata[FT_NCELLS_LSB+:FRAME_CELLS_W] : ref_ncells;
-  assign rel_free_class = rmw_busy ? entry_rdata[FT_CLASS_LSB+:CLASS_W] : ref_class;
+  assign release_free_valid = ref_free || rmw_free;
+  assign release_free_head = rmw_busy ? rmw_head : ref_head;
+  assign release_free_tail = rmw_busy ? entry_read_data[FT_TAIL_LSB+:CELL_W] : ref_tail;
+  assign release_free_cells = rmw_busy ? entry_read_data[FT_NCELLS_LSB+:FRAME_CELLS_W] : ref_ncells;
+  assign release_free_class = rmw_busy ? entry_read_data[FT_CLASS_LSB+:CLASS_W] : ref_class;
 
 endmodule

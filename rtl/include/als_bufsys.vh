@@ -18,6 +18,12 @@ localparam PRE_RSV_FAST = 6'd4;
 localparam PRE_MAX = 6'd50;
 localparam PRE_RSV_SUM_W = 6;
 
+// Accounting headroom (signed, a reserve or quota less a count) and the
+// pending change of one cycle (signed; with an operation's own term it
+// stays below a quarter of its range)
+localparam HEADROOM_W = CELL_COUNT_W + 3;
+localparam PENDING_W = FRAME_CELLS_W + 4;
+
 // Write request latency tier
 localparam WR_TIER_W = 2;
 localparam WR_TIER_NONE = 2'd0;
@@ -49,37 +55,37 @@ localparam RSV_TT_RESET = 12'd256;
 localparam RSV_PCF_RESET = 12'd64;
 
 // Ingress receive side
-localparam ING_F_W = 2;
-localparam ING_F_IDLE = 2'd0;
-localparam ING_F_DATA = 2'd1;
-localparam ING_F_DISCARD = 2'd2;
-localparam ING_F_END = 2'd3;
+localparam RECEIVE_STATE_W = 2;
+localparam RECEIVE_IDLE = 2'd0;
+localparam RECEIVE_DATA = 2'd1;
+localparam RECEIVE_DISCARD = 2'd2;
+localparam RECEIVE_END = 2'd3;
 
 // Ingress lookup progress
-localparam ING_LK_W = 2;
-localparam ING_LK_IDLE = 2'd0;
-localparam ING_LK_REQ = 2'd1;
-localparam ING_LK_WAIT = 2'd2;
-localparam ING_LK_DONE = 2'd3;
+localparam LOOKUP_STATE_W = 2;
+localparam LOOKUP_IDLE = 2'd0;
+localparam LOOKUP_REQUEST = 2'd1;
+localparam LOOKUP_WAIT = 2'd2;
+localparam LOOKUP_DONE = 2'd3;
 
 // Ingress commit side
-localparam ING_B_W = 3;
-localparam ING_B_IDLE = 3'd0;
-localparam ING_B_WAIT = 3'd1;
-localparam ING_B_EVAL = 3'd2;
-localparam ING_B_CHARGE = 3'd3;
-localparam ING_B_FREE = 3'd4;
-localparam ING_B_COMMIT = 3'd5;
+localparam COMMIT_STATE_W = 3;
+localparam COMMIT_IDLE = 3'd0;
+localparam COMMIT_WAIT = 3'd1;
+localparam COMMIT_EVALUATE = 3'd2;
+localparam COMMIT_CHARGE = 3'd3;
+localparam COMMIT_FREE = 3'd4;
+localparam COMMIT_SEND = 3'd5;
 
 // Owner of the ingress accounting request
-localparam ING_OWN_W = 3;
-localparam ING_OWN_REFILL = 3'd0;
-localparam ING_OWN_STEP = 3'd1;
-localparam ING_OWN_FCHARGE = 3'd2;
-localparam ING_OWN_BCHARGE = 3'd3;
-localparam ING_OWN_BFREE = 3'd4;
+localparam OWNER_W = 3;
+localparam OWNER_REFILL = 3'd0;
+localparam OWNER_STEP = 3'd1;
+localparam OWNER_RECEIVE_CHARGE = 3'd2;
+localparam OWNER_COMMIT_CHARGE = 3'd3;
+localparam OWNER_COMMIT_FREE = 3'd4;
 
 // Header bytes parsed by the ingress
-localparam ING_BEAT_W = 3;
-localparam ING_LEN_W = 12;
-localparam ING_WORD_W = 6;
+localparam BEAT_COUNT_W = 3;
+localparam RECEIVE_LENGTH_W = 12;
+localparam ASSEMBLY_WORD_W = 6;

@@ -12,6 +12,7 @@ ACC_STEP, ACC_CHARGE, ACC_FREE = 0, 1, 2
 RES = {0: OK, 1: DENY, 2: WAIT}
 TIER_NONE, TIER_LAST, TIER_URGENT = 0, 1, 2
 RD_LATENCY = 3
+HELD = "held"
 CELL_W = 11
 
 
@@ -23,9 +24,16 @@ def pack(values, width):
 
 
 class BmTb:
-    def __init__(self, dut, quota=(CELLS,) * 4, rsv_tt=0, rsv_pcf=0):
+    def __init__(self, dut, quota=(CELLS,) * 4, rsv_tt=0, rsv_pcf=0, track_releases=False):
         self.dut = dut
         self.model = BmModel(quota, rsv_tt, rsv_pcf)
+        # With track_releases the monitor hands every frame freed by the
+        # frame table to the model, so decisions can be checked while
+        # frames are released; tests then call no model.release themselves.
+        self.track_releases = track_releases
+        self.release_seen = None
+        self.releases_seen = 0
+        self.decisions = {OK: 0, DENY: 0, WAIT: 0}
         self.acc = [None] * PORTS
         self.acc_done = {}
         self.wr = [None] * PORTS
@@ -74,7 +82,7 @@ class BmTb:
         dut.acc_head.value = pack([o[3] for o in ops], 11)
         dut.acc_tail.value = pack([o[4] for o in ops], 11)
         w = [x or (0, 0, 0, 0, 0) for x in self.wr]
-        dut.wr_req.value = pack([x is not None for x in self.wr], 1)
+        dut.wr_req.value = pack([x is not None and x[4] != HELD for x in self.wr], 1)
         dut.wr_addr.value = pack([x[0] for x in w], 12)
         dut.wr_data.value = pack([x[1] for x in w], 256)
         dut.wr_tier.value = pack([x[2] for x in w], 2)
@@ -103,6 +111,16 @@ class BmTb:
                 op = self.acc[port]
                 self.acc_done[port] = (got, cell)
                 self.check_decision(port, op, got)
+            if self.track_releases:
+                # a freed frame counts for the decisions of the cycles after
+                # the one that frees it
+                if self.release_seen is not None:
+                    self.model.release(*self.release_seen)
+                self.release_seen = None
+                if int(dut.release_free_valid.value):
+                    self.release_seen = (int(dut.release_free_class.value),
+                                         int(dut.release_free_cells.value))
+                    self.releases_seen += 1
             rd_gnt = int(dut.rd_gnt.value)
             if rd_gnt:
                 port = rd_gnt.bit_length() - 1
@@ -134,6 +152,7 @@ class BmTb:
             if got == WAIT:
                 return
             want = m.free_chain(port, aclass, n)
+        self.decisions[got] += 1
         if want != got:
             self.mismatches.append((self.cycle, port, op, want, got))
         assert want == got, f"port {port} op {op}: model {want}, RTL {got}"
@@ -162,6 +181,10 @@ class BmTb:
             if (int(self.dut.wr_gnt.value) >> port) & 1:
                 break
             await RisingEdge(self.dut.clk)
+        # the word stays on wr_data for the cycle after the grant
+        await RisingEdge(self.dut.clk)
+        self.wr[port] = self.wr[port][:4] + (HELD,)
+        self.drive()
         await RisingEdge(self.dut.clk)
         self.wr[port] = None
         self.drive()

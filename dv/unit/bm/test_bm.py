@@ -3,7 +3,7 @@
 import random
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge
+from cocotb.triggers import Lock, ReadOnly, RisingEdge
 
 from bm_model import CELLS, CLASS_BE, CLASS_PCF, CLASS_RC, CLASS_TT, PRE, OK, DENY, WAIT
 from bm_tb import BmTb, IngressAgent, TIER_NONE, TIER_URGENT, ACC_STEP
@@ -354,3 +354,124 @@ async def test_random_traffic_drains(dut):
     free, used = tb.status()
     assert free == start_free, f"free {free}, start {start_free}"
     assert used == [0, 0, 0, 0]
+
+
+
+@cocotb.test(timeout_time=800, timeout_unit="us")
+async def test_decisions_exact_under_releases(dut):
+    """Checks every decision against the model while frames are released,
+    with the buffer held near full by best effort, so the shared bounds,
+    the reserves and the quotas all decide."""
+    rng = random.Random(11)
+    tb = BmTb(dut, quota=(2048, 90, 2048, 40), rsv_tt=48, rsv_pcf=12, track_releases=True)
+    await tb.start()
+    agents = await spares(tb)
+    start_free = tb.model.free
+
+    # hold best effort until shared is spent
+    held = []
+    full = False
+    while not full:
+        for a in agents:
+            await a.start()
+            if await a.charge(CLASS_BE) == DENY:
+                full = True
+                await a.free()
+                break
+            got = OK
+            while len(a.chain) < 24:
+                got = await a.step()
+                if got != OK:
+                    break
+            held.append((a.port, list(a.chain)))
+            a.chain = []
+            if got == DENY:
+                full = True
+                break
+    assert tb.model.shared() == 0
+    committed = []
+    denied = []
+
+    async def port_traffic(agent, frames):
+        for _ in range(frames):
+            await agent.start()
+            cells = rng.randint(1, 24)
+            cls = rng.choice([CLASS_BE, CLASS_RC, CLASS_TT, CLASS_TT, CLASS_PCF, CLASS_PCF])
+            early = rng.randint(1, 3)
+            ok = True
+            while len(agent.chain) < early and ok:
+                ok = await agent.step(max_tries=4) == OK
+            got = await agent.charge(cls)
+            if got == OK:
+                while len(agent.chain) < cells:
+                    got = await agent.step(max_tries=8)
+                    if got != OK:
+                        break
+                if got == DENY:
+                    denied.append(cls)
+                if rng.random() < 0.2:
+                    await agent.free()
+                    continue
+                copies = rng.randint(0, 3)
+                chain = list(agent.chain)
+                agent.chain = []
+                await tb.ref(chain[0], chain[-1], len(chain), cls, copies)
+                committed.append((chain[0], copies))
+            else:
+                denied.append(cls)
+                await agent.free()
+
+    async def egress():
+        while True:
+            if committed:
+                head, copies = committed.pop(rng.randrange(len(committed)))
+                left = copies
+                while left:
+                    k = rng.randint(1, left)
+                    await tb.release(head, k, egress=rng.random() < 0.7)
+                    left -= k
+            for _ in range(rng.randint(0, 3)):
+                await RisingEdge(dut.clk)
+
+    async def unhold():
+        # best effort leaves now and then, which makes shared room
+        while held and not traffic_over:
+            for _ in range(rng.randint(40, 200)):
+                await RisingEdge(dut.clk)
+            port, chain = held.pop(rng.randrange(len(held)))
+            owner = IngressAgent(tb, port)
+            owner.aclass = CLASS_BE
+            owner.chain = chain
+            async with free_lock[port]:
+                await owner.free()
+
+    free_lock = [Lock() for _ in agents]
+    traffic_over = False
+
+    async def port_loop(agent):
+        for _ in range(8):
+            async with free_lock[agent.port]:
+                await port_traffic(agent, 1)
+
+    cocotb.start_soon(egress())
+    leaving = cocotb.start_soon(unhold())
+    ports = [cocotb.start_soon(port_loop(a)) for a in agents]
+    for task in ports:
+        await task
+    traffic_over = True
+    await leaving
+    while committed:
+        await RisingEdge(dut.clk)
+    for port, chain in held:
+        owner = IngressAgent(tb, port)
+        owner.aclass = CLASS_BE
+        owner.chain = chain
+        await owner.free()
+    held.clear()
+    await tb.settle(60)
+    tb.check_status()
+    assert tb.model.free == start_free
+    assert tb.mismatches == []
+    dut._log.info(f"decisions checked {tb.decisions}, frames freed by the frame table {tb.releases_seen}")
+    # the run must have met refusals, or it proves little
+    assert denied, "no operation was refused"

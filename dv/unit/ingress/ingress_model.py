@@ -6,6 +6,7 @@ CLASS_BE, CLASS_RC, CLASS_TT, CLASS_PCF = 0, 1, 2, 3
 
 # Counter codes
 RX_OK, RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT, RX_NOCELL, RX_DISABLED = range(8)
+RX_DROP = 22
 FLOW_MAXLEN = 8
 FLOW_WINDOW, FLOW_POLICED = 12, 13
 RXERR_CODES = {1: RX_FCS, 2: RX_SYMBOL, 3: RX_RUNT, 4: RX_GIANT, 5: RX_ABORT}
@@ -96,7 +97,9 @@ def verdict(length, err, lkr, truncated_class=None):
         return RX_RUNT, None
     if lkr["drop"]:
         # window and policer drops are counted by the lookup engine
-        return {1: None, 2: None, 3: RX_DISABLED}[lkr["why"]], lkr["flow"]
+        # and a drop without a reason is counted as a dropped frame
+        code = {0: RX_DROP, 1: None, 2: None, 3: RX_DISABLED}[lkr["why"]]
+        return code, None if code == RX_DROP else lkr["flow"]
     if lkr["flow_valid"] and length > lkr["max_len"]:
         return FLOW_MAXLEN, lkr["flow"]
     if truncated_class is not None:

@@ -14,6 +14,11 @@ RXB_W = 72
 RTAG_ETYPE, PCF_ETYPE = 0x88B5, 0x88B6
 
 
+def port_slice(signal, port, width):
+    """Field of one port in a per-port bus; idle ports' fields may be unknown."""
+    return int(signal.value[(port + 1) * width - 1:port * width])
+
+
 def beat(data=0, nb=0, hdr=0, eof=0, err=0):
     return data | (nb << 64) | (hdr << 67) | (eof << 68) | (err << 69)
 
@@ -184,10 +189,9 @@ class BufsysTb:
             await ReadOnly()
             valid = int(dut.lkq_valid.value)
             if valid:
-                data = int(dut.lkq_data.value)
                 for p in range(PORTS):
                     if (valid >> p) & 1:
-                        req = im.unpack(data >> (im.LKQ_W * p), im.LKQ)
+                        req = im.unpack(port_slice(dut.lkq_data, p, im.LKQ_W), im.LKQ)
                         self.lkq[p].append(req)
                         pending.append((self.cycle + 12, p, req))
 
@@ -202,10 +206,9 @@ class BufsysTb:
             valid = int(dut.cmq_valid.value)
             if not valid:
                 continue
-            data = int(dut.cmq_data.value)
             for p in range(PORTS):
                 if (valid >> p) & 1:
-                    c = im.unpack(data >> (im.CMQ_W * p), im.CMQ)
+                    c = im.unpack(port_slice(dut.cmq_data, p, im.CMQ_W), im.CMQ)
                     c["lkr"] = im.unpack(c["lkr"], im.LKR)
                     self.cmq[p].append(c)
                     self.read_queue.append((p, c))

@@ -135,8 +135,10 @@ async def test_bad_frames_counted(dut):
         await one(eth(0xA1, 200), err=2, code=(im.RX_SYMBOL, port, 1))
         await one(eth(0xA1, 70), err=3, code=(im.RX_RUNT, port, 1))
         await one(eth(0xA1, 100), err=5, code=(im.RX_ABORT, port, 1))
-        await one(eth(0xA1, 50), code=(im.RX_RUNT, port, 1))
-        await one(eth(0xA1, 20), code=(im.RX_RUNT, port, 1))
+        # the host may send frames down to a header of 14 bytes
+        short = (50, 20) if port != 10 else (13, 8)
+        await one(eth(0xA1, 60)[:short[0]], code=(im.RX_RUNT, port, 1))
+        await one(eth(0xA1, 60)[:short[1]], code=(im.RX_RUNT, port, 1))
         await one(eth(0xA1, 1533), code=(im.RX_GIANT, port, 1))
         await one(eth(0xA1, 1600), code=(im.RX_GIANT, port, 1))
         # window and policer drops are counted by the lookup engine
@@ -166,6 +168,24 @@ async def test_bad_frames_counted(dut):
         assert [c["len"] for c in tb.cmq[port]] == [100, 64, 61]
     assert tb.free_cells() == start_free
     assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_drop_without_reason_counted(dut):
+    """A lookup drop whose reason is none frees the frame and counts RX_DROP."""
+    tb = BufsysTb(dut)
+    await tb.start()
+    start_free = tb.free_cells()
+    tb.route(0xB5, drop=1, why=0)
+    for port, gap in ((3, 3), (8, 1), (10, 1)):
+        await tb.send(Frame(port, eth(0xB5, 200), ts=0x99, gap=gap))
+        await tb.send(Frame(port, eth(0xA1, 80), ts=0x9A, gap=gap))
+        await tb.idle()
+        code, index = im.verdict(200, 0, dict(drop=1, why=0, flow=0))
+        want = [(code, port if index is None else index, 1), (im.RX_OK, port, 80)]
+        assert tb.cev[port] == want, f"port {port}: {tb.cev[port]} != {want}"
+        assert [c["len"] for c in tb.cmq[port]] == [80]
+    assert tb.free_cells() == start_free
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")

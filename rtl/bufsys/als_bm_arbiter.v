@@ -3,7 +3,7 @@
 // tier above it serves last writes and first reads first (TT and PCF last
 // writes and race first reads at its top). Slots whose owner is idle go
 // round robin to any requester.
-module als_bm_arb (
+module als_bm_arbiter (
     clk,
     rst_n,
     wr_req,
@@ -15,9 +15,9 @@ module als_bm_arb (
     link_block,
     wr_gnt,
     rd_gnt,
-    gnt_valid,
-    gnt_read,
-    gnt_port
+    arbiter_valid,
+    arbiter_read,
+    arbiter_port
 );
 
 
@@ -37,17 +37,17 @@ module als_bm_arb (
   input wire link_block;
   output reg [ALL_PORTS-1:0] wr_gnt;
   output reg [ALL_PORTS-1:0] rd_gnt;
-  output reg gnt_valid;
-  output reg gnt_read;
-  output reg [PORT_W-1:0] gnt_port;
+  output reg arbiter_valid;
+  output reg arbiter_read;
+  output reg [PORT_W-1:0] arbiter_port;
 
 
   localparam integer CAL_LAST_SLOT = CAL_GROUP_SLOTS - 1;
 
   // Requesters 0 to 10 are port writes, 11 to 21 port reads
-  reg     [          2:0] cal_slot;
-  reg     [          2:0] cal_group;
-  reg     [    REQ_W-1:0] rr_ptr;
+  reg     [          2:0] calendar_slot;
+  reg     [          2:0] calendar_group;
+  reg     [    REQ_W-1:0] round_robin_pointer;
 
   wire    [ALL_PORTS-1:0] wr_eligible = wr_req & ~(wr_link_en &{ALL_PORTS{link_block}});
   reg     [ALL_PORTS-1:0] wr_urgent;
@@ -61,9 +61,9 @@ module als_bm_arb (
     end
   end
 
-  wire [REQUESTERS-1:0] req_all = {rd_req, wr_eligible};
-  wire [REQUESTERS-1:0] req_top = {rd_req & rd_first & rd_race, wr_urgent};
-  wire [REQUESTERS-1:0] req_tier = {rd_req & rd_first & ~rd_race, wr_last};
+  wire [REQUESTERS-1:0] request_all = {rd_req, wr_eligible};
+  wire [REQUESTERS-1:0] request_top = {rd_req & rd_first & rd_race, wr_urgent};
+  wire [REQUESTERS-1:0] request_tier = {rd_req & rd_first & ~rd_race, wr_last};
 
   // Calendar owner: in every group of eight slots the two 10G ports own a
   // write and a read each, and two of the slower ports share the rest.
@@ -73,16 +73,16 @@ module als_bm_arb (
   reg  [    PORT_W-1:0] own_slow_b;
 
   always @(*) begin
-    if (cal_group == CAL_GROUPS - 1) begin
+    if (calendar_group == CAL_GROUPS - 1) begin
       own_slow_a = HOST_PORT;
       own_slow_b = HOST_PORT;
     end else begin
-      own_slow_a = {1'b0, cal_group[1:0], 1'b0};
-      own_slow_b = {1'b0, cal_group[1:0], 1'b1};
+      own_slow_a = {1'b0, calendar_group[1:0], 1'b0};
+      own_slow_b = {1'b0, calendar_group[1:0], 1'b1};
     end
-    own_read = cal_slot[1];
+    own_read = calendar_slot[1];
     case ({
-      cal_slot[2], cal_slot[0]
+      calendar_slot[2], calendar_slot[0]
     })
       2'b00:   own_port = FIRST_XGMII_PORT;
       2'b01:   own_port = own_slow_a;
@@ -91,13 +91,15 @@ module als_bm_arb (
     endcase
   end
 
-  wire [REQ_W-1:0] own_index = own_read ? own_port + ALL_PORTS : {1'b0, own_port};
-  wire             own_wants = req_all[own_index];
+  wire [     REQ_W-1:0] own_index = own_read ? own_port + ALL_PORTS : {1'b0, own_port};
+  // Padded to every value of an index, which never passes the requesters
+  wire [(1<<REQ_W)-1:0] request_slots = {{((1 << REQ_W) - REQUESTERS) {1'b0}}, request_all};
+  wire                  own_wants = request_slots[own_index];
 
   // Round robin from the pointer
-  function [REQ_W:0] rr_pick;
-    input [REQUESTERS-1:0] req;
-    input [REQ_W-1:0] ptr;
+  function [REQ_W:0] round_robin_pick;
+    input [REQUESTERS-1:0] request;
+    input [REQ_W-1:0] pointer;
     reg [REQUESTERS-1:0] upper;
     integer k;
     reg found_upper;
@@ -110,38 +112,38 @@ module als_bm_arb (
       pick_upper  = {REQ_W{1'b0}};
       pick_lowest = {REQ_W{1'b0}};
       for (k = REQUESTERS - 1; k >= 0; k = k - 1) begin
-        upper[k] = req[k] && (k >= ptr);
+        upper[k] = request[k] && (k >= pointer);
         if (upper[k]) begin
           found_upper = 1'b1;
           pick_upper  = k[REQ_W-1:0];
         end
-        if (req[k]) begin
+        if (request[k]) begin
           found_any   = 1'b1;
           pick_lowest = k[REQ_W-1:0];
         end
       end
-      rr_pick = {found_any, found_upper ? pick_upper : pick_lowest};
+      round_robin_pick = {found_any, found_upper ? pick_upper : pick_lowest};
     end
   endfunction
 
-  wire [  REQ_W:0] pick_top = rr_pick(req_top, rr_ptr);
-  wire [  REQ_W:0] pick_tier = rr_pick(req_tier, rr_ptr);
-  wire [  REQ_W:0] pick_any = rr_pick(req_all, rr_ptr);
+  wire [  REQ_W:0] pick_top = round_robin_pick(request_top, round_robin_pointer);
+  wire [  REQ_W:0] pick_tier = round_robin_pick(request_tier, round_robin_pointer);
+  wire [  REQ_W:0] pick_any = round_robin_pick(request_all, round_robin_pointer);
 
   reg  [REQ_W-1:0] grant_index;
   reg              grant_valid;
-  reg              grant_moves_ptr;
+  reg              grant_moves_pointer;
 
   always @(*) begin
     grant_valid = 1'b1;
-    grant_moves_ptr = 1'b1;
+    grant_moves_pointer = 1'b1;
     if (pick_top[REQ_W]) begin
       grant_index = pick_top[REQ_W-1:0];
     end else if (pick_tier[REQ_W]) begin
       grant_index = pick_tier[REQ_W-1:0];
     end else if (own_wants) begin
       grant_index = own_index;
-      grant_moves_ptr = 1'b0;
+      grant_moves_pointer = 1'b0;
     end else begin
       grant_index = pick_any[REQ_W-1:0];
       grant_valid = pick_any[REQ_W];
@@ -151,14 +153,14 @@ module als_bm_arb (
   always @(*) begin
     wr_gnt = {ALL_PORTS{1'b0}};
     rd_gnt = {ALL_PORTS{1'b0}};
-    gnt_valid = grant_valid;
-    gnt_read = grant_index >= ALL_PORTS;
-    gnt_port = gnt_read ? grant_index[PORT_W-1:0] - ALL_PORTS[PORT_W-1:0] : grant_index[PORT_W-1:0];
+    arbiter_valid = grant_valid;
+    arbiter_read = grant_index >= ALL_PORTS;
+    arbiter_port = arbiter_read ? grant_index[PORT_W-1:0] - ALL_PORTS[PORT_W-1:0] : grant_index[PORT_W-1:0];
     if (grant_valid) begin
-      if (gnt_read) begin
-        rd_gnt[gnt_port] = 1'b1;
+      if (arbiter_read) begin
+        rd_gnt[arbiter_port] = 1'b1;
       end else begin
-        wr_gnt[gnt_port] = 1'b1;
+        wr_gnt[arbiter_port] = 1'b1;
       end
     end
   end
@@ -166,16 +168,16 @@ module als_bm_arb (
   // Calendar and pointer
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cal_slot  <= 3'd0;
-      cal_group <= 3'd0;
-      rr_ptr    <= {REQ_W{1'b0}};
+      calendar_slot  <= 3'd0;
+      calendar_group <= 3'd0;
+      round_robin_pointer    <= {REQ_W{1'b0}};
     end else begin
-      cal_slot <= cal_slot + 3'd1;
-      if (cal_slot == CAL_LAST_SLOT[2:0]) begin
-        cal_group <= (cal_group == CAL_GROUPS - 1) ? 3'd0 : cal_group + 3'd1;
+      calendar_slot <= calendar_slot + 3'd1;
+      if (calendar_slot == CAL_LAST_SLOT[2:0]) begin
+        calendar_group <= (calendar_group == CAL_GROUPS - 1) ? 3'd0 : calendar_group + 3'd1;
       end
-      if (grant_valid && grant_moves_ptr) begin
-        rr_ptr <= (grant_index == REQUESTERS - 1) ? {REQ_W{1'b0}} : grant_index + 1'b1;
+      if (grant_valid && grant_moves_pointer) begin
+        round_robin_pointer <= (grant_index == REQUESTERS - 1) ? {REQ_W{1'b0}} : grant_index + 1'b1;
       end
     end
   end
