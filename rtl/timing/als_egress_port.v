@@ -102,6 +102,9 @@ module als_egress_port #(
   localparam [CEV_INDEX_W-1:0] PORT_INDEX = PORT;
   localparam [LEN_W-1:0] BEAT_BYTES = 8;
   localparam [LEN_W-1:0] FCS_LEN = FCS_BYTES;
+  localparam [LEN_W-1:0] PADDED_LEN = MIN_FRAME_STORED;
+  // bytes on the wire of a network port: the transmit MAC pads to 60, then the FCS
+  wire [LEN_W-1:0] wire_len;
   localparam [REF_COUNT_W-1:0] ONE_REF = 1;
 
   integer i;
@@ -474,6 +477,7 @@ module als_egress_port #(
   reg  [      1:0] ph_beat;
   reg  [LEN_W-1:0] ph_left;
   reg  [LEN_W-1:0] ph_len;
+  assign wire_len = ((ph_len < PADDED_LEN) ? PADDED_LEN : ph_len) + FCS_LEN;
   reg              ph_cut;
   wire             ph_eof = ph_left <= 8;
   wire             ph_discard = txq_flush || (ph_cut && !ph_hdr);
@@ -525,7 +529,7 @@ module als_egress_port #(
           end
           if (ph_eof && !ph_discard && !ph_cut) begin
             cev_valid <= 1'b1;
-            cev_data  <= {5'd0, (IS_HOST ? ph_len : ph_len + FCS_LEN), PORT_INDEX, CEV_TX_OK};
+            cev_data  <= {5'd0, (IS_HOST ? ph_len : wire_len), PORT_INDEX, CEV_TX_OK};
           end
         end
       end
