@@ -22,4 +22,5 @@ port, clone-and-race delivery and fault-tolerant clock synchronization.
   `port blocks <units/port.html>`_,
   `RAM wrappers <units/ram.html>`_,
   `register block and host port <units/regs.html>`_,
+  `synchronization unit <units/sync.html>`_,
   `time base, schedule and egress <units/timing.html>`_

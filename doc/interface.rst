@@ -1615,8 +1615,9 @@ integration cycles of the switch's own cluster time.
    * - listening
      - Relays coldstart and acknowledge frames. The first permanent
        integration frame opens a candidate time line, and the frames of
-       the same integration cycle number whose permanence points lie
-       within AW of the first join it. At the end of that window (AW after
+       the same integration cycle number whose permanence points lie no
+       more than AW after the first join it (also one released later
+       with a point a little before the first one's). At the end of that window (AW after
        the first permanence point), with SYNC_THRESH.INT_MIN senders or
        more, the compression master integrates on the median of all of
        them and becomes stable; otherwise the candidate is dropped and the

@@ -55,6 +55,19 @@ timing/als_sched.v
 timing/als_egress_port.v
 timing/als_egress.v
 timing/als_timing.v
+sync/als_sync_median.v
+sync/als_sync_fsm.v
+sync/als_sync_corr.v
+sync/als_sync_point.v
+sync/als_sync_deviation.v
+sync/als_sync_events.v
+sync/als_sync_ctrl.v
+sync/als_sync_regs.v
+sync/als_sync_filter.v
+sync/als_sync_perm.v
+sync/als_sync_relay.v
+sync/als_sync_build.v
+sync/als_sync.v
 regs/als_regs_event_fifo.v
 regs/als_regs_counter_update.v
 regs/als_regs_counter_bank.v

@@ -151,8 +151,8 @@ module als_top (
   `include "als_frame.vh"
   `include "als_if.vh"
 
-  localparam CEV_STREAMS = 25;
-  localparam EEV_STREAMS = 2;
+  localparam CEV_STREAMS = 27;
+  localparam EEV_STREAMS = 3;
 
   // GMII pins as vectors
   wire [7:0] gmii_rx_clk = {
@@ -271,9 +271,11 @@ module als_top (
   wire [ALL_PORTS-1:0] txq_flush;
   wire [NET_PORTS-1:0] tx_late_pulse;
   wire [NET_PORTS-1:0] tx_abort_pulse;
+  wire [NET_PORTS-1:0] port_rx_drop_pulse;
 
   // Time base
   wire [TIME_W-1:0] tb_local;
+  wire [TIME_W-1:0] tb_cluster;
   wire [TIME_W-1:0] tb_offset;
   wire [TIME_W-1:0] tb_cycle_start;
   wire [FULL_NS_W-1:0] tb_cluster_ns;
@@ -405,10 +407,56 @@ module als_top (
   wire fwd_eev_valid;
   wire [EEV_W-1:0] fwd_eev_data;
 
-  wire [CEV_STREAMS-1:0] cev_valid = {eg_cev_valid, fwd_cev_valid, cls_cev_valid, ing_cev_valid};
-  wire [CEV_STREAMS*CEV_W-1:0] cev_data = {eg_cev_data, fwd_cev_data, cls_cev_data, ing_cev_data};
-  wire [EEV_STREAMS-1:0] eev_valid = {fwd_eev_valid, cls_eev_valid};
-  wire [EEV_STREAMS*EEV_W-1:0] eev_data = {fwd_eev_data, cls_eev_data};
+  wire [1:0] sync_cev_valid;
+  wire [2*CEV_W-1:0] sync_cev_data;
+  wire sync_eev_valid;
+  wire [EEV_W-1:0] sync_eev_data;
+
+  wire [CEV_STREAMS-1:0] cev_valid = {
+    sync_cev_valid, eg_cev_valid, fwd_cev_valid, cls_cev_valid, ing_cev_valid
+  };
+  wire [CEV_STREAMS*CEV_W-1:0] cev_data = {
+    sync_cev_data, eg_cev_data, fwd_cev_data, cls_cev_data, ing_cev_data
+  };
+  wire [EEV_STREAMS-1:0] eev_valid = {sync_eev_valid, fwd_eev_valid, cls_eev_valid};
+  wire [EEV_STREAMS*EEV_W-1:0] eev_data = {sync_eev_data, fwd_eev_data, cls_eev_data};
+
+  // Synchronization unit
+  wire sync_en;
+  wire pcf_cap_valid;
+  wire [PCFC_W-1:0] pcf_cap_data;
+  wire pcfb_valid;
+  wire pcfb_ready;
+  wire [RXB_W-1:0] pcfb_data;
+  wire hpcf_push_valid;
+  wire [TIME_W-1:0] hpcf_push_time;
+  wire hpcf_room;
+  wire sync_corr_valid;
+  wire [TIME_W-1:0] sync_corr_offset;
+  wire sync_load_valid;
+  wire [TIME_W-1:0] sync_load_offset;
+  wire [ICYCLE_W-1:0] sync_load_cycle;
+  wire [TIME_W-1:0] sync_load_start;
+  wire tb_corr_refused_valid;
+  wire tb_corr_refused_source;
+  wire [RATE_W-1:0] sync_rate_adj;
+  wire pcf_win_valid;
+  wire [TIME_W-1:0] pcf_win_start;
+  wire [TIME_W-1:0] pcf_win_end;
+  wire [NET_PORTS-1:0] pcf_win_ports;
+  wire sync_reg_wr_valid;
+  wire [7:0] sync_reg_wr_addr;
+  wire [31:0] sync_reg_wr_data;
+  wire [3:0] sync_reg_wr_strb;
+  wire sync_reg_wr_error;
+  wire sync_reg_rd_valid;
+  wire [7:0] sync_reg_rd_addr;
+  wire [31:0] sync_reg_rd_data;
+  wire sync_reg_rd_error;
+  wire tbl_sync_done;
+  wire [TBL_STATUS_W-1:0] tbl_sync_status;
+  wire [TBL_DATA_W-1:0] tbl_sync_rdata;
+  wire sync_state_pulse;
   wire [2:0] init_done = {tim_init_done, fwd_init_done, cls_init_done & bufsys_init_done};
 
   // 1G ports
@@ -445,7 +493,8 @@ module als_top (
           .tb_smp_offset_eff (tb_smp_offset_eff),
           .tb_smp_rate       (tb_smp_rate),
           .tx_late_pulse     (tx_late_pulse[port_index]),
-          .tx_abort_pulse    (tx_abort_pulse[port_index])
+          .tx_abort_pulse    (tx_abort_pulse[port_index]),
+          .rx_drop_pulse     (port_rx_drop_pulse[port_index])
       );
     end
 
@@ -479,7 +528,8 @@ module als_top (
           .tb_smp_offset_eff (tb_smp_offset_eff),
           .tb_smp_rate       (tb_smp_rate),
           .tx_late_pulse     (tx_late_pulse[FIRST_XGMII_PORT+port_index]),
-          .tx_abort_pulse    (tx_abort_pulse[FIRST_XGMII_PORT+port_index])
+          .tx_abort_pulse    (tx_abort_pulse[FIRST_XGMII_PORT+port_index]),
+          .rx_drop_pulse     (port_rx_drop_pulse[FIRST_XGMII_PORT+port_index])
       );
     end
   endgenerate
@@ -510,7 +560,13 @@ module als_top (
       .txq_valid      (txq_valid[HOST_PORT]),
       .txq_ready      (txq_ready[HOST_PORT]),
       .txq_data       (txq_data[HOST_PORT*TXB_W+:TXB_W]),
-      .cfg_pcf_to_host(cfg_pcf_to_host)
+      .cfg_pcf_to_host(cfg_pcf_to_host),
+      .pcfb_valid     (pcfb_valid),
+      .pcfb_ready     (pcfb_ready),
+      .pcfb_data      (pcfb_data),
+      .hpcf_push_valid(hpcf_push_valid),
+      .hpcf_push_time (hpcf_push_time),
+      .hpcf_room      (hpcf_room)
   );
 
   als_bufsys u_bufsys (
@@ -644,11 +700,15 @@ module als_top (
       .eev_valid        (fwd_eev_valid),
       .eev_data         (fwd_eev_data),
       .sts_pool_free    (sts_pool_free),
-      .init_done        (fwd_init_done)
+      .init_done        (fwd_init_done),
+      .cfg_sync_en      (sync_en),
+      .pcf_cap_valid    (pcf_cap_valid),
+      .pcf_cap_data     (pcf_cap_data),
+      .hpcf_push_valid  (hpcf_push_valid),
+      .hpcf_push_time   (hpcf_push_time),
+      .hpcf_room        (hpcf_room)
   );
 
-  // The PCF dispatch window comes from the synchronization unit, which
-  // this build does not contain yet
   als_timing u_timing (
       .clk                 (clk),
       .rst_n               (rst_n),
@@ -658,7 +718,7 @@ module als_top (
       .cfg_tb_corr_valid   (cfg_tb_corr_valid),
       .cfg_tb_corr_offset  (cfg_tb_corr_offset),
       .tb_local            (tb_local),
-      .tb_cluster          (),
+      .tb_cluster          (tb_cluster),
       .tb_offset           (tb_offset),
       .tb_cycle_start      (tb_cycle_start),
       .tb_cluster_ns       (tb_cluster_ns),
@@ -714,12 +774,79 @@ module als_top (
       .txq_data            (txq_data),
       .txq_flush           (txq_flush),
       .cfg_port_shuffle    (cfg_port_shuffle),
-      .pcf_win_valid       (1'b0),
-      .pcf_win_start       ({TIME_W{1'b0}}),
-      .pcf_win_end         ({TIME_W{1'b0}}),
+      .pcf_win_valid       (pcf_win_valid),
+      .pcf_win_start       (pcf_win_start),
+      .pcf_win_end         (pcf_win_end),
+      .pcf_win_ports       (pcf_win_ports),
+      .sync_corr_valid     (sync_corr_valid),
+      .sync_corr_offset    (sync_corr_offset),
+      .sync_rate_adj       (sync_rate_adj),
+      .sync_load_valid     (sync_load_valid),
+      .sync_load_offset    (sync_load_offset),
+      .sync_load_cycle     (sync_load_cycle),
+      .sync_load_start     (sync_load_start),
+      .tb_corr_refused_valid (tb_corr_refused_valid),
+      .tb_corr_refused_source(tb_corr_refused_source),
       .cev_valid           (eg_cev_valid),
       .cev_data            (eg_cev_data),
       .init_done           (tim_init_done)
+  );
+
+  als_sync u_sync (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .sys_ready       (sys_ready),
+      .pcf_cap_valid   (pcf_cap_valid),
+      .pcf_cap_data    (pcf_cap_data),
+      .sync_en         (sync_en),
+      .pcfb_valid      (pcfb_valid),
+      .pcfb_ready      (pcfb_ready),
+      .pcfb_data       (pcfb_data),
+      .tb_local        (tb_local),
+      .tb_cluster      (tb_cluster),
+      .tb_offset       (tb_offset),
+      .tb_cycle_start  (tb_cycle_start),
+      .tb_cycle_num    (tb_cycle_num),
+      .tb_cycle_pulse  (tb_cycle_pulse),
+      .cfg_icycle_len  (cfg_icycle_len),
+      .cfg_tb_rate     (cfg_tb_rate),
+      .cfg_switch_mac  (cfg_switch_mac),
+      .cfg_pcf_etype   (cfg_pcf_etype),
+      .sync_corr_valid (sync_corr_valid),
+      .sync_corr_offset(sync_corr_offset),
+      .sync_load_valid (sync_load_valid),
+      .sync_load_offset(sync_load_offset),
+      .sync_load_cycle (sync_load_cycle),
+      .sync_load_start (sync_load_start),
+      .tb_corr_refused_valid (tb_corr_refused_valid),
+      .tb_corr_refused_source(tb_corr_refused_source),
+      .sync_rate_adj   (sync_rate_adj),
+      .pcf_win_valid   (pcf_win_valid),
+      .pcf_win_start   (pcf_win_start),
+      .pcf_win_end     (pcf_win_end),
+      .pcf_win_ports   (pcf_win_ports),
+      .reg_wr_valid    (sync_reg_wr_valid),
+      .reg_wr_addr     (sync_reg_wr_addr),
+      .reg_wr_data     (sync_reg_wr_data),
+      .reg_wr_strb     (sync_reg_wr_strb),
+      .reg_wr_error    (sync_reg_wr_error),
+      .reg_rd_valid    (sync_reg_rd_valid),
+      .reg_rd_addr     (sync_reg_rd_addr),
+      .reg_rd_data     (sync_reg_rd_data),
+      .reg_rd_error    (sync_reg_rd_error),
+      .tbl_req_valid   (tbl_req_valid),
+      .tbl_req_target  (tbl_req_target),
+      .tbl_req_op      (tbl_req_op),
+      .tbl_req_addr    (tbl_req_addr),
+      .tbl_req_wdata   (tbl_req_wdata),
+      .tbl_done        (tbl_sync_done),
+      .tbl_status      (tbl_sync_status),
+      .tbl_rdata       (tbl_sync_rdata),
+      .cev_valid       (sync_cev_valid),
+      .cev_data        (sync_cev_data),
+      .eev_valid       (sync_eev_valid),
+      .eev_data        (sync_eev_data),
+      .state_pulse     (sync_state_pulse)
   );
 
   als_regs u_regs (
@@ -760,12 +887,28 @@ module als_top (
       .tbl_tim_done      (tbl_tim_done),
       .tbl_tim_status    (tbl_tim_status),
       .tbl_tim_rdata     (tbl_tim_rdata),
+      .tbl_sync_done     (tbl_sync_done),
+      .tbl_sync_status   (tbl_sync_status),
+      .tbl_sync_rdata    (tbl_sync_rdata),
+      .sync_reg_wr_valid (sync_reg_wr_valid),
+      .sync_reg_wr_addr  (sync_reg_wr_addr),
+      .sync_reg_wr_data  (sync_reg_wr_data),
+      .sync_reg_wr_strb  (sync_reg_wr_strb),
+      .sync_reg_wr_error (sync_reg_wr_error),
+      .sync_reg_rd_valid (sync_reg_rd_valid),
+      .sync_reg_rd_addr  (sync_reg_rd_addr),
+      .sync_reg_rd_data  (sync_reg_rd_data),
+      .sync_reg_rd_error (sync_reg_rd_error),
+      .sync_state_pulse  (sync_state_pulse),
       .cev_valid         (cev_valid),
       .cev_data          (cev_data),
       .eev_valid         (eev_valid),
       .eev_data          (eev_data),
       .tx_late_pulse     (tx_late_pulse),
       .tx_abort_pulse    (tx_abort_pulse),
+      .rx_drop_pulse     (port_rx_drop_pulse),
+      .tb_corr_refused_valid (tb_corr_refused_valid),
+      .tb_corr_refused_source(tb_corr_refused_source),
       .init_done         (init_done),
       .sts_free_cells    (sts_free_cells),
       .sts_class_cells   (sts_class_cells),

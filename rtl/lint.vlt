@@ -8,5 +8,5 @@ lint_off -rule COMBDLY -file "*als_clk_gate.v"
 lint_off -rule UNUSEDPARAM
 // The receive FIFO's fill level is not needed, so its output pin is left open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/port/als_port_*.v" -match "*'rd_level'*"
-// The timing block's cluster time output serves its own tests; the top does not need it
-lint_off -rule PINCONNECTEMPTY -file "*rtl/als_top.v" -match "*'tb_cluster'*"
+// TBL_SYNC answers reads only, so the synchronization unit takes no table write data
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/als_sync.v" -match "*'tbl_req_wdata'*"

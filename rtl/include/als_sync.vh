@@ -114,29 +114,37 @@ localparam SYNC_DEV_FRAC_W = 8;
 // Rate adjustment limit: TB_RATE >> SYNC_RATE_LIMIT_SHIFT (about 244 ppm)
 localparam SYNC_RATE_LIMIT_SHIFT = 12;
 
-// Frame side. A slot's permanence point is compared in flops as a key of
-// whole ns, rounded up and taken modulo 2^SYNC_KEY_W. Held points lie
-// within 2^(SYNC_KEY_W-1) ns of local time, because D is below 2^24 ns.
+// Frame side. A slot keeps bits FRAC_W+SYNC_KEY_W-1:FRAC_W of its
+// permanence point (whole ns modulo 2^SYNC_KEY_W) in flops as its compare
+// key and the fraction in its RAM row. Held points lie within
+// 2^(SYNC_KEY_W-1) ns of local time, because D is below 2^24 ns, so the
+// bits above the key are taken from local time when a point is read.
 localparam SYNC_KEY_W = 25;
-// Slot RAM: row slot holds the PCF, row SYNC_DEV_ROW + slot its deviation.
-// The RAM is deeper than the slots need so that it maps to macros.
+localparam SYNC_POINT_W = FRAC_W + SYNC_KEY_W;
+localparam SYNC_POINT_HI_W = TIME_W - SYNC_POINT_W;
+// Slot RAM, one row per slot, and the deviation RAM, one deviation and its
+// window flag per slot. Both are deeper than the slots need so that they
+// map to macros.
 localparam SYNC_RAM_DEPTH = 64;
 localparam SYNC_RAM_ADDR_W = 6;
-localparam SYNC_DEV_ROW = 32;
-localparam SYNC_ROW_POINT_LSB = 0;
-localparam SYNC_ROW_ICYCLE_LSB = SYNC_ROW_POINT_LSB + TIME_W;
+localparam SYNC_DEV_RAM_DEPTH = 128;
+localparam SYNC_DEV_RAM_ADDR_W = 7;
+// The fraction lies above every field that the clear after reset must set.
+localparam SYNC_ROW_ICYCLE_LSB = 0;
 localparam SYNC_ROW_MEMBERSHIP_LSB = SYNC_ROW_ICYCLE_LSB + ICYCLE_W;
 localparam SYNC_ROW_TYPE_LSB = SYNC_ROW_MEMBERSHIP_LSB + 16;
 localparam SYNC_ROW_TYPE_W = 2;
 localparam SYNC_ROW_PORT_LSB = SYNC_ROW_TYPE_LSB + SYNC_ROW_TYPE_W;
-localparam SYNC_ROW_W = SYNC_ROW_PORT_LSB + PORT_W;
-// Relay queue of slot numbers in arrival order
+localparam SYNC_ROW_FRAC_LSB = SYNC_ROW_PORT_LSB + PORT_W;
+localparam SYNC_ROW_W = SYNC_ROW_FRAC_LSB + FRAC_W;
+// Relay queue: places in arrival order
 localparam SYNC_RELAY_DEPTH = 32;
 localparam SYNC_RELAY_PTR_W = 5;
 // Longest wait, in core cycles, from local time reaching a permanence point
-// to perm_valid at the control side: two cycles to find it due, up to
-// sixteen behind PCFs that fell due with it, one for the RAM read
-localparam SYNC_PERM_LAG_CYCLES = 19;
+// to perm_valid at the control side: one for the compare in whole ns, two
+// to find the slot due, up to sixteen behind PCFs that fell due with it and
+// one for the RAM read
+localparam SYNC_PERM_LAG_CYCLES = 20;
 // Frame builder: a host header beat and eight data beats
 localparam SYNC_FRAME_BEATS = 9;
 
@@ -152,5 +160,74 @@ localparam SYNC_CLOSE_MARGIN = 24;
 // Core cycles after a change of the line reference until the relative
 // time is valid again
 localparam SYNC_HOLD_CYCLES = 3;
-// Cycle starts to wait for a requested line step to show in the offset
-localparam SYNC_LINE_WAIT_CYCLES = 3;
+
+// Control side: how a frame that enters the frame pipeline changes the line.
+// Its point becomes the window start of a new candidate, the scheduled point
+// of a master frame, or the scheduled point of a compressed frame.
+localparam SYNC_CHANGE_NONE = 2'd0;
+localparam SYNC_CHANGE_CANDIDATE = 2'd1;
+localparam SYNC_CHANGE_MASTER = 2'd2;
+localparam SYNC_CHANGE_COMPRESSED = 2'd3;
+localparam SYNC_COUNT_W = 5;
+localparam SYNC_SUM_SEGMENT = 13;
+
+// Number of members in a membership
+function [SYNC_COUNT_W-1:0] sync_popcount16;
+  input [15:0] bits;
+  integer b;
+  begin
+    sync_popcount16 = {SYNC_COUNT_W{1'b0}};
+    for (b = 0; b < 16; b = b + 1) begin
+      sync_popcount16 = sync_popcount16 + {{(SYNC_COUNT_W - 1) {1'b0}}, bits[b]};
+    end
+  end
+endfunction
+
+// Sum of four relative times plus two, the way a multi-operand adder is
+// built: two carry-save stages, then a carry-select add in four segments.
+// Subtrahends come in inverted, each with one of the two.
+function [SYNC_REL_W-1:0] sync_sum4;
+  input [SYNC_REL_W-1:0] a;
+  input [SYNC_REL_W-1:0] b;
+  input [SYNC_REL_W-1:0] c;
+  input [SYNC_REL_W-1:0] d;
+  input [1:0] ones;
+  reg [SYNC_REL_W-1:0] s1;
+  reg [SYNC_REL_W-1:0] k1;
+  reg [SYNC_REL_W-1:0] s2;
+  reg [SYNC_REL_W-1:0] k2;
+  reg [SYNC_SUM_SEGMENT:0] seg0;
+  reg [SYNC_SUM_SEGMENT:0] seg1_0;
+  reg [SYNC_SUM_SEGMENT:0] seg1_1;
+  reg [SYNC_SUM_SEGMENT:0] seg2_0;
+  reg [SYNC_SUM_SEGMENT:0] seg2_1;
+  reg [SYNC_REL_W-3*SYNC_SUM_SEGMENT-1:0] seg3_0;
+  reg [SYNC_REL_W-3*SYNC_SUM_SEGMENT-1:0] seg3_1;
+  reg carry1;
+  reg carry2;
+  begin
+    s1 = a ^ b ^ c;
+    k1 = {(a[SYNC_REL_W-2:0] & b[SYNC_REL_W-2:0]) | (a[SYNC_REL_W-2:0] & c[SYNC_REL_W-2:0]) |
+          (b[SYNC_REL_W-2:0] & c[SYNC_REL_W-2:0]), ones[0]};
+    s2 = s1 ^ k1 ^ d;
+    k2 = {(s1[SYNC_REL_W-2:0] & k1[SYNC_REL_W-2:0]) | (s1[SYNC_REL_W-2:0] & d[SYNC_REL_W-2:0]) |
+          (k1[SYNC_REL_W-2:0] & d[SYNC_REL_W-2:0]), ones[1]};
+    seg0 = {1'b0, s2[SYNC_SUM_SEGMENT-1:0]} + {1'b0, k2[SYNC_SUM_SEGMENT-1:0]};
+    seg1_0 = {1'b0, s2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]} +
+        {1'b0, k2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]};
+    seg1_1 = {1'b0, s2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]} +
+        {1'b0, k2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]} + 1'b1;
+    seg2_0 = {1'b0, s2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]} +
+        {1'b0, k2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]};
+    seg2_1 = {1'b0, s2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]} +
+        {1'b0, k2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]} + 1'b1;
+    seg3_0 = s2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT];
+    seg3_1 = s2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + 1'b1;
+    carry1 = seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT] : seg1_0[SYNC_SUM_SEGMENT];
+    carry2 = carry1 ? seg2_1[SYNC_SUM_SEGMENT] : seg2_0[SYNC_SUM_SEGMENT];
+    sync_sum4 = {carry2 ? seg3_1 : seg3_0,
+                 carry1 ? seg2_1[SYNC_SUM_SEGMENT-1:0] : seg2_0[SYNC_SUM_SEGMENT-1:0],
+                 seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT-1:0] : seg1_0[SYNC_SUM_SEGMENT-1:0],
+                 seg0[SYNC_SUM_SEGMENT-1:0]};
+  end
+endfunction

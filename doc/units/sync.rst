@@ -1,0 +1,575 @@
+Synchronization unit
+====================
+
+``als_sync`` is the only module of the unit that the top level sees. Its
+frame side takes the PCFs that the commit stage captures, checks them,
+holds each in its sender's slot until its permanence point and then hands
+it to the control side (``als_sync_ctrl``), which runs the state machine,
+the compression and the clock correction. Relays of received PCFs and the
+control side's own frames are built here as directed PCFs and sent through
+the host ingress, so they reach the buffer and the transmit MACs like any
+other PCF. The unit's registers (0x800 to 0x8FF) and the ``TBL_SYNC``
+reads are also on the frame side. The frame side comes first below, then
+the control side.
+
+The ports of ``als_sync`` are listed in ``doc/unit_interfaces.rst``.
+Fields and widths named here are defined in ``rtl/include/als_sync.vh``,
+``als_if.vh`` and ``als_frame.vh``.
+
+Data path
+---------
+
+A captured PCF passes through these blocks in order.
+
+====================  =========================================================
+Module                Job
+====================  =========================================================
+``als_sync_filter``   reject rules in the order of the reasons, slot write,
+                      relay decision, permanence point (two stages)
+``als_sync_perm``     17 sender slots, release to the control side, slot RAM,
+                      ``TBL_SYNC`` reads
+``als_sync_relay``    queue of 32 relays in arrival order
+``als_sync_build``    receive FIFO beats of relays and own frames
+``als_sync_regs``     registers 0x800 to 0x8FF
+====================  =========================================================
+
+The unit takes PCFs only while ``SYNC_CTRL.EN`` is set, ``sys_ready`` is
+high and the slot RAM has been cleared after reset (64 cycles). This
+condition is registered once, because it reaches nearly every flop of the
+unit, and the registered flag also drives ``sync_en`` towards the commit
+stage, so a PCF is never taken away from its hash entry's mask while the
+unit can't see it.
+Clearing EN empties the slots, the relay queue and the pending relay losses
+at once. A frame that the builder has started is finished, because the
+host ingress can't take half a frame.
+
+Filter
+------
+
+The first stage checks every rule of the specification's table at once and
+keeps the first one that fails. An accepted PCF is written to its slot RAM
+row and asks for its relay in the same cycle. A sender equal to ``SYNC_ID.CM`` on a
+switch that is not a compression master is the compression master, whatever
+its number, and uses slot 16. Any other sender below 16 uses the slot of its
+number, and the rest have slot 31. That number goes into the log entry,
+also for a rejected frame. The DUPLICATE rule looks at the slot's held bit,
+which is set in the cycle after the accept, so two PCFs of one sender on
+consecutive cycles are handled in order. The AGE and CYCLE
+compares are split in halves so that no 32-bit carry chain follows the
+capture.
+
+The permanence point ``P = R + D - TC`` is added over both stages, and
+only its bits 40:0 are kept. The first stage subtracts the fraction of TC
+from that of R, which goes into the RAM row, and the whole ns of TC from
+those of R apart. The second stage adds D, which has no fraction, and the
+fraction's borrow, and writes the result to the slot's key. An accepted PCF
+has a transparent clock below 2^40. The second stage also holds the
+counter and log event of the PCF. With the whole point in the first stage,
+its carry chain from the capture did not fit the core clock.
+
+A PCF that passes is relayed when it is a coldstart or an acknowledge, or
+an integration frame on a switch that is not the compression master. The
+relay goes to ``SYNC_PORTS`` without the ingress port. When that leaves
+no port, no relay is queued and nothing is counted.
+
+Permanence slots
+----------------
+
+Each of the 17 slots keeps a held bit and a 25-bit key in flops. The key is
+bits 40:16 of P, its whole ns modulo 2^25. Every cycle the key plus one is
+subtracted from local time (bits 40:16), and the slot is reached when the
+difference is not negative, that is once local time has passed the whole
+ns of P. Because D is below 2^24 ns, a held key is never more than 2^24 ns
+from local time, so the sign of a 25-bit difference is enough. A slot is
+therefore never released before P, and at most about 1 ns after it (one
+cycle at most), which saves a fraction flag per slot. The key is written a
+cycle after the slot became held, so the slot's compare of that cycle is
+ignored. The fraction of P is
+kept in the slot RAM. The bits above the key are not kept at all: when a
+row is read they are taken from local time, moved by one when the key and
+local time lie on two sides of a 2^25 ns boundary. The control side reads
+only bits 31:0 of ``perm_point`` at present, so the synthesis of the whole
+unit removes the logic behind the upper bits.
+
+Release runs in batches. When no batch is open, the set of held slots that
+were reached in the previous cycle becomes the batch, and one slot of it
+is released per cycle, the lowest number first. Slots reached while a
+batch is open wait for the next one, so a PCF is never overtaken by one
+whose point came later. The release reads the slot's RAM row, and
+``perm_valid`` with the row's fields reaches the control side in the next
+cycle. From local time reaching P to ``perm_valid`` takes at most
+``SYNC_PERM_LAG_CYCLES`` (20) cycles: one for the compare in whole ns, two
+to find the slot due, up to sixteen behind other slots of the same batch
+and one for the RAM read. While the control side takes a time line
+(``release_hold``), no slot is released, so the PCFs that fall due in that
+time wait in their slots and are looked at once the load is through. A
+second PCF of such a sender meanwhile is a duplicate.
+
+The slot RAM is ``als_ram_1r1w`` with 64 rows of 70 bits, of which rows 0
+to 16 are used. It is deeper than the slots need so that it maps to macros
+instead of flops.
+
+==========  ======================================================
+Bits        Field
+==========  ======================================================
+31:0        integration cycle
+47:32       membership bits 15:0
+49:48       type bits 1:0
+53:50       ingress port
+69:54       bits 15:0 of P
+==========  ======================================================
+
+The write port serves the clear after reset (64 cycles), then the filter.
+The clear leaves the fraction alone, because only held slots use it. The
+read port serves a release first, then the relay builder, then table
+reads.
+
+The control side's deviations go to a second ``als_ram_1r1w`` of 128 rows
+of 33 bits, one row per slot: the deviation and a flag that it lay within
+AW/2. It has ports of its own, so a deviation is written in the cycle it
+comes.
+
+Relay queue
+-----------
+
+The queue has 32 places in arrival order but stores nothing in them. A
+relay must start before the PCF's permanence point, and until then the PCF
+is still in its slot, so each slot only keeps a live bit and the place of
+its relay. The head place belongs to the slot whose live relay sits there,
+found by comparing the 17 places with the head pointer, or to nobody when
+that relay has died. A release kills its slot's relay and reports
+RELAY_LATE with the port from the released row. A dead place leaves the
+head without a frame, one per cycle. A live head starts when the builder
+is idle, no own frame waits and its slot has not been reached. The relay
+takes the due flags of the slots, a cycle old, to keep local time away from
+the RAM's read address, so a relay can start up to a cycle after its point.
+A slot whose key is being written counts as reached for two cycles. When its
+slot has been reached but not yet released, the head waits for the release
+to kill it. A relay that finds 32 places taken, dead ones included, is
+counted RELAY_FULL. A slot has at most one live relay, because a second PCF
+of its sender is a duplicate until the first is released. A relay counts
+as handed to the buffer when the builder takes it from the head. Its header
+beat then waits for the host ingress to reach a frame boundary, so a host
+frame in progress can still delay it past the point.
+
+Frame builder
+-------------
+
+The builder takes an own frame first. It latches the frame's fields, and
+for a relay it reads the slot row (one cycle). For either kind it then
+computes the transparent clock field in two halves (two cycles). It sends nine beats on ``pcfb_*``.
+
+=========  ==================================================================
+Beat       Contents
+=========  ==================================================================
+0          host header: port mask (10:0), ``HRX_DIRECTED``, ``HRX_TC_READY``
+1 to 8     the 60-byte PCF, 8 bytes a beat, the last with 4 bytes
+=========  ==================================================================
+
+The PCF has ``SYNC_DMAC``, ``SWITCH_MAC``, ``PCF_ETYPE``, the integration
+cycle, the membership (bits 31:16 zero), ``SYNC_ID``'s priority and domain,
+the type, the sender, and zero padding. The sender of a relay is its slot
+number, or ``SYNC_ID.CM`` for slot 16. An own frame has sender
+``SYNC_ID.OWN`` and goes to all of ``SYNC_PORTS``.
+
+The transparent clock field is written so that the transmit MAC's add of
+the frame's start time gives the right value. For an own frame it is minus
+``own_ref_local``. For a relay it is the received value minus the receive
+time, and since ``P = R + D - TC`` this equals ``D - P``, so the slot does
+not need to keep R or TC. This assumes that D does not change while the
+unit is enabled, which the specification requires. For example, a PCF
+received at R = 1,000 ns with TC = 300 ns and D = 10,000 ns has P =
+10,700 ns and gets the field -700 ns. Sent at 1,500 ns, it leaves with 800
+ns, its 300 ns plus a stay of 500 ns.
+
+Registers and table reads
+-------------------------
+
+A register write is decoded in its cycle and answers ``reg_wr_error`` for
+an address that the register map does not list, including one with bits
+1:0 set. A write to a read-only register is ignored without an error. A
+read keeps its address and answers data and error from it in the next
+cycle. ``SYNC_CTRL.RESTART`` gives a one-cycle pulse to the control side
+and reads as zero.
+
+``TBL_SYNC`` accepts READ of slots 0 to 16 and answers other operations and
+addresses with ERROR in the next cycle. A read takes the slot row, when no
+release or relay read needs the slot RAM, together with the deviation row,
+and answers in the next cycle. After reset both rows read as zero until the
+slot takes a PCF or a deviation. Bit 72 (in schedule) is ``seen_in`` of the
+control side for a master. For slot 16 it is the window flag of the last
+deviation.
+
+Counters and log
+----------------
+
+Stream 0 of ``cev_*`` carries SYNC_ACCEPT by slot and SYNC_REJECT by reason
+from the filter, one event per PCF. Relay losses (RELAY_FULL from the
+filter, RELAY_LATE from a release) wait in a queue of two and use the
+cycles without a filter event. A loss that finds the queue full is
+counted in a small count of its reason (up to 31), which goes to SYNC_REJECT
+with that value in a cycle with no other event. Its log entry is lost, so
+the log can miss a relay loss in bursts of three or more. Each reject, relay losses included, is logged as PCF_REJECT with
+the ingress port and the slot and reason in the FLOW field. The log entries
+of the filter and of the control side share the unit's ``eev_*``. When both
+come in one cycle, one waits in a hold register; a third entry in a cycle
+that finds the hold register taken is lost. Both streams leave without a
+register of their own, because their sources are registers.
+
+Flip-flops
+----------
+
+Synthesis of ``als_sync`` with the RAM macros (``make synth
+SYNTH_UNITS=als_sync``) gave these counts. The requirement is 3,000 for the
+whole unit.
+
+=====================================  =========
+Part                                   Flops
+=====================================  =========
+whole unit                             2,958
+control side (``u_ctrl``)              1,489
+frame side                             1,469
+=====================================  =========
+
+On the frame side the slot keys take 425, the two RAM wrappers' write and
+read registers about 230, the registers 394 (of which 160 are
+``SYNC_SENDER_PORTS``), the filter's second stage 42, the builder 132 and
+the relay queue 118. The filter writes the slot in its first stage, so its
+second stage no longer copies the PCF's fields, and the RAM wrapper's write
+register holds them instead. The same run met the core clock with 128.8
+ps to spare. Its worst paths run from ``tb_cluster`` (a fifth of the period
+after the clock edge in the unit's constraints) through the 32-bit
+subtract of the relative time into its saturation flags, through the
+median's pick and halving, and from ``SYNC_ACCEPT`` through the window
+check of stage 3 into ``line_offset``.
+
+Verification
+------------
+
+``make test-sync-frame`` runs eight directed tests of the frame side on the
+whole unit: every filter reason in order with its log entry, a permanence
+release with its point and the relay frame's bytes, a late relay with the
+table reads, the registers, the filter's split arithmetic against plain
+arithmetic on 600 random and boundary values, relay order and a full relay
+queue, five relay losses on consecutive cycles that overflow the loss
+queue and must all be counted, and points on both sides of a 2^25 ns
+boundary. The own frames of
+the control side are not exercised there; the top-level tests send them.
+
+``dv/checkers/als_sync_checker.sv`` checks the builder and own-frame
+handshakes, the frame shape, that a slot is taken only when free and
+released only once its point has passed and one at a time, and that the
+relay queue stays within its depth, takes no relay when full and holds at
+most one live relay per slot.
+
+Control side
+------------
+
+``als_sync_ctrl`` takes the permanent PCFs from the frame side, one per
+core cycle in permanence order, and decides what they mean: which
+integration frames are in schedule, what the median is, when the state
+changes, which step, load and rate go to the time base, and which frames
+of its own the unit sends. It holds the median (``als_sync_median``), the
+state machine (``als_sync_fsm``), the correction, load and rate logic
+(``als_sync_corr``), the 64-bit time points (``als_sync_point``), the
+frame stages 0 to 2 with the relative time (``als_sync_deviation``) and its
+counter and log events (``als_sync_events``).
+
+Time line
+~~~~~~~~~
+
+Everything the control side does is measured against one time line: the
+scheduled receive point ``S`` of the cycle ``line_num`` that it is
+collecting, in cluster time. We keep ``S`` as a 64-bit reference
+``line_ref`` plus a signed offset ``line_offset`` of 34 ns bits and 16
+fraction bits. The frequent changes (the next cycle, a new candidate) are
+then short adds, and only the rare ones touch 64 bits. For a compression
+master ``S = n*L + D``; for a switch that follows, ``S = n*L + 2*D + AW/2
++ CD``, the scheduled receive point of the compressed frame. A master's
+coldstart or acknowledge is expected at ``n*L + D`` on either kind of
+switch, that is ``S`` minus a fixed shift of 0 (compression master) or ``D
++ AW/2 + CD`` (following switch). AW/2 is ``AW >> 1`` in whole ns.
+
+Cluster time minus the reference is formed in one stage: the low and the
+high half are subtracted side by side, the high half for either borrow of
+the low one, and the borrow is chosen in the next cycle. The frame sums
+take the high half without the borrow and take the borrow off the age
+instead, which is formed in the same cycle. The line offset is taken off in
+whole ns in a second stage. This relative time drives
+every trigger: the window close and the dispatch point of the compressed
+frame. After any change of the reference or the offset the triggers wait
+three cycles (``SYNC_HOLD_CYCLES``) for it to catch up. While no line is
+kept (listening without a candidate, coldstart sent, waiting for
+acknowledge) the reference is reloaded with the cycle start at every
+``tb_cycle_pulse``. After a window close the offset has grown by ``L``,
+and ``als_sync_point`` folds it into the reference in a quiet moment.
+
+Frame pipeline
+~~~~~~~~~~~~~~
+
+A frame goes through four stages. Stages 0 to 2 are in
+``als_sync_deviation``; the decisions of stage 1 and all of stage 3 are in
+``als_sync_ctrl``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - What happens
+   * - 0
+     - The slot RAM's row is taken into flops, because the RAM output comes
+       late in the cycle. The membership's count is compared with INT_MIN.
+   * - 1
+     - The age of the frame (local time of this cycle minus its permanence
+       point), the cycle number check against ``line_num``, and
+       every line change that type, sender and state decide alone: a new
+       candidate, a coldstart or acknowledge taken, a compressed frame
+       that integrates a following switch. ``line_num`` and the state
+       change here.
+   * - 2
+     - The frame's deviation from ``S``: the relative time minus the age
+       minus the line offset, a four-operand sum built as two carry-save
+       stages and a carry-select add. A frame that set the line in stage 1
+       writes ``line_offset`` here, so the frame right behind it already
+       sees the new line.
+   * - 3
+     - In or out of schedule, the first in-schedule frame of a sender into
+       the median, the in and out sets, SYNC_WINDOW events, the slot
+       diagnostics, and the acknowledge decisions that need the deviation.
+
+A frame is in schedule when its integration cycle is ``line_num`` and its
+deviation lies in ``-AW/2`` to ``+AW/2``, both ends included, compared at
+the full 2^-16 ns. The deviation kept for the median and the diagnostics is
+truncated to 2^-8 ns afterwards.
+
+Compression and the median
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The median of k values uses ``v[f]`` and ``v[k-1-f]`` with ``f`` at most
+2, so only the three smallest and the three largest values are ever
+needed. ``als_sync_median`` keeps them in two sorted register arrays of
+three entries. Each new value is compared with all six entries at once,
+the entries it displaces move one place, and it takes the free one, so an
+insert takes one cycle and every count from 1 to 16 is served. A take
+picks ``smallest[f]`` and ``largest[f]`` and halves their sum as ``(a >>>
+1) + (b >>> 1) + (a & b & 1)``, which equals the sum shifted right and
+cannot overflow. The count stops at 16; more values (which 16 masters
+cannot send) still drop two at each end.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - f
+     - median
+   * - 1, 2
+     - 0
+     - ``(v[0] + v[k-1]) >>> 1``
+   * - 3, 4
+     - 1
+     - ``(v[1] + v[k-2]) >>> 1``
+   * - 5 to 16
+     - 2
+     - ``(v[2] + v[k-3]) >>> 1``
+
+For example, the deviations -200, -160, -144.5 and -109.75 ns (k = 4)
+give ``(-160 + -144.5) / 2 = -152.25`` ns.
+
+Window close
+~~~~~~~~~~~~
+
+When the relative time passes ``S + AW/2`` the close is armed, and it is
+taken ``SYNC_CLOSE_MARGIN`` (24) core cycles later, in a cycle in which no
+frame is in the pipeline, so every PCF with its permanence point at or
+before the compression point is in. At the close the median is taken, the
+in and out sets are copied to SYNC_SEEN and cleared, and the state machine
+runs its checks. In the next cycle the line moves on by ``L``. An
+integration frame that becomes permanent after a close counts in the
+checks of the next close, so every frame falls in exactly one check.
+
+A compression master that has a median while tentative or stable requests
+the step ``-m`` and schedules its compressed frame: type 3, cycle
+``line_num`` of the closed window, membership the in-schedule senders plus
+the own bit when SYNC_ID.OWN is below 16. The frame is offered on
+``own_*`` when the relative time reaches ``AW/2 + CD + m``, and
+``own_ref_local`` is the exact local time of that point, so a frame that
+goes out a few cycles late still carries a correct transparent clock. A
+following switch requests ``-m`` where ``m`` is the deviation of the
+compressed frame. Its checks count the compressed frame's membership bits
+as ``in``, and ``out`` is 1 when the compressed frame was seen only out of
+schedule.
+
+Correction, load and rate
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``als_sync_corr`` sends a regular step at once as a signed 48.16 value
+(``-m`` shifted left by 8). At most one regular step goes out per
+integration cycle of the time base. It then waits four cycles for a
+refusal from the time base; if none comes, the step shows in
+SYNC_LAST_CORR and, with RATE_EN, the negated median is shifted to 2^-32
+ns per core cycle (``(-m << 24) >>> SHIFT``), saturated, added to the
+adjustment and clipped to plus or minus ``TB_RATE >> 12``. A refused step
+changes neither.
+
+Taking a time line is a load. ``als_sync_point`` gives the line point in
+local time (``line_ref + line_offset - tb_offset``), and ``als_sync_corr``
+works out the new offset ``c*L + Sched - point`` and the cycle start
+``c*L``, with a shift-and-add multiplier of 32 cycles on the same 33-bit
+adder. ``sync_load_valid`` carries the offset, the cycle ``c`` and its
+start. The unit then waits four cycles for a refusal (a refused load
+returns it to listening), for ``tb_offset`` to show the new offset (63
+cycles at most, in case a register step moved it as well) and for
+``tb_cycle_num`` to be ``c``. Until then it looks at no frame and runs no
+close, check, timer or own frame. The line then goes on from
+``tb_cycle_start``: in cycle ``c`` itself when a frame took the line,
+because that cycle's window is still open, and in cycle ``c+1`` after a
+candidate's close.
+
+Steps and loads need CORR_EN. Without it the state machine runs and the
+line is taken where the frames say, but cluster time is never moved.
+
+Integration
+~~~~~~~~~~~
+
+A compression master in listening (or coldstart sent, or waiting for
+acknowledge) opens a candidate with the first permanent
+integration frame from a master: the candidate is a line whose ``S`` lies
+``AW/2`` after that frame, so its window runs from the frame to ``AW``
+after it. Frames of the same cycle number up to the window's end join it,
+one per sender. PCFs that fall due in one cycle are released in slot order,
+so a frame with an earlier point than the first can follow it by a few
+core cycles; it joins too, as in the protocol model. At the candidate's close, ``SYNC_THRESH.INT_MIN`` members or more
+integrate: the line point moves to the median, the load puts it on ``c*L
++ D``, the switch becomes stable and sends the compressed frame of cycle
+``c`` once the load is in. With fewer members the candidate is dropped,
+and the next frame opens a new one, so a master that is early or on
+another cycle number does not block integration.
+
+A listening switch that follows integrates on one compressed frame from
+SYNC_ID.CM whose membership has INT_MIN bits or more.
+
+States
+~~~~~~
+
+``als_sync_fsm`` holds the state of the table in the interface
+specification. The control side reports what happened and the state
+machine moves.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Event
+     - Effect
+   * - coldstart (CS_EN) in listening, coldstart sent, waiting for
+       acknowledge or tentative
+     - acknowledged, with a load to the coldstart's time line
+   * - acknowledge in listening
+     - tentative, with a load to the acknowledge's time line
+   * - acknowledge on the own time line in waiting for acknowledge
+     - tentative on the own time line
+   * - acknowledge off the line in tentative (another cycle number, seen
+       in stage 1, or the line's number and a deviation beyond AW/2, seen in
+       stage 3)
+     - stays tentative on the acknowledge's time line (load), counters
+       cleared
+   * - integration
+     - stable
+   * - cycle start in acknowledged
+     - the own acknowledge (the new cycle's number, own bit), tentative
+   * - close with checks
+     - asynchronous clique when out > in, synchronous clique when stable
+       and in < SYNC_MIN; both go to listening. In tentative, in >=
+       SYNC_MIN is a good cycle (STABLE good cycles in a row make it
+       stable), any other a bad one (TENTATIVE bad cycles go to listening)
+   * - cycle start
+     - listen timer (CS_EN: LISTEN cycles, then the own coldstart and
+       coldstart sent); coldstart sent to waiting for acknowledge; waiting
+       for acknowledge to listening
+   * - refused load, RESTART
+     - listening
+   * - EN clear
+     - disabled
+
+Timers of 0 act as 1. An acknowledge is on a time line when its cycle is
+the line's and its permanence point lies within ``AW/2`` of that cycle's
+``n*L + D``. The own coldstart opens the switch's time line: at the cycle
+start that ends the listen time the unit loads that start as cluster time
+0 of cycle 0, and once the load is in, the coldstart (cycle 0, own bit)
+leaves with its transparent clock counted from that cycle start.
+Acknowledges of cycle 1 within ``AW/2`` of ``L + D`` then make the switch
+tentative. A refused load returns it to listening and no coldstart is
+sent.
+
+Every change of state pulses ``state_pulse``; changes into states 1 to 6
+are counted in SYNC_STATE. Cliques are counted in SYNC_CLIQUE and logged as
+SYNC_CLIQUE (FLOW bit 0 the kind), and out-of-schedule frames are counted
+in SYNC_WINDOW and logged as SYNC_WINDOW (FLOW bits 4:0 the slot) while
+tentative or stable. A SYNC_WINDOW event goes out in its cycle; state and
+clique events wait behind it in a two-entry queue.
+
+Dispatch window
+~~~~~~~~~~~~~~~
+
+While tentative or stable, the window ``n*L - AW/2`` to ``n*L + 2*D + AW +
+CD`` of the line's cycle is published in whole ns. It moves on to the next
+cycle once the published one has ended. ``pcf_win_valid`` is low for the
+few cycles in which its two ends are replaced, and after a change of time
+line until the new one is ready.
+
+Decisions where the specification is silent
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* Only the first in-schedule frame of a sender in a window enters the
+  median; a second one is neither in nor out.
+* An integration frame counts in the checks of the first close at or
+  after its permanence point.
+* Frames that fall due while a load is computed or waits for the time base
+  wait in their slots and are looked at afterwards. Those already in
+  stages 0 and 1 when the load starts (at most two) are dropped.
+* Integration frames are taken in coldstart sent and waiting for
+  acknowledge as in listening; while a candidate is open there, an
+  acknowledge is not checked against the own time line.
+* The first acknowledge or coldstart decides a time line; a tentative
+  switch moves to the line of any acknowledge off its own.
+* The rate adjustment is cleared by RESTART and disable, not by a clique.
+* The compressed frame of a cycle is dropped when the previous own frame
+  has not been taken yet, and a line change cancels a compressed frame
+  that has not gone out.
+* A following switch shows the membership of its compressed frame in
+  SYNC_SEEN bits 15:0 and nothing in bits 31:16; the slot diagnostics get
+  the deviation of the frames that a window judges, while tentative or
+  stable.
+
+Size and checks
+~~~~~~~~~~~~~~~
+
+The control side has 1,489 flip-flops in the synthesis of ``als_sync``
+(``make synth``: 2,958 for the whole unit against the limit of 3,000;
+worst setup slack at the slow corner +128.8 ps in the unit). Of these, 192
+hold the smallest and largest deviations, about 400 the 64-bit time points
+(line reference, own frame, dispatch window, load and step), and 326 are
+in ``als_sync_deviation`` (stage registers and relative time).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - What it checks
+   * - ``make test-sync-median``
+     - every count 1 to 16, random, equal, extreme and negative values,
+       more than 16 values, against an independent implementation of the
+       table
+   * - ``make test-sync-ctrl``
+     - integration and compression, out-of-schedule frames and an
+       asynchronous clique, a following switch in and out of schedule, the
+       own coldstart and its acknowledges, a coldstart of another master,
+       acknowledges to stable, a tentative switch following other time
+       lines, integration while a coldstart waits, the rate, refused loads
+       and steps, a restart before a dispatch point, and 14 random cycles
+       (deviations, window edges at and 2^-16 ns beyond ``AW/2``, early
+       frames, wrong cycle numbers, missing masters) whose in and out sets,
+       SYNC_WINDOW events and dispatch points are compared exactly with
+       the rules above, with the bound checker ``als_sync_ctrl_checker``
+       and a time base written in the testbench

@@ -1,0 +1,556 @@
+"""Synchronization control side: integration, compression, correction,
+clique checks and the client role, against values worked out here from
+the specification."""
+
+import random
+
+import cocotb
+from cocotb.triggers import ClockCycles
+
+from sync_ctrl_tb import (CEV_SYNC_CLIQUE, CEV_SYNC_STATE, CEV_SYNC_WINDOW, EEV_SYNC_WINDOW,
+                          RATE_NS, STATES, TYPE_CA, TYPE_CS, TYPE_IN, Config, Masters, SyncCtrlTb)
+
+
+def cycles_for(tb, icycles):
+    return int(icycles * tb.cfg.icycle_len / RATE_NS)
+
+
+def expected_median(values):
+    v = sorted(values)
+    k = len(v)
+    f = 0 if k <= 2 else 1 if k <= 4 else 2
+    return (v[f] + v[k - 1 - f]) / 2
+
+
+def median8(values):
+    """The specification's median of deviations in 2^-8 ns, halved by an
+    arithmetic shift."""
+    v = sorted(values)
+    k = len(v)
+    f = 0 if k <= 2 else 1 if k <= 4 else 2
+    return (v[f] + v[k - 1 - f]) >> 1
+
+
+def state_names(tb):
+    return [STATES[s] for _, s in tb.states]
+
+
+@cocotb.test()
+async def integrate_and_compress(dut):
+    """A compression master in listening integrates on four masters, becomes
+    stable, sends one compressed frame a cycle at its dispatch point and
+    steps its offset by minus the median."""
+    cfg = Config()
+    tb = SyncCtrlTb(dut, cfg)
+    errors = [-30.0, 10.0, 25.5, 60.25]
+    masters = Masters(tb, origin=1234567, errors=errors)
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 14):
+        masters.send(n)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 12))
+    tb.report()
+    names = state_names(tb)
+    assert names[:2] == ["listening", "stable"], f"states {names}"
+    assert tb.state() == 6, f"state {STATES[tb.state()]} at the end"
+
+    # the integration load lands the median of the first cycle on D
+    L, D = cfg.icycle_len, cfg.max_delay
+    med = expected_median(errors)
+    assert len(tb.loads) == 1, f"loads {tb.loads}"
+    first = tb.loads[0]
+    own_in = [o for o in tb.own if o["type"] == TYPE_IN]
+    assert own_in, "no compressed frame"
+    # after the step, the cluster time of master cycle n is n*L + median
+    for o in own_in[1:]:
+        n = o["icycle"]
+        exp = n * L + D + cfg.accept / 2 + cfg.comp_delay
+        assert abs(o["ref_cluster"] - exp) < 0.01, f"dispatch point {o} expected {exp} (step {first})"
+        assert o["membership"] == 0xF, f"membership {o['membership']:#x}"
+    # the frame of the integration cycle leaves AW/2 + CD after the median
+    n = own_in[0]["icycle"]
+    exp_local = n * L - masters.origin + D + med + cfg.accept / 2 + cfg.comp_delay
+    assert abs(own_in[0]["ref_local"] - exp_local) < 0.01, f"first dispatch {own_in[0]} vs {exp_local}"
+    # and the step puts the median on n*L + D
+    point_cluster_before = n * L - masters.origin + D + med
+    assert abs(point_cluster_before + first[1] - (n * L + D)) < 0.01, f"load {first}"
+    assert first[2] == n, f"load cycle {first[2]}, integration cycle {n}"
+    icycles = [o["icycle"] for o in own_in]
+    assert icycles == list(range(icycles[0], icycles[0] + len(icycles))), f"cycles {icycles}"
+    # regular steps are minus the median of the cycle, small once integrated
+    regular = tb.corrections
+    assert regular, "no regular correction"
+    for cyc, step, pos, num in regular:
+        assert pos < L // 4, f"correction at {pos} ns into the cycle"
+        assert abs(step) < 2.0, f"step {step}"
+    per_cycle = {}
+    for cyc, step, pos, num in tb.corrections:
+        per_cycle[num] = per_cycle.get(num, 0) + 1
+    assert max(per_cycle.values()) == 1, f"corrections per cycle {per_cycle}"
+    last = int(dut.last_corr.value)
+    last = last - (1 << 32) if last >> 31 else last
+    assert last == round(regular[-1][1] * 256), f"SYNC_LAST_CORR {last} for {regular[-1]}"
+    dut._log.info("median %s, first step %s, own frames %d", med, first, len(own_in))
+    # the dispatch window covers the compressed frame
+    assert tb.windows, "no dispatch window"
+    for start, end in tb.windows[1:]:
+        assert end - start == 2 * D + cfg.accept + cfg.comp_delay + cfg.accept // 2, (start, end)
+        assert (start + cfg.accept // 2) % L == 0, (start, end)
+
+
+@cocotb.test()
+async def out_of_schedule_and_clique(dut):
+    """A master outside the acceptance window is counted in SYNC_WINDOW and
+    logged, never moves the median and shows in SYNC_SEEN; when three of
+    four leave the window the switch finds an asynchronous clique and
+    returns to listening."""
+    cfg = Config()
+    tb = SyncCtrlTb(dut, cfg)
+    errors = [0.0, 5.0, -5.0, 10.0]
+    masters = Masters(tb, origin=777000, errors=errors)
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 6):
+        masters.send(n)
+    for n in range(n0 + 6, n0 + 9):
+        masters.send(n, masters=[0, 1, 2])
+        masters.send(n, masters=[3], extra={3: 900.0})
+    for n in range(n0 + 9, n0 + 12):
+        masters.send(n, masters=[0])
+        # early, so they count in the check of this cycle
+        masters.send(n, masters=[1, 2, 3], extra={1: -1500.0, 2: -1600.0, 3: -1700.0})
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 8.5))
+    assert tb.state() == 6, f"state {STATES[tb.state()]}"
+    assert int(dut.seen_in.value) == 0x7 and int(dut.seen_out.value) == 0x8, \
+        f"seen {int(dut.seen_in.value):#x} {int(dut.seen_out.value):#x}"
+    window = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
+    assert window and {e[2] for e in window} == {3}, f"window events {window}"
+    # the median of the three in schedule, with master 3 left out
+    regular = [c for c in tb.corrections if c[3] >= n0 + 6]
+    assert regular and all(abs(c[1]) < 3.0 for c in regular), f"steps {regular}"
+    await ClockCycles(dut.clk, cycles_for(tb, 3.5))
+    tb.report()
+    window = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
+    logs = [e for e in tb.eev if e[1] == EEV_SYNC_WINDOW]
+    assert [(e[0], e[2]) for e in window] == [(e[0], e[3]) for e in logs], f"{window} vs {logs}"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert cliques and cliques[0][2] == 1, f"clique events {cliques}"
+    names = state_names(tb)
+    assert names[:3] == ["listening", "stable", "listening"], f"states {names}"
+    states = [e[2] for e in tb.cev if e[1] == CEV_SYNC_STATE]
+    assert states == [s for _, s in tb.states if s != 0], f"{states} vs {tb.states}"
+
+
+@cocotb.test()
+async def client_follows_compressed(dut):
+    """A switch that is not the compression master integrates on a
+    compressed frame with enough members and steps by minus its deviation
+    in every cycle."""
+    # a following switch needs 2D + 3AW/2 + CD below L/4
+    cfg = Config(cm=0, int_min=3, sync_min=3, max_delay=600)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=5555000, errors=[0.0])
+    n0 = masters.cycle_at(3000)
+    devs = [0.0, 3.0, -2.0, 4.5, 0.0, -1.0, 2.0, 0.0, 1.0, 0.0]
+    for i, n in enumerate(range(n0, n0 + 12)):
+        masters.compressed(n, 0x7, shift=devs[i % len(devs)])
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 10))
+    tb.report()
+    names = state_names(tb)
+    assert names[:2] == ["listening", "stable"], f"states {names}"
+    assert tb.state() == 6, f"state {STATES[tb.state()]}"
+    regular = tb.corrections
+    assert len(tb.loads) == 1, f"loads {tb.loads}"
+    assert len(regular) >= 5, f"corrections {tb.corrections}"
+    for cyc, step, pos, num in regular:
+        assert abs(step) < 10, f"step {step}"
+        assert pos < cfg.icycle_len // 4, f"client correction at {pos} ns"
+    assert not tb.own, f"a client sent {tb.own}"
+    assert int(dut.status_members.value) == 0x7
+
+
+@cocotb.test()
+async def coldstart_and_acknowledge(dut):
+    """With CS_EN a listening switch sends a coldstart after the listen
+    time, takes an acknowledge on its own time line and becomes tentative;
+    a coldstart of another sender makes a listening switch acknowledged,
+    and it sends an acknowledge at the next cycle start."""
+    cfg = Config(cs_en=1, own_id=3)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    cs = []
+    for _ in range(cycles_for(tb, 4) // 100):
+        await ClockCycles(dut.clk, 100)
+        cs = [o for o in tb.own if o["type"] == TYPE_CS]
+        if cs:
+            break
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    assert cs[0]["icycle"] == 0 and cs[0]["membership"] == 1 << 3, cs[0]
+    # acknowledges of cycle 1 on the coldstart's time line
+    L, D = cfg.icycle_len, cfg.max_delay
+    cs_point = cs[0]["ref_local"]
+    for m in (0, 1):
+        tb.add_frame(cs_point + L + D + 3 * m, m, TYPE_CA, 1, 1 << m)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    names = state_names(tb)
+    assert names[:4] == ["listening", "coldstart sent", "waiting for acknowledge", "tentative"], \
+        f"states {names}"
+    # the coldstart loaded its cycle start as cluster time 0 of cycle 0,
+    # and the frame left after the load
+    assert len(tb.loads) == 1 and tb.loads[0][2] == 0, f"loads {tb.loads}"
+    assert abs(cs[0]["ref_cluster"]) < 0.01, f"coldstart point {cs[0]}"
+    assert cs[0]["cycle"] > tb.loads[0][0], f"coldstart {cs[0]} before its load {tb.loads[0]}"
+
+
+@cocotb.test()
+async def coldstart_from_another_sender(dut):
+    """A coldstart of another master makes a listening switch with CS_EN
+    acknowledged on the coldstart's time line; it sends its acknowledge of
+    cycle 1 at that line's next cycle start and becomes tentative."""
+    cfg = Config(cs_en=1, own_id=5, listen=8)
+    tb = SyncCtrlTb(dut, cfg)
+    L, D = cfg.icycle_len, cfg.max_delay
+    cs_point = 4321.5
+    tb.add_frame(cs_point, 1, TYPE_CS, 0, 1 << 1)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "acknowledged", "tentative"], f"states {names}"
+    acks = [o for o in tb.own if o["type"] == TYPE_CA]
+    assert len(acks) == 1, f"own frames {tb.own}"
+    ack = acks[0]
+    assert ack["icycle"] == 1 and ack["membership"] == 1 << 5, ack
+    # the coldstart left at the start of its cycle 0, D before its point
+    expected = cs_point - D + L
+    assert abs(ack["ref_local"] - expected) < 0.01, f"acknowledge point {ack['ref_local']} vs {expected}"
+    # and cluster time was stepped so that this point is cycle 1's start
+    assert abs(ack["ref_cluster"] - L) < 0.01, f"acknowledge at cluster {ack['ref_cluster']}"
+
+
+@cocotb.test()
+async def rate_follows_the_steps(dut):
+    """With RATE_EN every regular step moves the rate adjustment by
+    (-m * 2^24) >>> SHIFT, clipped to TB_RATE >> 12; a restart clears it."""
+    cfg = Config(rate_en=1, rate_shift=12)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=4000000, errors=[0.0, 2.0, 4.0, 6.0])
+    n0 = masters.cycle_at(3000)
+    # the masters drift by 3 ns a cycle against the switch
+    for i, n in enumerate(range(n0, n0 + 10)):
+        masters.send(n, extra={m: 3.0 * i for m in range(4)})
+    await tb.start()
+    rate_limit = int(RATE_NS * (1 << 32)) >> 12
+    adj = 0
+    seen = 0
+    for _ in range(int(cycles_for(tb, 10)) // 100):
+        await ClockCycles(dut.clk, 100)
+        for cyc, step, pos, num in tb.corrections[seen:]:
+            seen += 1
+            m = -int(round(step * 256))
+            adj += (-m << 24) >> cfg.rate_shift
+            adj = max(-rate_limit, min(rate_limit, adj))
+        await ClockCycles(dut.clk, 8)
+        got = int(dut.sync_rate_adj.value)
+        got = got - (1 << 40) if got >> 39 else got
+        assert got == adj, f"rate adjustment {got}, expected {adj} after {seen} steps"
+    assert seen >= 6, f"{seen} regular steps"
+    assert adj != 0
+    dut.cfg_restart_pulse.value = 1
+    await ClockCycles(dut.clk, 1)
+    dut.cfg_restart_pulse.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert int(dut.sync_rate_adj.value) == 0, "restart left the rate adjustment"
+    assert tb.state() == 1, f"state {STATES[tb.state()]} after a restart"
+
+
+@cocotb.test()
+async def refused_load_and_step(dut):
+    """A refused load returns the unit to listening; a refused step moves
+    no rate."""
+    cfg = Config(rate_en=1, rate_shift=12)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=3000000, errors=[0.0, 2.0, 4.0, 6.0])
+    n0 = masters.cycle_at(3000)
+    for i, n in enumerate(range(n0, n0 + 8)):
+        masters.send(n, extra={m: 5.0 * i for m in range(4)})
+    tb.refuse_loads = True
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 1.5))
+    names = state_names(tb)
+    assert names[:3] == ["listening", "stable", "listening"], f"states {names}"
+    tb.refuse_loads = False
+    tb.refuse_steps = True
+    await ClockCycles(dut.clk, cycles_for(tb, 5))
+    tb.report()
+    assert tb.state() == 6, f"state {STATES[tb.state()]}"
+    assert tb.corrections, "no regular step"
+    assert int(dut.sync_rate_adj.value) == 0, "a refused step moved the rate"
+    assert int(dut.last_corr.value) == 0, "a refused step shows in SYNC_LAST_CORR"
+
+
+@cocotb.test()
+async def acknowledge_then_stable(dut):
+    """Acknowledges of cycle c make a listening switch tentative on their
+    time line; integration frames from cycle c+1 on give good cycles, and
+    SYNC_TIMERS.STABLE of them in a row make it stable. The dispatch
+    window of each cycle n is n*L - AW/2 to n*L + 2D + AW + CD."""
+    cfg = Config(stable=3)
+    tb = SyncCtrlTb(dut, cfg)
+    L, D, AW, CD = cfg.icycle_len, cfg.max_delay, cfg.accept, cfg.comp_delay
+    masters = Masters(tb, origin=0, errors=[1.0, -1.0, 2.0, 0.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, ftype=TYPE_CA)
+    for n in range(c + 1, c + 9):
+        masters.send(n)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 8))
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "tentative", "stable"], f"states {names}"
+    # stable after the third good cycle: the closes of c+1, c+2, c+3
+    stable_at = [cyc for cyc, st in tb.states if st == 6][0]
+    own_in = [o for o in tb.own if o["type"] == TYPE_IN]
+    assert own_in and own_in[0]["icycle"] == c + 1, f"own {own_in[:2]}"
+    assert [o["icycle"] for o in own_in if o["cycle"] < stable_at][-1] == c + 2, own_in
+    assert len(tb.loads) == 1 and tb.loads[0][2] == c, f"loads {tb.loads}"
+    assert int(dut.status_good.value) == 0
+    for start, end in tb.windows:
+        n = (start + AW // 2) // L
+        assert start == n * L - AW // 2 and end == n * L + 2 * D + AW + CD, (start, end)
+
+
+@cocotb.test()
+async def client_out_of_schedule(dut):
+    """A compressed frame outside the window of a following switch is
+    counted in SYNC_WINDOW in slot 16; with none in schedule it is an
+    asynchronous clique (out = 1 > in = 0)."""
+    cfg = Config(cm=0, int_min=3, sync_min=2, max_delay=600)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=900000, errors=[0.0])
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 4):
+        masters.compressed(n, 0x7)
+    masters.compressed(n0 + 4, 0x7, shift=-400.0)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 5.5))
+    tb.report()
+    window = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
+    assert [e[2] for e in window] == [16], f"window events {window}"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert [e[2] for e in cliques] == [1], f"cliques {cliques}"
+    assert state_names(tb)[-1] == "listening", state_names(tb)
+
+
+@cocotb.test()
+async def tentative_follows_other_time_line(dut):
+    """A tentative switch moves to the time line of an acknowledge that is
+    off its own line, by cycle number or by deviation, and goes on from
+    there."""
+    cfg = Config(stable=3, tentative=5)
+    tb = SyncCtrlTb(dut, cfg)
+    L = cfg.icycle_len
+    line_a = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    c = line_a.cycle_at(3000)
+    line_a.send(c, ftype=TYPE_CA)
+    # another time line 3,000 ns later and numbered 5 cycles on
+    line_b = Masters(tb, origin=5 * L - 3000, errors=[0.0, 1.0, 2.0, 3.0])
+    cb = line_b.cycle_at((c + 2) * L + 500)
+    line_b.send(cb, ftype=TYPE_CA, masters=[2])
+    # a third acknowledge, of the cycle number of line b but 2,000 ns off
+    line_c = Masters(tb, origin=5 * L - 5000, errors=[0.0, 1.0, 2.0, 3.0])
+    line_c.send(cb + 2, ftype=TYPE_CA, masters=[0])
+    for n in range(cb + 3, cb + 8):
+        line_c.send(n)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 9.8))
+    tb.report()
+    names = state_names(tb)
+    assert names[:2] == ["listening", "tentative"], f"states {names}"
+    assert [ld[2] for ld in tb.loads] == [c, cb, cb + 2], f"loads {tb.loads}"
+    # the first acknowledge of each decides: master 2 (+2 ns), then master 0
+    assert abs(tb.loads[1][1] - (5 * L - 3000 - 2.0)) < 0.01, f"second load {tb.loads[1]}"
+    assert abs(tb.loads[2][1] - (-2000.0 + 2.0)) < 0.01, f"third load {tb.loads[2]}"
+    # stable on the last line after three good cycles; the masters stop later
+    assert names[:3] == ["listening", "tentative", "stable"], f"states {names}"
+
+
+@cocotb.test()
+async def integrate_while_coldstart_waits(dut):
+    """A switch that has sent its own coldstart still integrates on
+    integration frames of one time line, as in listening."""
+    cfg = Config(cs_en=1, own_id=4, listen=1)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=7777000, errors=[0.0, 1.0, 2.0, 3.0])
+    await tb.start()
+    cs = []
+    for _ in range(cycles_for(tb, 3) // 50):
+        await ClockCycles(dut.clk, 50)
+        cs = [o for o in tb.own if o["type"] == TYPE_CS]
+        if cs:
+            break
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    n0 = masters.cycle_at(cs[0]["ref_local"] + 2000)
+    for n in range(n0, n0 + 4):
+        masters.send(n)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "coldstart sent", "waiting for acknowledge"] or \
+        names[:2] == ["listening", "coldstart sent"], f"states {names}"
+    assert "stable" in names, f"states {names}"
+    assert tb.loads and tb.loads[-1][2] in range(n0, n0 + 2), f"loads {tb.loads}"
+
+
+@cocotb.test()
+async def restart_drops_pending_frame(dut):
+    """A restart between a window's close and its dispatch point sends no
+    compressed frame; clearing EN disables the unit, which is not counted."""
+    cfg = Config(comp_delay=1400, max_delay=400)
+    tb = SyncCtrlTb(dut, cfg)
+    L, D, AW, CD = cfg.icycle_len, cfg.max_delay, cfg.accept, cfg.comp_delay
+    masters = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 6):
+        masters.send(n)
+    await tb.start()
+    # wait for stable and one compressed frame after it
+    for _ in range(cycles_for(tb, 4) // 20):
+        await ClockCycles(dut.clk, 20)
+        if tb.state() == 6 and len(tb.own) >= 2:
+            break
+    assert tb.state() == 6, f"states {state_names(tb)}"
+    sent = len(tb.own)
+    # restart just after the next close, well before its dispatch point
+    n = tb.own[-1]["icycle"] + 1
+    close = n * L + D + AW // 2 + 200
+    while signed_cluster(tb) < close:
+        await ClockCycles(dut.clk, 4)
+    dut.cfg_restart_pulse.value = 1
+    await ClockCycles(dut.clk, 1)
+    dut.cfg_restart_pulse.value = 0
+    await ClockCycles(dut.clk, int((CD + 500) / RATE_NS))
+    assert len(tb.own) == sent, f"frame sent after the restart: {tb.own[sent:]}"
+    assert tb.state() == 1, f"state {STATES[tb.state()]}"
+    dut.cfg_en.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert tb.state() == 0
+    assert tb.states[-1][1] == 0, f"state changes {tb.states}"
+    counted = [e[2] for e in tb.cev if e[1] == CEV_SYNC_STATE]
+    assert 0 not in counted, f"disabled counted: {counted}"
+
+
+def signed_cluster(tb):
+    from sync_ctrl_tb import FRAC, signed64
+    return signed64(tb.cluster()) / FRAC
+
+
+@cocotb.test()
+async def random_windows_against_reference(dut):
+    """Random deviations, window edges, early and late frames and wrong
+    cycle numbers over many cycles, with CORR_EN clear so that the line
+    stays where integration put it. In and out sets, SYNC_WINDOW events
+    and the dispatch point (median) of every compressed frame are compared
+    with the specification's rules worked out here at 2^-16 ns."""
+    from sync_ctrl_tb import FRAC
+    rng = random.Random(77)
+    cfg = Config(corr_en=0, members=0xFF)
+    tb = SyncCtrlTb(dut, cfg)
+    L, D, AW, CD = cfg.icycle_len, cfg.max_delay, cfg.accept, cfg.comp_delay
+    half = (AW >> 1) * FRAC
+    origin = 3_333_000 * FRAC
+    masters = range(8)
+    cycles = 16
+    n0 = (3000 * FRAC + origin) // (L * FRAC) + 1
+
+    def point(n, e16):
+        return n * L * FRAC - origin + D * FRAC + e16
+
+    # integration cycle: every master close to the others
+    first = {m: rng.randint(-100 * FRAC, 100 * FRAC) for m in masters}
+    plan = {n0: {m: (first[m], n0) for m in masters}}
+    for n in range(n0 + 1, n0 + cycles):
+        faults = rng.sample(list(masters), 2)
+        cyc = {}
+        for m in masters:
+            e = rng.randint(-150 * FRAC, 150 * FRAC)
+            if m == faults[0]:
+                kind = rng.choice(["early", "edge_out_low", "edge_out_high", "cycle", "missing"])
+                if kind == "early":
+                    e = rng.randint(-600 * FRAC, -260 * FRAC)
+                elif kind == "edge_out_low":
+                    e = None
+                elif kind == "edge_out_high":
+                    e = None
+                elif kind == "missing":
+                    continue
+                cyc[m] = (e, n + 1 if kind == "cycle" else n, kind)
+            elif m == faults[1]:
+                cyc[m] = (None, n, rng.choice(["edge_in_low", "edge_in_high"]))
+            else:
+                cyc[m] = (e, n, "in")
+        plan[n] = cyc
+
+    # integration: candidate from the first frame, median of all members
+    pts = {m: point(n0, first[m]) for m in masters}
+    p_first = min(pts.values())
+    centre = p_first + half
+    devs8 = [(p - centre) >> 8 for p in pts.values()]
+    line0 = centre + (median8(devs8) << 8)
+
+    def line(n):
+        return line0 + (n - n0) * L * FRAC
+
+    # fill in edge cases relative to the line, and send everything
+    for m, (e, c) in plan[n0].items():
+        tb.add_frame(point(n0, e) / FRAC, m, TYPE_IN, c, 1 << m)
+    expect = {}
+    for n in range(n0 + 1, n0 + cycles):
+        ins, outs, devs = 0, 0, []
+        for m, (e, c, kind) in plan[n].items():
+            sched = n * L * FRAC - origin + D * FRAC
+            offset = line(n) - sched
+            if kind == "edge_in_low":
+                e = offset - half
+            elif kind == "edge_in_high":
+                e = offset + half
+            elif kind == "edge_out_low":
+                e = offset - half - 1
+            elif kind == "edge_out_high":
+                e = offset + half + 1
+            p = point(n, e)
+            tb.add_frame(p / FRAC, m, TYPE_IN, c, 1 << m)
+            dev = p - line(n)
+            if abs(dev) <= half and c == n:
+                ins |= 1 << m
+                devs.append(dev >> 8)
+            else:
+                outs |= 1 << m
+        expect[n] = (ins, outs, median8(devs))
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, cycles + 0.6))
+    tb.report()
+    names = state_names(tb)
+    assert names[:2] == ["listening", "stable"] and tb.state() == 6, f"states {names}"
+    own = {o["icycle"]: o for o in tb.own if o["type"] == TYPE_IN}
+    first_own = own.get(n0)
+    assert first_own is not None and first_own["membership"] == 0xFF, f"integration frame {first_own}"
+    assert first_own["ref_raw"] == line0 + (AW >> 1) * FRAC + CD * FRAC, \
+        f"integration dispatch {first_own['ref_raw']}, line {line0}"
+    checked = 0
+    for n in range(n0 + 1, n0 + cycles - 1):
+        ins, outs, m8 = expect[n]
+        o = own.get(n)
+        assert o is not None, f"no compressed frame of cycle {n}"
+        assert o["seen_in"] == ins and o["seen_out"] == outs, \
+            f"cycle {n}: seen {o['seen_in']:#x}/{o['seen_out']:#x}, expected {ins:#x}/{outs:#x}"
+        assert o["membership"] == ins, f"cycle {n}: membership {o['membership']:#x}"
+        want = line(n) + (AW >> 1) * FRAC + CD * FRAC + (m8 << 8)
+        assert o["ref_raw"] == want, \
+            f"cycle {n}: dispatch point {o['ref_raw'] / FRAC} ns, expected {want / FRAC} (median {m8 / 256})"
+        checked += 1
+    windows = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
+    want_windows = sum(bin(expect[n][1]).count("1") for n in range(n0 + 1, n0 + cycles))
+    assert len(windows) == want_windows, f"{len(windows)} SYNC_WINDOW events, expected {want_windows}"
+    dut._log.info("%d cycles compared", checked)

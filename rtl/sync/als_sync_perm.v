@@ -1,0 +1,391 @@
+// Permanence slots. Each sender slot keeps the whole ns of its permanence
+// point as a key in flops and the rest of the PCF in the slot RAM. Every
+// cycle each held key is compared with local time; slots that fall due are
+// released one per cycle in slot order, a batch at a time, and their RAM
+// row goes to the control side. The slot RAM's read port also serves the
+// relay builder and TBL_SYNC reads. The control side's deviations go to a
+// RAM of their own, read only by TBL_SYNC.
+module als_sync_perm (
+    clk,
+    rst_n,
+    cfg_en,
+    release_hold,
+    now_ns,
+    acc_valid,
+    acc_slot,
+    acc_row,
+    key_valid,
+    key_slot,
+    key_value,
+    slot_held,
+    slot_reached,
+    seen_in,
+    rel_valid,
+    rel_slot,
+    rel_port,
+    perm_valid,
+    perm_slot,
+    perm_type,
+    perm_icycle,
+    perm_membership,
+    perm_point,
+    relay_rd_valid,
+    relay_rd_slot,
+    relay_rd_grant,
+    relay_row_valid,
+    relay_row,
+    relay_point,
+    diag_valid,
+    diag_slot,
+    diag_deviation,
+    diag_in_window,
+    tbl_req_valid,
+    tbl_req_target,
+    tbl_req_op,
+    tbl_req_addr,
+    tbl_done,
+    tbl_status,
+    tbl_rdata,
+    init_done
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_sync.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire cfg_en;
+  // the control side is taking a time line and looks at no frame
+  input wire release_hold;
+  input wire [NS_W-1:0] now_ns;
+  input wire acc_valid;
+  input wire [SYNC_SLOT_W-1:0] acc_slot;
+  input wire [SYNC_ROW_W-1:0] acc_row;
+  input wire key_valid;
+  input wire [SYNC_SLOT_W-1:0] key_slot;
+  input wire [SYNC_KEY_W-1:0] key_value;
+  output reg [SYNC_SLOTS-1:0] slot_held;
+  output wire [SYNC_SLOTS-1:0] slot_reached;
+  input wire [SYNC_MASTERS-1:0] seen_in;
+  output reg rel_valid;
+  output reg [SYNC_SLOT_W-1:0] rel_slot;
+  output wire [PORT_W-1:0] rel_port;
+  output wire perm_valid;
+  output wire [SYNC_SLOT_W-1:0] perm_slot;
+  output wire [PCF_TYPE_W-1:0] perm_type;
+  output wire [ICYCLE_W-1:0] perm_icycle;
+  output wire [SYNC_MASTERS-1:0] perm_membership;
+  output wire [TIME_W-1:0] perm_point;
+  input wire relay_rd_valid;
+  input wire [SYNC_SLOT_W-1:0] relay_rd_slot;
+  output wire relay_rd_grant;
+  output reg relay_row_valid;
+  output wire [SYNC_ROW_W-1:0] relay_row;
+  output wire [TIME_W-1:0] relay_point;
+  input wire diag_valid;
+  input wire [SYNC_SLOT_W-1:0] diag_slot;
+  input wire [SYNC_DEV_W-1:0] diag_deviation;
+  input wire diag_in_window;
+  input wire tbl_req_valid;
+  input wire [TBL_TARGET_W-1:0] tbl_req_target;
+  input wire [TBL_OP_W-1:0] tbl_req_op;
+  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
+  output wire tbl_done;
+  output wire [TBL_STATUS_W-1:0] tbl_status;
+  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  output wire init_done;
+
+
+  // Lowest set bit of a slot vector
+  function [SYNC_SLOT_W-1:0] lowest;
+    input [SYNC_SLOTS-1:0] slots;
+    integer i;
+    begin
+      lowest = {SYNC_SLOT_W{1'b0}};
+      for (i = SYNC_SLOTS - 1; i >= 0; i = i - 1) begin
+        if (slots[i]) begin
+          lowest = i[SYNC_SLOT_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // Slot RAM
+  reg ram_wr_en;
+  reg [SYNC_RAM_ADDR_W-1:0] ram_wr_addr;
+  reg [SYNC_ROW_W-1:0] ram_wr_data;
+  reg ram_rd_en;
+  reg [SYNC_RAM_ADDR_W-1:0] ram_rd_addr;
+  wire [SYNC_ROW_W-1:0] ram_rd_data;
+
+  als_ram_1r1w #(
+      .DEPTH (SYNC_RAM_DEPTH),
+      .WIDTH (SYNC_ROW_W),
+      .ADDR_W(SYNC_RAM_ADDR_W)
+  ) u_ram (
+      .clk    (clk),
+      .rd_en  (ram_rd_en),
+      .rd_addr(ram_rd_addr),
+      .rd_data(ram_rd_data),
+      .wr_en  (ram_wr_en),
+      .wr_addr(ram_wr_addr),
+      .wr_data(ram_wr_data)
+  );
+
+  // Clear after reset
+  reg [SYNC_RAM_ADDR_W:0] init_count;
+  assign init_done = init_count[SYNC_RAM_ADDR_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      init_count <= {(SYNC_RAM_ADDR_W + 1) {1'b0}};
+    end else if (!init_done) begin
+      init_count <= init_count + 1'b1;
+    end
+  end
+
+  // The fraction always comes from the filter: only the rows of held slots
+  // use it, so the clear may fill it with anything, and the adder result
+  // needs no mux.
+  always @(*) begin
+    ram_wr_en   = !init_done || acc_valid;
+    ram_wr_addr = init_done ? {1'b0, acc_slot} : init_count[SYNC_RAM_ADDR_W-1:0];
+    ram_wr_data = acc_row;
+    if (!init_done) begin
+      ram_wr_data[SYNC_ROW_FRAC_LSB-1:0] = {SYNC_ROW_FRAC_LSB{1'b0}};
+    end
+  end
+
+  // Keys. A slot is reached once local time has passed the whole ns of its
+  // point, so it is never released before its point; a point without a
+  // fraction is held up to 1 ns longer than needed, which saves a flag per
+  // slot.
+  reg [SYNC_KEY_W-1:0] key_q[0:SYNC_SLOTS-1];
+  wire [SYNC_SLOTS-1:0] key_reached;
+
+  genvar gs;
+  generate
+    for (gs = 0; gs < SYNC_SLOTS; gs = gs + 1) begin : g_key
+      wire [SYNC_KEY_W-1:0] key_age = now_ns[SYNC_KEY_W-1:0] + ~key_q[gs];
+      assign key_reached[gs] = !key_age[SYNC_KEY_W-1];
+      always @(posedge clk) begin
+        if (key_valid && key_slot == gs) begin
+          key_q[gs] <= key_value;
+        end
+      end
+    end
+  endgenerate
+
+  // Keys by a 5-bit slot number; numbers past the last slot read zero
+  wire [SYNC_KEY_W-1:0] key_any[0:(1<<SYNC_SLOT_W)-1];
+  generate
+    for (gs = 0; gs < (1 << SYNC_SLOT_W); gs = gs + 1) begin : g_key_any
+      if (gs < SYNC_SLOTS) begin : g_slot
+        assign key_any[gs] = key_q[gs];
+      end else begin : g_none
+        assign key_any[gs] = {SYNC_KEY_W{1'b0}};
+      end
+    end
+  endgenerate
+
+  // Bits of a point above its key: local time's, moved by one when the key
+  // and local time lie on two sides of a 2^25 ns boundary
+  function [SYNC_POINT_HI_W-1:0] point_hi;
+    input [NS_W-1:0] now;
+    input [SYNC_KEY_W-1:0] key;
+    reg [SYNC_KEY_W-1:0] ahead;
+    begin
+      ahead = key - now[SYNC_KEY_W-1:0];
+      if (!ahead[SYNC_KEY_W-1] && key < now[SYNC_KEY_W-1:0]) begin
+        point_hi = now[NS_W-1:SYNC_KEY_W] + 1'b1;
+      end else if (ahead[SYNC_KEY_W-1] && key > now[SYNC_KEY_W-1:0]) begin
+        point_hi = now[NS_W-1:SYNC_KEY_W] - 1'b1;
+      end else begin
+        point_hi = now[NS_W-1:SYNC_KEY_W];
+      end
+    end
+  endfunction
+
+  wire [FRAC_W-1:0] row_frac = ram_rd_data[SYNC_ROW_FRAC_LSB+:FRAC_W];
+
+  // Release: a batch is the set of due slots taken when the last batch has
+  // gone, so slots that fall due later wait behind it
+  reg [SYNC_SLOTS-1:0] due_q;
+  reg [SYNC_SLOTS-1:0] batch_q;
+  wire [SYNC_SLOTS-1:0] release_set = (batch_q != {SYNC_SLOTS{1'b0}}) ? batch_q : (due_q & slot_held);
+  wire release_go = !release_hold && release_set != {SYNC_SLOTS{1'b0}};
+  wire [SYNC_SLOT_W-1:0] release_pick = lowest(release_set);
+  wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
+  wire [SYNC_SLOTS-1:0] release_bit = release_go ? (one_slot << release_pick) : {SYNC_SLOTS{1'b0}};
+  wire [SYNC_SLOTS-1:0] accept_bit = acc_valid ? (one_slot << acc_slot) : {SYNC_SLOTS{1'b0}};
+  // A slot is held from the cycle after its PCF is accepted, and its key is
+  // written a cycle later still, so its compare of that cycle is ignored
+  wire [SYNC_SLOTS-1:0] key_bit = key_valid ? (one_slot << key_slot) : {SYNC_SLOTS{1'b0}};
+  // and for two cycles the relay counts it as reached, so that it starts no
+  // relay then. The relay takes the due flags, a cycle old, to keep local
+  // time off the read port's address.
+  reg key_valid_q;
+  reg [SYNC_SLOT_W-1:0] key_slot_q;
+  wire [SYNC_SLOTS-1:0] key_bit_q = key_valid_q ? (one_slot << key_slot_q) : {SYNC_SLOTS{1'b0}};
+  assign slot_reached = due_q | key_bit | key_bit_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      key_valid_q <= 1'b0;
+      key_slot_q  <= {SYNC_SLOT_W{1'b0}};
+    end else begin
+      key_valid_q <= key_valid;
+      key_slot_q  <= key_slot;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      slot_held <= {SYNC_SLOTS{1'b0}};
+      due_q <= {SYNC_SLOTS{1'b0}};
+      batch_q <= {SYNC_SLOTS{1'b0}};
+      rel_valid <= 1'b0;
+      rel_slot <= {SYNC_SLOT_W{1'b0}};
+    end else if (!cfg_en) begin
+      slot_held <= {SYNC_SLOTS{1'b0}};
+      due_q <= {SYNC_SLOTS{1'b0}};
+      batch_q <= {SYNC_SLOTS{1'b0}};
+      rel_valid <= 1'b0;
+    end else begin
+      slot_held <= (slot_held & ~release_bit) | accept_bit;
+      due_q <= slot_held & key_reached & ~key_bit;
+      batch_q <= release_set & ~release_bit;
+      rel_valid <= release_go;
+      if (release_go) begin
+        rel_slot <= release_pick;
+      end
+    end
+  end
+
+  assign perm_valid = rel_valid;
+  assign perm_slot = rel_slot;
+  assign perm_type = {
+    {(PCF_TYPE_W - SYNC_ROW_TYPE_W) {1'b0}}, ram_rd_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]
+  };
+  assign perm_icycle = ram_rd_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+  assign perm_membership = ram_rd_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+  assign perm_point = {point_hi(now_ns, key_any[rel_slot]), key_any[rel_slot], row_frac};
+  assign rel_port = ram_rd_data[SYNC_ROW_PORT_LSB+:PORT_W];
+
+  // Table reads: the slot row and the deviation in one cycle, when the slot
+  // RAM's read port is free, answered in the next
+  localparam TBL_IDLE = 2'd0;
+  localparam TBL_READ = 2'd1;
+  localparam TBL_ANSWER = 2'd2;
+
+  reg [1:0] tbl_state;
+  reg [SYNC_SLOT_W-1:0] tbl_slot;
+  reg tbl_error;
+
+  // Deviations, with their window flag, written as they come and cleared
+  // after reset like the slot RAM
+  localparam DEV_ROW_W = SYNC_DEV_W + 1;
+  reg dev_rd_en;
+  wire [DEV_ROW_W-1:0] dev_rd_data;
+
+  als_ram_1r1w #(
+      .DEPTH (SYNC_DEV_RAM_DEPTH),
+      .WIDTH (DEV_ROW_W),
+      .ADDR_W(SYNC_DEV_RAM_ADDR_W)
+  ) u_dev_ram (
+      .clk(clk),
+      .rd_en(dev_rd_en),
+      .rd_addr({{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, tbl_slot}),
+      .rd_data(dev_rd_data),
+      .wr_en(!init_done || diag_valid),
+      .wr_addr(init_done ? {{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, diag_slot} :
+                           {{(SYNC_DEV_RAM_ADDR_W - SYNC_RAM_ADDR_W) {1'b0}},
+                            init_count[SYNC_RAM_ADDR_W-1:0]}),
+      .wr_data(init_done ? {diag_in_window, diag_deviation} : {DEV_ROW_W{1'b0}})
+  );
+
+  wire tbl_mine = tbl_req_valid && tbl_req_target == TBL_SYNC;
+  wire tbl_good = tbl_req_op == TBL_OP_READ && tbl_req_addr < SYNC_SLOTS;
+  wire tbl_read = tbl_state == TBL_READ && !release_go && !relay_rd_valid;
+
+  // The answer leaves in the cycle after the reads, while both RAM outputs
+  // still hold them
+  assign tbl_done = tbl_error || tbl_state == TBL_ANSWER;
+  assign tbl_status = tbl_error ? TBL_ERROR : TBL_OK;
+
+  assign relay_rd_grant = relay_rd_valid && !release_go;
+
+  always @(*) begin
+    ram_rd_en   = 1'b1;
+    ram_rd_addr = {1'b0, release_pick};
+    dev_rd_en   = 1'b0;
+    if (release_go) begin
+      ram_rd_en = 1'b1;
+    end else if (relay_rd_valid) begin
+      ram_rd_addr = {1'b0, relay_rd_slot};
+    end else if (tbl_read) begin
+      ram_rd_addr = {1'b0, tbl_slot};
+      dev_rd_en   = 1'b1;
+    end else begin
+      ram_rd_en = 1'b0;
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tbl_state <= TBL_IDLE;
+      tbl_slot <= {SYNC_SLOT_W{1'b0}};
+      tbl_error <= 1'b0;
+      relay_row_valid <= 1'b0;
+    end else begin
+      tbl_error <= 1'b0;
+      relay_row_valid <= relay_rd_grant;
+      case (tbl_state)
+        TBL_IDLE: begin
+          if (tbl_mine && tbl_good) begin
+            tbl_state <= TBL_READ;
+            tbl_slot  <= tbl_req_addr[SYNC_SLOT_W-1:0];
+          end else if (tbl_mine) begin
+            tbl_error <= 1'b1;
+          end
+        end
+        TBL_READ: begin
+          if (tbl_read) begin
+            tbl_state <= TBL_ANSWER;
+          end
+        end
+        default: tbl_state <= TBL_IDLE;
+      endcase
+    end
+  end
+
+  // In schedule: the control side's last check for a master, the window
+  // flag of the last deviation for the compression master
+  wire [(1<<SYNC_SLOT_W)-1:0] held_any = {{((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, slot_held};
+  wire [(1<<SYNC_SLOT_W)-1:0] sched_any = {
+    {((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, dev_rd_data[SYNC_DEV_W], seen_in
+  };
+
+  assign tbl_rdata[31:0] = dev_rd_data[SYNC_DEV_W-1:0];
+  assign tbl_rdata[63:32] = ram_rd_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+  assign tbl_rdata[67:64] = {2'b00, ram_rd_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]};
+  assign tbl_rdata[71:68] = ram_rd_data[SYNC_ROW_PORT_LSB+:PORT_W];
+  assign tbl_rdata[72] = sched_any[tbl_slot];
+  assign tbl_rdata[73] = held_any[tbl_slot];
+  assign tbl_rdata[95:74] = 22'd0;
+  assign tbl_rdata[111:96] = ram_rd_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+  assign tbl_rdata[127:112] = 16'd0;
+
+  reg [SYNC_SLOT_W-1:0] relay_slot_q;
+  always @(posedge clk) begin
+    if (relay_rd_grant) begin
+      relay_slot_q <= relay_rd_slot;
+    end
+  end
+
+  assign relay_row   = ram_rd_data;
+  assign relay_point = {point_hi(now_ns, key_any[relay_slot_q]), key_any[relay_slot_q], row_frac};
+
+endmodule
