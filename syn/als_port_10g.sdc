@@ -6,6 +6,13 @@ create_clock -name xgmii_rx -period $xgmii_period [get_ports xgmii_rx_clk]
 create_clock -name xgmii_tx -period $xgmii_period [get_ports xgmii_tx_clk]
 set_clock_groups -asynchronous -group {core} -group {xgmii_rx} -group {xgmii_tx}
 
+# Placement, routing and clock skew will take time that synthesis does not
+# see, so every clock keeps a tenth of its period in hand: the reported
+# slack is what is left beyond that tenth
+foreach clock [all_clocks] {
+  set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
+}
+
 # Data ports get a fifth of their clock outside the block; resets stay
 # untimed, because they are not buffered before placement
 set xgmii_rx_ports [get_ports {xgmii_rxd xgmii_rxc}]

@@ -6,6 +6,13 @@ create_clock -name gmii_rx -period $gmii_period [get_ports gmii_rx_clk]
 create_clock -name gmii_tx -period $gmii_period [get_ports gmii_tx_clk]
 set_clock_groups -asynchronous -group {core} -group {gmii_rx} -group {gmii_tx}
 
+# Placement, routing and clock skew will take time that synthesis does not
+# see, so every clock keeps a tenth of its period in hand: the reported
+# slack is what is left beyond that tenth
+foreach clock [all_clocks] {
+  set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
+}
+
 # Data ports get a fifth of their clock outside the block; resets stay
 # untimed, because they are not buffered before placement
 set gmii_rx_ports [get_ports {gmii_rxd gmii_rx_dv gmii_rx_er}]

@@ -18,6 +18,13 @@ set_clock_groups -asynchronous \
   -group {gmii6_rx} -group {gmii6_tx} -group {gmii7_rx} -group {gmii7_tx} \
   -group {xgmii8_rx} -group {xgmii8_tx} -group {xgmii9_rx} -group {xgmii9_tx}
 
+# Placement, routing and clock skew will take time that synthesis does not
+# see, so every clock keeps a tenth of its period in hand: the reported
+# slack is what is left beyond that tenth
+foreach clock [all_clocks] {
+  set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
+}
+
 # Data ports get a fifth of their own clock outside the block, as for
 # the units; resets stay untimed, because they are not buffered before
 # placement
