@@ -168,7 +168,8 @@ the first that applies in this order.
    * - receive error code on the last beat, or ``rxq_flush`` in mid-frame
      - ``CEV_RX_FCS``, ``_SYMBOL``, ``_RUNT``, ``_GIANT``, ``_ABORT``
      - port
-   * - longer than 1,532 or shorter than 60 bytes
+   * - longer than 1,532 bytes, or shorter than 60 bytes (14 bytes on the
+       host port, whose short frames the transmit MACs pad)
      - ``CEV_RX_GIANT``, ``CEV_RX_RUNT``
      - port
    * - lookup drop for a disabled port (window and policer drops are
