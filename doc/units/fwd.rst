@@ -346,6 +346,14 @@ may be about to reach its fourth cycle of waiting. A schedule event starts
 no earlier than its second cycle of ``sev_valid``, so an event offered with
 a commit request waits for that commit, as the order above demands.
 
+The flow state address comes straight from a register, because it drives
+every macro of the RAM and the RAM's bypass compare. In each cycle that
+register takes the flow of the operation that the next cycle's state will
+pick: the commit being taken, the waiting event, the table access or the
+sweep pointer. The event's flow is therefore read from ``sev_data`` in the
+cycle before the event starts, which the handshake keeps stable, and a
+bound assertion checks the address of every operation that starts.
+
 Operations on one flow take effect in the order they start, because the
 pipeline forwards every word it writes to the operations behind it. Two
 copies of one flow that request a commit in the same cycle are therefore
@@ -406,9 +414,12 @@ written into its FIFO in its admission cycle, and the FIFO's count takes
 it in one cycle later, with the room given to the commit stage counting
 it in between. A command
 writes every target queue that is empty into its head register in one
-cycle, and appends to the other queues one per cycle through the pool. A
-pop clears the head register, and the next entry of the list is read
-from the pool into it two cycles later. The pool has three 1R1W RAMs:
+cycle, and appends to the other queues one per cycle through the pool.
+Which FIFO's head command is worked on is kept in two flops next to the
+counts of commands whose reference count was taken, so the enqueue logic
+starts from registers and the pop comes only at its end. A pop clears
+the head register, and the next entry of the list is read from the pool
+into it two cycles later. The pool has three 1R1W RAMs:
 entries, links and a FIFO of free entries, which after reset hands out
 never-used entries from a counter. ``sts_pool_free`` is 4,096 minus the
 admitted entries.

@@ -16,7 +16,14 @@ module als_qm_checker (
     input logic [12:0] sts_pool_free,
     input logic admission_high,
     input logic [3:0] high_fill,
-    input logic [3:0] low_fill
+    input logic [3:0] low_fill,
+    // command being enqueued
+    input logic work_high,
+    input logic work_low,
+    input logic [3:0] high_go_count,
+    input logic [3:0] low_go_count,
+    input logic [1:0] high_head_qtype,
+    input logic [1:0] low_head_qtype
 );
 
   `ALS_ARM(clk, rst_n)
@@ -34,6 +41,16 @@ module als_qm_checker (
   // FIFO, which a full FIFO would silently drop
   a_cmd_room :
   assert property (adm_valid |-> (admission_high ? high_fill : low_fill) < 4'd8);
+
+  // The registered FIFO choice follows the go counts, PCF and race before
+  // RC and BE, and each FIFO's head holds only its own queue types
+  a_work_choice :
+  assert property (work_high == (high_go_count != 4'd0) &&
+                   work_low == (high_go_count == 4'd0 && low_go_count != 4'd0));
+  a_work_high_type :
+  assert property (work_high |-> !high_head_qtype[1]);
+  a_work_low_type :
+  assert property (work_low |-> low_head_qtype[1]);
 
   logic [31:0] expected[44][$];
   int queued;
@@ -80,5 +97,11 @@ bind als_qm als_qm_checker u_qm_checker (
     .sts_pool_free (sts_pool_free),
     .admission_high(admission_high),
     .high_fill     (high_fill),
-    .low_fill      (low_fill)
+    .low_fill      (low_fill),
+    .work_high     (work_high),
+    .work_low      (work_low),
+    .high_go_count (high_go_count),
+    .low_go_count  (low_go_count),
+    .high_head_qtype(high_head[QE_W+:QTYPE_W]),
+    .low_head_qtype(low_head[QE_W+:QTYPE_W])
 );

@@ -19,6 +19,11 @@ module als_rfilt_checker (
     input logic [76:0] ttq_data,
     input logic sev_valid,
     input logic sev_ready,
+    input logic [70:0] sev_data,
+    // flow state read
+    input logic read_enable,
+    input logic [9:0] read_flow,
+    input logic [9:0] read_flow_expected,
     input logic [10:0] cfg_port_es,
     input logic [10:0] cfg_port_hold,
     // room of the output queues
@@ -65,6 +70,13 @@ module als_rfilt_checker (
   assert property ($onehot0(cmq_ready));
   a_sev_ready_valid :
   assert property (sev_ready |-> sev_valid);
+  // The flow state read of an event uses the flow of the cycle before
+  a_sev_stable :
+  assert property (sev_valid && !sev_ready |=> sev_valid && $stable(sev_data));
+
+  // The registered RAM address names the flow of the operation that starts
+  a_read_flow :
+  assert property (read_enable |-> read_flow == read_flow_expected);
 
   // A taken commit starts in the next cycle and finds room in every queue
   // it writes, so nothing is dropped or overwritten behind the handshake
@@ -185,6 +197,13 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .ttq_data     (ttq_data),
     .sev_valid    (sev_valid),
     .sev_ready    (sev_ready),
+    .sev_data     (sev_data),
+    .read_enable  (read_enable_s0),
+    .read_flow    (read_flow_s0),
+    .read_flow_expected(u_issue.issue_commit ?
+        u_issue.pick_request[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W] :
+        u_issue.issue_event ? sev_data[SEV_FLOW_LSB+:FLOW_W] :
+        u_issue.issue_table ? u_issue.table_flow : u_issue.sweep_pointer),
     .cfg_port_es  (cfg_port_es),
     .cfg_port_hold(cfg_port_hold),
     .commit_taken (|cmq_ready),

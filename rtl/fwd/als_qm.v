@@ -334,17 +334,20 @@ module als_qm (
   wire [QM_CMD_CNT_W-1:0] low_fill;
   reg [QM_CMD_CNT_W-1:0] high_go_count;
   reg [QM_CMD_CNT_W-1:0] low_go_count;
+  reg work_high;
+  reg work_low;
 
   wire [QM_CMD_CNT_W-1:0] high_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - high_fill;
   wire [QM_CMD_CNT_W-1:0] low_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - low_fill;
   assign adm_room = (high_free < low_free) ? high_free : low_free;
 
-  wire work_high = (high_go_count != {QM_CMD_CNT_W{1'b0}});
-  wire work_low = !work_high & (low_go_count != {QM_CMD_CNT_W{1'b0}});
   wire work_any = work_high | work_low;
   wire [COMMAND_W-1:0] work_command = work_high ? high_head : low_head;
   wire [QE_W-1:0] work_entry = work_command[QE_W-1:0];
-  wire [QTYPE_W-1:0] work_qtype = work_command[QE_W+:QTYPE_W];
+
+  // PCF and race are queue types 0 and 1, RC and BE 2 and 3, so the FIFO
+  // being served gives the high bit of the queue type without a select
+  wire [QTYPE_W-1:0] work_qtype = {work_low, work_command[QE_W]};
   wire [PORT_MASK_W-1:0] work_mask = work_any ? work_command[QE_W+QTYPE_W+:PORT_MASK_W] :
       {PORT_MASK_W{1'b0}};
 
@@ -608,16 +611,26 @@ module als_qm (
       .fill       (low_fill)
   );
 
-  // commands whose reference count has been taken
+  // Commands whose reference count has been taken. The FIFO to serve next
+  // is kept in flops as well, with the pop applied last, because the pop
+  // comes at the end of the enqueue path that starts from that choice.
+  wire [QM_CMD_CNT_W-1:0] high_go_kept = high_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_high};
+  wire [QM_CMD_CNT_W-1:0] low_go_kept = low_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_low};
+  wire [QM_CMD_CNT_W-1:0] go_one = {{(QM_CMD_CNT_W - 1) {1'b0}}, 1'b1};
+  wire high_go_left = high_pop ? (high_go_kept > go_one) : (high_go_kept != {QM_CMD_CNT_W{1'b0}});
+  wire low_go_left = low_pop ? (low_go_kept > go_one) : (low_go_kept != {QM_CMD_CNT_W{1'b0}});
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       high_go_count <= {QM_CMD_CNT_W{1'b0}};
       low_go_count  <= {QM_CMD_CNT_W{1'b0}};
+      work_high     <= 1'b0;
+      work_low      <= 1'b0;
     end else begin
-      high_go_count <= high_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_high} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, high_pop};
-      low_go_count <= low_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_low} -
-          {{(QM_CMD_CNT_W - 1) {1'b0}}, low_pop};
+      high_go_count <= high_go_kept - {{(QM_CMD_CNT_W - 1) {1'b0}}, high_pop};
+      low_go_count  <= low_go_kept - {{(QM_CMD_CNT_W - 1) {1'b0}}, low_pop};
+      work_high     <= high_go_left;
+      work_low      <= !high_go_left & low_go_left;
     end
   end
 

@@ -280,16 +280,12 @@ module als_rfilt_issue (
   always @(*) begin
     if (issue_commit) begin
       op_s0 = RF_OP_COMMIT;
-      read_flow_s0 = pick_request[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W];
     end else if (issue_event) begin
       op_s0 = RF_OP_EVENT;
-      read_flow_s0 = sev_data[SEV_FLOW_LSB+:FLOW_W];
     end else if (issue_table) begin
       op_s0 = RF_OP_TABLE;
-      read_flow_s0 = table_flow;
     end else begin
       op_s0 = RF_OP_SWEEP;
-      read_flow_s0 = sweep_pointer;
     end
   end
 
@@ -305,15 +301,15 @@ module als_rfilt_issue (
     end
   end
 
+  wire [FLOW_W-1:0] sweep_pointer_next = issue_sweep ? sweep_pointer + 1'b1 : sweep_pointer;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_active  <= 1'b0;
       sweep_again   <= 1'b0;
       sweep_pointer <= {FLOW_W{1'b0}};
     end else begin
-      if (issue_sweep) begin
-        sweep_pointer <= sweep_pointer + 1'b1;
-      end
+      sweep_pointer <= sweep_pointer_next;
       if (issue_sweep & (&sweep_pointer)) begin
         sweep_active <= sweep_again | tb_cycle_pulse;
         sweep_again  <= 1'b0;
@@ -327,6 +323,9 @@ module als_rfilt_issue (
     end
   end
 
+  wire table_wait_next = table_take ? table_op_ok : (table_wait & !issue_table);
+  wire [FLOW_W-1:0] table_flow_next = table_take ? tbl_req_addr[FLOW_W-1:0] : table_flow;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_busy       <= 1'b0;
@@ -337,16 +336,13 @@ module als_rfilt_issue (
       table_error_done <= 1'b0;
     end else begin
       table_error_done <= table_take & !table_op_ok;
+      table_wait       <= table_wait_next;
+      table_flow       <= table_flow_next;
       if (table_take) begin
         table_busy  <= 1'b1;
-        table_wait  <= table_op_ok;
         table_write <= (tbl_req_op == TBL_OP_WRITE);
-        table_flow  <= tbl_req_addr[FLOW_W-1:0];
         table_data  <= tbl_req_wdata[FS_SEQ_PART_W-1:0];
       end else begin
-        if (issue_table) begin
-          table_wait <= 1'b0;
-        end
         if (tbl_done) begin
           table_busy <= 1'b0;
         end
@@ -431,13 +427,36 @@ module als_rfilt_issue (
       {{RF_FIFO_CNT_W{1'b0}}, issue_event} + {{RF_FIFO_CNT_W{1'b0}}, event_s1} +
       {{RF_FIFO_CNT_W{1'b0}}, event_s2};
 
+  wire room_event_next = event_fill_later < RF_EVQ_DEPTH;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       room_release <= 1'b1;
       room_event   <= 1'b1;
     end else begin
       room_release <= release_fill_later < RF_REL_DEPTH;
-      room_event   <= event_fill_later < RF_EVQ_DEPTH;
+      room_event   <= room_event_next;
+    end
+  end
+
+  // Flow state RAM address
+  // The address goes to every macro of the RAM and to its bypass compare,
+  // so it comes straight from a flop. The flop takes the flow of the
+  // operation that the next cycle's registers will pick. The address counts
+  // only when an operation starts, so the start conditions are left out of
+  // the choice. An event starts from its second cycle of valid, and its data
+  // stays the same until it is taken, so its flow is taken a cycle early.
+  wire event_first_next = room_event_next & sev_valid & !issue_event;
+
+  always @(posedge clk) begin
+    if (commit_take) begin
+      read_flow_s0 <= request_selected[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W];
+    end else if (event_first_next) begin
+      read_flow_s0 <= sev_data[SEV_FLOW_LSB+:FLOW_W];
+    end else if (table_wait_next) begin
+      read_flow_s0 <= table_flow_next;
+    end else begin
+      read_flow_s0 <= sweep_pointer_next;
     end
   end
 
