@@ -89,6 +89,11 @@ def run_verilator(args, sources, incdirs, build):
                     results_xml=str(build / "results.xml"))
     except SystemExit:
         pass
+    except RuntimeError as err:
+        # The runner raises this when the simulation stops on a failed
+        # assertion; the tests that ran are still read from the results
+        print(f"simulator stopped: {err}", file=sys.stderr)
+        return 1
     return 0
 
 
