@@ -218,8 +218,8 @@ def check_rx(stream, env, mon, cases, times, period_ps):
         if bytes(got["data"]) != stored:
             stream.fail(f"{case}: stored bytes differ, {describe(stored, bytes(got['data']))}")
             continue
-        # the MAC samples the start one port edge after the driver set it
-        expected = env.tb.local_ns(t_start + period_ps) + lane * pm.XGMII_LANE_NS
+        # the stamp names the edge at which the source drove the first byte
+        expected = env.tb.local_ns(t_start) + lane * pm.XGMII_LANE_NS
         error = got["ts"] / tp.Q16 - expected
         worst = max(worst, abs(error))
         if abs(error) > tolerance:
