@@ -12,7 +12,9 @@ import heapq
 from collections import Counter, deque
 
 import frames
-from vh import P
+from vh import INCLUDE, P, load_vh
+
+EVENTS = load_vh([INCLUDE / "als_events.vh"])
 
 ALL = (1 << P["ALL_PORTS"]) - 1
 HOST = P["HOST_PORT"]
@@ -25,6 +27,16 @@ QTYPE_OF_CLASS = {P["CLASS_BE"]: P["QTYPE_BE"], P["CLASS_RC"]: P["QTYPE_RC"],
 PICK_ORDER = [P["QTYPE_PCF"], P["QTYPE_RACE"], P["QTYPE_RC"], P["QTYPE_BE"]]
 
 CORE_NS = 1000.0 / 360.0
+
+# Counter codes by what their index names
+PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
+              "CEV_RX_ABORT", "CEV_RX_DISABLED", "CEV_TT_MISS", "CEV_TX_OK", "CEV_TX_LATE",
+              "CEV_TX_ABORT", "CEV_LOOKUP_MISS", "CEV_RX_DROP"]
+CLASS_CODES = ["CEV_RX_NOCELL"]
+QUEUE_CODES = ["CEV_QUEUE_FULL"]
+FLOW_CODES = ["CEV_FLOW_MAXLEN", "CEV_FLOW_ACCEPT", "CEV_FLOW_DUP", "CEV_FLOW_STALE",
+              "CEV_FLOW_WINDOW", "CEV_FLOW_POLICED", "CEV_FLOW_OVERDUE", "CEV_FLOW_LATE"]
+SUM_CODES = ["CEV_RX_OK", "CEV_TX_OK"]
 
 
 def port_byte_ns(port):
@@ -410,6 +422,20 @@ class SwitchModel:
     def counter(self, code, index):
         return self.counters[(P[code], index)]
 
+    def counter_keys(self, flows=()):
+        """(code name, index) of every counter the model keeps: every port,
+        class and queue counter, the flow counters of the given flows, and
+        any other counter the model has counted."""
+        names = {v: k for k, v in EVENTS.items() if k.startswith("CEV_") and k != "CEV_CODES"}
+        keys = [(c, i) for c in PORT_CODES for i in range(P["ALL_PORTS"])]
+        keys += [(c, i) for c in CLASS_CODES for i in range(4)]
+        keys += [(c, i) for c in QUEUE_CODES for i in range(P["ALL_PORTS"] * P["QTYPES"])]
+        keys += [(c, f) for c in FLOW_CODES for f in sorted(set(flows))]
+        for code, index in sorted(self.counters):
+            if (names.get(code), index) not in keys:
+                keys.append((names.get(code, code), index))
+        return keys
+
     # Input
 
     def receive(self, port, data, t_sof, t_eof=None, err=None, tuser=0):
@@ -547,7 +573,7 @@ class SwitchModel:
             self.count(code, port)
             self.dropped.append((rx.err, rx))
             return
-        if length < P["MIN_FRAME_STORED"]:
+        if length < P["MIN_FRAME_STORED"] and port != HOST:
             self.count("CEV_RX_RUNT", port)
             self.dropped.append(("runt", rx))
             return
@@ -871,7 +897,9 @@ class SwitchModel:
             fits = guard is None or start + guard_wire_ns(port, len(c.data)) <= guard
         if head == P["QTYPE_PCF"] and fits:
             self._pop_send(port, head, t)
-        elif self.ttq[port]:
+        elif self.ttq[port] and not (head is not None and fits and port != HOST):
+            # a queued frame that passes the guard goes out ahead of a
+            # launch that is not due yet
             c = self.ttq[port].pop(0)
             start = max(self.wire_free[port], t)
             if port != HOST:
@@ -891,6 +919,9 @@ class SwitchModel:
     def _send(self, c, t):
         if c.port in self.stalled:
             self.stalled[c.port] += 1
+        if c.port != HOST and len(c.data) < P["MIN_FRAME_STORED"]:
+            # the transmit MAC pads with zero bytes before the FCS
+            c.data = bytes(c.data) + bytes(P["MIN_FRAME_STORED"] - len(c.data))
         c.start = t
         self.wire_free[c.port] = t + wire_ns(c.port, len(c.data))
         if c.port == HOST:

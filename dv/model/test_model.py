@@ -191,3 +191,25 @@ def test_no_free_slot_is_late():
     m.run_until(150_000)
     assert m.counter("CEV_FLOW_ACCEPT", 7) == 1
     assert m.counter("CEV_FLOW_LATE", 7) == 1
+
+
+def test_short_host_frame_padded_on_network_ports():
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, mask=(1 << 1) | (1 << 8)))
+    m = am.SwitchModel(cfg)
+    data = frames.build(DST, SRC, length=40)
+    m.receive(am.HOST, data, 1000.0)
+    m.run_until(100_000)
+    assert m.counter("CEV_RX_OK", am.HOST) == 1
+    for port in (1, 8):
+        (copy,) = m.out[port]
+        assert copy.data == data + bytes(20)
+        assert m.sums[(P["CEV_TX_OK"], port)] == 64
+
+
+def test_counter_keys_cover_every_port_queue_and_flow():
+    m = am.SwitchModel()
+    keys = m.counter_keys(flows=[7])
+    assert ("CEV_RX_DROP", am.HOST) in keys and ("CEV_QUEUE_FULL", 43) in keys
+    assert ("CEV_FLOW_LATE", 7) in keys and ("CEV_RX_NOCELL", 3) in keys
+    assert len(keys) == len(set(keys)) == 13 * 11 + 4 + 44 + 8

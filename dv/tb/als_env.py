@@ -76,6 +76,8 @@ class AlsEnv:
         self.rst_names = {}
         self.launches = []
         self.desc = {}
+        self.flows_written = set()
+        self.loose_data = set()
 
     # Signals
 
@@ -93,13 +95,21 @@ class AlsEnv:
         for name in list(logging.root.manager.loggerDict):
             if name.startswith("cocotb.als_top."):
                 logging.getLogger(name).setLevel(logging.WARNING)
-        cocotb.start_soon(self._watchdog(budget_cycles))
+        self.budget = budget_cycles
+        self.deadline_ps = get_sim_time("ps") + budget_cycles * CORE_PS
+        cocotb.start_soon(self._watchdog())
         clocks = [("clk", CORE_PS)]
         for p in NET_PORTS:
             for side in ("rx", "tx"):
                 clocks.append((f"{self.port_prefix(p)}_{side}_clk", port_period_ps(p)))
         resets = ["rst_n"] + [f"{self.port_prefix(p)}_{s}_rst_n" for p in NET_PORTS
                               for s in ("rx", "tx")]
+        # Every reset falls 1 ps in, before the first clock edge. Held low
+        # from time zero, a reset that starts random at 0 on Verilator has
+        # no falling edge, so its asynchronous clear would wait for a clock.
+        for name in resets:
+            self.sig(name).value = 1
+        await Timer(1, "ps")
         for name in resets:
             self.sig(name).value = 0
         for p in GMII_PORTS:
@@ -118,6 +128,10 @@ class AlsEnv:
             if name.startswith("cocotb.als_top."):
                 logging.getLogger(name).setLevel(logging.WARNING)
         await Timer(40, "ns")
+        self._network_sinks()
+        for name in list(logging.root.manager.loggerDict):
+            if name.startswith("cocotb.als_top."):
+                logging.getLogger(name).setLevel(logging.WARNING)
         for name in self.rng.sample(resets, len(resets)):
             await Timer(self.rng.randrange(1, 20), "ns")
             self.sig(name).value = 1
@@ -132,34 +146,45 @@ class AlsEnv:
         await Timer(phase_ps + 1, "ps")
         await Clock(signal, period_ps, "ps").start(start_high=False)
 
-    async def _watchdog(self, budget):
-        # One timer for the whole budget; the core clock never stops
-        await Timer(budget * CORE_PS, "ps")
-        raise AssertionError(f"cycle watchdog: test ran past {budget} core cycles")
+    async def _watchdog(self):
+        # The core clock never stops, so the budget is a time; extend_budget
+        # moves the end for the counter check
+        while get_sim_time("ps") < self.deadline_ps:
+            await Timer(int(self.deadline_ps - get_sim_time("ps")) + 1, "ps")
+        raise AssertionError(f"cycle watchdog: test ran past {self.budget} core cycles")
+
+    def extend_budget(self, cycles):
+        self.budget += cycles
+        self.deadline_ps += cycles * CORE_PS
 
     def _drivers(self):
         dut = self.dut
         for p in GMII_PORTS:
             self.src[p] = GmiiSource(self.sig(f"gmii{p}_rxd"), self.sig(f"gmii{p}_rx_er"),
                                      self.sig(f"gmii{p}_rx_dv"), self.sig(f"gmii{p}_rx_clk"))
-            self.sink[p] = GmiiSink(self.sig(f"gmii{p}_txd"), self.sig(f"gmii{p}_tx_er"),
-                                    self.sig(f"gmii{p}_tx_en"), self.sig(f"gmii{p}_tx_clk"),
-                                    reset=self.sig(f"gmii{p}_tx_rst_n"), reset_active_level=False)
         for p in XGMII_PORTS:
             self.src[p] = XgmiiSource(self.sig(f"xgmii{p}_rxd"), self.sig(f"xgmii{p}_rxc"),
                                       self.sig(f"xgmii{p}_rx_clk"))
-            self.sink[p] = XgmiiSink(self.sig(f"xgmii{p}_txd"), self.sig(f"xgmii{p}_txc"),
-                                     self.sig(f"xgmii{p}_tx_clk"),
-                                     reset=self.sig(f"xgmii{p}_tx_rst_n"), reset_active_level=False)
         self.src[HOST] = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                          dut.rst_n, reset_active_level=False)
         self.sink[HOST] = AxiStreamSink(AxiStreamBus.from_prefix(dut, "m_axis"), dut.clk,
                                         dut.rst_n, reset_active_level=False)
         self.axil = AxiLiteMaster(AxiLiteBus.from_prefix(dut, "s_axil"), dut.clk, dut.rst_n,
                                   reset_active_level=False)
+        cocotb.start_soon(self._collect_host())
+
+    def _network_sinks(self):
+        # The sinks have no reset, so a frame cut by a transmit reset is
+        # still delivered and its end can be checked. They start once
+        # the resets have cleared the outputs.
+        for p in GMII_PORTS:
+            self.sink[p] = GmiiSink(self.sig(f"gmii{p}_txd"), self.sig(f"gmii{p}_tx_er"),
+                                    self.sig(f"gmii{p}_tx_en"), self.sig(f"gmii{p}_tx_clk"))
+        for p in XGMII_PORTS:
+            self.sink[p] = XgmiiSink(self.sig(f"xgmii{p}_txd"), self.sig(f"xgmii{p}_txc"),
+                                     self.sig(f"xgmii{p}_tx_clk"))
         for p in NET_PORTS:
             cocotb.start_soon(self._collect(p))
-        cocotb.start_soon(self._collect_host())
 
     async def _collect(self, port):
         sink = self.sink[port]
@@ -250,9 +275,12 @@ class AlsEnv:
 
     # Tables
 
-    async def table(self, target, op, addr=0, data=0):
-        for i in range(4):
-            await self.write("REG_TBL_DATA_BASE", (data >> (32 * i)) & 0xFFFFFFFF, index=i)
+    async def table(self, target, op, addr=0, data=0, words=4):
+        """One table command; data=None leaves TBL_DATA as it is, and a
+        read returns the first `words` words of the result."""
+        if data is not None:
+            for i in range(4):
+                await self.write("REG_TBL_DATA_BASE", (data >> (32 * i)) & 0xFFFFFFFF, index=i)
         await self.write("REG_TBL_ADDR", addr)
         cmd = (target << H["TBL_CMD_TARGET_LSB"]) | (op << H["TBL_CMD_OP_LSB"])
         await self.write("REG_TBL_CMD", cmd | (1 << H["TBL_CMD_GO_BIT"]))
@@ -265,7 +293,7 @@ class AlsEnv:
         result = (status >> H["TBL_STATUS_RESULT_LSB"]) & 3
         rdata = 0
         if op in (P["TBL_OP_READ"], P["TBL_OP_SEARCH"]):
-            for i in range(4):
+            for i in range(words):
                 rdata |= (await self.read("REG_TBL_DATA_BASE", index=i)) << (32 * i)
         return result, rdata
 
@@ -285,6 +313,7 @@ class AlsEnv:
     async def write_flow(self, bank, flow, entry, rc=False):
         self.model.run_until(self.cluster_ns())
         self.cfg.flows[bank][flow] = entry
+        self.flows_written.add(flow)
         result, _ = await self.table(P["TBL_FLOW"], P["TBL_OP_WRITE"],
                                      (bank << P["FLOW_BANK_BIT"]) | flow, entry.word(rc))
         self.check(result == P["TBL_OK"], f"flow write {bank}/{flow}: status {result}")
@@ -335,9 +364,10 @@ class AlsEnv:
         self.model.sched_next = None
         await self.write("REG_SC_CTRL", int(on) << H["SC_CTRL_TT_EN_BIT"])
 
-    async def read_counter(self, code, index):
+    async def read_counter(self, code, index, with_sum=True):
         _, rdata = await self.table(P["TBL_COUNTER"], P["TBL_OP_READ"],
-                                    code * H["CNT_CODE_STRIDE"] + index)
+                                    code * H["CNT_CODE_STRIDE"] + index, data=None,
+                                    words=4 if with_sum else 2)
         return rdata & ((1 << 48) - 1), (rdata >> H["CNT_RDATA_SUM_LSB"]) & ((1 << 48) - 1)
 
     async def configure(self, **regs):
@@ -389,8 +419,10 @@ class AlsEnv:
     def send(self, port, data, err=None, tuser=0, fcs_bad=False, model=True):
         """Queue a frame (stored bytes) on ingress port; the model is told
         once the frame has left the source, with its times."""
-        rec = {"port": port, "data": bytes(data), "err": err}
+        rec = {"port": port, "data": bytes(data), "err": err, "model": model}
         self.sent.append(rec)
+        if not model:
+            self.loose_data.add(self._plain(data))
 
         def done(frame):
             t_end = get_sim_time("ps")
@@ -443,6 +475,16 @@ class AlsEnv:
                 break
             await Timer(250, "ns")
         await Timer(quiet_ns, "ns")
+        # the model's own start times are estimates; let it send what it
+        # still holds before the scoreboard looks
+        for _ in range(400):
+            self.model.run_until(self.cluster_ns())
+            busy = max(self.model.wire_free.values()) > self.cluster_ns()
+            held = any(q for q in self.model.queues.values()) or \
+                any(self.model.ttq[p] for p in self.model.ttq)
+            if not busy and not held or self.cluster_ns() >= now + max_ns:
+                break
+            await Timer(250, "ns")
 
     def stall_host(self, stalled=True):
         """Hold m_axis_tready low, or let the sink take frames again."""
@@ -479,6 +521,8 @@ class AlsEnv:
             for c in expected:
                 streams.setdefault(self._stream(c), []).append(c)
             for s in seen:
+                if self._is_loose(s):
+                    continue
                 if port != HOST:
                     self.check(s.fcs_ok and not s.error,
                                f"port {port}: frame with bad FCS or error: {s}")
@@ -527,6 +571,22 @@ class AlsEnv:
                             self.check(False, f"port {port}: expected frame missing: {c}")
         return launch_errors
 
+    def _plain(self, data):
+        """Frame bytes without the copy kind, which egress rewrites."""
+        return frames.set_kind(bytes(data), P["KIND_ORIGINAL"], self.cfg.rtag_etype)
+
+    def _is_loose(self, s):
+        """A frame sent without telling the model: whole, or cut on the
+        wire (bad FCS or an error code) as the start of one."""
+        if not self.loose_data:
+            return False
+        if self._plain(s.data) in self.loose_data:
+            return True
+        if s.port != HOST and (s.error or not s.fcs_ok) and len(s.data) >= 14:
+            head = self._plain(s.data)
+            return any(d.startswith(head) for d in self.loose_data)
+        return False
+
     @staticmethod
     def _stream(c):
         if c.launch is not None:
@@ -562,6 +622,87 @@ class AlsEnv:
                 want_sum = self.model.sums[(P[name], index)]
                 self.check(total == want_sum,
                            f"counter {name}[{index}] bytes = {total}, model {want_sum}")
+
+    def flows_used(self):
+        """Flows of the hash table and of every flow entry written."""
+        flows = set(self.flows_written)
+        for e in self.cfg.hash.slots:
+            if e is not None and e.flow is not None:
+                flows.add(e.flow)
+        return sorted(flows)
+
+    def loose_slack(self, slack=None, cut=()):
+        """Counter ranges for the frames sent without telling the model
+        (model=False): each may be received, aborted or dropped whole on
+        its ingress, and sent or cut on the ports of its lookup or flood
+        mask. cut names ports whose transmit side was reset, where one
+        frame on the wire may be cut."""
+        slack = dict(slack or {})
+
+        def widen(key, n=1):
+            low, high = slack.get(key, (0, 0))
+            slack[key] = (low, high + n)
+
+        for rec in self.sent:
+            if rec.get("model", True):
+                continue
+            port = rec["port"]
+            for code in ("CEV_RX_OK", "CEV_RX_ABORT", "CEV_RX_DROP", "CEV_LOOKUP_MISS",
+                         "CEV_RX_FCS", "CEV_RX_RUNT"):
+                widen((code, port))
+            p = frames.parse(rec["data"], self.cfg.rtag_etype)
+            entry = self.cfg.hash.lookup((p.vid << 48) | p.dmac)
+            mask = (entry.mask if entry is not None else 0) | self.cfg.flood[port]
+            for q in am.ports_of(mask & ~(1 << port)):
+                widen(("CEV_TX_OK", q))
+                widen(("CEV_TX_ABORT", q))
+        for q in cut:
+            widen(("CEV_TX_ABORT", q))
+            low, high = slack.get(("CEV_TX_OK", q), (0, 0))
+            slack[("CEV_TX_OK", q)] = (low - 1, high)
+        return slack
+
+    async def check_all_counters(self, slack=None, flows=None):
+        """Every counter the model keeps against the switch: every port,
+        class and queue counter and the counters of every flow in use.
+        slack maps (code name, index) to (low, high), the events allowed
+        beyond the model's count where a test sends frames the model does
+        not predict; the byte sum of such a counter is not compared."""
+        slack = slack or {}
+        if self.t0_ps is not None:
+            # every frame the model has started must be through egress first
+            self.model.run_until(self.cluster_ns())
+            busy = max(self.model.wire_free.values()) - self.cluster_ns()
+            if 0 < busy < 50_000:
+                await Timer(int(busy) + 500, "ns")
+            self.model.run_until(self.cluster_ns())
+        keys = self.model.counter_keys(self.flows_used() if flows is None else flows)
+        # a counter read takes about 45 core cycles
+        self.extend_budget(60 * len(keys))
+        read = 0
+        for name, index in keys:
+            if not isinstance(name, str) or name not in P:
+                self.check(False, f"counter code {name} is not in the event include")
+                continue
+            with_sum = name in am.SUM_CODES
+            if self.t0_ps is not None:
+                self.model.run_until(self.cluster_ns())
+            count, total = await self.read_counter(P[name], index, with_sum=with_sum)
+            read += 1
+            want = self.model.counter(name, index)
+            low, high = slack.get((name, index), (0, 0))
+            if low == high == 0:
+                self.check(count == want, f"counter {name}[{index}] = {count}, model {want}")
+            else:
+                self.check(want + low <= count <= want + high,
+                           f"counter {name}[{index}] = {count}, model {want} "
+                           f"with {low} to {high} allowed for frames it does not predict")
+            if with_sum and low == high == 0:
+                want_sum = self.model.sums[(P[name], index)]
+                self.check(total == want_sum,
+                           f"counter {name}[{index}] bytes = {total}, model {want_sum}")
+        self.log.info("%d counters compared with the model", read)
+        return read
 
     def finish(self):
         if self.failures:

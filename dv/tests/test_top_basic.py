@@ -42,6 +42,7 @@ async def be_unicast_flood_local(dut):
     keys = [(c, p) for c in ("CEV_RX_OK", "CEV_TX_OK") for p in (0, 3, 8, 9, HOST)]
     keys += [("CEV_LOOKUP_MISS", 0), ("CEV_LOOKUP_MISS", 8), ("CEV_LOOKUP_MISS", HOST)]
     await env.check_counters(keys)
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -71,4 +72,25 @@ async def rc_forward_and_police(dut):
                               ("CEV_TX_OK", 8), ("CEV_TX_OK", 1),
                               ("CEV_RX_OK", 0)])
     env.log.info("model drops: %s", [(why, len(rx.data)) for why, rx in env.model.dropped])
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def short_host_frames_are_padded(dut):
+    env = await bring_up(dut, seed=13, budget=24_000)
+    await add_unicast(env, station(0x201), 1 << 1)
+    await add_unicast(env, station(0x208), 1 << 8)
+    # host frames below 60 bytes leave every network port padded with zeros
+    for n, length in enumerate((24, 33, 47, 59)):
+        env.send(HOST, frames.build(station(0x201), station(0x0A),
+                                    payload=frames.filler(60 + n, 40), length=length))
+        env.send(HOST, frames.build(station(0x208), station(0x0A),
+                                    payload=frames.filler(70 + n, 40), length=length))
+    directed = (1 << P["HRX_DIRECTED_BIT"]) | (1 << 3) | (1 << 9)
+    env.send(HOST, frames.build(station(0x999), station(0x0A), payload=frames.filler(80, 40),
+                                length=40), tuser=directed)
+    await settle(env, 4_000)
+    env.scoreboard()
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -28,6 +28,7 @@ async def previous_clone_after_original_across_wrap(dut):
     env.scoreboard()
     await env.check_counters([("CEV_FLOW_STALE", 80), ("CEV_FLOW_DUP", 80),
                               ("CEV_FLOW_ACCEPT", 80)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -63,6 +64,7 @@ async def bank_switch_with_dispatches_pending(dut):
     env.check(status & 1 == 0, f"bank after the switch is {status & 1}, expected 0")
     await env.check_counters([("CEV_TT_MISS", 0), ("CEV_TT_MISS", 8),
                               ("CEV_FLOW_WINDOW", 81), ("CEV_FLOW_WINDOW", 82)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -102,4 +104,5 @@ async def buffer_full_of_best_effort_with_tt_reserved(dut):
                               ("CEV_TT_MISS", 8), ("CEV_TT_MISS", 9),
                               ("CEV_RX_NOCELL", P["CLASS_BE"]), ("CEV_RX_NOCELL", P["CLASS_TT"]),
                               ("CEV_RX_OK", 8), ("CEV_RX_OK", 9), ("CEV_RX_OK", HOST)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()

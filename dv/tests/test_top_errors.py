@@ -27,6 +27,7 @@ async def receive_errors_are_dropped_and_counted(dut):
                                               "CEV_RX_GIANT", "CEV_TX_OK")]
     keys.append(("CEV_RX_SYMBOL", 0))
     await env.check_counters(keys)
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -41,6 +42,7 @@ async def disabled_port_drops_and_is_masked(dut):
     env.scoreboard()
     await env.check_counters([("CEV_RX_DISABLED", 9), ("CEV_TX_OK", 1), ("CEV_TX_OK", 8),
                               ("CEV_RX_OK", 0)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -67,4 +69,5 @@ async def host_backpressure_and_queue_limit(dut):
     await settle(env, 20_000)
     env.scoreboard()
     await env.check_counters([("CEV_TX_OK", 8), ("CEV_TX_OK", HOST)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -33,9 +33,20 @@ async def port_reset_case(env, port, side):
     await RisingEdge(clk)
     # The first frame may be lost while the FIFO comes back (the page gives
     # about 12 cycles); the one after it must pass.
-    loose += stream(env, src, dst, 1, model=False, tag=port * 64 + 16)
+    first = stream(env, src, dst, 1, model=False, tag=port * 64 + 16)
+    loose += first
     stream(env, src, dst, 1, tag=port * 64 + 32)
     await settle(env, 4_000)
+    env.log.info("port %d %s reset: the frame of the first cycle after it was %s", port, side,
+                 "delivered" if any(s.data == first[0] for s in env.seen[dst]) else "not seen")
+    if side == "tx":
+        # a frame cut on the wire ends with the interface's error code
+        for s in env.seen[dst]:
+            env.check(s.fcs_ok or s.error,
+                      f"port {dst}: frame cut by its transmit reset ends without an error "
+                      f"code {s}")
+        env.wire_cuts[dst] = env.wire_cuts.get(dst, 0) + sum(
+            1 for s in env.seen[dst] if s.error or not s.fcs_ok)
     kept = []
     for s in env.seen[dst]:
         if s.data in loose or not (s.fcs_ok and not s.error):
@@ -51,8 +62,14 @@ async def run_side(dut, side, seed):
     env = await bring_up(dut, seed=seed, budget=36_000)
     for p in NET_PORTS:
         await add_unicast(env, station(0x200 + p), 1 << p)
+    env.wire_cuts = {}
     for port in NET_PORTS:
         await port_reset_case(env, port, side)
+    slack = env.loose_slack(cut=NET_PORTS if side == "tx" else ())
+    for port, n in env.wire_cuts.items():
+        # every frame cut on the wire is counted; one more may have been picked
+        slack[("CEV_TX_ABORT", port)] = (n, slack[("CEV_TX_ABORT", port)][1])
+    await env.check_all_counters(slack)
     env.finish()
 
 

@@ -90,7 +90,7 @@ def ro_registers():
 
 # Word addresses between and after the listed registers
 UNLISTED = [0x014, 0x0FC, 0x114, 0x13C, 0x16C, 0x190, 0x220, 0x2FC, 0x3B0, 0x41C,
-            0x428, 0x43C, 0x508, 0x52C, 0x61C, 0x718, 0x800, 0x8FC, 0x900, 0xFFFC]
+            0x428, 0x43C, 0x508, 0x52C, 0x61C, 0x718, 0x900, 0xFFFC]
 
 
 async def rd(env, addr):
@@ -262,6 +262,7 @@ async def register_reset_values_and_access(dut):
         f"SC_STATUS with a switch requested 1 ms before the boundary: {status:#x}")
     env.log.info("%d RW, %d RO and %d unlisted registers read and written",
                  len(rw_registers()) + P["ALL_PORTS"], len(ro_registers()), len(UNLISTED))
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -361,6 +362,11 @@ async def table_write_against_lookup(dut):
     count, total = await env.read_counter(P["CEV_TX_OK"], HOST)
     n = len(env.seen[HOST])
     env.check((count, total) == (n, n * MIN_LEN), f"TX_OK[host] = {count}/{total}, {n} seen")
+    # those four were checked against the frames seen just above
+    slack = env.loose_slack()
+    for port in (9, HOST):
+        slack[("CEV_TX_OK", port)] = (0, sum(len(lst) for lst in sent.values()))
+    await env.check_all_counters(slack)
     env.finish()
 
 
@@ -396,6 +402,7 @@ async def counters_under_minimum_frame_load(dut):
     irq = await env.read("REG_IRQ_STATUS")
     env.check(lost == 0 and not irq & (1 << H["IRQ_CNT_LOST_BIT"]),
               f"CNT_LOST {lost}, IRQ_STATUS {irq:#x} under minimum-frame load")
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -507,6 +514,7 @@ async def error_log_overflow_and_interrupt(dut):
               f"emptied log: ELOG_STATUS {status}, ELOG_INFO {info:#x}, IRQ_STATUS {irq:#x}")
     await env.check_counters([("CEV_FLOW_POLICED", 40), ("CEV_FLOW_POLICED", 41),
                               ("CEV_RX_OK", 0), ("CEV_RX_OK", 8), ("CEV_TX_OK", HOST)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -665,4 +673,5 @@ async def access_right_after_core_reset(dut):
               f"hash read after the clear: result {result}, data {rdata:#x}")
     irq = await env.read("REG_IRQ_STATUS")
     env.check(irq == IRQ_TBL_DONE, f"IRQ_STATUS after the first command: {irq:#x}")
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -3,7 +3,7 @@ first cycle after it ends."""
 
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
-from top_common import HOST, ICYCLE_NS, add_unicast, bring_up, cocotb, frames, settle, station
+from top_common import HOST, ICYCLE_NS, add_unicast, am, bring_up, cocotb, frames, settle, station
 from als_env import H
 
 
@@ -51,6 +51,8 @@ async def core_reset_in_mid_traffic(dut):
     await Timer(1_000, "ns")
     for p in (0, 8):
         integrity(env, p)
+    # a frame cut on the wire ends in error and is counted once the clear ends
+    cuts = {p: sum(1 for s in env.seen[p] if s.error or not s.fcs_ok) for p in (0, 8)}
     await env.wait_ready()
     await restart_model(env)
     for p in (0, 8):
@@ -61,6 +63,7 @@ async def core_reset_in_mid_traffic(dut):
     stream(env, HOST, 8, 2, tag=300)
     await settle(env, 6_000)
     env.scoreboard(ports=[0, 8])
+    await env.check_all_counters({("CEV_TX_ABORT", p): (n, n) for p, n in cuts.items()})
     env.finish()
 
 
@@ -81,4 +84,8 @@ async def host_frame_in_first_cycle_after_core_reset(dut):
     env.check(env.src[HOST].count() == 0, "host frame offered during the clear never taken")
     env.check(len(env.seen[8]) == 1, f"{len(env.seen[8])} copies of the host frame on port 8, "
                                      f"expected one flooded copy")
+    # the host frame came in after the model restarted: one flooded frame
+    flooded = {("CEV_TX_OK", q): (1, 1) for q in am.ports_of(env.cfg.flood[HOST])}
+    flooded.update({("CEV_RX_OK", HOST): (1, 1), ("CEV_LOOKUP_MISS", HOST): (1, 1)})
+    await env.check_all_counters(flooded)
     env.finish()

@@ -23,6 +23,11 @@ async def stalled_host_keeps_pcf_flowing(dut):
     env.scoreboard(ports=[1, 8])
     await env.check_counters([("CEV_QUEUE_FULL", HOST * 4 + qtype("PCF")), ("CEV_TX_OK", 8),
                               ("CEV_TX_OK", 1)])
+    # the model counts the frame in flight to the stalled host as sent; the
+    # design counts it once its last beat is pushed, which the stall may hold
+    slack = env.loose_slack()
+    slack[("CEV_TX_OK", HOST)] = (-1, 0)
+    await env.check_all_counters(slack)
     env.finish()
 
 
@@ -41,6 +46,7 @@ async def waiting_pcf_does_not_delay_tt(dut):
         env.send(8, frames.pcf(station(0x410), icycle=c + i, sender=1))
     await settle(env, ICYCLE_NS)
     env.scoreboard()
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -59,6 +65,7 @@ async def late_clone_keeps_its_source_period(dut):
     env.scoreboard()
     await env.check_counters([("CEV_TT_MISS", 8), ("CEV_FLOW_OVERDUE", 86),
                               ("CEV_FLOW_ACCEPT", 86), ("CEV_FLOW_LATE", 86)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -80,6 +87,7 @@ async def end_system_race_never_overtakes(dut):
     env.scoreboard()
     got = [int.from_bytes(s.data[16:18], "big") for s in env.seen[3]]
     env.check(got == [1, 2], f"end-system port 3 got {got}, expected [1, 2]")
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -117,4 +125,5 @@ async def offset_step_while_pcf_stored(dut):
                                 f"fall inside its residence")
         env.check(abs(residence - seen) <= 8 + 6.4 + 3, f"residence {residence:.1f} ns "
                   f"recorded across a -500 ns offset step, {seen:.1f} ns seen")
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -2,12 +2,17 @@
 load, race clone start latency, and exactly-once in-order delivery through
 the filter with release within one cycle."""
 
+import random
+
 from top_common import (HOST, ICYCLE_NS, P, add_tt_flow, add_unicast, am, bring_up, cocotb,
-                        cycle_now, frames, load_schedule, settle, station, target_line,
-                        tt_frame, wait_cycle_offset)
+                        cycle_now, frames, load_schedule, qtype, settle, station,
+                        target_line, tt_frame, wait_cycle_offset)
 from als_env import CORE_PS, NET_PORTS, port_period_ps
 
 E = am.SchedEntry
+LAUNCH_CYCLES = 10
+# four flows race to both idle ports, so 32 clones on each
+RACE_CYCLES = 8
 
 
 def be_load(env, port, count, length, load=0.9, dst_port=None):
@@ -83,12 +88,77 @@ async def tt_launch_error_under_load(dut):
             target_line(title, f"{max(abs(e) for e in errs) / 1000:.2f}", "ns", limit)
         else:
             target_line(title, None, "ns", limit, why="no TT launch reached the port")
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def tt_launch_error_every_port(dut):
+    env = await bring_up(dut, seed=34, budget=120_000)
+    rng = random.Random(34)
+    for p in NET_PORTS:
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    # three launches a cycle on every port, one flow each, close together at
+    # a seeded offset and spacing so that the guard costs best effort one
+    # short frame a cycle; the 90% load still runs over a little, and the
+    # best-effort queue limits are raised so that it waits instead of being
+    # refused
+    plan = {}
+    sched = []
+    for port in NET_PORTS:
+        slow = port < 8
+        offset = rng.randrange(3_000, 5_000) if slow else rng.randrange(6_000, 8_000)
+        for n in range(3):
+            flow = 200 + 3 * port + n
+            plan[flow] = (port, offset, (64, 100) if slow else (64, 400))
+            await add_tt_flow(env, flow, station(0x100 + flow), hold=1 << port, win=(0, 9_500))
+            sched.append(E(port, flow, 0, offset))
+            offset += rng.randrange(1_500, 2_000) if slow else rng.randrange(500, 900)
+    await load_schedule(env, sched)
+    await env.configure(qlim={(p, qtype("BE")): 0x400 for p in NET_PORTS})
+    # the backlog reaches about 1,000 cells, so the class quota is raised
+    # to keep the test away from the buffer limit, where the model is not exact
+    await env.write("REG_QUOTA_BASE", 0x600, index=P["CLASS_BE"])
+    env.cfg.quota[P["CLASS_BE"]] = 0x600
+    c = cycle_now(env) + 1
+    await wait_cycle_offset(env, c, 0)
+    for p in NET_PORTS:
+        if p < 8:
+            be_load(env, p, 92 * LAUNCH_CYCLES // 10, 100, dst_port=peer(p))
+        else:
+            be_load(env, p, 270 * LAUNCH_CYCLES // 10, 400, dst_port=peer(p))
+    order = sorted(plan, key=lambda f: plan[f][1])
+    for i in range(LAUNCH_CYCLES):
+        await wait_cycle_offset(env, c + i, 200)
+        for flow in order:
+            low, high = plan[flow][2]
+            env.send(HOST, tt_frame(station(0x100 + flow), i, (c + i) & 0xFF,
+                                    length=rng.randrange(low, high + 1)))
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+    worst = {"1G": [], "10G": []}
+    for port in NET_PORTS:
+        errs = [s.start_ps - env.sim_ps(c.launch) for s, c in tt_pairs(env, port)]
+        env.check(len(errs) >= 30, f"{len(errs)} TT launches seen on port {port}, "
+                                   f"expected {3 * LAUNCH_CYCLES}")
+        worst["1G" if port < 8 else "10G"] += [abs(e) for e in errs]
+        env.log.info("port %d: %d launches, worst %.2f ns", port, len(errs),
+                     max((abs(e) for e in errs), default=0) / 1000)
+    for name, port in (("1G", 0), ("10G", 8)):
+        limit = f"{port_period_ps(port) / 1000:.1f} ns (one port cycle)"
+        title = (f"TT launch error, every {name} port under 90% best-effort load, "
+                 f"{len(worst[name])} launches")
+        if worst[name]:
+            target_line(title, f"{max(worst[name]) / 1000:.2f}", "ns", limit)
+        else:
+            target_line(title, None, "ns", limit, why="no TT launch reached a port")
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
 @cocotb.test()
 async def race_clone_latency(dut):
-    env = await bring_up(dut, seed=32, budget=36_000)
+    env = await bring_up(dut, seed=32, budget=100_000)
     for p in NET_PORTS:
         await add_unicast(env, station(0x200 + p), 1 << p)
     # flows from ports 0, 1 and 2 race to ports 9 and 3 and wait for port 4;
@@ -101,21 +171,25 @@ async def race_clone_latency(dut):
     c = cycle_now(env) + 1
     await wait_cycle_offset(env, c, 0)
     for p in (5, 6, 7):
-        be_load(env, p, 6, 400, dst_port=peer(p))
+        be_load(env, p, 5 * RACE_CYCLES, 400, dst_port=peer(p))
     originals = []
-    for rep in range(3):
-        # lengths and starts chosen so that the four frames end together
-        await wait_cycle_offset(env, c + rep, 1_000)
+    for rep in range(RACE_CYCLES):
+        # lengths and starts chosen so that the four frames end together;
+        # every other cycle, because the four clones take 17.6 us at 1G
+        cycle = c + 2 * rep
+        await wait_cycle_offset(env, cycle, 1_000)
         for i, src in enumerate(sources[:3]):
-            originals.append(env.send(src, tt_frame(station(0x160 + i), rep, (c + rep) & 0xFF,
+            originals.append(env.send(src, tt_frame(station(0x160 + i), rep, cycle & 0xFF,
                                                     length=200)))
-        await wait_cycle_offset(env, c + rep, 1_560)
-        originals.append(env.send(8, tt_frame(station(0x163), rep, (c + rep) & 0xFF,
+        await wait_cycle_offset(env, cycle, 1_560)
+        originals.append(env.send(8, tt_frame(station(0x163), rep, cycle & 0xFF,
                                               length=1500)))
     await settle(env, ICYCLE_NS)
     env.scoreboard()
     worst = None
+    worst_by_port = {}
     for port in (9, 3):
+        clones = 0
         free_ps = 0
         for s in env.seen[port]:
             rec = next((r for r in originals if r["data"][16:18] == s.data[16:18]
@@ -130,14 +204,21 @@ async def race_clone_latency(dut):
             free_ps = end_ps
             cycles = (s.start_ps - ready_ps) / CORE_PS
             worst = cycles if worst is None else max(worst, cycles)
+            worst_by_port[port] = max(worst_by_port.get(port, cycles), cycles)
+            clones += 1
             env.check(cycles <= 64, f"race clone on port {port} started {cycles:.1f} core "
                                     f"cycles after it could")
+        env.check(clones >= 30, f"{clones} race clones measured on port {port}, expected "
+                                f"{4 * RACE_CYCLES}")
     env.check(worst is not None, "no race clone seen: latency not measured")
-    title = "race clone start after the original's last byte"
-    if worst is None:
-        target_line(title, None, "core cycles", "64 core cycles", why="no race clone was seen")
-    else:
-        target_line(title, f"{worst:.1f}", "core cycles", "64 core cycles")
+    for name, port in (("1G", 3), ("10G", 9)):
+        title = f"race clone start after the original's last byte, idle {name} port"
+        if worst_by_port.get(port) is None:
+            target_line(title, None, "core cycles", "64 core cycles",
+                        why=f"no race clone was seen on port {port}")
+        else:
+            target_line(title, f"{worst_by_port[port]:.1f}", "core cycles", "64 core cycles")
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -180,4 +261,5 @@ async def filter_exactly_once_in_order(dut):
         target_line(title, f"{max(abs(e) for e in errors):.2f}", "port cycles", limit)
     else:
         target_line(title, None, "ns", limit, why="no released frame reached a port")
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -29,6 +29,7 @@ async def tt_schedule_and_launch(dut):
                               ("CEV_FLOW_ACCEPT", 1), ("CEV_FLOW_ACCEPT", 2),
                               ("CEV_FLOW_ACCEPT", 3), ("CEV_TX_OK", 0), ("CEV_TX_OK", 8),
                               ("CEV_TX_OK", HOST)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -53,6 +54,7 @@ async def race_clones_and_duplicates(dut):
     env.scoreboard()
     await env.check_counters([("CEV_FLOW_ACCEPT", 4), ("CEV_FLOW_DUP", 4),
                               ("CEV_FLOW_STALE", 4), ("CEV_TX_OK", 9)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
 
 
@@ -79,4 +81,5 @@ async def filter_hold_on_end_system_port(dut):
     seqs = [s.data[16:18] for s in env.seen[2]]
     env.check(len(seqs) == len(set(seqs)), "end-system port got a sequence number twice")
     await env.check_counters([("CEV_TT_MISS", 2), ("CEV_FLOW_ACCEPT", 5), ("CEV_FLOW_DUP", 5)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()

@@ -44,4 +44,5 @@ async def lost_clone_is_regenerated(dut):
     clones = [s for s in env.seen[9] if frames.parse(s.data).kind == P["KIND_CLONE"]]
     env.check(len(clones) == 4, f"{len(clones)} regenerated clones on port 9, expected 4")
     await env.check_counters([("CEV_FLOW_ACCEPT", flow), ("CEV_TT_MISS", 0)])
+    await env.check_all_counters(env.loose_slack())
     env.finish()
