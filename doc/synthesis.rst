@@ -1,14 +1,14 @@
 Synthesis
 =========
 
-Each design unit is synthesized alone, at the slow corner of the ASAP7 PDK,
-against the clocks of the requirements: the core clock of 360 MHz (2,778 ps)
+Each design unit is synthesized alone, and the whole top once, at the
+slow corner of the ASAP7 PDK, against the clocks of the requirements: the core clock of 360 MHz (2,778 ps)
 and, in the port blocks, the 125 MHz GMII clocks (8,000 ps) or the
 156.25 MHz XGMII clocks (6,400 ps). ``make synth`` runs every unit, writes
 the reports and netlist of each to ``build/synth/UNIT/`` and gathers the
 figures below in ``build/synth/summary.txt``. ``make synth
-SYNTH_UNITS=als_fwd`` runs one unit. The whole run takes about a minute on
-eight cores.
+SYNTH_UNITS=als_fwd`` runs one unit. The units take about a minute each on
+eight cores and the whole top about three.
 
 Setup
 -----
@@ -30,10 +30,11 @@ The constraints are in ``syn/``:
 file                   units
 =====================  ==========================================================
 ``als_core.sdc``       ``als_cls``, ``als_bufsys``, ``als_regs``, ``als_host``,
-                       ``als_fwd``, ``als_timing``: one core clock on ``clk``
+                       ``als_fwd``, ``als_timing``, ``als_sync``: one core clock
+                       on ``clk``
 ``als_port_1g.sdc``    ``als_port_1g``: core, ``gmii_rx`` and ``gmii_tx``
 ``als_port_10g.sdc``   ``als_port_10g``: core, ``xgmii_rx`` and ``xgmii_tx``
-``als_top.sdc``        ``als_top``: every clock of the switch (not run here)
+``als_top.sdc``        ``als_top``: every clock of the switch
 =====================  ==========================================================
 
 Times are in picoseconds, the unit of the ASAP7 libraries. The clocks of
@@ -48,141 +49,115 @@ clock.
 Results
 -------
 
-The figures were measured by one run of ``make synth`` over every unit,
-on the RTL of the last commit with timing changes.
+The figures below come from one run of ``make synth`` over every unit and
+the whole top on the RTL of this release, with the clock uncertainty of a
+tenth of each period that the constraint files now set. Every slack below
+is therefore what is left beyond that tenth, and a unit that shows zero or
+more keeps the margin that placement, routing and clock skew need.
 ``build/synth/UNIT/sources.txt`` lists the blob id of every file that a
-unit read. Cells include the macros, and the area is the Liberty cell area in
-square micrometres, with the share of the macros in parentheses.
+unit read. Cells include the macros, and the area is the Liberty cell area
+in square micrometres, with the share of the macros in parentheses.
 
-Two slack figures are given. The worst slack per clock comes from the
-static timing report after synthesis, with ideal clocks and wire loads by
-fan-out alone, so a net of high fan-out that placement would buffer shows
-its full load. The estimate is the synthesis tool's own figure, which adds
-an estimate of the layout (wires, clock tree and port buffers) and takes
-such nets as buffered. Synthesis trades every spare picosecond for area,
-so an estimate close to zero means that the clock was just met, not that
-the unit is marginal. A negative timing report under a met estimate marks
-a path that depends on buffering in layout.
+==================  =======  ==========  ====================  ======================================
+unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
+==================  =======  ==========  ====================  ======================================
+``als_cls``          18,538       4,128  24,053 (21,069)       core 170.6
+``als_bufsys``       74,120      19,696  63,364 (51,787)       core 93.9
+``als_port_1g``      13,121       3,197  2,021 (0)             core 1,254, gmii_rx 3,225,
+                                                               gmii_tx 2,708
+``als_port_10g``     22,973       5,272  3,450 (0)             core 1,071, xgmii_rx 1,085,
+                                                               xgmii_tx 1,196
+``als_regs``         49,145      10,332  32,483 (25,501)       core 98.0
+``als_host``          2,846         758  691 (275)             core 651.9
+``als_fwd``          35,986       8,305  38,609 (33,023)       core 89.5
+``als_timing``       81,268      22,709  30,717 (16,511)       core 34.1
+``als_sync``         18,133       2,958  3,341 (734)           core -52.6
+``als_top``         428,494     103,523  215,890 (148,900)     core -140.2, every port clock
+                                                               met (least 168.1, xgmii8_tx)
+==================  =======  ==========  ====================  ======================================
 
-==================  ======  ==========  ===================  ==============================  ============
-unit                cells   flip-flops  area (macros)        worst slack per clock (ps)      estimate, ps
-==================  ======  ==========  ===================  ==============================  ============
-``als_cls``         19,267       4,406  24,186 (21,069)      core 40                         met, 27
-``als_bufsys``      81,014      21,893  64,483 (51,787)      core 17                         met, 10
-``als_port_1g``     18,991       4,878  2,895 (0)            core 1,347, gmii_rx 3,936,      met, 1,232
-                                                             gmii_tx 3,499
-``als_port_10g``    22,559       5,169  3,371 (0)            core 1,370, xgmii_rx 1,567,     met, 1
-                                                             xgmii_tx 82
-``als_regs``        70,209      18,485  30,036 (19,630)      core 15                         met, 9
-``als_host``         1,275         331  182 (0)              core 1,175                      met, 1,282
-``als_fwd``         36,392       8,402  36,505 (30,821)      core 24                         met, 7
-``als_timing``      81,510      22,604  30,720 (16,511)      core 14                         met, 6
-==================  ======  ==========  ===================  ==============================  ============
+The synchronization unit, its configuration registers included, has 2,958
+flip-flops against the limit of 3,000 for sixteen masters, and ``make
+synth`` prints that count beside the limit. The whole top holds 287
+macros. No unit has a latch, and no synthesis warning was left.
 
-No unit has a latch. The macros are 13 in ``als_cls``, 33 in
-``als_bufsys``, 72 in ``als_regs``, 112 in ``als_fwd`` and 24 in
-``als_timing``.
+Two results fall short of the margin. They meet the clock itself, but
+not the tenth beyond it, and they are listed in the known issues:
+
+- ``als_sync``, -52.6 ps from ``tb_cluster`` (given a fifth of the period
+  outside the unit) into the saturation flags of the relative time, after
+  two attempts at its pipeline.
+- The whole top, -140.2 ps in the core clock on the second stage of the
+  time base's step adder (``u_timing.u_tbase.add_sum_carry`` to
+  ``cur_step``, 58 cells deep), a path that ``als_timing`` alone meets
+  with the tenth in hand. The synthesis tool's own layout estimate meets
+  the core clock with 45 ps to spare.
 
 Worst paths
 -----------
 
-These are the five endpoints of least slack in each unit, over all its
-clocks, from the same timing report. The depth counts the cells between
-the launching register or port and the capturing register.
+The endpoint of least slack in each unit, from the same run. The depth
+counts the cells between the launching register or port and the
+capturing register.
 
-================  =======================================  ======================================================  ========  =====
-unit              start                                    end                                                     slack ps  depth
-================  =======================================  ======================================================  ========  =====
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[34]``                        40.0      43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_lo_s5[35]``                        43.1      43
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[34]``                        45.8      51
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[33]``                        65.8      50
-``als_cls``       ``u_flow.u_config.g_macros.read_q``      ``u_flow.window_part_hi_s5[32]``                        91.1      50
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[7]``                  17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[71]``                 17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[199]``                17.0      37
-``als_bufsys``    ``g_ingress[5].u_ingress.f_beat[0]``     ``g_ingress[5].u_ingress.asm_data[135]``                17.0      37
-``als_bufsys``    ``rxq_data[600]``                        ``g_ingress[8].u_ingress.tc_lo_borrow``                 28.6      35
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][0]``                            1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][1]``                            1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][2]``                            1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][3]``                            1365.8    17
-``als_port_1g``   ``u_tx_fifo.u_wr_ptr_sync.sync_out[5]``  ``u_tx_fifo.fifo_mem[4][4]``                            1365.8    17
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[57]``                              81.5      119
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[49]``                              76.2      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[41]``                              84.5      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.tail_data[28]``                              94.7      120
-``als_port_10g``  ``u_tx_mac.u_edit.cur_index[2]``         ``u_tx_mac.xgmii_txd[48]``                              95.9      119
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[95]``                        15.4      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[94]``                        21.9      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[93]``                        60.7      46
-``als_regs``      ``u_cnt.sum_index[3]``                   ``u_cnt.sum_value[47]``                                 78.0      47
-``als_regs``      ``u_cnt.u_tx_hi.fwd2_s1``                ``u_cnt.u_tx_hi.wr_word_s2[92]``                        85.2      46
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][69]``                                    1175.1    22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][69]``                                    1175.1    22
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[0][70]``                                    1224.0    21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_buffer[1][70]``                                    1224.2    21
-``als_host``      ``s_axis_tkeep[3]``                      ``rx_dropping``                                         1268.5    20
-``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[5]``                                    24.2      33
-``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[12]``                                   24.2      33
-``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[23]``                                   24.2      33
-``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[28]``                                   24.2      33
-``als_fwd``       ``q_pop_queue[4]``                       ``u_qm.room_big[39]``                                   24.2      33
-``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[33]``  14.4      28
-``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[34]``  14.4      28
-``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[35]``  14.4      28
-``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[37]``  14.4      28
-``als_timing``    ``u_sched.u_table.tq_wdata[0]``          ``u_sched.u_table.u_ram_dispatch.g_macros.hold_q[38]``  14.4      28
-================  =======================================  ======================================================  ========  =====
+================  ===========================================  ========================================  ========  =====
+unit              start                                        end                                       slack ps  depth
+================  ===========================================  ========================================  ========  =====
+``als_cls``       ``u_flow.police_extra_s5[2]``                ``u_flow.police_conform_s6``              170.6     34
+``als_bufsys``    ``rd_race[9]``                               ``rd_gnt[2]``                             93.9      26
+``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
+``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
+``als_regs``      ``u_counters.u_rx_hi.write_word_s3[48]``     ``u_counters.u_rx_hi.write_word_s2[94]``  98.0      56
+``als_host``      ``txq_data[67]``                             ``u_time_ram.g_macros.side_q[0]``         651.9     10
+``als_fwd``       ``u_qm.refill_valid``                        ``u_qm.u_entry_ram.g_macros.side_q[3]``   89.5      24
+``als_timing``    ``cfg_icycle_len_q[2]``                      ``u_sched.la_prev[39]``                   34.1      37
+``als_sync``      ``tb_cluster[32]``                           ``u_ctrl.u_deviation.rel_fits_r1[1]``     -52.6     36
+================  ===========================================  ========================================  ========  =====
 
-In the first run ``als_cls``, ``als_bufsys``, ``als_fwd`` and
-``als_timing`` missed the clock, and were changed as follows.
+Flip-flops
+----------
 
-- ``als_cls`` (first -85 ps): the policer subtracted the flow time from
-  the 48-bit TAT straight off the RAM wrapper's read mux, whose select
-  drives 52 loads, and the window product and the policer's tau multiplied
-  the configuration read data in the same way. The TAT difference is now
-  taken in two halves with the upper half chosen by the borrow a cycle
-  later, tau is multiplied from registered configuration, and the window
-  product is taken in two parts that are summed with the offset. The
-  policer still reads and writes its state within the four cycles of a
-  slot. The round-robin pick of the slot arbiter, which came close to the
-  clock on ``lkq_ready`` in one run, was rewritten as a mask.
-- ``als_bufsys`` (first -226 ps): the ingress rewrote the time-stamp word
-  (a 32-bit difference with a borrow choice) in the cycle the data
-  arrived. The borrow is now registered and the upper half of the field is
-  patched in the held first word one cycle later. Behind it, the buffer
-  manager's reserves and quotas entered its accounting sums straight from
-  the input ports (-133 ps). They are now registered on entry, and the free
-  count no longer waits for the charge arithmetic.
-- ``als_fwd`` (first -688 ps): the read enable and address of the
-  flow-state RAM followed from the commit queue data through the arbiter
-  in one cycle. A commit request is now registered after the arbiter and
-  starts one cycle after its handshake, the queue room checks are
-  registered, and an event starts no earlier than its second cycle of
-  valid, so no input port reaches the RAM address through a select. The
-  queue limits of the queue manager are registered on entry. After that the
-  queue manager still added the admitted cells to ``held_cells`` behind the
-  admission decision (-86 ps), and its refill check (``refill_fix``, -30
-  ps) and link RAM write address (-16 ps) went through a 44-way select of
-  the appended queue. The admitted cells are now added one cycle later,
-  and the check of that cycle adds them to the frame's cells, against a
-  room per queue (limit less cells) kept in registers. The pool counts
-  take in an admission one cycle later as well, and a command is written
-  into its FIFO whether or not a copy is granted, with only the pointer
-  waiting for the grant. The appended port stays one-hot, so the tail of
-  its queue is picked per port.
-- ``als_timing`` (first -137 ps): the time base added ``cfg_tb_rate`` to
-  the 40-bit accumulator straight from the input port, and
-  ``cfg_icycle_len`` entered wide sums in the time base (``eff_base``, -95
-  ps) and the schedule engine (``l2_start``, -95 ps). Both are now
-  registered on entry, with ``cfg_sc_tt_en``, which reached the table RAM
-  address. The paths that came up behind them were changed too. The next
-  cycle boundary is no longer an adder behind the crossing decision, the
-  cycle position takes its upper half a cycle late, the egress wire-free
-  time and frame registers no longer wait for the pop grant, a head's
-  launch offset is masked a stage early, and the schedule table read
-  address is formed for both outcomes of ``sev_ready`` and chosen last.
+The requirements put least area first, so the flip-flops of every unit
+were counted by register group and state that is read one entry at a
+time was moved into the RAM wrappers where that saves flops. The figures
+before are those of the previous release's ``make synth``.
+
+==================  ========  ========  =====================================================
+unit                before    after     where they go now, and what changed
+==================  ========  ========  =====================================================
+``als_port_1g``     4,878     3,197     FIFO storage 1,680 (receive 8 and transmit 16
+                                        entries, halved), receive packer 104, each time
+                                        copy about 200
+``als_port_10g``    5,169     5,272     FIFO storage 3,360; the transmit line stage adds 103
+``als_bufsys``      21,893    19,696    eleven ingress blocks 14,339 (assembly words 2,816,
+                                        commit request headers 2,717, header bytes 2,464,
+                                        lookup results 1,868), RAM wrapper registers 4,192;
+                                        a 1G port keeps one write-queue word instead of a
+                                        whole queue
+``als_cls``         4,406     4,128     time unit 844, flow stage 741, hash stage and its
+                                        overflow CAM 1,013, RAM wrapper registers 866
+``als_fwd``         8,402     8,305     queue heads and tails 2,464, held cells 528, command
+                                        FIFOs 730, event queue 634; the copy of the queue
+                                        limits and the list counts went (1,056)
+``als_timing``      22,604    22,709    egress guard pipelines 5,822, word FIFOs 3,598, TT
+                                        request queues 3,008, time base 2,964; the 22 list
+                                        heads (1,144) now come from the schedule RAMs
+``als_regs``        18,485    10,332    counter banks moved into RAM macros; the RAM
+                                        wrapper registers (at least 2,824) are most of what
+                                        is left
+``als_host``        331       758       the PCF receive-time FIFO's wrapper and the 64-bit
+                                        time in each output beat
+``als_sync``        (new)     2,958     frame side 1,469 (slot keys 425, sender ports 160),
+                                        control side 1,489 (median 192, time points about
+                                        400)
+``als_top``         120,147   103,523   whole top
+==================  ========  ========  =====================================================
+
+The egress word FIFOs and TT request queues were not cut, because a buffer
+read returns a whole 256-bit word and a 24-cycle launch spacing allows six
+requests of one port within the 128-cycle lead. The macro area of the
+whole top grew from 139,818 to 148,900 square micrometres, mostly by the
+read copies of the counter banks and the wider flow-state words.
 
 Not done
 --------
@@ -190,7 +165,4 @@ Not done
 These results come from synthesis alone. There was no place and route,
 so the slacks rest on estimated wires and ideal clocks. Hold time was
 not analysed. The netlists were not checked for equivalence with the RTL.
-Only the slow corner was run. The whole top level (``als_top``) was not
-synthesized, so the paths between units were not timed, and the port
-delays of a fifth of the period are a budget, not a measurement of the
-neighbouring units.
+Only the slow corner was run.

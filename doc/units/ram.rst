@@ -7,35 +7,38 @@ The default build makes them flops. With ``ALS_ASAP7_MACROS`` defined, a
 wrapper of more than 4,096 bits is built from ASAP7 memory macros, and the
 RAMs of the design then map as follows. Instances are under ``als_top``.
 
-=============================  =================================================  ====  =============  ==========================  ======
-RAM                            instance                                           kind  words x bits   macro                       macros
-=============================  =================================================  ====  =============  ==========================  ======
-frame buffer, 16 banks         ``u_bufsys.u_bm.g_bank[0..15].u_bank``             1RW   256 x 256      fakeram7_256x256, 1 each    16
-frame table                    ``u_bufsys.u_bm.u_ftab.u_entries``                 1RW   2,048 x 22     fakeram7_2048x39            1
-cell link table                ``u_bufsys.u_bm.u_links``                          1R1W  2,048 x 11     fakeregfile_128x64          16
-hash table, 2 banks            ``u_cls.u_hash.u_bank0``, ``u_bank1``              1RW   256 x 348      fakeram_256x128, 3 each     6
-flow configuration             ``u_cls.u_flow.u_config``                          1RW   2,048 x 112    fakeram7_2048x39            3
-policer state                  ``u_cls.u_flow.u_police``                          1RW   1,024 x 49     fakeram_256x64              4
-sequence state and hold slots  ``u_fwd.u_rfilt.u_fs_ram``                         1R1W  1,024 x 128    fakeregfile_128x64          16
-queue entries                  ``u_fwd.u_qm.u_entry_ram``                         1R1W  4,096 x 32     fakeregfile_128x64          32
-queue links                    ``u_fwd.u_qm.u_link_ram``                          1R1W  4,096 x 12     fakeregfile_128x64          32
-queue free list                ``u_fwd.u_qm.u_free.u_free_ram``                   1R1W  4,096 x 12     fakeregfile_128x64          32
-schedule, dispatch entries     ``u_timing.u_sched.u_table.u_ram_dispatch``        1RW   4,096 x 56     fakeram_256x64              16
-schedule, release entries      ``u_timing.u_sched.u_table.u_ram_release``         1RW   2,048 x 56     fakeram_256x64              8
-receive counters, 2 banks      ``u_regs.u_cnt.u_rx_lo.u_ram``, ``u_rx_hi.u_ram``  1R1W  128 x 96       fakeregfile_128x64, 2 each  4
-transmit counters, 2 banks     ``u_regs.u_cnt.u_tx_lo.u_ram``, ``u_tx_hi.u_ram``  1R1W  64 x 96        fakeregfile_64x64, 2 each   4
-code counters, 8 banks         ``u_regs.u_cnt.g_code[0..7].u_bank.u_ram``         1R1W  1,024 x 32     fakeregfile_128x64, 8 each  64
-transmit pulse counters        ``u_regs.u_cnt.u_tx_pulse.u_ram``                  1R1W  64 x 48        flops                       0
-code counters, 3 small banks   ``u_regs.u_cnt.g_code[8..10].u_bank.u_ram``        1R1W  64 or 16 x 48  flops                       0
-error log                      ``u_regs.u_elog.u_ram``                            1R1W  32 x 82        flops                       0
-total                                                                                                                              254
-=============================  =================================================  ====  =============  ==========================  ======
+=============================  ===========================================  ====  ===============  ==========================  ======
+RAM                            instance                                     kind  words x bits     macro                       macros
+=============================  ===========================================  ====  ===============  ==========================  ======
+frame buffer, 16 banks         ``u_bufsys.u_bm.g_bank[0..15].u_bank``       1RW   256 x 256        fakeram7_256x256, 1 each    16
+frame table                    ``u_bufsys.u_bm.u_ftab.u_entries``           1RW   2,048 x 23       fakeram7_2048x39            1
+cell link table                ``u_bufsys.u_bm.u_links``                    1R1W  2,048 x 11       fakeregfile_128x64          16
+hash table, 2 banks            ``u_cls.u_hash.u_bank0``, ``u_bank1``        1RW   256 x 348        fakeram_256x128, 3 each     6
+flow configuration             ``u_cls.u_flow.u_config``                    1RW   2,048 x 112      fakeram7_2048x39            3
+policer state                  ``u_cls.u_flow.u_police``                    1RW   1,024 x 49       fakeram_256x64              4
+sequence state and hold slots  ``u_fwd.u_rfilt.u_fs_ram``                   1R1W  1,024 x 147      fakeregfile_128x64          24
+queue entries                  ``u_fwd.u_qm.u_entry_ram``                   1R1W  4,096 x 32       fakeregfile_128x64          32
+queue links                    ``u_fwd.u_qm.u_link_ram``                    1R1W  4,096 x 12       fakeregfile_128x64          32
+queue free list                ``u_fwd.u_qm.u_free.u_free_ram``             1R1W  4,096 x 12       fakeregfile_128x64          32
+schedule, dispatch entries     ``u_timing.u_sched.u_table.u_ram_dispatch``  1RW   4,096 x 56       fakeram_256x64              16
+schedule, release entries      ``u_timing.u_sched.u_table.u_ram_release``   1RW   2,048 x 56       fakeram_256x64              8
+sync sender slots              ``u_sync.u_perm.u_ram``                      1R1W  64 x 70          fakeregfile_64x64           2
+sync slot diagnostics          ``u_sync.u_perm.u_dev_ram``                  1R1W  128 x 33         fakeregfile_128x64          1
+PCF receive times              ``u_host.u_time_ram``                        1R1W  128 x 64         fakeregfile_128x64          1
+port counters, 4 lanes         ``u_regs.u_counters.u_rx_lo`` and 3 more     1R1W  128 x 96         fakeregfile_128x64, 2 each  8
+pulse counters                 ``u_regs.u_counters.u_pulse``                1R1W  128 x 64         fakeregfile_128x64          1
+flow length counters           ``u_regs.u_counters.u_maxlen_lo``, ``_hi``   1R1W  512 x 64         fakeregfile_128x64, 4 each  8
+stream counter banks           ``u_regs.u_counters.g_stream_bank[0..4]``    1R1W  512 or 128 x 64  fakeregfile_128x64          74
+error log                      ``u_regs.u_error_log.u_ram``                 1R1W  64 x 82          fakeregfile_64x64           2
+total                                                                                                                          287
+=============================  ===========================================  ====  ===============  ==========================  ======
 
 By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 6
-fakeram_256x128 and 28 fakeram_256x64 (54 single-port macros), and 196
-fakeregfile_128x64 and 4 fakeregfile_64x64 (200 two-port macros). The
-table was produced by ``python3 dv/unit/ram/ram_map.py``, which elaborates
-the design in the macro build, counts the macros under every wrapper and
+fakeram_256x128 and 28 fakeram_256x64 (54 single-port macros), and 229
+fakeregfile_128x64 and 4 fakeregfile_64x64 (233 two-port macros). The
+stream counter banks hold a read copy of each region, so a counter read
+never waits for the stream's writes. The table was produced by ``python3
+dv/unit/ram/ram_map.py``, which elaborates the design in the macro build, counts the macros under every wrapper and
 checks each count against the mapping rule of the testbench's model. Rerun
 it whenever a RAM is added or resized.
 
