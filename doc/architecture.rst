@@ -77,11 +77,13 @@ Units
    * - ``als_regs``, ``als_host``
      - AXI4-Lite, configuration, table commands, counters, error log,
        interrupt; host AXI4-Stream bridge to port 10
-     - counters in sixteen 1R1W banks
-   * - ``als_sync`` (not built yet)
-     - PCF filter, permanence, compression master, sync state machine,
-       PCF builder
-     - permanence buffer if above 4,096 bits
+     - counters in 1R1W banks, one per event stream with a read copy;
+       PCF receive times
+   * - ``als_sync``
+     - PCF filter, permanence slots, relays and its own frames through the
+       host ingress, median and compression, state machine, corrections,
+       its own registers
+     - slot fields and slot diagnostics
 
 Every RAM sits behind ``als_ram_sp`` or ``als_ram_1r1w``, which map an
 array of more than 4,096 bits to the ASAP7 fakeram or fakeregfile macros
@@ -156,7 +158,7 @@ What passes between units
      - one command at a time, 128-bit data word
    * - ``cev_*``, ``eev_*``
      - every unit, registers
-     - 25 counter streams and 2 error streams, never back-pressured
+     - 27 counter streams and 3 error streams, never back-pressured
    * - ``tb_smp_*``
      - time base, port copies
      - a time sample every 32 core cycles, announced by a toggle
@@ -268,8 +270,8 @@ Budgets
      - copy within a quarter cycle, gate at the nearest edge
    * - synchronization unit
      - 3,000 flip-flops
-     - relative per-sender times of 24 to 32 bits, per-sender state in
-       RAM where it does not fit
+     - relative per-sender times, per-sender fields in RAM; 2,958 in
+       ``make synth``
 
 The buffer is loaded to about 34% by writes and 34% by reads at worst
 packing (65-byte frames at line rate on every port), and the host adds up
