@@ -6,7 +6,7 @@ SEED ?= 1
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: $(TEST_SUITES) test-port-sweep-full all lint lint-verilator lint-slang test elab synth model mutants clean
+.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long all lint lint-verilator lint-slang test elab synth model mutants clean
 
 all: lint test elab
 

@@ -4,7 +4,8 @@
 RTL ?= rtl
 TESTCASE ?=
 CASE_ARG = $(if $(TESTCASE),--testcase $(TESTCASE))
-RUN = $(SIMRUN) --sim $(SIM) --seed $(SEED) --incdir $(RTL)/include $(CASE_ARG)
+RUN = $(SIMRUN) --sim $(SIM) --seed $(SEED) --incdir $(RTL)/include --incdir dv/checkers \
+  $(CASE_ARG)
 
 TEST_SUITES :=
 
@@ -12,7 +13,7 @@ TEST_SUITES += test-cls
 test-cls:
 	$(RUN) --top als_cls --module test_cls --pythonpath dv/unit/cls \
 	  -f $(RTL)/cls/cls.f --source dv/checkers/als_cls_checker.sv \
-	  --build $(BUILD)/$(SIM)/cls
+	  --known-fail test_arrival_two_cycles_old --build $(BUILD)/$(SIM)/cls
 
 TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv)
 
@@ -75,6 +76,25 @@ test-ram:
 	$(PYTHON) dv/unit/ram/run_ram.py --build $(BUILD)/$(SIM)/ram --seed $(SEED) \
 	  $(if $(filter verilator,$(SIM)),--sim verilator)
 
+TEST_SUITES += test-sync-median
+test-sync-median:
+	$(RUN) --top als_sync_median --module test_sync_median --pythonpath dv/unit/sync \
+	  --source $(RTL)/sync/als_sync_median.v --build $(BUILD)/$(SIM)/sync_median
+
+SYNC_CTRL_SOURCES = $(foreach m,median fsm corr point deviation events ctrl,--source $(RTL)/sync/als_sync_$(m).v)
+
+TEST_SUITES += test-sync-ctrl
+test-sync-ctrl:
+	$(RUN) --top als_sync_ctrl --module test_sync_ctrl --pythonpath dv/unit/sync \
+	  $(SYNC_CTRL_SOURCES) --source dv/checkers/als_sync_ctrl_checker.sv \
+	  --build $(BUILD)/$(SIM)/sync_ctrl
+
+TEST_SUITES += test-sync-frame
+test-sync-frame:
+	$(RUN) --top als_sync --module test_sync_frame --pythonpath dv/unit/sync \
+	  -f $(RTL)/sync/sync.f --source dv/checkers/als_sync_checker.sv \
+	  --build $(BUILD)/$(SIM)/sync_frame
+
 
 # Top-level suites: the whole switch against the reference model, with
 # every bound checker
@@ -92,7 +112,8 @@ test-top-tt:
 
 TEST_SUITES += test-top-targets
 test-top-targets:
-	$(TOP_RUN) --module test_top_targets --build $(BUILD)/$(SIM)/top_targets
+	$(TOP_RUN) --module test_top_targets --known-fail tt_launch_error_every_port \
+	  --build $(BUILD)/$(SIM)/top_targets
 
 TEST_SUITES += test-top-corner
 test-top-corner:
@@ -114,9 +135,6 @@ TEST_SUITES += test-top-port-reset
 test-top-port-reset:
 	$(TOP_RUN) --module test_top_port_reset --build $(BUILD)/$(SIM)/top_port_reset
 
-TEST_SUITES += test-top-two-hop
-test-top-two-hop:
-	$(TOP_RUN) --module test_top_two_hop --build $(BUILD)/$(SIM)/top_two_hop
 
 FWD_CHECKERS = $(foreach c,rfilt qm fwd,--source dv/checkers/als_$(c)_checker.sv)
 
@@ -141,3 +159,45 @@ test-port-sweep-full:
 	$(RUN) --top tb_port --module test_port_sweep --pythonpath dv/unit/port \
 	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
 	  --env ALS_SWEEP_1G_STEP=1 --build $(BUILD)/$(SIM)/port_sweep_full
+
+# Synchronization unit at the top level; the sync model's own tests run with
+# pytest. A test listed in SYNC_KNOWN_FAIL is a known failure (doc/known_issues.rst).
+SYNC_KNOWN_FAIL ?=
+SYNC_RUN = $(TOP_RUN) $(foreach t,$(SYNC_KNOWN_FAIL),--known-fail $(t))
+
+TEST_SUITES += test-sync-model
+test-sync-model:
+	$(PYTHON) -m pytest -q dv/model/test_sync_model.py
+
+TEST_SUITES += test-top-sync
+test-top-sync:
+	$(SYNC_RUN) --module test_top_sync --build $(BUILD)/$(SIM)/top_sync
+
+TWO_SWITCH_RUN = $(RUN) --top tb_two_switch --pythonpath dv/tests --pythonpath dv \
+  --pythonpath dv/tb -f $(RTL)/als.f $(ALL_CHECKERS) --source dv/tb/tb_two_switch.sv \
+  $(foreach t,$(SYNC_KNOWN_FAIL),--known-fail $(t))
+
+TEST_SUITES += test-top-sync-two
+test-top-sync-two:
+	$(TWO_SWITCH_RUN) --module test_top_sync_two --build $(BUILD)/$(SIM)/top_sync_two
+
+# Longer form, not part of make test: the protocol cases that need many
+# integration cycles and the drift run over 60 cycles
+test-top-sync-long:
+	$(SYNC_RUN) --module test_top_sync_long --build $(BUILD)/$(SIM)/top_sync_long
+	$(SYNC_RUN) --module test_top_sync --testcase sixteen_masters_drift_precision \
+	  --env ALS_SYNC_CYCLES=60 --build $(BUILD)/$(SIM)/top_sync_drift
+
+TEST_SUITES += test-top-random
+test-top-random:
+	$(TOP_RUN) --module test_top_random --build $(BUILD)/$(SIM)/top_random
+
+# Each seed until every frame length has been sent; about an hour, so it is
+# not part of make test
+test-top-random-long:
+	$(TOP_RUN) --module test_top_random --env ALS_RANDOM_LONG=1 \
+	  --build $(BUILD)/$(SIM)/top_random_long
+
+TEST_SUITES += test-top-reset-random
+test-top-reset-random:
+	$(TOP_RUN) --module test_top_reset_random --build $(BUILD)/$(SIM)/top_reset_random

@@ -1,0 +1,455 @@
+"""Self-tests of the synchronization model: the median table, permanence,
+the filter and the state machine on the protocol model's cases."""
+
+import itertools
+import random
+import sys
+from fractions import Fraction
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+
+import sync_model as sm  # noqa: E402
+from vh import P  # noqa: E402
+
+L, D, AW, CD = 10_000, 1_500, 400, 200
+
+
+def median_by_trimming(values):
+    """The median table done another way: remove the largest and smallest
+    value f times, then take the floor of the mean of what is left at the
+    ends, with f read from the specification's table."""
+    table = {1: 0, 2: 0, 3: 1, 4: 1}
+    f = table.get(len(values), 2)
+    left = list(values)
+    for _ in range(f):
+        left.remove(max(left))
+        left.remove(min(left))
+    mean = Fraction(max(left) + min(left), 2)
+    return mean.numerator // mean.denominator
+
+
+def test_median_table_every_count():
+    rng = random.Random(7)
+    for k in range(1, 17):
+        for _ in range(300):
+            values = [rng.randrange(-2**20, 2**20) for _ in range(k)]
+            assert sm.ft_median(values) == median_by_trimming(values), values
+    assert sm.ft_median([]) is None
+
+
+def test_median_rounds_towards_minus_infinity():
+    assert sm.ft_median([-1, 0]) == -1
+    assert sm.ft_median([1, 2]) == 1
+    assert sm.ft_median([-3, -2]) == -3
+    # one faulty value at each end is dropped from four
+    assert sm.ft_median([-10_000, 5, 7, 90_000]) == 6
+    # two at each end from five and more
+    assert sm.ft_median([-9, -8, 3, 8, 9]) == 3
+    assert sm.ft_median(list(range(16))) == (2 + 13) >> 1
+
+
+def test_median_bounded_by_correct_values():
+    """With at most f faulty values the median stays between the correct
+    ones, which is why the table drops f at each end."""
+    rng = random.Random(3)
+    for k in range(3, 17):
+        f = sm.dropped_per_end(k)
+        for _ in range(100):
+            good = [rng.randrange(-500, 500) for _ in range(k - f)]
+            bad = [rng.choice([-1, 1]) * 10**6 for _ in range(f)]
+            m = sm.ft_median(good + bad)
+            assert min(good) <= m <= max(good)
+
+
+def config(**kw):
+    cfg = sm.SyncConfig()
+    cfg.icycle_len, cfg.max_delay, cfg.accept, cfg.comp_delay = L, D, AW, CD
+    cfg.en = cfg.cm = cfg.corr_en = True
+    cfg.ports = 0xFF
+    cfg.members = 0xFFFF
+    for k, v in kw.items():
+        setattr(cfg, k, v)
+    return cfg
+
+
+def pcf(**kw):
+    return sm.Pcf(**kw).data()
+
+
+def test_filter_reasons_in_order():
+    cfg = config(members=0x00FF)
+    cfg.sender_ports[3] = 1 << 2
+    ok = dict(ptype=3, icycle=5, membership=1 << 3, sender=3)
+    f = lambda data, port=2, state=sm.LISTEN, cycle=5, held=(): \
+        sm.filter_reason(cfg, state, cycle, set(held), data, port)  # noqa: E731
+    assert f(pcf(**ok)) is None
+    assert f(pcf(**ok)[:59]) == "LENGTH"
+    tagged = bytearray(pcf(**ok))
+    tagged[12:14] = b"\x81\x00"
+    assert f(bytes(tagged)) == "LENGTH"
+    assert f(pcf(**dict(ok, ptype=4))) == "TYPE"
+    assert f(pcf(**dict(ok, ptype=0, domain=1))) == "TYPE"
+    assert f(pcf(**dict(ok, domain=1))) == "DOMAIN"
+    assert f(pcf(**dict(ok, priority=2))) == "PRIORITY"
+    assert f(pcf(**dict(ok, sender=9, membership=1 << 9))) == "SENDER"
+    assert f(pcf(**dict(ok, sender=0x10, membership=0xF))) == "SENDER"
+    assert f(pcf(**ok), port=1) == "PORT"
+    assert f(pcf(**dict(ok, membership=0x9))) == "MEMBERSHIP"
+    assert f(pcf(**dict(ok, tc=(D + 1) << 16))) == "AGE"
+    assert f(pcf(**dict(ok, tc=D << 16))) is None
+    assert f(pcf(**dict(ok, tc=-1))) == "AGE"
+    assert f(pcf(**dict(ok, icycle=4)), state=sm.STABLE) == "CYCLE"
+    assert f(pcf(**dict(ok, icycle=4)), state=sm.LISTEN) is None
+    assert f(pcf(**dict(ok, icycle=6)), state=sm.STABLE) is None
+    assert f(pcf(**dict(ok, icycle=5 - 2**31)), state=sm.STABLE) == "CYCLE"
+    assert f(pcf(**dict(ok, icycle=5 + 2**31 - 1)), state=sm.STABLE) is None
+    assert f(pcf(**dict(ok, ptype=1, icycle=0)), state=sm.STABLE) is None
+    assert f(pcf(**ok), held=[3]) == "DUPLICATE"
+
+
+def test_filter_compression_master_frames():
+    cfg = config(cm=False, members=0x0F, cm_id=0x10, cm_ports=1 << 8)
+    cm = dict(ptype=3, icycle=5, sender=0x10, membership=0x0F)
+    f = lambda data, port=8: sm.filter_reason(cfg, sm.STABLE, 5, set(), data, port)  # noqa: E731
+    assert f(pcf(**cm)) is None
+    assert sm.sender_slot(cfg, sm.Pcf(**cm)) == sm.SLOT_CM
+    assert f(pcf(**cm), port=0) == "PORT"
+    assert f(pcf(**dict(cm, membership=0))) == "MEMBERSHIP"
+    assert f(pcf(**dict(cm, membership=0x1F))) == "MEMBERSHIP"
+    # the compression master's sender number means slot 16 for every type,
+    # and only its integration frames have their membership checked
+    assert f(pcf(**dict(cm, ptype=1, membership=0))) is None
+    assert sm.sender_slot(cfg, sm.Pcf(**dict(cm, ptype=2))) == sm.SLOT_CM
+    assert f(pcf(**dict(cm, sender=0x12))) == "SENDER"
+    cfg.cm = True
+    assert f(pcf(**cm)) == "SENDER"
+    assert f(pcf(**dict(cm, sender=0x12))) == "SENDER"
+
+
+def test_permanence_point_and_order():
+    cfg = config(max_delay=1_000)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    # two senders, the later receive with the larger transparent clock is
+    # permanent first
+    sw.receive(100.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.receive(150.0, 1, pcf(ptype=3, icycle=0, sender=1, membership=2, tc=150 << 16))
+    sw.advance(950.0)
+    assert sorted(h.perm_t for h in sw.slots.values()) == [1000.0, 1100.0]
+    sw.advance(1050.0)
+    assert list(sw.slots) == [0]
+    # a second frame of sender 0 before its permanence point is a duplicate
+    sw.receive(250.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.advance(1500.0)
+    assert sw.counters[("SYNC_REJECT", sm.REJ["DUPLICATE"])] == 1
+    assert not sw.slots
+    # the slot is free again after its permanence point
+    sw.receive(1500.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.advance(2_400.0)
+    assert sw.counters[("SYNC_ACCEPT", 0)] == 2
+
+
+def test_relay_rules():
+    cfg = config(cm=True, ports=0b1011)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw.receive(0.0, 1, pcf(ptype=1, icycle=0, sender=1, membership=2))
+    sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.receive(10.0, 3, pcf(ptype=2, icycle=0, sender=3, membership=8, tc=(D - 100) << 16))
+    sw.advance(2_000.0)
+    relays = [s for s in sw.sent if s.kind == "relay"]
+    assert len(relays) == 1 and relays[0].ports == 0b1001 and relays[0].pcf.ptype == 1
+    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])] == 1
+    assert sw.counters[("SYNC_ACCEPT", 3)] == 1
+    cfg2 = config(cm=False, ports=0b1011)
+    sw2 = sm.SyncSwitch(cfg2)
+    sw2.enable(0.0)
+    sw2.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw2.advance(2_000.0)
+    assert [s.ports for s in sw2.sent if s.kind == "relay"] == [0b1010]
+
+
+# Networks of masters
+
+def network(n_masters=4, ppm=None, cm_cfg=None, int_min=2, sync_min=2, stagger=False,
+            **kw):
+    cfg = cm_cfg or config(ports=(1 << max(n_masters, 8)) - 1, **kw)
+    sw = sm.SyncSwitch(cfg)
+    net = sm.Network({"a": sw})
+    mc = sm.MasterConfig(L, D, AW, CD, int_min=int_min, sync_min=sync_min)
+    ppm = ppm or [0.0] * n_masters
+    masters = []
+    for i in range(n_masters):
+        port = i % 8
+        delay = 700.0 * (i // 8) if stagger else 0.0
+        m = sm.Master(i, mc, ppm=ppm[i], clock0=977.0 * i, send_delay=delay)
+        net.add_master(m, "a", port)
+        masters.append(m)
+    return cfg, sw, net, masters
+
+
+def run_cycles(net, n):
+    net.run_until(net.now + n * L)
+
+
+def test_coldstart_four_masters_to_stable():
+    cfg, sw, net, masters = network(4, ppm=[40, -60, 100, -100])
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 9)
+    assert sw.state == sm.STABLE
+    assert all(m.state == sm.STABLE for m in masters)
+    assert [s for _, s in sw.states] == [sm.LISTEN, sm.TENTATIVE, sm.STABLE]
+    # master 0 coldstarts, the others acknowledge
+    assert [s for _, s in masters[0].states][:4] == [sm.LISTEN, sm.CS_SENT, sm.CS_WAIT,
+                                                    sm.TENTATIVE]
+    assert [s for _, s in masters[1].states][:3] == [sm.LISTEN, sm.ACKED, sm.TENTATIVE]
+    worst = 0.0
+    for c in range(20):
+        run_cycles(net, 1)
+        worst = max(worst, net.spread(net.now))
+    assert worst < 2 * 100e-6 * L * 2 + 1
+    assert not any(k[0] == "SYNC_CLIQUE" for k in sw.counters)
+
+
+def test_sixteen_masters_drift_precision():
+    ppm = [(-100 + 200 * i / 15) for i in range(16)]
+    cfg, sw, net, masters = network(16, ppm=ppm, stagger=True, int_min=3, sync_min=3)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 12)
+    assert sw.state == sm.STABLE and all(m.state == sm.STABLE for m in masters)
+    spreads = []
+    for c in range(30):
+        run_cycles(net, 1)
+        spreads.append(net.spread(net.now))
+    assert max(spreads) < 2 * 100e-6 * L + 1.0, spreads
+
+
+def test_master_outside_window_does_not_move_median():
+    cfg, sw, net, masters = network(5)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 10)
+    assert sw.state == sm.STABLE
+    masters[4].go_rogue(net.now, -(AW / 2 + 150))
+    t_set = net.now
+    before = dict(sw.counters)
+    corr_before = len(sw.corrections)
+    run_cycles(net, 3)
+    late = [w for w in net.wire if w[3] == "in" and w[4].sender == 4 and t_set < w[0] <= net.now - D]
+    assert sw.counters[("SYNC_WINDOW", 4)] - before.get(("SYNC_WINDOW", 4), 0) == len(late)
+    assert sw.state == sm.STABLE
+    # the median of the other four is about zero, the late one never moves it
+    assert all(abs(c) < 2 * sm.Q8 for _, c in sw.corrections[corr_before:])
+    assert (sw.seen_reg >> 16) == 1 << 4 and sw.seen_reg & 0xFFFF == 0xF
+    # and early
+    masters[4].corr += 2 * (AW / 2 + 150)
+    count = sw.counters[("SYNC_WINDOW", 4)]
+    run_cycles(net, 2)
+    assert sw.counters[("SYNC_WINDOW", 4)] == count + 2 and sw.state == sm.STABLE
+
+
+def test_synchronous_clique_then_reintegration():
+    cfg, sw, net, masters = network(4, int_min=3, sync_min=3)
+    cfg.sync_min = 3
+    cfg.int_min = 3
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 10)
+    assert sw.state == sm.STABLE
+    for m in masters[:2]:
+        m.silent = True
+    run_cycles(net, 2)
+    assert sw.counters[("SYNC_CLIQUE", 0)] >= 1
+    for m in masters[:2]:
+        m.silent = False
+    run_cycles(net, 14)
+    assert sw.state == sm.STABLE and all(m.state == sm.STABLE for m in masters)
+
+
+def test_asynchronous_clique():
+    cfg, sw, net, masters = network(5)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 10)
+    assert sw.state == sm.STABLE
+    # three masters move to another time line, two stay on the switch's
+    for m in masters[2:]:
+        m.go_rogue(net.now, 700)
+    run_cycles(net, 2)
+    assert sw.counters[("SYNC_CLIQUE", 1)] == 1
+    assert sw.seen_reg == 0x3 | (0x1C << 16)
+    assert [s for _, s in sw.states][-1] == sm.LISTEN
+    # it reintegrates on the larger time line
+    run_cycles(net, 1)
+    assert sw.state == sm.STABLE
+
+
+def test_ack_while_listening_is_dropped_by_masters():
+    """sync_ack_while_listening: an acknowledge reaching a listening master
+    or one that has just sent its coldstart changes nothing."""
+    mc = sm.MasterConfig(L, D, AW, CD)
+    m = sm.Master(1, mc)
+    m.power_up(0.0)
+    m.deliver(3_000.0, sm.Pcf(ptype=2, icycle=1, sender=2, membership=4).data())
+    m.advance(5_000.0)
+    assert m.state == sm.LISTEN
+    m.advance(m.real(2 * L) + 1)
+    while m.state != sm.CS_SENT:
+        m.advance(m.next_time())
+    t = m.states[-1][0]
+    m.deliver(t + 100, sm.Pcf(ptype=2, icycle=7, sender=2, membership=4).data())
+    m.advance(t + 2_000)
+    assert m.state == sm.CS_SENT
+
+
+def test_coldstart_after_ack_keeps_the_first():
+    """sync_coldstart_after_ack"""
+    mc = sm.MasterConfig(L, D, AW, CD)
+    m = sm.Master(1, mc)
+    m.power_up(0.0)
+    m.deliver(3_000.0, sm.Pcf(ptype=1, icycle=0, sender=2, membership=4).data())
+    m.advance(4_600.0)
+    assert m.state == sm.ACKED
+    clock = m.cluster(5_000.0)
+    m.deliver(5_000.0, sm.Pcf(ptype=1, icycle=0, sender=3, membership=8).data())
+    m.advance(6_600.0)
+    assert m.state == sm.ACKED and abs(m.cluster(5_000.0) - clock) < 1e-6
+
+
+def test_coldstart_while_synchronized():
+    """sync_coldstart_while_synchronized: stable nodes and the switch drop
+    coldstart and acknowledge frames; a tentative master follows the newer
+    coldstart."""
+    cfg, sw, net, masters = network(4)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 10)
+    assert sw.state == sm.STABLE
+    t = net.now + 3_000
+    for frame in (sm.Pcf(ptype=1, icycle=0, sender=3, membership=8),
+                  sm.Pcf(ptype=2, icycle=4, sender=3, membership=8)):
+        sw.receive(t, 3, frame.data())
+        t += 800
+    run_cycles(net, 2)
+    assert sw.state == sm.STABLE
+    mc = sm.MasterConfig(L, D, AW, CD)
+    m = sm.Master(1, mc)
+    m.power_up(0.0)
+    m.goto(0.0, sm.TENTATIVE)
+    m.deliver(3_000.0, sm.Pcf(ptype=1, icycle=0, sender=2, membership=4).data())
+    m.advance(4_600.0)
+    assert m.state == sm.ACKED
+
+
+def test_staggered_restart_reaches_stable():
+    """sync_staggered_restart: two masters restart a cycle after the other
+    two; a tentative node follows the newer coldstart and all end stable."""
+    cfg, sw, net, masters = network(4)
+    sw.enable(0.0)
+    for i, m in enumerate(masters):
+        m.power_up(0.0 if i < 2 else 1.5 * L)
+    for m in masters[2:]:
+        m.listen_cycles = 1
+    run_cycles(net, 25)
+    assert sw.state == sm.STABLE and all(m.state == sm.STABLE for m in masters)
+
+
+def test_clique_resolved_within_three_cycles():
+    """sync_clique_bound: two masters tentative on a second time line next
+    to the switch and the other two leave it by the tentative timeout within
+    three integration cycles."""
+    cfg, sw, net, masters = network(4, int_min=2, sync_min=2)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    run_cycles(net, 10)
+    assert sw.state == sm.STABLE
+    for m in masters[2:]:
+        m.goto(net.now, sm.TENTATIVE)
+        m.set_cluster(net.now, m.cluster(net.now) + 3 * L / 4)
+        m._realign(net.now)
+    start = net.now
+    run_cycles(net, 3)
+    back = [t for t, s in masters[2].states if s == sm.LISTEN and t > start]
+    assert back and back[0] - start <= 3 * L
+
+
+def test_switch_never_relays_after_permanence():
+    """sync_switch_timing_fault: a PCF whose permanence point has passed
+    when its relay could start is not forwarded."""
+    cfg = config(cm=False, ports=0b11, cm_id=0x10)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1, tc=(D - 50) << 16))
+    sw.receive(0.0, 1, pcf(ptype=3, icycle=0, sender=1, membership=2, tc=100 << 16))
+    sw.advance(3_000.0)
+    relays = [s for s in sw.sent if s.kind == "relay"]
+    assert [s.pcf.sender for s in relays] == [1]
+    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])] == 1
+
+
+def test_register_table():
+    rows = sm.register_table()
+    assert len(rows) == 17 + 16
+    addrs = [r[0] for r in rows]
+    assert addrs[0] == 0x800 and addrs[-1] == 0x88C
+    assert len(sm.unlisted_addresses()) == 64 - len(rows)
+    assert all(0x800 <= a < 0x900 for a in sm.unlisted_addresses())
+
+
+def test_parameter_limits_of_the_tests():
+    for ln, d, aw, cd, cm in ((L, 1_500, AW, CD, True), (16_000, 1_500, 400, 200, False),
+                              (100_000, 16_000, 1_000, 256, True)):
+        cfg = config(icycle_len=ln, max_delay=d, accept=aw, comp_delay=cd, cm=cm)
+        assert cfg.limits_ok()
+    assert not config(icycle_len=10_000, max_delay=1_500, cm=False).limits_ok()
+
+
+def test_rate_adjustment_step():
+    cfg = config(rate_en=True, rate_shift=13)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw._step(100.0, -256)
+    assert sw.tb.adj == (-256 << 24) >> 13
+    for i in itertools.count():
+        sw._step(200.0 + 10 * i, -256 * 1000)
+        if i > 10:
+            break
+    assert sw.tb.adj == -(cfg.tb_rate >> P["SYNC_RATE_LIMIT_SHIFT"])
+
+
+def test_listening_candidate_window():
+    """A compression master in listening integrates at the end of the
+    candidate window, AW after the first permanence point, on the median of
+    every frame in it; a candidate with too few senders is dropped and the
+    next frame opens a new one."""
+    cfg = config(int_min=3, ports=0)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    # cycle 0 frames: two senders only, so the candidate is dropped
+    for s in (0, 1):
+        sw.receive(1_000.0 + 50 * s, s, pcf(ptype=3, icycle=0, sender=s, membership=1 << s))
+    sw.advance(9_000.0)
+    assert sw.state == sm.LISTEN
+    # cycle 1: four senders, the last 300 ns after the first, one outside AW
+    times = {0: 11_000.0, 1: 11_100.0, 2: 11_300.0, 3: 11_000.0 + AW + 50}
+    for s, t in times.items():
+        sw.receive(t, s, pcf(ptype=3, icycle=1, sender=s, membership=1 << s))
+    sw.advance(11_000.0 + D + AW - 1)
+    assert sw.state == sm.LISTEN
+    sw.advance(11_000.0 + D + AW + 1)
+    assert sw.state == sm.STABLE
+    # the median of the three in the window (0, 100 and 300 ns after the
+    # first; k = 3 drops one at each end) is the middle one, and it lands on
+    # cycle 1's scheduled receive point
+    assert abs(sw.tb.cluster(11_100.0 + D) - (L + D)) < 0.01
+    assert sw.tb.cycle == 1

@@ -1,0 +1,729 @@
+"""The synchronization unit at the switch's pins: registers, coldstart with
+TT traffic on the synchronized time, precision under drift, the acceptance
+window, the filter, cliques, resets, the host and the transparent clock
+under a long frame. Expected counters, states and corrections come from the
+synchronization model running the same masters."""
+
+import os
+
+from cocotb.triggers import RisingEdge, Timer
+
+from top_common import (HOST, P, add_tt_flow, add_unicast, cocotb, frames, load_schedule,
+                        station, tt_frame)
+from als_env import CORE_PS, H, port_period_ps, rate_word
+import sync_model as sm
+from sync_common import AW, CD, D, L, bring_up_sync, pcf_wire, precision_limit, sync_config
+from test_top_regs import core_reset, raw_access
+
+OKAY, SLVERR = 0, 2
+CYCLE_CORE = int(L / 2.778) + 1
+
+
+async def wait_ns(ns):
+    if ns > 0.001:
+        await Timer(int(ns * 1000), "ps")
+
+
+def budget(cycles, extra=20_000):
+    return int(cycles * CYCLE_CORE + extra)
+
+
+def pcf(sender, ptype=sm.INT, icycle=0, membership=None, **kw):
+    if membership is None:
+        membership = 1 << sender if sender < 16 else 0
+    return sm.Pcf(ptype=ptype, icycle=icycle, sender=sender, membership=membership,
+                  src=0x020000001000 + (sender & 0xFF), **kw)
+
+
+def irq_sync_bit():
+    return 1 << H.get("IRQ_SYNC_STATE_BIT", 4)
+
+
+# Registers
+
+@cocotb.test()
+async def sync_registers_and_table(dut):
+    env, run = await bring_up_sync(dut, seed=100, budget=30_000, cfg=sync_config())
+    acc = run.acc
+    chk = env.check
+    rows = sm.register_table()
+    for addr, name, reset, mask, access in rows:
+        value, resp = await acc.read_resp(addr)
+        chk(resp == OKAY and value == reset,
+            f"SYNC {name} at {addr:#05x}: reset read {value:#x} resp {resp}, expected {reset:#x}")
+    for addr, name, reset, mask, access in rows:
+        if name == "CTRL":
+            # every bit but EN, which would start the unit, and RESTART
+            pattern = want = 0x1E
+        else:
+            pattern, want = 0xFFFFFFFF, mask if access == "RW" else reset
+        resp = await acc.write_resp(addr, pattern)
+        value, rresp = await acc.read_resp(addr)
+        chk(resp == OKAY and rresp == OKAY and value == want,
+            f"SYNC {name}: wrote {pattern:#x} ({resp}), read {value:#x}, expected {want:#x}")
+        await acc.write(addr, 0)
+        value = await acc.read(addr)
+        chk(value == (0 if access == "RW" else reset), f"SYNC {name}: wrote 0, read {value:#x}")
+        await acc.write(addr, reset)
+    # byte lanes
+    ident = sm.reg("ID")
+    await env.axil.write(ident + 1, bytes([0xAB]))
+    value = await acc.read(ident)
+    want = (P["SYNC_RST_ID"] & ~0xFF00) | 0xAB00
+    chk(value == want, f"SYNC_ID after a write of byte 1: {value:#x}, expected {want:#x}")
+    await acc.write(ident, P["SYNC_RST_ID"])
+    # unlisted addresses
+    for addr in sm.unlisted_addresses():
+        value, rresp = await acc.read_resp(addr)
+        bresp = await acc.write_resp(addr, 0xFFFFFFFF)
+        chk(rresp == SLVERR and bresp == SLVERR and value == 0,
+            f"unlisted {addr:#05x}: read {value:#x} ({rresp}), write ({bresp}), expected SLVERR")
+    # table target 5
+    for slot in range(sm.SLOT_CM + 1):
+        result, data = await acc.diag(slot)
+        chk(result == P["TBL_OK"] and data == 0,
+            f"SYNC table slot {slot} after reset: status {result} data {data:#x}")
+    result, _ = await acc.diag(sm.SLOT_CM + 1)
+    chk(result == P["TBL_ERROR"], f"SYNC table slot 17: status {result}, expected ERROR")
+    result, _ = await env.table(P["TBL_SYNC"], P["TBL_OP_WRITE"], 0, 0x1234)
+    chk(result == P["TBL_ERROR"], f"SYNC table WRITE: status {result}, expected ERROR")
+    # enable, restart reads zero, and a state change sets IRQ_STATUS.SYNC_STATE
+    await env.write("REG_IRQ_STATUS", 0xFFFFFFFF)
+    await acc.write(sm.reg("CTRL"), 1 | (1 << P["SYNC_CTRL_RESTART_BIT"]))
+    ctrl = await acc.read(sm.reg("CTRL"))
+    status = await acc.status()
+    irq = await env.read("REG_IRQ_STATUS")
+    chk(ctrl == 1, f"SYNC_CTRL after EN and RESTART: {ctrl:#x}, expected 0x1")
+    chk(status & 7 == sm.LISTEN, f"SYNC_STATUS.STATE {status & 7} after EN, expected listening")
+    chk(irq & irq_sync_bit(), f"IRQ_STATUS {irq:#x} without SYNC_STATE after enabling")
+    await acc.write(sm.reg("CTRL"), 0)
+    status = await acc.status()
+    chk(status == 0, f"SYNC_STATUS {status:#x} after EN cleared, expected 0")
+    count = await acc.counter("SYNC_STATE", sm.LISTEN)
+    chk(count == 1, f"SYNC_STATE[listening] = {count}, expected 1")
+    env.finish()
+
+
+# Coldstart and TT traffic
+
+@cocotb.test()
+async def coldstart_four_masters_then_tt(dut):
+    cfg = sync_config(masters=0xF, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=101, budget=budget(16), cfg=cfg)
+    ppm = [40, -60, 100, -100]
+    for i in range(4):
+        run.add_master(i, i, ppm=ppm[i], clock0=977.0 * i)
+    await run.enable()
+    # master 0 coldstarts on a cycle start of the switch, 200 ns in, so the
+    # switch takes the time line of the first acknowledge in its first quarter
+    t_on = env.cluster_ns()
+    t_b = (int(t_on // L) + 1) * L + 200
+    for m in run.pairs[0]:
+        m.clock0 = L - (t_b - t_on) * (1 + ppm[0] * 1e-6)
+    run.power_up(t=t_on)
+    run.start()
+    await run.run_cycles(8)
+    run.model_to_now()
+    env.log.info("switch model states %s", run.switch.states)
+    env.log.info("masters %s", run.master_states())
+    status = await run.check_state("after coldstart: ")
+    for a, b in run.pairs:
+        env.check(a.state == b.state == sm.STABLE,
+                  f"master {a.id}: {sm.STATE_NAMES[a.state]}, model {sm.STATE_NAMES[b.state]}")
+    if status & 7 != sm.STABLE:
+        # without a synchronized switch there is no time for TT to follow
+        env.finish()
+        return
+
+    # TT from an end system on port 4 to port 5, dispatched at 6 us
+    flow = 40
+    dst = station(0x140)
+    await add_tt_flow(env, flow, dst, hold=1 << 5, win=(0, L - 1))
+    await load_schedule(env, [am_entry(5, flow, 0, 6_000)])
+    m0 = run.pairs[0][0]
+    sent = 0
+    for k in range(3):
+        c = int(m0.cluster(env.cluster_ns()) // L) + 1
+        # the end system follows master 0's clock
+        while m0.cluster(env.cluster_ns()) < c * L + 1_000:
+            await Timer(50, "ns")
+        env.send(4, tt_frame(dst, 100 + k, c & 0xFF), model=False)
+        sent += 1
+    await run.run_cycles(1.5)
+    tt = [s for s in env.seen[5] if frames.parse(s.data).rtag]
+    env.check(len(tt) == sent, f"{len(tt)} TT frames on port 5, expected {sent}")
+    worst = 0.0
+    for s in tt:
+        t = env.cluster_ns(s.start_ps)
+        cl = m0.cluster(t)
+        err = cl - (round((cl - 6_000) / L) * L + 6_000)
+        worst = max(worst, abs(err))
+        env.log.info("TT launch at master 0's cluster time %.1f, error %.1f ns", cl, err)
+    t, cluster = await run.acc.cluster_sample()
+    env.log.info("switch cluster time minus master 0's after the launches: %.1f ns",
+                 cluster - m0.cluster(t))
+    limit = port_period_ps(5) / 1000 + precision_limit()
+    env.check(worst <= limit, f"TT launch {worst:.1f} ns off the schedule in the masters' "
+                              f"time, limit {limit:.1f} (switch cluster time "
+                              f"{cluster - m0.cluster(t):+.1f} ns from master 0's)")
+    await run.quiet()
+    await run.check_counters(slack={"SYNC_ACCEPT": 1})
+    await run.check_log()
+    env.finish()
+
+
+def am_entry(port, flow, cycle, offset):
+    import als_model as am
+    return am.SchedEntry(port, flow, cycle, offset)
+
+
+# Precision
+
+@cocotb.test()
+async def sixteen_masters_drift_precision(dut):
+    cycles = int(os.environ.get("ALS_SYNC_CYCLES", "8"))
+    cfg = sync_config(masters=0xFFFF, ports=0x3FF, int_min=3, sync_min=3)
+    env, run = await bring_up_sync(dut, seed=102, budget=budget(cycles + 6), cfg=cfg)
+    # masters 0 to 7 alone on ports 0 to 7, 8 to 13 second on ports 0 to 5
+    # (their wait on the link is in their transparent clock), 14 and 15 on
+    # the 10G ports
+    for i in range(16):
+        ppm = -100 + 200 * i / 15
+        if i < 8:
+            port, delay = i, 0.0
+        elif i < 14:
+            port, delay = i - 8, 800.0
+        else:
+            port, delay = i - 6, 0.0
+        run.add_master(i, port, ppm=ppm, send_delay=delay)
+    await run.enable()
+    run.start_stable()
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("after integration: ")
+    spreads = []
+    for k in range(cycles):
+        # sample near the end of the cycle
+        now = env.cluster_ns()
+        target = (int((now + 1_000) // L) + 1) * L - 500
+        await wait_ns(target - now)
+        t, cluster = await run.acc.cluster_sample()
+        spread = run.bench.spread(t, cluster)
+        synced = [a.id for a, _ in run.pairs if a.state in (sm.TENTATIVE, sm.STABLE)]
+        if len(synced) < len(run.pairs):
+            # a clock that has left the time line has no place in the figure
+            env.check(False, f"cycle {k}: only masters {synced} synchronized")
+            spread = None
+        run.model_to_now()
+        model_spread = run.net.spread(t)
+        spreads.append(spread)
+        shown = "not measured" if spread is None else f"{spread:.2f} ns"
+        print(f"PRECISION cycle {k}: {shown} (model {model_spread:.2f} ns)", flush=True)
+    worst = None if not spreads or None in spreads else max(spreads)
+    limit = precision_limit()
+    print(f"PRECISION worst over {cycles} cycles: "
+          f"{worst if worst is None else round(worst, 2)} ns, limit {limit:.1f} ns", flush=True)
+    env.check(worst is not None and worst <= limit,
+              f"precision {worst} ns, limit {limit:.1f} ns")
+    await run.check_state("after the drift run: ")
+    await run.quiet()
+    await run.check_counters(names=("SYNC_STATE", "SYNC_CLIQUE", "SYNC_WINDOW", "SYNC_REJECT"))
+    env.finish()
+
+
+# Acceptance window
+
+@cocotb.test()
+async def master_outside_window_early_and_late(dut):
+    cfg = sync_config(masters=0x3F, ports=0x1F)
+    env, run = await bring_up_sync(dut, seed=103, budget=budget(12), cfg=cfg)
+    for i in range(5):
+        run.add_master(i, i)
+    await run.enable()
+    run.start_stable()
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("integrated: ")
+    a4, b4 = run.pairs[4]
+    # the second move is from late to early
+    for shift, label in ((-(AW / 2 + 150), "late"), (2 * (AW / 2 + 150), "early")):
+        t = env.cluster_ns()
+        run.model_to_now()
+        a4.go_rogue(t, shift)
+        b4.go_rogue(t, shift)
+        await run.run_cycles(1)
+        for _ in range(2):
+            # just after the compression point: the unit's own readings of the
+            # others give the median it must have used
+            now = env.cluster_ns()
+            m0 = run.pairs[0][0]
+            c = int(m0.cluster(now) // L) + 1
+            while m0.cluster(env.cluster_ns()) < c * L + D + AW / 2 + 300:
+                await Timer(100, "ns")
+            devs = []
+            for slot in range(4):
+                result, data = await run.acc.diag(slot)
+                devs.append(sm.s32(data & 0xFFFFFFFF))
+            corr = sm.s32(await run.acc.read(sm.reg("LAST_CORR")))
+            seen = await run.acc.read(sm.reg("SEEN"))
+            m = sm.ft_median(devs)
+            env.log.info("%s: deviations %s, median %s, SYNC_LAST_CORR %s, SYNC_SEEN %#x",
+                         label, devs, m, corr, seen)
+            env.check(corr == -m, f"{label}: SYNC_LAST_CORR {corr}, expected minus the median "
+                                  f"{m} of the other masters' deviations {devs}")
+            env.check(seen == 0xF | (0x10 << 16), f"{label}: SYNC_SEEN {seen:#x}, expected "
+                                                   f"0xF in schedule and master 4 only out")
+            await Timer(int(L * 500), "ps")
+    # an outdated integration frame while stable
+    run.model_to_now()
+    c = int(run.pairs[0][0].cluster(env.cluster_ns()) // L)
+    rec = run.bench.send_now(5, pcf(5, icycle=c - 1))
+    await Timer(3_000, "ns")
+    run.model_to_now()
+    run.switch.receive(rec["t_sof"], 5, pcf(5, icycle=c - 1).data())
+    await run.check_state("after the window cases: ")
+    await run.quiet()
+    await run.check_counters(slack={"SYNC_ACCEPT": 1})
+    await run.check_log()
+    env.finish()
+
+
+# Filter
+
+@cocotb.test()
+async def filter_rejects_each_reason_and_bad_fcs(dut):
+    cfg = sync_config(masters=0x0F, ports=0)
+    cfg.sender_ports[3] = 1 << 3
+    env, run = await bring_up_sync(dut, seed=104, budget=60_000, cfg=cfg)
+    await run.enable()
+    vlan = bytearray(pcf(1).data())
+    vlan = bytes(vlan[:12]) + bytes([0x81, 0x00, 0x00, 0x05]) + bytes(vlan[12:56])
+    cases = [
+        ("LENGTH", 1, pcf(1).data() + bytes(4)),
+        ("LENGTH", 1, vlan),
+        ("TYPE", 1, pcf(1, ptype=5).data()),
+        ("DOMAIN", 1, pcf(1, domain=3).data()),
+        ("PRIORITY", 1, pcf(1, priority=1).data()),
+        ("SENDER", 1, pcf(6).data()),
+        ("SENDER", 1, pcf(0x22, membership=1).data()),
+        ("PORT", 0, pcf(3).data()),
+        ("MEMBERSHIP", 1, pcf(2, membership=0x6).data()),
+        ("AGE", 1, pcf(2, tc=(D + 1) << 16).data()),
+        ("AGE", 1, pcf(2, tc=-(5 << 16)).data()),
+        (None, 2, pcf(2).data()),
+        ("DUPLICATE", 1, pcf(2).data()),
+        (None, 3, pcf(3).data()),
+    ]
+    recs = []
+    for reason, port, data in cases:
+        recs.append((env.send(port, data, model=False), port, data))
+        # the duplicate follows its first copy within D
+        await Timer(200 if reason is None and port == 2 else 900, "ns")
+    await Timer(3_000, "ns")
+    for rec, port, data in sorted(recs, key=lambda r: r[0]["t_sof"]):
+        run.switch.receive(rec["t_sof"], port, data)
+    run.model_to_now()
+    # a good PCF with a bad FCS never reaches the unit
+    _, diag_before = await run.acc.diag(3)
+    env.send(3, pcf(3, icycle=99).data(), fcs_bad=True, model=False)
+    await Timer(4_000, "ns")
+    run.model_to_now()
+    got = [r for _, _, r in run.switch.results]
+    want = [c[0] for c in cases]
+    env.check(got == want, f"model's reasons {got} differ from the cases {want}")
+    await run.check_counters()
+    rx_fcs, _ = await env.read_counter(P["CEV_RX_FCS"], 3)
+    env.check(rx_fcs == 1, f"RX_FCS[3] = {rx_fcs}, expected 1 for the PCF with a bad FCS")
+    _, data = await run.acc.diag(3)
+    env.check(data == diag_before and (data >> 32) & 0xFFFFFFFF == 0,
+              f"SYNC table slot 3 {diag_before:#x} became {data:#x} after a PCF with a bad FCS")
+    await run.check_state()
+    await run.check_log(codes=("PCF_REJECT",))
+    env.finish()
+
+
+# Cliques
+
+@cocotb.test()
+async def cliques_restart_and_reintegration(dut):
+    cfg = sync_config(masters=0x1F, ports=0x1F, int_min=3, sync_min=3)
+    env, run = await bring_up_sync(dut, seed=105, budget=budget(22), cfg=cfg)
+    for i in range(5):
+        run.add_master(i, i)
+    await run.enable()
+    run.start_stable()
+    for a, b in run.pairs:
+        a.go_rogue(env.cluster_ns(), 0.0)
+        b.go_rogue(env.cluster_ns(), 0.0)
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("integrated: ")
+
+    async def event(label, action, cycles=2):
+        await env.write("REG_IRQ_STATUS", 0xFFFFFFFF)
+        run.model_to_now()
+        action(env.cluster_ns())
+        await run.run_cycles(cycles)
+        irq = await env.read("REG_IRQ_STATUS")
+        env.check(irq & irq_sync_bit(), f"{label}: IRQ_STATUS {irq:#x} without SYNC_STATE")
+        env.log.info("%s: model states %s", label, run.switch.states[-4:])
+
+    def silence(on):
+        def act(t):
+            for a, b in run.pairs[:3]:
+                a.silent = b.silent = on
+        return act
+
+    # synchronous clique: two masters left in schedule, SYNC_MIN is three
+    await event("synchronous clique", silence(True), cycles=2)
+    await run.check_state("synchronous clique: ")
+    await event("reintegration", silence(False), cycles=2)
+    await run.check_state("reintegrated: ")
+
+    # no master at all: a stable switch that receives nothing restarts too
+    def all_silent(on):
+        def act(t):
+            for a, b in run.pairs:
+                a.silent = b.silent = on
+        return act
+    await event("nothing received", all_silent(True), cycles=2)
+    await run.check_state("after a cycle without frames: ")
+    await event("reintegration after silence", all_silent(False), cycles=2)
+    await run.check_state("reintegrated after silence: ")
+
+    # asynchronous clique: three masters move 700 ns ahead
+    def move(t):
+        for a, b in run.pairs[2:]:
+            a.corr += 700
+            b.corr += 700
+    await event("asynchronous clique", move, cycles=3)
+    await run.check_state("after the asynchronous clique: ")
+
+    # restart by the host
+    async def restart():
+        await run.acc.ctrl(cfg, restart=True)
+    await env.write("REG_IRQ_STATUS", 0xFFFFFFFF)
+    run.model_to_now()
+    await restart()
+    run.switch.restart(env.cluster_ns())
+    await run.run_cycles(2)
+    await run.check_state("after RESTART: ")
+
+    await run.quiet()
+    await run.check_counters(slack={"SYNC_ACCEPT": 1})
+    await run.check_log()
+    env.finish()
+
+
+# A PCF that becomes ready during a long frame
+
+@cocotb.test()
+async def pcf_ready_during_long_frame(dut):
+    # a long cycle and D so that a relay can wait for a 1,522-byte frame at
+    # 1G (12.3 us); D + 3*AW/2 + CD < L/4 still holds
+    cfg = sync_config(masters=0x0F, ports=(1 << 0) | (1 << 1) | (1 << 9),
+                      icycle_len=100_000, max_delay=16_000, accept=1_000, comp_delay=256)
+    env, run = await bring_up_sync(dut, seed=106, budget=120_000, cfg=cfg)
+    await run.enable()
+    dst = station(0x1F0)
+    await add_unicast(env, dst, (1 << 1) | (1 << 9))
+    for mode, shuffle in (("timely block", 0), ("shuffling", (1 << 1) | (1 << 9))):
+        await env.write("REG_PORT_SHUFFLE", shuffle)
+        for p in (1, 9):
+            env.seen[p].clear()
+        env.send(2, frames.build(dst, station(0x302), length=1518), model=False)
+        # the CS arrives once the long frame is on the 10G wire, so its relay
+        # becomes ready while both ports are sending it
+        clk = env.dut.xgmii9_tx_clk
+        for _ in range(20_000):
+            await RisingEdge(clk)
+            if int(env.dut.xgmii9_txc.value) != 0xFF:
+                break
+        sender = 1 if shuffle else 2
+        frame = pcf(sender, ptype=sm.CS, icycle=0, tc=1_000 << 16)
+        rec = env.send(0, frame.data(), model=False)
+        await Timer(16_000, "ns")
+        for p in (1, 9):
+            longs = [s for s in env.seen[p] if len(s.data) == 1518]
+            relays = [(t, x, s) for t, x, s in pcf_wire(env, p) if x.sender == sender]
+            env.check(len(longs) == 1 and len(relays) == 1,
+                      f"{mode}, port {p}: {len(longs)} long frames and {len(relays)} relays")
+            if not (longs and relays):
+                continue
+            t_out, out, s = relays[0]
+            long_end = env.cluster_ns(longs[0].start_ps) + sm.wire_ns(p, 1518) - 12 * (
+                8.0 if p < 8 else 0.8)
+            residence = (out.tc - frame.tc) / 65536.0
+            actual = t_out - rec["t_sof"]
+            tol = (port_period_ps(p) + port_period_ps(0)) / 1000.0 + 3.0
+            env.log.info("%s port %d: relay waited until %.1f (long frame ends %.1f), residence "
+                         "%.1f ns in the field, %.1f ns on the wire", mode, p, t_out, long_end,
+                         residence, actual)
+            env.check(t_out >= long_end - 1.0, f"{mode}, port {p}: relay started at {t_out:.1f}"
+                                               f" inside the long frame ending {long_end:.1f}")
+            env.check(abs(residence - actual) <= tol,
+                      f"{mode}, port {p}: residence {residence:.1f} ns in the transparent "
+                      f"clock, {actual:.1f} ns between the wire times")
+            expect = sm.Pcf.parse(frame.data())
+            expect.dst, expect.src = cfg.dmac, cfg.switch_mac
+            env.check(out.same_except_tc(expect), f"{mode}, port {p}: relay {out} differs from "
+                                                  f"{expect} outside the transparent clock")
+    env.finish()
+
+
+# Resets
+
+@cocotb.test()
+async def core_and_port_reset_in_round(dut):
+    cfg = sync_config(masters=0x0F, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=107, budget=budget(14), cfg=cfg)
+    for i in range(4):
+        run.add_master(i, i)
+    await run.enable()
+    run.start_stable()
+    for a, b in run.pairs:
+        a.go_rogue(env.cluster_ns(), 0.0)
+        b.go_rogue(env.cluster_ns(), 0.0)
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("integrated: ")
+    m0 = run.pairs[0][0]
+
+    async def to_phase(offset):
+        c = int(m0.cluster(env.cluster_ns()) // L) + 1
+        while m0.cluster(env.cluster_ns()) < c * L + offset:
+            await Timer(20, "ns")
+
+    # core reset while every master's frame is held for permanence
+    control = await raw_access(env, sm.reg("STATUS"), sm.reg("MEMBERS"), 0x0F)
+    await to_phase(D - 200)
+    await core_reset(env)
+    out = await raw_access(env, sm.reg("STATUS"), sm.reg("MEMBERS"), 0x0F)
+    env.log.info("first cycle after core reset: %s (normal %s)", out, control)
+    env.check(out.get("rresp") == OKAY and out.get("rdata") == 0 and out.get("bresp") == OKAY,
+              f"SYNC_STATUS read and SYNC_MEMBERS write in the first cycle after core reset: "
+              f"{out}")
+    t_reset = env.cluster_ns()
+    await env.wait_ready()
+    # local time starts again at zero; the environment keeps its time, which
+    # is the masters' real time, and the model learns the new offset
+    rate = rate_word(CORE_PS)
+    await env.write("REG_TB_RATE_LO", rate & 0xFFFFFFFF)
+    await env.write("REG_TB_RATE_HI", rate >> 32)
+    await env.configure(icycle_len=cfg.icycle_len)
+    t_sample, cluster = await run.acc.cluster_sample()
+    env.log.info("core reset at %.1f; switch time %.1f at %.1f", t_reset, cluster, t_sample)
+    members = await run.acc.read(sm.reg("MEMBERS"))
+    env.check(members == 0x0F, f"SYNC_MEMBERS {members:#x} after the write in the first cycle")
+    status = await run.acc.status()
+    env.check(status == 0, f"SYNC_STATUS {status:#x} after core reset, expected disabled")
+    for slot in range(4):
+        result, data = await run.acc.diag(slot)
+        env.check(data == 0, f"SYNC table slot {slot} = {data:#x} after core reset")
+    # the unit starts again and integrates on the masters
+    run.model_to_now()
+    run.switch.core_reset(env.cluster_ns())
+    run.switch.cfg.__dict__.update(cfg.__dict__)
+    await run.acc.configure(cfg)
+    run.switch.tb.off = cluster - t_sample
+    run.switch.tb.t_ref = t_sample
+    run.switch.tb.next_boundary = None
+    run.switch.enable(env.cluster_ns())
+    await run.run_cycles(3)
+    await run.check_state("after core reset: ")
+
+    # receive reset of master 0's port while its frame arrives, transmit
+    # reset of port 1 at the compressed frame's dispatch
+    for port, side, phase in ((0, "rx", 200), (1, "tx", D + AW / 2 + CD)):
+        await to_phase(phase)
+        name = f"gmii{port}_{side}_rst_n"
+        env.sig(name).value = 0
+        await Timer(300, "ns")
+        await RisingEdge(env.sig(f"gmii{port}_{side}_clk"))
+        env.sig(name).value = 1
+        await RisingEdge(env.dut.clk)
+        value, resp = await run.acc.read_resp(sm.reg("STATUS"))
+        env.check(resp == OKAY and value & 7 == sm.STABLE,
+                  f"SYNC_STATUS {value:#x} ({resp}) right after the {side} reset of port {port}")
+        await run.run_cycles(2)
+    clique = await run.acc.counter("SYNC_CLIQUE", 0) + await run.acc.counter("SYNC_CLIQUE", 1)
+    env.check(clique == 0, f"{clique} cliques after the port resets")
+    await run.check_state("after the port resets: ")
+    env.finish()
+
+
+# Host
+
+@cocotb.test()
+async def host_pcf_copies_and_diagnostic(dut):
+    cfg = sync_config(masters=0x0F, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=108, budget=40_000, cfg=cfg, pcf_to_host=1)
+    await run.enable()
+    sent = []
+    for port, sender in ((0, 0), (8, 1), (2, 2)):
+        frame = pcf(sender, ptype=sm.CS, tc=(100 + sender) << 16)
+        sent.append((port, frame, env.send(port, frame.data(), model=False)))
+        await Timer(2_000, "ns")
+    await Timer(3_000, "ns")
+    copies = [s for s in env.seen[HOST]]
+    env.check(len(copies) == len(sent), f"{len(copies)} host copies, expected {len(sent)}")
+    for (port, frame, rec), s in zip(sent, copies):
+        user = s.tuser[0] if s.tuser else 0
+        t_rx = (user >> 16) & (2**64 - 1)
+        want = rec["t_sof"]
+        err = t_rx / 65536.0 - want
+        env.log.info("host copy from port %d: tuser %#x, receive time error %.1f ns",
+                     port, user, err)
+        env.check(user & 0xF == port and (user >> 4) & 3 == P["HOST_REASON_PCF"],
+                  f"host copy from port {port}: tuser[5:0] {user & 0x3F:#x}")
+        env.check(abs(err) <= port_period_ps(port) / 1000 + 3.0,
+                  f"host copy from port {port}: receive time {t_rx / 65536.0:.1f} ns, "
+                  f"first preamble byte at {want:.1f}")
+        o = P["PCF_OFS_TC"]
+        env.check(s.data[:o] == frame.data()[:o] and s.data[o + 8:] == frame.data()[o + 8:],
+                  f"host copy from port {port} differs from the frame received")
+    # a diagnostic PCF from the host, directed to port 3 only
+    accept = await run.acc.counters(("SYNC_ACCEPT", "SYNC_REJECT"))
+    diag = pcf(9, ptype=7, icycle=0x1234, tc=55 << 16)
+    env.seen[3].clear()
+    env.send(HOST, diag.data(), tuser=(1 << P["HRX_DIRECTED_BIT"]) | (1 << 3), model=False)
+    await Timer(3_000, "ns")
+    out = pcf_wire(env, 3)
+    env.check(len(out) == 1 and out[0][1].same_except_tc(diag),
+              f"directed diagnostic PCF on port 3: {[x for _, x, _ in out]}, expected {diag}")
+    for p in (0, 1, 2, 9):
+        stray = [x for _, x, _ in pcf_wire(env, p) if x.sender == 9]
+        env.check(not stray, f"diagnostic PCF seen on port {p}: {stray}")
+    after = await run.acc.counters(("SYNC_ACCEPT", "SYNC_REJECT"))
+    env.check(after == accept, f"the unit saw the host's PCF: counters {accept} -> {after}")
+    if out:
+        env.log.info("diagnostic PCF transparent clock %d -> %d", diag.tc, out[0][1].tc)
+    env.finish()
+
+
+# Protocol model cases
+
+@cocotb.test()
+async def sync_ack_while_listening(dut):
+    """An acknowledge of someone else's coldstart reaches the switch just
+    after it sent its own coldstart; it is relayed and changes nothing."""
+    cfg = sync_config(masters=0x0F, ports=0x0F, cs_en=True, listen=1, own=5)
+    env, run = await bring_up_sync(dut, seed=110, budget=budget(5), cfg=cfg)
+    await run.enable()
+    ok = await run.wait_state(sm.CS_SENT, cycles=3)
+    env.check(ok, "the switch never sent its own coldstart frame")
+    run.model_to_now()
+    await Timer(1_000, "ns")
+    c = pcf(1, ptype=sm.CA, icycle=7)
+    rec = env.send(1, c.data(), model=False)
+    await Timer(3_000, "ns")
+    run.model_to_now()
+    run.switch.receive(rec["t_sof"], 1, c.data())
+    run.model_to_now()
+    env.log.info("model: %s, filter results %s, states %s", dict(run.switch.counters),
+                 run.switch.results, run.switch.states)
+    status = await run.acc.status()
+    env.check(status & 7 == sm.CS_SENT, f"state {sm.STATE_NAMES.get(status & 7)} after an "
+                                        f"acknowledge in coldstart sent, expected unchanged")
+    own = [x for _, x, _ in pcf_wire(env, 0) if x.ptype == sm.CS]
+    env.check(len(own) == 1 and own[0].sender == 5 and own[0].icycle == 0 and
+              own[0].membership == 1 << 5, f"own coldstart frames on port 0: {own}")
+    relayed = [x for p in (0, 2, 3) for _, x, _ in pcf_wire(env, p) if x.ptype == sm.CA]
+    env.check(len(relayed) == 3, f"{len(relayed)} relays of the acknowledge, expected 3")
+    await run.check_counters(names=("SYNC_STATE", "SYNC_ACCEPT", "SYNC_REJECT"))
+    env.finish()
+
+
+@cocotb.test()
+async def sync_coldstart_after_ack(dut):
+    """A switch that has acknowledged a coldstart keeps it when a later one
+    comes, acknowledges on the first time line, and once tentative follows a
+    newer coldstart."""
+    cfg = sync_config(masters=0x0F, ports=0x0F, cs_en=True, listen=20)
+    env, run = await bring_up_sync(dut, seed=111, budget=budget(6), cfg=cfg)
+    await run.enable()
+    t = env.cluster_ns()
+    await Timer(int(((int(t // L) + 1) * L + 100 - t) * 1000), "ps")
+    first = env.send(1, pcf(1, ptype=sm.CS).data(), model=False)
+    await Timer(3_000, "ns")
+    second = env.send(2, pcf(2, ptype=sm.CS).data(), model=False)
+    await Timer(int((L + 2_000) * 1000), "ps")
+    run.model_to_now()
+    for rec, port, s in ((first, 1, 1), (second, 2, 2)):
+        run.switch.receive(rec["t_sof"], port, pcf(s, ptype=sm.CS).data())
+    run.model_to_now()
+    status = await run.acc.status()
+    env.check(status & 7 == sm.TENTATIVE, f"state {sm.STATE_NAMES.get(status & 7)} a cycle "
+                                          f"after the acknowledge, expected tentative")
+    acks = [(t, x) for t, x, _ in pcf_wire(env, 3) if x.ptype == sm.CA]
+    env.check(len(acks) == 1, f"{len(acks)} acknowledge frames on port 3, expected 1")
+    if acks:
+        t_out, x = acks[0]
+        perm = t_out + D - x.tc_ns()
+        want = first["t_sof"] + L + D
+        env.log.info("acknowledge of cycle %d permanent at %.1f; first time line %.1f, second "
+                     "%.1f", x.icycle, perm, want, second["t_sof"] + L + D)
+        env.check(x.icycle == 1 and abs(perm - want) <= AW / 2,
+                  f"acknowledge {x} permanent at {perm:.1f}, first coldstart's time line puts "
+                  f"it at {want:.1f}")
+    # tentative: a newer coldstart is followed
+    newer = env.send(3, pcf(3, ptype=sm.CS).data(), model=False)
+    await Timer(3_000, "ns")
+    run.model_to_now()
+    run.switch.receive(newer["t_sof"], 3, pcf(3, ptype=sm.CS).data())
+    run.model_to_now()
+    await run.check_state("after a newer coldstart: ")
+    await run.check_counters(names=("SYNC_STATE", "SYNC_ACCEPT", "SYNC_REJECT"))
+    env.finish()
+
+
+@cocotb.test()
+async def sync_coldstart_while_synchronized(dut):
+    """A stable switch relays coldstart and acknowledge frames and drops
+    them."""
+    cfg = sync_config(masters=0x1F, ports=0x1F)
+    env, run = await bring_up_sync(dut, seed=112, budget=budget(7), cfg=cfg)
+    for i in range(4):
+        run.add_master(i, i)
+    await run.enable()
+    run.start_stable()
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("integrated: ")
+    for ptype in (sm.CS, sm.CA):
+        frame = pcf(4, ptype=ptype, icycle=0 if ptype == sm.CS else 1)
+        rec = env.send(4, frame.data(), model=False)
+        await Timer(int(L * 1000), "ps")
+        run.model_to_now()
+        run.switch.receive(rec["t_sof"], 4, frame.data())
+    await run.run_cycles(1)
+    await run.check_state("after coldstart and acknowledge: ")
+    for p in range(4):
+        kinds = sorted(x.ptype for _, x, _ in pcf_wire(env, p) if x.sender == 4)
+        env.check(kinds == [sm.CS, sm.CA], f"port {p}: relays of sender 4 {kinds}")
+    await run.quiet()
+    await run.check_counters(names=("SYNC_STATE", "SYNC_CLIQUE", "SYNC_REJECT"))
+    env.finish()
+
+
+@cocotb.test()
+async def sync_switch_timing_fault(dut):
+    """A PCF whose permanence point has passed before its relay could start
+    is not forwarded (RELAY_LATE) but is kept; one with time to spare is."""
+    cfg = sync_config(masters=0x0F, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=113, budget=30_000, cfg=cfg)
+    await run.enable()
+    late = pcf(1, ptype=sm.CS, tc=(D - 100) << 16)
+    fine = pcf(2, ptype=sm.CS, tc=100 << 16)
+    for port, frame in ((1, late), (2, fine)):
+        rec = env.send(port, frame.data(), model=False)
+        await Timer(3_000, "ns")
+        run.model_to_now()
+        run.switch.receive(rec["t_sof"], port, frame.data())
+    run.model_to_now()
+    for p in (0, 3):
+        senders = sorted(x.sender for _, x, _ in pcf_wire(env, p))
+        env.check(senders == [2], f"port {p}: relays from senders {senders}, expected [2]")
+    await run.check_counters(names=("SYNC_REJECT", "SYNC_ACCEPT"))
+    await run.check_log(codes=("PCF_REJECT",))
+    env.finish()
