@@ -1176,7 +1176,8 @@ HASH_FULL, 8 PCF_REJECT, 9 SYNC_WINDOW, 10 SYNC_CLIQUE and 11
 CORR_REFUSED. For the synchronization codes the FLOW field holds the
 reject reason in bits 3:0 and the sender slot in bits 8:4 (PCF_REJECT,
 31 for a sender that has no slot), the sender slot (SYNC_WINDOW) or the
-clique kind (SYNC_CLIQUE). An entry that finds the log full is dropped, counted in
+clique kind (SYNC_CLIQUE). The port field holds the ingress port for
+PCF_REJECT and is 0 for SYNC_WINDOW and SYNC_CLIQUE. An entry that finds the log full is dropped, counted in
 ELOG_OVERFLOW and sets IRQ_STATUS.ELOG_OVF. Every entry written sets
 IRQ_STATUS.ELOG.
 
@@ -1409,7 +1410,8 @@ ns each at 1G) and the switch latency. Schedules keep TT launches on
 SYNC_PORTS out of the PCF dispatch window. When synchronization is used,
 RSV_PCF must be at least 11 x QLIM(PCF) + 32 cells, so that PCFs held by
 ports in transmit reset and by a stalled host never take the last cell of
-a compressed frame.
+a compressed frame. The reset values (RSV_PCF 0x40, QLIM(PCF) 0x10) do
+not meet this rule, so software that enables the unit raises RSV_PCF.
 
 Filter
 ~~~~~~
@@ -1502,7 +1504,8 @@ the receive pins to the transmit pins, so a relayed PCF records its stay
 exactly at port resolution. Relay copies wait in a queue of 32 in arrival
 order. A relay copy that the unit cannot hand to the buffer before the
 frame's permanence point is dropped (RELAY_LATE), and one that finds the
-queue full is dropped (RELAY_FULL). A relay copy that waits in egress
+queue full is dropped (RELAY_FULL). Each counts once per frame, whatever the number of ports of
+the relay. A relay copy that waits in egress
 past the permanence point is still sent, but its transparent clock then
 exceeds D and every receiver rejects it (AGE), so no PCF takes effect
 outside its dispatch window.
@@ -1647,7 +1650,8 @@ integration cycles of the switch's own cluster time.
        compression point it runs the clique checks, becomes stable after
        SYNC_TIMERS.STABLE good cycles in a row (at least SYNC_MIN members
        in schedule), and returns to listening after SYNC_TIMERS.TENTATIVE
-       cycles without becoming stable.
+       bad cycles (fewer than SYNC_MIN members in schedule), as the
+       protocol model counts them.
    * - stable
      - Compresses or follows. Drops coldstart and acknowledge frames after
        relaying them. Runs the clique checks.

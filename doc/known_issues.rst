@@ -3,20 +3,31 @@ Known issues
 
 This list holds every test that fails, every target that is missed or not
 yet measured, every feature not yet built and every weakness found so far.
-A failing test named here still runs in ``make test`` and is reported, but
-does not fail the target.
+A failing test named here still runs in ``make test`` and is reported as a
+known failure (its make target passes ``--known-fail`` to the runner), but
+it does not fail the target.
 
 Failing tests
 -------------
 
-No test fails on the design as it stands (last run of ``make test``).
-On Verilator, the top-level tests with every bound checker stop 6 ns
-into the run at the asynchronous FIFO checker (``wr_pointer_step``),
-before the resets have taken hold, although every checker is armed only
-after it has seen a reset. The cause is not found yet. The same modules
-without the checkers passed on Verilator for ``test_top_basic``,
-``test_top_tt``, ``test_top_corner`` and ``test_top_review``. ``make test``
-runs the top-level suite on the simulator only.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test (make target, seed)
+     - What fails
+   * - ``test_cls::test_arrival_two_cycles_old`` (``make test-cls``,
+       seed 1)
+     - A frame whose start waited two integration cycles is given the
+       arrival cycle before its own (cycle 9 for a frame that started in
+       cycle 8); see the lookup engine weaknesses below.
+   * - ``test_top_targets::tt_launch_error_every_port`` (``make
+       test-top-targets``, test seed 34)
+     - Every one of the 300 launches meets its limit (worst 4.71 ns at 1G
+       and 3.16 ns at 10G), but at the end of the run the model's
+       best-effort timing falls behind the design's, so frames and
+       counters of ports 8 and 9 differ from the model. The model does not
+       follow egress exactly when TT comes on top of 90% best-effort load.
 
 Features not built
 ------------------
@@ -26,24 +37,21 @@ Features not built
 
    * - Feature
      - Status
-   * - Synchronization unit (PCF filter, permanence buffers, compression
-       master, synchronization state machine, PCF builder)
-     - Not built. Its protocol is model-checked (``make model``). PCF
-       fields are not yet passed on by the commit stage, the PCF dispatch
-       window inputs of the egress are held low, and the 3,000 flip-flop
-       target is not measured.
    * - SymbiYosys proofs (reference counts, queue order, at most once
        through the filter)
      - Not written. The same properties are checked by bound assertions
        in simulation only.
-   * - Coverage target (90% of lines and branches)
-     - Not in CI. One Verilator run of ``test_top_basic``, without the
-       bound checkers, gave 66% of lines.
-   * - Place and route, hold analysis, equivalence of netlists, synthesis
-       of the whole top level
-     - Not scripted. ``make synth`` synthesizes each unit alone.
-   * - Two-hop test with two switch instances
-     - The upstream switch is played by the reference model.
+   * - Coverage target (90% of lines and branches) in CI
+     - Not in CI. One Verilator coverage run of eleven top-level modules,
+       on the RTL at the start of this release rather than its end, gave
+       75.0% of lines and 87.9% of branches; the RAM wrappers' tiling code
+       that simulation never uses is the lowest.
+   * - Place and route, hold analysis, equivalence of netlists
+     - Not scripted. ``make synth`` synthesizes each unit and the whole
+       top.
+   * - Formal harness of the synchronization unit
+     - Not written; its rules are checked by the unit tests and the
+       top-level synchronization tests.
 
 Missed or unmeasured figures
 ----------------------------
@@ -51,16 +59,21 @@ Missed or unmeasured figures
 .. list-table::
    :header-rows: 1
 
-   * - Figure
+   * - Figure (make target)
      - Best result
      - Target
-   * - Core clock margin of ``als_timing`` and ``als_fwd`` (``make synth``)
-     - +14 ps and +24 ps worst setup slack at the slow corner, from
-       synthesis alone (no placement or routing)
-     - 2.778 ns, no negative slack
-   * - ``als_port_10g`` XGMII transmit clock (``make synth``)
-     - +82 ps, a logic depth of 119 in the transmit editor
-     - met, but with little margin
+   * - Setup slack beyond a tenth of the core clock period, ``als_sync``
+       (``make synth``), after two attempts at its pipeline
+     - -52.6 ps, from ``tb_cluster`` into the saturation flags of the
+       relative time; 2,958 of the 3,000 flip-flops are used, so the stages
+       that would close it must come from flops given back elsewhere
+     - zero or more
+   * - Setup slack beyond a tenth of the period, whole top (``make
+       synth``)
+     - core -140.2 ps on the second stage of the time base's step adder
+       (``add_sum_carry`` to ``cur_step``), which ``als_timing`` alone
+       meets; every port clock is met
+     - zero or more
    * - CI run time
      - see the last CI run
      - ten minutes
@@ -72,80 +85,147 @@ Ports and FIFOs:
 
 - The frame-length sweep in ``make test`` sends every length from 64 to
   1,536 bytes through the 10G port in both directions, but at 1G every
-  length only up to 200 bytes and every fifth length above, because every
-  length at 1G takes about ten minutes. ``make test-port-sweep-full``
-  sends every length at 1G too. It passed once in this form (1,473 frames
-  in each 1G direction, no failure) but is not run by CI.
-- The asynchronous FIFO storage is a flop array inside ``als_afifo``
-  (1,152 and 2,208 bits), not behind a RAM wrapper, because there is no
-  two-clock RAM wrapper.
-- The FIFO pointers are cleared only while both sides are in reset, so the
-  design relies on every domain's reset being asserted at power-up.
-- A frame cut by a transmit-domain reset goes idle without an error code
-  and is not reported. A frame cut by a core reset is reported while the
-  counter RAM is still being cleared, so it is never counted.
-- Frames that a receive MAC drops whole (start of frame while its FIFO is
-  full or flushing, or before the port time copy has its first sample)
-  are not counted.
-- The transmit MAC does not pad frames shorter than 60 bytes, and the 10G
-  transmit MAC rounds the gap up to whole words.
-- The port time copy ignores the broadcast rate and follows rate changes
-  through its frequency loop only.
+  length only up to 200 bytes and every fifth length above.
+  ``make test-port-sweep-full`` sends every length at 1G and is not run by
+  CI.
+- The asynchronous FIFO storage is a flop array inside ``als_afifo``, not
+  behind a RAM wrapper, because there is no two-clock RAM wrapper.
+- The 1G FIFOs were halved (receive 8, transmit 16 entries) on the
+  argument that a 1G port moves beats ten times slower than a 10G port. No
+  test measures the worst ingress or egress stall itself.
+- When the core and a transmit domain are reset together, the wire goes
+  idle without the error code; only a transmit reset alone ends the frame
+  with it.
+- The transmit MAC's reset goes through a synchronizer in its own clock,
+  so a transmit MAC whose clock is stopped while its reset is asserted is
+  not reset until the clock runs again.
+- The transmit edits (copy kind, transparent clock) on a stored frame
+  shorter than the edited field apply partly. Egress is not expected to
+  send such a frame; not tested.
+- The port time copy follows rate changes through its frequency loop, not
+  from the published rate.
 
-Buffer system:
+Buffer system and lookup engine:
 
-- The ingress header registers keep resets they do not need, because the
-  ingress unit test reads the lookup and commit buses of idle ports.
-- The splice queue of the free list is not stress-tested at line rate.
-- A lookup drop whose reason field is "none" is freed without a count.
-
-Lookup engine:
-
-- The policer scrub runs only in idle slots, so it stalls at 100% slot
-  use.
-- The arrival cycle assumes a frame is looked up within one integration
-  cycle of its start.
+- The arrival cycle of a frame whose start waited more than one
+  integration cycle in its receive FIFO is one cycle off
+  (``test_cls::test_arrival_two_cycles_old``, a listed failure); a right
+  cycle for any age needs a division or a search.
+- The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
+  within 73,728 cycles) rest on each port having one lookup outstanding,
+  which the lookup engine does not enforce.
+- The race clone budget counts no lookup time. A minimum-size 10G
+  original whose lookup ends after its last byte was not measured.
+- Status registers FREE_CELLS and CLASS_CELLS show an operation one
+  cycle after its answer.
+- Short host frames whose EtherType announces a VLAN tag, the redundancy
+  tag or a PCF make the key fields or the transparent-clock patch read past
+  the frame's end; the specification has no rule for them.
+- The egress guard's wire time of a host frame shorter than 60 bytes uses
+  its stored length, a few bytes short of the padded frame.
 
 Commit stage and queues:
 
-- The pool room is taken from the previous cycle's counts (safe, one cycle
-  stale).
-- If an end-system race queue stays backed up for more than a period, a
-  later TT launch can overtake an earlier raced frame. Not tested.
+- A dispatch to an end-system port without hold is dropped (counted
+  QUEUE_FULL) while the port's race queue holds any entry and the flow has
+  raced there since the queue was last seen empty, so other flows' entries
+  also drop it.
 - Races to an end-system port are held for 255 cycles after a launch
-  request to it, which assumes a launch follows its decision within that
-  time.
-- Held frames reach egress with source port 0, because the hold slot has
-  no room for it.
-- No assertion checks that a taken commit always finds room in its output
-  queues.
+  request, and the bound assertion checks this only up to egress taking
+  the request, not to the wire.
+- The pool room is taken from the previous cycle's counts (safe, one
+  cycle stale).
 
 Time base, schedule and egress:
 
-- Offset steps must stay below a quarter of an integration cycle while TT
-  dispatch is enabled, and correction requests must be at least two cycles
-  apart. The hardware does not enforce either.
+- With a nonzero rate adjustment, a change of TB_RATE takes effect two
+  cycles after it, and a change of the adjustment three.
+- The egress word FIFOs and TT request queues were not cut (see the
+  synthesis page).
+- Refusals of one source that come while an earlier refusal of that
+  source waits to be reported are reported once.
 - The table error "a list still reads that bank" is not tested.
 
-Register block:
+Synchronization unit:
 
-- A counter read waits for a free cycle of its bank and has no time-out.
-- If two lookup or commit streams report the same counter code in most
-  cycles, events are lost and counted in ``CNT_LOST``.
+- A cycle start of a time line load beyond 2^48 ns (78 hours at L = 1 ms)
+  is out of range; masters number their cycles from 0 at each coldstart.
+- A relay is judged on time when the builder takes it; a host frame in
+  progress can delay its first beat past the permanence point, and the
+  receivers then reject it by AGE.
+- The log entry of a relay loss that overflows the loss queue, and a third
+  log entry in one cycle, are lost (the losses themselves are counted).
+- Two PCFs already in the first stages when a time line load starts are
+  dropped without a count.
+- An acknowledge that comes during an open integration candidate in
+  waiting for acknowledge is not checked against the own time line.
+- An acknowledge of a neighbouring cycle number counts as another time
+  line; the protocol model takes the larger group of one cycle.
+- TBL_SYNC bit 72 of slot 16 is the frame side's own window check.
+- The host gap rule counts only cycles in which the host stall and the
+  unit's waiting frame overlap, so a unit frame that arrives in a long
+  stall waits its own 65 cycles. No top-level test stalls the host while a
+  frame of the unit waits.
+- SYNC_SENDER_PORTS and the slot keys are in flip-flops (585), because
+  they are compared every cycle.
+- RELAY_FULL and the rate adjustment at the top level, and a coldstart
+  across two switches, have no top-level test.
+- The specification does not say whether CORR_EN gates time line loads,
+  what a write of RESTART does while EN is clear, or whether the frames a
+  compression master integrates on count as in schedule in that cycle;
+  the design's compressed frame of the integration cycle can carry fewer
+  members than the model's, and the tests do not check it.
+
+Register block and host:
+
+- A counter write to a stream bank waits for a cycle in which that stream
+  reports nothing, so it has no time-out under full load; reads are
+  bounded to 12 cycles.
+- The read copies of the counter banks cost 37 macros.
+- Each counter code is counted only from the streams listed in the
+  register block page; that list was checked against the other units by
+  reading their RTL, not by a test.
+- The pulse lane assumes at most one late launch, abort and receive drop
+  per port per minimum frame; faster trains are counted in CNT_LOST.
+- The PCF receive-time FIFO assumes every admitted host PCF copy reaches
+  the host port, and a time must be pushed three cycles before its frame's
+  header beat; checked by assertions in simulation only.
 
 RAM wrappers:
 
 - The macro control pins are assumed active high; the platform's views do
   not state polarity.
 - Narrow two-port RAMs use 64-bit register-file macros, so most of their
-  bits are unused.
+  bits are unused. The wrapper registers are now the largest flip-flop
+  group left in several units.
 
 Verification:
 
 - The model estimates the start times of frames other than TT, and does
   not slow down for host backpressure.
-- Offset steps, the PCF dispatch window, late launches and the losses of
-  transmit and core resets are not modelled; those tests check only that
-  no frame comes out altered with a good FCS.
 - The simulator starts plain registers unknown rather than random; only
   Verilator runs start every register random.
+- ``make test SIM=verilator`` was not run whole on this release's RTL.
+  The top-level modules ran on Verilator with every checker and no
+  assertion fired on the RTL at the start of the release, and the unit
+  tests of the changed units ran on Verilator at their end. Each top-level
+  target builds its own Verilator model (7 to 15 minutes here), so
+  Verilator is not part of CI.
+- The long random form (``make test-top-random-long``) has never finished
+  a run; ``make test`` runs the three seeds in their short form.
+- The model counts TX_OK when a frame starts and egress at its last beat,
+  so a counter check taken while a frame is on the wire reads one low on
+  that port; ``env.settle`` stops at its time limit without saying whether
+  the model still holds frames.
+- A known failure is marked per test name, so it hides any other failure
+  inside that test.
+- The real source port of held TT frames is not visible on any pin,
+  because no frame is held for the host; it is checked in the commit
+  stage's unit test only.
+- No top-level test produces a nonzero RX_DROP: a frame sent in the first
+  cycle after a receive reset was delivered on every 1G port, and on the
+  10G ports it was neither delivered nor counted, which the tests allow.
+- The transmit reset tests bound TX_OK and TX_ABORT by the frames seen on
+  the wire, because the model does not predict which frame a reset cuts.
+- ``make test-top-sync-two`` was not run on Verilator after its link
+  monitor was fixed; ``make test-top-sync`` passed on Verilator.

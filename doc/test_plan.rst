@@ -2,8 +2,8 @@ Test plan: protocol model cases
 ===============================
 
 Every counterexample that the two protocol models produced, and every
-rule whose removal the commit model was seen to catch, is kept here as a
-test case for the design. The models themselves and what they leave out
+rule whose removal a model was seen to catch, is kept here as a test case
+for the design. The models themselves and what they leave out
 are described in the interface specification under "Protocol models".
 A case whose test file does not exist yet says so, and no case below is
 claimed to pass until its test has been run.
@@ -20,34 +20,64 @@ claimed to pass until its test has been run.
        acknowledges the other's. The acknowledge reaches a master that is
        listening or has just sent its own coldstart frame, and it is
        dropped there without a state change.
-     - not written yet (synchronization unit not built)
+     - dv/tests/test_top_sync.py (sync_ack_while_listening)
    * - sync_coldstart_after_ack
      - A master that has acknowledged a coldstart receives a later
        coldstart frame. It keeps the one it acknowledged.
-     - not written yet
+     - dv/tests/test_top_sync.py (sync_coldstart_after_ack)
    * - sync_coldstart_while_synchronized
      - Coldstart and acknowledge frames reach tentative and stable nodes,
        including our switch. Stable nodes drop them, a tentative node
        follows the newer coldstart.
-     - not written yet
+     - dv/tests/test_top_sync.py (sync_coldstart_while_synchronized)
    * - sync_staggered_restart
      - Masters that restart in different integration cycles, two of them
        tentative on one time line and two coldstarting on another. Without
        the rule that a tentative node follows a newer coldstart they stay
        staggered for ever; with it every correct node reaches stable
        synchronization.
-     - not written yet
+     - dv/tests/test_top_sync_long.py (sync_staggered_restart), in
+       ``make test-top-sync-long`` only
    * - sync_clique_bound
      - Two masters tentative on a second time line next to our switch and
        the other two. The clique is dissolved by the tentative timeout
        within three integration cycles, and a bound of two is exceeded.
-     - not written yet
+     - dv/tests/test_top_sync_long.py (sync_clique_bound), in ``make
+       test-top-sync-long`` only
    * - sync_switch_timing_fault
      - A switch that relays frames one phase off to one master keeps that
        master stable in a clique of one, so our switch must never relay a
        PCF outside its dispatch window. The test checks that a PCF whose
        permanence point has passed is not forwarded.
+     - dv/tests/test_top_sync.py (sync_switch_timing_fault)
+   * - sync_switch_coldstart
+     - With CS_EN, our switch sends a coldstart frame after
+       SYNC_TIMERS.LISTEN cycles and goes to coldstart sent, then to
+       waiting for acknowledge. Acknowledges on its time line make it
+       tentative and then stable; without one it listens again.
+     - dv/unit/sync/test_sync_ctrl.py (coldstart_and_acknowledge); no
+       top-level test
+   * - sync_switch_master_coldstart_same_cycle
+     - From the model's timing-fault trace: our switch and master 0 send
+       coldstart frames in the same cycle; each acknowledges the other's
+       and every correct node is tentative on one time line in the next
+       cycle.
      - not written yet
+   * - sync_coldstart_and_ack_one_cycle
+     - A coldstart and an acknowledge on another time line become
+       permanent in one cycle, in both orders; the switch ends
+       acknowledged on the coldstart's time line.
+     - not written yet
+   * - sync_duplicate_two_time_lines
+     - A master's PCF reaches the switch twice within one permanence
+       time; the second is rejected as DUPLICATE and not relayed.
+     - dv/tests/test_top_sync.py (filter_rejects_each_reason_and_bad_fcs,
+       the DUPLICATE reason)
+   * - sync_relay_before_permanence
+     - From the specification's rule: a relay that cannot be handed to
+       the buffer before the frame's permanence point is not sent and
+       counts RELAY_LATE.
+     - dv/unit/sync/test_sync_frame.py (test_relay_late_and_table)
    * - commit_sweep_before_event
      - A sweep step decided after an integration cycle pulse while a
        dispatch of the previous period is still behind it in the commit
@@ -81,3 +111,19 @@ claimed to pass until its test has been run.
      - A release serves the port, and the dispatch of the same period
        finds the slot, sends nothing and counts no miss.
      - dv/unit/fwd/test_fwd.py (test_release_then_dispatch)
+
+Random traffic
+--------------
+
+The random traffic test (``dv/tests/test_top_random.py``) runs three
+fixed seeds, each with best-effort, RC, TT and PCF traffic, receive
+errors, host backpressure and table writes on all ten network ports and
+the host at once, and one port whose best-effort queue fills and drops.
+``make test`` runs each seed in its short form, 120 us of traffic, to keep
+CI near ten minutes. The long form, ``make test-top-random-long``, runs
+each seed until every stored length from 60 to 1,518 bytes untagged and
+to 1,522 bytes tagged has been sent (2,922 frames, an estimated 2 ms of
+traffic a seed). It is not part of ``make test``, is run by hand, and has
+not yet finished a run.
+``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
+traffic.

@@ -18,6 +18,10 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
                │ commit requests                          │ dispatch/release events
                ▼                                          ▼
      commit stage and redundancy filter ────────► queue manager (44 queues)
+               │ PCFs (good commits)                      ▲ steps, loads, rate
+               ▼                                          │ PCF dispatch window
+     synchronization unit: filter, permanence slots, ─────┘
+     relay queue, median, state machine ──► PCFs out through the host ingress
                │
  AXI4-Lite ── register block: configuration, tables, counters, error log, irq
 ```
@@ -39,26 +43,37 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
   flow, release to end systems inside a one-cycle jitter window).
 - Per-class quotas and reserves, per-queue held-cell limits, and a host
   port that fills only its own queues when it stalls.
+- Fault-tolerant clock synchronization for sixteen masters: a PCF filter
+  with counted reject reasons, permanence slots, relays with the residence
+  time in the transparent clock, a compression master with the
+  fault-tolerant median, offset and rate correction of the switch's own
+  clock, coldstart, integration and clique detection, and a switch that
+  follows another compression master in a multi-hop network.
 - Counters in RAM that take every event at line rate, an error log and an
   interrupt.
 
-The synchronization unit (PCF filter, permanence buffers, compression
-master and synchronization state machine) is not built yet; its protocol
-is model-checked. `doc/known_issues.rst` lists everything that is open.
+`doc/known_issues.rst` lists everything that is open.
 
 ## Measured results
 
 | Target | Measured | Limit | Make target |
 | --- | --- | --- | --- |
-| TT launch error, 1G port under 90% best-effort load | 2.00 ns | 8.0 ns (one port cycle) | `make test-top-targets` |
-| TT launch error, 10G port under 90% best-effort load | 2.65 ns | 6.4 ns (one port cycle) | `make test-top-targets` |
-| Race clone start after the original's last byte | 59.2 core cycles | 64 core cycles | `make test-top-targets` |
+| TT launch error, every 1G port under 90% best-effort load | 4.71 ns (240 launches) | 8.0 ns (one port cycle) | `make test-top-targets` |
+| TT launch error, every 10G port under 90% best-effort load | 3.16 ns (60 launches) | 6.4 ns (one port cycle) | `make test-top-targets` |
+| Race clone start after the original's last byte, idle 1G / 10G port | 59.9 / 56.5 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
 | Release delivery error | 0.28 port cycles | 1 port cycle | `make test-top-targets` |
-| Core clock, worst setup slack of any unit, slow corner, synthesis only | +14 ps (`als_timing`) | 2.778 ns, no negative slack | `make synth` |
+| Synchronization unit flip-flops, sixteen masters, registers included | 2,958 | 3,000 | `make synth` |
+| Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
+| Whole top, synthesis only, slow corner | 103,523 flip-flops, 215,890 um2; core 140 ps short of the tenth | 2.778 ns core clock with a tenth in hand | `make synth` |
 
 Launch errors are measured against a time origin read from the cluster
-time register, to its 1 ns resolution.
+time register, to its 1 ns resolution. The test that launches on every
+port is a listed known failure: every launch meets its limit, but its
+model's best-effort timing falls behind the design's at the end of the
+run. The synthesis page gives every
+unit's figures; the known-issues list names the units that keep less than
+a tenth of the clock period in hand.
 
 ## Use
 
@@ -68,7 +83,7 @@ time register, to its 1 ns resolution.
 | `make test` | every unit and top-level cocotb test on the simulator |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv`, each against its test |
-| `make synth` | synthesis of each unit at the stated clocks, results in `build/synth` |
+| `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
 | `make model` | the two protocol models (needs Debian's `rumur`; not run in CI) |
 
 `make test SIM=verilator` runs the same tests in Verilator. CI runs
