@@ -12,7 +12,7 @@ import re
 import subprocess
 from pathlib import Path
 
-UNITS = ["port", "bufsys", "cls", "fwd", "timing", "regs"]
+UNITS = ["port", "bufsys", "cls", "fwd", "timing", "regs", "sync"]
 
 # Fixed operator list, tried in this order on each drawn line
 OPERATORS = [
@@ -49,6 +49,12 @@ def suite_of(path):
         return "egress" if name.startswith("als_egress") else "sched"
     if unit == "regs":
         return "host" if name.startswith("als_host") else "regs"
+    if unit == "sync":
+        if name == "als_sync_median.v":
+            return "sync-median"
+        control_side = ("als_sync_ctrl", "als_sync_fsm", "als_sync_corr", "als_sync_point",
+                        "als_sync_deviation", "als_sync_events")
+        return "sync-ctrl" if name.startswith(control_side) else "sync-frame"
     return unit
 
 
@@ -83,9 +89,9 @@ RESET_OR_CONSTANT = re.compile(
     r"\brst_n\b|(<=|=)\s*(\{[^}]*\{\d+'[bdh][0-9a-fA-F_]+\}\}|\d+'[bdh][0-9a-fA-F_]+|\d+)\s*;")
 
 
-def candidates(rtl):
+def candidates(rtl, units):
     control, data = [], []
-    for unit in UNITS:
+    for unit in units:
         for path in sorted((rtl / unit).glob("*.v")):
             for number, text in enumerate(path.read_text().splitlines(), 1):
                 if SKIP.match(text) or not text.strip() or RESET_OR_CONSTANT.search(text):
@@ -113,11 +119,13 @@ def main():
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="alshain-mutants-1")
+    parser.add_argument("--units", nargs="*", default=UNITS,
+                        help="draw from these units only (a later unit's share)")
     args = parser.parse_args()
 
     rtl = Path(args.rtl)
     table = Path(args.table)
-    control, data = candidates(rtl)
+    control, data = candidates(rtl, args.units)
     half = args.count // 2
     drawn = [(r, "control") for r in shuf(control, half, args.seed + "c")]
     drawn += [(r, "datapath") for r in shuf(data, args.count - half, args.seed + "d")]

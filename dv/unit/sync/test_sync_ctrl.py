@@ -554,3 +554,27 @@ async def random_windows_against_reference(dut):
     want_windows = sum(bin(expect[n][1]).count("1") for n in range(n0 + 1, n0 + cycles))
     assert len(windows) == want_windows, f"{len(windows)} SYNC_WINDOW events, expected {want_windows}"
     dut._log.info("%d cycles compared", checked)
+
+
+@cocotb.test()
+async def client_takes_acknowledge(dut):
+    """A listening switch that follows takes a master's acknowledge, which
+    is expected D after that master's cycle start, and loads onto its time
+    line. The compressed frames of the next cycles are then in schedule
+    and make it stable."""
+    cfg = Config(cm=0, int_min=3, sync_min=2, max_delay=600)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=2468000, errors=[0.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, ftype=TYPE_CA, masters=[0])
+    for n in range(c + 1, c + 7):
+        masters.compressed(n, 0x7)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 6.5))
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "tentative", "stable"], f"states {names}"
+    assert [ld[2] for ld in tb.loads] == [c], f"loads {tb.loads}"
+    assert abs(tb.loads[0][1] - masters.origin) < 0.01, f"load {tb.loads[0]}"
+    window = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
+    assert not window, f"window events {window}"
