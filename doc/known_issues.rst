@@ -74,9 +74,6 @@ Missed or unmeasured figures
        (``add_sum_carry`` to ``cur_step``), which ``als_timing`` alone
        meets; every port clock is met
      - zero or more
-   * - CI run time
-     - see the last CI run
-     - ten minutes
 
 Weaknesses
 ----------
