@@ -1284,11 +1284,25 @@ No port accepts a transfer while the logic behind it is in reset.
        and frames once SYS_STATUS.READY is set (the table sweeps take
        4,096 cycles)
    * - port receive
-     - the frame being received and frames that start before the FIFO
-       runs again and the port time copy has its first sample; the core
-       drops the frame it had begun
-     - RX_ABORT for a frame the core had begun
-     - about 12 cycles of the slower clock after the later reset release
+     - the frame being received; the core drops the frame it had begun.
+       Number the rising edges of the receive clock from the first one
+       after the reset input rises (edge 1). The MAC samples the pins
+       from edge 3 and receives a frame whose delimiter it samples at
+       edge 23 or later. Every other frame that starts at edge 1 or later
+       is dropped whole: on GMII the MAC sees its delimiter, and on XGMII
+       a frame that starts at edge 1 or 2 is recognised by its words of
+       eight data bytes. When the release falls in the synchronizer's
+       setup and hold window of edge 1, both edges may move on by one, so
+       a frame whose delimiter is sampled at edge 23 is either received or
+       dropped and counted, and never lost without a count. A frame that
+       started before edge 1 is lost, and counted if the MAC samples any
+       of its bytes (GMII) or one of its words of eight data bytes (XGMII)
+       from edge 3 on.
+     - RX_ABORT for a frame the core had begun; RX_DROP once for every
+       frame dropped whole after the release
+     - with the first frame whose delimiter is sampled at edge 23 (at most
+       184 ns after the release at 1G, 147 ns at 10G), or edge 24 when the
+       release meets edge 1
    * - port transmit
      - the frame on the wire ends with the interface's error code (GMII
        ``tx_er``, XGMII error control character), and the beats in the

@@ -92,7 +92,21 @@ Ports and FIFOs:
   test measures the worst ingress or egress stall itself.
 - When the core and a transmit domain are reset together, the wire goes
   idle without the error code; only a transmit reset alone ends the frame
-  with it.
+  with it. The joint reset is the power-up reset, so ending the frame with
+  the code would need a transmit flop without an asynchronous clear.
+- No test reaches the late case of the receive reset rule (the
+  synchronizer taking the release at edge 2), because every test releases
+  the reset half a cycle before edge 1.
+- The receive start delay of 21 cycles rests on the time base sampling
+  every 32 core cycles at 360 MHz, which leaves one cycle in hand at 10G.
+  With a slower core clock, frames just after the delay are dropped and
+  counted instead of received.
+- On XGMII, a frame that started before a receive reset release and of
+  which the MAC samples only its terminate word is lost without a count.
+- A frame that spans a receive reset shorter than itself is counted twice,
+  RX_ABORT for the part the core had begun and RX_DROP for the rest;
+  ``receive_reset_inside_a_frame`` checks RX_DROP exactly and RX_ABORT only
+  within a range.
 - The transmit MAC's reset goes through a synchronizer in its own clock,
   so a transmit MAC whose clock is stopped while its reset is asserted is
   not reset until the clock runs again.
@@ -219,9 +233,6 @@ Verification:
 - The real source port of held TT frames is not visible on any pin,
   because no frame is held for the host; it is checked in the commit
   stage's unit test only.
-- No top-level test produces a nonzero RX_DROP: a frame sent in the first
-  cycle after a receive reset was delivered on every 1G port, and on the
-  10G ports it was neither delivered nor counted, which the tests allow.
 - The transmit reset tests bound TX_OK and TX_ABORT by the frames seen on
   the wire, because the model does not predict which frame a reset cuts.
 - ``make test-top-sync-two`` was not run on Verilator after its link

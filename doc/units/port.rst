@@ -112,14 +112,26 @@ FCS. Only the first matching row applies.
      - written as soon as there is room; the rest of the frame is dropped
 
 A frame whose delimiter arrives while the FIFO is full or flushing, while
-the previous frame's end beat is still waiting, or before the receive
-time copy has taken its first sample, is dropped whole and never reaches
-the core. An XGMII start must be in lane 0 or lane 4, and a start in
-lane 0 directly after a terminate word is dropped too. Every frame dropped
-whole raises ``rx_drop_pulse`` for one core cycle (counted RX_DROP). The
-pulse crosses through a toggle that only a reset of both the core and the
-receive domain clears, so frames dropped while the core alone is in reset
-still send their pulses, which reach the core while it is held in reset.
+the previous frame's end beat is still waiting, within the start delay
+after a receive reset (see Resets), or before the receive time copy has
+taken its first sample, is dropped whole and never reaches the core. An
+XGMII start must be in lane 0 or lane 4, and a start in lane 0 directly
+after a terminate word is dropped too.
+
+The MAC also drops a frame that it gives up before the delimiter. On GMII
+that is a burst whose preamble holds another byte or ``rx_er``, or that
+ends before the delimiter. On XGMII it is a start in lane 0 or 4 whose
+delimiter is not in its place, and a word of eight data bytes outside a
+frame, which belongs to a frame whose start the MAC did not see (one that
+started while the MAC was in reset, for example). The MAC then skips to
+the end of that frame. ``test_rx_broken_starts`` sends three such frames
+on each port.
+
+Every frame dropped whole raises ``rx_drop_pulse`` for one core cycle
+(counted RX_DROP). The pulse crosses through a toggle that only a reset of
+both the core and the receive domain clears, so frames dropped while the
+core alone is in reset still send their pulses, which reach the core while
+it is held in reset.
 The FIFO drains at the core clock, so it fills only while the core stops
 reading (``rxq_ready`` low). A stall of 16 beats at 10G is 100 ns.
 
@@ -260,9 +272,9 @@ handshake steps and was not measured.
      - receive direction
      - transmit direction
    * - receive domain
-     - the frame being received and any frame started before the receive
-       FIFO runs again and the receive copy has its first sample are lost.
-       The core sees ``rxq_flush`` and drops the frame it had begun.
+     - the frame being received is lost, and the core sees ``rxq_flush``
+       and drops the frame it had begun. Frames that start after the
+       release follow the rule below.
      - unaffected
    * - transmit domain
      - unaffected
@@ -280,10 +292,71 @@ A port domain in reset sends idle and ignores its inputs. The event
 pulses cross through toggles that are reset only when both domains are
 in reset, so a reset of one side alone cannot fake an event.
 
+After a receive reset the packer takes no frame for ``RX_START_DELAY``
+(21) cycles after the MAC leaves reset. Without the delay, whether a
+frame right after the release is received would depend on the phase of
+the time base's samples. Counting a sample every 32 core cycles and the
+synchronizer steps, the receive copy becomes valid at most 17 cycles (1G)
+or 19 cycles (10G) after the MAC leaves reset, one more when the sample
+toggle meets its synchronizer's edge, and the FIFO of a receive reset
+alone runs again a few cycles after the release. With the delay the
+outcome depends only on the edge at which the frame's delimiter arrives.
+``test_rx_reset_window`` checks after every release that the copy is
+valid before the packer opens.
+
+Counting the receive clock's rising edges from the first one after the
+receive reset input rises (edge 1), the reset synchronizer releases the
+MAC after edge 2, so the MAC samples the pins from edge 3. The packer
+opens after 21 more cycles, so a frame is received when its delimiter is
+sampled at edge 23 or later. A frame that starts at edge 1 or later with
+its delimiter before edge 23 is dropped whole and counted. On GMII the MAC always sees the delimiter of a frame that
+starts at edge 1 or later, because it is eight bytes in. On XGMII the
+start character and the delimiter of a lane-0 start share a word, so a
+frame that starts at edge 1 or 2 is seen only by its data words, which
+is why a word of eight data bytes outside a frame counts as a drop. If
+the release falls in the setup and hold window of edge 1, the
+synchronizer may take it at edge 2, and every edge above moves on by
+one.
+
+.. list-table::
+   :header-rows: 1
+
+   * - first byte (GMII) or start word (XGMII) sampled at
+     - delimiter sampled at
+     - outcome
+   * - before edge 1, with a byte (GMII) or a data word (XGMII) at edge 3
+       or later
+     - any
+     - dropped, counted
+   * - edge 1 or later
+     - edge 22 or earlier
+     - dropped, counted
+   * - edge 1 or later
+     - edge 23
+     - received, or dropped and counted when the release met edge 1
+   * - edge 1 or later
+     - edge 24 or later
+     - received
+
+``make test-port`` (``test_rx_reset_window``) places 37 frames at
+offsets from the release, with lane-0 and lane-4 starts on XGMII and
+resets of 40 cycles and of one cycle, and compares each outcome with this
+table. It releases the reset half a cycle before edge 1, so it does not
+reach the late case.
+
 The transmit MAC's own reset follows the transmit reset request by two
 clocked steps, so it takes effect only while the transmit clock runs.
 When the core and the transmit domain are reset together, the pair reset
-resets the MAC at once and the wire goes idle with no error code.
+resets the MAC at once and the wire goes idle with no error code. The
+receiver still sees a frame that is too short or has a bad FCS. We keep
+it that way because the joint reset is the same event as a power-up
+reset, and the flops that would have to carry the frame's end past the
+reset edge are cleared by it like every other control flop in the
+domain. Ending the frame with the error code would need a flop in the
+transmit domain without an asynchronous clear, and the MAC would then
+not be reset while its clock is stopped. ``test_reset_tx_joint`` checks
+that the wire goes idle at once and stays idle, that no abort pulse is
+raised and that the next frame leaves intact.
 
 Measured figures
 ----------------

@@ -1,7 +1,9 @@
-// Receive packer beat order: header, data beats, end beat
+// Receive packer beat order, and no frame inside the start delay
 `include "als_checker_arm.svh"
 
-module als_mac_rx_checker (
+module als_mac_rx_checker #(
+    parameter int START_DELAY = 21
+) (
     input logic        clk,
     input logic        rst_n,
     input logic        wr_valid,
@@ -13,6 +15,7 @@ module als_mac_rx_checker (
   `ALS_ARM(clk, rst_n)
 
   logic in_frame;
+  int   cycles_out_of_reset;
   wire  is_hdr = wr_data[67];
   wire  is_eof = wr_data[68];
 
@@ -28,6 +31,17 @@ module als_mac_rx_checker (
     end
   end
 
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycles_out_of_reset <= 0;
+    end else if (cycles_out_of_reset < START_DELAY) begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1;
+    end
+  end
+
+  header_after_start_delay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+    wr_valid && is_hdr |-> cycles_out_of_reset >= START_DELAY);
   write_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid |-> wr_ready);
   header_outside_frame :
@@ -37,7 +51,9 @@ module als_mac_rx_checker (
 
 endmodule
 
-bind als_mac_rx_pack als_mac_rx_checker u_mac_rx_checker (
+bind als_mac_rx_pack als_mac_rx_checker #(
+    .START_DELAY(RX_START_DELAY)
+) u_mac_rx_checker (
     .clk     (clk),
     .rst_n   (rst_n),
     .wr_valid(wr_valid),

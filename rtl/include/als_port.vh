@@ -35,6 +35,14 @@ localparam XGMII_ERROR = 8'hFE;
 
 // Receive packer: bytes held back so that the FCS can be stripped
 localparam RX_PACK_HOLD_BYTES = 13;
+
+// Receive start delay: the packer drops every frame whose delimiter it
+// sees in the first RX_START_DELAY cycles after the MAC leaves reset. The
+// receive copy is valid within 17 cycles at 1G and 19 at 10G (a sample
+// every 32 core cycles plus the synchronizers, one more at a toggle
+// synchronizer edge), so the delay, not the sample phase, decides.
+localparam RX_START_DELAY = 21;
+localparam RX_START_COUNT_W = 5;
 localparam RX_PACK_COUNT_W = 5;
 localparam RX_PACK_TOTAL_W = 12;
 

@@ -66,7 +66,9 @@ module als_mac_rx_10g (
   wire    [ CRC_W-1:0] crc_base;
   wire    [ CRC_W-1:0] crc_next;
 
+  wire                 start_missed;
   wire                 sof;
+  wire                 abandon;
   wire    [TIME_W-1:0] sof_time;
   wire                 push;
   wire                 eof;
@@ -130,12 +132,21 @@ module als_mac_rx_10g (
     rxd_s1[7:0] == XGMII_TERMINATE || rxd_s1[7:0] == XGMII_IDLE
   });
 
+  // A word of eight data bytes outside a frame belongs to a frame whose
+  // start was not seen, for example one that started while the MAC was
+  // in reset
+  assign start_missed = (rxc_s1 == 8'h00);
+
   // Frame events
   assign sof = ((rx_state == RX_IDLE) & start_lane0 & sfd_lane0_ok) | ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
   assign sof_time = (rx_state == RX_PREAMBLE_LANE4) ? rx_lane4_time : time_local - LANE0_ADJUST;
   assign push = in_data;
   assign eof = in_data & first_control_found;
   assign eof_symbol = ~first_control_terminate;
+
+  // Frames given up before their delimiter are counted as drops
+  assign abandon = ((rx_state == RX_IDLE) & (start_lane0 ? ~sfd_lane0_ok : (~start_lane4 & start_missed))) |
+      ((rx_state == RX_PREAMBLE_LANE4) & ~sfd_lane4_ok);
 
   assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;
 
@@ -162,6 +173,8 @@ module als_mac_rx_10g (
           end else if (start_lane4) begin
             rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
+          end else if (start_missed) begin
+            rx_state <= RX_SKIP;
           end
         end
         RX_PREAMBLE_LANE4: begin
@@ -195,6 +208,7 @@ module als_mac_rx_10g (
       .clk       (clk),
       .rst_n     (rst_n),
       .sof       (sof),
+      .abandon   (abandon),
       .sof_time  (sof_time),
       .time_valid(time_valid),
       .push      (push),

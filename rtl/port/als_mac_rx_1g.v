@@ -54,6 +54,7 @@ module als_mac_rx_1g (
   wire [CRC_W-1:0] rx_crc_next;
 
   wire             sof;
+  wire             abandon;
   wire             push;
   wire             eof;
 
@@ -74,6 +75,11 @@ module als_mac_rx_1g (
   assign sof  = rx_dv_s1 & ~rx_er_s1 & (rxd_s1 == ETH_SFD) & ((rx_state == RX_IDLE) | (rx_state == RX_PREAMBLE));
   assign push = rx_dv_s1 & (rx_state == RX_DATA);
   assign eof = ~rx_dv_s1 & (rx_state == RX_DATA);
+
+  // A burst that turns bad or ends before its delimiter is a frame lost
+  // whole, and is counted like one
+  assign abandon = ((rx_state == RX_IDLE) | (rx_state == RX_PREAMBLE)) & ~sof &
+      (rx_dv_s1 ? (rx_er_s1 | (rxd_s1 != ETH_PREAMBLE)) : (rx_state == RX_PREAMBLE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -127,6 +133,7 @@ module als_mac_rx_1g (
       .clk       (clk),
       .rst_n     (rst_n),
       .sof       (sof),
+      .abandon   (abandon),
       .sof_time  (time_local - SOF_ADJUST),
       .time_valid(time_valid),
       .push      (push),

@@ -2,14 +2,17 @@
 // of a frame into FIFO beats: a header beat with the start-of-frame time,
 // full data beats, and an end beat with the byte count and error code.
 // The last four bytes are held back until the frame ends, so the FCS
-// never leaves the packer. A frame that cannot start is dropped whole and
-// raises drop_pulse.
+// never leaves the packer. A frame that cannot start, or that the MAC gave
+// up before its delimiter, is dropped whole and raises drop_pulse. After
+// reset the packer takes no frame for RX_START_DELAY cycles, so that the
+// frames it drops there do not depend on when the time copy locks.
 module als_mac_rx_pack #(
     parameter LANES = 8
 ) (
     clk,
     rst_n,
     sof,
+    abandon,
     sof_time,
     time_valid,
     push,
@@ -32,6 +35,7 @@ module als_mac_rx_pack #(
   input wire clk;
   input wire rst_n;
   input wire sof;
+  input wire abandon;
   input wire [TIME_W-1:0] sof_time;
   input wire time_valid;
   input wire push;
@@ -54,31 +58,34 @@ module als_mac_rx_pack #(
   localparam PACK_END = 2'd2;
   localparam PACK_DROP = 2'd3;
 
-  reg     [                1:0] pack_state;
-  reg     [  HOLD_BUFFER_W-1:0] pack_hold;
-  reg     [RX_PACK_COUNT_W-1:0] pack_count;
-  reg     [RX_PACK_TOTAL_W-1:0] pack_total;
-  reg                           pack_symbol;
-  reg                           pack_fcs_ok;
-  reg                           end_valid;
-  reg     [          RXB_W-1:0] end_data;
+  reg     [                 1:0] pack_state;
+  reg     [   HOLD_BUFFER_W-1:0] pack_hold;
+  reg     [ RX_PACK_COUNT_W-1:0] pack_count;
+  reg     [ RX_PACK_TOTAL_W-1:0] pack_total;
+  reg                            pack_symbol;
+  reg                            pack_fcs_ok;
+  reg                            end_valid;
+  reg     [           RXB_W-1:0] end_data;
+  reg     [RX_START_COUNT_W-1:0] pack_open_count;
+  wire                           pack_open;
+  wire                           sof_ready;
 
-  reg     [        LANES*8-1:0] push_masked;
-  wire    [  HOLD_BUFFER_W-1:0] insert_hold;
-  wire    [RX_PACK_COUNT_W-1:0] insert_count;
-  wire    [RX_PACK_TOTAL_W-1:0] insert_total;
-  wire                          insert_giant;
-  wire                          insert_pop;
-  wire    [                2:0] tail_count;
-  reg     [      RXB_ERR_W-1:0] tail_error;
-  wire    [          RXB_W-1:0] tail_beat;
-  wire    [          RXB_W-1:0] head_beat;
-  wire    [          RXB_W-1:0] pop_beat;
-  wire    [          RXB_W-1:0] giant_beat;
-  wire    [          RXB_W-1:0] abort_beat;
-  reg                           beat_wanted;
-  wire                          sof_taken;
-  integer                       lane;
+  reg     [         LANES*8-1:0] push_masked;
+  wire    [   HOLD_BUFFER_W-1:0] insert_hold;
+  wire    [ RX_PACK_COUNT_W-1:0] insert_count;
+  wire    [ RX_PACK_TOTAL_W-1:0] insert_total;
+  wire                           insert_giant;
+  wire                           insert_pop;
+  wire    [                 2:0] tail_count;
+  reg     [       RXB_ERR_W-1:0] tail_error;
+  wire    [           RXB_W-1:0] tail_beat;
+  wire    [           RXB_W-1:0] head_beat;
+  wire    [           RXB_W-1:0] pop_beat;
+  wire    [           RXB_W-1:0] giant_beat;
+  wire    [           RXB_W-1:0] abort_beat;
+  reg                            beat_wanted;
+  wire                           sof_taken;
+  integer                        lane;
 
   // Byte insert and pop
   always @(*) begin
@@ -114,9 +121,11 @@ module als_mac_rx_pack #(
   assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
   assign abort_beat = {RXERR_ABORT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
 
-  // A frame starts only with a stamp, an idle packer and room for its
-  // header beat
-  assign sof_taken  = sof & time_valid & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
+  // A frame starts only after the start delay, with a stamp, an idle
+  // packer and room for its header beat
+  assign pack_open  = (pack_open_count == RX_START_DELAY);
+  assign sof_ready  = time_valid & pack_open;
+  assign sof_taken  = sof & sof_ready & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
 
   // Write select: a beat goes out only when the FIFO takes it, because
   // the wire cannot wait.
@@ -128,7 +137,7 @@ module als_mac_rx_pack #(
     end else begin
       case (pack_state)
         PACK_IDLE: begin
-          beat_wanted    = sof & time_valid;
+          beat_wanted    = sof & sof_ready;
           wr_data = head_beat;
         end
         PACK_FRAME: begin
@@ -148,6 +157,15 @@ module als_mac_rx_pack #(
 
   assign wr_valid = beat_wanted & wr_ready;
 
+  // Start delay
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pack_open_count <= {RX_START_COUNT_W{1'b0}};
+    end else if (!pack_open) begin
+      pack_open_count <= pack_open_count + 1'b1;
+    end
+  end
+
   // Frame state
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -161,7 +179,7 @@ module als_mac_rx_pack #(
       end_data    <= {RXB_W{1'b0}};
       drop_pulse  <= 1'b0;
     end else begin
-      drop_pulse <= sof & ~sof_taken;
+      drop_pulse <= (sof & ~sof_taken) | abandon;
       if (end_valid & (wr_ready | wr_flush)) begin
         end_valid <= 1'b0;
       end

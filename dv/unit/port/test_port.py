@@ -854,3 +854,268 @@ async def test_tx_underrun(dut):
         assert frame_body(good) == pm.tx_expect(after, 0, 0), f"{prefix} frame after the underrun"
         assert sink.empty(), f"{prefix} rest of the cut frame was sent"
         dut._log.warning("%s underrun: cut frame after %d bytes", "1G" if prefix == "g" else "10G", len(sent))
+
+
+# Receive reset rule of the interface page (Resets). Rising edges of the
+# receive clock are numbered from the first one after the reset input
+# rises, which is edge 1. The MAC samples the pins from edge 3, and a
+# frame whose delimiter is sampled at edge 23 or later is received. When
+# the release meets edge 1, the synchronizer may take it one edge late,
+# so both edges move on by one.
+RX_FIRST_SAMPLE_EDGE = 3
+RX_FIRST_OPEN_EDGE = 23
+
+
+def rx_reset_outcomes(words, start_edge):
+    """Outcomes the rule allows for one frame after a receive reset:
+    'received', 'dropped' (whole, counted RX_DROP) or 'lost' (neither).
+    words holds the frame's pin values one cycle each, sampled from
+    start_edge on, as (start, delimiter, data_word) flags: the start
+    character (XGMII) or first byte (GMII), the delimiter, and a cycle
+    the MAC can tell belongs to a frame without seeing its start (any
+    byte on GMII, eight data bytes on XGMII)."""
+    start = next(i for i, w in enumerate(words) if w[0]) + start_edge
+    delimiter = next(i for i, w in enumerate(words) if w[1]) + start_edge
+    outcomes = set()
+    for late in (0, 1):
+        sample_from = RX_FIRST_SAMPLE_EDGE + late
+        open_from = RX_FIRST_OPEN_EDGE + late
+        if start >= sample_from:
+            outcomes.add("received" if delimiter >= open_from else "dropped")
+        elif any(w[2] for i, w in enumerate(words) if i + start_edge >= sample_from):
+            outcomes.add("dropped")
+        else:
+            outcomes.add("lost")
+    return outcomes
+
+
+def gmii_pins(stored):
+    """(rxd, rx_dv) per cycle and the rule flags of one GMII frame."""
+    data = pm.PREAMBLE + wire(stored)
+    pins = [(b, 1) for b in data]
+    flags = [(i == 0, i == 7, True) for i in range(len(data))]
+    return pins, flags
+
+
+def xgmii_pins(stored, lane):
+    """(rxd, rxc) words and the rule flags of one XGMII frame that starts
+    in lane 0 or 4 and ends with a terminate character."""
+    lanes = [(0x07, 1)] * lane + [(0xFB, 1)] + [(0x55, 0)] * 6 + [(0xD5, 0)]
+    lanes += [(b, 0) for b in wire(stored)] + [(0xFD, 1)]
+    lanes += [(0x07, 1)] * (-len(lanes) % 8)
+    pins, flags = [], []
+    for w in range(len(lanes) // 8):
+        word = lanes[8 * w:8 * w + 8]
+        rxd = sum(b << (8 * k) for k, (b, _) in enumerate(word))
+        rxc = sum(c << k for k, (_, c) in enumerate(word))
+        pins.append((rxd, rxc))
+        positions = range(8 * w, 8 * w + 8)
+        flags.append((lane in positions, lane + 7 in positions, rxc == 0))
+    return pins, flags
+
+
+async def rx_reset_trial(dut, prefix, pins, start_edge, hold):
+    """Hold the receive domain in reset for `hold` cycles, release it at
+    the falling edge after edge 0 and drive `pins` so that the first is
+    sampled at `start_edge` (negative: before the release). Returns the
+    edge after which the receive copy was valid again."""
+    if prefix == "g":
+        clk, rst, data, ctrl, idle = dut.g_rx_clk, dut.g_rx_rst_n, dut.gmii_rxd, dut.gmii_rx_dv, (0, 0)
+        time_valid = dut.u_p1g.u_core.rx_time_valid
+    else:
+        clk, rst, data, ctrl, idle = dut.x_rx_clk, dut.x_rx_rst_n, dut.xgmii_rxd, dut.xgmii_rxc, \
+            (0x0707070707070707, 0xFF)
+        time_valid = dut.u_p10g.u_core.rx_time_valid
+
+    async def watch_valid():
+        for edge in range(1, 200):
+            await RisingEdge(clk)
+            await ReadOnly()
+            if int(time_valid.value):
+                return edge
+        return None
+
+    await FallingEdge(clk)
+    rst.value = 0
+    edge = -hold
+    watcher = None
+    while edge < start_edge + len(pins) + 2:
+        await RisingEdge(clk)
+        index = edge + 1 - start_edge
+        value = pins[index] if 0 <= index < len(pins) else idle
+        data.value = value[0]
+        ctrl.value = value[1]
+        if edge == 0:
+            await FallingEdge(clk)
+            rst.value = 1
+            watcher = cocotb.start_soon(watch_valid())
+        edge += 1
+    return await watcher
+
+
+@cocotb.test(timeout_time=600, timeout_unit="us")
+async def test_rx_reset_window(dut):
+    """Frames at each offset from a receive reset release across the start
+    delay, on both speeds, against the receive reset rule: received, or
+    dropped whole and counted once, never lost once the MAC samples."""
+    env = Env(dut)
+    await env.setup()
+    rng = random.Random(81)
+    plans = [("g", 0, s, 40) for s in (-12, -5, -4, 0, 1, 2, 8, 12, 14, 15, 16, 17, 18, 20)]
+    plans += [("x", 0, s, 40) for s in (-4, 0, 1, 2, 3, 4, 12, 20, 21, 22, 23, 24, 26)]
+    plans += [("x", 4, s, 40) for s in (1, 2, 3, 21, 22, 23)]
+    # a reset of one cycle, shorter than the FIFO's reset handshake
+    plans += [("g", 0, s, 1) for s in (15, 16)] + [("x", 0, s, 1) for s in (22, 23)]
+    summary = []
+    valid_edges = {"g": [], "x": []}
+    for number, (prefix, lane, start_edge, hold) in enumerate(plans):
+        stored = ether(100, 900 + number)
+        pins, flags = gmii_pins(stored) if prefix == "g" else xgmii_pins(stored, lane)
+        allowed = rx_reset_outcomes(flags, start_edge)
+        mon = env.g_mon if prefix == "g" else env.x_mon
+        drops = dut.g_drop_count if prefix == "g" else dut.x_drop_count
+        # the core sample phase moves from trial to trial
+        await Timer(1000 + rng.randrange(200_000), "ps")
+        base, before = len(mon.frames), int(drops.value)
+        valid_edge = await rx_reset_trial(dut, prefix, pins, start_edge, hold)
+        # the copy must be valid when the packer opens, or the start
+        # delay would not decide the outcome
+        assert valid_edge is not None and valid_edge < RX_FIRST_OPEN_EDGE, \
+            f"{prefix}: receive copy valid only after edge {valid_edge}"
+        valid_edges[prefix].append(valid_edge)
+        await Timer(2, "us")
+        got = mon.frames[base:]
+        counted = int(drops.value) - before
+        assert not mon.violations, mon.violations
+        if not got and counted == 1:
+            outcome = "dropped"
+        elif not got and counted == 0:
+            outcome = "lost"
+        elif len(got) == 1 and counted == 0 and got[0]["err"] == pm.RXERR_NONE \
+                and bytes(got[0]["data"]) == stored:
+            outcome = "received"
+        else:
+            outcome = f"{len(got)} frames ({[f['err'] for f in got]}) and {counted} drops"
+        delimiter = next(i for i, f in enumerate(flags) if f[1]) + start_edge
+        summary.append(f"{prefix} lane {lane} reset {hold} start {start_edge} delimiter {delimiter}: {outcome}")
+        assert outcome in allowed, f"{summary[-1]}, rule allows {sorted(allowed)}"
+    dut._log.warning("receive reset window: %s", "; ".join(summary))
+    dut._log.warning("receive copy valid after edge %d at most at 1G, %d at 10G (%d releases)",
+                     max(valid_edges["g"]), max(valid_edges["x"]), len(plans))
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_reset_tx_joint(dut):
+    """Core and transmit domain reset together in mid-frame: the pair reset
+    clears the MAC at once, so the wire goes idle within one cycle with no
+    error code (a listed weakness) and nothing of the frame follows. No
+    abort pulse is raised, the FIFO is empty afterwards and the next frame
+    leaves intact."""
+    env = Env(dut)
+    await env.setup()
+    long = ether(1500, 33)
+    after = ether(100, 34)
+    recorders = {"g": PinRecorder(dut, "g"), "x": PinRecorder(dut, "x")}
+    for prefix, sink, clk, rst, abort_count in (("g", env.g_sink, dut.g_tx_clk, dut.g_tx_rst_n, dut.g_abort_count),
+                                                ("x", env.x_sink, dut.x_tx_clk, dut.x_tx_rst_n, dut.x_abort_count)):
+        aborts = int(abort_count.value)
+        sender = cocotb.start_soon(env.send_tx(prefix, pm.tx_beats(long, 0)))
+        await Timer(5000 if prefix == "g" else 600, "ns")
+        sender.cancel()
+        getattr(dut, prefix + "_txq_valid").value = 0
+        await FallingEdge(clk)
+        t_reset = get_sim_time("ps")
+        dut.rst_n.value = 0
+        rst.value = 0
+        await Timer(200, "ns")
+        dut.rst_n.value = 1
+        rst.value = 1
+        ready = getattr(dut, prefix + "_txq_ready")
+        while not int(ready.value):
+            await FallingEdge(dut.clk)
+        await env.send_tx(prefix, pm.tx_beats(after, 0))
+        cut = await with_timeout(sink.recv(), 20, "us")
+        good = await with_timeout(sink.recv(), 20, "us")
+        await Timer(2, "us")
+        samples = recorders[prefix].since(t_reset)
+        if prefix == "g":
+            active = [en for en, _, _ in samples]
+            error_code = any(en and er for en, er, _ in samples[:2])
+        else:
+            idle = (0xFF, 0x0707070707070707)
+            active = [word != idle for word in samples]
+            error_code = any(c == 0xFF and d == 0xFEFEFEFEFEFEFEFE for c, d in samples[:2])
+        assert not any(active[:40]), f"{prefix} joint reset: wire active after the reset"
+        data = frame_body(cut)
+        assert pm.fcs(data[:-4]) != data[-4:], f"{prefix} joint reset: cut frame looks good"
+        assert int(abort_count.value) == aborts, f"{prefix} joint reset: abort pulse raised"
+        assert frame_body(good) == after + pm.fcs(after), f"{prefix} joint reset: frame after reset"
+        assert sink.empty()
+        dut._log.warning("%s joint core and transmit reset: wire idle within one cycle, error code %s",
+                         prefix, "seen" if error_code else "not sent")
+        recorders[prefix].samples.clear()
+        await Timer(20, "us")
+
+
+async def drive_rx_pins(dut, prefix, pins):
+    """Drive receive pin values one cycle each, then idle."""
+    if prefix == "g":
+        clk, data, ctrl, idle = dut.g_rx_clk, dut.gmii_rxd, dut.gmii_rx_dv, (0, 0)
+    else:
+        clk, data, ctrl, idle = dut.x_rx_clk, dut.xgmii_rxd, dut.xgmii_rxc, (0x0707070707070707, 0xFF)
+    for value in list(pins) + [idle] * 16:
+        await RisingEdge(clk)
+        data.value = value[0]
+        ctrl.value = value[1]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_broken_starts(dut):
+    """Frames the MAC gives up before the delimiter are dropped whole and
+    counted once each: on GMII a bad preamble byte, rx_er in the preamble
+    and a burst that ends in the preamble; on XGMII a lane-0 start without
+    a delimiter, a lane-4 start without one, and a start in lane 2, whose
+    data words the MAC sees without a start. A good frame after each
+    passes."""
+    env = Env(dut)
+    await env.setup()
+    good = ether(96, 91)
+    g_good, _ = gmii_pins(good)
+    body = [(b, 1) for b in wire(ether(96, 92))]
+    g_cases = {
+        "bad preamble byte": [(0x55, 1)] * 3 + [(0x54, 1)] + [(0x55, 1)] * 3 + [(0xD5, 1)] + body,
+        "rx_er in the preamble": [(0x55, 1)] * 7 + [(0xD5, 1)] + body,
+        "burst ends in the preamble": [(0x55, 1)] * 5,
+    }
+    x_good, _ = xgmii_pins(good, 0)
+    x_frame, _ = xgmii_pins(ether(96, 93), 0)
+    x_lane4, _ = xgmii_pins(ether(96, 94), 4)
+    x_cases = {
+        "lane-0 start without a delimiter": [(x_frame[0][0] & ~(0xFF << 56) | (0x55 << 56), 0x01)] + x_frame[1:],
+        "lane-4 start without a delimiter": [x_lane4[0], (x_lane4[1][0] & ~(0xFF << 24) | (0x55 << 24), 0x00)]
+        + x_lane4[2:],
+        "start in lane 2": [((x_frame[0][0] << 16) & pm.MASK64 | 0x0707, 0x07)] + x_frame[1:],
+    }
+    for prefix, cases, good_pins in (("g", g_cases, g_good), ("x", x_cases, x_good)):
+        mon = env.g_mon if prefix == "g" else env.x_mon
+        drops = dut.g_drop_count if prefix == "g" else dut.x_drop_count
+        for name, pins in cases.items():
+            base, before = len(mon.frames), int(drops.value)
+            if name == "rx_er in the preamble":
+                dut.gmii_rx_er.value = 0
+                task = cocotb.start_soon(drive_rx_pins(dut, prefix, pins))
+                for _ in range(4):
+                    await RisingEdge(dut.g_rx_clk)
+                dut.gmii_rx_er.value = 1
+                await RisingEdge(dut.g_rx_clk)
+                dut.gmii_rx_er.value = 0
+                await task
+            else:
+                await drive_rx_pins(dut, prefix, pins)
+            await drive_rx_pins(dut, prefix, good_pins)
+            await Timer(2, "us")
+            got = mon.frames[base:]
+            assert not mon.violations, mon.violations
+            assert [bytes(f["data"]) for f in got] == [good], f"{prefix} {name}: frames {len(got)}"
+            assert int(drops.value) - before == 1, \
+                f"{prefix} {name}: {int(drops.value) - before} drops counted for 1"
