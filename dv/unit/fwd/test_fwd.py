@@ -843,3 +843,143 @@ async def test_sync_capture_and_host_room(dut):
         await RisingEdge(dut.clk)
     await b.idle()
     b.check(drained=True)
+
+
+@cocotb.test()
+async def test_flow_length_and_flowless_tt(dut):
+    """A frame of a flow longer than its non-zero maximum is dropped with a
+    reference count of zero and counted FLOW_MAXLEN, whatever its class. A
+    TT frame without a flow gets only its race and host copies and leaves no
+    flow state."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    b.set_cycle(0x200)
+    rc_flow, tt_flow = 40, 41
+    too_long = plain(1, 200, P["CLASS_RC"], 0x0F0, length=300, flow=rc_flow)
+    too_long.max_len = 299
+    at_limit = plain(1, 201, P["CLASS_RC"], 0x0F0, length=299, flow=rc_flow)
+    at_limit.max_len = 299
+    no_limit = plain(2, 202, CLASS_BE, 0x003, length=1500, flow=rc_flow)
+    b.commit_batch([too_long, at_limit, no_limit])
+    await b.idle()
+    long_tt = tt(0, 203, tt_flow, 10, 0x200, hold=1 << 2, race=1 << 3, length=200)
+    long_tt.max_len = 100
+    b.commit_batch([long_tt])
+    await b.idle()
+    flowless = tt(8, 204, tt_flow, 11, 0x200, hold=1 << 2, race=(1 << 3) | (1 << 5),
+                  mask=HOSTBIT)
+    flowless.flow_valid = False
+    b.commit_batch([flowless])
+    await b.idle()
+    status, word = await b.table(P["TBL_OP_READ"], tt_flow)
+    assert status == P["TBL_OK"] and word == 0, f"flow state {word:#x}"
+    b.event(dispatch(2, tt_flow, 0x200))
+    await b.idle()
+    b.check(drained=True)
+    assert b.cev.count((P["CEV_FLOW_MAXLEN"], rc_flow)) == 1
+    assert b.cev.count((P["CEV_FLOW_MAXLEN"], tt_flow)) == 1
+    assert (200, 0) in b.refs and (203, 0) in b.refs
+    assert (204, 3) in b.refs
+    assert (P["CEV_TT_MISS"], 2) in b.cev
+
+
+@cocotb.test()
+async def test_free_list_reuse(dut):
+    """Two backlogs of 2,500 and 1,800 copies pass through the pool while
+    egress is stalled, so once the first 4,096 entries have been handed out
+    the rest come back from the free list."""
+    b = Bench(dut, Config())
+    await b.start()
+    allnet = (1 << 10) - 1
+    head = 1000
+    for commits in (250, 180):
+        b.stalled = set(range(11))
+        for i in range(commits):
+            b.commit_batch([plain(i % 10, head, CLASS_BE, allnet)])
+            head += 1
+        await b.idle(40)
+        b.check()
+        b.stalled = set()
+        await b.idle(40)
+        b.check(drained=True)
+    assert len(b.pops) == 4300
+
+
+@cocotb.test()
+async def test_idle_count_saturates(dut):
+    """FS_IDLE counts sweep passes up to 255 and stays there; with
+    cfg_seq_resync at zero the window keeps its synchronization, so the same
+    number is still a duplicate."""
+    b = Bench(dut, Config(window=4, resync=0))
+    await b.start()
+    flow = 42
+    b.set_cycle(0x20)
+    b.commit_batch([tt(0, 210, flow, 500, 0x20, race=1 << 3)])
+    await b.idle()
+    status, word = await b.table(P["TBL_OP_READ"], flow)
+    assert status == P["TBL_OK"]
+    assert (word >> P["FS_IDLE_LSB"]) & 0xFF == 0
+    word = (word & ~(0xFF << P["FS_IDLE_LSB"])) | (254 << P["FS_IDLE_LSB"])
+    status, _ = await b.table(P["TBL_OP_WRITE"], flow, word & ((1 << P["FS_SEQ_PART_W"]) - 1))
+    assert status == P["TBL_OK"]
+    b.model.flow(flow).idle = 254
+    for n, cycle in enumerate((0x21, 0x22)):
+        await b.sweep(cycle)
+        status, word = await b.table(P["TBL_OP_READ"], flow)
+        assert status == P["TBL_OK"]
+        idle = (word >> P["FS_IDLE_LSB"]) & 0xFF
+        assert idle == 255, f"FS_IDLE {idle} after {n + 1} passes from 254"
+        assert (word >> P["FS_SYNC_BIT"]) & 1 == 1 and word & 0xFFFF == 500
+    b.commit_batch([tt(0, 211, flow, 500, 0x20, race=1 << 3)])
+    await b.idle()
+    b.check(drained=True)
+    assert b.cev.count((P["CEV_FLOW_DUP"], flow)) == 1
+
+
+@cocotb.test()
+async def test_untagged_tt_leaves_window(dut):
+    """A TT frame of a flow without a redundancy tag is accepted without
+    touching the sequence window, is due in the current period and is held
+    for its dispatch."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    flow = 43
+    b.set_cycle(0x40)
+    b.commit_batch([tt(0, 220, flow, 900, 0x40, hold=1 << 2, race=1 << 3)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x40))
+    await b.idle()
+    b.set_cycle(0x48)
+    b.commit_batch([tt(1, 221, flow, 0, 0, hold=1 << 2, race=1 << 3, rtag=False)])
+    await b.idle()
+    b.event(dispatch(2, flow, 0x48))
+    await b.idle()
+    b.check(drained=True)
+    assert b.cev.count((P["CEV_FLOW_ACCEPT"], flow)) == 2
+    status, word = await b.table(P["TBL_OP_READ"], flow)
+    assert status == P["TBL_OK"] and word & 0xFFFF == 900
+
+
+@cocotb.test()
+async def test_event_waits_for_room(dut):
+    """While egress takes no launch request, the event queue fills with
+    dispatches and the next event waits for room far past its four cycles
+    of priority. Once egress takes requests again every event is handled
+    in order, and nothing is lost or sent twice."""
+    b = Bench(dut, Config(window=4))
+    await b.start()
+    b.set_cycle(0x60)
+    flows = range(50, 60)
+    for n, flow in enumerate(flows):
+        b.commit_batch([tt(n % 3, 250 + n, flow, 1, 0x60, hold=1 << 2)])
+    await b.idle()
+    b.ttq_ready = 0
+    for flow in flows:
+        b.event(dispatch(2, flow, 0x60, launch=0x1000 + flow))
+    for _ in range(80):
+        await RisingEdge(dut.clk)
+    assert b.sev, "every event was taken while no launch request could leave"
+    b.ttq_ready = 1
+    await b.idle()
+    b.check(drained=True)
+    assert [launch for _, _, launch, _ in b.ttqs] == [0x1000 + flow for flow in flows]

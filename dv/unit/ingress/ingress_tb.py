@@ -196,14 +196,15 @@ class BufsysTb:
                         pending.append((self.cycle + 12, p, req))
 
     async def commit(self):
-        """Takes every commit request, sets one reference and hands the
-        frame to egress, unless references are held."""
+        """Takes every commit request while cmq_ready is high, sets one
+        reference and hands the frame to egress, unless references are
+        held."""
         dut = self.dut
         dut.cmq_ready.value = (1 << PORTS) - 1
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            valid = int(dut.cmq_valid.value)
+            valid = int(dut.cmq_valid.value) & int(dut.cmq_ready.value)
             if not valid:
                 continue
             for p in range(PORTS):

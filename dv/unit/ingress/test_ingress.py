@@ -4,10 +4,10 @@ commit requests, buffer contents and counters out."""
 import random
 
 import cocotb
-from cocotb.triggers import RisingEdge
+from cocotb.triggers import ReadOnly, RisingEdge
 
 import ingress_model as im
-from ingress_tb import BufsysTb, Frame, PCF_ETYPE, RTAG_ETYPE
+from ingress_tb import PORTS, BufsysTb, Frame, PCF_ETYPE, RTAG_ETYPE, port_slice
 
 SMAC = bytes.fromhex("020000000001")
 
@@ -282,3 +282,59 @@ async def test_write_tiers(dut):
         assert not bad, f"port {port}: write {bad[0]} tier {got[bad[0]]}, expected {want[bad[0]]}"
         tiers_seen.update(want)
     assert tiers_seen == {im.TIER_NONE, im.TIER_LAST, im.TIER_URGENT}
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_class_quota_refuses_charge(dut):
+    """With a best-effort quota of zero every best-effort charge is refused:
+    a frame that ended before its lookup result is refused at commit, a long
+    one while it still arrives. Both are freed and counted RX_NOCELL by
+    class, and RC frames still pass."""
+    tb = BufsysTb(dut, quota=(0, 2048, 2048, 2048))
+    await tb.start()
+    start_free = tb.free_cells()
+    tb.route(0xD2, cls=im.CLASS_RC, mask=0x002)
+    refused = im.verdict(80, 0, dict(drop=0, flow_valid=0), truncated_class=im.CLASS_BE)
+    for port, gap in ((8, 1), (10, 1), (2, 3)):
+        await tb.send(Frame(port, eth(0xD1, 80, seed=1), ts=0x30, gap=gap))
+        await tb.send(Frame(port, eth(0xD1, 1000, seed=2), ts=0x31, gap=gap))
+        rc = Frame(port, eth(0xD2, 300, seed=3), ts=0x32, gap=gap)
+        await tb.send(rc)
+        await tb.idle()
+        got = [(code, index) for code, index, _ in tb.cev[port]]
+        assert got == [refused, refused, (im.RX_OK, port)], f"port {port}: {tb.cev[port]}"
+        assert len(tb.cmq[port]) == 1, f"port {port}: {len(tb.cmq[port])} commits"
+        check_good(tb, rc, tb.lkq[port][-1], tb.cmq[port][0])
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_commit_waits_for_ready(dut):
+    """While the commit stage holds cmq_ready low, a port's commit request
+    stays valid and unchanged and the port goes on receiving its next
+    frame; both frames are committed in order once the stage takes them."""
+    tb = BufsysTb(dut)
+    await tb.start()
+    start_free = tb.free_cells()
+    for port, gap in ((8, 1), (4, 3)):
+        dut.cmq_ready.value = ((1 << PORTS) - 1) & ~(1 << port)
+        frames = [Frame(port, eth(0xE1, 200, seed=10 + k), ts=0x40 + k, gap=gap) for k in range(2)]
+        for frame in frames:
+            await tb.send(frame)
+        held = None
+        for _ in range(200):
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            assert (int(dut.cmq_valid.value) >> port) & 1, f"port {port}: commit request dropped"
+            data = port_slice(dut.cmq_data, port, im.CMQ_W)
+            assert held is None or data == held, f"port {port}: commit request changed"
+            held = data
+        await RisingEdge(dut.clk)
+        dut.cmq_ready.value = (1 << PORTS) - 1
+        await tb.idle()
+        assert [c["len"] for c in tb.cmq[port]] == [200, 200], f"port {port}: {tb.cmq[port]}"
+        for frame, c, lkq in zip(frames, tb.cmq[port], tb.lkq[port]):
+            check_good(tb, frame, lkq, c)
+        assert [code for code, _, _ in tb.cev[port]] == [im.RX_OK, im.RX_OK]
+    assert tb.free_cells() == start_free

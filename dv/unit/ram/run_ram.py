@@ -48,6 +48,8 @@ def run(args, shape, build):
            "--env", f"RAM_BUILD={build}", "--env", f"RAM_CYCLES={args.cycles}"]
     if args.sim != "default":
         cmd += ["--sim", args.sim]
+    if args.coverage:
+        cmd += ["--coverage"]
     if build == "macros":
         cmd += ["-f", "rtl/macros/macros.f", "--define", "ALS_ASAP7_MACROS"]
     proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
@@ -63,6 +65,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--cycles", type=int, default=4000)
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--coverage", action="store_true",
+                        help="count line and branch coverage (Verilator only)")
     parser.add_argument("--shape", action="append", default=[],
                         help="DEPTHxWIDTH to run alone (repeatable)")
     args = parser.parse_args()

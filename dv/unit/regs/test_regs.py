@@ -4,7 +4,7 @@ import random
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ClockCycles, Edge, ReadOnly, RisingEdge
+from cocotb.triggers import ClockCycles, Edge, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
 from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, SYNC_INDEXES, TX_CODES, counter_number,
@@ -955,3 +955,119 @@ async def test_counters_worst_case(dut):
     for n in sorted(model.count):
         got = await tb.counter(n)
         assert got == model.expect(n), f"counter {n:#x}: {got}, expected {model.expect(n)}"
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_pulse_overrun_and_stream_write(dut):
+    """Pulses faster than the pulse lane serves them overflow the pending
+    counts: every pulse is either counted or adds one to CNT_LOST. A counter
+    write to a stream bank waits while its stream reports in every cycle,
+    and no event of the stream is lost meanwhile."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+    # ten late launches a cycle for 40 cycles, against one served a cycle
+    dut.tx_late_pulse.value = (1 << 10) - 1
+    await ClockCycles(dut.clk, 40)
+    dut.tx_late_pulse.value = 0
+    await ClockCycles(dut.clk, 60)
+    lost, _ = await tb.read(C["REG_CNT_LOST"])
+    counted = 0
+    for p in range(10):
+        count, _ = await tb.counter(counter_number(C["CEV_TX_LATE"], p))
+        counted += count
+    assert lost > 0, "no pulse lost at ten pulses a cycle"
+    assert counted + lost == 400, f"{counted} counted and {lost} lost of 400 pulses"
+    await tb.write(C["REG_CNT_LOST"], 0)
+
+    # commit stream 0 reports FLOW_ACCEPT in every cycle while flow 3 is written
+    busy_cycles = 400
+    sent = {}
+
+    async def commit_stream():
+        for cycle in range(busy_cycles):
+            flow = cycle % 5
+            sent[flow] = sent.get(flow, 0) + 1
+            dut.cev_valid.value = 1 << COMMIT0
+            dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], flow, 0) << (CEV_W * COMMIT0)
+            await RisingEdge(dut.clk)
+        dut.cev_valid.value = 0
+
+    stream = cocotb.start_soon(commit_stream())
+    await ClockCycles(dut.clk, 20)
+    n = counter_number(C["CEV_FLOW_ACCEPT"], 3)
+    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, 7)
+    assert stream.done(), "the write ended while its stream reported in every cycle"
+    assert result == C["TBL_OK"]
+    await ClockCycles(dut.clk, 10)
+    assert (await tb.counter(n))[0] == 7
+    for flow in (0, 1, 2, 4):
+        count, _ = await tb.counter(counter_number(C["CEV_FLOW_ACCEPT"], flow))
+        assert count == sent[flow], f"flow {flow}: {count} of {sent[flow]} events counted"
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_lost_counts_saturate_and_readback(dut):
+    """CNT_LOST and ELOG_OVERFLOW saturate at 2^32 - 1. Both counts are
+    deposited just below the limit, because 2^32 losses do not fit in a
+    simulation. TBL_CMD reads back TARGET, OP and GO while busy, ELOG_POP
+    reads zero, and writes to HOST_CTRL and SC_CTRL without byte lane 0
+    change nothing."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+
+    # CNT_LOST: codes that the lookup stream does not report
+    await FallingEdge(dut.clk)
+    dut.cnt_lost.value = 0xFFFF_FFFE
+    await RisingEdge(dut.clk)
+    for _ in range(3):
+        dut.cev_valid.value = 1 << LOOKUP
+        dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
+        await RisingEdge(dut.clk)
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0xFFFF_FFFF
+    await tb.write(C["REG_CNT_LOST"], 0)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+    # ELOG_OVERFLOW: a full log of 32 entries, then three more
+    for i in range(35):
+        if i == 32:
+            await FallingEdge(dut.clk)
+            dut.u_error_log.overflow_count.value = 0xFFFF_FFFE
+            await RisingEdge(dut.clk)
+        dut.eev_valid.value = 1
+        dut.eev_data.value = C["EEV_LATE_LAUNCH"] | (i % 10) << 4
+        await RisingEdge(dut.clk)
+        dut.eev_valid.value = 0
+        await RisingEdge(dut.clk)
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_ELOG_STATUS"]))[0] == 32
+    assert (await tb.read(C["REG_ELOG_OVERFLOW"]))[0] == 0xFFFF_FFFF
+    assert (await tb.read(C["REG_ELOG_POP"])) == (0, AxiResp.OKAY)
+    await tb.write(C["REG_ELOG_OVERFLOW"], 0)
+    assert (await tb.read(C["REG_ELOG_OVERFLOW"]))[0] == 0
+
+    # TBL_CMD while a silent owner keeps the command busy, then after its answer
+    tb.owner_silent.add(C["TBL_SEQ"])
+    cmd = C["TBL_SEQ"] | (C["TBL_OP_READ"] << C["TBL_CMD_OP_LSB"])
+    assert await tb.write(C["REG_TBL_CMD"], cmd | 1 << C["TBL_CMD_GO_BIT"]) == AxiResp.OKAY
+    assert (await tb.read(C["REG_TBL_CMD"]))[0] == cmd | 1 << C["TBL_CMD_GO_BIT"]
+    dut.tbl_fwd_status.value = C["TBL_OK"]
+    dut.tbl_fwd_done.value = 1
+    await RisingEdge(dut.clk)
+    dut.tbl_fwd_done.value = 0
+    await ClockCycles(dut.clk, 2)
+    assert (await tb.read(C["REG_TBL_CMD"]))[0] == cmd
+
+    # byte lane 0 holds the only bit of HOST_CTRL and of SC_CTRL
+    for reg, port in (("REG_HOST_CTRL", dut.cfg_pcf_to_host), ("REG_SC_CTRL", dut.cfg_sc_tt_en)):
+        assert await tb.write(C[reg], 0xFFFF_FFFE, nbytes=3, offset=1) == AxiResp.OKAY
+        assert (await tb.read(C[reg]))[0] == 0 and int(port.value) == 0, reg
+        assert await tb.write(C[reg], 1) == AxiResp.OKAY
+        assert await tb.write(C[reg], 0xFFFF_FF00, nbytes=3, offset=1) == AxiResp.OKAY
+        assert (await tb.read(C[reg]))[0] == 1 and int(port.value) == 1, reg

@@ -578,3 +578,159 @@ async def client_takes_acknowledge(dut):
     assert abs(tb.loads[0][1] - masters.origin) < 0.01, f"load {tb.loads[0]}"
     window = [e for e in tb.cev if e[1] == CEV_SYNC_WINDOW]
     assert not window, f"window events {window}"
+
+
+@cocotb.test()
+async def rate_clips_at_both_limits(dut):
+    """Steps of one sign add up in the rate adjustment until it is clipped
+    at +TB_RATE >> 12, and steps of the other sign bring it down through
+    zero to the negative limit. Each value is checked after its step."""
+    cfg = Config(rate_en=1, rate_shift=14)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=5000000, errors=[0.0, 2.0, 4.0, 6.0])
+    n0 = masters.cycle_at(3000)
+    # early by 6 ns a cycle for three cycles, then late by 12 ns a cycle
+    drift = 0.0
+    for i, n in enumerate(range(n0, n0 + 7)):
+        masters.send(n, extra={m: drift for m in range(4)})
+        drift += -6.0 if i < 3 else 12.0
+    await tb.start()
+    rate_limit = int(RATE_NS * (1 << 32)) >> 12
+    adj = 0
+    values = []
+    for _ in range(cycles_for(tb, 7) // 20):
+        await ClockCycles(dut.clk, 20)
+        if len(tb.corrections) == len(values):
+            continue
+        assert len(tb.corrections) == len(values) + 1, "two steps within 20 cycles"
+        step = tb.corrections[-1][1]
+        m = -int(round(step * 256))
+        adj += (-m << 24) >> cfg.rate_shift
+        adj = max(-rate_limit, min(rate_limit, adj))
+        values.append(adj)
+        await ClockCycles(dut.clk, 10)
+        got = int(dut.sync_rate_adj.value)
+        got = got - (1 << 40) if got >> 39 else got
+        assert got == adj, f"rate adjustment {got}, expected {adj} after step {step} ns"
+    dut._log.info("rate adjustments %s", values)
+    assert rate_limit in values and -rate_limit in values, f"no clip at both limits: {values}"
+    assert any(0 < abs(v) < rate_limit for v in values[1:]), f"no unclipped sum: {values}"
+
+
+async def tentative_cycles(dut, cfg, members, icycles):
+    """Acknowledges of cycle c from four masters make the switch tentative,
+    then cycle c+1 has integration frames of the given masters only. Returns
+    the testbench and the local time in ns at which cycle c starts."""
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=0, errors=[1.0, -1.0, 2.0, 0.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, ftype=TYPE_CA)
+    masters.send(c + 1, masters=members)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, icycles))
+    tb.report()
+    return tb, c * cfg.icycle_len - masters.origin
+
+
+@cocotb.test()
+async def tentative_timer_of_zero(dut):
+    """SYNC_TIMERS.TENTATIVE of 0 acts as 1. The close of the acknowledges'
+    own cycle is the first check of a tentative switch, and without
+    integration frames it is a bad cycle, so the switch listens again at
+    that close."""
+    cfg = Config(tentative=0, stable=3, sync_min=3)
+    tb, start = await tentative_cycles(dut, cfg, members=[], icycles=0.5)
+    names = state_names(tb)
+    assert names == ["listening", "tentative", "listening"], f"states {names}"
+    back = tb.states[2][0] * RATE_NS
+    end = start + cfg.icycle_len
+    assert back < end, f"listening at {back} ns, after the next cycle began at {end} ns"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert not cliques, f"a bad tentative cycle counted as a clique: {cliques}"
+
+
+@cocotb.test()
+async def stable_timer_of_zero(dut):
+    """SYNC_TIMERS.STABLE of 0 acts as 1: the first good cycle of a
+    tentative switch (the cycle after the acknowledges) makes it stable."""
+    cfg = Config(tentative=3, stable=0, sync_min=3)
+    tb, start = await tentative_cycles(dut, cfg, members=[0, 1, 2, 3], icycles=1.5)
+    names = state_names(tb)
+    assert names[:3] == ["listening", "tentative", "stable"], f"states {names}"
+    stable = tb.states[2][0] * RATE_NS
+    end = start + 2 * cfg.icycle_len
+    assert stable < end, f"stable at {stable} ns, after cycle c+2 began at {end} ns"
+
+
+@cocotb.test()
+async def listen_timer_of_zero(dut):
+    """SYNC_TIMERS.LISTEN of 0 acts as 1: with CS_EN a listening switch
+    sends its coldstart at the first cycle start."""
+    cfg = Config(cs_en=1, own_id=3, listen=0)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 1.5))
+    tb.report()
+    names = state_names(tb)
+    assert names[:2] == ["listening", "coldstart sent"], f"states {names}"
+    sent = tb.states[1][0] * RATE_NS
+    assert cfg.icycle_len <= sent < 1.1 * cfg.icycle_len, f"coldstart sent at {sent} ns"
+
+
+@cocotb.test()
+async def candidate_below_int_min(dut):
+    """A candidate that closes with fewer than INT_MIN members is dropped
+    without a load, and the frames of the next cycle open a new candidate
+    that integrates."""
+    cfg = Config(int_min=3)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, masters=[0, 1])
+    masters.send(c + 1)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 1.5))
+    tb.report()
+    names = state_names(tb)
+    assert names == ["listening", "stable"], f"states {names}"
+    assert [load[2] for load in tb.loads] == [c + 1], f"loads {tb.loads}"
+
+
+@cocotb.test()
+async def restart_during_rate_update(dut):
+    """A restart in the cycles after a regular step, while the step's rate
+    update is still on its way, clears the rate adjustment, and the update
+    that was under way never lands."""
+    cfg = Config(rate_en=1, rate_shift=14)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=7000000, errors=[0.0, 2.0, 4.0, 6.0])
+    n0 = masters.cycle_at(3000)
+    for i, n in enumerate(range(n0, n0 + 5)):
+        masters.send(n, extra={m: -6.0 * i for m in range(4)})
+    await tb.start()
+    adj = 0
+    for delay in (None, 2):
+        seen = len(tb.corrections)
+        for _ in range(cycles_for(tb, 2)):
+            await ClockCycles(dut.clk, 1)
+            if len(tb.corrections) > seen:
+                break
+        assert len(tb.corrections) > seen, f"no regular step, states {state_names(tb)}"
+        if delay is None:
+            # the first step lands as usual
+            step = tb.corrections[-1][1]
+            limit = int(RATE_NS * (1 << 32)) >> 12
+            adj = max(-limit, min(limit, (int(round(step * 256)) << 24) >> cfg.rate_shift))
+            await ClockCycles(dut.clk, 12)
+            got = int(dut.sync_rate_adj.value)
+            got = got - (1 << 40) if got >> 39 else got
+            assert got == adj, f"rate adjustment {got} after the first step, expected {adj}"
+            continue
+        await ClockCycles(dut.clk, delay)
+        dut.cfg_restart_pulse.value = 1
+        await ClockCycles(dut.clk, 1)
+        dut.cfg_restart_pulse.value = 0
+        for _ in range(12):
+            await ClockCycles(dut.clk, 1)
+            assert int(dut.sync_rate_adj.value) == 0, "rate adjustment after the restart"
+    assert tb.state() == 1, f"state {STATES[tb.state()]} after the restart"

@@ -510,3 +510,26 @@ async def test_point_across_key_boundary(dut):
     assert all(local >= point for _, local, _, point, _ in tb.perm)
     fields = [int.from_bytes(frame_bytes(b)[28:36], "big") for _, b in tb.frames]
     assert fields == [field_ & MASK64 for _, _, field_ in sent], [hex(f) for f in fields]
+
+
+@cocotb.test()
+async def test_register_fields(dut):
+    """Every writable register takes all ones and zeros in its fields only,
+    and a write of one byte lane changes only that lane."""
+    tb = Tb(dut)
+    await tb.start()
+    fields = {"PORTS": 0x3FF, "MEMBERS": 0xFFFF, "MAX_DELAY": 0xFFFFFF, "ACCEPT": 0xFFFFFF,
+              "COMP_DELAY": 0xFFFF, "THRESH": 0x1F1F, "TIMERS": 0xFFFFFF, "RATE": 0x3F,
+              "DMAC_LO": 0xFFFFFFFF, "DMAC_HI": 0xFFFF, "CM_PORTS": 0x3FF, "ID": 0xFFFFFFFF}
+    for name, mask in fields.items():
+        offset = P["SYNC_REG_" + name]
+        assert await tb.write(offset, 0xFFFFFFFF) == 0, name
+        assert await tb.read(offset) == (mask, 0), name
+        assert await tb.write(offset, 0) == 0, name
+        assert await tb.read(offset) == (0, 0), name
+        assert await tb.write(offset, 0xFFFFFFFF, strb=0x2) == 0, name
+        assert await tb.read(offset) == (mask & 0xFF00, 0), name
+    for master in (0, 15):
+        offset = P["SYNC_REG_SENDER_PORTS"] + 4 * master
+        assert await tb.write(offset, 0x155) == 0
+        assert await tb.read(offset) == (0x155, 0)
