@@ -175,12 +175,29 @@ Synchronization unit:
 - TBL_SYNC bit 72 of slot 16 is the frame side's own window check.
 - The host gap rule counts only cycles in which the host stall and the
   unit's waiting frame overlap, so a unit frame that arrives in a long
-  stall waits its own 65 cycles. No top-level test stalls the host while a
-  frame of the unit waits.
+  stall waits its own 65 cycles. ``host_stall_while_unit_frame_waits``
+  measures 63 to 66 core cycles from the cut; its allowance of 16 cycles
+  from the cut to the relay's start is the test's own, because the
+  specification gives no figure. The specification does not say what
+  becomes of the remaining beats of a cut host frame; the test checks that
+  they make no frame.
 - SYNC_SENDER_PORTS and the slot keys are in flip-flops (585), because
   they are compared every cycle.
-- RELAY_FULL and the rate adjustment at the top level, and a coldstart
-  across two switches, have no top-level test.
+- At an integration cycle of 10 us the relays' transparent clocks at 1G
+  are up to about 1.3 ns off, within the port resolution the
+  specification allows, and that error outweighs the masters' drift. The
+  offset correction then steps -0.52 ns a cycle where the model steps
+  +0.51 ns, and the network's time runs about 100 ppm off the masters'
+  median. ``rate_correction_follows_drifting_masters`` therefore compares
+  the rate with the model only within 2 ns / L (200 ppm) in ``make test``;
+  the 20 ppm comparison runs at L = 100 us in ``make test-top-sync-long``.
+- The RELAY_FULL test fills the relay queue by holding the frame builder
+  with a host frame whose beats come 40 cycles apart; the model's relay
+  timing is exact only while the builder is held, and it leaves out the
+  switch's own frames.
+- ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
+  relay latency a switch, because the model's default estimates put a
+  relay across both switches past the permanence delay.
 - The specification does not say whether CORR_EN gates time line loads,
   what a write of RESTART does while EN is clear, or whether the frames a
   compression master integrates on count as in schedule in that cycle;
@@ -235,5 +252,3 @@ Verification:
   stage's unit test only.
 - The transmit reset tests bound TX_OK and TX_ABORT by the frames seen on
   the wire, because the model does not predict which frame a reset cuts.
-- ``make test-top-sync-two`` was not run on Verilator after its link
-  monitor was fixed; ``make test-top-sync`` passed on Verilator.

@@ -73,6 +73,10 @@ claimed to pass until its test has been run.
        time; the second is rejected as DUPLICATE and not relayed.
      - dv/tests/test_top_sync.py (filter_rejects_each_reason_and_bad_fcs,
        the DUPLICATE reason)
+   * - sync_two_switch_coldstart
+     - A four-step coldstart through a relaying switch, which the protocol
+       model leaves out; both switches and every master end stable.
+     - dv/tests/test_top_sync_two.py (coldstart_across_two_switches)
    * - sync_relay_before_permanence
      - From the specification's rule: a relay that cannot be handed to
        the buffer before the frame's permanence point is not sent and

@@ -182,11 +182,15 @@ test-top-sync-two:
 	$(TWO_SWITCH_RUN) --module test_top_sync_two --build $(BUILD)/$(SIM)/top_sync_two
 
 # Longer form, not part of make test: the protocol cases that need many
-# integration cycles and the drift run over 60 cycles
+# integration cycles, the drift run over 60 cycles and the rate correction
+# over 12 cycles of 100 us, where the drift outweighs the masters' reading error
 test-top-sync-long:
 	$(SYNC_RUN) --module test_top_sync_long --build $(BUILD)/$(SIM)/top_sync_long
 	$(SYNC_RUN) --module test_top_sync --testcase sixteen_masters_drift_precision \
 	  --env ALS_SYNC_CYCLES=60 --build $(BUILD)/$(SIM)/top_sync_drift
+	$(SYNC_RUN) --module test_top_sync --testcase rate_correction_follows_drifting_masters \
+	  --env ALS_SYNC_RATE_CYCLES=12 --env ALS_SYNC_RATE_ICYCLE=100000 \
+	  --build $(BUILD)/$(SIM)/top_sync_rate
 
 TEST_SUITES += test-top-random
 test-top-random:

@@ -14,6 +14,7 @@ import frames
 from vh import P
 
 Q8 = 256
+RELAY_DEPTH = 32
 MASTERS = P["SYNC_MASTERS"]
 SLOT_CM = P["SYNC_SLOT_CM"]
 NO_SLOT = 31
@@ -62,6 +63,14 @@ def ft_median(values):
     v = sorted(values)
     f = dropped_per_end(k)
     return (v[f] + v[k - 1 - f]) >> 1
+
+
+def rate_after(adj, step_q8, cfg):
+    """Rate adjustment (2^-32 ns per core cycle) after a step of step_q8
+    (2^-8 ns) that the time base took: (step * 2^24) >>> SHIFT added and
+    clipped to TB_RATE >> 12."""
+    limit = cfg.tb_rate >> 12
+    return max(-limit, min(limit, adj + ((step_q8 << 24) >> cfg.rate_shift)))
 
 
 def to_q8(ns):
@@ -163,6 +172,7 @@ class SyncConfig:
         self.pcf_etype = P["ETYPE_PCF_DEFAULT"]
         self.relay_latency = 300.0        # receive end to relay start, estimate
         self.capture_latency = 120.0      # receive end to the unit's filter, estimate
+        self.build_ns = 12 * CORE_NS      # one relay through the frame builder, estimate
 
     def limits_ok(self):
         d, aw, cd, ln = self.max_delay, self.accept, self.comp_delay, self.icycle_len
@@ -395,6 +405,19 @@ class Held:
         self.rx_t = rx_t
         self.perm_t = perm_t
         self.slot = slot
+        self.relay = None
+
+
+class RelayPlace:
+    """A relay copy waiting in the relay queue. It keeps its place until the
+    head passes it, also once its frame's permanence point has killed it."""
+
+    def __init__(self, held, ports, ready):
+        self.held = held
+        self.ports = ports
+        self.ready = ready                # earliest start, real time
+        self.dead = False
+        self.taken = False
 
 
 class Sent:
@@ -432,6 +455,7 @@ class SyncSwitch:
         self.diag = {}                    # slot -> dict of table target 5 fields
         self.results = []                 # (receive time, port, reject reason or None)
         self.now = origin
+        self.host_frames = []             # (first beat, last beat) of gapped host frames
         self._reset_unit()
 
     def _reset_unit(self):
@@ -452,6 +476,9 @@ class SyncSwitch:
         self.pending_own = []
         self.candidate = None             # listening: the candidate time line being collected
         self.relay_free = {}
+        self.relay_places = []
+        self.relay_head_since = None
+        self.builder_free = None
         self.shift = 0.0
         self.median = None
         self.integrated = False
@@ -525,9 +552,9 @@ class SyncSwitch:
 
     def _on_capture(self, t):
         _, _, t_rx, port, data = heapq.heappop(self.captures)
-        self.results.append((t_rx, port, self.capture(t_rx, port, data)))
+        self.results.append((t_rx, port, self.capture(t_rx, port, data, t_cap=t)))
 
-    def capture(self, t, port, data):
+    def capture(self, t, port, data, t_cap=None):
         if self.state == DISABLED:
             return None
         cfg = self.cfg
@@ -550,16 +577,79 @@ class SyncSwitch:
         relay = pcf.ptype in (CS, CA) or (not cfg.cm and pcf.ptype == INT)
         ports = cfg.ports & ~(1 << port)
         if relay and ports:
+            at = self.now if t_cap is None else t_cap
+            self._run_relays(at)
+            if len(self.relay_places) >= RELAY_DEPTH:
+                self.count("SYNC_REJECT", REJ["RELAY_FULL"])
+                self.event_log(t, "PCF_REJECT", port, REJ["RELAY_FULL"] | (slot << 4))
+                return None
             end = t + (8 + len(data) + 4) * (8.0 if port < P["FIRST_XGMII_PORT"] else 0.8)
-            start = end + cfg.relay_latency
-            if start >= perm_t:
-                self.count("SYNC_REJECT", REJ["RELAY_LATE"])
-                self.event_log(t, "PCF_REJECT", port, REJ["RELAY_LATE"] | (slot << 4))
-            else:
-                out = Pcf(pcf.ptype, pcf.icycle, pcf.membership, pcf.sender, pcf.priority,
-                          pcf.domain, pcf.tc, cfg.dmac, cfg.switch_mac, cfg.pcf_etype)
-                self.sent.append(Sent("relay", out, ports, start, tc_base=t, rx=held))
+            place = RelayPlace(held, ports, end + cfg.relay_latency)
+            held.relay = place
+            if not self.relay_places:
+                self.relay_head_since = at
+            self.relay_places.append(place)
+            self._run_relays(at)
         return None
+
+    # Relay queue
+
+    def host_frame(self, first, last):
+        """A host frame whose beats came from first to last: a unit frame
+        that the builder has taken waits for its end."""
+        self.host_frames.append((first, last))
+
+    def _builder_done(self, t):
+        for first, last in self.host_frames:
+            if first <= t < last:
+                return last + self.cfg.build_ns
+        return t + self.cfg.build_ns
+
+    def _relay_event(self):
+        """(time, kind) of the next change at the head of the relay queue."""
+        if not self.relay_places:
+            return None
+        head = self.relay_places[0]
+        since = self.relay_head_since
+        if head.dead:
+            return (since + CORE_NS, "skip")
+        take = max(head.ready, since, self.builder_free if self.builder_free is not None
+                   else since)
+        if take < head.held.perm_t:
+            return (take, "take")
+        return None
+
+    def _run_relays(self, t_end):
+        while True:
+            nxt = self._relay_event()
+            if nxt is None or nxt[0] > t_end:
+                return
+            self._on_relay(nxt[0])
+
+    def _on_relay(self, t):
+        nxt = self._relay_event()
+        if nxt is None:
+            return
+        head = self.relay_places.pop(0)
+        if nxt[1] == "take":
+            head.taken = True
+            self.builder_free = self._builder_done(t)
+            held, pcf, cfg = head.held, head.held.pcf, self.cfg
+            out = Pcf(pcf.ptype, pcf.icycle, pcf.membership, pcf.sender, pcf.priority,
+                      pcf.domain, pcf.tc, cfg.dmac, cfg.switch_mac, cfg.pcf_etype)
+            self.sent.append(Sent("relay", out, head.ports, t, tc_base=held.rx_t, rx=held))
+        self.relay_head_since = t
+
+    def _kill_relay(self, t, held):
+        """The release of a held PCF kills a relay that has not started."""
+        place = held.relay
+        if place is None or place.taken or place.dead:
+            return
+        place.dead = True
+        self.count("SYNC_REJECT", REJ["RELAY_LATE"])
+        self.event_log(t, "PCF_REJECT", held.port, REJ["RELAY_LATE"] | (held.slot << 4))
+        if self.relay_places and self.relay_places[0] is place:
+            self.relay_head_since = max(self.relay_head_since, t)
 
     # Time
 
@@ -579,6 +669,9 @@ class SyncSwitch:
             cands.append((max(self.now, self.tb.real(self.check_point(n))), 3, "check"))
         if self.pending_dispatch is not None:
             cands.append((self.pending_dispatch[0], 4, "dispatch"))
+        relay = self._relay_event()
+        if relay is not None:
+            cands.append((relay[0], -2, "relay"))
         if self.candidate is not None:
             cands.append((self.tb.real(self.candidate["end"]), 5, "candidate"))
         return min(cands) if cands else None
@@ -604,6 +697,7 @@ class SyncSwitch:
         _, slot, _, held = heapq.heappop(self.perm)
         if self.slots.get(slot) is held:
             del self.slots[slot]
+        self._kill_relay(t, held)
         self.permanent(t, held)
 
     def _on_boundary(self, t):
@@ -649,9 +743,7 @@ class SyncSwitch:
             self.last_corr = s32(step_q8)
             self.corrections.append((t, step_q8))
             if rate and cfg.rate_en:
-                adj = self.tb.adj + ((step_q8 << 24) >> cfg.rate_shift)
-                limit = cfg.tb_rate >> P["SYNC_RATE_LIMIT_SHIFT"]
-                self.tb.set_adj(t, max(-limit, min(limit, adj)))
+                self.tb.set_adj(t, rate_after(self.tb.adj, step_q8, cfg))
         else:
             self.event_log(t, "CORR_REFUSED", 1, 0)
 

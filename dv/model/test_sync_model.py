@@ -170,6 +170,37 @@ def test_relay_rules():
     assert [s.ports for s in sw2.sent if s.kind == "relay"] == [0b1010]
 
 
+
+def test_relay_queue_fills_behind_a_live_head():
+    """With the builder held by a host frame, a long-lived relay stays at the
+    head, short-lived ones die behind it and keep their places, and the
+    relay that finds 32 places taken is lost as RELAY_FULL. The head and
+    later relays go out once the host frame has ended."""
+    cfg = config(cm=True, ports=0xFF, max_delay=30_000, icycle_len=200_000)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw.host_frame(100.0, 20_000.0)
+    sw.receive(200.0, 7, pcf(ptype=1, icycle=1, sender=15, membership=1 << 15,
+                             tc=(30_000 - 1_500) << 16))
+    sw.receive(1_000.0, 0, pcf(ptype=1, icycle=2, sender=0, membership=1))
+    for j in range(33):
+        sender = 1 + j % 4
+        sw.receive(2_000.0 + 450 * j, 1 + j % 6, pcf(ptype=1, icycle=10 + j, sender=sender,
+                                                   membership=1 << sender,
+                                                   tc=(30_000 - 1_500) << 16))
+    sw.advance(25_000.0)
+    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])] == 31
+    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_FULL"])] == 2
+    relays = [(s.pcf.sender, s.t_ready) for s in sw.sent if s.kind == "relay"]
+    assert [r[0] for r in relays] == [15, 0]
+    assert relays[0][1] < 1_500.0 and relays[1][1] > 20_000.0
+    sw.receive(22_000.0, 2, pcf(ptype=1, icycle=99, sender=2, membership=4))
+    sw.advance(30_000.0)
+    assert [s.pcf.icycle for s in sw.sent if s.kind == "relay"][-1] == 99
+    full = [flow for _, code, _, flow in sw.log if flow & 0xF == sm.REJ["RELAY_FULL"]]
+    assert len(full) == 2 and all(code == "PCF_REJECT" for _, code, _, _ in sw.log)
+
+
 # Networks of masters
 
 def network(n_masters=4, ppm=None, cm_cfg=None, int_min=2, sync_min=2, stagger=False,

@@ -3,8 +3,10 @@ masters on ports, a model of the same network run alongside, and the
 comparisons of the switch's counters, states and log with the model."""
 
 import cocotb
-from cocotb.triggers import Timer
+from cocotb.triggers import ClockCycles, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
+from als_env import CORE_PS, rate_word
 from top_common import ICYCLE_NS, bring_up
 import sync_model as sm
 from sync_masters import MasterBench, SyncAccess
@@ -41,6 +43,7 @@ def sync_config(masters=0xF, ports=0xFF, **kw):
     cfg.ports = ports
     cfg.listen, cfg.tentative, cfg.stable = 2, 3, 2
     cfg.int_min = cfg.sync_min = 2
+    cfg.tb_rate = rate_word(CORE_PS)
     for k, v in kw.items():
         setattr(cfg, k, v)
     assert cfg.limits_ok(), "test parameters break the specification's limits"
@@ -169,7 +172,7 @@ class SyncRun:
             self.trace_task = None
 
     async def run_cycles(self, n):
-        await Timer(int(n * L * 1000), "ps")
+        await Timer(int(n * self.cfg.icycle_len * 1000), "ps")
         self.model_to_now()
 
     async def quiet(self, ns=3_000):
@@ -258,3 +261,30 @@ def pcf_wire(env, port):
                 P["ETYPE_PCF_DEFAULT"]:
             out.append((env.cluster_ns(s.start_ps), sm.Pcf.parse(s.data), s))
     return out
+
+
+async def host_beats(env, data, tuser=0, idle_before=None):
+    """One host frame driven on s_axis beat by beat, with idle_before(i)
+    cycles of tvalid low ahead of beat i. The environment's own host source
+    must be idle. Returns the time of every beat's handshake in ps."""
+    dut = env.dut
+    beats = [bytes(data[i:i + 8]) for i in range(0, len(data), 8)]
+    times = []
+    for i, beat in enumerate(beats):
+        idle = idle_before(i) if idle_before and i else 0
+        if idle:
+            dut.s_axis_tvalid.value = 0
+            await ClockCycles(dut.clk, idle)
+        dut.s_axis_tdata.value = int.from_bytes(beat.ljust(8, bytes(1)), "little")
+        dut.s_axis_tkeep.value = (1 << len(beat)) - 1
+        dut.s_axis_tlast.value = int(i == len(beats) - 1)
+        dut.s_axis_tuser.value = tuser
+        dut.s_axis_tvalid.value = 1
+        while True:
+            await RisingEdge(dut.clk)
+            if int(dut.s_axis_tready.value):
+                break
+        times.append(get_sim_time("ps"))
+    dut.s_axis_tvalid.value = 0
+    dut.s_axis_tlast.value = 0
+    return times

@@ -1,9 +1,11 @@
 """The synchronization unit at the switch's pins: registers, coldstart with
 TT traffic on the synchronized time, precision under drift, the acceptance
-window, the filter, cliques, resets, the host and the transparent clock
-under a long frame. Expected counters, states and corrections come from the
-synchronization model running the same masters."""
+window, the filter, cliques, resets, the host, the transparent clock under
+a long frame, a full relay queue, host stalls and the rate correction.
+Expected counters, states and corrections come from the synchronization
+model running the same masters."""
 
+import math
 import os
 
 from cocotb.triggers import RisingEdge, Timer
@@ -12,10 +14,12 @@ from top_common import (HOST, P, add_tt_flow, add_unicast, cocotb, frames, load_
                         station, tt_frame)
 from als_env import CORE_PS, H, port_period_ps, rate_word
 import sync_model as sm
-from sync_common import AW, CD, D, L, bring_up_sync, pcf_wire, precision_limit, sync_config
+from sync_common import (AW, CD, D, L, bring_up_sync, host_beats, pcf_wire, precision_limit,
+                         sync_config)
 from test_top_regs import core_reset, raw_access
 
 OKAY, SLVERR = 0, 2
+RATE_READING_ERROR_NS = 2.0
 CYCLE_CORE = int(L / 2.778) + 1
 
 
@@ -598,6 +602,327 @@ async def host_pcf_copies_and_diagnostic(dut):
     env.check(after == accept, f"the unit saw the host's PCF: counters {accept} -> {after}")
     if out:
         env.log.info("diagnostic PCF transparent clock %d -> %d", diag.tc, out[0][1].tc)
+    env.finish()
+
+
+# Relay queue and host ingress
+
+def directed(port):
+    return (1 << P["HRX_DIRECTED_BIT"]) | (1 << port)
+
+
+def check_relays(env, run, recs, ports):
+    """Relays on every port of ports against the model's relays: the same
+    frames (sender, type, cycle) and content, and a transparent clock that
+    matches the wire times of the received frame and its relay."""
+    cfg = run.cfg
+    want = {p: [] for p in ports}
+    for s in run.switch.sent:
+        if s.kind == "relay":
+            for p in ports:
+                if (s.ports >> p) & 1:
+                    want[p].append((s.pcf.sender, s.pcf.ptype, s.pcf.icycle))
+    by_key = {(x.sender, x.ptype, x.icycle): (rec, x) for rec, x in recs}
+    out = {}
+    errors = []
+    for p in ports:
+        seen = [(t, x) for t, x, _ in pcf_wire(env, p)]
+        got = sorted((x.sender, x.ptype, x.icycle) for _, x in seen)
+        env.check(got == sorted(want[p]), f"port {p}: relays {got}, model {sorted(want[p])}")
+        tol = (port_period_ps(p) + port_period_ps(0)) / 1000.0 + 3.0
+        for t_out, x in seen:
+            key = (x.sender, x.ptype, x.icycle)
+            if key not in by_key:
+                continue
+            rec, frame = by_key[key]
+            expect = sm.Pcf.parse(frame.data())
+            expect.dst, expect.src = cfg.dmac, cfg.switch_mac
+            env.check(x.same_except_tc(expect), f"port {p}: relay {x} differs from {expect} "
+                                                f"outside the transparent clock")
+            residence = (x.tc - frame.tc) / 65536.0
+            actual = t_out - rec["t_sof"]
+            env.check(abs(residence - actual) <= tol,
+                      f"port {p}: relay of {key} has residence {residence:.1f} ns in the "
+                      f"field, {actual:.1f} ns between the wire times")
+            out.setdefault(key, []).append((p, t_out, actual))
+            errors.append(residence - actual)
+    if errors:
+        env.log.info("relay residence in the field minus the wire times: %.2f to %.2f ns, "
+                     "mean %.2f over %d relays", min(errors), max(errors),
+                     sum(errors) / len(errors), len(errors))
+    return out
+
+
+@cocotb.test()
+async def relay_queue_full_losses_and_later_relays(dut):
+    """A host frame whose beats come 40 core cycles apart (inside the host
+    gap rule, so it is not cut) keeps the frame builder waiting for a frame
+    boundary for about 21 us. The first relay is taken by the builder, twelve
+    relays with a long permanence time wait live at the head, and relays of
+    a short permanence time die behind them (RELAY_LATE) but keep their
+    places until the queue of 32 is full (RELAY_FULL). Once the host frame
+    has ended, the live relays and later ones go out."""
+    life = 1_500
+    cfg = sync_config(masters=0xFFFF, ports=0xFF, icycle_len=200_000, max_delay=30_000)
+    delay = cfg.max_delay
+    env, run = await bring_up_sync(dut, seed=114, budget=80_000, cfg=cfg)
+    await run.enable()
+    host = frames.build(station(0x1E0), station(0x1E1), length=1500)
+    host_task = cocotb.start_soon(host_beats(env, host, tuser=directed(9),
+                                             idle_before=lambda i: 40))
+    recs = []
+
+    def send(sender, port, tc, icycle):
+        frame = pcf(sender, ptype=sm.CS, icycle=icycle, tc=tc << 16)
+        recs.append((env.send(port, frame.data(), model=False), frame))
+
+    # the builder's own frame, then the long-lived head, then the short-lived
+    await Timer(300, "ns")
+    send(15, 7, delay - life, 1000)
+    await Timer(700, "ns")
+    for k in range(12):
+        send(k, k % 7, 0, 100 + k)
+        await Timer(250, "ns")
+    for j in range(23):
+        send(12 + j % 4, j % 8, delay - life, 200 + j)
+        await Timer(450, "ns")
+    # each port then sends thirteen relays, 672 ns apiece
+    beats = await host_task
+    await Timer(10_000, "ns")
+    # relays after the queue has drained
+    for sender, port in ((12, 0), (13, 1)):
+        send(sender, port, 100, 300 + sender)
+        await Timer(300, "ns")
+    await Timer(3_000, "ns")
+
+    first, last = env.cluster_ns(beats[0]), env.cluster_ns(beats[-1])
+    env.log.info("host frame from %.1f to %.1f ns (%d beats)", first, last, len(beats))
+    run.switch.host_frame(first, last)
+    for rec, frame in sorted(recs, key=lambda r: r[0]["t_sof"]):
+        run.switch.receive(rec["t_sof"], rec["port"], frame.data())
+    run.model_to_now()
+    full = run.switch.counters[("SYNC_REJECT", sm.REJ["RELAY_FULL"])]
+    late = run.switch.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])]
+    env.log.info("model: %d RELAY_FULL, %d RELAY_LATE", full, late)
+    env.check(full == 3 and late == 20, f"the plan fills the queue with 20 dead relays and "
+                                        f"loses 3, model gives {full} and {late}")
+
+    host_out = [s for s in env.seen[9] if s.data == host]
+    env.check(len(host_out) == 1 and len(env.seen[9]) == 1,
+              f"port 9: {len(env.seen[9])} frames, {len(host_out)} equal to the host frame")
+    aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
+    env.check(aborts == 0, f"RX_ABORT[10] = {aborts} for a host frame with 40-cycle gaps")
+    out = check_relays(env, run, recs, range(8))
+    for sender in (12, 13):
+        for p, t_out, actual in out.get((sender, sm.CS, 300 + sender), []):
+            env.check(actual < 2_000, f"later relay of sender {sender} on port {p} left "
+                                      f"{actual:.1f} ns after it arrived")
+    plug = out.get((15, sm.CS, 1000), [])
+    env.check(len(plug) == 7 and all(t >= last for _, t, _ in plug),
+              f"relay held by the builder: {plug}, expected on 7 ports after the host "
+              f"frame's last beat at {last:.1f}")
+    await run.check_counters()
+    await run.check_log(codes=("PCF_REJECT",))
+    await run.check_state()
+    env.finish()
+
+
+@cocotb.test()
+async def host_stall_while_unit_frame_waits(dut):
+    """A relay that becomes ready while a host frame is in progress. With
+    stalls of 40 core cycles the host frame is kept and the relay follows
+    it. With one stall of 2,000 cycles the host frame is cut once the relay
+    has waited 64 cycles (RX_ABORT on port 10), the relay leaves that much
+    later than an unhindered one, and the host's next frame passes."""
+    cfg = sync_config(masters=0x0F, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=115, budget=40_000, cfg=cfg)
+    await run.enable()
+    relay_ports = (0, 2, 3)
+    recs = []
+
+    async def relay_of(icycle, before=None):
+        frame = pcf(1, ptype=sm.CS, icycle=icycle)
+        rec = env.send(1, frame.data(), model=False)
+        recs.append((rec, frame))
+        task = cocotb.start_soon(before()) if before else None
+        await Timer(5_000, "ns")
+        beats = await task if task else None
+        starts = {}
+        for p in relay_ports:
+            mine = [t for t, x, _ in pcf_wire(env, p) if x.icycle == icycle]
+            env.check(len(mine) == 1, f"cycle {icycle}: {len(mine)} relays on port {p}")
+            if mine:
+                starts[p] = mine[0] - rec["t_sof"]
+        return starts, beats
+
+    # unhindered
+    base, _ = await relay_of(1)
+    env.log.info("relay latency without the host: %s", base)
+
+    # stalls of 40 cycles from before the relay is ready until after it
+    short = frames.build(station(0x1E2), station(0x1E3), length=200)
+
+    async def gapped():
+        await Timer(400, "ns")
+        return await host_beats(env, short, tuser=directed(9), idle_before=lambda i: 40)
+    lat, beats = await relay_of(2, gapped)
+    last = env.cluster_ns(beats[-1])
+    env.log.info("with 40-cycle stalls: relay latency %s, host frame from %.1f to %.1f after "
+                 "the PCF", lat, env.cluster_ns(beats[0]) - recs[-1][0]["t_sof"],
+                 last - recs[-1][0]["t_sof"])
+    sent = [s for s in env.seen[9] if s.data == short]
+    env.check(len(sent) == 1, f"host frame with 40-cycle stalls seen {len(sent)} times on "
+                              f"port 9, expected once")
+    for p, value in lat.items():
+        t_out = recs[-1][0]["t_sof"] + value
+        # from the host frame's end the relay needs at most its unhindered
+        # way from the end of the PCF
+        bound = last + base[p] - (8 + 64) * 8.0 + 10 * CORE_PS / 1000
+        env.check(last <= t_out <= bound,
+                  f"port {p}: relay at {t_out:.1f}, host frame's last beat at {last:.1f}, "
+                  f"bound {bound:.1f}")
+
+    # one long stall after two beats: the host frame is cut
+    cut = frames.build(station(0x1E4), station(0x1E5), length=200)
+
+    async def stalled():
+        await Timer(300, "ns")
+        return await host_beats(env, cut, tuser=directed(9),
+                                idle_before=lambda i: 2_000 if i == 2 else 0)
+    lat, beats = await relay_of(3, stalled)
+    cycle = CORE_PS / 1000
+    for p, value in lat.items():
+        wait = value - base[p]
+        print(f"HOST STALL port {p}: relay {wait:.1f} ns ({wait / cycle:.1f} core cycles) "
+              f"later than unhindered", flush=True)
+        env.check(64 * cycle - 8.0 - 3.0 <= wait <= (65 + 16) * cycle + 8.0,
+                  f"port {p}: relay {wait:.1f} ns later than unhindered; the host frame must "
+                  f"be cut after 64 cycles of its stall")
+    aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
+    env.check(aborts == 1, f"RX_ABORT[10] = {aborts} after a stall of 2,000 cycles, "
+                           f"expected 1")
+    after = frames.build(station(0x1E6), station(0x1E7), length=120)
+    await host_beats(env, after, tuser=directed(9))
+    await Timer(2_000, "ns")
+    got = [s.data for s in env.seen[9]]
+    env.check(got == [short, after], f"port 9 frames {[len(d) for d in got]} bytes, expected "
+                                     f"the kept host frame and the one after the cut "
+                                     f"({len(short)}, {len(after)})")
+    for p in range(8):
+        stray = [s for s in env.seen[p] if s.data[12:14] != bytes.fromhex("88b6")]
+        env.check(not stray, f"port {p}: frames other than relays {stray}")
+    for rec, frame in recs:
+        run.switch.receive(rec["t_sof"], 1, frame.data())
+    run.model_to_now()
+    await run.check_counters()
+    env.finish()
+
+
+# Rate correction
+
+@cocotb.test()
+async def rate_correction_follows_drifting_masters(dut):
+    """Six masters from +30 to +100 ppm with RATE_EN. Every cycle the change
+    of SYNC_RATE_ADJ must be the specification's rule applied to that
+    cycle's step in SYNC_LAST_CORR, the switch's cluster time must advance
+    at TB_RATE plus the adjustment and the steps, the precision must hold,
+    and the rate of the last three cycles must lie within the masters'
+    reading error of the model's."""
+    cycles = int(os.environ.get("ALS_SYNC_RATE_CYCLES", "10"))
+    icycle = int(os.environ.get("ALS_SYNC_RATE_ICYCLE", str(L)))
+    # a loop gain of about one half
+    shift = round(math.log2(icycle / 2.778) + 1)
+    cfg = sync_config(masters=0x3F, ports=0x3F, int_min=3, sync_min=3, rate_en=True,
+                      rate_shift=shift, icycle_len=icycle)
+    env, run = await bring_up_sync(dut, seed=116, budget=int((cycles + 6) * icycle / 2.778) +
+                                   20_000, cfg=cfg)
+    ppm = [30, 50, 60, 70, 90, 100]
+    for i in range(6):
+        run.add_master(i, i, ppm=ppm[i])
+    await run.enable()
+    run.start_stable()
+    run.start()
+    await run.run_cycles(2)
+    await run.check_state("integrated: ")
+    acc = run.acc
+    adj = sm.s32(await acc.read(sm.reg("RATE_ADJ")))
+    model_adj = run.switch.tb.adj
+    env.log.info("after integration: SYNC_RATE_ADJ %d, model %d", adj, model_adj)
+    samples = []                          # (local ns, cluster ns, adjustment in force)
+    history = []                          # (cycle, step q8, adj, model step, model adj)
+    spreads = []
+    ppm_of = lambda a: a / cfg.tb_rate * 1e6  # noqa: E731
+    for k in range(cycles):
+        # after this cycle's compression point and the rate update
+        now = env.cluster_ns()
+        after = D + AW / 2 + 1_000
+        n = int((run.switch.tb.cluster(now) - after) // icycle) + 1
+        target = n * icycle + after
+        await wait_ns(run.switch.tb.real(target) - now)
+        step = sm.s32(await acc.read(sm.reg("LAST_CORR")))
+        new = sm.s32(await acc.read(sm.reg("RATE_ADJ")))
+        want = sm.rate_after(adj, step, cfg)
+        env.check(new == want, f"cycle {k}: SYNC_RATE_ADJ {new}, expected {want} from "
+                               f"{adj} and the step {step} in SYNC_LAST_CORR")
+        adj = new
+        run.model_to_now()
+        model_step = run.switch.corrections[-1][1] if run.switch.corrections else None
+        model_adj = run.switch.tb.adj
+        history.append((k, step, adj, model_step, model_adj))
+        # near the cycle's end: precision and the clock's advance
+        now = env.cluster_ns()
+        target = run.switch.tb.real((n + 1) * icycle - 500)
+        await wait_ns(target - now)
+        t, cluster = await acc.cluster_sample()
+        samples.append((t, cluster, adj, step))
+        spread = run.bench.spread(t, cluster)
+        synced = [a.id for a, _ in run.pairs if a.state in (sm.TENTATIVE, sm.STABLE)]
+        env.check(len(synced) == len(run.pairs), f"cycle {k}: only masters {synced} "
+                                                 f"synchronized")
+        spreads.append(spread)
+        print(f"RATE cycle {k}: step {step / 256:+.3f} ns (model "
+              f"{(model_step or 0) / 256:+.3f}), SYNC_RATE_ADJ {adj} = {ppm_of(adj):.2f} ppm "
+              f"(model {ppm_of(model_adj):.2f}), precision {spread:.2f} ns", flush=True)
+
+    # the clock's advance over the run: local time, the steps and the rate
+    if len(samples) > 2:
+        t1, c1, _, _ = samples[0]
+        t2, c2, _, _ = samples[-1]
+        # each interval runs at the old rate until its compression point
+        before = (D + AW / 2 + 500) / icycle
+        predicted = 0.0
+        for (ta, _, a, _), (tb_, _, b, s) in zip(samples, samples[1:]):
+            span = tb_ - ta
+            predicted += span * (1 + (before * a + (1 - before) * b) / cfg.tb_rate) + s / 256
+        error = (c2 - c1) - predicted
+        plain = (c2 - c1) - sum(s / 256 for _, _, _, s in samples[1:]) - (t2 - t1)
+        env.log.info("cluster time advanced %.1f ns over %.1f ns of local time: %.1f ns from "
+                     "the rate, %.2f ns off the prediction", c2 - c1, t2 - t1, plain, error)
+        env.check(abs(error) <= 2.5, f"cluster time {error:+.2f} ns off TB_RATE plus "
+                                     f"SYNC_RATE_ADJ and the steps over {len(samples) - 1} "
+                                     f"cycles")
+    worst = max(spreads) if spreads else None
+    limit = precision_limit(icycle)
+    print(f"PRECISION with rate correction, L = {icycle} ns, worst over {cycles} cycles: "
+          f"{worst if worst is None else round(worst, 2)} ns, limit {limit:.1f} ns", flush=True)
+    env.check(worst is not None and worst <= limit,
+              f"precision {worst} ns with rate correction, limit {limit:.1f} ns")
+    # The model's transparent clocks are exact, the switch's only to a port
+    # cycle, and relays at 1G were seen up to 1.3 ns off. A reading error of
+    # up to 2 ns in the median moves the rate by up to 2 ns / L through the
+    # loop, which bounds how far the switch's rate may lie from the model's.
+    if len(history) >= 3:
+        got = sum(h[2] for h in history[-3:]) / 3
+        want = sum(h[4] for h in history[-3:]) / 3
+        tolerance = RATE_READING_ERROR_NS / icycle * 1e6
+        print(f"RATE mean of the last three cycles {ppm_of(got):.2f} ppm, model "
+              f"{ppm_of(want):.2f} ppm, tolerance {tolerance:.1f} ppm", flush=True)
+        env.check(abs(ppm_of(got - want)) <= tolerance,
+                  f"rate {ppm_of(got):.2f} ppm over the last three cycles, model "
+                  f"{ppm_of(want):.2f} ppm, tolerance {tolerance:.1f} ppm")
+    await run.check_state("after the rate run: ")
+    await run.quiet()
+    await run.check_counters(names=("SYNC_STATE", "SYNC_CLIQUE", "SYNC_WINDOW", "SYNC_REJECT"))
     env.finish()
 
 
