@@ -90,13 +90,13 @@ claimed to pass until its test has been run.
        running and checks that the frame is sent.
      - dv/unit/fwd/test_fwd.py (test_sweep_before_event)
    * - commit_end_system_order
-     - Issue case 6: a clone of N is refused by a full race queue of an
+     - Design review row 18: a clone of N is refused by a full race queue of an
        end-system port without hold, the queue drains, and N+1 arrives.
        N+1 must not race while N still waits for that port.
      - dv/unit/fwd/test_fwd.py (test_end_system_order),
        dv/tests/test_top_review.py (end_system_race_never_overtakes)
    * - commit_due_from_source_period
-     - Issue case 4: a clone that arrives one period late after its
+     - Design review row 16: a clone that arrives one period late after its
        original was lost keeps the due period of its source period and is
        sent by its own dispatch or rejected as late.
      - dv/unit/fwd/test_fwd.py (test_due_from_source_period),
