@@ -1112,7 +1112,10 @@ Counters
 
 Counter number = code x 1,024 + index. Port counters are 48 bits with a
 48-bit sum of the values (bytes for RX_OK and TX_OK), and flow counters
-are 32 bits. Counters wrap.
+are 32 bits. Counters wrap. RX_OK counts a frame when it is committed to
+the buffer, and TX_OK when egress hands its last beat to the port, before
+a network port has sent it. TX_LATE counts when a late frame starts, and
+TX_ABORT when egress cuts or drops a frame.
 
 .. list-table::
    :header-rows: 1

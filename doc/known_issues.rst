@@ -21,13 +21,6 @@ Failing tests
      - A frame whose start waited two integration cycles is given the
        arrival cycle before its own (cycle 9 for a frame that started in
        cycle 8); see the lookup engine weaknesses below.
-   * - ``test_top_targets::tt_launch_error_every_port`` (``make
-       test-top-targets``, test seed 34)
-     - Every one of the 300 launches meets its limit (worst 4.71 ns at 1G
-       and 3.16 ns at 10G), but at the end of the run the model's
-       best-effort timing falls behind the design's, so frames and
-       counters of ports 8 and 9 differ from the model. The model does not
-       follow egress exactly when TT comes on top of 90% best-effort load.
 
 Features not built
 ------------------
@@ -230,7 +223,24 @@ RAM wrappers:
 Verification:
 
 - The model estimates the start times of frames other than TT, and does
-  not slow down for host backpressure.
+  not slow down for host backpressure. Egress pick times and the commit
+  latency are estimates, so guard decisions within a few ns of the limit
+  can differ; in ``tt_launch_error_every_port`` 3 of about 60 went the
+  other way on the 10G ports, which ran up to 2.9 us behind the design in
+  mid-run and matched it at the end. Best-effort frames on an idle port
+  start 30 to 70 ns before the model's estimate; the scoreboard logs the
+  range per port and checks nothing on it.
+- The egress page does not say whether the guard's wire time is rounded
+  to whole ns; the model leaves it unrounded (under 1 ns a frame).
+- Flow table writes, unlike hash table changes, take effect in the model
+  at the time of the write, also for frames whose key bytes came earlier.
+- The random tests time their fill and transmit-reset phases from the
+  model's wire times and draw every choice from one random stream, so a
+  change of the model's timing changes the traffic of a seed.
+- In one run of ``core_reset_under_random_traffic`` the model left a frame
+  queued for port 5 after the design had sent everything; the event that
+  failed to wake the port was not traced, and the model's wake-up at the
+  launch covers it.
 - The simulator starts plain registers unknown rather than random; only
   Verilator runs start every register random.
 - ``make test SIM=verilator`` was not run whole on this release's RTL.
@@ -241,10 +251,6 @@ Verification:
   Verilator is not part of CI.
 - The long random form (``make test-top-random-long``) has never finished
   a run; ``make test`` runs the three seeds in their short form.
-- The model counts TX_OK when a frame starts and egress at its last beat,
-  so a counter check taken while a frame is on the wire reads one low on
-  that port; ``env.settle`` stops at its time limit without saying whether
-  the model still holds frames.
 - A known failure is marked per test name, so it hides any other failure
   inside that test.
 - The real source port of held TT frames is not visible on any pin,

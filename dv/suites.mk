@@ -112,8 +112,7 @@ test-top-tt:
 
 TEST_SUITES += test-top-targets
 test-top-targets:
-	$(TOP_RUN) --module test_top_targets --known-fail tt_launch_error_every_port \
-	  --build $(BUILD)/$(SIM)/top_targets
+	$(TOP_RUN) --module test_top_targets --build $(BUILD)/$(SIM)/top_targets
 
 TEST_SUITES += test-top-corner
 test-top-corner:

@@ -8,6 +8,7 @@ run_until(), which processes lookups, commits, schedule events and the
 egress picks of every port in time order.
 """
 
+import copy
 import heapq
 from collections import Counter, deque
 
@@ -27,6 +28,17 @@ QTYPE_OF_CLASS = {P["CLASS_BE"]: P["QTYPE_BE"], P["CLASS_RC"]: P["QTYPE_RC"],
 PICK_ORDER = [P["QTYPE_PCF"], P["QTYPE_RACE"], P["QTYPE_RC"], P["QTYPE_BE"]]
 
 CORE_NS = 1000.0 / 360.0
+
+# Egress pipeline, from the timing, buffer and port pages: a read answers
+# RD_LATENCY (3) cycles after its grant, a beat crosses a FIFO in 3 to 4
+# cycles of the reading side, a launch request is picked 4 cycles after it
+# becomes the oldest, and released cells are free 2 cycles after the release.
+# The grant wait and the hand-on of the reference are estimates.
+READ_NS = (3 + 2) * CORE_NS
+CROSSING_CYCLES = 3.5
+TTQ_PICK_NS = 4 * CORE_NS
+EG_HANDOFF_NS = 2 * CORE_NS
+RELEASE_NS = 3 * CORE_NS
 
 # Counter codes by what their index names
 PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
@@ -48,17 +60,27 @@ def port_byte_ns(port):
 
 
 def wire_ns(port, stored_len):
-    """Time a frame holds the port: preamble, frame with FCS, gap."""
+    """Time a frame holds the port: preamble, padded frame with FCS, gap.
+    On XGMII every frame starts in lane 0, so the gap of 12 bytes is
+    rounded up to whole 8-byte words."""
     if port == HOST:
         return -(-stored_len // 8) * CORE_NS
-    return (8 + stored_len + P["FCS_BYTES"] + 12) * port_byte_ns(port)
+    wire_bytes = 8 + max(stored_len, P["MIN_FRAME_STORED"]) + P["FCS_BYTES"] + 12
+    if port >= P["FIRST_XGMII_PORT"]:
+        wire_bytes = -(-wire_bytes // 8) * 8
+    return wire_bytes * port_byte_ns(port)
+
+
+def frame_ns(port, stored_len):
+    """First preamble byte to the last FCS byte of a received frame."""
+    return (8 + stored_len + P["FCS_BYTES"]) * port_byte_ns(port)
 
 
 def guard_wire_ns(port, stored_len):
-    """Wire time that egress's guard charges a frame."""
+    """Wire time that egress's guard charges a frame of stored length."""
     if port < P["FIRST_XGMII_PORT"]:
-        return (stored_len + P["EG_OVERHEAD_1G"]) * 8.0
-    return (stored_len + P["EG_OVERHEAD_10G"]) * 0.8
+        return (stored_len + P["EG_OVERHEAD_1G"]) * P["EG_BYTE_Q16_1G"] / 65536.0
+    return (stored_len + P["EG_OVERHEAD_10G"]) * P["EG_BYTE_Q16_10G"] / 65536.0
 
 
 def in_mask(mask, port):
@@ -126,6 +148,11 @@ class HashTable:
 
     def __init__(self):
         self.slots = [None] * (2 * P["HASH_BUCKETS"] * P["HASH_WAYS"] + P["HASH_CAM_ENTRIES"])
+        # The model learns of a frame only once it has ended, so a lookup
+        # can be processed after a later table change. Each change keeps the
+        # entry it replaced, with the model's time, for lookups before it.
+        self.clock = None
+        self.history = []
 
     def places(self, key):
         h0, h1 = hash_buckets(key)
@@ -143,12 +170,26 @@ class HashTable:
                 return i
         return None
 
-    def lookup(self, key):
+    def lookup(self, key, at=None):
+        """The entry of key, or the one in force at time `at`."""
         i = self.find(key)
-        return None if i is None else self.slots[i]
+        entry = None if i is None else self.slots[i]
+        if at is not None:
+            for when, changed, before in reversed(self.history):
+                if when <= at:
+                    break
+                if changed == key:
+                    entry = before
+        return entry
+
+    def _remember(self, key):
+        if self.clock is not None:
+            before = self.lookup(key)
+            self.history.append((self.clock(), key, copy.copy(before)))
 
     def insert(self, entry):
         """Returns the place, or None when full."""
+        self._remember(entry.key)
         entry.valid = True
         i = self.find(entry.key)
         if i is not None:
@@ -167,6 +208,7 @@ class HashTable:
         return None
 
     def delete(self, key):
+        self._remember(key)
         i = self.find(key)
         if i is not None:
             self.slots[i].valid = False
@@ -283,6 +325,7 @@ class Copy:
         self.release = release
         self.start = None
         self.frame = None
+        self.oldest = None
 
     @property
     def label(self):
@@ -306,6 +349,7 @@ class Received:
         self.err = err
         self.tuser = tuser
         self.lookup = None
+        self.key_time = t_sof
 
 
 def passed(cycle, period, k):
@@ -336,6 +380,10 @@ class Slot:
         self.seq = seq
         self.k = k
 
+    def __repr__(self):
+        return (f"Slot(held for ports {ports_of(self.pend)} len={len(self.rx.data)} "
+                f"src={self.rx.port} seq={self.seq} due={self.due})")
+
 
 class FlowState:
     def __init__(self):
@@ -350,6 +398,7 @@ class FlowState:
 class SwitchModel:
     def __init__(self, cfg=None):
         self.cfg = cfg or Config()
+        self.cfg.hash.clock = lambda: self.now
         self.counters = Counter()       # (code, index) -> events
         self.sums = Counter()           # (code, index) -> summed CEV_VALUE
         self.errors = []                # (code, port, flow)
@@ -358,6 +407,9 @@ class SwitchModel:
         self.queues = {(p, q): deque() for p in range(P["ALL_PORTS"]) for q in range(4)}
         self.ttq = {p: [] for p in range(P["ALL_PORTS"])}
         self.wire_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
+        self.guard_free = {p: 0.0 for p in range(P["ALL_PORTS"])}    # egress's F
+        self.pick_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
+        self.fifo_takes = {p: [] for p in range(P["ALL_PORTS"])}
         self.tat = {}
         self.fs = {}
         self.held = Counter()           # (port, qtype) -> cells of queued copies
@@ -442,12 +494,13 @@ class SwitchModel:
         """A frame (stored bytes, no FCS) that starts on port at t_sof and
         ends at t_eof, in cluster ns. err names a receive error."""
         if t_eof is None:
-            t_eof = t_sof + wire_ns(port, len(data)) - 12 * port_byte_ns(port)
+            t_eof = t_sof + frame_ns(port, len(data))
         rx = Received(port, data, t_sof, t_eof, err, tuser)
         key_time = t_sof + (8 + P["KEY_BYTES"]) * port_byte_ns(port)
         if port == HOST:
             key_time = t_sof
-        self._push(min(key_time, t_eof), "lookup", rx)
+        rx.key_time = min(key_time, t_eof)
+        self._push(rx.key_time, "lookup", rx)
         self._push(t_eof + self.cfg.commit_ns, "commit", rx)
         return rx
 
@@ -486,7 +539,7 @@ class SwitchModel:
         bank = self.bank_for_cycle(c)
         res["bank"] = bank
         key = (p.vid << 48) | p.dmac
-        entry = cfg.hash.lookup(key)
+        entry = cfg.hash.lookup(key, at=rx.key_time)
         if port == HOST and (rx.tuser >> P["HRX_DIRECTED_BIT"]) & 1:
             res["mask"] = rx.tuser & ALL
             res["klass"] = P["CLASS_PCF"] if p.etype == cfg.pcf_etype else P["CLASS_BE"]
@@ -826,6 +879,8 @@ class SwitchModel:
         if not e.release:
             if fs.disp is None or signed9(period - fs.disp) > 0:
                 fs.disp = period & 0x1FF
+        # the port's protected launch moves on
+        self._push(self.now, "egress", e.port)
         if match is None:
             if not e.release:
                 self.count("CEV_TT_MISS", e.port)
@@ -842,8 +897,9 @@ class SwitchModel:
                     launch=launch, src=match.rx.port, flow=e.flow, seq=match.seq,
                     release=e.release)
         copy.rx = match.rx
+        if not self.ttq[e.port]:
+            copy.oldest = self.now
         self.ttq[e.port].append(copy)
-        self._push(self.now, "egress", e.port)
 
     def protected_launch(self, port, t):
         """Earliest launch that egress protects on port at time t."""
@@ -867,12 +923,11 @@ class SwitchModel:
 
     def _ev_egress(self, port):
         t = self.now
-        fifo_ns = 2048.0 if port < P["FIRST_XGMII_PORT"] else 205.0
-        if port != HOST and self.wire_free[port] - fifo_ns > t + 1e-9:
-            self._push(self.wire_free[port] - fifo_ns, "egress", port)
-            return
         if port == HOST and self.wire_free[port] > t + 1e-9:
             self._push(self.wire_free[port], "egress", port)
+            return
+        if port != HOST and self.pick_free[port] > t + 1e-9:
+            self._push(self.pick_free[port], "egress", port)
             return
         if port in self.tx_blocked:
             # queued frames are held; launch requests are taken and dropped
@@ -884,53 +939,178 @@ class SwitchModel:
         if self.stalled.get(port, 0) >= 1:
             # a stalled sink leaves one frame in flight and stops the port
             return
-        guard = self.protected_launch(port, t)
         head = None
         for q in PICK_ORDER:
             if self.queues[(port, q)]:
                 head = q
                 break
-        fits = True
-        if head is not None and port != HOST:
-            c = self.queues[(port, head)][0]
-            start = max(self.wire_free[port], t + P["EG_START_NS"])
-            fits = guard is None or start + guard_wire_ns(port, len(c.data)) <= guard
+        if port == HOST:
+            if head == P["QTYPE_PCF"]:
+                self._pop_send(port, head, t)
+            elif self.ttq[port]:
+                self._send(self.ttq[port].pop(0), t)
+            elif head is not None:
+                self._pop_send(port, head, t)
+            return
+        fits = False
+        guard = None
+        if head is not None:
+            start = max(self.guard_free[port], t + P["EG_START_NS"])
+            end = start + guard_wire_ns(port, len(self.queues[(port, head)][0].data))
+            guard = self.protected_launch(port, t)
+            fits = guard is None or end <= guard
         if head == P["QTYPE_PCF"] and fits:
             self._pop_send(port, head, t)
-        elif self.ttq[port] and not (head is not None and fits and port != HOST):
-            # a queued frame that passes the guard goes out ahead of a
-            # launch that is not due yet
-            c = self.ttq[port].pop(0)
-            start = max(self.wire_free[port], t)
-            if port != HOST:
-                start = max(c.launch, self.wire_free[port])
-            self._send(c, start)
-        elif head is not None and fits:
+        elif self.ttq[port]:
+            # a waiting launch request goes ahead of every class but a PCF
+            # that passes the guard
+            c = self.ttq[port][0]
+            if c.oldest is None:
+                c.oldest = t
+            pick = c.oldest + TTQ_PICK_NS
+            if pick > t + 1e-9:
+                self._push(pick, "egress", port)
+                return
+            self.ttq[port].pop(0)
+            if self.ttq[port]:
+                self.ttq[port][0].oldest = t
+            self._send(c, t)
+        elif fits:
             self._pop_send(port, head, t)
-        elif head is not None:
-            self._push(guard + 1e-3, "egress", port)
+        elif guard is not None:
+            # The issue of the entry or the pick of its request normally
+            # wakes the port first. Waking at the launch as well covers a
+            # change of the protected launch that comes without an event.
+            self._push(max(guard, t) + 1e-3, "egress", port)
+
+    def egress_state(self, port):
+        t = self.now
+        return (f"egress of port {port} at {t:.1f}: F {self.guard_free[port]:.1f}, next pick "
+                f"{self.pick_free[port]:.1f}, wire free {self.wire_free[port]:.1f}, protected "
+                f"launch {self.protected_launch(port, t)}, {len(self.ttq[port])} requests")
 
     def _pop_send(self, port, q, t):
         c = self.queues[(port, q)].popleft()
         self.held[(port, q)] -= frames.cells(len(c.data))
         self.pool[q] -= 1
-        self._send(c, max(self.wire_free[port], t + (0 if port == HOST else 100.0)))
+        self._send(c, t)
 
     def _send(self, c, t):
-        if c.port in self.stalled:
-            self.stalled[c.port] += 1
-        if c.port != HOST and len(c.data) < P["MIN_FRAME_STORED"]:
-            # the transmit MAC pads with zero bytes before the FCS
-            c.data = bytes(c.data) + bytes(P["MIN_FRAME_STORED"] - len(c.data))
-        c.start = t
-        self.wire_free[c.port] = t + wire_ns(c.port, len(c.data))
-        if c.port == HOST:
-            self.count("CEV_TX_OK", c.port, len(c.data))
+        """Egress picks copy c at time t."""
+        port = c.port
+        if port in self.stalled:
+            self.stalled[port] += 1
+        if port == HOST:
+            c.start = max(self.wire_free[port], t)
+            self.wire_free[port] = c.start + wire_ns(port, len(c.data))
+            self.out[port].append(c)
+            self._push(self.wire_free[port], "tx_ok", (port, len(c.data)))
+            self._push(self.wire_free[port], "egress", port)
+            self._push(self.wire_free[port], "release", (c.rx, 1))
+            return
+        stored = len(c.data)
+        if c.launch is None:
+            start = max(self.guard_free[port], t + P["EG_START_NS"])
+            self.guard_free[port] = start + guard_wire_ns(port, stored)
         else:
-            self.count("CEV_TX_OK", c.port, len(c.data) + P["FCS_BYTES"])
-        self.out[c.port].append(c)
-        self._push(self.wire_free[c.port], "egress", c.port)
-        self._push(self.wire_free[c.port], "release", (c.rx, 1))
+            self.guard_free[port] = max(self.guard_free[port], c.launch) + \
+                guard_wire_ns(port, stored)
+        last_push, reads_done = self._transmit(c, t)
+        if stored < P["MIN_FRAME_STORED"]:
+            # the transmit MAC pads with zero bytes before the FCS
+            c.data = bytes(c.data) + bytes(P["MIN_FRAME_STORED"] - stored)
+        self.out[port].append(c)
+        self.pick_free[port] = reads_done + EG_HANDOFF_NS
+        self._push(last_push, "tx_ok", (port, len(c.data) + P["FCS_BYTES"]))
+        self._push(self.pick_free[port], "egress", port)
+        self._push(reads_done + RELEASE_NS, "release", (c.rx, 1))
+
+    def _transmit(self, c, t):
+        """Estimate when the beats of a frame picked at t enter the port's
+        transmit FIFO and when the MAC takes them, from the FIFO depth, the
+        word buffers, the read latency and the clock crossings. Sets the
+        frame's start on the wire and returns the time of its last push and
+        of its last read response."""
+        port = c.port
+        stored = len(c.data)
+        slow = port < P["FIRST_XGMII_PORT"]
+        depth = 1 << (P["TX_FIFO_ADDR_W_1G"] if slow else P["TX_FIFO_ADDR_W_10G"])
+        buffers = 1 if slow else 2
+        beat_ns = 8 * port_byte_ns(port)
+        to_port = CROSSING_CYCLES * (8.0 if slow else 6.4)
+        to_core = CROSSING_CYCLES * CORE_NS
+        beats = -(-stored // 8)
+        words = -(-stored // 32)
+        older = self.fifo_takes[port]
+        takes = []
+
+        def room(entry):
+            back = entry - depth
+            if back >= 0:
+                return takes[back] + to_core
+            if -back <= len(older):
+                return older[back] + to_core
+            return t
+
+        pushes = [max(t + CORE_NS, room(0))]
+        issue = []
+        respond = []
+        first_full = min(8, beats)
+        for k in range(beats):
+            w = k // 4
+            if k % 4 == 0:
+                ready = issue[-1] + CORE_NS if issue else t + CORE_NS
+                if w >= buffers:
+                    ready = max(ready, pushes[4 * (w - buffers) + 4])
+                issue.append(ready)
+                respond.append(ready + READ_NS)
+            pushes.append(max(respond[w] + (k % 4) * CORE_NS, pushes[-1] + CORE_NS,
+                              room(k + 1)))
+            if k + 1 == first_full:
+                start = max(self.wire_free[port], pushes[-1] + to_port)
+                if c.launch is not None:
+                    start = max(start, c.launch)
+                c.start = start
+                takes = [start - beat_ns] + [start + i * beat_ns for i in range(beats)]
+        self.wire_free[port] = c.start + wire_ns(port, stored)
+        self.fifo_takes[port] = (older + takes)[-depth:]
+        return pushes[-1], respond[words - 1]
+
+    def _ev_tx_ok(self, item):
+        port, value = item
+        self.count("CEV_TX_OK", port, value)
+
+    def pending(self, ports=None):
+        """Copies the model still holds for each port: held for a dispatch,
+        queued, waiting as a launch request, or not yet at its end on the
+        wire at now."""
+        held = {}
+        slots = [s for fs in self.fs.values() for s in fs.slots if s is not None and s.pend]
+        for port in (ports if ports is not None else range(P["ALL_PORTS"])):
+            lst = [s for s in slots if in_mask(s.pend, port)]
+            lst += [c for q in range(P["QTYPES"]) for c in self.queues[(port, q)]]
+            lst += list(self.ttq[port])
+            if self.wire_free[port] > self.now:
+                lst += [c for c in self.out[port]
+                        if c.start is not None and c.start + wire_ns(port, len(c.data))
+                        > self.now]
+            if lst:
+                held[port] = lst
+        return held
+
+    def drain(self, t, horizon, ignore=(), step=1000.0):
+        """Run until every frame received so far has been sent on every port
+        outside `ignore`; returns that time, or None when the model still
+        holds frames at horizon."""
+        ports = [p for p in range(P["ALL_PORTS"]) if p not in ignore]
+        while True:
+            self.run_until(t)
+            stored = any(kind in ("lookup", "commit") for _, _, kind, _ in self.events)
+            if not stored and not self.pending(ports):
+                return t
+            if t >= horizon:
+                return None
+            t = min(t + step, horizon)
 
     def stall(self, port, stalled):
         """The port's sink stops or resumes taking frames at the model's now."""
@@ -943,7 +1123,11 @@ class SwitchModel:
     def block_tx(self, port, blocked):
         """The transmit side of port enters or leaves reset at the model's now."""
         if blocked:
+            # the reset empties the transmit FIFO and cuts the frame on the wire
             self.tx_blocked.add(port)
+            self.fifo_takes[port] = []
+            self.wire_free[port] = min(self.wire_free[port], self.now)
+            self.pick_free[port] = min(self.pick_free[port], self.now)
         else:
             self.tx_blocked.discard(port)
         self._push(self.now, "egress", port)

@@ -213,3 +213,86 @@ def test_counter_keys_cover_every_port_queue_and_flow():
     assert ("CEV_RX_DROP", am.HOST) in keys and ("CEV_QUEUE_FULL", 43) in keys
     assert ("CEV_FLOW_LATE", 7) in keys and ("CEV_RX_NOCELL", 3) in keys
     assert len(keys) == len(set(keys)) == 13 * 11 + 4 + 44 + 8
+
+
+def test_xgmii_gap_rounds_to_whole_words():
+    # preamble, frame, FCS and a 12-byte gap, and on XGMII up to the next lane 0
+    assert am.wire_ns(0, 60) == 84 * 8.0
+    assert am.wire_ns(8, 60) == 11 * 6.4
+    assert am.wire_ns(8, 64) == 11 * 6.4
+    assert abs(am.wire_ns(8, 65) - 12 * 6.4) < 1e-9
+    # a short host frame holds the wire as the padded frame
+    assert am.wire_ns(8, 40) == am.wire_ns(8, 60)
+
+
+def test_guard_counts_projected_free_time():
+    # Ten 400-byte frames wait for port 9 to leave transmit reset. The guard
+    # charges each (400 + 32) x 0.8 ns from now + 512 ns, so five fit before
+    # the launch, although a sixth would end on the wire before it. The sixth
+    # waits until the dispatch misses, which frees the launch.
+    cfg = am.Config()
+    cfg.tt_en = True
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 9))
+    release = 10_000.0
+    launch = release + 512 + 5 * 345.6 + 100
+    cfg.sched[0] = [am.SchedEntry(9, 7, 0, int(launch))]
+    m = am.SwitchModel(cfg)
+    m.block_tx(9, True)
+    for i in range(10):
+        m.receive(8, frames.build(DST, SRC, payload=frames.filler(i, 40), length=400),
+                  1000.0 + 400 * i)
+    m.run_until(release)
+    m.block_tx(9, False)
+    m.run_until(30_000)
+    ends = [c.start + am.wire_ns(9, 400) for c in m.out[9]]
+    before = [e for e in ends if e <= int(launch)]
+    assert len(m.out[9]) == 10 and len(before) == 5
+    assert m.out[9][5].start >= int(launch) - cfg.lead_ns
+    assert m.counter("CEV_TT_MISS", 9) == 1
+
+
+def test_tx_ok_counts_when_the_last_beat_is_pushed():
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, length=1500), 1000.0)
+    m.run_until(14_000)
+    (copy,) = m.out[1]
+    m2 = am.SwitchModel(cfg)
+    m2.receive(0, frames.build(DST, SRC, length=1500), 1000.0)
+    m2.run_until(copy.start + 1000)
+    assert m2.counter("CEV_TX_OK", 1) == 0
+    # the 16-beat transmit FIFO takes the last beat a little over 1 us
+    # before the frame leaves the pins
+    m2.run_until(copy.start + am.wire_ns(1, 1500) - 900)
+    assert m2.counter("CEV_TX_OK", 1) == 1
+    assert m2.sums[(P["CEV_TX_OK"], 1)] == 1504
+
+
+def test_drain_finds_the_end_of_traffic():
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    for i in range(3):
+        m.receive(0, frames.build(DST, SRC, payload=frames.filler(i, 40), length=1000), 1000.0)
+    end = m.drain(1000.0, 100_000.0, step=100.0)
+    last = m.out[1][-1]
+    assert len(m.out[1]) == 3 and end >= last.start + am.wire_ns(1, 1000)
+    assert end - (last.start + am.wire_ns(1, 1000)) <= 100.0
+    m.block_tx(1, True)
+    m.receive(0, frames.build(DST, SRC, length=100), end)
+    assert m.drain(end, end + 50_000) is None
+    assert m.drain(end, end + 50_000, ignore=[1]) is not None
+
+
+def test_lookup_takes_the_entry_in_force_at_the_key_bytes():
+    # the model hears of a frame only at its end, after the entry was deleted
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.run_until(5_000)
+    cfg.hash.delete(int.from_bytes(frames.mac(DST), "big"))
+    rx = m.receive(0, frames.build(DST, SRC, length=1500), 1000.0, 13_000.0)
+    m.run_until(40_000)
+    assert rx.lookup["drop"] is None and len(m.out[1]) == 1
+    assert m.counter("CEV_LOOKUP_MISS", 0) == 0

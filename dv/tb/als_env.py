@@ -32,6 +32,8 @@ HOST = P["HOST_PORT"]
 GMII_PORTS = range(P["GMII_PORTS"])
 XGMII_PORTS = range(P["FIRST_XGMII_PORT"], P["NET_PORTS"])
 NET_PORTS = range(P["NET_PORTS"])
+# how far past its limit settle lets the model run to find its end of traffic
+SETTLE_HORIZON_NS = 400_000
 
 
 def port_period_ps(port):
@@ -461,30 +463,75 @@ class AlsEnv:
                           f"{host_cycles} core cycles (s_axis_tready {self.dut.s_axis_tready.value})")
         self.src[HOST].clear()
 
-    async def settle(self, max_ns=10_000, quiet_ns=1_000):
-        """Wait until the sources are idle and every port has sent as many
-        frames as the model predicts within max_ns, then quiet_ns more for
-        any frame the model does not expect."""
+    async def settle(self, max_ns=10_000, quiet_ns=1_000, leave=None):
+        """Wait until the sources are idle and every port has sent what the
+        model holds, at most max_ns past the model's own end of that
+        traffic, then quiet_ns more for any frame the model does not
+        expect. The test fails if the model still holds frames for a port
+        then, unless `leave` ({port: reason}) names the port or the test
+        has stalled its sink or holds it in transmit reset; each reason is
+        logged."""
         await self.idle_sources()
         now = self.cluster_ns()
+        parked = self._parked(leave)
         ahead = copy.deepcopy(self.model)
-        ahead.run_until(now + max_ns)
-        want = {p: len(ahead.out[p]) for p in range(P["ALL_PORTS"])}
-        while self.cluster_ns() < now + max_ns:
+        end = ahead.drain(now, now + max_ns + SETTLE_HORIZON_NS, ignore=parked)
+        deadline = (now if end is None else max(now, end)) + max_ns
+        want = {p: len(ahead.out[p]) for p in range(P["ALL_PORTS"]) if p not in parked}
+        while self.cluster_ns() < deadline:
             if all(len(self.seen[p]) >= want[p] for p in want):
                 break
             await Timer(250, "ns")
         await Timer(quiet_ns, "ns")
-        # the model's own start times are estimates; let it send what it
-        # still holds before the scoreboard looks
-        for _ in range(400):
+
+        # the model's start times are estimates, so it may still be sending
+        # what the switch has sent already
+        while True:
             self.model.run_until(self.cluster_ns())
-            busy = max(self.model.wire_free.values()) > self.cluster_ns()
-            held = any(q for q in self.model.queues.values()) or \
-                any(self.model.ttq[p] for p in self.model.ttq)
-            if not busy and not held or self.cluster_ns() >= now + max_ns:
+            held = self.model.pending()
+            if self.cluster_ns() >= deadline or all(p in parked for p in held):
                 break
             await Timer(250, "ns")
+
+        if end is None:
+            limit = f"the model did not send all it holds within {SETTLE_HORIZON_NS} ns, and"
+        else:
+            limit = f"{max_ns} ns after the model's end of traffic"
+        for port, frames_held in sorted(held.items()):
+            if port in parked:
+                self.log.info("settle: port %d keeps %d frames, %s", port, len(frames_held),
+                              parked[port])
+                continue
+            self.check(False, f"settle: {limit} the model still holds {len(frames_held)} "
+                              f"frames for port {port}: {frames_held[:4]}"
+                              f"{' ...' if len(frames_held) > 4 else ''}")
+            self.log.info("settle: %s", self.model.egress_state(port))
+        for port in want:
+            missing = self._unseen(port)
+            if missing and len(self.seen[port]) < want[port]:
+                self.check(False, f"settle: {limit} port {port} still owes {len(missing)} "
+                                  f"frames: {missing[:4]}{' ...' if len(missing) > 4 else ''}")
+
+    def _parked(self, leave=None):
+        """Ports that a test leaves with frames, with the reason."""
+        parked = dict(leave or {})
+        for port in self.model.stalled:
+            parked.setdefault(port, "its sink is stalled by the test")
+        for port in self.model.tx_blocked:
+            parked.setdefault(port, "its transmit side is held in reset by the test")
+        return parked
+
+    def _unseen(self, port):
+        """The model's copies for port that no frame seen there matches."""
+        left = list(self.seen[port])
+        unseen = []
+        for c in self.model.out[port]:
+            match = next((s for s in left if self._same(c, s)), None)
+            if match is None:
+                unseen.append(c)
+            else:
+                left.remove(match)
+        return unseen
 
     def stall_host(self, stalled=True):
         """Hold m_axis_tready low, or let the sink take frames again."""
@@ -515,6 +562,7 @@ class AlsEnv:
         for port in (ports if ports is not None else range(P["ALL_PORTS"])):
             expected = list(self.model.out[port])
             seen = list(self.seen[port])
+            estimates = []
             # Order holds within a class from one ingress port; copies from
             # different ports interleave as their commits happen to fall.
             streams = {}
@@ -559,8 +607,14 @@ class AlsEnv:
                     tol = port_period_ps(port) if launch_tol_ps is None else launch_tol_ps
                     self.check(abs(err) <= tol,
                                f"port {port}: launch error {err / 1000:.1f} ns for {c}")
+                elif port != HOST and c.start is not None:
+                    estimates.append((s.start_ps - self.sim_ps(c.start)) / 1000.0)
                 if c.tc and port != HOST:
                     self._check_tc(c, s)
+            if estimates:
+                self.log.info("port %d: %d frames other than TT started %.1f to %.1f ns after "
+                              "the model's estimate", port, len(estimates), min(estimates),
+                              max(estimates))
             if check_missing:
                 for lst in streams.values():
                     for c in lst:
@@ -636,14 +690,24 @@ class AlsEnv:
         (model=False): each may be received, aborted or dropped whole on
         its ingress, and sent or cut on the ports of its lookup or flood
         mask. cut names ports whose transmit side was reset, where one
-        frame on the wire may be cut."""
-        slack = dict(slack or {})
+        frame on the wire may be cut. Frames of that kind sent after this
+        call are added by check_all_counters."""
+        slack = LooseSlack(slack or {})
+        self._widen_loose(slack, self.sent)
+        slack.sent_count = len(self.sent)
+        for q in cut:
+            low, high = slack.get(("CEV_TX_ABORT", q), (0, 0))
+            slack[("CEV_TX_ABORT", q)] = (low, high + 1)
+            low, high = slack.get(("CEV_TX_OK", q), (0, 0))
+            slack[("CEV_TX_OK", q)] = (low - 1, high)
+        return slack
 
-        def widen(key, n=1):
+    def _widen_loose(self, slack, records):
+        def widen(key):
             low, high = slack.get(key, (0, 0))
-            slack[key] = (low, high + n)
+            slack[key] = (low, high + 1)
 
-        for rec in self.sent:
+        for rec in records:
             if rec.get("model", True):
                 continue
             port = rec["port"]
@@ -656,11 +720,6 @@ class AlsEnv:
             for q in am.ports_of(mask & ~(1 << port)):
                 widen(("CEV_TX_OK", q))
                 widen(("CEV_TX_ABORT", q))
-        for q in cut:
-            widen(("CEV_TX_ABORT", q))
-            low, high = slack.get(("CEV_TX_OK", q), (0, 0))
-            slack[("CEV_TX_OK", q)] = (low - 1, high)
-        return slack
 
     async def check_all_counters(self, slack=None, flows=None):
         """Every counter the model keeps against the switch: every port,
@@ -669,6 +728,13 @@ class AlsEnv:
         beyond the model's count where a test sends frames the model does
         not predict; the byte sum of such a counter is not compared."""
         slack = slack or {}
+        if isinstance(slack, LooseSlack):
+            later = [r for r in self.sent[slack.sent_count:] if not r.get("model", True)]
+            if later:
+                self.log.info("%d frames sent without the model after the counter ranges "
+                              "were taken are allowed for too", len(later))
+                slack = LooseSlack(slack)
+                self._widen_loose(slack, later)
         if self.t0_ps is not None:
             # every frame the model has started must be through egress first
             self.model.run_until(self.cluster_ns())
@@ -708,6 +774,13 @@ class AlsEnv:
         if self.failures:
             raise AssertionError(f"{len(self.failures)} checks failed; first: "
                                  f"{self.failures[0]}")
+
+
+class LooseSlack(dict):
+    """Counter ranges of loose_slack, which remember how many frames had
+    been sent when they were taken."""
+
+    sent_count = 0
 
 
 def target_line(name, value, unit, limit, why=None):

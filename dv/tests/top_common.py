@@ -84,9 +84,11 @@ async def wait_cycle_offset(env, cycle, offset_ns):
     await env.wait_until(cycle * env.cfg.icycle_len + offset_ns)
 
 
-async def settle(env, ns=ICYCLE_NS):
-    """Ends as soon as the traffic the model expects within ns has arrived."""
-    await env.settle(max_ns=ns)
+async def settle(env, ns=ICYCLE_NS, leave=None):
+    """Ends as soon as the traffic the model holds has arrived, at most ns
+    after the model's own end of traffic; leave names ports ({port: reason})
+    that may keep frames."""
+    await env.settle(max_ns=ns, leave=leave)
 
 
 def report(env):

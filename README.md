@@ -68,10 +68,7 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Whole top, synthesis only, slow corner | 103,523 flip-flops, 215,890 um2; core 140 ps short of the tenth | 2.778 ns core clock with a tenth in hand | `make synth` |
 
 Launch errors are measured against a time origin read from the cluster
-time register, to its 1 ns resolution. The test that launches on every
-port is a listed known failure: every launch meets its limit, but its
-model's best-effort timing falls behind the design's at the end of the
-run. The synthesis page gives every
+time register, to its 1 ns resolution. The synthesis page gives every
 unit's figures; the known-issues list names the units that keep less than
 a tenth of the clock period in hand.
 

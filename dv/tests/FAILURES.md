@@ -3,29 +3,25 @@
 Each entry gives the stimulus, the value expected from the specification and
 the model, and what the design did. Runs: `make test-top-<name>` (seed 1).
 
-Two tests fail on the working tree of 16:36 UTC (after commit d6592dd).
-Their make targets pass them to `tools/simrun.py` with `--known-fail`, so
-they run and are reported without failing `make test`.
-
-- **A best-effort frame stays queued after port resets under traffic**
-  (test_top_reset_random::port_resets_under_random_traffic, test seed
-  404). The receive and transmit resets of ports 2 and 9, each alone, under
-  the random traffic. At the end one frame of 7 cells is still in the
-  buffer (FREE_CELLS 2030 of 2037, POOL_FREE 4095, CLASS_CELLS(BE) 7), and
-  TX_OK[1] reads 49 where the model has sent 50 frames to port 1, every
-  one of which the scoreboard matched on the wire. On commit f459c11 the
-  same test ended with an empty buffer. Not yet understood.
-- **The model falls behind at the end of the every-port launch test**
-  (test_top_targets::tt_launch_error_every_port, test seed 34). Every
-  launch is within its limit (worst 4.71 ns at 1G, 3.16 ns at 10G, 30 on
-  each port), but best effort runs over 100% on every port under the TT
-  launches, and at the end the model still holds frames that the design
-  has sent (unexpected frames on ports 8 and 9, TX_OK one apart on some
-  1G ports). This is the model's estimate of best-effort start times,
-  not a design failure as far as we can tell.
+No top-level test fails at present; the one listed failure of the
+project is a unit test (doc/known_issues.rst).
 
 Earlier entries and how they ended:
 
+- **The model falls behind at the end of the every-port launch test**
+  (test_top_targets::tt_launch_error_every_port, test seed 34). Every
+  launch was within its limit, but at the end the model still held frames
+  that the design had sent on ports 8 and 9. The model's egress did not
+  follow the specified guard: it used its own estimate of when the wire
+  was free instead of the projected wire-free time, let a queued frame go
+  ahead of a waiting launch request, picked at a fixed time before the
+  wire was free and left out the 10G gap rounding and padding. Fixed in
+  the model; the test passes.
+- **A best-effort frame stays queued after port resets under traffic**
+  (test_top_reset_random::port_resets_under_random_traffic, test seed
+  404). One frame of 7 cells stayed in the buffer and TX_OK[1] read one
+  low. The test passed in the later runs; which change ended it was
+  not traced.
 - **Frames cut by a transmit or a core reset not marked or not counted**
   (test_top_port_reset, test_top_reset_random). On f459c11 a frame cut by
   a transmit reset went idle without an error code and neither cut was
