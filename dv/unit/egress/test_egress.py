@@ -338,3 +338,31 @@ async def test_waiting_launch_protected(dut):
     assert pcf[0] == tt[0] + 1, "the PCF left ahead of the waiting TT frame"
     assert frames[tt[0]]["start"] == target & tm.MASK40
     assert frames[pcf[0]]["payload"] == bytes((33 + i) & 0xFF for i in range(60))
+
+
+@cocotb.test()
+async def test_shared_pop(dut):
+    """Best-effort frames wait on every port at once, so the ports ask for
+    the one queue pop in the same cycles. Pops go round-robin, one per
+    cycle, and every port still sends its own frames in order."""
+    tb = EgressTb(dut, 100000)
+    tb.popped = []
+    await tb.start()
+    expect = {}
+    for port in range(10):
+        expect[port] = []
+        for n in range(3):
+            length = 60 + 8 * port + n
+            tb.queue(port, BE, length, 16 * port + n)
+            expect[port].append(bytes((16 * port + n + i) & 0xFF for i in range(length)))
+    await ClockCycles(dut.clk, 3000)
+    for port in range(10):
+        check_frames(tb, port, [(data, {}) for data in expect[port]])
+    first = sorted(tb.popped[:10])
+    cycles = [cycle for cycle, _, _ in first]
+    assert len(set(cycles)) == 10, f"more than one pop in a cycle: {cycles}"
+    order = [port for _, port, _ in first]
+    start = order.index(min(order))
+    assert order[start:] + order[:start] == list(range(10)), \
+        f"first pops not in round-robin order: {order}"
+    assert len(tb.releases) == 30 and all(r >> 11 == 1 for r in tb.releases)

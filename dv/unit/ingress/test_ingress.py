@@ -338,3 +338,93 @@ async def test_commit_waits_for_ready(dut):
             check_good(tb, frame, lkq, c)
         assert [code for code, _, _ in tb.cev[port]] == [im.RX_OK, im.RX_OK]
     assert tb.free_cells() == start_free
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_stop_meets_cell_step(dut):
+    """Every port sends back to back, and frames end with an FCS error or
+    are flushed a few beats into a new cell, so a stop lands on the cycles
+    in which the next cell is asked for or answered. Each frame is counted
+    once, good frames are stored whole and every cell comes back."""
+    tb = BufsysTb(dut)
+    await tb.start()
+    start_free = tb.free_cells()
+    rng = random.Random(cocotb.RANDOM_SEED + 21)
+    plans, expect = {}, {}
+
+    async def run(port):
+        for frame, flush_after in plans[port]:
+            await tb.send(frame, flush_after=flush_after)
+
+    for port in range(PORTS):
+        plans[port], expect[port] = [], []
+        for i in range(24):
+            cell = rng.choice((64, 128, 192))
+            length = cell + rng.randrange(1, 33)
+            data = eth(0xA1, length, seed=port * 100 + i)
+            how = rng.choice(("fcs", "flush", "good"))
+            if how == "fcs":
+                plans[port].append((Frame(port, data, err=1, ts=i, gap=1), None))
+                expect[port].append((im.RX_FCS, port, 1))
+            elif how == "flush":
+                flush_after = min(cell // 8 + rng.randrange(1, 4), (length + 7) // 8)
+                plans[port].append((Frame(port, data, ts=i, gap=1), flush_after))
+                expect[port].append((im.RX_ABORT, port, 1))
+            else:
+                plans[port].append((Frame(port, data, ts=i, gap=1), None))
+                expect[port].append((im.RX_OK, port, length))
+
+    tasks = [cocotb.start_soon(run(port)) for port in range(PORTS)]
+    for t in tasks:
+        await t
+    await tb.idle()
+
+    for port in range(PORTS):
+        assert tb.cev[port] == expect[port], f"port {port}: {tb.cev[port]} != {expect[port]}"
+        good = [f for (f, _), (code, _, _) in zip(plans[port], expect[port]) if code == im.RX_OK]
+        assert len(tb.cmq[port]) == len(good), f"port {port} commits"
+        for frame, cmq in zip(good, tb.cmq[port]):
+            assert cmq["stored"] == im.stored(frame.data, frame_ts(frame), PCF_ETYPE), \
+                f"port {port}: buffer contents"
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0
+
+
+@cocotb.test(timeout_time=200, timeout_unit="us")
+async def test_stop_while_step_waits(dut):
+    """With the TT reserve raised until no shared cell is left, a 1G port
+    that receives back to back has its second cell step answered with a
+    retry until the lookup result comes. Frames that end with an FCS error
+    or are flushed at every beat of that wait are counted once, and every
+    cell comes back."""
+    tb = BufsysTb(dut, rsv_tt=2020)
+    await tb.start()
+    start_free = tb.free_cells()
+    expect = {}
+
+    async def run(port):
+        expect[port] = []
+        for stop in range(9, 21):
+            for how in ("fcs", "flush"):
+                data = eth(0xA1, 8 * stop + (port % 3) + 1, seed=stop)
+                if how == "fcs":
+                    await tb.send(Frame(port, data, err=1, ts=stop, gap=1))
+                    expect[port].append((im.RX_FCS, port, 1))
+                else:
+                    await tb.send(Frame(port, data, ts=stop, gap=1), flush_after=stop - port % 3)
+                    expect[port].append((im.RX_ABORT, port, 1))
+        # with no shared cell left, even a one-cell frame is refused its charge
+        await tb.send(Frame(port, eth(0xA1, 60, seed=port), ts=99, gap=1))
+        code, index = im.verdict(60, 0, dict(drop=0, flow_valid=0), truncated_class=im.CLASS_BE)
+        expect[port].append((code, index, 1))
+
+    tasks = [cocotb.start_soon(run(port)) for port in range(8)]
+    for t in tasks:
+        await t
+    await tb.idle()
+
+    for port in range(8):
+        assert tb.cev[port] == expect[port], f"port {port}: {tb.cev[port]} != {expect[port]}"
+        assert not tb.cmq[port], f"port {port}: {len(tb.cmq[port])} commits"
+    assert tb.free_cells() == start_free
+    assert int(dut.sts_class_cells.value) == 0

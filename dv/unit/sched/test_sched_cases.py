@@ -313,6 +313,51 @@ async def test_cycle_tracking(dut):
     dut._log.info("%d cycles tracked, latency %d core cycle(s)", numbers[-1], lags[0])
 
 
+@cocotb.test()
+async def test_step_past_four_seconds(dut):
+    """A forward step of 5 s with TT disabled, longer than a 32-bit position
+    in the integration cycle can hold: the offset moves by exactly the step,
+    and the cycle number then follows cluster time one boundary per core
+    cycle, with every cycle start at its number times the cycle length."""
+    tb = SchedTb(dut, 4096, 0)
+    await tb.start(wait_init=False)
+    dut.cfg_sc_tt_en.value = 0
+    cycle_cycles = (tb.len * 1000) // CLK_PS
+    step = 5_000_000_000
+    trace = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            trace.append((int(dut.tb_cluster_ns.value), int(dut.tb_cycle_num.value),
+                          int(dut.tb_cycle_start.value), int(dut.tb_cycle_pulse.value)))
+
+    cocotb.start_soon(watch())
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle_cycles + 50, "cycle pulse")
+    await ClockCycles(dut.clk, 100)
+    await FallingEdge(dut.clk)
+    off_before = tb.offset[-1]
+    dut.cfg_tb_corr_offset.value = step << 16
+    dut.cfg_tb_corr_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_valid.value = 0
+    await ClockCycles(dut.clk, 3 * cycle_cycles)
+
+    assert (off_before + (step << 16)) & MASK64 in tb.offset, "step never applied"
+    jump = next(n for n in range(1, len(trace)) if trace[n][0] - trace[n - 1][0] > step // 2)
+    after = trace[jump + 8:]
+    assert len(after) > 1000, "too few samples after the step"
+    for n, (cluster, number, start, pulse) in enumerate(trace):
+        assert start == (number * tb.len) << 16, \
+            f"sample {n}: cycle {number} starts at {start:#x}, expected {(number * tb.len) << 16:#x}"
+    assert all(t[3] == 1 for t in after), "a core cycle without a boundary while catching up"
+    model = tm.cycle_numbers([t[0] for t in trace], tb.len)
+    numbers = [t[1] for t in trace]
+    lags = [d for d in range(4) if numbers[d:] == model[:len(model) - d]]
+    assert lags, "cycle numbers differ from the model"
+    assert numbers[-1] * tb.len < trace[-1][0] - step // 2, "caught up too early"
+
+
 class StepTb(SchedTb):
     """Steps from both sources, with a log of refusals; expected offsets come from
     the correction-point rule of the time base model."""
@@ -414,6 +459,69 @@ async def test_sync_step_quarter(dut):
     await ClockCycles(dut.clk, 2 * cycle_cycles)
     tb.check_changes()
     assert not tb.refusals, f"refused: {tb.refusals}"
+
+
+@cocotb.test()
+async def test_sync_steps_around_cycle_start(dut):
+    """Synchronization steps every other core cycle from a few cycles before a
+    cycle start to a few after, in both phases, so one is requested in the
+    cycle of tb_cycle_pulse. Those before the pulse wait for it, those after
+    it are in the first quarter, so all of them add up into one change at
+    that cycle's correction point."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    cycle_cycles = (tb.len * 1000) // CLK_PS
+    for phase in (0, 1):
+        start = await tb.next_cycle()
+        await ClockCycles(dut.clk, cycle_cycles - 8 + phase)
+        tb.expect(start + tb.len, to_q16(6 * 10.25))
+        await tb.requests([(None, 10.25), (None, None)] * 6)
+    await ClockCycles(dut.clk, 2 * cycle_cycles)
+    tb.check_changes()
+    assert not tb.refusals, f"refused: {tb.refusals}"
+
+
+@cocotb.test()
+async def test_samples_while_step_settles(dut):
+    """A small register step in each of 16 cycles. The cycle length is not a
+    whole number of sample periods, so the sample toggles fall at another
+    distance from the arming in every cycle, some while the step is still
+    being settled. Each sample announces either no step or the armed one,
+    and every step is announced at least 21 samples before it applies."""
+    tb = StepTb(dut, 4096)
+    await tb.start()
+    samples = []
+
+    async def watch():
+        last = int(dut.tb_smp_toggle.value)
+        while True:
+            await FallingEdge(dut.clk)
+            toggle = int(dut.tb_smp_toggle.value)
+            if toggle != last:
+                samples.append((int(dut.tb_local.value), int(dut.tb_smp_offset.value),
+                                int(dut.tb_smp_offset_next.value), int(dut.tb_smp_offset_eff.value)))
+                last = toggle
+
+    cocotb.start_soon(watch())
+    offset = tb.offset[-1]
+    for n in range(16):
+        start = await tb.next_cycle()
+        await ClockCycles(dut.clk, 100)
+        step_ns = 1.5 if n % 2 == 0 else -1.25
+        eff = tm.correction_point_local(start + tb.len, tb.len, offset)
+        offset = (offset + to_q16(step_ns)) & MASK64
+        tb.expected.append((eff, offset))
+        await tb.request(register_ns=step_ns)
+    await ClockCycles(dut.clk, 2 * (tb.len * 1000) // CLK_PS)
+    tb.check_changes()
+    assert not tb.refusals, f"refused: {tb.refusals}"
+    announced = {offset for _, offset in tb.expected}
+    for local, now, following, _ in samples:
+        assert following == now or following in announced, \
+            f"sample at {local:#x} announces {following:#x} with {now:#x} in force"
+    for eff, new_offset in tb.expected:
+        ahead = [x for x in samples if x[0] < eff and x[2] == new_offset and x[3] == eff]
+        assert len(ahead) >= 21, f"step at {eff:#x} announced in {len(ahead)} samples"
 
 
 @cocotb.test()

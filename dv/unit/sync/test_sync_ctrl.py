@@ -5,9 +5,9 @@ the specification."""
 import random
 
 import cocotb
-from cocotb.triggers import ClockCycles
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge
 
-from sync_ctrl_tb import (CEV_SYNC_CLIQUE, CEV_SYNC_STATE, CEV_SYNC_WINDOW, EEV_SYNC_WINDOW,
+from sync_ctrl_tb import (CEV_SYNC_CLIQUE, CEV_SYNC_STATE, CEV_SYNC_WINDOW, EEV_SYNC_WINDOW, FRAC,
                           RATE_NS, STATES, TYPE_CA, TYPE_CS, TYPE_IN, Config, Masters, SyncCtrlTb)
 
 
@@ -734,3 +734,128 @@ async def restart_during_rate_update(dut):
             await ClockCycles(dut.clk, 1)
             assert int(dut.sync_rate_adj.value) == 0, "rate adjustment after the restart"
     assert tb.state() == 1, f"state {STATES[tb.state()]} after the restart"
+
+
+@cocotb.test()
+async def restart_right_after_stable(dut):
+    """A restart in the cycle after the switch becomes stable: both changes
+    are counted in SYNC_STATE, in order, although the second comes while
+    the first still waits to leave."""
+    cfg = Config()
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=2345000, errors=[0.0, 4.0, 8.0, 12.0])
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 3):
+        masters.send(n)
+    await tb.start()
+    for _ in range(cycles_for(tb, 4)):
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if int(dut.state_pulse.value) and int(dut.state.value) == 6:
+            break
+    assert int(dut.state.value) == 6, f"never stable, states {state_names(tb)}"
+    await FallingEdge(dut.clk)
+    dut.cfg_restart_pulse.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_restart_pulse.value = 0
+    await ClockCycles(dut.clk, 20)
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "stable", "listening"], f"states {names}"
+    stable_at, listen_at = tb.states[1][0], tb.states[2][0]
+    assert listen_at == stable_at + 1, f"state changes {tb.states}"
+    counted = [e[2] for e in tb.cev if e[1] == CEV_SYNC_STATE]
+    assert counted[:3] == [1, 6, 1], f"SYNC_STATE events {counted}"
+
+
+@cocotb.test()
+async def candidate_dropped_while_waiting(dut):
+    """Two masters of another time line open a candidate while the switch
+    waits for the acknowledge of its own coldstart. With INT_MIN 3 the
+    candidate is dropped at its close, and the acknowledges of cycle 1 on
+    the coldstart's line then still make the switch tentative, without a
+    load."""
+    cfg = Config(cs_en=1, own_id=3, int_min=3)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    cs = []
+    for _ in range(cycles_for(tb, 4) // 50):
+        await ClockCycles(dut.clk, 50)
+        cs = [o for o in tb.own if o["type"] == TYPE_CS]
+        if cs:
+            break
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    L, D = cfg.icycle_len, cfg.max_delay
+    cs_point = cs[0]["ref_local"]
+    for m in (0, 1):
+        tb.add_frame(cs_point + L + 100 + 10 * m, m, TYPE_IN, 7, 1 << m)
+    for m in (0, 1):
+        tb.add_frame(cs_point + L + D + 3 * m, m, TYPE_CA, 1, 1 << m)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:4] == ["listening", "coldstart sent", "waiting for acknowledge", "tentative"], \
+        f"states {names}"
+    assert len(tb.loads) == 1 and tb.loads[0][2] == 0, f"loads {tb.loads}"
+
+
+@cocotb.test()
+async def dispatch_point_among_frames(dut):
+    """Out-of-schedule frames of another master fall due one a cycle from
+    just before the dispatch point of the compressed frame, after the
+    window's close, so the point is worked out while they pass. The
+    compressed frame still carries the exact dispatch point of its cycle,
+    and no cycle's frame is lost."""
+    cfg = Config()
+    tb = SyncCtrlTb(dut, cfg)
+    L, D, AW, CD = cfg.icycle_len, cfg.max_delay, cfg.accept, cfg.comp_delay
+    masters = Masters(tb, origin=3456000, errors=[-3.0, 1.0, 2.5, 7.0])
+    n0 = masters.cycle_at(3000)
+    for n in range(n0, n0 + 10):
+        masters.send(n)
+    await tb.start()
+    for _ in range(cycles_for(tb, 4) // 20):
+        await ClockCycles(dut.clk, 20)
+        if tb.state() == 6 and any(o["type"] == TYPE_IN for o in tb.own):
+            break
+    busy = []
+    for lead in (12.0, 6.0, 1.0):
+        last = [o for o in tb.own if o["type"] == TYPE_IN][-1]["icycle"]
+        n = last + 1
+        point_local = n * L + D + AW // 2 + CD - tb.offset / FRAC
+        for _ in range(40):
+            tb.add_frame(point_local - lead, 5, TYPE_IN, n, 1 << 5)
+        busy.append(n)
+        for _ in range(cycles_for(tb, 2) // 20):
+            await ClockCycles(dut.clk, 20)
+            if [o for o in tb.own if o["type"] == TYPE_IN][-1]["icycle"] >= n:
+                break
+    tb.report()
+    own_in = {o["icycle"]: o for o in tb.own if o["type"] == TYPE_IN}
+    for n in busy:
+        assert n in own_in, f"no compressed frame of cycle {n}"
+        exp = n * L + D + AW / 2 + CD
+        assert abs(own_in[n]["ref_cluster"] - exp) < 0.01, f"dispatch point {own_in[n]}, expected {exp}"
+    assert tb.state() == 6, f"states {state_names(tb)}"
+
+
+@cocotb.test()
+async def early_acknowledge_moves_line(dut):
+    """A tentative switch gets an acknowledge of its line's own cycle number
+    that falls due 1,999 ns before the scheduled point, beyond AW/2. The
+    switch loads the acknowledge's time line and stays tentative."""
+    cfg = Config(stable=3, tentative=5)
+    tb = SyncCtrlTb(dut, cfg)
+    L = cfg.icycle_len
+    line_a = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    c = line_a.cycle_at(3000)
+    line_a.send(c, ftype=TYPE_CA, masters=[0])
+    line_b = Masters(tb, origin=2000, errors=[0.0, 1.0, 2.0, 3.0])
+    line_b.send(c + 2, ftype=TYPE_CA, masters=[1])
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 3.5))
+    tb.report()
+    names = state_names(tb)
+    assert names == ["listening", "tentative"], f"states {names}"
+    assert [load[2] for load in tb.loads] == [c, c + 2], f"loads {tb.loads}"
+    assert abs(tb.loads[1][1] - 1999.0) < 0.01, f"second load {tb.loads[1]}"

@@ -486,6 +486,44 @@ async def test_relay_loss_burst(dut):
 
 
 @cocotb.test()
+async def test_table_read_during_release(dut):
+    """TBL_SYNC reads run back to back while four slots reach their
+    permanence points on consecutive core cycles, so reads meet releases and
+    relay reads of the slot RAM. Every read answers with the slot's frame,
+    and every frame is still released at its point."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.enable(members=0x000F)
+    r = tb.local()
+    step = RATE >> 16
+    base = r + ((D_NS - 2_000) << 16)
+    sent = {}
+    for sender in range(4):
+        point = base + sender * step
+        tc = (r + (D_NS << 16) - point) & MASK64
+        sent[sender] = (point, 40 + sender, 2 + sender)
+        tb.cap_burst.append(Pcf(sender=sender, port=2 + sender, ts=r, tc=tc, icycle=40 + sender))
+    reads = 0
+    for _ in range(4_000):
+        sender = reads % 4
+        status, rdata = await tb.table(sender)
+        reads += 1
+        assert status == 0, f"read {reads} of slot {sender}: status {status}"
+        assert field(rdata, 32, 32) == sent[sender][1], hex(rdata)
+        assert field(rdata, 68, 4) == sent[sender][2], hex(rdata)
+        if len(tb.perm) == 4:
+            break
+    for _ in range(20):
+        status, rdata = await tb.table(reads % 4)
+        assert status == 0
+        reads += 1
+    assert sorted((slot, point) for _, _, slot, point, _ in tb.perm) == \
+        [(sender, sent[sender][0]) for sender in range(4)]
+    assert all(local >= point for _, local, _, point, _ in tb.perm)
+    assert len(tb.frames) == 4, f"{len(tb.frames)} relays"
+
+
+@cocotb.test()
 async def test_point_across_key_boundary(dut):
     """The slots keep the permanence point's bits 40:0; the bits above come
     from local time. Points just before and after a 2^25 ns boundary, read
