@@ -1,13 +1,20 @@
 #!/usr/bin/env python3
 """Build and run one cocotb test module on the simulator (Poppy) or on
-Verilator, then fail unless at least one test ran and none failed."""
+Verilator, then fail unless at least one test ran and none failed.
+Verilator models are shared by every suite of the same design."""
 
 import argparse
+import fcntl
+import hashlib
+import json
 import os
 import subprocess
 import sys
+import time
 import xml.etree.ElementTree as ET
 from pathlib import Path
+
+import cocotb_tools.config
 
 
 def read_filelist(path, sources, incdirs):
@@ -30,6 +37,9 @@ def read_filelist(path, sources, incdirs):
 
 def cocotb_env(args, build):
     env = dict(os.environ)
+    # make passes COVERAGE=1 on to the environment, where cocotb would take
+    # it as a request for Python coverage of the testbench
+    env.pop("COVERAGE", None)
     py = sys.executable
     env["COCOTB_TEST_MODULES"] = args.module
     env["COCOTB_TOPLEVEL"] = args.top
@@ -67,34 +77,137 @@ def run_poppy(args, sources, incdirs, build):
     return proc.returncode
 
 
-def run_verilator(args, sources, incdirs, build):
-    from cocotb_tools.runner import get_runner
-    runner = get_runner("verilator")
-    build_args = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+VERILATOR_ARGS = ["--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
                   "--x-assign", "unique", "--x-initial", "unique"]
-    if args.coverage:
-        build_args += ["--coverage-line", "--coverage-toggle", "--coverage-user"]
-    defines = dict(d.partition("=")[::2] for d in args.define)
-    params = dict(p.partition("=")[::2] for p in args.param)
-    runner.build(sources=sources, hdl_toplevel=args.top, includes=incdirs,
-                 defines=defines, parameters=params, build_args=build_args,
-                 build_dir=str(build), always=True, timescale=("1ns", "1ps"))
-    env = cocotb_env(args, build)
-    sys.path[:0] = env["PYTHONPATH"].split(os.pathsep)
-    env.pop("PYTHONPATH")
+
+
+def file_digest(path):
+    digest = hashlib.sha256()
+    with open(path, "rb") as handle:
+        for block in iter(lambda: handle.read(1 << 20), b""):
+            digest.update(block)
+    return digest.hexdigest()
+
+
+def model_inputs(model, sources):
+    """Every file the model was built from: the sources, Verilator's own
+    dependency list (include files, Verilator itself) and cocotb's main."""
+    files = set(sources)
+    depend = model / "Vtop__ver.d"
+    if depend.exists():
+        text = depend.read_text().replace("\\\n", " ")
+        for line in text.splitlines():
+            _, _, inputs = line.partition(":")
+            files.update(name for name in inputs.split() if not name.startswith(str(model)))
+    files.add(str(cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"))
+    return sorted(files)
+
+
+# Taken once, so that a model is stamped with the code that built it
+SIMRUN_DIGEST = file_digest(__file__)
+
+
+def model_stamp(options, files):
+    stamp = {"options": options, "simrun": SIMRUN_DIGEST, "files": {}}
+    for name in files:
+        stamp["files"][name] = file_digest(name) if Path(name).exists() else "missing"
+    return stamp
+
+
+def model_is_current(model, options, binary):
+    stamp_path = model / "stamp.json"
+    if not stamp_path.exists() or not binary.exists():
+        return False
     try:
-        runner.test(test_module=args.module, hdl_toplevel=args.top, build_dir=str(build),
-                    test_dir=str(build), seed=args.seed, extra_env=env,
-                    plusargs=[f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"],
-                    results_xml=str(build / "results.xml"))
-    except SystemExit:
-        pass
-    except RuntimeError as err:
-        # The runner raises this when the simulation stops on a failed
-        # assertion; the tests that ran are still read from the results
-        print(f"simulator stopped: {err}", file=sys.stderr)
-        return 1
-    return 0
+        stamp = json.loads(stamp_path.read_text())
+    except ValueError:
+        return False
+    return stamp == model_stamp(options, sorted(stamp.get("files", {})))
+
+
+def build_model(args, sources, incdirs, model, binary, options, jobs):
+    libs = cocotb_tools.config.libs_dir
+    main_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
+    cmd = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "-Mdir", str(model),
+           "--top-module", args.top, "--vpi", "--prefix", "Vtop",
+           "-o", binary.name, "--timescale", "1ns/1ps",
+           "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
+    cmd += options["arguments"]
+
+    # With every signal visible to cocotb the top model has four times the
+    # C++ and builds several times slower, so a bench that touches only
+    # the top module's own signals asks for those alone
+    if options["visible"] == "top":
+        control = model / "visible.vlt"
+        control.write_text(f'`verilator_config\npublic_flat_rw -module "{args.top}" -var "*"\n')
+        cmd.append(str(control))
+    else:
+        cmd.append("--public-flat-rw")
+    cmd += [f"-D{d}" for d in args.define]
+    cmd += [f"-I{d}" for d in incdirs]
+    cmd += [f"-G{p}" for p in args.param]
+    cmd += [str(main_cpp)] + sources
+
+    # The model is compiled with Verilator's own flags and job count. The
+    # caller's CFLAGS and the like could bring in -march=native, and make's
+    # MAKEFLAGS would hand down its variables and job server.
+    env = {k: v for k, v in os.environ.items()
+           if k not in ("CFLAGS", "CXXFLAGS", "CPPFLAGS", "LDFLAGS", "MAKEFLAGS", "MFLAGS")}
+    (model / "stamp.json").unlink(missing_ok=True)
+    start = time.monotonic()
+    with open(model / "build.log", "w") as log:
+        log.write(" ".join(cmd) + "\n")
+        log.flush()
+        proc = subprocess.run(cmd, env=env, stdout=log, stderr=subprocess.STDOUT)
+    if proc.returncode != 0 or not binary.exists():
+        print(f"Verilator build failed; see {model}/build.log", file=sys.stderr)
+        return False
+    stamp = model_stamp(options, model_inputs(model, sources))
+    (model / "stamp.json").write_text(json.dumps(stamp, indent=1))
+    print(f"built {model.name} in {time.monotonic() - start:.0f} s")
+    return True
+
+
+def run_verilator(args, sources, incdirs, build):
+    """Suites of one design share one model under the models folder. It is
+    built under an exclusive lock and run under a shared one, so make -j
+    builds it once and never rebuilds it under a running suite."""
+    jobs = int(os.environ.get("ALS_VERILATOR_JOBS", "4"))
+    arguments = VERILATOR_ARGS + (["--coverage-line"] if args.coverage else [])
+    options = {"top": args.top, "sources": sources, "incdirs": incdirs, "defines": args.define,
+               "params": args.param, "arguments": arguments, "visible": args.visible}
+    key = hashlib.sha256(json.dumps(options).encode()).hexdigest()[:12]
+    models = Path(args.models or os.environ.get("ALS_VERILATOR_MODELS")
+                  or build.parent / "verilator-models").resolve()
+    model = models / f"{args.top}{'-coverage' if args.coverage else ''}-{key}"
+    binary = model / args.top
+    model.mkdir(parents=True, exist_ok=True)
+
+    lock = open(models / f"{model.name}.lock", "w")
+    fcntl.flock(lock, fcntl.LOCK_SH)
+    if not model_is_current(model, options, binary):
+        fcntl.flock(lock, fcntl.LOCK_UN)
+        fcntl.flock(lock, fcntl.LOCK_EX)
+        if not model_is_current(model, options, binary):
+            if not build_model(args, sources, incdirs, model, binary, options, jobs):
+                return 1
+        fcntl.flock(lock, fcntl.LOCK_SH)
+    print(f"model {model}")
+
+    libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
+    env = cocotb_env(args, build)
+    env["GPI_USERS"] = f"{libpython};{cocotb_tools.config.pygpi_entry_point()}"
+    env["PATH"] = env.get("PATH", "") + os.pathsep + str(cocotb_tools.config.libs_dir)
+    env["TOPLEVEL_LANG"] = "verilog"
+    env.setdefault("COCOTB_TRUST_INERTIAL_WRITES", "1")
+    cmd = [str(binary), f"+verilator+seed+{args.seed}", "+verilator+rand+reset+2"]
+    if args.coverage:
+        (build / "coverage.dat").unlink(missing_ok=True)
+        cmd.append(f"+verilator+coverage+file+{build / 'coverage.dat'}")
+    with open(build / "sim.log", "w") as log:
+        proc = subprocess.run(cmd, cwd=build, env=env, stdout=log, stderr=subprocess.STDOUT)
+    lock.close()
+    return proc.returncode
 
 
 def count_results(path, known):
@@ -135,7 +248,13 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--testcase", default="")
-    parser.add_argument("--coverage", action="store_true")
+    parser.add_argument("--coverage", action="store_true",
+                        default=os.environ.get("ALS_COVERAGE", "") not in ("", "0"),
+                        help="Verilator line coverage (also ALS_COVERAGE=1)")
+    parser.add_argument("--visible", choices=["all", "top"], default="all",
+                        help="signals cocotb can reach on Verilator: all, or the top module's")
+    parser.add_argument("--models", default="",
+                        help="folder of shared Verilator models (also ALS_VERILATOR_MODELS)")
     parser.add_argument("--known-fail", action="append", default=[],
                         help="test name listed in doc/known_issues.rst")
     args = parser.parse_args()
@@ -150,8 +269,13 @@ def main():
     if results.exists():
         results.unlink()
 
+    if args.coverage and args.sim != "verilator":
+        sys.exit("coverage is measured on Verilator only (--sim verilator)")
     run = run_poppy if args.sim == "poppy" else run_verilator
     rc = run(args, sources, incdirs, build)
+    if args.coverage and rc == 0 and not (build / "coverage.dat").exists():
+        print(f"no coverage data in {build}", file=sys.stderr)
+        rc = 1
     counts = count_results(results, set(args.known_fail))
     passed = counts["tests"] - counts["failed"] - counts["skipped"] - counts["known"]
     if rc != 0 and counts["tests"] and not counts["failed"]:
@@ -162,6 +286,11 @@ def main():
         passed = max(0, passed - 1)
     print(f"{args.module} on {args.sim}: {passed} passed, {counts['failed']} failed, "
           f"{counts['skipped']} skipped, {counts['known']} known failures")
+
+    # Run record for the coverage report
+    record = dict(counts, suite=os.environ.get("ALS_SUITE", ""), module=args.module,
+                  sim=args.sim, exit=rc, coverage=(build / "coverage.dat").exists())
+    (build / "run.json").write_text(json.dumps(record) + "\n")
     if counts["tests"] == 0:
         # Exit 3 tells a build failure or an empty run from a failing test
         print(f"no test ran; see {build}/sim.log", file=sys.stderr)

@@ -7,6 +7,24 @@ SIMRUN := $(PYTHON) tools/simrun.py
 # in Verilator for coverage
 SIM ?= poppy
 
+# Suites of one design share one Verilator model in this folder, and
+# COVERAGE=1 gives them a separate coverage model. These are exported
+# because dv/unit/ram/run_ram.py calls simrun.py itself, and ALS_SUITE
+# names the make target in each run folder for the coverage report.
+COVERAGE ?=
+VERILATOR_MODELS ?= $(abspath $(BUILD))/verilator-models
+export ALS_COVERAGE = $(COVERAGE)
+export ALS_VERILATOR_MODELS = $(VERILATOR_MODELS)
+export ALS_SUITE = $@
+
+# Every suite of make test on Verilator with coverage, then the merged
+# report in $(BUILD)/coverage, which fails below the line or branch target
+COVERAGE_JOBS ?= 4
+COVERAGE_TARGET = 90
+COVERAGE_RUNS = $(BUILD)/coverage/runs
+COVERAGE_CMD = $(PYTHON) tools/coverage.py --runs $(COVERAGE_RUNS) --out $(BUILD)/coverage \
+	--exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) --suites "$(TEST_SUITES)"
+
 # Synthesis lint of the whole design: no latch (the clock gate wrapper is
 # a black box, because its latch is intended), no combinational loop, no
 # undriven or multiply driven net
