@@ -6,7 +6,7 @@ SEED ?= 1
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long all lint lint-verilator lint-slang test elab synth model mutants clean
+.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long coverage all lint lint-verilator lint-slang test elab synth model mutants clean
 
 all: lint test elab
 
@@ -28,6 +28,13 @@ test: $(TEST_SUITES)
 
 model:
 	bash model/run.sh
+
+# Runs go on after a failure, so the report counts every suite that ran
+coverage:
+	rm -rf $(BUILD)/coverage
+	-$(MAKE) -k -O -j$(COVERAGE_JOBS) $(TEST_SUITES) SIM=verilator COVERAGE=1 \
+	  BUILD=$(COVERAGE_RUNS) VERILATOR_MODELS=$(VERILATOR_MODELS)
+	$(COVERAGE_CMD)
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants

@@ -97,10 +97,12 @@ test-sync-frame:
 
 
 # Top-level suites: the whole switch against the reference model, with
-# every bound checker
+# every bound checker. The tests touch only the top's pins, so the
+# Verilator model makes only those visible, and every top-level suite
+# shares that one model.
 ALL_CHECKERS = $(foreach c,$(sort $(wildcard dv/checkers/*.sv)),--source $(c))
-TOP_RUN = $(RUN) --top als_top --pythonpath dv/tests --pythonpath dv --pythonpath dv/tb \
-  -f $(RTL)/als.f $(ALL_CHECKERS)
+TOP_RUN = $(RUN) --top als_top --visible top --pythonpath dv/tests --pythonpath dv \
+  --pythonpath dv/tb -f $(RTL)/als.f $(ALL_CHECKERS)
 
 TEST_SUITES += test-top-basic
 test-top-basic:
@@ -172,8 +174,9 @@ TEST_SUITES += test-top-sync
 test-top-sync:
 	$(SYNC_RUN) --module test_top_sync --build $(BUILD)/$(SIM)/top_sync
 
-TWO_SWITCH_RUN = $(RUN) --top tb_two_switch --pythonpath dv/tests --pythonpath dv \
-  --pythonpath dv/tb -f $(RTL)/als.f $(ALL_CHECKERS) --source dv/tb/tb_two_switch.sv \
+TWO_SWITCH_RUN = $(RUN) --top tb_two_switch --visible top --pythonpath dv/tests \
+  --pythonpath dv --pythonpath dv/tb -f $(RTL)/als.f $(ALL_CHECKERS) \
+  --source dv/tb/tb_two_switch.sv \
   $(foreach t,$(SYNC_KNOWN_FAIL),--known-fail $(t))
 
 TEST_SUITES += test-top-sync-two
