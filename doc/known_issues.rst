@@ -249,8 +249,22 @@ Verification:
   tests of the changed units ran on Verilator at their end. Each top-level
   target builds its own Verilator model (7 to 15 minutes here), so
   Verilator is not part of CI.
-- The long random form (``make test-top-random-long``) has never finished
-  a run; ``make test`` runs the three seeds in their short form.
+- The long random form fails on all three seeds
+  (``make test-top-random-long``, seeds 101, 202 and 303): near the
+  best-effort cell quota the switch refuses more frames than the model
+  (RX_NOCELL of best effort 37 against 25, 6 against 1 and 84 against 67),
+  and every other mismatch follows from those refusals. The model charges
+  a frame's cells to its class whole at commit, where the buffer manager
+  charges them as the frame arrives. The long form runs the 1G ports 82
+  to 91% busy, so the quota is reached by chance. It is not part of
+  ``make test``.
+- The short random form sends the length limits and about 160 other
+  lengths a seed; every length is sent only by the long form. Seed 202
+  holds a host frame back for only 4 cycles.
+- ``test_top_reset_random`` uses the random traffic without the first
+  sweep of every kind, so a hash table write there can still meet a frame
+  to the same address on the wire, which the model then looks up with the
+  new entry.
 - A known failure is marked per test name, so it hides any other failure
   inside that test.
 - The real source port of held TT frames is not visible on any pin,

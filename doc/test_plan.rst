@@ -123,11 +123,23 @@ The random traffic test (``dv/tests/test_top_random.py``) runs three
 fixed seeds, each with best-effort, RC, TT and PCF traffic, receive
 errors, host backpressure and table writes on all ten network ports and
 the host at once, and one port whose best-effort queue fills and drops.
+Each seed first sends one of every traffic kind (unicast, to the host,
+multicast, flood, flood on an unknown VLAN, address churn with a delete,
+PCF, bad FCS, runt, giant, symbol error, a 14-byte host frame, an RC
+burst and an RC frame over its length limit, TT clones before and after
+their original and a lost original) and the length limits (60, 1,518 and
+1,522 tagged, 1,532 both ways), and fails if any kind was not sent, if a
+port sent nothing, or if the model never counted one of the error and
+flow counters these kinds reach.
+
 ``make test`` runs each seed in its short form, 120 us of traffic, to keep
 CI near ten minutes. The long form, ``make test-top-random-long``, runs
-each seed until every stored length from 60 to 1,518 bytes untagged and
-to 1,522 bytes tagged has been sent (2,922 frames, an estimated 2 ms of
-traffic a seed). It is not part of ``make test``, is run by hand, and has
-not yet finished a run.
+each seed for 2.5 ms of traffic in a target of its own
+(``test-top-random-long-101``, ``-202``, ``-303``), so ``make -j3`` runs
+them side by side. Each seed sends every stored length from 60 to 1,518
+bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both ways
+(2,924 lengths), and fails if one is missing. A seed took 19 to 21 minutes
+on a shared 8-core machine. The long form is not part of ``make test``;
+all three seeds fail at present (see the known issues).
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.

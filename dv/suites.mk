@@ -198,11 +198,16 @@ TEST_SUITES += test-top-random
 test-top-random:
 	$(TOP_RUN) --module test_top_random --build $(BUILD)/$(SIM)/top_random
 
-# Each seed until every frame length has been sent; about an hour, so it is
-# not part of make test
-test-top-random-long:
-	$(TOP_RUN) --module test_top_random --env ALS_RANDOM_LONG=1 \
-	  --build $(BUILD)/$(SIM)/top_random_long
+# 2.5 ms of traffic a seed, which sends every frame length, in 15 to 45
+# minutes a seed on a shared machine. One target a seed, so make -j3 runs
+# them side by side; not part of make test
+RANDOM_SEEDS = 101 202 303
+RANDOM_LONG_TARGETS = $(foreach s,$(RANDOM_SEEDS),test-top-random-long-$(s))
+.PHONY: $(RANDOM_LONG_TARGETS)
+test-top-random-long: $(RANDOM_LONG_TARGETS)
+$(RANDOM_LONG_TARGETS): test-top-random-long-%:
+	$(TOP_RUN) --module test_top_random --testcase random_traffic_seed_$* \
+	  --env ALS_RANDOM_LONG=1 --build $(BUILD)/$(SIM)/top_random_long_$*
 
 TEST_SUITES += test-top-reset-random
 test-top-reset-random:

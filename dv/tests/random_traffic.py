@@ -27,6 +27,7 @@ RC_MAX_LEN = 400
 FILL_FRAMES = 20
 FILL_LEN = 1000
 FILL_QLIM = 0x30
+QLIM_CELLS = 0x200
 
 # (flow, source port, hold ports, race ports, clone port, launch offsets)
 TT_FLOWS = [
@@ -41,25 +42,54 @@ CLONE_NS = (700, 1_400)
 # Ports that carry no TT copy, so one of them can be filled
 FILL_CANDIDATES = (0, 2, 6)
 
+# With cover set, each of these is sent early in every seed, whatever the
+# draws; the limits of the frame lengths go first
+OWED_KINDS = ("unicast", "to_host", "multicast", "flood", "flood_vid", "churn", "pcf",
+              "fcs", "runt", "giant", "symbol", "host_short", "rc", "rc_long")
+ERROR_KINDS = ("fcs", "runt", "giant", "symbol")
+MULTI_KINDS = ("multicast", "flood", "flood_vid", "pcf")
 
-def length_deck(rng):
+
+def length_deck(rng, limits_first=False):
     """Every untagged stored length from 60 to 1,518 and every tagged one
     to 1,522, in a seeded order."""
     deck = [(False, n) for n in range(P["MIN_FRAME_STORED"], 1519)]
     deck += [(True, n) for n in range(P["MIN_FRAME_STORED"], 1523)]
     rng.shuffle(deck)
+    if limits_first:
+        limits = length_limits()
+        deck = limits + [entry for entry in deck if entry not in limits]
     return deck
 
 
+def length_limits():
+    """Shortest and longest stored frames, tagged and untagged, up to the
+    largest a port takes."""
+    low, high = P["MIN_FRAME_STORED"], P["MAX_FRAME_STORED"]
+    return [(False, low), (True, low), (False, 1518), (True, 1522), (False, high), (True, high)]
+
+
+def is_tagged(data):
+    return data[12:14] == P["ETYPE_VLAN"].to_bytes(2, "big")
+
+
 class RandomTraffic:
-    def __init__(self, env, seed, duration_ns, whole_deck=False, util_1g=0.4, util_10g=0.25):
+    def __init__(self, env, seed, duration_ns, whole_deck=False, util_1g=0.4, util_10g=0.25,
+                 cover=False):
         self.env = env
         self.rng = random.Random(seed)
         self.seed = seed
         self.duration_ns = duration_ns
         self.whole_deck = whole_deck
-        self.deck = length_deck(self.rng)
+        self.cover = cover
+        self.deck = length_deck(self.rng, limits_first=cover)
         self.deck_pos = 0
+        self.owed = list(OWED_KINDS) if cover else []
+        self.lengths_sent = set()
+        self.port_sends = Counter()
+        self.host_stalls = 0
+        self.tt_cycles = 0
+        self.churn_pending = Counter()
         self.util = {p: util_1g for p in GMII_PORTS}
         self.util.update({p: util_10g for p in XGMII_PORTS})
         self.util[HOST] = 0.05
@@ -112,9 +142,9 @@ class RandomTraffic:
             self.churn_entry[dst] = 1 << rng.choice([p for p in NET_PORTS])
             await add_unicast(env, dst, self.churn_entry[dst])
         # room for bursts everywhere except the port that is filled on purpose
-        qlim = {(p, P["QTYPE_BE"]): 0x200 for p in range(P["ALL_PORTS"])}
+        qlim = {(p, P["QTYPE_BE"]): QLIM_CELLS for p in range(P["ALL_PORTS"])}
         qlim[(self.fill_port, P["QTYPE_BE"])] = FILL_QLIM
-        qlim.update({(p, P["QTYPE_RC"]): 0x200 for p in range(P["ALL_PORTS"])})
+        qlim.update({(p, P["QTYPE_RC"]): QLIM_CELLS for p in range(P["ALL_PORTS"])})
         await env.configure(qlim=qlim)
         sched = []
         for flow, src, hold, race, clone, launches in TT_FLOWS:
@@ -127,20 +157,33 @@ class RandomTraffic:
         await load_schedule(env, sched)
         # the host takes beats in 70% of cycles
         pause_rng = random.Random(self.seed * 7 + 1)
-        env.sink[HOST].set_pause_generator(iter(lambda: pause_rng.random() < 0.3, None))
+        valid = env.dut.m_axis_tvalid
+
+        def pauses():
+            while True:
+                stall = pause_rng.random() < 0.3
+                if stall and self.cover and valid.value.is_resolvable and int(valid.value):
+                    self.host_stalls += 1
+                yield stall
+        env.sink[HOST].set_pause_generator(pauses())
 
     # Helpers
 
     def now_ns(self):
         return get_sim_time("ps") / 1000.0
 
-    def next_length(self, tagged=None):
+    def next_length(self):
         entry = self.deck[self.deck_pos % len(self.deck)]
         self.deck_pos += 1
         return entry
 
     def deck_done(self):
+        if self.cover:
+            return not self.lengths_missing()
         return self.deck_pos >= len(self.deck)
+
+    def lengths_missing(self):
+        return [entry for entry in self.deck if entry not in self.lengths_sent]
 
     def busy_until(self, port, start_ns, dur_ns):
         """Latest end of a reservation that the frame would overlap."""
@@ -171,56 +214,117 @@ class RandomTraffic:
 
     def pick(self, port):
         rng = self.rng
-        tagged, length = self.next_length()
+        # without cover the deck entry is taken whatever the frame becomes
+        entry = self.deck[self.deck_pos % len(self.deck)]
+        if not self.cover:
+            self.deck_pos += 1
+        tagged, length = entry
         vid = TAG_VID if tagged else None
         src = station(0x300 + port)
         r = rng.random()
         if self.is_loose(port):
             return self.pick_plain(port)
+        host = port == HOST
+        owed = self.owed_kind(port)
+        kind = owed or self.kind_for(port, r)
+        if kind in ERROR_KINDS:
+            return self.pick_error(port, src, kind)
+        if kind == "error":
+            return self.pick_error(port, src)
+        if kind == "pcf":
+            return self.pick_pcf(port, src)
+        if kind == "plain":
+            return self.pick_plain(port)
+        if kind == "host_short":
+            dst = station(0x200 + rng.choice([p for p in NET_PORTS if p not in self.quiet]))
+            data = frames.build(dst, src, payload=frames.filler(self.tag(), 64), length=14)
+            return kind, data, {}
         fast = port in XGMII_PORTS
         others_1g = [p for p in GMII_PORTS if p != port and p not in self.quiet]
         others_10g = [p for p in XGMII_PORTS if p != port and p not in self.quiet]
-        host = port == HOST
-        if r < (0.80 if fast else 0.70):
+        if kind == "unicast":
             if fast and not host:
                 choices = others_10g or others_1g
             else:
                 choices = others_1g + (others_10g if host else [])
             dst = station(0x200 + rng.choice(choices))
-            kind = "unicast"
-        elif r < (0.86 if fast else 0.85):
+        elif kind == "cross":
             pool = others_1g if fast and not host else others_10g + others_1g
             dst = station(0x200 + rng.choice(pool or [HOST]))
             kind = "unicast"
-        elif r < 0.88:
+        elif kind == "to_host":
             dst = station(0x200 + HOST) if not host else station(0x200 + rng.choice(others_1g))
-            kind = "to_host"
-        elif r < 0.90 and not self.no_multi:
+        elif kind == "multicast":
             dst = mac_bytes(rng.choice(GROUPS))
-            kind = "multicast"
-        elif r < (0.905 if fast else 0.92) and not self.no_multi:
+        elif kind in ("flood", "flood_vid"):
             dst = station(0x700 + rng.randrange(16))
-            kind = "flood"
-            if rng.random() < 0.3 and tagged:
+            if kind == "flood_vid" or rng.random() < 0.3 and tagged and not owed:
+                kind = "flood_vid"
+                if not tagged:
+                    # a tagged length of its own, so the deck entry stays
+                    tagged, length = True, rng.randrange(P["MIN_FRAME_STORED"], 1523)
+                    entry = None
                 vid = MISS_VID
-        elif r < 0.94:
-            free = [d for d in CHURN if d not in self.blocked
-                    and not any(self.churn_entry[d] >> q & 1 for q in self.quiet)]
+        else:
+            free = self.churn_free()
             if not free:
                 return self.pick_plain(port)
             dst = rng.choice(free)
-            kind = "churn"
-        elif r < 0.97 and not host:
-            return self.pick_error(port, src)
-        elif not self.no_multi:
-            return self.pick_pcf(port, src)
-        else:
+        if self.quiet and kind in ("multicast", "flood", "flood_vid"):
             return self.pick_plain(port)
-        if self.quiet and kind in ("multicast", "flood"):
-            return self.pick_plain(port)
+        if self.cover and entry is not None:
+            self.deck_pos += 1
         data = frames.build(dst, src, vid=vid, pcp=rng.randrange(8) if vid else 0,
                             payload=frames.filler(self.tag(), 64), length=length)
         return kind, data, {}
+
+    def kind_for(self, port, r):
+        """The kind a draw r picks; multicast, flood and PCFs give way to
+        churn traffic while a port is filled."""
+        fast = port in XGMII_PORTS
+        host = port == HOST
+        if r < (0.80 if fast else 0.70):
+            return "unicast"
+        if r < (0.86 if fast else 0.85):
+            return "cross"
+        if r < 0.88:
+            return "to_host"
+        if r < 0.90 and not self.no_multi:
+            return "multicast"
+        if r < (0.905 if fast else 0.92) and not self.no_multi:
+            return "flood"
+        if r < 0.94:
+            return "churn"
+        if r < 0.97 and not host:
+            return "error"
+        if not self.no_multi:
+            return "pcf"
+        return "plain"
+
+    def churn_free(self):
+        return [d for d in CHURN if d not in self.blocked
+                and not any(self.churn_entry[d] >> q & 1 for q in self.quiet)]
+
+    def owed_kind(self, port):
+        """The first kind still owed that this port can send now."""
+        for kind in self.owed:
+            if kind in ("rc", "rc_long"):
+                continue
+            if kind in ("fcs", "runt", "giant") and port == HOST:
+                continue
+            if kind == "symbol" and port not in GMII_PORTS:
+                continue
+            if (kind == "host_short") != (port == HOST):
+                continue
+            if kind == "to_host" and port == HOST:
+                continue
+            if kind in MULTI_KINDS and (self.no_multi or self.quiet):
+                continue
+            if kind == "churn" and not self.churn_free():
+                continue
+            self.owed.remove(kind)
+            return kind
+        return None
 
     def pick_plain(self, port):
         choices = [p for p in NET_PORTS if p != port and p not in self.quiet]
@@ -232,17 +336,22 @@ class RandomTraffic:
                             length=length)
         return "unicast", data, {}
 
-    def pick_error(self, port, src):
+    def pick_error(self, port, src, owed=None):
+        """A frame with a receive error; an owed runt or giant is one byte
+        past the limit."""
         rng = self.rng
         dst = station(0x200 + rng.choice([p for p in NET_PORTS if p != port]))
         choice = rng.choice(["fcs", "runt", "giant", "symbol"] if port in GMII_PORTS
                             else ["fcs", "runt", "giant"])
+        choice = owed or choice
         if choice == "runt":
+            length = rng.randrange(20, P["MIN_FRAME_STORED"])
             data = frames.build(dst, src, payload=frames.filler(self.tag(), 40),
-                                length=rng.randrange(20, P["MIN_FRAME_STORED"]))
+                                length=P["MIN_FRAME_STORED"] - 1 if owed else length)
             return "runt", data, {"err": "runt"}
         if choice == "giant":
-            data = frames.build(dst, src, length=rng.randrange(P["MAX_FRAME_STORED"] + 1, 1600))
+            length = rng.randrange(P["MAX_FRAME_STORED"] + 1, 1600)
+            data = frames.build(dst, src, length=P["MAX_FRAME_STORED"] + 1 if owed else length)
             return "giant", data, {"err": "giant"}
         data = frames.build(dst, src, payload=frames.filler(self.tag(), 64),
                             length=rng.randrange(60, 400))
@@ -275,9 +384,12 @@ class RandomTraffic:
             if self.inject[port]:
                 kind, data, kw = self.inject[port].pop(0)
             else:
-                if not self.is_loose(port) and self.whole_deck and self.deck_done():
+                if not self.is_loose(port) and self.whole_deck and not self.cover \
+                        and self.deck_done():
                     break
                 kind, data, kw = self.pick(port)
+                if kind == "churn":
+                    self.churn_pending[data[:6]] += 1
             dur = am.wire_ns(port, len(data))
             wait_to = self.busy_until(port, self.now_ns(), dur + 200)
             if wait_to is not None:
@@ -287,36 +399,62 @@ class RandomTraffic:
                     continue
             self.kinds[kind] += 1
             rec = self.send(port, data, **kw)
+            if rec["model"]:
+                self.port_sends[port] += 1
+                if kind not in ERROR_KINDS:
+                    self.lengths_sent.add((is_tagged(data), len(data)))
             await self.wait_sent(port, rec, dur)
+            if kind == "churn":
+                self.churn_pending[data[:6]] -= 1
             if kind == "fill":
                 continue
             idle = dur * (1.0 / util - 1.0) * rng.uniform(0.3, 1.7)
             # RC bursts now and then: three back to back, the third policed
-            if port != HOST and rng.random() < 0.04 and not self.is_loose(port):
-                self.queue_rc(port)
+            if port != HOST:
+                burst = rng.random() < 0.04
+                if burst and not self.is_loose(port):
+                    self.queue_rc(port)
+                elif not self.is_loose(port):
+                    self.queue_owed_rc(port)
             await Timer(max(1, int(idle)), "ns")
 
-    def queue_rc(self, port):
-        flow = self.rng.choice(list(RC_FLOWS))
+    def queue_rc(self, port, flow=None, oversize=None):
+        """Three frames of an RC flow back to back, or one longer than the
+        flow allows. Returns whether anything was queued."""
+        if flow is None:
+            flow = self.rng.choice(list(RC_FLOWS))
         now = self.now_ns()
         if now - self.rc_last.get(flow, -1e9) < 3 * RC_GAP_NS:
-            return
+            return False
         mask = self.env.cfg.hash.lookup(int.from_bytes(frames.mac(station(RC_FLOWS[flow])),
                                                        "big")).mask
         if any(mask >> q & 1 for q in self.quiet):
-            return
+            return False
         self.rc_last[flow] = now
         dst = station(RC_FLOWS[flow])
         src = station(0x300 + port)
-        if self.rng.random() < 0.2:
+        over = self.rng.random() < 0.2
+        if oversize is not None:
+            over = oversize
+        if over:
             data = frames.build(dst, src, payload=frames.filler(self.tag(), 64),
                                 length=RC_MAX_LEN + self.rng.randrange(1, 200))
-            self.inject[port].append(("rc", data, {}))
-            return
+            self.inject[port].append(("rc_long", data, {}))
+            return True
         for _ in range(3):
             data = frames.build(dst, src, payload=frames.filler(self.tag(), 64),
                                 length=self.rng.randrange(60, RC_MAX_LEN + 1))
             self.inject[port].append(("rc", data, {}))
+        return True
+
+    def queue_owed_rc(self, port):
+        for kind in ("rc", "rc_long"):
+            if kind not in self.owed:
+                continue
+            for flow in RC_FLOWS:
+                if self.queue_rc(port, flow=flow, oversize=kind == "rc_long"):
+                    self.owed.remove(kind)
+                    return
 
     async def tt_gen(self):
         """Each TT flow sends its original at TT_SEND_NS in every
@@ -352,23 +490,44 @@ class RandomTraffic:
                 seq[flow] = (seq[flow] + 1) & 0xFFFF
                 length = rng.randrange(80, 400)
                 lost = rng.random() < 0.1
+                # with cover, the first flow with a clone loses its original
+                # once, in the second cycle
+                if self.cover and self.tt_cycles == 1 and flow == TT_FLOWS[0][0]:
+                    lost = True
                 dst = station(0x100 + flow)
                 if not lost:
-                    sends.append((TT_SEND_NS, src, frames.build(
+                    sends.append((TT_SEND_NS, src, "tt", frames.build(
                         dst, "02:00:00:00:01:00", etype=0x88D7,
                         tag=(P["KIND_ORIGINAL"], c & 0xFF, seq[flow]),
                         payload=frames.filler(seq[flow], length), length=length)))
-                if clone is not None and (lost or rng.random() < 0.5):
-                    sends.append((rng.choice(CLONE_NS), clone, frames.build(
+                with_clone = clone is not None and (lost or rng.random() < 0.5)
+                if self.cover and clone is not None and self.tt_cycles < 2:
+                    with_clone = True
+                if with_clone:
+                    when = rng.choice(CLONE_NS)
+                    # with cover, the first clones go once before and once after
+                    early, late = self.kinds["tt_clone_early"], self.kinds["tt_clone_late"]
+                    if self.cover and not early:
+                        when = CLONE_NS[0]
+                    elif self.cover and not late:
+                        when = CLONE_NS[1]
+                    label = "tt_clone_early" if when < TT_SEND_NS else "tt_clone_late"
+                    if lost:
+                        label = "tt_clone_lost"
+                    sends.append((when, clone, label, frames.build(
                         dst, "02:00:00:00:01:00", etype=0x88D7,
                         tag=(P["KIND_CLONE"], c & 0xFF, seq[flow]),
                         payload=frames.filler(seq[flow], length), length=length)))
-            for offset, port, data in sorted(sends, key=lambda s: s[0]):
+            for offset, port, label, data in sorted(sends, key=lambda s: s[0]):
                 await env.wait_until(start + offset)
                 if self.is_loose(port):
                     continue
                 self.kinds["tt"] += 1
+                if label != "tt":
+                    self.kinds[label] += 1
+                self.port_sends[port] += 1
                 self.send(port, data)
+            self.tt_cycles += 1
             c += 1
             await env.wait_until(c * icycle - 2_000)
 
@@ -386,12 +545,23 @@ class RandomTraffic:
             dst = rng.choice(CHURN)
             self.blocked.add(dst)
             await Timer(3_000, "ns")
+            # The model hears of a frame when its last byte has left the
+            # source and looks it up then, so with cover the write also
+            # waits for every frame to dst already picked to end
+            key_bytes = frames.mac(dst)
+            for _ in range(100):
+                if not self.cover or not self.churn_pending[key_bytes]:
+                    break
+                await Timer(500, "ns")
             if self.loose:
                 self.blocked.discard(dst)
                 continue
             key = int.from_bytes(frames.mac(dst), "big")
             choices = [p for p in NET_PORTS if p not in self.quiet and p != self.fill_port]
-            if rng.random() < 0.25 and env.cfg.hash.lookup(key) is not None:
+            delete = rng.random() < 0.25
+            if self.cover and not self.kinds["delete"]:
+                delete = True
+            if delete and env.cfg.hash.lookup(key) is not None:
                 env.model.run_until(env.cluster_ns())
                 entry = env.cfg.hash.lookup(key)
                 env.cfg.hash.delete(key)
@@ -442,6 +612,10 @@ class RandomTraffic:
         await env.block_tx(port, False)
         env.model.run_until(env.cluster_ns())
         await Timer(int(max(0, env.model.wire_free[port] - env.cluster_ns())) + 2_000, "ns")
+        # Give the drained queue its room back. Near a limit the refusal
+        # depends on pop times that the model only estimates, so a live
+        # port must not sit at one.
+        await env.configure(qlim={(port, P["QTYPE_BE"]): QLIM_CELLS})
         self.quiet.discard(port)
         self.no_multi = False
         self.fill_done = True
@@ -454,13 +628,22 @@ class RandomTraffic:
         if fill_at_ns is not None:
             self.tasks.append(cocotb.start_soon(self.fill_gen(fill_at_ns)))
 
-    async def run(self, fill_at_ns=None):
+    async def run(self, fill_at_ns=None, progress_ns=250_000):
+        """Traffic for duration_ns and until the fill has ended; without
+        cover, a whole-deck run stops once the deck has been dealt."""
         self.start(fill_at_ns)
-        t_end = self.now_ns() + self.duration_ns
+        t_start = self.now_ns()
+        t_end = t_start + self.duration_ns
+        t_log = t_start + progress_ns
         while self.now_ns() < t_end or (fill_at_ns is not None and not self.fill_done):
-            if self.whole_deck and self.deck_done() and self.fill_done:
+            if self.whole_deck and not self.cover and self.deck_done() and self.fill_done:
                 break
             await Timer(5_000, "ns")
+            if self.now_ns() >= t_log:
+                t_log += progress_ns
+                self.env.log.info("%d us of traffic, %d frames sent, %d of %d lengths to go",
+                                  (self.now_ns() - t_start) // 1000, sum(self.port_sends.values()),
+                                  len(self.lengths_missing()), len(self.deck))
         await self.halt()
 
     async def halt(self):

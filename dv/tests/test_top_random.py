@@ -1,19 +1,45 @@
 """Seeded mixed traffic on all ten network ports and the host against the
-model. ALS_RANDOM_LONG=1 runs each seed until every frame length has been
-sent (make test-top-random-long)."""
+model. ALS_RANDOM_LONG=1 runs each seed for 2.5 ms, long enough to send
+every frame length (make test-top-random-long)."""
 
 import os
 
+from cocotb.triggers import Timer
+
 from top_common import P, bring_up, cocotb
-from random_traffic import RandomTraffic
+from random_traffic import (OWED_KINDS, RC_FLOWS, TT_FLOWS, RandomTraffic, length_limits)
+from als_env import CORE_PS, GMII_PORTS
 
 LONG = os.environ.get("ALS_RANDOM_LONG") == "1"
 TRAFFIC_NS = 2_500_000 if LONG else 120_000
-BUDGET = 1_500_000 if LONG else 160_000
+# In the long form the 1G ports run near 90% busy, and a full best-effort
+# queue takes about 300 us to drain
+SETTLE_NS = 500_000 if LONG else 100_000
+# Room after the traffic for the end of the fill, the settle and the
+# drain; the counter reads extend the budget themselves
+BUDGET = (TRAFFIC_NS + 2 * SETTLE_NS + 100_000) * 1000 // CORE_PS
 FILL_AT_NS = 20_000
 # One launch a cycle on a 1G port leaves no room for a long best-effort
 # frame in a 10 us cycle, so these cycles are four times as long
 ICYCLE_NS = 40_000
+
+# Sent at least once in every seed
+SENT_KINDS = OWED_KINDS + ("tt", "tt_clone_early", "tt_clone_late", "tt_clone_lost",
+                           "write", "delete", "fill")
+# Copy kinds the model must predict, so the scoreboard sees each
+COPY_LABELS = ("BE", "RC", "PCF", "RACE", "TT")
+
+
+async def wait_drained(env, limit_ns):
+    """Wait until the switch holds no frame, so that the scoreboard and
+    the counters see every frame it still sends."""
+    want = P["CELLS"] - P["ALL_PORTS"]
+    end = env.cluster_ns() + limit_ns
+    while env.cluster_ns() < end:
+        if await env.read("REG_FREE_CELLS") == want:
+            break
+        await Timer(2_000, "ns")
+    await Timer(2_000, "ns")
 
 
 async def check_buffer_empty(env):
@@ -29,20 +55,83 @@ async def check_buffer_empty(env):
         env.check(held == 0, f"CLASS_CELLS({c}) {held} at the end, expected 0")
 
 
-async def run_seed(dut, seed):
-    env = await bring_up(dut, seed=seed, budget=BUDGET, icycle=ICYCLE_NS)
-    traffic = RandomTraffic(env, seed, TRAFFIC_NS, whole_deck=LONG)
-    await traffic.setup()
-    await traffic.run(fill_at_ns=FILL_AT_NS)
-    await env.idle_sources()
-    await env.settle(max_ns=100_000, quiet_ns=2_000)
-    env.log.info("seed %d sent: %s", seed, traffic.summary())
-    env.log.info("seed %d: %d of %d frame lengths sent, port %d filled", seed,
-                 min(traffic.deck_pos, len(traffic.deck)), len(traffic.deck), traffic.fill_port)
-    env.scoreboard()
+def model_total(env, code, indices):
+    return sum(env.model.counter(code, i) for i in indices)
+
+
+def check_mix(env, traffic):
+    """The seed sent every kind of traffic on every port, and the model
+    predicts every event the test is meant to reach."""
+    for kind in SENT_KINDS:
+        env.check(traffic.kinds[kind] > 0, f"no {kind} traffic was sent")
+    for port in range(P["ALL_PORTS"]):
+        env.check(traffic.port_sends[port] > 0, f"port {port} sent no frame")
+        env.check(len(env.model.out[port]) > 0, f"the model sends nothing to port {port}")
+    labels = {c.label for port in range(P["ALL_PORTS"]) for c in env.model.out[port]}
+    for label in COPY_LABELS:
+        env.check(label in labels, f"the model sends no {label} copy")
+    env.check(traffic.host_stalls > 0, "the host never held back a frame")
+
+    ports = range(P["ALL_PORTS"])
+    for code in ("CEV_RX_FCS", "CEV_RX_RUNT", "CEV_RX_GIANT", "CEV_LOOKUP_MISS"):
+        env.check(model_total(env, code, ports) > 0, f"no {code} event in the model")
+    env.check(model_total(env, "CEV_RX_SYMBOL", GMII_PORTS) > 0, "no CEV_RX_SYMBOL event")
+    for code in ("CEV_FLOW_POLICED", "CEV_FLOW_MAXLEN"):
+        env.check(model_total(env, code, RC_FLOWS) > 0, f"no {code} event on the RC flows")
+    tt_flows = [f[0] for f in TT_FLOWS]
+    for code in ("CEV_FLOW_ACCEPT", "CEV_FLOW_DUP"):
+        env.check(model_total(env, code, tt_flows) > 0, f"no {code} event on the TT flows")
     full = env.model.counter("CEV_QUEUE_FULL", traffic.fill_port * P["QTYPES"] + P["QTYPE_BE"])
     env.check(full > 0, f"the best-effort queue of port {traffic.fill_port} never filled")
     env.check(traffic.fill_done, "the fill phase did not end")
+
+    missing = traffic.lengths_missing()
+    limits = [entry for entry in length_limits() if entry in missing]
+    env.check(not limits, f"frame lengths (tagged, bytes) not sent: {limits}")
+    if LONG:
+        env.check(not missing, f"{len(missing)} of {len(traffic.deck)} frame lengths not sent, "
+                               f"first {sorted(missing)[:8]}")
+
+
+def write_timeline(env, path):
+    """Every frame seen and every copy the model sent, by port and start
+    time, for reading a scoreboard failure."""
+    rows = []
+    for port in range(P["ALL_PORTS"]):
+        for s in env.seen[port]:
+            rows.append((port, env.cluster_ns(s.start_ps), "seen", len(s.data), "",
+                         s.data[:24].hex()))
+        for c in env.model.out[port]:
+            rows.append((port, c.start if c.start is not None else -1.0, "model", len(c.data),
+                         f"{c.label} src={c.src} ready={c.ready:.1f}", c.data[:24].hex()))
+    rows.sort()
+    with open(path, "w") as out:
+        out.write("port,start_ns,source,length,copy,head\n")
+        for row in rows:
+            out.write("%d,%.1f,%s,%d,%s,%s\n" % row)
+    env.log.info("frame timeline written to %s", path)
+
+
+async def run_seed(dut, seed):
+    env = await bring_up(dut, seed=seed, budget=BUDGET, icycle=ICYCLE_NS)
+    traffic = RandomTraffic(env, seed, TRAFFIC_NS, whole_deck=LONG, cover=True)
+    await traffic.setup()
+    await traffic.run(fill_at_ns=FILL_AT_NS)
+    stopped = env.cluster_ns()
+    await env.idle_sources()
+    await env.settle(max_ns=SETTLE_NS, quiet_ns=2_000)
+    await wait_drained(env, SETTLE_NS)
+    env.log.info("seed %d: traffic stopped at %.0f us, settled %.0f us later", seed,
+                 stopped / 1000, (env.cluster_ns() - stopped) / 1000)
+    env.log.info("seed %d sent: %s", seed, traffic.summary())
+    env.log.info("seed %d: %d frames, %d of %d frame lengths, port %d filled, "
+                 "%d host stalls", seed, sum(traffic.port_sends.values()),
+                 len(traffic.deck) - len(traffic.lengths_missing()), len(traffic.deck),
+                 traffic.fill_port, traffic.host_stalls)
+    env.scoreboard()
+    if env.failures:
+        write_timeline(env, f"frames_seed{seed}.csv")
+    check_mix(env, traffic)
     await env.check_all_counters()
     await check_buffer_empty(env)
     env.finish()
@@ -61,4 +150,3 @@ async def random_traffic_seed_202(dut):
 @cocotb.test()
 async def random_traffic_seed_303(dut):
     await run_seed(dut, 303)
-
