@@ -265,6 +265,20 @@ Verification:
   sweep of every kind, so a hash table write there can still meet a frame
   to the same address on the wire, which the model then looks up with the
   new entry.
+- ``egress_takes_classes_in_order`` checks a waiting launch request
+  ahead of PCFs that fail the guard, not a PCF that passes the guard going
+  ahead of it; its launch phase keeps 300 ns from the guard limit because
+  the model's pick times are estimates.
+- ``irq_status_write_one_to_clear`` lets ``irq`` fall up to two clock
+  edges after the write response; the specification gives no figure.
+- Broken XGMII frame starts are checked by the port unit test only; the
+  top-level broken preamble test drives GMII.
+- In ``buffer_calendar_at_line_rate`` a 10G egress with minimum frames is
+  slower than its 10G partner (70.4 against 67.2 ns a frame, because every
+  frame starts in lane 0), so it builds a backlog of about 15 frames that
+  drains afterwards. The host is driven at one minimum frame every 17.2
+  core cycles; the specification gives no host frame rate, so none is
+  checked.
 - A known failure is marked per test name, so it hides any other failure
   inside that test.
 - The real source port of held TT frames is not visible on any pin,

@@ -106,3 +106,134 @@ async def buffer_full_of_best_effort_with_tt_reserved(dut):
                               ("CEV_RX_OK", 8), ("CEV_RX_OK", 9), ("CEV_RX_OK", HOST)])
     await env.check_all_counters(env.loose_slack())
     env.finish()
+
+
+def class_labels(env, port):
+    """Class label of every frame seen on port, in wire order, from the
+    model's copy with the same bytes."""
+    left = list(env.model.out[port])
+    labels = []
+    for s in env.seen[port]:
+        match = next((c for c in left if env._same(c, s)), None)
+        if match is None:
+            labels.append("?")
+            continue
+        left.remove(match)
+        labels.append(match.label)
+    return labels
+
+
+async def wait_ns(env, ns):
+    await env.wait_until(env.cluster_ns() + ns)
+
+
+def queue_every_class(env, source, tag, seq):
+    """Two best-effort, two RC, one race and two PCF copies for port 3, sent
+    from `source` in the reverse of the egress order."""
+    for i in range(2):
+        env.send(source, frames.build(station(0x1B0), station(0x300 + source), length=200,
+                                      payload=frames.filler(tag + i, 40)))
+    for i in range(2):
+        env.send(source, frames.build(station(0x1B1), station(0x300 + source), length=120,
+                                      payload=frames.filler(tag + 10 + i, 40)))
+    c = cycle_now(env)
+    env.send(source, tt_frame(station(0x1B2), seq, c & 0xFF, length=90))
+    for i in range(2):
+        env.send(source, frames.pcf(station(0x300 + source), icycle=tag + i, sender=i,
+                                    dst=station(0x1B3)))
+
+
+@cocotb.test()
+async def egress_takes_classes_in_order(dut):
+    env = await bring_up(dut, seed=44, budget=60_000, cluster_log2=1)
+    port = 3
+    await add_unicast(env, station(0x1B0), 1 << port)
+    await add_unicast(env, station(0x1B1), 1 << port, klass=P["CLASS_RC"])
+    await add_tt_flow(env, 85, station(0x1B2), hold=0, race=1 << port)
+    await add_unicast(env, station(0x1B3), 1 << port)
+    await add_unicast(env, station(0x1B4), 1 << port)
+    await add_tt_flow(env, 86, station(0x1B5), hold=1 << port, k=1, win=(0, 9_500))
+    want = ["PCF", "PCF", "RACE", "RC", "RC", "BE", "BE"]
+
+    def compare(label, mark, expected):
+        got = class_labels(env, port)[mark[0]:]
+        model = [c.label for c in env.model.out[port]][mark[1]:]
+        env.log.info("port %d %s: %s", port, label, got)
+        env.check(got == expected and model == expected,
+                  f"port {port} {label} sent {got}, model {model}, expected {expected}")
+
+    def mark():
+        return len(env.seen[port]), len(env.model.out[port])
+
+    # held in transmit reset while every class queues, then let go
+    await env.block_tx(port)
+    queue_every_class(env, 8, 0, seq=0)
+    await env.idle_sources()
+    await wait_ns(env, 2_000)
+    await env.block_tx(port, False)
+    await settle(env, ICYCLE_NS)
+    compare("after its transmit reset", (0, 0), want)
+
+    # held by a long frame on the wire instead
+    before = mark()
+    env.send(9, frames.build(station(0x1B4), station(0x309), length=1500,
+                             payload=frames.filler(99, 40)))
+    await wait_ns(env, 3_000)
+    queue_every_class(env, 8, 100, seq=1)
+    await settle(env, ICYCLE_NS)
+    compare("behind a long frame", before, ["BE"] + want)
+
+    # The guard takes the long frame's end 300 ns before a launch, so the
+    # PCFs fail it and the waiting launch request goes first. The flow's
+    # period and the cluster cycle are two integration cycles, so no other
+    # launch of the port falls in the long frame.
+    await load_schedule(env, [E(port, 86, 1, 6_000)])
+    c = (cycle_now(env) + 2) & ~1
+    launch = (c + 1) * ICYCLE_NS + 6_000
+    guard_end = env.cfg.commit_ns + P["EG_START_NS"] + am.guard_wire_ns(port, 1500)
+    before = mark()
+    await env.wait_until(launch - 300 - guard_end - am.frame_ns(9, 1500))
+    env.send(9, frames.build(station(0x1B4), station(0x309), length=1500,
+                             payload=frames.filler(98, 40)))
+    await wait_ns(env, 3_000)
+    queue_every_class(env, 8, 200, seq=2)
+    await wait_cycle_offset(env, c, 1_000)
+    env.send(0, tt_frame(station(0x1B5), 0, c & 0xFF))
+    await settle(env, ICYCLE_NS)
+    compare("with a launch 300 ns after a long frame", before, ["BE", "TT"] + want)
+
+    env.scoreboard()
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def vlan_key_uses_all_twelve_bits(dut):
+    env = await bring_up(dut, seed=45, budget=30_000, flood={8: 1 << 3})
+    first = station(0x1C0)
+    second = station(0x1C1)
+    # one address under VID 5 and VID 0x105, inserted in both orders
+    await add_unicast(env, first, 1 << 1, vid=0x005)
+    await add_unicast(env, first, 1 << 2, vid=0x105)
+    await add_unicast(env, second, 1 << 5, vid=0x105)
+    await add_unicast(env, second, 1 << 4, vid=0x005)
+    cases = [(first, 0x105, 2), (first, 0x005, 1), (first, 0x305, 3), (first, None, 3),
+             (second, 0x005, 4), (second, 0x105, 5), (second, 0x905, 3)]
+    sent = []
+    for n, (dst, vid, port) in enumerate(cases):
+        data = frames.build(dst, station(0x308), vid=vid, length=100,
+                            payload=frames.filler(n, 40))
+        env.send(8, data)
+        sent.append((data, vid, port))
+    await settle(env, 4_000)
+    env.scoreboard()
+    for data, vid, port in sent:
+        reached = [p for p in range(P["ALL_PORTS"]) if any(s.data == data for s in env.seen[p])]
+        modelled = [p for p in range(P["ALL_PORTS"])
+                    if any(c.data == data for c in env.model.out[p])]
+        env.check(reached == [port] and modelled == [port],
+                  f"frame with VID {vid} to {data[:6].hex()} reached {reached}, "
+                  f"model {modelled}, expected [{port}]")
+    await env.check_counters([("CEV_LOOKUP_MISS", 8)])
+    await env.check_all_counters(env.loose_slack())
+    env.finish()

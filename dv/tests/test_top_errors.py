@@ -2,6 +2,10 @@
 
 import itertools
 
+from cocotb.utils import get_sim_time
+from cocotbext.axi import AxiStreamFrame
+from cocotbext.eth import GmiiFrame
+
 from top_common import HOST, P, add_unicast, bring_up, cocotb, frames, settle, station
 
 
@@ -70,4 +74,98 @@ async def host_backpressure_and_queue_limit(dut):
     env.scoreboard()
     await env.check_counters([("CEV_TX_OK", 8), ("CEV_TX_OK", HOST)])
     await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+def send_host_keep(env, data, keep, err=None):
+    """A host frame whose tkeep comes byte by byte from `keep` (the bytes
+    with keep 0 still take their lanes); the model is told of `data`."""
+    rec = {"port": HOST, "data": bytes(data), "err": err, "model": True}
+    env.sent.append(rec)
+
+    def done(frame):
+        t_end = get_sim_time("ps")
+        rec["t_sof"] = env.cluster_ns(frame.sim_time_start or t_end)
+        rec["t_eof"] = env.cluster_ns(t_end)
+        env.model.receive(HOST, data, rec["t_sof"], rec["t_eof"], err=err)
+
+    env.src[HOST].send_nowait(AxiStreamFrame(bytes(data), tkeep=list(keep), tx_complete=done))
+    return rec
+
+
+@cocotb.test()
+async def host_keep_errors_are_dropped_and_counted(dut):
+    env = await bring_up(dut, seed=64, budget=20_000)
+    await add_unicast(env, station(0x208), 1 << 8)
+    length = 104
+    # (beat, keep) of the one beat that breaks the rule; beat 12 is the last
+    broken = [(2, 0xF7), (5, 0x7F), (7, 0x00), (12, 0x0E), (12, 0x0B), (12, 0xBF)]
+    for n, (beat, pattern) in enumerate(broken):
+        data = frames.build(station(0x208), station(0x30A), length=length,
+                            payload=frames.filler(n, 80))
+        keep = [1] * length
+        for k in range(8):
+            keep[8 * beat + k] = (pattern >> k) & 1
+        send_host_keep(env, data, keep, err="symbol")
+        env.send(HOST, frames.build(station(0x208), station(0x30A), length=length - 1 - n,
+                                    payload=frames.filler(50 + n, 80)))
+    await settle(env, 4_000)
+    env.scoreboard()
+    count, _ = await env.read_counter(P["CEV_RX_SYMBOL"], HOST)
+    env.check(count == len(broken), f"RX_SYMBOL[host] = {count}, {len(broken)} frames "
+                                    f"broke the tkeep rule")
+    sent = len(env.seen[8])
+    env.check(sent == len(broken), f"port 8 sent {sent} frames, expected the "
+                                   f"{len(broken)} good host frames")
+    await env.check_counters([("CEV_RX_SYMBOL", HOST), ("CEV_RX_OK", HOST), ("CEV_TX_OK", 8)])
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+def gmii_burst(body, prefix, error_at=None):
+    """A raw receive burst: `prefix` bytes, then what the pins carry for
+    `body` (stored bytes) after them, or nothing when body is None."""
+    data = bytes(prefix)
+    if body is not None:
+        data += bytes([0x55] * 7 + [0xD5]) + body + frames.fcs(body)
+    error = None
+    if error_at is not None:
+        error = [0] * len(data)
+        error[error_at] = 1
+    return GmiiFrame(data, error)
+
+
+@cocotb.test()
+async def gmii_burst_with_broken_preamble_is_dropped(dut):
+    env = await bring_up(dut, seed=65, budget=20_000)
+    port = 2
+    await add_unicast(env, station(0x208), 1 << 8)
+    # each burst holds a whole frame behind a start that breaks the preamble
+    bursts = [("first byte 0x00", [0x00], None), ("first byte 0x54", [0x54], None),
+              ("first byte 0xD4", [0xD4], None), ("first byte 0xFF", [0xFF], None),
+              ("rx_er in the preamble", [], 3), ("ends before the delimiter", None, None)]
+    hidden = []
+    for n, (label, prefix, error_at) in enumerate(bursts):
+        body = frames.build(station(0x208), station(0x302), length=100,
+                            payload=frames.filler(n, 40))
+        if prefix is None:
+            burst = GmiiFrame(bytes([0x55] * 5))
+        else:
+            burst = gmii_burst(body, prefix, error_at)
+            hidden.append((label, body))
+        env.src[port].send_nowait(burst)
+        env.send(port, frames.build(station(0x208), station(0x302), length=100,
+                                    payload=frames.filler(20 + n, 40)))
+    await settle(env, 4_000)
+    env.scoreboard()
+    for label, body in hidden:
+        where = [p for p in range(P["ALL_PORTS"]) if any(s.data == body for s in env.seen[p])]
+        env.check(not where, f"frame in a burst with {label} reached ports {where}")
+    count, _ = await env.read_counter(P["CEV_RX_DROP"], port)
+    env.check(count == len(bursts), f"RX_DROP[{port}] = {count}, expected {len(bursts)}")
+    await env.check_counters([("CEV_RX_OK", port), ("CEV_TX_OK", 8)])
+    # the model does not predict RX_DROP, so each broken burst is allowed once
+    slack = env.loose_slack()
+    slack[("CEV_RX_DROP", port)] = (len(bursts), len(bursts))
+    await env.check_all_counters(slack)
     env.finish()

@@ -675,3 +675,114 @@ async def access_right_after_core_reset(dut):
     env.check(irq == IRQ_TBL_DONE, f"IRQ_STATUS after the first command: {irq:#x}")
     await env.check_all_counters(env.loose_slack())
     env.finish()
+
+
+async def watch_write(env, addr, data, after=8):
+    """One AXI4-Lite write with irq sampled at every clock edge from its
+    start to `after` edges past the response. Returns the response, the
+    samples and the index of the sample that took the response."""
+    dut = env.dut
+    samples = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            took = int(dut.s_axil_bvalid.value) and int(dut.s_axil_bready.value)
+            samples.append((int(dut.irq.value), took))
+    task = cocotb.start_soon(watch())
+    resp = await env.axil.write(addr, bytes(data))
+    for _ in range(after):
+        await RisingEdge(dut.clk)
+    task.cancel()
+    answer = next((i for i, (_, took) in enumerate(samples) if took), len(samples) - after)
+    return int(resp.resp), [irq for irq, _ in samples], answer
+
+
+@cocotb.test()
+async def irq_status_write_one_to_clear(dut):
+    env = await bring_up(dut, seed=76, budget=20_000)
+    status_addr = H["REG_IRQ_STATUS"]
+    irq_corr = 1 << H["IRQ_CORR_REFUSED_BIT"]
+    irq = await env.read("REG_IRQ_STATUS")
+    env.check(irq == 0, f"IRQ_STATUS before any table command: {irq:#x}")
+
+    # a table command sets TBL_DONE, and a refused step sets CORR_REFUSED and ELOG
+    result, _ = await env.table(P["TBL_HASH"], P["TBL_OP_SEARCH"], 0,
+                                am.HashEntry(station(0x777)).word())
+    env.check(result == P["TBL_NOT_FOUND"], f"search of an empty table: result {result}")
+    await env.enable_tt(True)
+    quarter = env.cfg.icycle_len // 4
+    await env.write("REG_TB_CORR_LO", (2 * quarter) << 16)
+    await env.write("REG_TB_CORR_HI", 0)
+    await env.write("REG_TB_CORR_CTRL", 1 << H["TB_CORR_APPLY_BIT"])
+    all_three = IRQ_TBL_DONE | IRQ_ELOG | irq_corr
+    for _ in range(100):
+        irq = await env.read("REG_IRQ_STATUS")
+        if irq & irq_corr:
+            break
+        await Timer(200, "ns")
+    env.check(irq == all_three, f"IRQ_STATUS after a table command and a refused step of "
+                                f"{2 * quarter} ns: {irq:#x}, expected {all_three:#x}")
+    await env.enable_tt(False)
+    info = await env.read("REG_ELOG_INFO")
+    code = (info >> H["ELOG_INFO_CODE_LSB"]) & 0xF
+    port = (info >> H["ELOG_INFO_PORT_LSB"]) & 0xF
+    env.check(code == P["EEV_CORR_REFUSED"] and port == 0,
+              f"log entry of the refused step: code {code} port {port}")
+
+    await env.write("REG_IRQ_ENABLE", IRQ_TBL_DONE)
+    await RisingEdge(dut.clk)
+    env.check(int(dut.irq.value) == 1, "irq low with TBL_DONE set and enabled")
+
+    # zeros, ones in other lanes and ones to clear bits leave TBL_DONE set
+    for label, offset, data in (("zero to every bit", 0, b"\x00\x00\x00\x00"),
+                                ("ones with lane 0 off", 1, b"\xff\xff\xff"),
+                                ("ones to every bit but TBL_DONE", 0,
+                                 struct.pack("<I", 0xFFFFFFFF & ~IRQ_TBL_DONE))):
+        resp, trace, answer = await watch_write(env, status_addr + offset, data)
+        irq = await env.read("REG_IRQ_STATUS")
+        env.check(resp == OKAY and irq & IRQ_TBL_DONE and all(trace),
+                  f"after writing {label}: resp {resp}, IRQ_STATUS {irq:#x}, irq {trace}")
+    env.check(irq == IRQ_TBL_DONE, f"IRQ_STATUS after ones to the other bits: {irq:#x}, "
+                                   f"expected {IRQ_TBL_DONE:#x}")
+
+    # set the other two again, then clear TBL_DONE alone
+    await env.write("REG_IRQ_ENABLE", 0)
+    await env.enable_tt(True)
+    await env.write("REG_TB_CORR_CTRL", 1 << H["TB_CORR_APPLY_BIT"])
+    for _ in range(100):
+        irq = await env.read("REG_IRQ_STATUS")
+        if irq & irq_corr:
+            break
+        await Timer(200, "ns")
+    await env.enable_tt(False)
+    env.check(irq == all_three, f"IRQ_STATUS after a second refused step: {irq:#x}")
+    await env.write("REG_IRQ_ENABLE", IRQ_TBL_DONE)
+    resp, trace, answer = await watch_write(env, status_addr, struct.pack("<I", IRQ_TBL_DONE))
+    irq = await env.read("REG_IRQ_STATUS")
+    fall = next((i for i, level in enumerate(trace) if not level), None)
+    env.check(resp == OKAY and irq == IRQ_ELOG | irq_corr,
+              f"IRQ_STATUS after writing one to TBL_DONE: {irq:#x} (resp {resp}), "
+              f"expected {IRQ_ELOG | irq_corr:#x}")
+    env.check(trace[0] == 1 and fall is not None and fall <= answer + 2
+              and not any(trace[fall:]),
+              f"irq while TBL_DONE is cleared: {trace}, response at sample {answer}")
+    env.log.info("irq fell %s clock edges after the write response",
+                 None if fall is None else fall - answer)
+
+    # the other bits clear one at a time, and a one never sets a clear bit
+    await env.write("REG_IRQ_ENABLE", IRQ_ELOG | irq_corr)
+    for bit, left in ((irq_corr, IRQ_ELOG), (IRQ_ELOG, 0)):
+        resp, trace, answer = await watch_write(env, status_addr, struct.pack("<I", bit))
+        irq = await env.read("REG_IRQ_STATUS")
+        env.check(irq == left and int(dut.irq.value) == int(left != 0),
+                  f"after clearing {bit:#x}: IRQ_STATUS {irq:#x}, irq {dut.irq.value}, "
+                  f"expected {left:#x}")
+    await env.write("REG_IRQ_ENABLE", (1 << H["IRQ_W"]) - 1)
+    resp, trace, answer = await watch_write(env, status_addr, b"\xff\xff\xff\xff")
+    irq = await env.read("REG_IRQ_STATUS")
+    env.check(irq == 0 and not any(trace),
+              f"after writing ones to a clear IRQ_STATUS: {irq:#x}, irq {trace}")
+    await env.write("REG_IRQ_ENABLE", 0)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()

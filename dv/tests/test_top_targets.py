@@ -263,3 +263,65 @@ async def filter_exactly_once_in_order(dut):
         target_line(title, None, "ns", limit, why="no released frame reached a port")
     await env.check_all_counters(env.loose_slack())
     env.finish()
+
+
+@cocotb.test()
+async def buffer_calendar_at_line_rate(dut):
+    env = await bring_up(dut, seed=35, budget=40_000)
+    minimum = P["MIN_FRAME_STORED"]
+    for p in NET_PORTS:
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    # each network port sends to a partner of its own speed, so every egress
+    # carries exactly one port's line rate, and the host loops its frames
+    # through the switch's own address. A 10G egress starts every frame in
+    # lane 0, so it falls a few frames behind its partner and drains after.
+    partner = {p: p ^ 1 for p in NET_PORTS}
+    span_ns = 21_000
+    counts = {}
+    for p in NET_PORTS:
+        counts[p] = -(-span_ns // int(am.wire_ns(p, minimum)))
+        for i in range(counts[p]):
+            env.send(p, frames.build(station(0x200 + partner[p]), station(0x200 + p),
+                                     payload=frames.filler(p * 1000 + i, 40), length=minimum))
+    start = env.cluster_ns()
+    host_sent = 0
+    while env.cluster_ns() < start + span_ns:
+        while env.src[HOST].count() < 8:
+            env.send(HOST, frames.build(env.cfg.switch_mac, station(0x20A), length=minimum,
+                                        payload=frames.filler(50_000 + host_sent, 40)))
+            host_sent += 1
+        await env.wait_until(env.cluster_ns() + 100)
+    await env.idle_sources()
+    host_ns = env.cluster_ns() - start
+    env.log.info("host sent %d minimum frames in %.0f ns, one every %.1f core cycles",
+                 host_sent, host_ns, host_ns / host_sent / (CORE_PS / 1000))
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+
+    for p in NET_PORTS:
+        env.check(len(env.seen[p]) == counts[partner[p]],
+                  f"port {p} sent {len(env.seen[p])} frames, {counts[partner[p]]} came in "
+                  f"for it on port {partner[p]}")
+    env.check(len(env.seen[HOST]) == host_sent,
+              f"the host port sent {len(env.seen[HOST])} frames, the host sent {host_sent}")
+    for p in list(NET_PORTS) + [HOST]:
+        want = host_sent if p == HOST else counts[p]
+        modelled = env.model.counter("CEV_RX_OK", p)
+        env.check(modelled == want, f"model RX_OK[{p}] = {modelled}, {want} frames sent")
+    keys = [(code, p) for p in range(P["ALL_PORTS"])
+            for code in ("CEV_RX_OK", "CEV_RX_ABORT", "CEV_RX_DROP", "CEV_TX_OK")]
+    keys += [("CEV_RX_NOCELL", c) for c in range(4)]
+    await env.check_counters(keys)
+
+    # an empty buffer and no counter event lost
+    env.model.run_until(env.cluster_ns())
+    free = await env.read("REG_FREE_CELLS")
+    pool = await env.read("REG_POOL_FREE")
+    held = [await env.read("REG_CLASS_CELLS_BASE", index=c) for c in range(4)]
+    lost = await env.read("REG_CNT_LOST")
+    env.check(free == P["CELLS"] - P["ALL_PORTS"] and pool == P["QPOOL_ENTRIES"]
+              and not any(held) and lost == 0,
+              f"after the traffic: FREE_CELLS {free}, POOL_FREE {pool}, CLASS_CELLS {held}, "
+              f"CNT_LOST {lost}")
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
