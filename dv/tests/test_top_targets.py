@@ -1,6 +1,6 @@
 """Measurements of the requirements' targets: TT launch error under best-effort
-load, race clone start latency, and exactly-once in-order delivery through
-the filter with release within one cycle."""
+load, race clone start latency, exactly-once in-order delivery through the
+filter with release within one cycle, and the buffer calendar at line rate."""
 
 import random
 
