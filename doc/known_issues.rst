@@ -108,6 +108,16 @@ Ports and FIFOs:
   send such a frame; not tested.
 - The port time copy follows rate changes through its frequency loop, not
   from the published rate.
+- In ``als_mac_tx_edit`` the header arm of the drop branch cannot be
+  reached, because a drop needs either no current word or a lookahead on
+  a word that is not the last; it was found by coverage and left in.
+- Some branch arms of ``als_mac_rx_pack`` are not reached by any test: the
+  1G instance's arms for an end with a push, an end with a start and a
+  partial push cannot happen with one lane, and a FIFO flush in the cycle
+  a frame ends is reachable but not tested.
+- The receive FIFO-full unit tests measure the stalled FIFO's capacity
+  from the design and accept the specified depth or one beat more, because
+  the port page does not say whether the read register adds a beat.
 
 Buffer system and lookup engine:
 

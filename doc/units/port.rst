@@ -107,9 +107,13 @@ FCS. Only the first matching row applies.
    * - FCS mismatch
      - ``RXERR_FCS``
      - at the end of the frame
-   * - the receive FIFO is full when a beat is due
+   * - the receive FIFO is full when a header or data beat is due
      - ``RXERR_ABORT``
      - written as soon as there is room; the rest of the frame is dropped
+
+The end beat never needs the FIFO at once, because the packer holds it
+until there is room. A frame whose header and data beats all fit therefore
+ends with its own code even when the FIFO is full as it ends.
 
 A frame whose delimiter arrives while the FIFO is full or flushing, while
 the previous frame's end beat is still waiting, within the start delay

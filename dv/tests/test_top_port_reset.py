@@ -153,7 +153,8 @@ async def receive_reset_case(env, port):
 async def transmit_reset_case(env, port):
     """Reset the transmit side of `port` while frames pass through it, then
     queue a frame as the reset ends. A frame cut by the reset must never
-    come out with a good FCS and altered bytes."""
+    come out with a good FCS and altered bytes, and the frames queued after
+    the reset must leave in order."""
     src = 8 if port != 8 else 0
     name = f"{env.port_prefix(port)}_tx_rst_n"
     clk = env.sig(f"{env.port_prefix(port)}_tx_clk")
@@ -167,10 +168,9 @@ async def transmit_reset_case(env, port):
     await RisingEdge(clk)
     env.sig(name).value = 1
     await RisingEdge(clk)
-    # The first frame may be lost while the FIFO comes back; the one after
-    # it must pass.
-    first = stream(env, src, port, 1, model=False, tag=port * 64 + 16)
-    loose += first
+    # Queued frames are held while the FIFO comes back, so the frame sent
+    # now, which reaches egress after the reset, goes to the model too.
+    first = stream(env, src, port, 1, tag=port * 64 + 16)
     stream(env, src, port, 1, tag=port * 64 + 32)
     await settle(env, 4_000)
     env.log.info("port %d transmit reset: the frame queued as it ended was %s", port,

@@ -90,11 +90,12 @@ class RxMonitor:
         if beat & pm.B_HDR:
             if self.current is not None:
                 self.violations.append("header inside a frame")
-            self.current = {"ts": data, "data": bytearray()}
+            self.current = {"ts": data, "data": bytearray(), "beats": 1}
             return
         if self.current is None:
             self.violations.append("data beat outside a frame")
             return
+        self.current["beats"] += 1
         if beat & pm.B_EOF:
             count = (beat >> pm.B_NB) & 7 or 8
             self.current["data"] += data.to_bytes(8, "little")[:count]
@@ -1119,3 +1120,189 @@ async def test_rx_broken_starts(dut):
             assert [bytes(f["data"]) for f in got] == [good], f"{prefix} {name}: frames {len(got)}"
             assert int(drops.value) - before == 1, \
                 f"{prefix} {name}: {int(drops.value) - before} drops counted for 1"
+
+
+def xgmii_lane_words(lanes):
+    """(rxd, rxc) words of a list of (byte, control) lanes, the last word
+    filled with idle characters."""
+    lanes = list(lanes) + [(0x07, 1)] * (-len(lanes) % 8)
+    words = []
+    for w in range(0, len(lanes), 8):
+        word = lanes[w:w + 8]
+        words.append((sum(b << (8 * k) for k, (b, _) in enumerate(word)),
+                      sum(c << k for k, (_, c) in enumerate(word))))
+    return words
+
+
+# lanes up to and including the delimiter of a start in lane 4
+LANE4_START = [(0x07, 1)] * 4 + [(0xFB, 1)] + [(0x55, 0)] * 6 + [(0xD5, 0)]
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_lane4_control_characters(dut):
+    """XGMII starts in lane 4 with a control character in the delimiter
+    word: a terminate in the preamble drops the frame whole and counts it,
+    a terminate right after the delimiter makes a runt, and an error
+    character there a symbol error whose rest makes no frame. A good
+    frame after each passes."""
+    env = Env(dut)
+    await env.setup()
+    good = ether(96, 95)
+    good_pins, _ = xgmii_pins(good, 0)
+    body = [(b, 0) for b in wire(ether(96, 96))]
+    cases = {
+        "terminate in the preamble": (LANE4_START[:9] + [(0xFD, 1)], [], 1),
+        "terminate after the delimiter": (LANE4_START + [(0x11, 0), (0x22, 0), (0xFD, 1)], [pm.RXERR_RUNT], 0),
+        "error character after the delimiter": (LANE4_START + body[:1] + [(0xFE, 1)] + body[2:] + [(0xFD, 1)],
+                                                [pm.RXERR_SYMBOL], 0),
+    }
+    mon, drops = env.x_mon, dut.x_drop_count
+    for name, (lanes, errors, drop_count) in cases.items():
+        base, before = len(mon.frames), int(drops.value)
+        await drive_rx_pins(dut, "x", xgmii_lane_words(lanes))
+        await drive_rx_pins(dut, "x", good_pins)
+        await Timer(2, "us")
+        got = mon.frames[base:]
+        assert not mon.violations, mon.violations
+        assert [f["err"] for f in got] == errors + [pm.RXERR_NONE], f"{name}: errors {[f['err'] for f in got]}"
+        assert bytes(got[-1]["data"]) == good, f"{name}: frame after it"
+        assert int(drops.value) - before == drop_count, \
+            f"{name}: {int(drops.value) - before} drops counted for {drop_count}"
+
+
+# Receive FIFO depths in beats; the read register may hold one beat more
+# while the core does not read
+RX_FIFO_DEPTH = {"g": 8, "x": 16}
+
+
+def rx_pins(prefix, stored):
+    return gmii_pins(stored)[0] if prefix == "g" else xgmii_pins(stored, 0)[0]
+
+
+async def receive_stalled(env, prefix, frame_pins):
+    """Drive frames while the core reads nothing, then let it read. Returns
+    the frames the core sees and the drops counted."""
+    dut = env.dut
+    mon = env.g_mon if prefix == "g" else env.x_mon
+    drops = dut.g_drop_count if prefix == "g" else dut.x_drop_count
+    ready = getattr(dut, prefix + "_rxq_ready")
+    base, before = len(mon.frames), int(drops.value)
+    ready.value = 0
+    for pins in frame_pins:
+        await drive_rx_pins(dut, prefix, pins)
+    await Timer(200, "ns")
+    ready.value = 1
+    await Timer(1, "us")
+    assert not mon.violations, mon.violations
+    return mon.frames[base:], int(drops.value) - before
+
+
+async def stalled_capacity(env, prefix):
+    """Beats the receive FIFO takes while the core does not read, header
+    included: the beats ahead of the abort end beat of a frame too long to
+    fit."""
+    stored = ether(400, 75)
+    got, counted = await receive_stalled(env, prefix, [rx_pins(prefix, stored)])
+    assert [f["err"] for f in got] == [pm.RXERR_ABORT] and counted == 0, \
+        f"{prefix} long frame into a stalled FIFO: errors {[f['err'] for f in got]}, {counted} drops"
+    capacity = got[0]["beats"] - 1
+    assert bytes(got[0]["data"][:8 * (capacity - 1)]) == stored[:8 * (capacity - 1)], \
+        f"{prefix} beats ahead of the abort"
+    depth = RX_FIFO_DEPTH[prefix]
+    assert capacity in (depth, depth + 1), f"{prefix} stalled FIFO took {capacity} beats, depth {depth}"
+    return capacity
+
+
+async def receive_after(env, prefix, stored):
+    """A frame after a stall is received intact."""
+    mon = env.g_mon if prefix == "g" else env.x_mon
+    base = len(mon.frames)
+    await drive_rx_pins(env.dut, prefix, rx_pins(prefix, stored))
+    await Timer(2, "us")
+    assert [bytes(f["data"]) for f in mon.frames[base:]] == [stored], f"{prefix} frame after the stall"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_fifo_full_in_last_word(dut):
+    """10G: the core stops reading and the word with the terminate
+    character completes a data beat that the full FIFO refuses, so the
+    frame ends with the abort code. A lane-4 start that ends right after
+    its delimiter while the abort beat waits is dropped whole and
+    counted."""
+    env = Env(dut)
+    await env.setup()
+    capacity = await stalled_capacity(env, "x")
+    # capacity words of eight data bytes, then six and the terminate
+    stored = ether(8 * capacity + 2, 77)
+    tiny = xgmii_lane_words(LANE4_START + [(0xFD, 1)])
+    got, counted = await receive_stalled(env, "x", [rx_pins("x", stored), tiny])
+    assert [f["err"] for f in got] == [pm.RXERR_ABORT], f"errors {[f['err'] for f in got]}"
+    assert bytes(got[0]["data"][:8 * (capacity - 1)]) == stored[:8 * (capacity - 1)], "beats ahead of the abort"
+    assert counted == 1, f"{counted} drops counted for 1"
+    await receive_after(env, "x", ether(100, 78))
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_fifo_full_at_end_beat(dut):
+    """The core stops reading and the receive FIFO fills with the header
+    and every data beat of a good frame but its end beat. The packer holds
+    the end beat until there is room, so the frame ends with its own code
+    once the core reads again, and nothing is dropped, on both speeds."""
+    env = Env(dut)
+    await env.setup()
+    outcomes = {}
+    for prefix in ("g", "x"):
+        capacity = await stalled_capacity(env, prefix)
+        stored = ether(8 * (capacity - 1) + 4, 79)
+        got, counted = await receive_stalled(env, prefix, [rx_pins(prefix, stored)])
+        outcomes[prefix] = ([f["err"] for f in got], counted)
+        await receive_after(env, prefix, ether(100, 80))
+    dut._log.info("end beat due into a full FIFO: %s", outcomes)
+    for prefix, (errors, counted) in outcomes.items():
+        assert errors == [pm.RXERR_NONE] and counted == 0, \
+            f"{prefix}: errors {errors} and {counted} drops for a frame whose end beat waited"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_tx_flush_in_preamble(dut):
+    """1G: a core reset while the preamble is on the wire. The frame ends
+    with TX_ER before its delimiter and the wire goes idle, one abort
+    pulse follows the release, and the next frame leaves intact."""
+    env = Env(dut)
+    await env.setup()
+    recorder = PinRecorder(dut, "g")
+    pulse_times = []
+    cocotb.start_soon(watch_pulses(dut.g_tx_abort_pulse, pulse_times))
+    stored = ether(100, 85)
+    after = ether(100, 86)
+    for delay in (0, 2):
+        aborts, pulses_before = int(dut.g_abort_count.value), len(pulse_times)
+        recorder.samples.clear()
+        await env.send_tx("g", pm.tx_beats(stored, 0))
+        await RisingEdge(dut.gmii_tx_en)
+        t_start = get_sim_time("ps")
+        for _ in range(delay):
+            await RisingEdge(dut.g_tx_clk)
+        dut.rst_n.value = 0
+        await Timer(200, "ns")
+        dut.rst_n.value = 1
+        t_release = get_sim_time("ps")
+        while not int(dut.g_txq_ready.value):
+            await FallingEdge(dut.clk)
+        await env.send_tx("g", pm.tx_beats(after, 0))
+        cut = await with_timeout(env.g_sink.recv(), 20, "us")
+        good = await with_timeout(env.g_sink.recv(), 20, "us")
+        await Timer(2, "us")
+        samples = recorder.since(t_start)
+        check_cut_on_wire(recorder, t_start)
+        end = next(i for i, (en, er, _) in enumerate(samples) if er)
+        assert all(txd == pm.PREAMBLE[0] for _, _, txd in samples[:end]), \
+            f"delay {delay}: the flush reached the MAC after the preamble"
+        assert cut.error and any(cut.error), f"delay {delay}: cut frame carries no error"
+        assert int(dut.g_abort_count.value) == aborts + 1, f"delay {delay}: abort pulses"
+        new_pulses = pulse_times[pulses_before:]
+        assert len(new_pulses) == 1 and new_pulses[0] > t_release, \
+            f"delay {delay}: abort pulses at {new_pulses}, release at {t_release}"
+        assert frame_body(good) == after + pm.fcs(after), f"delay {delay}: frame after the reset"
+        assert env.g_sink.empty()
+        dut._log.warning("1G flush %d cycles into the preamble: TX_ER after %d preamble bytes", delay, end)
