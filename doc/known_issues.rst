@@ -140,6 +140,17 @@ Buffer system and lookup engine:
 
 Commit stage and queues:
 
+- In a storm of refused copies (about 1.2 a core cycle at line rate with
+  minimum broadcast frames into full queues), the copies that find their
+  queue's pending count at 15 are added to CNT_LOST instead of QUEUE_FULL
+  of their queue (190 counted and 250 lost of 440 in
+  ``test_fwd::test_queue_full_burst``), because the counter stream takes
+  one event a cycle and a stream bank adds one a event. No top-level test
+  reaches such a storm.
+- The commit stage's checker balances refusals against QUEUE_FULL events
+  and reported losses in total, so a QUEUE_FULL event with a wrong queue
+  index is caught only by the unit test's comparison with its model.
+
 - A dispatch to an end-system port without hold is dropped (counted
   QUEUE_FULL) while the port's race queue holds any entry and the flow has
   raced there since the queue was last seen empty, so other flows' entries
@@ -289,6 +300,16 @@ Verification:
   drains afterwards. The host is driven at one minimum frame every 17.2
   core cycles; the specification gives no host frame rate, so none is
   checked.
+- Run against the deliberate test bugs of the mutant table on the RTL and
+  tests at the start of this release, the random and reset-random modules
+  alone caught 21 of the 35 rows. Of the 14 that passed them, four are
+  equivalent at the pins or waived, four lie in the synchronization unit,
+  which the random traffic runs disabled, and six were never reached. The
+  directed tests added since catch rows 6, 15 and 26 and two of the
+  probe's own faults (class order, twelve-bit VLAN keys); row 8 (a
+  compare in the buffer calendar) still passes
+  ``buffer_calendar_at_line_rate``. Every row is still killed by its own
+  unit test in ``make mutants``.
 - A known failure is marked per test name, so it hides any other failure
   inside that test.
 - The real source port of held TT frames is not visible on any pin,

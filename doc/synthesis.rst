@@ -50,7 +50,7 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` over every unit and
-the whole top on the RTL of this release, with the clock uncertainty of a
+the whole top, except two rows named under the table, with the clock uncertainty of a
 tenth of each period that the constraint files now set. Every slack below
 is therefore what is left beyond that tenth, and a unit that shows zero or
 more keeps the margin that placement, routing and clock skew need.
@@ -67,14 +67,19 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
                                                                gmii_tx 2,708
 ``als_port_10g``     22,973       5,272  3,450 (0)             core 1,071, xgmii_rx 1,085,
                                                                xgmii_tx 1,196
-``als_regs``         49,145      10,332  32,483 (25,501)       core 98.0
+``als_regs``         49,115      10,339  32,485 (25,501)       core 159.9
 ``als_host``          2,846         758  691 (275)             core 651.9
-``als_fwd``          35,986       8,305  38,609 (33,023)       core 89.5
+``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
 ``als_timing``       81,268      22,709  30,717 (16,511)       core 34.1
 ``als_sync``         18,133       2,958  3,341 (734)           core -52.6
 ``als_top``         428,494     103,523  215,890 (148,900)     core -140.2, every port clock
                                                                met (least 168.1, xgmii8_tx)
 ==================  =======  ==========  ====================  ======================================
+
+The ``als_fwd`` and ``als_regs`` rows come from a later run, after the
+commit stage began to report the refusals it cannot count. The other
+units and the whole top were not synthesized again after that change or
+after the receive MACs' start delay (a 5-bit counter a port).
 
 The synchronization unit, its configuration registers included, has 2,958
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
@@ -107,9 +112,9 @@ unit              start                                        end              
 ``als_bufsys``    ``rd_race[9]``                               ``rd_gnt[2]``                             93.9      26
 ``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
 ``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
-``als_regs``      ``u_counters.u_rx_hi.write_word_s3[48]``     ``u_counters.u_rx_hi.write_word_s2[94]``  98.0      56
+``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
 ``als_host``      ``txq_data[67]``                             ``u_time_ram.g_macros.side_q[0]``         651.9     10
-``als_fwd``       ``u_qm.refill_valid``                        ``u_qm.u_entry_ram.g_macros.side_q[3]``   89.5      24
+``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
 ``als_timing``    ``cfg_icycle_len_q[2]``                      ``u_sched.la_prev[39]``                   34.1      37
 ``als_sync``      ``tb_cluster[32]``                           ``u_ctrl.u_deviation.rel_fits_r1[1]``     -52.6     36
 ================  ===========================================  ========================================  ========  =====
@@ -136,13 +141,13 @@ unit                before    after     where they go now, and what changed
                                         whole queue
 ``als_cls``         4,406     4,128     time unit 844, flow stage 741, hash stage and its
                                         overflow CAM 1,013, RAM wrapper registers 866
-``als_fwd``         8,402     8,305     queue heads and tails 2,464, held cells 528, command
+``als_fwd``         8,402     8,320     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue
                                         limits and the list counts went (1,056)
 ``als_timing``      22,604    22,709    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the 22 list
                                         heads (1,144) now come from the schedule RAMs
-``als_regs``        18,485    10,332    counter banks moved into RAM macros; the RAM
+``als_regs``        18,485    10,339    counter banks moved into RAM macros; the RAM
                                         wrapper registers (at least 2,824) are most of what
                                         is left
 ``als_host``        331       758       the PCF receive-time FIFO's wrapper and the 64-bit

@@ -180,6 +180,7 @@ Commit stage and queues
    input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
    output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
    output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
+   output [CEV_LOST_W-1:0] cev_lost,        // refusals not counted, to CNT_LOST
    output eev_valid, output [EEV_W-1:0] eev_data,
    output [QPOOL_W:0] sts_pool_free,
    output init_done,
@@ -281,6 +282,7 @@ table bus and collects the counter and error streams.
    input  tbl_fwd_done, input [1:0] tbl_fwd_status, input [TBL_DATA_W-1:0] tbl_fwd_rdata,
    input  tbl_tim_done, input [1:0] tbl_tim_status, input [TBL_DATA_W-1:0] tbl_tim_rdata,
    input  [CEV_STREAMS-1:0] cev_valid, input [CEV_STREAMS*CEV_W-1:0] cev_data,
+   input  [CEV_LOST_W-1:0] fwd_cev_lost,    // from als_fwd, added to CNT_LOST
    input  [EEV_STREAMS-1:0] eev_valid, input [EEV_STREAMS*EEV_W-1:0] eev_data,
    input  [9:0] tx_late_pulse, tx_abort_pulse, rx_drop_pulse,
    input  tbl_sync_done, input [1:0] tbl_sync_status, input [TBL_DATA_W-1:0] tbl_sync_rdata,

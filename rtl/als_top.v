@@ -400,6 +400,7 @@ module als_top (
   wire [CEV_W-1:0] cls_cev_data;
   wire [1:0] fwd_cev_valid;
   wire [2*CEV_W-1:0] fwd_cev_data;
+  wire [CEV_LOST_W-1:0] fwd_cev_lost;
   wire [ALL_PORTS-1:0] eg_cev_valid;
   wire [ALL_PORTS*CEV_W-1:0] eg_cev_data;
   wire cls_eev_valid;
@@ -697,6 +698,7 @@ module als_top (
       .tbl_rdata        (tbl_fwd_rdata),
       .cev_valid        (fwd_cev_valid),
       .cev_data         (fwd_cev_data),
+      .cev_lost         (fwd_cev_lost),
       .eev_valid        (fwd_eev_valid),
       .eev_data         (fwd_eev_data),
       .sts_pool_free    (sts_pool_free),
@@ -902,6 +904,7 @@ module als_top (
       .sync_state_pulse  (sync_state_pulse),
       .cev_valid         (cev_valid),
       .cev_data          (cev_data),
+      .fwd_cev_lost      (fwd_cev_lost),
       .eev_valid         (eev_valid),
       .eev_data          (eev_data),
       .tx_late_pulse     (tx_late_pulse),

@@ -396,9 +396,19 @@ Counter and error streams
 
 ``cev_valid[0]`` carries the commit verdicts and misses. ``cev_valid[1]``
 carries overdue frames and, in cycles without one, the queue-full counts,
-which wait in a 4-bit count per queue (saturating at 15) and leave one per
-cycle, lowest queue first. The value field is 1 in every event.
+which wait in a 4-bit count per queue and leave one per cycle, lowest
+queue first. The value field is 1 in every event.
 ``eev_*`` carries at most one error per operation.
+
+A refusal that finds its queue's count at 15 cannot be held. The commit
+stage counts those refusals of each cycle (at most 11, one per port,
+because a cycle refuses copies of one queue type) and gives the number on
+``cev_lost`` two cycles later, and the register block adds it to
+CNT_LOST. The counts only fill when refusals come faster than one a cycle
+for a while. At line rate this can happen, because minimum-size broadcast
+frames from every network port into full queues give about 1.2 refusals
+a core cycle, so in such a storm some refusals are reported lost instead
+of counted by queue.
 
 Queue manager
 -------------

@@ -504,9 +504,12 @@ has a bank of its own and only that bank holds its codes.
 
 An event with a code that its stream does not report, or with an index
 out of range, is not counted but adds one to CNT_LOST, and so does an
-event that finds its FIFO or pending count full. Events that arrive
-before the counter clear has ended are not counted, because the ports
-discard frames until ``sys_ready``. The exception is ``tx_abort_pulse``:
+event that finds its FIFO or pending count full. The commit stage reports
+the refused copies that it could not hold for a QUEUE_FULL event as a
+count on ``fwd_cev_lost`` (up to 11 a cycle), which is added to CNT_LOST
+with the engine's own lost events. Events that arrive before the counter
+clear has ended are not counted, because the ports discard frames until
+``sys_ready``. The exception is ``tx_abort_pulse``:
 a core reset cuts the frames on the wire, and the aborts that come before
 the clear has ended are held, one per port, and counted after it.
 

@@ -1,6 +1,7 @@
 // Assertions on the commit stage: handshakes, room for every taken commit,
-// the launch bound behind the end-system race hold, and every sequence
-// number at most once and in order on each port and copy kind
+// the launch bound behind the end-system race hold, every refused copy
+// counted or reported lost, and every sequence number at most once and in
+// order on each port and copy kind
 `include "als_checker_arm.svh"
 
 module als_rfilt_checker (
@@ -48,7 +49,12 @@ module als_rfilt_checker (
     // race copies granted, stage 2
     input logic [10:0] race_grant,
     input logic race_tt,
-    input logic [10:0] race_head
+    input logic [10:0] race_head,
+    // refused copies and their counter events
+    input logic [10:0] queue_refused,
+    input logic queue_full_stream,
+    input logic queue_full_event,
+    input logic [3:0] queue_full_lost
 );
 
   `ALS_ARM(clk, rst_n)
@@ -123,6 +129,44 @@ module als_rfilt_checker (
         launch_decided.push_back(cycle_count);
         launch_guarded.push_back(cfg_port_es[launch_port] && !cfg_port_hold[launch_port]);
       end
+    end
+  end
+
+  // Refused copies wait in a count of at most 15 per queue. The refusals
+  // added, less the QUEUE_FULL events that left and the losses reported on
+  // cev_lost two cycles later, are what the counts hold. The counts are not
+  // visible here, so we check that this total stays in their range and is
+  // zero in every cycle in which the queue-full stream is quiet.
+  localparam int QUEUE_FULL_HELD_MAX = 44 * 15;
+  longint queue_owed;
+  longint queue_owed_last;
+  longint queue_lost;
+  bit queue_quiet_last;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_owed = 0;
+      queue_owed_last = 0;
+      queue_lost = 0;
+      queue_quiet_last = 1'b0;
+    end else if (armed_rst_n) begin
+      queue_lost += queue_full_lost;
+      a_queue_full_held :
+      assert (queue_owed_last - queue_lost >= 0 &&
+              queue_owed_last - queue_lost <= QUEUE_FULL_HELD_MAX)
+      else $error("queue-full counts would hold %0d refused copies", queue_owed_last - queue_lost);
+      if (queue_quiet_last) begin
+        a_queue_full_accounted :
+        assert (queue_owed_last == queue_lost)
+        else
+          $error(
+              "%0d refused copies neither counted QUEUE_FULL nor reported lost",
+              queue_owed_last - queue_lost
+          );
+      end
+      queue_quiet_last = !queue_full_stream;
+      queue_owed_last  = queue_owed;
+      queue_owed += $countones(queue_refused) - queue_full_event;
     end
   end
 
@@ -224,5 +268,9 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .accept_head  (u_judge.u_verdict.request_head),
     .race_grant   (u_admit.grant_s2),
     .race_tt      (commit_s2 & (queue_type_s2 == 2'd1)),
-    .race_head    (entry_s2[10:0])
+    .race_head    (entry_s2[10:0]),
+    .queue_refused(refused_s3),
+    .queue_full_stream(cev_valid[1]),
+    .queue_full_event(cev_valid[1] && cev_data[CEV_W+CEV_CODE_LSB+:CEV_CODE_W] == CEV_QUEUE_FULL),
+    .queue_full_lost(cev_lost)
 );

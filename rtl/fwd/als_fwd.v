@@ -43,6 +43,7 @@ module als_fwd (
     tbl_rdata,
     cev_valid,
     cev_data,
+    cev_lost,
     eev_valid,
     eev_data,
     sts_pool_free,
@@ -102,6 +103,7 @@ module als_fwd (
   output wire [TBL_DATA_W-1:0] tbl_rdata;
   output wire [1:0] cev_valid;
   output wire [2*CEV_W-1:0] cev_data;
+  output wire [CEV_LOST_W-1:0] cev_lost;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire [QPOOL_W:0] sts_pool_free;
@@ -172,6 +174,7 @@ module als_fwd (
       .tbl_rdata      (tbl_rdata),
       .cev_valid      (cev_valid),
       .cev_data       (cev_data),
+      .cev_lost       (cev_lost),
       .eev_valid      (eev_valid),
       .eev_data       (eev_data),
       .init_done      (rfilt_init_done),

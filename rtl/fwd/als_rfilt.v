@@ -52,6 +52,7 @@ module als_rfilt (
     tbl_rdata,
     cev_valid,
     cev_data,
+    cev_lost,
     eev_valid,
     eev_data,
     init_done,
@@ -114,6 +115,7 @@ module als_rfilt (
   output wire [TBL_DATA_W-1:0] tbl_rdata;
   output wire [1:0] cev_valid;
   output wire [2*CEV_W-1:0] cev_data;
+  output wire [CEV_LOST_W-1:0] cev_lost;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire init_done;
@@ -481,6 +483,7 @@ module als_rfilt (
       .enq_go_hi       (enq_go_hi),
       .cev_valid       (cev_valid),
       .cev_data        (cev_data),
+      .cev_lost        (cev_lost),
       .ref_count       (ref_count),
       .ref_taken       (ref_taken),
       .rel_count       (rel_count),

@@ -36,6 +36,7 @@ module als_rfilt_out (
     enq_go_hi,
     cev_valid,
     cev_data,
+    cev_lost,
     ref_count,
     ref_taken,
     rel_count,
@@ -83,6 +84,7 @@ module als_rfilt_out (
   output wire enq_go_hi;
   output wire [1:0] cev_valid;
   output wire [2*CEV_W-1:0] cev_data;
+  output wire [CEV_LOST_W-1:0] cev_lost;
   output wire [RF_FIFO_CNT_W-1:0] ref_count;
   output wire ref_taken;
   output wire [RF_FIFO_CNT_W-1:0] rel_count;
@@ -174,7 +176,8 @@ module als_rfilt_out (
       .add_qtype  (queue_type_s3),
       .take       (!overdue_valid_s3),
       .event_valid(queue_full_valid),
-      .event_data (queue_full_event)
+      .event_data (queue_full_event),
+      .lost_count (cev_lost)
   );
 
   assign cev_valid = {overdue_valid_s3 | queue_full_valid, verdict_valid_s3};

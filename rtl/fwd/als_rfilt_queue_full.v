@@ -1,6 +1,8 @@
 // Queue-full counts waiting for the counter stream. Each queue keeps a
 // small saturating count of refused copies, and one event per cycle
-// leaves for the lowest queue with a count.
+// leaves for the lowest queue with a count. A refusal that finds its
+// queue's count full is not held, and lost_count gives the number of
+// those two cycles later for CNT_LOST.
 module als_rfilt_queue_full (
     clk,
     rst_n,
@@ -8,7 +10,8 @@ module als_rfilt_queue_full (
     add_qtype,
     take,
     event_valid,
-    event_data
+    event_data,
+    lost_count
 );
 
   `include "als_params.vh"
@@ -24,12 +27,16 @@ module als_rfilt_queue_full (
   input wire take;
   output wire event_valid;
   output wire [CEV_W-1:0] event_data;
+  output reg [CEV_LOST_W-1:0] lost_count;
 
   localparam COUNT_MAX = (1 << RF_QFULL_CNT_W) - 1;
+
+  `include "als_popcount.vh"
 
   reg [RF_QFULL_CNT_W-1:0] refused_count[0:QUEUES-1];
   reg [QUEUES-1:0] refused_any;
   reg [QUEUE_W-1:0] refused_pick;
+  wire [QUEUES-1:0] refused_lost;
   integer q;
 
   always @(*) begin
@@ -53,11 +60,13 @@ module als_rfilt_queue_full (
       localparam [QUEUE_W-1:0] QUEUE_INDEX = gq;
       wire count_add = add_mask[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (add_qtype == QUEUE_INDEX[QTYPE_W-1:0]);
       wire count_take = event_valid & (refused_pick == QUEUE_INDEX);
+      wire count_full = refused_count[gq] == COUNT_MAX[RF_QFULL_CNT_W-1:0];
+      assign refused_lost[gq] = count_add & !count_take & count_full;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           refused_count[gq] <= {RF_QFULL_CNT_W{1'b0}};
         end else if (count_add & !count_take) begin
-          if (refused_count[gq] != COUNT_MAX[RF_QFULL_CNT_W-1:0]) begin
+          if (!count_full) begin
             refused_count[gq] <= refused_count[gq] + 1'b1;
           end
         end else if (count_take & !count_add) begin
@@ -66,5 +75,27 @@ module als_rfilt_queue_full (
       end
     end
   endgenerate
+
+  // Lost refusals, counted by port
+  // A cycle refuses only one queue type, so a port loses at most one.
+  reg [PORT_MASK_W-1:0] lost_ports;
+  reg [PORT_MASK_W-1:0] lost_ports_next;
+  integer p;
+
+  always @(*) begin
+    for (p = 0; p < PORT_MASK_W; p = p + 1) begin
+      lost_ports_next[p] = |refused_lost[p*QTYPES+:QTYPES];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_ports <= {PORT_MASK_W{1'b0}};
+      lost_count <= {CEV_LOST_W{1'b0}};
+    end else begin
+      lost_ports <= lost_ports_next;
+      lost_count <= popcount11(lost_ports);
+    end
+  end
 
 endmodule

@@ -117,6 +117,9 @@ localparam CEV_VALUE_LSB = CEV_INDEX_LSB + CEV_INDEX_W;
 localparam CEV_VALUE_W = 16;
 localparam CEV_W = CEV_VALUE_LSB + CEV_VALUE_W;
 
+// Counter events a unit could not report in one cycle, to CNT_LOST
+localparam CEV_LOST_W = 4;
+
 // Error log event, any unit to the register block
 localparam EEV_CODE_LSB = 0;
 localparam EEV_CODE_W = 4;

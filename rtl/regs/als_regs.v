@@ -48,6 +48,7 @@ module als_regs (
     tbl_sync_rdata,
     cev_valid,
     cev_data,
+    fwd_cev_lost,
     eev_valid,
     eev_data,
     tx_late_pulse,
@@ -151,6 +152,7 @@ module als_regs (
 
   input wire [CEV_STREAMS-1:0] cev_valid;
   input wire [CEV_STREAMS*CEV_W-1:0] cev_data;
+  input wire [CEV_LOST_W-1:0] fwd_cev_lost;
   input wire [EEV_STREAMS-1:0] eev_valid;
   input wire [EEV_STREAMS*EEV_W-1:0] eev_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
@@ -526,22 +528,28 @@ module als_regs (
   );
 
   // Readiness, interrupt and lost events
+  // The engine's and the commit stage's lost events are summed in a
+  // register first, so the 32-bit add of CNT_LOST keeps two operands.
+  reg [6:0] lost_events;
+
   wire [IRQ_W-1:0] irq_set;
   assign irq_set[IRQ_ELOG_BIT] = elog_write_pulse;
   assign irq_set[IRQ_ELOG_OVF_BIT] = elog_overflow_pulse;
   assign irq_set[IRQ_TBL_DONE_BIT] = tbl_end;
-  assign irq_set[IRQ_CNT_LOST_BIT] = (counter_lost_count != 6'd0);
+  assign irq_set[IRQ_CNT_LOST_BIT] = (lost_events != 7'd0);
   assign irq_set[IRQ_SYNC_STATE_BIT] = sync_state_pulse;
   assign irq_set[IRQ_CORR_REFUSED_BIT] = tb_corr_refused_valid;
-  wire [32:0] cnt_lost_sum = {1'b0, cnt_lost} + {27'd0, counter_lost_count};
+  wire [32:0] cnt_lost_sum = {1'b0, cnt_lost} + {26'd0, lost_events};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sys_ready  <= 1'b0;
-      irq        <= 1'b0;
-      irq_status <= {IRQ_W{1'b0}};
-      cnt_lost   <= 32'd0;
+      sys_ready   <= 1'b0;
+      irq         <= 1'b0;
+      irq_status  <= {IRQ_W{1'b0}};
+      cnt_lost    <= 32'd0;
+      lost_events <= 7'd0;
     end else begin
+      lost_events <= {1'b0, counter_lost_count} + {{(7 - CEV_LOST_W) {1'b0}}, fwd_cev_lost};
       sys_ready <= (&init_done) & counter_clear_done;
       irq <= |(irq_status & irq_enable);
       if (wr_apply && (wr_addr == REG_IRQ_STATUS) && wr_strb[0]) begin

@@ -42,6 +42,7 @@ module tb_fwd (
     tbl_rdata,
     cev_valid,
     cev_data,
+    cev_lost,
     eev_valid,
     eev_data,
     sts_pool_free,
@@ -100,6 +101,7 @@ module tb_fwd (
   output wire [TBL_DATA_W-1:0] tbl_rdata;
   output wire [1:0] cev_valid;
   output wire [2*CEV_W-1:0] cev_data;
+  output wire [CEV_LOST_W-1:0] cev_lost;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire [QPOOL_W:0] sts_pool_free;
@@ -154,6 +156,7 @@ module tb_fwd (
       .tbl_rdata(tbl_rdata),
       .cev_valid(cev_valid),
       .cev_data(cev_data),
+      .cev_lost(cev_lost),
       .eev_valid(eev_valid),
       .eev_data(eev_data),
       .sts_pool_free(sts_pool_free),

@@ -983,3 +983,44 @@ async def test_event_waits_for_room(dut):
     await b.idle()
     b.check(drained=True)
     assert [launch for _, _, launch, _ in b.ttqs] == [0x1000 + flow for flow in flows]
+
+
+@cocotb.test()
+async def test_queue_full_burst(dut):
+    """Broadcast frames are refused by every best-effort queue, one commit
+    after another, so refusals arrive ten times faster than the counter
+    stream takes them. Every refused copy must still be counted, or the
+    loss must be reported on cev_lost."""
+    cfg = Config()
+    for port in range(11):
+        cfg.qlim[port * 4 + Q_BE] = 0
+    b = Bench(dut, cfg)
+    await b.start()
+    lost = 0
+
+    async def count_lost():
+        nonlocal lost
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            lost += int(dut.cev_lost.value)
+
+    cocotb.start_soon(count_lost())
+    for i in range(40):
+        b.commit_batch([plain(i % 3, 600 + i, CLASS_BE, (1 << 11) - 1)])
+    await b.idle(600)
+    full = P["CEV_QUEUE_FULL"]
+    seen = Counter(index for code, index in b.cev if code == full)
+    wanted = Counter(index for code, index in b.model.cev if code == full)
+    dut._log.info("queue-full events seen %s, refused copies %s, reported lost %d",
+                  sorted(seen.items()), sorted(wanted.items()), lost)
+    assert sum(wanted.values()) == 40 * 11
+    assert not seen - wanted, f"queue-full events without a refusal: {seen - wanted}"
+    assert sum(seen.values()) + lost == sum(wanted.values()), (
+        f"{sum(seen.values())} counted and {lost} reported lost of "
+        f"{sum(wanted.values())} refused copies")
+
+    # The rest of the events must match the model exactly
+    b.cev = [event for event in b.cev if event[0] != full]
+    b.model.cev = [event for event in b.model.cev if event[0] != full]
+    b.check(drained=True)

@@ -28,7 +28,8 @@ ZERO_INPUTS = ("cev_valid", "cev_data", "eev_valid", "eev_data", "tx_late_pulse"
                "tbl_cls_status", "tbl_cls_rdata", "tbl_fwd_done", "tbl_fwd_status", "tbl_fwd_rdata",
                "tbl_tim_done", "tbl_tim_status", "tbl_tim_rdata", "tbl_sync_done", "tbl_sync_status",
                "tbl_sync_rdata", "sync_reg_wr_error", "sync_reg_rd_data", "sync_reg_rd_error",
-               "sync_state_pulse", "tb_corr_refused_valid", "tb_corr_refused_source")
+               "sync_state_pulse", "tb_corr_refused_valid", "tb_corr_refused_source",
+               "fwd_cev_lost")
 
 
 class SyncRegs:
@@ -1071,3 +1072,45 @@ async def test_lost_counts_saturate_and_readback(dut):
         assert await tb.write(C[reg], 1) == AxiResp.OKAY
         assert await tb.write(C[reg], 0xFFFF_FF00, nbytes=3, offset=1) == AxiResp.OKAY
         assert (await tb.read(C[reg]))[0] == 1 and int(port.value) == 1, reg
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_commit_stage_losses(dut):
+    """Refused copies that the commit stage could not hold arrive as a count
+    on fwd_cev_lost, up to 11 in a cycle. Each count adds to CNT_LOST, also
+    in the cycle the engine loses an event of its own, and sets the
+    interrupt bit."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_CNT_LOST_BIT"])
+    assert not int(dut.irq.value)
+
+    # Counts alone
+    sent = 0
+    for count in (1, 11, 0, 5):
+        await FallingEdge(dut.clk)
+        dut.fwd_cev_lost.value = count
+        sent += count
+    await FallingEdge(dut.clk)
+    dut.fwd_cev_lost.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == sent
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"])
+    assert int(dut.irq.value)
+    await tb.write(C["REG_IRQ_STATUS"], 1 << C["IRQ_CNT_LOST_BIT"])
+    await tb.write(C["REG_CNT_LOST"], 0)
+
+    # Together with an event the engine loses (a code the lookup stream does
+    # not report)
+    await FallingEdge(dut.clk)
+    dut.fwd_cev_lost.value = 7
+    dut.cev_valid.value = 1 << LOOKUP
+    dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
+    await FallingEdge(dut.clk)
+    dut.fwd_cev_lost.value = 0
+    dut.cev_valid.value = 0
+    await ClockCycles(dut.clk, 4)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 8
+    assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"])
+    assert int(dut.irq.value)
