@@ -308,8 +308,8 @@ Verification:
   directed tests added since catch rows 6, 15 and 26 and two of the
   probe's own faults (class order, twelve-bit VLAN keys); row 8 (a
   compare in the buffer calendar) still passes
-  ``buffer_calendar_at_line_rate``. Every row is still killed by its own
-  unit test in ``make mutants``.
+  ``buffer_calendar_at_line_rate``. In ``make mutants`` each row is still
+  run against its own test.
 - A known failure is marked per test name, so it hides any other failure
   inside that test.
 - The real source port of held TT frames is not visible on any pin,
