@@ -21,6 +21,16 @@ Failing tests
      - A frame whose start waited two integration cycles is given the
        arrival cycle before its own (cycle 9 for a frame that started in
        cycle 8); see the lookup engine weaknesses below.
+   * - ``test_top_random::random_traffic_seed_101`` (``make
+       test-top-random``, seed 101)
+     - Two faults of the design. Flow 103's launch at 125,000 ns on port 5
+       starts 71 ns late (TX_LATE[5] 1, model 0): the egress guard charges
+       a short host frame its stored length, not the 60 bytes the MAC
+       sends, so on a backlogged port its projected wire-free time falls
+       behind the wire (the model has the same gap). Port 9 cuts a
+       1,518-byte flood copy from port 1 after 157 bytes (TX_ABORT[9] 1,
+       model 0) when the flood starts on nine ports at once at 53,596 ns;
+       its transmit FIFO runs dry, and the cause is not yet found.
 
 Features not built
 ------------------
@@ -282,10 +292,14 @@ Verification:
 - The short random form sends the length limits and about 160 other
   lengths a seed; every length is sent only by the long form. Seed 202
   holds a host frame back for only 4 cycles.
-- ``test_top_reset_random`` uses the random traffic without the first
-  sweep of every kind, so a hash table write there can still meet a frame
-  to the same address on the wire, which the model then looks up with the
-  new entry.
+- A hash table write in the random traffic waits until no frame to its
+  address is in flight; one that still finds such a frame after 50 us is
+  skipped and counted as ``write_skipped`` in the log (none was skipped in
+  the runs so far).
+- The minimum counts that each random seed checks (multicast frames,
+  short host frames, VIDs above 255, race copies to ports 8 and 9) count
+  traffic sent, not faults caught; the probe's faults were not run again
+  on the new mix.
 - ``egress_takes_classes_in_order`` checks a waiting launch request
   ahead of PCFs that fail the guard, not a PCF that passes the guard going
   ahead of it; its launch phase keeps 300 ns from the guard limit because

@@ -132,6 +132,12 @@ their original and a lost original) and the length limits (60, 1,518 and
 port sent nothing, or if the model never counted one of the error and
 flow counters these kinds reach.
 
+Each seed also fails if it sends fewer than 20 multicast frames, 5 host
+frames under 60 bytes or 10 frames with a VID above 255, if the model
+makes no multicast copy to port 8, port 9 or the host, or no race copy to
+port 8, port 9 or a 1G port, and unless the filled queue holds exactly
+its limit of 48 cells in the model before its port runs again.
+
 ``make test`` runs each seed in its short form, 120 us of traffic, to keep
 CI near ten minutes. The long form, ``make test-top-random-long``, runs
 each seed for 2.5 ms of traffic in a target of its own
@@ -140,6 +146,8 @@ them side by side. Each seed sends every stored length from 60 to 1,518
 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both ways
 (2,924 lengths), and fails if one is missing. A seed took 19 to 21 minutes
 on a shared 8-core machine. The long form is not part of ``make test``;
-all three seeds fail at present (see the known issues).
+all three seeds failed on the traffic before multicast, short host
+frames and the 0x105 VLAN were added, and the long form was not run
+again since (see the known issues).
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.

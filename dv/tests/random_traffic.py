@@ -17,7 +17,11 @@ from als_env import GMII_PORTS, NET_PORTS, XGMII_PORTS
 E = am.SchedEntry
 
 TAG_VID = 5
-MISS_VID = 7
+# On this VLAN every station sits on its partner port, so a key that lost
+# the high VID bits would deliver to the wrong port
+HIGH_VID = 0x105
+# 0x305 has no entry, but its low 8 bits are TAG_VID
+MISS_VIDS = (7, 0x305)
 GROUPS = [0x01005E000001, 0x01005E000002, 0x01005E000003]
 PCF_DST = 0xFFFFFFFFFFFF
 CHURN = [station(0x500 + i) for i in range(4)]
@@ -29,18 +33,24 @@ FILL_LEN = 1000
 FILL_QLIM = 0x30
 QLIM_CELLS = 0x200
 
-# (flow, source port, hold ports, race ports, clone port, launch offsets)
+# (flow, source port, hold ports, launch offsets); race ports and clone
+# sources are drawn per seed
 TT_FLOWS = [
-    (101, 0, (3,), (8,), 9, {3: 6_000}),
-    (102, 8, (1, 9), (), 2, {1: 7_000, 9: 7_500}),
-    (103, HOST, (5,), (4,), None, {5: 5_000}),
-    (104, 6, (7, 8), (), None, {7: 8_000, 8: 8_200}),
+    (101, 0, (3,), {3: 6_000}),
+    (102, 8, (1, 9), {1: 7_000, 9: 7_500}),
+    (103, HOST, (5,), {5: 5_000}),
+    (104, 6, (7, 8), {7: 8_000, 8: 8_200}),
 ]
 TT_SEND_NS = 1_000
 CLONE_NS = (700, 1_400)
 
 # Ports that carry no TT copy, so one of them can be filled
 FILL_CANDIDATES = (0, 2, 6)
+RACE_1G = tuple(p for p in GMII_PORTS if p not in FILL_CANDIDATES)
+
+# Shares of the picks on 1G, 10G and host ports
+MULTICAST_SHARE = 0.18
+HOST_SHORT_SHARE = 0.4
 
 # With cover set, each of these is sent early in every seed, whatever the
 # draws; the limits of the frame lengths go first
@@ -71,6 +81,52 @@ def length_limits():
 
 def is_tagged(data):
     return data[12:14] == P["ETYPE_VLAN"].to_bytes(2, "big")
+
+
+def vid_of(data):
+    if not is_tagged(data) or len(data) < 16:
+        return None
+    return int.from_bytes(data[14:16], "big") & 0xFFF
+
+
+def partner(port):
+    """The port a station's HIGH_VID entry sends to."""
+    return port if port == HOST else port ^ 1
+
+
+def address(port, vid=None):
+    """Station address whose entry on vid sends to port."""
+    return station(0x200 + (partner(port) if vid == HIGH_VID else port))
+
+
+def draw_tt_flows(rng):
+    """Race ports and clone sources of the TT flows. Flows 101 and 103
+    race to one 10G port each and flow 104 to port 9 in half the seeds,
+    and each flow races to one 1G port in 60% of the seeds. Flows 101 and
+    102 always have a clone, 103 and 104 in half the seeds, each from a
+    port that sends no other TT frame."""
+    fast = rng.sample(list(XGMII_PORTS), 2)
+    sources = {f[1] for f in TT_FLOWS}
+    flows = []
+    for flow, src, hold, launches in TT_FLOWS:
+        race = []
+        if flow == 101:
+            race.append(fast[0])
+        elif flow == 103:
+            race.append(fast[1])
+        elif flow == 104 and rng.random() < 0.5:
+            race.append(9)
+        slow = [p for p in RACE_1G if p not in hold and p != src]
+        if rng.random() < 0.6:
+            race.append(rng.choice(slow))
+        clone = None
+        if flow in (101, 102) or rng.random() < 0.5:
+            free = [p for p in NET_PORTS
+                    if p not in sources and p not in hold and p not in race]
+            clone = rng.choice(free)
+            sources.add(clone)
+        flows.append((flow, src, hold, tuple(race), clone, launches))
+    return flows
 
 
 class RandomTraffic:
@@ -107,6 +163,9 @@ class RandomTraffic:
         self.churn_entry = {}
         self.fill_port = FILL_CANDIDATES[seed % len(FILL_CANDIDATES)]
         self.fill_done = False
+        self.fill_held = None
+        self.fill_taken = 0
+        self.tt_flows = draw_tt_flows(random.Random(seed * 31 + 7))
         self.tasks = []
         self.tags = 0
 
@@ -118,10 +177,17 @@ class RandomTraffic:
         for p in range(P["ALL_PORTS"]):
             await add_unicast(env, station(0x200 + p), 1 << p)
             await add_unicast(env, station(0x200 + p), 1 << p, vid=TAG_VID)
+        for p in range(P["ALL_PORTS"]):
+            await add_unicast(env, station(0x200 + p), 1 << partner(p), vid=HIGH_VID)
+        # The first group reaches both 10G ports and the host and never the
+        # port that is filled, so multicast goes on during the fill
         self.groups = {}
-        for g in GROUPS:
-            members = rng.sample([p for p in NET_PORTS], rng.randrange(2, 5))
-            mask = sum(1 << p for p in members)
+        open_1g = [p for p in GMII_PORTS if p != self.fill_port]
+        members = [(8, 9, HOST, *rng.sample(open_1g, rng.randrange(1, 3))),
+                   (8, HOST, *rng.sample(list(GMII_PORTS), rng.randrange(1, 4))),
+                   (9, *rng.sample(list(GMII_PORTS), rng.randrange(2, 4)))]
+        for g, ports in zip(GROUPS, members):
+            mask = sum(1 << p for p in ports)
             if rng.random() < 0.5:
                 mask |= 1 << HOST
             self.groups[g] = mask
@@ -147,7 +213,7 @@ class RandomTraffic:
         qlim.update({(p, P["QTYPE_RC"]): QLIM_CELLS for p in range(P["ALL_PORTS"])})
         await env.configure(qlim=qlim)
         sched = []
-        for flow, src, hold, race, clone, launches in TT_FLOWS:
+        for flow, src, hold, race, clone, launches in self.tt_flows:
             mask_hold = sum(1 << p for p in hold)
             mask_race = sum(1 << p for p in race)
             await add_tt_flow(env, flow, station(0x100 + flow), hold=mask_hold, race=mask_race,
@@ -219,7 +285,9 @@ class RandomTraffic:
         if not self.cover:
             self.deck_pos += 1
         tagged, length = entry
-        vid = TAG_VID if tagged else None
+        vid = None
+        if tagged:
+            vid = HIGH_VID if rng.random() < 0.5 else TAG_VID
         src = station(0x300 + port)
         r = rng.random()
         if self.is_loose(port):
@@ -236,9 +304,7 @@ class RandomTraffic:
         if kind == "plain":
             return self.pick_plain(port)
         if kind == "host_short":
-            dst = station(0x200 + rng.choice([p for p in NET_PORTS if p not in self.quiet]))
-            data = frames.build(dst, src, payload=frames.filler(self.tag(), 64), length=14)
-            return kind, data, {}
+            return self.pick_host_short(port, src, owed)
         fast = port in XGMII_PORTS
         others_1g = [p for p in GMII_PORTS if p != port and p not in self.quiet]
         others_10g = [p for p in XGMII_PORTS if p != port and p not in self.quiet]
@@ -247,30 +313,44 @@ class RandomTraffic:
                 choices = others_10g or others_1g
             else:
                 choices = others_1g + (others_10g if host else [])
-            dst = station(0x200 + rng.choice(choices))
+            dst = address(rng.choice(choices), vid)
         elif kind == "cross":
             pool = others_1g if fast and not host else others_10g + others_1g
-            dst = station(0x200 + rng.choice(pool or [HOST]))
+            dst = address(rng.choice(pool or [HOST]), vid)
             kind = "unicast"
         elif kind == "to_host":
-            dst = station(0x200 + HOST) if not host else station(0x200 + rng.choice(others_1g))
+            dst = address(HOST, vid) if not host else address(rng.choice(others_1g), vid)
         elif kind == "multicast":
-            dst = mac_bytes(rng.choice(GROUPS))
+            groups = [g for g in GROUPS if not any(self.groups[g] >> q & 1 for q in self.quiet)]
+            if not groups:
+                return self.pick_plain(port)
+            # groups have entries on VLAN 0 only, and short frames keep the
+            # copies from loading the 1G members
+            dst = mac_bytes(rng.choice(groups))
+            vid, entry = None, None
+            length = rng.randrange(P["MIN_FRAME_STORED"], 400)
         elif kind in ("flood", "flood_vid"):
             dst = station(0x700 + rng.randrange(16))
             if kind == "flood_vid" or rng.random() < 0.3 and tagged and not owed:
                 kind = "flood_vid"
                 if not tagged:
                     # a tagged length of its own, so the deck entry stays
-                    tagged, length = True, rng.randrange(P["MIN_FRAME_STORED"], 1523)
+                    length = rng.randrange(P["MIN_FRAME_STORED"], 1523)
                     entry = None
-                vid = MISS_VID
+                vid = MISS_VIDS[1] if owed else rng.choice(MISS_VIDS)
+                if vid > 0xFF:
+                    # a known station, found only if the key drops the high VID bits
+                    dst = station(0x200 + rng.randrange(P["ALL_PORTS"]))
         else:
             free = self.churn_free()
             if not free:
                 return self.pick_plain(port)
             dst = rng.choice(free)
-        if self.quiet and kind in ("multicast", "flood", "flood_vid"):
+            # churn entries are on VLAN 0; a tagged frame would flood
+            if tagged:
+                vid, entry = None, None
+                length = rng.randrange(P["MIN_FRAME_STORED"], 1519)
+        if self.quiet and kind in ("flood", "flood_vid"):
             return self.pick_plain(port)
         if self.cover and entry is not None:
             self.deck_pos += 1
@@ -278,24 +358,41 @@ class RandomTraffic:
                             payload=frames.filler(self.tag(), 64), length=length)
         return kind, data, {}
 
+    def pick_host_short(self, port, src, owed):
+        """A host frame of 14 to 59 bytes, which every port pads to 60; some
+        carry a VLAN tag."""
+        rng = self.rng
+        egress = rng.choice([p for p in NET_PORTS if p not in self.quiet])
+        length = 14 if owed else rng.randrange(14, P["MIN_FRAME_STORED"])
+        vid = None
+        if length >= 18 and rng.random() < 0.3:
+            vid = rng.choice((TAG_VID, HIGH_VID))
+        data = frames.build(address(egress, vid), src, vid=vid,
+                            payload=frames.filler(self.tag(), 64), length=length)
+        return "host_short", data, {}
+
     def kind_for(self, port, r):
-        """The kind a draw r picks; multicast, flood and PCFs give way to
-        churn traffic while a port is filled."""
+        """The kind a draw r picks; flood and PCFs give way to churn
+        traffic while a port is filled."""
         fast = port in XGMII_PORTS
         host = port == HOST
-        if r < (0.80 if fast else 0.70):
-            return "unicast"
-        if r < (0.86 if fast else 0.85):
-            return "cross"
-        if r < 0.88:
-            return "to_host"
-        if r < 0.90 and not self.no_multi:
+        if host:
+            if r < HOST_SHORT_SHARE:
+                return "host_short"
+            r = (r - HOST_SHORT_SHARE) / (1 - HOST_SHORT_SHARE)
+        if r < MULTICAST_SHARE:
             return "multicast"
-        if r < (0.905 if fast else 0.92) and not self.no_multi:
+        if r < (0.74 if fast else 0.64):
+            return "unicast"
+        if r < (0.80 if fast else 0.79):
+            return "cross"
+        if r < 0.82:
+            return "to_host"
+        if r < (0.825 if fast else 0.84) and not self.no_multi:
             return "flood"
-        if r < 0.94:
+        if r < 0.88:
             return "churn"
-        if r < 0.97 and not host:
+        if r < 0.94 and not host:
             return "error"
         if not self.no_multi:
             return "pcf"
@@ -462,7 +559,7 @@ class RandomTraffic:
         clone from a second port before or after the original."""
         env = self.env
         rng = self.rng
-        seq = {f[0]: rng.randrange(1 << 16) for f in TT_FLOWS}
+        seq = {f[0]: rng.randrange(1 << 16) for f in self.tt_flows}
         c = None
         while not self.stop:
             if self.loose:
@@ -475,7 +572,7 @@ class RandomTraffic:
             start = c * icycle
             # two cycles ahead, longer than the longest frame at 1G
             for ahead in (0, 1, 2):
-                for flow, src, hold, race, clone, launches in TT_FLOWS:
+                for flow, src, hold, race, clone, launches in self.tt_flows:
                     for port in (src, clone):
                         if port is None:
                             continue
@@ -486,13 +583,13 @@ class RandomTraffic:
                             self.reserve(port, lo, hi)
             await env.wait_until(start + CLONE_NS[0] - 50)
             sends = []
-            for flow, src, hold, race, clone, launches in TT_FLOWS:
+            for flow, src, hold, race, clone, launches in self.tt_flows:
                 seq[flow] = (seq[flow] + 1) & 0xFFFF
                 length = rng.randrange(80, 400)
                 lost = rng.random() < 0.1
                 # with cover, the first flow with a clone loses its original
                 # once, in the second cycle
-                if self.cover and self.tt_cycles == 1 and flow == TT_FLOWS[0][0]:
+                if self.cover and self.tt_cycles == 1 and flow == self.tt_flows[0][0]:
                     lost = True
                 dst = station(0x100 + flow)
                 if not lost:
@@ -546,14 +643,16 @@ class RandomTraffic:
             self.blocked.add(dst)
             await Timer(3_000, "ns")
             # The model hears of a frame when its last byte has left the
-            # source and looks it up then, so with cover the write also
-            # waits for every frame to dst already picked to end
+            # source and looks it up then, so the write also waits for
+            # every frame to dst already picked to end
             key_bytes = frames.mac(dst)
             for _ in range(100):
-                if not self.cover or not self.churn_pending[key_bytes]:
+                if not self.churn_pending[key_bytes]:
                     break
                 await Timer(500, "ns")
-            if self.loose:
+            if self.loose or self.churn_pending[key_bytes]:
+                if not self.loose:
+                    self.kinds["write_skipped"] += 1
                 self.blocked.discard(dst)
                 continue
             key = int.from_bytes(frames.mac(dst), "big")
@@ -601,14 +700,21 @@ class RandomTraffic:
                 break
             await Timer(2_000, "ns")
         await env.block_tx(port, True)
+        queue = (port, P["QTYPE_BE"])
+        self.fill_held = env.model.held[queue]
         source = 8 if port != 8 else 9
-        for i in range(FILL_FRAMES):
+        for length in self.fill_lengths(FILL_QLIM - self.fill_held):
             data = frames.build(station(0x200 + port), station(0x300 + source),
-                                payload=frames.filler(self.tag(), 64), length=FILL_LEN)
+                                payload=frames.filler(self.tag(), 64), length=length)
             self.inject[source].append(("fill", data, {}))
         while any(k == "fill" for k, _, _ in self.inject[source]):
             await Timer(1_000, "ns")
         await Timer(3_000, "ns")
+        env.model.run_until(env.cluster_ns())
+        self.fill_taken = len(env.model.queues[queue])
+        env.check(env.model.held[queue] == FILL_QLIM,
+                  f"the filled queue of port {port} holds {env.model.held[queue]} cells "
+                  f"in the model, not its limit of {FILL_QLIM}")
         await env.block_tx(port, False)
         env.model.run_until(env.cluster_ns())
         await Timer(int(max(0, env.model.wire_free[port] - env.cluster_ns())) + 2_000, "ns")
@@ -619,6 +725,19 @@ class RandomTraffic:
         self.quiet.discard(port)
         self.no_multi = False
         self.fill_done = True
+
+    def fill_lengths(self, room):
+        """Frames of FILL_LEN until the queue has less than one of them
+        free, one that takes exactly the cells left, then a one-cell frame
+        and more of FILL_LEN that must all be refused."""
+        whole = frames.cells(FILL_LEN)
+        lengths = [FILL_LEN] * max(0, room // whole)
+        rest = room - whole * len(lengths)
+        if rest > 0:
+            low = max(P["MIN_FRAME_STORED"], (rest - 1) * P["CELL_BYTES"] + 1)
+            lengths.append(self.rng.randrange(low, rest * P["CELL_BYTES"] + 1))
+        lengths.append(P["MIN_FRAME_STORED"])
+        return lengths + [FILL_LEN] * max(1, FILL_FRAMES - len(lengths))
 
     def start(self, fill_at_ns=None):
         for p in range(P["ALL_PORTS"]):

@@ -7,8 +7,9 @@ import os
 from cocotb.triggers import Timer
 
 from top_common import P, bring_up, cocotb
-from random_traffic import (OWED_KINDS, RC_FLOWS, TT_FLOWS, RandomTraffic, length_limits)
-from als_env import CORE_PS, GMII_PORTS
+from random_traffic import (GROUPS, OWED_KINDS, RC_FLOWS, TT_FLOWS, RandomTraffic,
+                            length_limits, vid_of)
+from als_env import CORE_PS, GMII_PORTS, HOST
 
 LONG = os.environ.get("ALS_RANDOM_LONG") == "1"
 TRAFFIC_NS = 2_500_000 if LONG else 120_000
@@ -28,6 +29,10 @@ SENT_KINDS = OWED_KINDS + ("tt", "tt_clone_early", "tt_clone_late", "tt_clone_lo
                            "write", "delete", "fill")
 # Copy kinds the model must predict, so the scoreboard sees each
 COPY_LABELS = ("BE", "RC", "PCF", "RACE", "TT")
+# Least traffic of these kinds in every seed
+MIN_MULTICAST = 20
+MIN_HOST_SHORT = 5
+MIN_HIGH_VID = 10
 
 
 async def wait_drained(env, limit_ns):
@@ -59,6 +64,28 @@ def model_total(env, code, indices):
     return sum(env.model.counter(code, i) for i in indices)
 
 
+def mix_counts(env, traffic):
+    """Frames and copies that reach the parts a narrow mix would miss."""
+    sent = [r for r in env.sent if r["model"]]
+    groups = {g.to_bytes(6, "big") for g in GROUPS}
+    counts = {
+        "multicast": traffic.kinds["multicast"],
+        "host_short": sum(1 for r in sent if r["port"] == HOST
+                          and len(r["data"]) < P["MIN_FRAME_STORED"]),
+        "high_vid": sum(1 for r in sent if (vid_of(r["data"]) or 0) > 0xFF),
+        "fill_held": traffic.fill_held,
+        "fill_taken": traffic.fill_taken,
+    }
+    for port in (8, 9, HOST):
+        counts[f"group_copies_{port}"] = sum(1 for c in env.model.out[port]
+                                             if c.data[:6] in groups)
+    for port in (8, 9):
+        counts[f"race_{port}"] = sum(1 for c in env.model.out[port] if c.label == "RACE")
+    counts["race_1g"] = sum(1 for port in GMII_PORTS for c in env.model.out[port]
+                            if c.label == "RACE")
+    return counts
+
+
 def check_mix(env, traffic):
     """The seed sent every kind of traffic on every port, and the model
     predicts every event the test is meant to reach."""
@@ -71,6 +98,21 @@ def check_mix(env, traffic):
     for label in COPY_LABELS:
         env.check(label in labels, f"the model sends no {label} copy")
     env.check(traffic.host_stalls > 0, "the host never held back a frame")
+
+    counts = mix_counts(env, traffic)
+    env.check(counts["multicast"] >= MIN_MULTICAST,
+              f"{counts['multicast']} multicast frames, expected at least {MIN_MULTICAST}")
+    for port in (8, 9, HOST):
+        env.check(counts[f"group_copies_{port}"] > 0, f"no multicast copy to port {port}")
+    for port in (8, 9):
+        env.check(counts[f"race_{port}"] > 0, f"no race copy to port {port}")
+    env.check(counts["race_1g"] > 0, "no race copy to a 1G port")
+    env.check(counts["host_short"] >= MIN_HOST_SHORT,
+              f"{counts['host_short']} host frames under 60 bytes, expected at least "
+              f"{MIN_HOST_SHORT}")
+    env.check(counts["high_vid"] >= MIN_HIGH_VID,
+              f"{counts['high_vid']} frames with a VID above 255, expected at least "
+              f"{MIN_HIGH_VID}")
 
     ports = range(P["ALL_PORTS"])
     for code in ("CEV_RX_FCS", "CEV_RX_RUNT", "CEV_RX_GIANT", "CEV_LOOKUP_MISS"):
@@ -128,6 +170,10 @@ async def run_seed(dut, seed):
                  "%d host stalls", seed, sum(traffic.port_sends.values()),
                  len(traffic.deck) - len(traffic.lengths_missing()), len(traffic.deck),
                  traffic.fill_port, traffic.host_stalls)
+    env.log.info("seed %d TT flows (flow, source, hold, race, clone source): %s", seed,
+                 [f[:5] for f in traffic.tt_flows])
+    env.log.info("seed %d mix: %s", seed, ", ".join(
+        f"{k} {v}" for k, v in mix_counts(env, traffic).items()))
     env.scoreboard()
     if env.failures:
         write_timeline(env, f"frames_seed{seed}.csv")
