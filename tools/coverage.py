@@ -221,13 +221,15 @@ def main():
     for name, lh, lf, bh, bf in sorted(rows, key=lambda r: r[1] - r[2])[:10]:
         text.append(f"  {name}: {lf - lh} lines, {bf - bh} branches")
     if failing:
-        text += ["", "runs with failing tests (their coverage is counted):"]
+        text += ["", "runs with failing tests (their coverage is counted, the report fails):"]
         text += [f"  {f}" for f in failing]
     exemptions = [e for e in entries if "suite" in e]
     if exemptions:
         text += ["", "suites without coverage data, as listed:"]
         text += [f"  {e['suite']}: {e['reason']}" for e in exemptions]
 
+    if failing:
+        problems.append(f"{len(failing)} runs with failing tests")
     if not line_found or not branch_found:
         problems.append("no line or no branch was counted")
     if percent(line_hit, line_found) < args.target:
