@@ -44,11 +44,6 @@ Features not built
        through the filter)
      - Not written. The same properties are checked by bound assertions
        in simulation only.
-   * - Coverage target (90% of lines and branches) in CI
-     - Not in CI. One Verilator coverage run of eleven top-level modules,
-       on the RTL at the start of this release rather than its end, gave
-       75.0% of lines and 87.9% of branches; the RAM wrappers' tiling code
-       that simulation never uses is the lowest.
    * - Place and route, hold analysis, equivalence of netlists
      - Not scripted. ``make synth`` synthesizes each unit and the whole
        top.
@@ -274,12 +269,15 @@ Verification:
   launch covers it.
 - The simulator starts plain registers unknown rather than random; only
   Verilator runs start every register random.
-- ``make test SIM=verilator`` was not run whole on this release's RTL.
-  The top-level modules ran on Verilator with every checker and no
-  assertion fired on the RTL at the start of the release, and the unit
-  tests of the changed units ran on Verilator at their end. Each top-level
-  target builds its own Verilator model (7 to 15 minutes here), so
-  Verilator is not part of CI.
+- Coverage counts Verilator's line points and the branch points of if
+  statements and conditional operators only. A continuous assignment
+  without ``?:`` has no point, and no toggle, expression or FSM coverage
+  is measured. The test plan's cover points are not yet measured.
+- Lines that coverage still misses: the transmit flush of the 1G MAC in
+  four corners, the state event queue of the synchronization unit when
+  two state events wait behind window events (found by reading not to
+  happen), a charge to the pre-class in the buffer manager that no
+  ingress asks for, and a few receive packer arms (see the port list).
 - The long random form fails on all three seeds
   (``make test-top-random-long``, seeds 101, 202 and 303): near the
   best-effort cell quota the switch refuses more frames than the model

@@ -80,13 +80,14 @@ a tenth of the clock period in hand.
 | `make test` | every unit and top-level cocotb test on the simulator |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv`, each against its test |
+| `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90%, report in `build/coverage` |
 | `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
 | `make model` | the two protocol models (needs Debian's `rumur`; not run in CI) |
 
 `make test SIM=verilator` runs the same tests in Verilator. CI runs
 `.ci/run`, which installs the Python packages of `dv/requirements.txt` and
-runs `make lint elab mutants test`. The tools behind these targets and
-their versions are in `tools/README.rst`.
+runs `make lint elab mutants test coverage`. The tools behind these
+targets and their versions are in `tools/README.rst`.
 
 ## Layout
 
