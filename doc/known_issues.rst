@@ -273,11 +273,11 @@ Verification:
   statements and conditional operators only. A continuous assignment
   without ``?:`` has no point, and no toggle, expression or FSM coverage
   is measured. The test plan's cover points are not yet measured.
-- Lines that coverage still misses: the transmit flush of the 1G MAC in
-  four corners, the state event queue of the synchronization unit when
-  two state events wait behind window events (found by reading not to
-  happen), a charge to the pre-class in the buffer manager that no
-  ingress asks for, and a few receive packer arms (see the port list).
+- ``make coverage`` lists the lines and branches it still misses in
+  ``build/coverage/summary.txt``. Among them are state event queue arms
+  of the synchronization unit that, by reading, two state events never
+  reach together, and a charge to the pre-class in the buffer manager
+  that no ingress asks for.
 - The long random form fails on all three seeds
   (``make test-top-random-long``, seeds 101, 202 and 303): near the
   best-effort cell quota the switch refuses more frames than the model
