@@ -21,16 +21,6 @@ Failing tests
      - A frame whose start waited two integration cycles is given the
        arrival cycle before its own (cycle 9 for a frame that started in
        cycle 8); see the lookup engine weaknesses below.
-   * - ``test_top_random::random_traffic_seed_101`` (``make
-       test-top-random``, seed 101)
-     - Two faults of the design. Flow 103's launch at 125,000 ns on port 5
-       starts 71 ns late (TX_LATE[5] 1, model 0): the egress guard charges
-       a short host frame its stored length, not the 60 bytes the MAC
-       sends, so on a backlogged port its projected wire-free time falls
-       behind the wire (the model has the same gap). Port 9 cuts a
-       1,518-byte flood copy from port 1 after 157 bytes (TX_ABORT[9] 1,
-       model 0) when the flood starts on nine ports at once at 53,596 ns;
-       its transmit FIFO runs dry, and the cause is not yet found.
 
 Features not built
 ------------------
@@ -140,8 +130,19 @@ Buffer system and lookup engine:
 - Short host frames whose EtherType announces a VLAN tag, the redundancy
   tag or a PCF make the key fields or the transparent-clock patch read past
   the frame's end; the specification has no rule for them.
-- The egress guard's wire time of a host frame shorter than 60 bytes uses
-  its stored length, a few bytes short of the padded frame.
+- A 10G port's own read slot can still be taken by the top tier of the
+  buffer arbiter (TT and PCF last writes, race first reads) and is repaid
+  only from an idle slot, so a steady stream of top-tier requests with no
+  idle slot could still drain a 10G transmit FIFO; no test drives that
+  load. The lower tier can still take 10G write slots; a 10G receive FIFO
+  rides out about four lost slots, by reasoning and not by a run.
+- The underrun of a 10G port in a nine-port flood was seen only in random
+  seed 101; two directed versions of it did not cut a frame on the old
+  arbiter, so no directed test holds it. The checker property that keeps
+  a 10G read slot for its owner was not shown to fire on the old arbiter.
+- The ``als_timing`` slack beyond the tenth depends on how the padded
+  length compare is written (-56.0, -5.9 and +39.7 ps for three
+  equivalent forms); the form in the RTL gives +39.7 ps.
 
 Commit stage and queues:
 

@@ -50,7 +50,7 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` over every unit and
-the whole top, except two rows named under the table, with the clock uncertainty of a
+the whole top, except four rows named under the table, with the clock uncertainty of a
 tenth of each period that the constraint files now set. Every slack below
 is therefore what is left beyond that tenth, and a unit that shows zero or
 more keeps the margin that placement, routing and clock skew need.
@@ -62,7 +62,7 @@ in square micrometres, with the share of the macros in parentheses.
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
 ``als_cls``          18,538       4,128  24,053 (21,069)       core 170.6
-``als_bufsys``       74,120      19,696  63,364 (51,787)       core 93.9
+``als_bufsys``       73,992      19,698  63,360 (51,787)       core 116.4
 ``als_port_1g``      13,121       3,197  2,021 (0)             core 1,254, gmii_rx 3,225,
                                                                gmii_tx 2,708
 ``als_port_10g``     22,973       5,272  3,450 (0)             core 1,071, xgmii_rx 1,085,
@@ -70,16 +70,19 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_regs``         49,115      10,339  32,485 (25,501)       core 159.9
 ``als_host``          2,846         758  691 (275)             core 651.9
 ``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
-``als_timing``       81,268      22,709  30,717 (16,511)       core 34.1
+``als_timing``       81,557      22,709  30,745 (16,511)       core 39.7
 ``als_sync``         18,133       2,958  3,341 (734)           core -52.6
 ``als_top``         428,494     103,523  215,890 (148,900)     core -140.2, every port clock
                                                                met (least 168.1, xgmii8_tx)
 ==================  =======  ==========  ====================  ======================================
 
-The ``als_fwd`` and ``als_regs`` rows come from a later run, after the
-commit stage began to report the refusals it cannot count. The other
-units and the whole top were not synthesized again after that change or
-after the receive MACs' start delay (a 5-bit counter a port).
+The ``als_fwd``, ``als_regs``, ``als_bufsys`` and ``als_timing`` rows
+come from later runs of each unit alone, after the commit stage began to
+report the refusals it cannot count, the egress guard began to charge a
+short frame its padded length and the buffer arbiter began to keep a 10G
+port's read slot. The ports and the whole top were not synthesized again
+after those changes or after the receive MACs' start delay (a 5-bit
+counter a port).
 
 The synchronization unit, its configuration registers included, has 2,958
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
@@ -109,13 +112,13 @@ capturing register.
 unit              start                                        end                                       slack ps  depth
 ================  ===========================================  ========================================  ========  =====
 ``als_cls``       ``u_flow.police_extra_s5[2]``                ``u_flow.police_conform_s6``              170.6     34
-``als_bufsys``    ``rd_race[9]``                               ``rd_gnt[2]``                             93.9      26
+``als_bufsys``    ``rd_req[9]``                                ``rd_gnt[6]``                             116.4     26
 ``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
 ``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
 ``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
 ``als_host``      ``txq_data[67]``                             ``u_time_ram.g_macros.side_q[0]``         651.9     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
-``als_timing``    ``cfg_icycle_len_q[2]``                      ``u_sched.la_prev[39]``                   34.1      37
+``als_timing``    ``u_tbase.add_base_hi[0]``                   ``u_tbase.pend_step[63]``                 39.7      43
 ``als_sync``      ``tb_cluster[32]``                           ``u_ctrl.u_deviation.rel_fits_r1[1]``     -52.6     36
 ================  ===========================================  ========================================  ========  =====
 
@@ -134,7 +137,7 @@ unit                before    after     where they go now, and what changed
                                         entries, halved), receive packer 104, each time
                                         copy about 200
 ``als_port_10g``    5,169     5,272     FIFO storage 3,360; the transmit line stage adds 103
-``als_bufsys``      21,893    19,696    eleven ingress blocks 14,339 (assembly words 2,816,
+``als_bufsys``      21,893    19,698    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192;
                                         a 1G port keeps one write-queue word instead of a

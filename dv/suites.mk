@@ -196,8 +196,7 @@ test-top-sync-long:
 
 TEST_SUITES += test-top-random
 test-top-random:
-	$(TOP_RUN) --module test_top_random --known-fail random_traffic_seed_101 \
-	  --build $(BUILD)/$(SIM)/top_random
+	$(TOP_RUN) --module test_top_random --build $(BUILD)/$(SIM)/top_random
 
 # 2.5 ms of traffic a seed, which sends every frame length, in 15 to 45
 # minutes a seed on a shared machine. One target a seed, so make -j3 runs

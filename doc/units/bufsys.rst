@@ -201,6 +201,15 @@ two of each. Above the calendar a latency tier serves TT and PCF last
 writes and race first reads first, then other last writes and first
 reads. A slot whose owner does not ask goes round robin to any requester.
 
+The read slots of the 10G ports are an exception. A 10G transmit FIFO
+drains one word every 9.2 cycles and a 10G port's read slots come every
+8, so a few slots lost in mid-frame would run the FIFO dry and cut the
+frame. The owner therefore keeps its read slot against the lower part of
+the tier, which loses at most two of every eight slots to them. When
+the top of the tier takes a read slot that its 10G owner asked for, the
+slot is owed, and the next slot whose owner does not ask goes to that
+port's read ahead of the round robin.
+
 .. list-table::
    :header-rows: 1
 

@@ -376,11 +376,14 @@ With the stored length ``len``, the frame's wire time is
 
 .. code-block:: python
 
-   wire_ns(len) = (len + overhead) * byte_ns     # 1G: 24 bytes, 8 ns; 10G: 32 bytes, 0.8 ns
+   wire_ns(len) = (max(len, 60) + overhead) * byte_ns   # 1G: 24 bytes, 8 ns; 10G: 32 bytes, 0.8 ns
 
 where the overhead covers preamble, FCS and interframe gap (and lane
 alignment on 10G), and ``byte_ns`` is held with a 16-bit fraction
-(``EG_BYTE_Q16_*``). A frame other than TT passes the guard when
+(``EG_BYTE_Q16_*``). The transmit MAC pads a shorter frame to 60 bytes,
+so the guard charges the padded length for every frame, TT or not. A
+14-byte host frame on a 1G port, for example, takes (60 + 24) * 8 = 672
+ns and not 304 ns. A frame other than TT passes the guard when
 
 .. code-block:: python
 
@@ -480,8 +483,9 @@ Counters
 ~~~~~~~~
 
 Egress has one counter stream per port (``cev_*`` slice ``p``). It sends
-``CEV_TX_OK`` (index ``p``, value the frame's bytes as they leave: stored
-length plus 4 on network ports, stored length on the host port) in the
+``CEV_TX_OK`` (index ``p``, value the frame's bytes as they leave: the
+stored length padded to 60, plus 4, on network ports and the stored length
+on the host port) in the
 cycle the last beat is pushed, and ``CEV_TX_ABORT`` (index ``p``) for
 each drop described above.
 
@@ -489,10 +493,12 @@ Synthesis
 ---------
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
-corner, synthesis alone). The worst setup slack is 256 ps, on the 40-bit
-local time accumulator, which is short of the 10% margin (278 ps). The
-time base adds the offset steps in two stages split at bit 26, so that no
-carry chain of a stage runs past about 40 bits.
+corner, synthesis alone). The worst slack beyond the tenth of the period
+kept in hand is 39.7 ps, on the time base's waiting step
+(``u_tbase.pend_step``). The time base adds the offset steps in two stages
+split at bit 26, so that no carry chain of a stage runs past about 40
+bits. The flip-flop groups below were counted on an earlier run and were
+not counted again.
 
 The flip-flops are spread as follows (22,677 in all).
 

@@ -267,3 +267,32 @@ bind als_bm_ftab als_bm_ftab_checker u_ftab_checker (
     .entry_count(entry_count),
     .rmw_sub    (rmw_sub)
 );
+
+// A 10G port's read slot yields only to the top of the latency tier
+module als_bm_arbiter_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic [2:0] calendar_slot,
+    input logic [10:0] rd_req,
+    input logic [10:0] rd_gnt,
+    input logic [21:0] request_top
+);
+  `ALS_ARM(clk, rst_n)
+
+  logic fast_read_slot;
+  logic [3:0] fast_port;
+  assign fast_read_slot = calendar_slot[1] && !calendar_slot[0];
+  assign fast_port = calendar_slot[2] ? 4'd9 : 4'd8;
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      fast_read_slot && rd_req[fast_port] && request_top == 0 |-> rd_gnt[fast_port]);
+endmodule
+
+bind als_bm_arbiter als_bm_arbiter_checker u_arbiter_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .calendar_slot(calendar_slot),
+    .rd_req       (rd_req),
+    .rd_gnt       (rd_gnt),
+    .request_top  (request_top)
+);

@@ -1,8 +1,9 @@
 // Buffer arbiter: grants one buffer access per cycle. A 40-slot calendar
 // gives every port its line-rate share of writes and reads, and a latency
 // tier above it serves last writes and first reads first (TT and PCF last
-// writes and race first reads at its top). Slots whose owner is idle go
-// round robin to any requester.
+// writes and race first reads at its top). A 10G port's read slot yields
+// only to the top of the tier. Slots whose owner is idle go to a 10G read
+// that the top took a slot from, then round robin to any requester.
 module als_bm_arbiter (
     clk,
     rst_n,
@@ -91,10 +92,21 @@ module als_bm_arbiter (
     endcase
   end
 
-  wire [     REQ_W-1:0] own_index = own_read ? own_port + ALL_PORTS : {1'b0, own_port};
+  wire [REQ_W-1:0] own_index = own_read ? own_port + ALL_PORTS : {1'b0, own_port};
   // Padded to every value of an index, which never passes the requesters
   wire [(1<<REQ_W)-1:0] request_slots = {{((1 << REQ_W) - REQUESTERS) {1'b0}}, request_all};
-  wire                  own_wants = request_slots[own_index];
+  wire own_wants = request_slots[own_index];
+
+  // A 10G transmit FIFO drains one word per 9.2 cycles and its read slots
+  // come every eight, so a slot lost to the lower tier in mid-frame can run
+  // the FIFO dry. The owner keeps its read slot against the lower tier, and
+  // one taken by the top of the tier is owed and repaid from an idle slot.
+  wire fast_read_slot = own_read && !calendar_slot[0];
+  wire fast_read_wants = fast_read_slot && own_wants;
+  reg [XGMII_PORTS-1:0] fast_read_owed;
+  wire [XGMII_PORTS-1:0] fast_owed_wants = fast_read_owed & rd_req[FIRST_XGMII_PORT+:XGMII_PORTS];
+  wire [     REQ_W-1:0] fast_owed_index = fast_owed_wants[0] ? ALL_PORTS + FIRST_XGMII_PORT :
+      ALL_PORTS + FIRST_XGMII_PORT + 1;
 
   // Round robin from the pointer
   function [REQ_W:0] round_robin_pick;
@@ -126,23 +138,33 @@ module als_bm_arbiter (
     end
   endfunction
 
-  wire [  REQ_W:0] pick_top = round_robin_pick(request_top, round_robin_pointer);
-  wire [  REQ_W:0] pick_tier = round_robin_pick(request_tier, round_robin_pointer);
-  wire [  REQ_W:0] pick_any = round_robin_pick(request_all, round_robin_pointer);
+  wire [REQ_W:0] pick_top = round_robin_pick(request_top, round_robin_pointer);
+  wire [REQ_W:0] pick_tier = round_robin_pick(request_tier, round_robin_pointer);
+  wire [REQ_W:0] pick_any = round_robin_pick(request_all, round_robin_pointer);
 
-  reg  [REQ_W-1:0] grant_index;
-  reg              grant_valid;
-  reg              grant_moves_pointer;
+  // the top of the tier took a 10G read slot from its owner
+  wire [XGMII_PORTS-1:0] fast_slot_taken = {XGMII_PORTS{fast_read_wants && pick_top[REQ_W]}} &
+      {calendar_slot[2], !calendar_slot[2]};
+
+  reg [REQ_W-1:0] grant_index;
+  reg grant_valid;
+  reg grant_moves_pointer;
 
   always @(*) begin
     grant_valid = 1'b1;
     grant_moves_pointer = 1'b1;
     if (pick_top[REQ_W]) begin
       grant_index = pick_top[REQ_W-1:0];
+    end else if (fast_read_wants) begin
+      grant_index = own_index;
+      grant_moves_pointer = 1'b0;
     end else if (pick_tier[REQ_W]) begin
       grant_index = pick_tier[REQ_W-1:0];
     end else if (own_wants) begin
       grant_index = own_index;
+      grant_moves_pointer = 1'b0;
+    end else if (|fast_owed_wants) begin
+      grant_index = fast_owed_index;
       grant_moves_pointer = 1'b0;
     end else begin
       grant_index = pick_any[REQ_W-1:0];
@@ -171,7 +193,10 @@ module als_bm_arbiter (
       calendar_slot  <= 3'd0;
       calendar_group <= 3'd0;
       round_robin_pointer    <= {REQ_W{1'b0}};
+      fast_read_owed <= {XGMII_PORTS{1'b0}};
     end else begin
+      // owed until the port's next read grant
+      fast_read_owed <= (fast_read_owed | fast_slot_taken) & ~rd_gnt[FIRST_XGMII_PORT+:XGMII_PORTS];
       calendar_slot <= calendar_slot + 3'd1;
       if (calendar_slot == CAL_LAST_SLOT[2:0]) begin
         calendar_group <= (calendar_group == CAL_GROUPS - 1) ? 3'd0 : calendar_group + 3'd1;

@@ -170,8 +170,19 @@ module als_egress_port #(
 
   wire [QE_W-1:0] cand_e = q_head[cand_q*QE_W+:QE_W];
 
+  // The guard charges the padded length, because the transmit MAC pads
+  // short frames to 60 bytes and the wire stays busy for the padding.
+  wire [LEN_W-1:0] cand_len = cand_e[QE_LEN_LSB+:LEN_W];
+  wire [LEN_W-1:0] tt_head_len = tt_head_entry[QE_LEN_LSB+:LEN_W];
+  // Below 60 means nothing above bit 5 and not 60 to 63. We write it out
+  // because the plain compare left synthesis short of the margin elsewhere.
+  wire cand_short = cand_len[LEN_W-1:6] == 0 && cand_len[5:2] != 4'hf;
+  wire tt_head_short = tt_head_len[LEN_W-1:6] == 0 && tt_head_len[5:2] != 4'hf;
+  wire [LEN_W-1:0] cand_wire_len = cand_short ? PADDED_LEN : cand_len;
+  wire [LEN_W-1:0] tt_head_wire_len = tt_head_short ? PADDED_LEN : tt_head_len;
+
   // Guard pipeline
-  reg  [  LW-1:0] proj_free;
+  reg [LW-1:0] proj_free;
   reg g1_v, g2_v, g3_v, g4_v;
   reg [QTYPE_W-1:0] g1_q, g2_q, g3_q, g4_q;
   reg [LEN_W-1:0] g1_len;
@@ -232,8 +243,8 @@ module als_egress_port #(
       // stage 1: candidate, protected launch and the waiting request
       g1_v <= cand_v && !hold_any;
       g1_q <= cand_q;
-      g1_len <= cand_e[QE_LEN_LSB+:LEN_W];
-      g1_tlen <= tt_head_entry[QE_LEN_LSB+:LEN_W];
+      g1_len <= cand_wire_len;
+      g1_tlen <= tt_head_wire_len;
       g1_tt_launch <= tt_head_launch;
       g1_prot_valid <= prot_v;
       g1_tt_valid <= tt_not_empty;

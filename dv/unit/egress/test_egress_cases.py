@@ -1,7 +1,8 @@
 """Egress cases through als_timing: a transmit side held in reset, timely block
-against the PCF dispatch window, the guard on a 10G port, a launch request that
-reaches an idle port, a waiting request as the only protection, and delivery to
-the host port. Expected values come from the timing model."""
+against the PCF dispatch window, the guard on a 10G port and with short frames,
+a launch request that reaches an idle port, a waiting request as the only
+protection, and delivery to the host port. Expected values come from the
+timing model."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
@@ -199,6 +200,31 @@ async def test_guard_10g(dut):
         gap = frame["launch"] - last_end
         assert 0 <= gap <= tm.wire_ns(1532, True) + 1000, f"idle gap {gap} ns before launch"
         dut._log.info("launch %d, idle gap before it %d ns", frame["launch"], gap)
+
+
+@cocotb.test()
+async def test_guard_short_frames(dut):
+    """Best-effort frames of 14 bytes keep port 5 busy while a TT launch comes in
+    every integration cycle. The MAC pads each one to 60 bytes, so the guard must
+    charge the padded length, and every TT frame starts at its launch time."""
+    tb = CaseTb(dut, 20000)
+    await tb.start()
+    sched = tm.Schedule()
+    sched.add(0, 5, 0, 10000, 13)
+    sched.sorted()
+    head, _ = tb.add_frame(140, 13)
+    tb.rfilt_frames[(5, 13)] = qe_word(head, 140, tag_set=1)
+    await tb.load_schedule(sched)
+    for n in range(150):
+        tb.queue(5, BE, 14, n)
+    await ClockCycles(dut.clk, (3 * tb.len * 1000) // CLK_PS)
+    frames = tb.sent[5]
+    tt = [f for f in frames if f["launch_en"]]
+    assert len(tt) >= 2, len(tt)
+    short = [f for f in frames if not f["launch_en"]]
+    assert len(short) >= 40, f"{len(short)} short frames sent"
+    late = [(f["launch"], f["start"] - f["launch"]) for f in tt if f["start"] != f["launch"]]
+    assert not late, f"TT frames late (launch, ns late): {late}"
 
 
 @cocotb.test()

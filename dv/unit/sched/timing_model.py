@@ -86,7 +86,12 @@ def cycle_numbers(cluster_ns, icycle_len):
     return out
 
 
+MIN_STORED = 60
+
+
 def wire_ns(length, ten_g):
+    """Wire time of a stored length; the transmit MAC pads short frames to 60."""
+    length = max(length, MIN_STORED)
     if ten_g:
         return ((length + 32) * 52429 + 0xFFFF) >> 16
     return (length + 24) * 8
@@ -118,7 +123,7 @@ def header_word(qe, port, tt=False, launch=0):
 
 
 def tx_ok_value(length, port):
-    return length if port == HOST_PORT else length + 4
+    return length if port == HOST_PORT else max(length, MIN_STORED) + 4
 
 
 def cev_fields(word):

@@ -8,6 +8,15 @@ project is a unit test (doc/known_issues.rst).
 
 Earlier entries and how they ended:
 
+- **A late launch and a cut flood copy in random seed 101**
+  (test_top_random::random_traffic_seed_101, once the traffic had
+  multicast on every port and short host frames). Flow 103's launch on
+  port 5 started 71 ns late because the egress guard charged a short host
+  frame its stored length, not the 60 bytes the MAC sends; fixed in the
+  guard. Port 9 cut a 1,518-byte flood copy after 157 bytes because the
+  buffer arbiter let other ports' last writes and first reads take the
+  10G port's own read slots; fixed in the arbiter. The test passes.
+
 - **The model falls behind at the end of the every-port launch test**
   (test_top_targets::tt_launch_error_every_port, test seed 34). Every
   launch was within its limit, but at the end the model still held frames
