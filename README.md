@@ -65,6 +65,7 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Release delivery error | 0.28 port cycles | 1 port cycle | `make test-top-targets` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,958 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.9% / 99.5% of Verilator's points | 90% / 90% | `make coverage` |
 | Whole top, synthesis only, slow corner | 103,523 flip-flops, 215,890 um2; core 140 ps short of the tenth | 2.778 ns core clock with a tenth in hand | `make synth` |
 
 Launch errors are measured against a time origin read from the cluster
