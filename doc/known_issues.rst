@@ -280,14 +280,27 @@ Verification:
   reach together, and a charge to the pre-class in the buffer manager
   that no ingress asks for.
 - The long random form fails on all three seeds
-  (``make test-top-random-long``, seeds 101, 202 and 303): near the
-  best-effort cell quota the switch refuses more frames than the model
-  (RX_NOCELL of best effort 37 against 25, 6 against 1 and 84 against 67),
-  and every other mismatch follows from those refusals. The model charges
-  a frame's cells to its class whole at commit, where the buffer manager
-  charges them as the frame arrives. The long form runs the 1G ports 82
-  to 91% busy, so the quota is reached by chance. It is not part of
-  ``make test``.
+  (``make test-top-random-long``, seeds 101, 202 and 303): RX_NOCELL of
+  best effort was 37 against the model's 23, 6 against 12 and 84 against
+  61, on the traffic before multicast and short host frames were widened
+  and before the egress and arbiter fixes; it was not run again since.
+  The model charges each frame's cells one at a time as it arrives, in
+  time order across the ports, and its best-effort count matched
+  CLASS_CELLS within two cells in 732 of 1,105 samples of seed 101. The
+  first mismatch of seed 303 is a best-effort queue at its cell limit,
+  whose refusal depends on pop times that the model only estimates. That
+  of seed 101 (a 702-byte frame from port 8 to an idle port 9 at
+  2,263,764 ns, not sent, while the buffer was far from every limit) was
+  not traced, and it may be a fault of the design. The long form is not
+  part of ``make test``.
+- The model's cell charging rests on estimated latencies where the buffer
+  system page leaves them open (two port cycles in the MAC, one cycle to
+  raise a request, one competing port, 14 cycles from the 24th byte to
+  the class charge where the page's worst case is 32), assumes frames not
+  yet reported are at most 1,612 wire bytes (host frames 4 us), keeps no
+  pre-class count, and decides TT and PCF frames at commit with the
+  frames known by then. Its count drifts from CLASS_CELLS(BE) by up to 82
+  cells at times, put down to estimated release times.
 - The short random form sends the length limits and about 160 other
   lengths a seed; every length is sent only by the long form. Seed 202
   holds a host frame back for only 4 cycles.

@@ -8,6 +8,7 @@ run_until(), which processes lookups, commits, schedule events and the
 egress picks of every port in time order.
 """
 
+import bisect
 import copy
 import heapq
 from collections import Counter, deque
@@ -40,6 +41,26 @@ TTQ_PICK_NS = 4 * CORE_NS
 EG_HANDOFF_NS = 2 * CORE_NS
 RELEASE_NS = 3 * CORE_NS
 
+# Receive pipeline, from the port and buffer system pages: the MAC holds four
+# bytes back to strip the FCS, a beat crosses the receive FIFO in 3 to 4 core
+# cycles, and an accounting request is answered in 3 cycles plus one for each
+# competing port. The MAC's own two port cycles, the one cycle to raise a
+# request, the one competing port and the 14 cycles from the 24th byte to the
+# charge of the class (the page's worst case is 32) are estimates.
+RX_MAC_PORT_CYCLES = 2
+RX_CROSSING_NS = 3.5 * CORE_NS
+RX_REQUEST_NS = 1 * CORE_NS
+ACCOUNT_NS = 4 * CORE_NS
+CLASS_CHARGE_NS = 14 * CORE_NS
+FREE_CHAIN_NS = 3 * CORE_NS
+# A frame the model has not heard of yet has not ended. It can be as long as
+# the longest frame the tests send (giants below 1,600 bytes), and a host
+# frame may be stretched by the ingress holding tready low; both bounds are
+# estimates.
+LONGEST_WIRE_BYTES = 8 + 1600 + 4
+HOST_LONGEST_NS = 4000.0
+REPORT_SLACK_NS = 100.0
+
 # Counter codes by what their index names
 PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
               "CEV_RX_ABORT", "CEV_RX_DISABLED", "CEV_TT_MISS", "CEV_TX_OK", "CEV_TX_LATE",
@@ -71,16 +92,59 @@ def wire_ns(port, stored_len):
     return wire_bytes * port_byte_ns(port)
 
 
+def port_cycle_ns(port):
+    if port < P["FIRST_XGMII_PORT"]:
+        return 8.0
+    if port < HOST:
+        return 6.4
+    return CORE_NS
+
+
+def longest_ns(port):
+    """Longest time a frame can hold the receive side of port."""
+    if port == HOST:
+        return HOST_LONGEST_NS
+    return LONGEST_WIRE_BYTES * port_byte_ns(port)
+
+
+def charge_plan(port, t_sof, stored_len):
+    """Times and sizes of the cell charges of a frame that starts on port at
+    t_sof: the move of the cells it already holds to its class once the
+    class is known, then one cell each time it moves into its spare."""
+    stored_len = min(stored_len, P["MAX_FRAME_STORED"])
+    cells = frames.cells(max(stored_len, 1))
+    byte = port_byte_ns(port)
+    if port == HOST:
+        lead, held_back, mac = 0, 0, 0.0
+    else:
+        lead, held_back = 8, P["FCS_BYTES"]
+        mac = RX_MAC_PORT_CYCLES * port_cycle_ns(port) + RX_CROSSING_NS
+
+    def seen(byte_count):
+        # the ingress has the beat that completes frame byte byte_count - 1
+        beat_end = min(-(-byte_count // 8) * 8, stored_len)
+        return t_sof + (lead + beat_end + held_back) * byte + mac
+
+    move_request = seen(P["KEY_BYTES"]) + CLASS_CHARGE_NS - ACCOUNT_NS
+    enter = [seen(64 * j + 1) + RX_REQUEST_NS for j in range(cells)]
+    moved = 1 + sum(1 for j in range(1, cells) if enter[j] <= move_request)
+    plan = [(move_request + ACCOUNT_NS, moved)]
+    plan += [(enter[j] + ACCOUNT_NS, 1) for j in range(moved, cells)]
+    return plan
+
+
 def frame_ns(port, stored_len):
     """First preamble byte to the last FCS byte of a received frame."""
     return (8 + stored_len + P["FCS_BYTES"]) * port_byte_ns(port)
 
 
 def guard_wire_ns(port, stored_len):
-    """Wire time that egress's guard charges a frame of stored length."""
+    """Wire time that egress's guard charges a frame of stored length, which
+    is padded to the minimum frame as the MAC sends it."""
+    charged = max(stored_len, P["MIN_FRAME_STORED"])
     if port < P["FIRST_XGMII_PORT"]:
-        return (stored_len + P["EG_OVERHEAD_1G"]) * P["EG_BYTE_Q16_1G"] / 65536.0
-    return (stored_len + P["EG_OVERHEAD_10G"]) * P["EG_BYTE_Q16_10G"] / 65536.0
+        return (charged + P["EG_OVERHEAD_1G"]) * P["EG_BYTE_Q16_1G"] / 65536.0
+    return (charged + P["EG_OVERHEAD_10G"]) * P["EG_BYTE_Q16_10G"] / 65536.0
 
 
 def in_mask(mask, port):
@@ -350,6 +414,19 @@ class Received:
         self.tuser = tuser
         self.lookup = None
         self.key_time = t_sof
+        # buffer accounting: class charged (None until the lookup, or no
+        # charge at all), plan, outcome, and the part already folded
+        self.charge_class = None
+        self.charge_known = False
+        self.plan = []
+        self.end_free = t_eof
+        self.free_at_end = False
+        self.outcome = None
+        self.folded = 0
+        self.folded_cells = 0
+        self.folded_cut = False
+        self.cut_index = None
+        self.end_folded = False
 
 
 def passed(cycle, period, k):
@@ -395,6 +472,21 @@ class FlowState:
         self.slots = [None, None]
 
 
+class Phantom:
+    """A frame that may be in progress on a port the model has not heard
+    from, charged whatever the counts."""
+
+    outcome = "ok"
+    free_at_end = False
+    folded_cells = 0
+    folded_cut = False
+    cut_index = None
+
+    def __init__(self, klass, plan):
+        self.charge_class = klass
+        self.plan = plan
+
+
 class SwitchModel:
     def __init__(self, cfg=None):
         self.cfg = cfg or Config()
@@ -425,6 +517,19 @@ class SwitchModel:
         self.tx_blocked = set()         # ports whose transmit side is in reset
         self.stalled = {}               # port -> frames taken while the sink stalls
         self.launch_decided = {}        # (flow, port) -> time of the last launch request
+        # Cell accounting in time order. Frames are heard of at their end,
+        # so charges before fold_time are final and kept in folded_cells,
+        # and later ones are replayed for every decision.
+        self.folded_cells = Counter()
+        self.fold_time = float("-inf")
+        self.ledger = []                # Received frames with charges after fold_time
+        self.ledger_frees = []          # (time, class, cells) after fold_time
+        self.known_until = float("-inf")
+        self.last_end = {p: float("-inf") for p in range(P["ALL_PORTS"])}
+        self.deferred = {p: deque() for p in range(P["ALL_PORTS"])}
+        self.event_time = 0.0
+        self.last_pick = {p: float("-inf") for p in range(P["ALL_PORTS"])}
+        self.backdating = False
 
     # Time
 
@@ -500,21 +605,33 @@ class SwitchModel:
         if port == HOST:
             key_time = t_sof
         rx.key_time = min(key_time, t_eof)
+        rx.plan = charge_plan(port, t_sof, len(data))
+        mac = 0.0 if port == HOST else RX_MAC_PORT_CYCLES * port_cycle_ns(port) + RX_CROSSING_NS
+        rx.end_free = max(t_eof + mac + FREE_CHAIN_NS, rx.plan[-1][0])
+        self.last_end[port] = max(self.last_end[port], t_eof)
+        self.ledger.append(rx)
         self._push(rx.key_time, "lookup", rx)
         self._push(t_eof + self.cfg.commit_ns, "commit", rx)
         return rx
 
     def run_until(self, t):
+        """Process everything up to cluster time t. Every frame that ended
+        by t must have been given to receive() first."""
         cfg = self.cfg
         if self.next_cycle_pulse is None:
             self.next_cycle_pulse = self.cycle_of(self.now) + 1
+        self.known_until = max(self.known_until, t)
+        self._resolve_deferred()
         while True:
             self._schedule_until(t + cfg.lead_ns + 1)
             pulse_t = self.cycle_start(self.next_cycle_pulse)
             if self.events and self.events[0][0] <= min(t, pulse_t):
                 when, _, kind, item = heapq.heappop(self.events)
                 self.now = max(self.now, when)
+                self.event_time = when
                 getattr(self, "_ev_" + kind)(item)
+                if kind == "lookup" and any(self.deferred.values()):
+                    self._resolve_deferred()
             elif pulse_t <= t:
                 self.now = pulse_t
                 self._sweep(self.next_cycle_pulse)
@@ -582,6 +699,10 @@ class SwitchModel:
     def _ev_lookup(self, rx):
         res = self.classify(rx)
         rx.lookup = res
+        self._lookup_filters(rx, res)
+        self._set_charge(rx, res)
+
+    def _lookup_filters(self, rx, res):
         if res["drop"] is not None or res["flow"] is None:
             return
         flow = res["flow"]
@@ -648,10 +769,29 @@ class SwitchModel:
             self.count("CEV_FLOW_MAXLEN", flow)
             self.dropped.append(("maxlen", rx))
             return
-        if not self._take_cells(res["klass"], frames.cells(length)):
+        deferrable = res["klass"] in (P["CLASS_BE"], P["CLASS_RC"])
+        if deferrable and self.deferred[port]:
+            # keep the port's commits of a class in their order
+            self.deferred[port].append((rx, res, self.now))
+            return
+        outcome = self._decide(rx)
+        if outcome is None and deferrable:
+            self.deferred[port].append((rx, res, self.now))
+            return
+        self._settle_commit(rx, res, outcome or "ok")
+
+    def _settle_commit(self, rx, res, outcome):
+        rx.outcome = outcome
+        if outcome != "ok":
             self.count("CEV_RX_NOCELL", res["klass"])
             self.dropped.append(("nocell", rx))
             return
+        self._accept(rx, res)
+
+    def _accept(self, rx, res):
+        port = rx.port
+        length = len(rx.data)
+        self.cells[res["klass"]] += frames.cells(length)
         self.count("CEV_RX_OK", port, length)
         rx.klass = res["klass"]
         rx.ncells = frames.cells(length)
@@ -666,6 +806,190 @@ class SwitchModel:
 
     # Buffer cells
 
+    def _set_charge(self, rx, res):
+        """Once the lookup is known: the class the frame's cells are charged
+        to, and whether the frame is freed at its end whatever the charges."""
+        port = rx.port
+        length = len(rx.data)
+        rx.charge_known = True
+        if res["drop"] is not None:
+            rx.charge_class = None
+            return
+        rx.charge_class = res["klass"]
+        flow = res["flow"]
+        rx.free_at_end = (rx.err is not None
+                          or (length < P["MIN_FRAME_STORED"] and port != HOST)
+                          or length > P["MAX_FRAME_STORED"]
+                          or (flow is not None and bool(res["max_len"])
+                              and length > res["max_len"]))
+
+    def _fits(self, counts, klass, n):
+        """The buffer manager's rule for a charge of n cells to klass: the
+        class quota, and the reserves of the other classes and ports."""
+        if counts[klass] + n > self.cfg.quota[klass]:
+            return False
+        after = Counter(counts)
+        after[klass] += n
+        return self._shared(after) >= 0
+
+    def _ledger_events(self, until, strict, phantoms=()):
+        # kinds: 0 a charge, 1 the end of a frame, 2 a free after the last copy
+        events = []
+        for rx in self.ledger:
+            if rx.charge_class is None:
+                continue
+            for i in range(rx.folded, len(rx.plan)):
+                t, n = rx.plan[i]
+                if t > until or (strict and t == until):
+                    break
+                events.append((t, 0, i, n, rx))
+            if not rx.end_folded and (rx.end_free < until
+                                      or (not strict and rx.end_free == until)):
+                events.append((rx.end_free, 1, 0, 0, rx))
+        for t, klass, n in self.ledger_frees:
+            if t > until or (strict and t == until):
+                break
+            events.append((t, 2, 0, n, klass))
+        for ghost in phantoms:
+            for i, (t, n) in enumerate(ghost.plan):
+                events.append((t, 0, i, n, ghost))
+        events.sort(key=lambda e: (e[0], e[1]))
+        return events
+
+    def _ledger_run(self, events):
+        """Replay charges, ends and frees in time order from the folded
+        counts; returns the counts and, per frame, [cells charged, cut,
+        index of the refused charge]."""
+        counts = Counter(self.folded_cells)
+        state = {}
+        for t, kind, i, n, item in events:
+            if kind == 2:
+                counts[item] -= n
+                continue
+            rx = item
+            st = state.get(id(rx))
+            if st is None:
+                st = state[id(rx)] = [rx.folded_cells, rx.folded_cut, rx.cut_index]
+            klass = rx.charge_class
+            if kind == 1:
+                if st[1] or rx.free_at_end:
+                    counts[klass] -= st[0]
+                    st[0] = 0
+                continue
+            if st[1]:
+                continue
+            outcome = rx.outcome
+            if outcome == "ok" or (outcome is not None and i < outcome[1]):
+                take = True
+            elif outcome is not None:
+                take = False
+            else:
+                take = self._fits(counts, klass, n)
+            if take:
+                counts[klass] += n
+                st[0] += n
+            else:
+                st[1] = True
+                st[2] = i
+        return counts, state
+
+    def _fold_ledger(self):
+        """Make final every charge that no unheard-of frame can precede."""
+        to = min(self.now, self.known_until - REPORT_SLACK_NS
+                 - max(longest_ns(p) for p in range(P["ALL_PORTS"])))
+        for rx in self.ledger:
+            if not rx.charge_known and rx.plan:
+                to = min(to, rx.plan[0][0])
+        if to <= self.fold_time:
+            return
+        events = self._ledger_events(to, strict=True)
+        counts, state = self._ledger_run(events)
+        self.folded_cells = counts
+        self.fold_time = to
+        keep = []
+        for rx in self.ledger:
+            if rx.charge_known and rx.charge_class is None:
+                if rx.t_eof < to:
+                    continue
+                keep.append(rx)
+                continue
+            st = state.get(id(rx))
+            if st is not None:
+                rx.folded_cells, rx.folded_cut, rx.cut_index = st
+            while rx.folded < len(rx.plan) and rx.plan[rx.folded][0] < to:
+                rx.folded += 1
+            if rx.end_free < to:
+                rx.end_folded = True
+            if not (rx.end_folded and rx.folded == len(rx.plan)):
+                keep.append(rx)
+        self.ledger = keep
+        while self.ledger_frees and self.ledger_frees[0][0] < to:
+            self.ledger_frees.pop(0)
+
+    def _phantoms(self, klass, until, own_port):
+        """For every other port, the longest frame that may be in progress
+        there unheard of, from the earliest start it can have."""
+        ghosts = []
+        for port in range(P["ALL_PORTS"]):
+            if port == own_port:
+                continue
+            gap = 0.0 if port == HOST else 12 * port_byte_ns(port)
+            start = max(self.last_end[port] + gap,
+                        self.known_until - REPORT_SLACK_NS - longest_ns(port))
+            plan = [(t, n) for t, n in charge_plan(port, start, P["MAX_FRAME_STORED"])
+                    if t <= until]
+            if plan:
+                ghosts.append(Phantom(klass, plan))
+        return ghosts
+
+    def _decide(self, rx):
+        """Whether the frame was stored whole ("ok") or refused at a charge
+        (("cut", index)). None when a frame the model has not heard of yet
+        may decide it."""
+        if rx.charge_class is None or not rx.plan:
+            return "ok"
+        self._fold_ledger()
+        last = rx.plan[-1][0]
+        for other in self.ledger:
+            if not other.charge_known and other.plan and other.plan[0][0] <= last:
+                return None
+        if rx.folded == len(rx.plan):
+            return ("cut", rx.cut_index) if rx.folded_cut else "ok"
+        _, state = self._ledger_run(self._ledger_events(last, strict=False))
+        _, cut, index = state[id(rx)]
+        if cut:
+            return ("cut", index)
+        ghosts = self._phantoms(rx.charge_class, last, rx.port)
+        if not ghosts:
+            return "ok"
+        _, state = self._ledger_run(self._ledger_events(last, strict=False, phantoms=ghosts))
+        if not state[id(rx)][1]:
+            return "ok"
+        return None
+
+    def _resolve_deferred(self):
+        for port in range(P["ALL_PORTS"]):
+            waiting = self.deferred[port]
+            while waiting:
+                rx, res, when = waiting[0]
+                outcome = self._decide(rx)
+                if outcome is None:
+                    break
+                waiting.popleft()
+                if outcome != "ok":
+                    self._settle_commit(rx, res, outcome)
+                    continue
+                # Commit as of the time the switch did. A port idle since
+                # then picks the copy at that time as well.
+                saved = self.now
+                self.now = max(when, self.fold_time)
+                self.backdating = True
+                try:
+                    self._settle_commit(rx, res, outcome)
+                finally:
+                    self.backdating = False
+                    self.now = saved
+
     def free_cells(self):
         return P["CELLS"] - sum(self.cells.values()) - P["ALL_PORTS"]
 
@@ -674,24 +998,14 @@ class SwitchModel:
         free = P["CELLS"] - sum(cells.values()) - P["ALL_PORTS"]
         unused_tt = max(0, cfg.rsv_tt - cells[P["CLASS_TT"]])
         unused_pcf = max(0, cfg.rsv_pcf - cells[P["CLASS_PCF"]])
-        # every ingress holds one spare against its pre-class reserve
+        # Every ingress holds one spare against its pre-class reserve. The
+        # cells a frame holds before its class is charged stay within that
+        # reserve, so they leave free - unused_pre as it is.
         reserve = P["GMII_PORTS"] * P["PRE_RSV_1G"] + 3 * P["PRE_RSV_FAST"]
         unused_pre = reserve - P["ALL_PORTS"]
         return free - unused_tt - unused_pcf - unused_pre
 
-    def _take_cells(self, klass, n):
-        """Charge a frame's n cells to its class: the quota and the reserves
-        of the other classes decide, as the buffer manager's move does."""
-        if self.cells[klass] + n > self.cfg.quota[klass]:
-            return False
-        after = Counter(self.cells)
-        after[klass] += n
-        if self._shared(after) < 0:
-            return False
-        self.cells[klass] += n
-        return True
-
-    def _drop_refs(self, rx, count):
+    def _drop_refs(self, rx, count, at=None):
         """Return count references of a stored frame; the cells are free
         when none is left."""
         key = id(rx)
@@ -701,10 +1015,13 @@ class SwitchModel:
         if self.refs[key] <= 0:
             del self.refs[key]
             self.cells[rx.klass] -= rx.ncells
+            if rx.charge_class is not None:
+                when = max(self.now if at is None else at, self.fold_time)
+                bisect.insort(self.ledger_frees, (when, rx.charge_class, rx.ncells))
 
     def _ev_release(self, item):
         rx, count = item
-        self._drop_refs(rx, count)
+        self._drop_refs(rx, count, at=self.event_time)
 
     def _pool_room(self, qtype, taken):
         cfg = self.cfg
@@ -735,8 +1052,21 @@ class SwitchModel:
         copy.rx = rx
         self.held[(p, qtype)] += n
         self.pool[qtype] += 1
-        self.queues[(p, qtype)].append(copy)
         self.refs[id(rx)] = self.refs.get(id(rx), 0) + 1
+        queue = self.queues[(p, qtype)]
+        if self.backdating:
+            idle = (not any(self.queues[(p, q)] for q in range(P["QTYPES"]))
+                    and not self.ttq[p] and self.last_pick[p] <= self.now
+                    and self.pick_free[p] <= self.now
+                    and (p != HOST or self.wire_free[p] <= self.now))
+            place = len(queue)
+            while place > 0 and queue[place - 1].ready > self.now:
+                place -= 1
+            queue.insert(place, copy)
+            if idle:
+                self._ev_egress(p)
+        else:
+            queue.append(copy)
         self._push(self.now, "egress", p)
         return copy
 
@@ -998,6 +1328,7 @@ class SwitchModel:
     def _send(self, c, t):
         """Egress picks copy c at time t."""
         port = c.port
+        self.last_pick[port] = max(self.last_pick[port], t)
         if port in self.stalled:
             self.stalled[port] += 1
         if port == HOST:
@@ -1106,6 +1437,7 @@ class SwitchModel:
         while True:
             self.run_until(t)
             stored = any(kind in ("lookup", "commit") for _, _, kind, _ in self.events)
+            stored = stored or any(self.deferred.values())
             if not stored and not self.pending(ports):
                 return t
             if t >= horizon:

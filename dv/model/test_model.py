@@ -296,3 +296,41 @@ def test_lookup_takes_the_entry_in_force_at_the_key_bytes():
     m.run_until(40_000)
     assert rx.lookup["drop"] is None and len(m.out[1]) == 1
     assert m.counter("CEV_LOOKUP_MISS", 0) == 0
+
+
+def test_quota_reached_mid_frame():
+    # A long 1G frame holds cells while a 10G frame arrives, so the quota
+    # is met in the 10G frame's middle; once that frame is freed the 1G
+    # frame has room again and is stored whole.
+    cfg = am.Config()
+    cfg.quota[P["CLASS_BE"]] = 30
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.tx_blocked.add(1)
+    long_start = 1000.0
+    short_start = long_start + 9000.0
+    short = m.receive(8, frames.build(DST, SRC, payload=frames.filler(1, 40), length=1000),
+                      short_start)
+    m.run_until(short.t_eof + 200)
+    # the 1G frame has not ended, so the model waits for it
+    assert m.counter("CEV_RX_OK", 8) == 0 and m.deferred[8]
+    long = m.receive(0, frames.build(DST, SRC, payload=frames.filler(2, 40), length=1500),
+                     long_start)
+    m.run_until(long.t_eof + 20_000)
+    assert not m.deferred[8]
+    assert short.outcome[0] == "cut" and 0 < short.outcome[1] < frames.cells(1000)
+    assert m.counter("CEV_RX_NOCELL", P["CLASS_BE"]) == 1
+    assert m.counter("CEV_RX_OK", 8) == 0
+    assert m.counter("CEV_RX_OK", 0) == 1
+    assert m.cells[P["CLASS_BE"]] == frames.cells(1500)
+
+
+def test_charges_follow_the_bytes():
+    plan = am.charge_plan(0, 0.0, 1500)
+    assert sum(n for _, n in plan) == frames.cells(1500)
+    assert plan[0][1] == 1
+    # one cell every 64 bytes at 8 ns a byte
+    assert abs((plan[2][0] - plan[1][0]) - 512.0) < 1e-6
+    fast = am.charge_plan(8, 0.0, 1500)
+    assert sum(n for _, n in fast) == frames.cells(1500)
+    assert all(a[0] < b[0] for a, b in zip(fast, fast[1:]))
