@@ -14,6 +14,21 @@ from test_sched import CLK_PS, RATE, SchedTb, basic_schedule
 MASK64 = tm.MASK64
 
 
+def record_cycles(dut):
+    """Cluster time, cycle number, cycle start and cycle pulse, sampled at
+    every falling clock edge from now on."""
+    trace = []
+
+    async def watch():
+        while True:
+            await FallingEdge(dut.clk)
+            trace.append((int(dut.tb_cluster_ns.value), int(dut.tb_cycle_num.value),
+                          int(dut.tb_cycle_start.value), int(dut.tb_cycle_pulse.value)))
+
+    cocotb.start_soon(watch())
+    return trace
+
+
 async def wait_cluster(tb, t):
     while not tb.cluster or tb.cluster[-1] < t:
         await FallingEdge(tb.dut.clk)
@@ -268,15 +283,7 @@ async def test_cycle_tracking(dut):
     await tb.start(wait_init=False)
     dut.cfg_sc_tt_en.value = 0
     cycle_cycles = (tb.len * 1000) // CLK_PS
-    trace = []
-
-    async def watch():
-        while True:
-            await FallingEdge(dut.clk)
-            trace.append((int(dut.tb_cluster_ns.value), int(dut.tb_cycle_num.value),
-                          int(dut.tb_cycle_start.value), int(dut.tb_cycle_pulse.value)))
-
-    cocotb.start_soon(watch())
+    trace = record_cycles(dut)
     for step in (3 * tb.len + 1000, -(tb.len + 1000)):
         await tb.wait_for(dut.tb_cycle_pulse, 1, cycle_cycles + 50, "cycle pulse")
         await ClockCycles(dut.clk, 100)
@@ -324,15 +331,7 @@ async def test_step_past_four_seconds(dut):
     dut.cfg_sc_tt_en.value = 0
     cycle_cycles = (tb.len * 1000) // CLK_PS
     step = 5_000_000_000
-    trace = []
-
-    async def watch():
-        while True:
-            await FallingEdge(dut.clk)
-            trace.append((int(dut.tb_cluster_ns.value), int(dut.tb_cycle_num.value),
-                          int(dut.tb_cycle_start.value), int(dut.tb_cycle_pulse.value)))
-
-    cocotb.start_soon(watch())
+    trace = record_cycles(dut)
     await tb.wait_for(dut.tb_cycle_pulse, 1, cycle_cycles + 50, "cycle pulse")
     await ClockCycles(dut.clk, 100)
     await FallingEdge(dut.clk)
