@@ -375,7 +375,7 @@ module als_top (
   wire [TTQ_W-1:0] ttq_data;
 
   // Queues
-  wire [QUEUES-1:0] q_nonempty;
+  wire [QUEUES-1:0] queue_nonempty;
   wire [QUEUES*QE_W-1:0] q_head;
   wire q_pop_valid;
   wire [QUEUE_W-1:0] q_pop_queue;
@@ -675,7 +675,7 @@ module als_top (
       .ttq_valid        (ttq_valid),
       .ttq_ready        (ttq_ready),
       .ttq_data         (ttq_data),
-      .q_nonempty       (q_nonempty),
+      .queue_nonempty   (queue_nonempty),
       .q_head           (q_head),
       .q_pop_valid      (q_pop_valid),
       .q_pop_queue      (q_pop_queue),
@@ -753,7 +753,7 @@ module als_top (
       .ttq_valid           (ttq_valid),
       .ttq_ready           (ttq_ready),
       .ttq_data            (ttq_data),
-      .q_nonempty          (q_nonempty),
+      .queue_nonempty      (queue_nonempty),
       .q_head              (q_head),
       .q_pop_valid         (q_pop_valid),
       .q_pop_queue         (q_pop_queue),

@@ -7,7 +7,7 @@ module als_egress_checker (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    q_nonempty,
+    queue_nonempty,
     q_pop_valid,
     q_pop_queue,
     eg_rel_valid,
@@ -32,7 +32,7 @@ module als_egress_checker (
   input logic ttq_valid;
   input logic ttq_ready;
   input logic [TTQ_W-1:0] ttq_data;
-  input logic [QUEUES-1:0] q_nonempty;
+  input logic [QUEUES-1:0] queue_nonempty;
   input logic q_pop_valid;
   input logic [QUEUE_W-1:0] q_pop_queue;
   input logic eg_rel_valid;
@@ -46,7 +46,7 @@ module als_egress_checker (
   input logic [ALL_PORTS-1:0] rd_gnt;
 
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) q_pop_valid |-> q_nonempty[q_pop_queue]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) q_pop_valid |-> queue_nonempty[q_pop_queue]);
 
   // a port whose transmit side is in reset keeps its queued frames
   a_flush_no_pop :

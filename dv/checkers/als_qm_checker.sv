@@ -9,7 +9,7 @@ module als_qm_checker (
     input logic adm_valid,
     input logic [44:0] adm_data,
     input logic [10:0] adm_grant,
-    input logic [43:0] q_nonempty,
+    input logic [43:0] queue_nonempty,
     input logic [44*32-1:0] q_head,
     input logic q_pop_valid,
     input logic [5:0] q_pop_queue,
@@ -31,7 +31,7 @@ module als_qm_checker (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || !armed_rst_n); a_pop_nonempty :
-  assert property (q_pop_valid |-> q_nonempty[q_pop_queue]);
+  assert property (q_pop_valid |-> queue_nonempty[q_pop_queue]);
   a_pool_bound :
   assert property (sts_pool_free <= 13'd4096);
   a_grant_wanted :
@@ -90,7 +90,7 @@ bind als_qm als_qm_checker u_qm_checker (
     .adm_valid     (adm_valid),
     .adm_data      (adm_data),
     .adm_grant     (adm_grant),
-    .q_nonempty    (q_nonempty),
+    .queue_nonempty(queue_nonempty),
     .q_head        (q_head),
     .q_pop_valid   (q_pop_valid),
     .q_pop_queue   (q_pop_queue),

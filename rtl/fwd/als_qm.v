@@ -16,7 +16,7 @@ module als_qm (
     adm_room,
     enq_go_valid,
     enq_go_hi,
-    q_nonempty,
+    queue_nonempty,
     q_head,
     q_pop_valid,
     q_pop_queue,
@@ -44,7 +44,7 @@ module als_qm (
   output wire [QM_CMD_CNT_W-1:0] adm_room;
   input wire enq_go_valid;
   input wire enq_go_hi;
-  output wire [QUEUES-1:0] q_nonempty;
+  output wire [QUEUES-1:0] queue_nonempty;
   output wire [QUEUES*QE_W-1:0] q_head;
   input wire q_pop_valid;
   input wire [QUEUE_W-1:0] q_pop_queue;
@@ -113,7 +113,7 @@ module als_qm (
     end
   endgenerate
 
-  assign q_nonempty = head_valid;
+  assign queue_nonempty = head_valid;
 
   // ---------------------------------------------------------------------
   // Admission

@@ -11,7 +11,7 @@ module als_egress (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    q_nonempty,
+    queue_nonempty,
     q_head,
     q_pop_valid,
     q_pop_queue,
@@ -55,7 +55,7 @@ module als_egress (
   input wire ttq_valid;
   output wire ttq_ready;
   input wire [TTQ_W-1:0] ttq_data;
-  input wire [QUEUES-1:0] q_nonempty;
+  input wire [QUEUES-1:0] queue_nonempty;
   input wire [QUEUES*QE_W-1:0] q_head;
   output reg q_pop_valid;
   output reg [QUEUE_W-1:0] q_pop_queue;
@@ -231,7 +231,7 @@ module als_egress (
           .win_valid  (pcf_win_valid && pcf_win_ports[p]),
           .win_start  (pcf_win_start[FRAC_W+:LAUNCH_W]),
           .win_end    (pcf_win_end[FRAC_W+:LAUNCH_W]),
-          .q_nonempty (q_nonempty[p*QTYPES+:QTYPES]),
+          .queue_nonempty(queue_nonempty[p*QTYPES+:QTYPES]),
           .q_head     (q_head[p*QTYPES*QE_W+:QTYPES*QE_W]),
           .pop_req    (pop_req[p]),
           .pop_qtype  (pop_qtype[p*QTYPE_W+:QTYPE_W]),

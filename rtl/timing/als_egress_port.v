@@ -16,7 +16,7 @@ module als_egress_port #(
     win_valid,
     win_start,
     win_end,
-    q_nonempty,
+    queue_nonempty,
     q_head,
     pop_req,
     pop_qtype,
@@ -63,7 +63,7 @@ module als_egress_port #(
   input wire win_valid;
   input wire [LAUNCH_W-1:0] win_start;
   input wire [LAUNCH_W-1:0] win_end;
-  input wire [QTYPES-1:0] q_nonempty;
+  input wire [QTYPES-1:0] queue_nonempty;
   input wire [QTYPES*QE_W-1:0] q_head;
   output reg pop_req;
   output reg [QTYPE_W-1:0] pop_qtype;
@@ -161,7 +161,7 @@ module als_egress_port #(
     cand_v = 1'b0;
     cand_q = QTYPE_BE;
     for (i = QTYPES - 1; i >= 0; i = i - 1) begin
-      if (q_nonempty[i]) begin
+      if (queue_nonempty[i]) begin
         cand_v = 1'b1;
         cand_q = i[QTYPE_W-1:0];
       end

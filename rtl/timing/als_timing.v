@@ -42,7 +42,7 @@ module als_timing (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    q_nonempty,
+    queue_nonempty,
     q_head,
     q_pop_valid,
     q_pop_queue,
@@ -129,7 +129,7 @@ module als_timing (
   input wire ttq_valid;
   output wire ttq_ready;
   input wire [TTQ_W-1:0] ttq_data;
-  input wire [QUEUES-1:0] q_nonempty;
+  input wire [QUEUES-1:0] queue_nonempty;
   input wire [QUEUES*QE_W-1:0] q_head;
   output wire q_pop_valid;
   output wire [QUEUE_W-1:0] q_pop_queue;
@@ -308,7 +308,7 @@ module als_timing (
       .ttq_valid       (ttq_valid),
       .ttq_ready       (ttq_ready),
       .ttq_data        (ttq_data),
-      .q_nonempty      (q_nonempty),
+      .queue_nonempty  (queue_nonempty),
       .q_head          (q_head),
       .q_pop_valid     (q_pop_valid),
       .q_pop_queue     (q_pop_queue),

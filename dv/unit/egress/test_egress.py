@@ -65,7 +65,7 @@ class EgressTb:
         dut = self.dut
         for name in ["cfg_tb_corr_valid", "cfg_tb_corr_offset", "cfg_sc_switch_req", "tbl_req_valid",
                      "tbl_req_target", "tbl_req_op", "tbl_req_addr", "tbl_req_wdata", "sev_ready",
-                     "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data", "q_nonempty",
+                     "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data", "queue_nonempty",
                      "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half", "rd_data", "rd_next",
                      "txq_flush", "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start",
                      "pcf_win_end", "txq_ready", "pcf_win_ports", "sync_corr_valid",
@@ -98,7 +98,7 @@ class EgressTb:
             if q and self.refill.get(index, 0) <= self.cycle:
                 nonempty |= 1 << index
                 heads |= q[0][0] << (index * QE_W)
-        self.dut.q_nonempty.value = nonempty
+        self.dut.queue_nonempty.value = nonempty
         self.dut.q_head.value = heads
 
     async def run(self):

@@ -33,7 +33,7 @@ class SchedTb:
         for name in ["cfg_tb_corr_valid", "cfg_sc_switch_req", "cfg_sc_tt_en", "tbl_req_valid",
                      "tbl_req_target", "tbl_req_op", "tbl_req_addr", "tbl_req_wdata",
                      "sev_ready", "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data",
-                     "q_nonempty", "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
+                     "queue_nonempty", "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
                      "rd_data", "rd_next", "eg_rel_ready", "txq_ready", "txq_flush",
                      "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start", "pcf_win_end",
                      "cfg_tb_corr_offset", "pcf_win_ports", "sync_corr_valid",
