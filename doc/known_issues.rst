@@ -146,16 +146,11 @@ Buffer system and lookup engine:
 
 Commit stage and queues:
 
-- In a storm of refused copies (about 1.2 a core cycle at line rate with
-  minimum broadcast frames into full queues), the copies that find their
-  queue's pending count at 15 are added to CNT_LOST instead of QUEUE_FULL
-  of their queue (190 counted and 250 lost of 440 in
-  ``test_fwd::test_queue_full_burst``), because the counter stream takes
-  one event a cycle and a stream bank adds one a event. No top-level test
-  reaches such a storm.
-- The commit stage's checker balances refusals against QUEUE_FULL events
-  and reported losses in total, so a QUEUE_FULL event with a wrong queue
-  index is caught only by the unit test's comparison with its model.
+- A refused copy still goes to CNT_LOST when its queue's count is at 255,
+  which needs more than 210 overdue frames reported while one queue waits
+  for the counter stream. No test drives overdue frames and refusals
+  together at that rate. No top-level test reaches the storm of refusals
+  at line rate yet.
 
 - A dispatch to an end-system port without hold is dropped (counted
   QUEUE_FULL) while the port's race queue holds any entry and the flow has

@@ -385,7 +385,7 @@ t + 3       copies admitted, flow state word written
 t + 4       reference count, release and launch request queued
 t + 5       ``ref_valid`` high, command released to the queue manager
 t + 6       entries written into empty queues' head registers
-t + 7       ``q_nonempty`` high
+t + 7       ``queue_nonempty`` high
 ==========  ==================================================================
 
 A schedule event taken in cycle t offers its launch request in cycle t + 4.
@@ -394,21 +394,37 @@ An event is taken one cycle after ``sev_valid`` rises at the earliest.
 Counter and error streams
 -------------------------
 
-``cev_valid[0]`` carries the commit verdicts and misses. ``cev_valid[1]``
-carries overdue frames and, in cycles without one, the queue-full counts,
-which wait in a 4-bit count per queue and leave one per cycle, lowest
-queue first. The value field is 1 in every event.
+``cev_valid[0]`` carries the commit verdicts and misses, and
+``cev_valid[1]`` carries overdue frames and, in cycles without one, the
+queue-full counts. The value field is 1 in every event except QUEUE_FULL.
 ``eev_*`` carries at most one error per operation.
 
-A refusal that finds its queue's count at 15 cannot be held. The commit
-stage counts those refusals of each cycle (at most 11, one per port,
-because a cycle refuses copies of one queue type) and gives the number on
-``cev_lost`` two cycles later, and the register block adds it to
-CNT_LOST. The counts only fill when refusals come faster than one a cycle
-for a while. At line rate this can happen, because minimum-size broadcast
-frames from every network port into full queues give about 1.2 refusals
-a core cycle, so in such a storm some refusals are reported lost instead
-of counted by queue.
+Refused copies are counted per queue in an 8-bit count
+(``RF_QFULL_CNT_W``). In each cycle that stream 1 is free, the next queue
+with a count after the one served last (round robin) leaves as one
+QUEUE_FULL event whose value is the whole count, and the register block
+adds the value to the counter. The count then restarts from the refusal
+of that cycle, if any. A queue gains at most one refusal a cycle, because
+one operation refuses at most one copy per port, and it waits for at most
+43 other queues. Its count therefore stays below 45 as long as no
+overdue frame takes the stream, and the design takes up to 11 refusals in
+every cycle (one commit a cycle to eleven full queues) without a loss.
+
+The worst storm at line rate is a minimum-size frame (84 byte times on
+the wire) on every network port, each sent to all eleven ports into full
+queues. That is 8 / 241.9 + 2 / 24.19 = 0.116 frames and 1.27 refusals a
+core cycle, well inside the capacity above but more than the one event a
+cycle that the stream takes. ``test_fwd::test_queue_full_burst``
+(``make test-fwd``) runs that storm for 3,000 cycles and then eleven
+ports back to back, and compares QUEUE_FULL of every queue with the
+model.
+
+A refusal is lost only when its queue's count is at 255. That needs more
+than 210 overdue events while one queue waits, that is, hundreds of held
+frames that pass their due period with ports pending within a few hundred
+cycles. The commit stage counts such refusals (at most 11 a cycle) and
+gives the number on ``cev_lost`` two cycles later, and the register block
+adds it to CNT_LOST.
 
 Queue manager
 -------------
@@ -416,7 +432,7 @@ Queue manager
 Each queue is a head register in flops and a linked list in the pool,
 with the list's head, tail and a flag that it holds entries in flops. A
 refill that takes the list's tail clears the flag. ``q_head`` and
-``q_nonempty`` show the head registers. A commit's admitted entries wait
+``queue_nonempty`` show the head registers. A commit's admitted entries wait
 in one of two command FIFOs, PCF and race before RC and BE, until the
 frame's reference count has been accepted by the buffer manager, so
 egress can never return a reference that is not yet counted. A command is

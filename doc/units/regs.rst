@@ -418,8 +418,10 @@ value. The counter number used with target ``TBL_COUNTER`` is
 ``code * 1024 + index``. A read returns the event count in TBL_DATA bits
 47:0 and the sum of the event values in bits 111:64. For ``CEV_RX_OK``
 and ``CEV_TX_OK`` these are the frame count and the byte count of port p.
-Flow counters are 32 bits and have no value sum. A write sets the count
-and the sum. Counters wrap.
+Flow counters are 32 bits and have no value sum. A QUEUE_FULL event
+carries a number of refused copies in its value, and its count adds the
+value instead of one, so the commit stage can report a whole queue's
+refusals in one event. A write sets the count and the sum. Counters wrap.
 
 The counter streams are, in order, the eleven ingress streams (0 to 10),
 the lookup engine (11), the two commit-stage streams (12 and 13), the

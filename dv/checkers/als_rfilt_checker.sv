@@ -1,7 +1,7 @@
 // Assertions on the commit stage: handshakes, room for every taken commit,
 // the launch bound behind the end-system race hold, every refused copy
-// counted or reported lost, and every sequence number at most once and in
-// order on each port and copy kind
+// counted in its own queue or reported lost, and every sequence number at
+// most once and in order on each port and copy kind
 `include "als_checker_arm.svh"
 
 module als_rfilt_checker (
@@ -52,8 +52,11 @@ module als_rfilt_checker (
     input logic [10:0] race_head,
     // refused copies and their counter events
     input logic [10:0] queue_refused,
+    input logic [1:0] queue_refused_type,
     input logic queue_full_stream,
     input logic queue_full_event,
+    input logic [5:0] queue_full_index,
+    input logic [15:0] queue_full_value,
     input logic [3:0] queue_full_lost
 );
 
@@ -132,41 +135,66 @@ module als_rfilt_checker (
     end
   end
 
-  // Refused copies wait in a count of at most 15 per queue. The refusals
-  // added, less the QUEUE_FULL events that left and the losses reported on
-  // cev_lost two cycles later, are what the counts hold. The counts are not
-  // visible here, so we check that this total stays in their range and is
-  // zero in every cycle in which the queue-full stream is quiet.
-  localparam int QUEUE_FULL_HELD_MAX = 44 * 15;
-  longint queue_owed;
-  longint queue_owed_last;
+  // Refusals by queue
+  // Each queue's refusals, less the values of the QUEUE_FULL events that
+  // named it, are what its count holds, and an event can never take more
+  // than that. Losses on cev_lost come two cycles after their refusal and
+  // name no queue. In a cycle in which the stream is quiet every count is
+  // empty, so the refusals owed then must all have been reported lost, and
+  // each queue's own total must be zero while nothing has been lost.
+  localparam int QUEUES = 44;
+  longint queue_owed[QUEUES];
+  longint queue_owed_last[QUEUES];
+  longint queue_owed_total;
   longint queue_lost;
   bit queue_quiet_last;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_owed = 0;
-      queue_owed_last = 0;
+      for (int q = 0; q < QUEUES; q++) begin
+        queue_owed[q] = 0;
+        queue_owed_last[q] = 0;
+      end
       queue_lost = 0;
       queue_quiet_last = 1'b0;
     end else if (armed_rst_n) begin
       queue_lost += queue_full_lost;
-      a_queue_full_held :
-      assert (queue_owed_last - queue_lost >= 0 &&
-              queue_owed_last - queue_lost <= QUEUE_FULL_HELD_MAX)
-      else $error("queue-full counts would hold %0d refused copies", queue_owed_last - queue_lost);
       if (queue_quiet_last) begin
+        queue_owed_total = 0;
+        for (int q = 0; q < QUEUES; q++) queue_owed_total += queue_owed_last[q];
         a_queue_full_accounted :
-        assert (queue_owed_last == queue_lost)
+        assert (queue_owed_total == queue_lost)
         else
           $error(
               "%0d refused copies neither counted QUEUE_FULL nor reported lost",
-              queue_owed_last - queue_lost
+              queue_owed_total - queue_lost
           );
+        if (queue_lost == 0) begin
+          for (int q = 0; q < QUEUES; q++) begin
+            a_queue_full_own_queue :
+            assert (queue_owed_last[q] == 0)
+            else $error("queue %0d: %0d refused copies counted in another queue", q, queue_owed_last[q]);
+          end
+        end
       end
       queue_quiet_last = !queue_full_stream;
       queue_owed_last  = queue_owed;
-      queue_owed += $countones(queue_refused) - queue_full_event;
+      if (queue_full_event) begin
+        a_queue_full_value :
+        assert (queue_full_index < QUEUES && queue_full_value != 0 &&
+                queue_full_value <= queue_owed[queue_full_index])
+        else
+          $error(
+              "QUEUE_FULL of queue %0d with value %0d, %0d refusals of it waiting",
+              queue_full_index,
+              queue_full_value,
+              queue_full_index < QUEUES ? queue_owed[queue_full_index] : 0
+          );
+        if (queue_full_index < QUEUES) queue_owed[queue_full_index] -= queue_full_value;
+      end
+      for (int p = 0; p < 11; p++) begin
+        if (queue_refused[p]) queue_owed[p*4+queue_refused_type]++;
+      end
     end
   end
 
@@ -270,7 +298,10 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .race_tt      (commit_s2 & (queue_type_s2 == 2'd1)),
     .race_head    (entry_s2[10:0]),
     .queue_refused(refused_s3),
+    .queue_refused_type(queue_type_s3),
     .queue_full_stream(cev_valid[1]),
     .queue_full_event(cev_valid[1] && cev_data[CEV_W+CEV_CODE_LSB+:CEV_CODE_W] == CEV_QUEUE_FULL),
+    .queue_full_index(cev_data[CEV_W+CEV_INDEX_LSB+:6]),
+    .queue_full_value(cev_data[CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W]),
     .queue_full_lost(cev_lost)
 );

@@ -1,8 +1,9 @@
 // Queue-full counts waiting for the counter stream. Each queue keeps a
-// small saturating count of refused copies, and one event per cycle
-// leaves for the lowest queue with a count. A refusal that finds its
-// queue's count full is not held, and lost_count gives the number of
-// those two cycles later for CNT_LOST.
+// saturating count of refused copies, and in each cycle the stream can
+// take one event, which carries the whole count of the next queue with
+// refusals in round-robin order. A refusal that finds its queue's count
+// full is not held, and lost_count gives the number of those two cycles
+// later for CNT_LOST.
 module als_rfilt_queue_full (
     clk,
     rst_n,
@@ -35,24 +36,54 @@ module als_rfilt_queue_full (
 
   reg [RF_QFULL_CNT_W-1:0] refused_count[0:QUEUES-1];
   reg [QUEUES-1:0] refused_any;
-  reg [QUEUE_W-1:0] refused_pick;
   wire [QUEUES-1:0] refused_lost;
   integer q;
 
   always @(*) begin
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      refused_any[q] = refused_count[q] != {RF_QFULL_CNT_W{1'b0}};
+    end
+  end
+
+  // Round robin
+  // after_last marks the queues above the one served last, so the search
+  // starts there and wraps to the lowest queue when none of them waits.
+  reg [QUEUES-1:0] after_last;
+  wire [QUEUES-1:0] refused_after = refused_any & after_last;
+  wire wrap = refused_after == {QUEUES{1'b0}};
+  wire [QUEUES-1:0] search = wrap ? refused_any : refused_after;
+  reg [QUEUE_W-1:0] refused_pick;
+  reg [QUEUES-1:0] above_pick;
+
+  always @(*) begin
     refused_pick = {QUEUE_W{1'b0}};
     for (q = QUEUES - 1; q >= 0; q = q - 1) begin
-      refused_any[q] = refused_count[q] != {RF_QFULL_CNT_W{1'b0}};
-      if (refused_any[q]) begin
+      if (search[q]) begin
         refused_pick = q[QUEUE_W-1:0];
       end
     end
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      above_pick[q] = q > refused_pick;
+    end
   end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      after_last <= {QUEUES{1'b0}};
+    end else if (event_valid) begin
+      after_last <= above_pick;
+    end
+  end
+
+  // The event takes the whole count
+  wire [RF_QFULL_CNT_W-1:0] pick_count = refused_count[refused_pick];
 
   assign event_valid = take & (|refused_any);
   assign event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_QUEUE_FULL;
   assign event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = {{(CEV_INDEX_W - QUEUE_W) {1'b0}}, refused_pick};
-  assign event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
+  assign event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {
+    {(CEV_VALUE_W - RF_QFULL_CNT_W) {1'b0}}, pick_count
+  };
 
   genvar gq;
   generate
@@ -65,12 +96,10 @@ module als_rfilt_queue_full (
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           refused_count[gq] <= {RF_QFULL_CNT_W{1'b0}};
-        end else if (count_add & !count_take) begin
-          if (!count_full) begin
-            refused_count[gq] <= refused_count[gq] + 1'b1;
-          end
-        end else if (count_take & !count_add) begin
-          refused_count[gq] <= refused_count[gq] - 1'b1;
+        end else if (count_take) begin
+          refused_count[gq] <= {{(RF_QFULL_CNT_W - 1) {1'b0}}, count_add};
+        end else if (count_add & !count_full) begin
+          refused_count[gq] <= refused_count[gq] + 1'b1;
         end
       end
     end

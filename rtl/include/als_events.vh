@@ -16,7 +16,7 @@ localparam CEV_FLOW_STALE = 5'd11;   // flow
 localparam CEV_FLOW_WINDOW = 5'd12;  // flow
 localparam CEV_FLOW_POLICED = 5'd13; // flow
 localparam CEV_FLOW_OVERDUE = 5'd14; // flow
-localparam CEV_QUEUE_FULL = 5'd15;   // queue
+localparam CEV_QUEUE_FULL = 5'd15;   // queue, value = refused copies
 localparam CEV_TT_MISS = 5'd16;      // port
 localparam CEV_TX_OK = 5'd17;        // port, value = bytes
 localparam CEV_TX_LATE = 5'd18;      // port

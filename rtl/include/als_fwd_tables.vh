@@ -66,8 +66,8 @@ localparam RF_EVENT_WAIT_MAX = 4;
 localparam RF_LAUNCH_GUARD_W = 8;
 localparam [RF_LAUNCH_GUARD_W-1:0] RF_LAUNCH_GUARD = 8'd255;
 
-// Pending queue-full counts per queue, drained one event per cycle
-localparam RF_QFULL_CNT_W = 4;
+// Refusals waiting per queue; one event a cycle carries a whole count
+localparam RF_QFULL_CNT_W = 8;
 
 // Commit stage operations
 localparam RF_OP_W = 2;

@@ -3,6 +3,7 @@
 // per cycle. The two writes still in flight are forwarded into the adder,
 // so back-to-back events on one counter are all counted. A word holds one
 // wide counter (count, and sum when HAS_SUM is set) or two 32-bit counters.
+// With COUNT_VALUE set, an event adds its value to a wide count.
 //
 // With READ_COPY set, a second RAM takes every write and serves host reads
 // on its own read port, so a bank fed in every cycle still answers a read
@@ -14,6 +15,7 @@ module als_regs_counter_bank #(
     parameter ADDR_W = 9,
     parameter WORD_W = 64,
     parameter HAS_SUM = 0,
+    parameter COUNT_VALUE = 0,
     parameter READ_COPY = 0,
     parameter COUNT_W = 48,
     parameter SUM_W = 48,
@@ -374,11 +376,12 @@ module als_regs_counter_bank #(
   wire              write_s1 = (op_kind_s1 == OP_WRITE);
 
   als_regs_counter_update #(
-      .WORD_W (WORD_W),
-      .HAS_SUM(HAS_SUM),
-      .COUNT_W(COUNT_W),
-      .SUM_W  (SUM_W),
-      .VALUE_W(VALUE_W)
+      .WORD_W     (WORD_W),
+      .HAS_SUM    (HAS_SUM),
+      .COUNT_VALUE(COUNT_VALUE),
+      .COUNT_W    (COUNT_W),
+      .SUM_W      (SUM_W),
+      .VALUE_W    (VALUE_W)
   ) u_update_ram (
       .old_word   (ram_rdata),
       .write      (write_s1),
@@ -390,11 +393,12 @@ module als_regs_counter_bank #(
   );
 
   als_regs_counter_update #(
-      .WORD_W (WORD_W),
-      .HAS_SUM(HAS_SUM),
-      .COUNT_W(COUNT_W),
-      .SUM_W  (SUM_W),
-      .VALUE_W(VALUE_W)
+      .WORD_W     (WORD_W),
+      .HAS_SUM    (HAS_SUM),
+      .COUNT_VALUE(COUNT_VALUE),
+      .COUNT_W    (COUNT_W),
+      .SUM_W      (SUM_W),
+      .VALUE_W    (VALUE_W)
   ) u_update_s2 (
       .old_word   (write_word_s2),
       .write      (write_s1),
@@ -406,11 +410,12 @@ module als_regs_counter_bank #(
   );
 
   als_regs_counter_update #(
-      .WORD_W (WORD_W),
-      .HAS_SUM(HAS_SUM),
-      .COUNT_W(COUNT_W),
-      .SUM_W  (SUM_W),
-      .VALUE_W(VALUE_W)
+      .WORD_W     (WORD_W),
+      .HAS_SUM    (HAS_SUM),
+      .COUNT_VALUE(COUNT_VALUE),
+      .COUNT_W    (COUNT_W),
+      .SUM_W      (SUM_W),
+      .VALUE_W    (VALUE_W)
   ) u_update_s3 (
       .old_word   (write_word_s3),
       .write      (write_s1),

@@ -1,11 +1,13 @@
 // New word of a counter: one field incremented (and the value added to the
-// sum of a wide counter), or one field replaced by a table write
+// sum of a wide counter), or one field replaced by a table write. With
+// COUNT_VALUE set, a wide count adds the event's value instead of one.
 module als_regs_counter_update #(
-    parameter WORD_W  = 64,
-    parameter HAS_SUM = 0,
-    parameter COUNT_W = 48,
-    parameter SUM_W   = 48,
-    parameter VALUE_W = 16
+    parameter WORD_W      = 64,
+    parameter HAS_SUM     = 0,
+    parameter COUNT_VALUE = 0,
+    parameter COUNT_W     = 48,
+    parameter SUM_W       = 48,
+    parameter VALUE_W     = 16
 ) (
     input  wire [ WORD_W-1:0] old_word,
     input  wire               write,
@@ -24,7 +26,9 @@ module als_regs_counter_update #(
 
   localparam NARROW_W = 32;
 
-  wire [CNT_COUNT_W-1:0] count_next = cnt_split_add(old_word[COUNT_W-1:0], 48'd1);
+  wire [CNT_COUNT_W-1:0] count_step = (COUNT_VALUE != 0) ?
+      {{(CNT_COUNT_W - VALUE_W) {1'b0}}, value} : 48'd1;
+  wire [CNT_COUNT_W-1:0] count_next = cnt_split_add(old_word[COUNT_W-1:0], count_step);
   wire [CNT_COUNT_W-1:0] low_next = cnt_split_add({16'd0, old_word[NARROW_W-1:0]}, 48'd1);
   wire [CNT_COUNT_W-1:0] high_next = cnt_split_add({16'd0, old_word[2*NARROW_W-1:NARROW_W]}, 48'd1);
   wire [WORD_W-1:0] sum_word;

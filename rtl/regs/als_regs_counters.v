@@ -143,6 +143,7 @@ module als_regs_counters (
   wire [STREAM_BANKS-1:0] stream_valid;
   wire [STREAM_BANKS*CNT_PLACE_ADDR_W-1:0] stream_addr;
   wire [STREAM_BANKS*2-1:0] stream_field;
+  wire [STREAM_BANKS*CEV_VALUE_W-1:0] stream_value;
   wire [STREAM_BANKS-1:0] stream_lost;
 
   generate
@@ -152,10 +153,12 @@ module als_regs_counters (
       reg input_valid;
       reg [CEV_CODE_W-1:0] input_code;
       reg [CEV_INDEX_W-1:0] input_index;
+      reg [CEV_VALUE_W-1:0] input_value;
       reg place_valid;
       reg place_lost;
       reg [CNT_PLACE_ADDR_W-1:0] place_addr;
       reg [1:0] place_field;
+      reg [CEV_VALUE_W-1:0] place_value;
       wire [PLACE_W-1:0] place = cnt_place(BANK, input_code, input_index);
 
       always @(posedge clk or negedge rst_n) begin
@@ -173,17 +176,17 @@ module als_regs_counters (
       always @(posedge clk) begin
         input_code  <= cev_data[STREAM*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
         input_index <= cev_data[STREAM*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W];
+        input_value <= cev_data[STREAM*CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W];
         place_addr  <= place[CNT_PLACE_ADDR_W-1:0];
         place_field <= place[CNT_PLACE_ADDR_W+:2];
+        place_value <= input_value;
       end
 
       assign stream_valid[s] = place_valid;
       assign stream_addr[s*CNT_PLACE_ADDR_W+:CNT_PLACE_ADDR_W] = place_addr;
       assign stream_field[s*2+:2] = place_field;
+      assign stream_value[s*CEV_VALUE_W+:CEV_VALUE_W] = place_value;
       assign stream_lost[s] = place_lost;
-
-      // Stream banks keep counts only, so the event value is not read
-      wire unused_value = &{1'b0, cev_data[STREAM*CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W]};
     end
   endgenerate
 
@@ -436,19 +439,21 @@ module als_regs_counters (
       };
 
       als_regs_counter_bank #(
-          .INPUTS   (1),
-          .DEPTH    (DEPTH),
-          .ADDR_W   (ADDR_W),
-          .WORD_W   (CNT_WORD_W),
-          .HAS_SUM  (0),
-          .READ_COPY(1)
+          .INPUTS     (1),
+          .DEPTH      (DEPTH),
+          .ADDR_W     (ADDR_W),
+          .WORD_W     (CNT_WORD_W),
+          .HAS_SUM    (0),
+          // A QUEUE_FULL event carries the number of refused copies
+          .COUNT_VALUE(BANK == CBANK_COMMIT1),
+          .READ_COPY  (1)
       ) u_bank (
           .clk        (clk),
           .rst_n      (rst_n),
           .event_valid(stream_valid[s]),
           .event_addr (stream_addr[s*CNT_PLACE_ADDR_W+:ADDR_W]),
           .event_field(stream_field[s*2+:2]),
-          .event_value({CEV_VALUE_W{1'b0}}),
+          .event_value(stream_value[s*CEV_VALUE_W+:CEV_VALUE_W]),
           .event_grant(event_grant),
           .host_valid (host_valid[BANK]),
           .host_write (host_write),

@@ -107,6 +107,7 @@ class Bench:
         self.ttqs = []
         self.ev_done = []
         self.cev = []
+        self.queue_full_events = 0
         self.eev = []
         self.caps = []
         self.pushes = []
@@ -262,7 +263,7 @@ class Bench:
             else:
                 d.tbl_req_valid.value = 0
             # egress pops the lowest non-empty queue of a port that runs
-            nonempty = int(d.q_nonempty.value)
+            nonempty = int(d.queue_nonempty.value)
             pop = None
             for q in range(PORTS * 4):
                 if nonempty >> q & 1 and q // 4 not in self.stalled:
@@ -322,8 +323,19 @@ class Bench:
             cv = int(d.cev_valid.value)
             for s in range(2):
                 if cv >> s & 1:
-                    self.cev.append(decode_cev(field_of(d.cev_data.value, s * P["CEV_W"],
-                                                        P["CEV_W"])))
+                    word = field_of(d.cev_data.value, s * P["CEV_W"], P["CEV_W"])
+                    value = get(word, P["CEV_VALUE_LSB"], P["CEV_VALUE_W"])
+                    event = decode_cev(word)
+                    # A QUEUE_FULL event counts its value in refused copies
+                    if event[0] == P["CEV_QUEUE_FULL"]:
+                        if value == 0:
+                            self.errors.append(f"QUEUE_FULL event of queue {event[1]} with value 0")
+                        self.cev.extend([event] * value)
+                        self.queue_full_events += 1
+                    else:
+                        if value != 1:
+                            self.errors.append(f"counter event {event} with value {value}")
+                        self.cev.append(event)
             if d.eev_valid.value == 1:
                 self.eev.append(decode_eev(int(d.eev_data.value)))
             if d.pcf_cap_valid.value == 1:

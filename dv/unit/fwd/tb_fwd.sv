@@ -19,7 +19,7 @@ module tb_fwd (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    q_nonempty,
+    queue_nonempty,
     q_head,
     q_pop_valid,
     q_pop_queue,
@@ -78,7 +78,7 @@ module tb_fwd (
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
-  output wire [QUEUES-1:0] q_nonempty;
+  output wire [QUEUES-1:0] queue_nonempty;
   output wire [QUEUES*QE_W-1:0] q_head;
   input wire q_pop_valid;
   input wire [QUEUE_W-1:0] q_pop_queue;
@@ -133,7 +133,7 @@ module tb_fwd (
       .ttq_valid(ttq_valid),
       .ttq_ready(ttq_ready),
       .ttq_data(ttq_data),
-      .q_nonempty(q_nonempty),
+      .queue_nonempty(queue_nonempty),
       .q_head(q_head),
       .q_pop_valid(q_pop_valid),
       .q_pop_queue(q_pop_queue),

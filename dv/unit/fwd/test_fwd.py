@@ -400,7 +400,7 @@ async def test_latency(dut):
     await b.idle()
     race_queue = 3 * 4 + Q_RACE
     watch = cocotb.start_soon(_cycles_until(
-        dut, lambda: dut.cmq_ready.value == 1, lambda: int(dut.q_nonempty.value) >> race_queue & 1))
+        dut, lambda: dut.cmq_ready.value == 1, lambda: int(dut.queue_nonempty.value) >> race_queue & 1))
     b.commit_batch([tt(0, 5, 20, 1, 0x40, hold=1 << 2, race=1 << 3)])
     race_latency = await watch
     await b.idle()
@@ -987,13 +987,16 @@ async def test_event_waits_for_room(dut):
 
 @cocotb.test()
 async def test_queue_full_burst(dut):
-    """Broadcast frames are refused by every best-effort queue, one commit
-    after another, so refusals arrive ten times faster than the counter
-    stream takes them. Every refused copy must still be counted, or the
-    loss must be reported on cev_lost."""
+    """The worst storm of refusals: minimum-size frames to all eleven ports
+    from every port into full queues. First every network port commits at
+    its minimum frame time (one frame every 24 cycles on a 10G port, every
+    242 on a 1G port, 1.27 refusals a cycle), then all eleven ports commit
+    back to back (11 refusals a cycle). Every refused copy must be counted
+    in QUEUE_FULL of its own queue, and nothing may go to cev_lost."""
     cfg = Config()
-    for port in range(11):
-        cfg.qlim[port * 4 + Q_BE] = 0
+    for queue in range(11 * 4):
+        if queue % 4 != P["QTYPE_RACE"]:
+            cfg.qlim[queue] = 0
     b = Bench(dut, cfg)
     await b.start()
     lost = 0
@@ -1006,21 +1009,39 @@ async def test_queue_full_burst(dut):
             lost += int(dut.cev_lost.value)
 
     cocotb.start_soon(count_lost())
-    for i in range(40):
-        b.commit_batch([plain(i % 3, 600 + i, CLASS_BE, (1 << 11) - 1)])
+    classes = (CLASS_BE, P["CLASS_RC"], CLASS_PCF)
+    everyone = (1 << 11) - 1
+    frames = 0
+
+    def frame(port):
+        nonlocal frames
+        frames += 1
+        return plain(port, 100 + frames % 1500, classes[frames % 3], everyone)
+
+    # line rate, one frame per port and minimum frame time
+    cycles = 3000
+    for cycle in range(cycles):
+        for port in range(10):
+            gap = 24 if port >= 8 else 242
+            if cycle % gap == (port * 7) % gap:
+                b.commit_batch([frame(port)])
+        await RisingEdge(dut.clk)
+    storm_frames = frames
+    await b.idle(200)
+
+    # every port at once, faster than any port can send
+    for _ in range(40):
+        b.commit_batch([frame(port) for port in range(11)])
     await b.idle(600)
+
     full = P["CEV_QUEUE_FULL"]
     seen = Counter(index for code, index in b.cev if code == full)
     wanted = Counter(index for code, index in b.model.cev if code == full)
-    dut._log.info("queue-full events seen %s, refused copies %s, reported lost %d",
-                  sorted(seen.items()), sorted(wanted.items()), lost)
-    assert sum(wanted.values()) == 40 * 11
-    assert not seen - wanted, f"queue-full events without a refusal: {seen - wanted}"
-    assert sum(seen.values()) + lost == sum(wanted.values()), (
-        f"{sum(seen.values())} counted and {lost} reported lost of "
-        f"{sum(wanted.values())} refused copies")
-
-    # The rest of the events must match the model exactly
-    b.cev = [event for event in b.cev if event[0] != full]
-    b.model.cev = [event for event in b.model.cev if event[0] != full]
+    dut._log.info("%d frames at line rate in %d cycles, %.2f refusals a cycle; %d refusals in "
+                  "all, %d QUEUE_FULL events, %d reported lost", storm_frames, cycles,
+                  storm_frames * 11 / cycles, sum(wanted.values()), b.queue_full_events, lost)
+    assert sum(wanted.values()) == frames * 11
+    assert lost == 0, f"{lost} refusals reported on cev_lost"
+    assert seen == wanted, (f"QUEUE_FULL by queue differs: extra {seen - wanted}, "
+                            f"missing {wanted - seen}")
     b.check(drained=True)

@@ -160,7 +160,9 @@ class CounterModel:
     def event(self, code, index, value, summed):
         """summed: the stream is a port stream, whose banks keep value sums"""
         n = counter_number(code, index)
-        self.count[n] = self.count.get(n, 0) + 1
+        # A QUEUE_FULL event carries the number of refused copies
+        step = value if code == C["CEV_QUEUE_FULL"] else 1
+        self.count[n] = self.count.get(n, 0) + step
         if summed:
             self.sum[n] = self.sum.get(n, 0) + value
 

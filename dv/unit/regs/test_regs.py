@@ -897,9 +897,10 @@ async def drive_worst_case(tb, model, cycles):
                    (SYNC0, C["CEV_SYNC_ACCEPT"], hot_slot),
                    (SYNC1, C["CEV_SYNC_WINDOW"], hot_slot))
         for s, code, index in streams:
+            value = random.getrandbits(16)
             valid |= 1 << s
-            data |= cev(code, index, random.getrandbits(16)) << (CEV_W * s)
-            model.event(code, index, 0, False)
+            data |= cev(code, index, value) << (CEV_W * s)
+            model.event(code, index, value, False)
         pulses = 0
         for p in range(10):
             if cycle % (24 if p >= 8 else 242) == 0:
