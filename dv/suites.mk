@@ -13,7 +13,7 @@ TEST_SUITES += test-cls
 test-cls:
 	$(RUN) --top als_cls --module test_cls --pythonpath dv/unit/cls \
 	  -f $(RTL)/cls/cls.f --source dv/checkers/als_cls_checker.sv \
-	  --known-fail test_arrival_two_cycles_old --build $(BUILD)/$(SIM)/cls
+	  --build $(BUILD)/$(SIM)/cls
 
 TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv)
 
@@ -212,3 +212,11 @@ $(RANDOM_LONG_TARGETS): test-top-random-long-%:
 TEST_SUITES += test-top-reset-random
 test-top-reset-random:
 	$(TOP_RUN) --module test_top_reset_random --build $(BUILD)/$(SIM)/top_reset_random
+
+TEST_SUITES += test-top-load
+test-top-load:
+	$(TOP_RUN) --module test_top_load --build $(BUILD)/$(SIM)/top_load
+
+TEST_SUITES += test-top-reset-edges
+test-top-reset-edges:
+	$(TOP_RUN) --module test_top_reset_edges --build $(BUILD)/$(SIM)/top_reset_edges
