@@ -151,3 +151,45 @@ frames and the 0x105 VLAN were added, and the long form was not run
 again since (see the known issues).
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
+
+Load, refusal storm and receive reset edges
+-------------------------------------------
+
+These top-level tests compare every counter with the model at the end,
+as the other top-level tests do.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - What it checks
+     - Make target
+   * - worst_buffer_load
+     - Ports 8 and 9 send best effort to each other at line rate (120
+       minimum frames, six maximum frames, then six pairs of both). Each
+       1G port sends minimum TT frames at line rate that race to its
+       neighbour and go to the host, every third one a PCF to its
+       neighbour, and the host sends 24-byte TT frames of a flow without
+       ports as fast as it is taken, so each is a single TT last write.
+       Every 10G frame must reach the wire whole, RX_ABORT, RX_DROP and
+       TX_ABORT of ports 8 and 9 and CNT_LOST must stay zero, and every
+       frame count must match what was sent.
+     - ``make test-top-load``
+   * - refusal_storm
+     - Every network port is held in transmit reset and the host is
+       stalled, every best-effort queue is filled to a QLIM of 8 cells,
+       and then every network port and the host send minimum broadcast
+       frames at line rate for 9 us (about 5,800 refused copies, 1.8 a
+       core cycle). CNT_LOST and IRQ_STATUS.CNT_LOST must stay clear, and
+       each queue's QUEUE_FULL must equal its copies less those it
+       holds, both from the frames sent and from the model. The queued
+       frames must then drain.
+     - ``make test-top-load``
+   * - xgmii_terminate_word_after_receive_reset
+     - The receive reset of port 9 is released so that edge 3, the
+       MAC's first sample, takes the terminate word of a frame that
+       started in reset (terminate in lane 0, then lane 5). Each such
+       frame must be dropped and counted RX_DROP exactly once, and the
+       frame after it must pass.
+     - ``make test-top-reset-edges``
