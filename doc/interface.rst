@@ -1294,13 +1294,13 @@ No port accepts a transfer while the logic behind it is in reset.
        edge 23 or later. Every other frame that starts at edge 1 or later
        is dropped whole: on GMII the MAC sees its delimiter, and on XGMII
        a frame that starts at edge 1 or 2 is recognised by its words of
-       eight data bytes. When the release falls in the synchronizer's
-       setup and hold window of edge 1, both edges may move on by one, so
-       a frame whose delimiter is sampled at edge 23 is either received or
-       dropped and counted, and never lost without a count. A frame that
-       started before edge 1 is lost, and counted if the MAC samples any
-       of its bytes (GMII) or one of its words of eight data bytes (XGMII)
-       from edge 3 on.
+       eight data bytes or its terminate word. When the release falls in
+       the synchronizer's setup and hold window of edge 1, both edges may
+       move on by one, so a frame whose delimiter is sampled at edge 23 is
+       either received or dropped and counted, and never lost without a
+       count. A frame that started before edge 1 is lost, and counted if
+       the MAC samples any of its bytes (GMII), or one of its words of
+       eight data bytes or its terminate word (XGMII), from edge 3 on.
      - RX_ABORT for a frame the core had begun; RX_DROP once for every
        frame dropped whole after the release
      - with the first frame whose delimiter is sampled at edge 23 (at most

@@ -128,8 +128,11 @@ ends before the delimiter. On XGMII it is a start in lane 0 or 4 whose
 delimiter is not in its place, and a word of eight data bytes outside a
 frame, which belongs to a frame whose start the MAC did not see (one that
 started while the MAC was in reset, for example). The MAC then skips to
-the end of that frame. ``test_rx_broken_starts`` sends three such frames
-on each port.
+the end of that frame. A terminate outside a frame is the end of such a
+frame, of which the MAC saw nothing else, and is counted the same way.
+In a word that also starts a frame in lane 4, only a terminate in lanes
+0 to 3 counts. ``test_rx_broken_starts`` sends three such frames on each
+port.
 
 Every frame dropped whole raises ``rx_drop_pulse`` for one core cycle
 (counted RX_DROP). The pulse crosses through a toggle that only a reset of
@@ -316,8 +319,8 @@ sampled at edge 23 or later. A frame that starts at edge 1 or later with
 its delimiter before edge 23 is dropped whole and counted. On GMII the MAC always sees the delimiter of a frame that
 starts at edge 1 or later, because it is eight bytes in. On XGMII the
 start character and the delimiter of a lane-0 start share a word, so a
-frame that starts at edge 1 or 2 is seen only by its data words, which
-is why a word of eight data bytes outside a frame counts as a drop. If
+frame that starts at edge 1 or 2 is seen only by its data words and its
+terminate word, which is why both count as a drop outside a frame. If
 the release falls in the setup and hold window of edge 1, the
 synchronizer may take it at edge 2, and every edge above moves on by
 one.
@@ -328,8 +331,8 @@ one.
    * - first byte (GMII) or start word (XGMII) sampled at
      - delimiter sampled at
      - outcome
-   * - before edge 1, with a byte (GMII) or a data word (XGMII) at edge 3
-       or later
+   * - before edge 1, with a byte (GMII), or a data word or the
+       terminate word (XGMII), at edge 3 or later
      - any
      - dropped, counted
    * - edge 1 or later
@@ -346,7 +349,10 @@ one.
 offsets from the release, with lane-0 and lane-4 starts on XGMII and
 resets of 40 cycles and of one cycle, and compares each outcome with this
 table. It releases the reset half a cycle before edge 1, so it does not
-reach the late case.
+reach the late case. ``test_rx_reset_terminate_word`` lets the XGMII MAC
+sample only the terminate word of a frame, with the terminate in five
+lanes after lane-0 and lane-4 starts and once in a word that also starts
+the next frame in lane 4, and expects one drop for each frame.
 
 The transmit MAC's own reset follows the transmit reset request by two
 clocked steps, so it takes effect only while the transmit clock runs.

@@ -67,6 +67,8 @@ module als_mac_rx_10g (
   wire    [ CRC_W-1:0] crc_next;
 
   wire                 start_missed;
+  reg     [       7:0] lane_terminate;
+  wire                 end_missed;
   wire                 sof;
   wire                 abandon;
   wire    [TIME_W-1:0] sof_time;
@@ -137,6 +139,17 @@ module als_mac_rx_10g (
   // in reset
   assign start_missed = (rxc_s1 == 8'h00);
 
+  // A terminate outside a frame ends a frame of which nothing else was
+  // seen. In a word that also starts a frame in lane 4, only a terminate
+  // in lanes 0 to 3 belongs to the earlier frame.
+  always @(*) begin
+    for (lane = 0; lane < 8; lane = lane + 1) begin
+      lane_terminate[lane] = rxc_s1[lane] & (rxd_s1[lane*8+:8] == XGMII_TERMINATE);
+    end
+  end
+
+  assign end_missed = start_lane4 ? |lane_terminate[3:0] : |lane_terminate;
+
   // Frame events
   assign sof = ((rx_state == RX_IDLE) & start_lane0 & sfd_lane0_ok) | ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
   assign sof_time = (rx_state == RX_PREAMBLE_LANE4) ? rx_lane4_time : time_local - LANE0_ADJUST;
@@ -145,7 +158,7 @@ module als_mac_rx_10g (
   assign eof_symbol = ~first_control_terminate;
 
   // Frames given up before their delimiter are counted as drops
-  assign abandon = ((rx_state == RX_IDLE) & (start_lane0 ? ~sfd_lane0_ok : (~start_lane4 & start_missed))) |
+  assign abandon = ((rx_state == RX_IDLE) & (start_lane0 ? ~sfd_lane0_ok : (start_missed | end_missed))) |
       ((rx_state == RX_PREAMBLE_LANE4) & ~sfd_lane4_ok);
 
   assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;

@@ -874,7 +874,7 @@ def rx_reset_outcomes(words, start_edge):
     start_edge on, as (start, delimiter, data_word) flags: the start
     character (XGMII) or first byte (GMII), the delimiter, and a cycle
     the MAC can tell belongs to a frame without seeing its start (any
-    byte on GMII, eight data bytes on XGMII)."""
+    byte on GMII, eight data bytes or a terminate on XGMII)."""
     start = next(i for i, w in enumerate(words) if w[0]) + start_edge
     delimiter = next(i for i, w in enumerate(words) if w[1]) + start_edge
     outcomes = set()
@@ -911,7 +911,8 @@ def xgmii_pins(stored, lane):
         rxc = sum(c << k for k, (_, c) in enumerate(word))
         pins.append((rxd, rxc))
         positions = range(8 * w, 8 * w + 8)
-        flags.append((lane in positions, lane + 7 in positions, rxc == 0))
+        terminate = any(c and b == 0xFD for b, c in word)
+        flags.append((lane in positions, lane + 7 in positions, rxc == 0 or terminate))
     return pins, flags
 
 
@@ -1003,6 +1004,45 @@ async def test_rx_reset_window(dut):
     dut._log.warning("receive reset window: %s", "; ".join(summary))
     dut._log.warning("receive copy valid after edge %d at most at 1G, %d at 10G (%d releases)",
                      max(valid_edges["g"]), max(valid_edges["x"]), len(plans))
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_rx_reset_terminate_word(dut):
+    """A frame that started before a receive reset release and of which the
+    XGMII MAC samples only the terminate word is dropped and counted once,
+    for a terminate in several lanes after lane-0 and lane-4 starts. A
+    terminate word that also starts the next frame in lane 4 counts both
+    frames, because the next one's delimiter comes before the packer
+    opens."""
+    env = Env(dut)
+    await env.setup()
+    rng = random.Random(83)
+    # The trials release the reset half a cycle before edge 1, away from
+    # the synchronizer's window, so the MAC samples from edge 3 exactly.
+    plans = [(0, 100, 1), (0, 103, 1), (0, 107, 1), (4, 101, 1), (4, 105, 1), (0, 101, 2)]
+    for number, (lane, length, frames) in enumerate(plans):
+        pins, _ = xgmii_pins(ether(length, 950 + number), lane)
+        if frames == 2:
+            # the next frame's start replaces lanes 4 to 7 of the terminate word
+            following, _ = xgmii_pins(ether(96, 970 + number), 4)
+            rxd = pins[-1][0] & 0xFFFFFFFF | following[0][0] & ~0xFFFFFFFF & pm.MASK64
+            rxc = pins[-1][1] & 0x0F | following[0][1] & 0xF0
+            pins = pins[:-1] + [(rxd, rxc)] + following[1:]
+            end_word = len(pins) - len(following)
+        else:
+            end_word = len(pins) - 1
+        terminate_lane = next(k for k in range(8) if pins[end_word][1] >> k & 1
+                              and pins[end_word][0] >> (8 * k) & 0xFF == 0xFD)
+        await Timer(1000 + rng.randrange(200_000), "ps")
+        base, before = len(env.x_mon.frames), int(dut.x_drop_count.value)
+        await rx_reset_trial(dut, "x", pins, RX_FIRST_SAMPLE_EDGE - end_word, 40)
+        await Timer(2, "us")
+        got = env.x_mon.frames[base:]
+        counted = int(dut.x_drop_count.value) - before
+        assert not env.x_mon.violations, env.x_mon.violations
+        assert not got and counted == frames, (
+            f"start in lane {lane}, terminate in lane {terminate_lane}, {frames} frames: "
+            f"{len(got)} received and {counted} drops counted")
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
