@@ -152,8 +152,7 @@ Commit stage and queues:
 - A refused copy still goes to CNT_LOST when its queue's count is at 255,
   which needs more than 210 overdue frames reported while one queue waits
   for the counter stream. No test drives overdue frames and refusals
-  together at that rate. No top-level test reaches the storm of refusals
-  at line rate yet.
+  together at that rate.
 
 - A dispatch to an end-system port without hold is dropped (counted
   QUEUE_FULL) while the port's race queue holds any entry and the flow has
