@@ -169,7 +169,7 @@ Commit stage and queues
    input  sev_valid, output sev_ready, input [SEV_W-1:0] sev_data,
    output ev_done_valid, output [PORT_W-1:0] ev_done_port,
    output ttq_valid, input ttq_ready, output [TTQ_W-1:0] ttq_data,
-   output [QUEUES-1:0] q_nonempty, output [QUEUES*QE_W-1:0] q_head,
+   output [QUEUES-1:0] queue_nonempty, output [QUEUES*QE_W-1:0] q_head,
    input  q_pop_valid, input [QUEUE_W-1:0] q_pop_queue,
    input  [10:0] cfg_port_es, cfg_port_hold,
    input  [15:0] cfg_seq_window, input [7:0] cfg_seq_resync,
@@ -199,7 +199,7 @@ and is otherwise refused and counted like a full queue.
 ``ev_done_valid`` is raised in the cycle a schedule event is finished,
 either because its launch request was taken by egress or because it
 missed; the schedule engine clears that port's pending launch then.
-A pop removes the head of one queue; that queue's ``q_nonempty`` may drop
+A pop removes the head of one queue; that queue's ``queue_nonempty`` may drop
 for up to two cycles while its head register is refilled.
 
 Timing and egress
@@ -229,7 +229,7 @@ Timing and egress
    output sev_valid, input sev_ready, output [SEV_W-1:0] sev_data,
    input  ev_done_valid, input [PORT_W-1:0] ev_done_port,
    input  ttq_valid, output ttq_ready, input [TTQ_W-1:0] ttq_data,
-   input  [QUEUES-1:0] q_nonempty, input [QUEUES*QE_W-1:0] q_head,
+   input  [QUEUES-1:0] queue_nonempty, input [QUEUES*QE_W-1:0] q_head,
    output q_pop_valid, output [QUEUE_W-1:0] q_pop_queue,
    output [10:0] rd_req, output [11*CELL_W-1:0] rd_cell, output [10:0] rd_half,
    output [10:0] rd_first, output [10:0] rd_race, input [10:0] rd_gnt,
