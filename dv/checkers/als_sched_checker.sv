@@ -12,8 +12,8 @@ module als_sched_checker (
     input logic        sc_switch_pending,
     input logic        init_done,
     input logic        cfg_sc_tt_en,
-    input logic        v4_issue,
-    input logic [ 3:0] v3_port
+    input logic        visit_issue_s4,
+    input logic [ 3:0] visit_port_s4
 );
 
   `ALS_ARM(clk, rst_n)
@@ -28,11 +28,11 @@ module als_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) sev_valid |-> sev_data[3:0] < 4'd11);
 
   a_issue_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) v4_issue |-> !sev_valid || sev_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) visit_issue_s4 |-> !sev_valid || sev_ready);
 
   // TT dispatch disabled: due heads pass without events
   a_tt_off_silent :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !cfg_sc_tt_en |-> !v4_issue);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !cfg_sc_tt_en |-> !visit_issue_s4);
 
   a_tbl_pulse :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_done |=> !tbl_done);

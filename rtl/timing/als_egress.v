@@ -6,8 +6,8 @@ module als_egress (
     clk,
     rst_n,
     now,
-    prot_valid,
-    prot_time,
+    protected_valid,
+    protected_time,
     ttq_valid,
     ttq_ready,
     ttq_data,
@@ -50,8 +50,8 @@ module als_egress (
   input wire clk;
   input wire rst_n;
   input wire [LAUNCH_W-1:0] now;
-  input wire [ALL_PORTS-1:0] prot_valid;
-  input wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
+  input wire [ALL_PORTS-1:0] protected_valid;
+  input wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
   input wire ttq_valid;
   output wire ttq_ready;
   input wire [TTQ_W-1:0] ttq_data;
@@ -113,20 +113,20 @@ module als_egress (
   wire [NP*QTYPE_W-1:0] pop_qtype;
   reg  [        NP-1:0] pop_gnt;
   reg  [        NP-1:0] pop_after;
-  reg  [        NP-1:0] c_pop_seen_after;
-  reg  [        NP-1:0] c_pop_seen_all;
-  reg  [        NP-1:0] c_pop_next_after;
+  reg  [        NP-1:0] pop_seen_after;
+  reg  [        NP-1:0] pop_seen_all;
+  reg  [        NP-1:0] pop_next_after;
   wire [        NP-1:0] pop_req_after = pop_req & pop_after;
   wire                  pop_any_after = |pop_req_after;
 
   always @* begin
-    c_pop_seen_after = {NP{1'b0}};
-    c_pop_seen_all   = {NP{1'b0}};
+    pop_seen_after = {NP{1'b0}};
+    pop_seen_all   = {NP{1'b0}};
     for (i = 1; i < NP; i = i + 1) begin
-      c_pop_seen_after[i] = c_pop_seen_after[i-1] || pop_req_after[i-1];
-      c_pop_seen_all[i]   = c_pop_seen_all[i-1] || pop_req[i-1];
+      pop_seen_after[i] = pop_seen_after[i-1] || pop_req_after[i-1];
+      pop_seen_all[i]   = pop_seen_all[i-1] || pop_req[i-1];
     end
-    pop_gnt = pop_any_after ? pop_req_after & ~c_pop_seen_after : pop_req & ~c_pop_seen_all;
+    pop_gnt = pop_any_after ? pop_req_after & ~pop_seen_after : pop_req & ~pop_seen_all;
     q_pop_valid = |pop_req;
     q_pop_queue = {QUEUE_W{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
@@ -134,9 +134,9 @@ module als_egress (
         q_pop_queue = q_pop_queue | {i[PORT_W-1:0], pop_qtype[i*QTYPE_W+:QTYPE_W]};
       end
     end
-    c_pop_next_after = {NP{1'b0}};
+    pop_next_after = {NP{1'b0}};
     for (i = 1; i < NP; i = i + 1) begin
-      c_pop_next_after[i] = c_pop_next_after[i-1] || pop_gnt[i-1];
+      pop_next_after[i] = pop_next_after[i-1] || pop_gnt[i-1];
     end
   end
 
@@ -144,57 +144,57 @@ module als_egress (
     if (!rst_n) begin
       pop_after <= {NP{1'b1}};
     end else if (q_pop_valid) begin
-      pop_after <= c_pop_next_after;
+      pop_after <= pop_next_after;
     end
   end
 
   // Reference releases, round robin into one output register, with the
   // same mask as the pops
-  wire [      NP-1:0] rel_valid;
-  wire [NP*REL_W-1:0] rel_data;
-  reg  [      NP-1:0] rel_ack;
-  reg  [      NP-1:0] rel_after;
-  reg  [      NP-1:0] c_rel_seen_after;
-  reg  [      NP-1:0] c_rel_seen_all;
-  reg  [      NP-1:0] c_rel_next_after;
-  reg  [      NP-1:0] c_rel_gnt;
-  reg  [   REL_W-1:0] c_rel_data;
-  wire [      NP-1:0] rel_valid_after = rel_valid & rel_after;
-  wire                rel_any = |rel_valid;
-  wire                rel_load = !eg_rel_valid || eg_rel_ready;
+  wire [      NP-1:0] release_valid;
+  wire [NP*REL_W-1:0] release_data;
+  reg  [      NP-1:0] release_ack;
+  reg  [      NP-1:0] release_after;
+  reg  [      NP-1:0] release_seen_after;
+  reg  [      NP-1:0] release_seen_all;
+  reg  [      NP-1:0] release_next_after;
+  reg  [      NP-1:0] release_grant;
+  reg  [   REL_W-1:0] release_pick_data;
+  wire [      NP-1:0] release_valid_after = release_valid & release_after;
+  wire                release_any = |release_valid;
+  wire                release_load = !eg_rel_valid || eg_rel_ready;
 
   always @* begin
-    c_rel_seen_after = {NP{1'b0}};
-    c_rel_seen_all   = {NP{1'b0}};
+    release_seen_after = {NP{1'b0}};
+    release_seen_all   = {NP{1'b0}};
     for (i = 1; i < NP; i = i + 1) begin
-      c_rel_seen_after[i] = c_rel_seen_after[i-1] || rel_valid_after[i-1];
-      c_rel_seen_all[i]   = c_rel_seen_all[i-1] || rel_valid[i-1];
+      release_seen_after[i] = release_seen_after[i-1] || release_valid_after[i-1];
+      release_seen_all[i]   = release_seen_all[i-1] || release_valid[i-1];
     end
-    c_rel_gnt = |rel_valid_after ? rel_valid_after & ~c_rel_seen_after :
-        rel_valid & ~c_rel_seen_all;
-    c_rel_data = {REL_W{1'b0}};
-    c_rel_next_after = {NP{1'b0}};
+    release_grant = |release_valid_after ? release_valid_after & ~release_seen_after :
+        release_valid & ~release_seen_all;
+    release_pick_data = {REL_W{1'b0}};
+    release_next_after = {NP{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
-      if (c_rel_gnt[i]) begin
-        c_rel_data = c_rel_data | rel_data[i*REL_W+:REL_W];
+      if (release_grant[i]) begin
+        release_pick_data = release_pick_data | release_data[i*REL_W+:REL_W];
       end
       if (i > 0) begin
-        c_rel_next_after[i] = c_rel_next_after[i-1] || c_rel_gnt[i-1];
+        release_next_after[i] = release_next_after[i-1] || release_grant[i-1];
       end
     end
-    rel_ack = c_rel_gnt & {NP{rel_load}};
+    release_ack = release_grant & {NP{release_load}};
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rel_after    <= {NP{1'b1}};
-      eg_rel_valid <= 1'b0;
-      eg_rel_data  <= {REL_W{1'b0}};
-    end else if (rel_load) begin
-      eg_rel_valid <= rel_any;
-      if (rel_any) begin
-        eg_rel_data <= c_rel_data;
-        rel_after   <= c_rel_next_after;
+      release_after <= {NP{1'b1}};
+      eg_rel_valid  <= 1'b0;
+      eg_rel_data   <= {REL_W{1'b0}};
+    end else if (release_load) begin
+      eg_rel_valid <= release_any;
+      if (release_any) begin
+        eg_rel_data   <= release_pick_data;
+        release_after <= release_next_after;
       end
     end
   end
@@ -221,44 +221,44 @@ module als_egress (
       als_egress_port #(
           .PORT(p)
       ) u_port (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .now        (now_q),
-          .now_start  (now_start_q),
-          .prot_v     (prot_valid[p]),
-          .prot_t     (prot_time[p*LAUNCH_W+:LAUNCH_W]),
-          .cfg_shuffle(cfg_port_shuffle[p]),
-          .win_valid  (pcf_win_valid && pcf_win_ports[p]),
-          .win_start  (pcf_win_start[FRAC_W+:LAUNCH_W]),
-          .win_end    (pcf_win_end[FRAC_W+:LAUNCH_W]),
-          .queue_nonempty(queue_nonempty[p*QTYPES+:QTYPES]),
-          .q_head     (q_head[p*QTYPES*QE_W+:QTYPES*QE_W]),
-          .pop_req    (pop_req[p]),
-          .pop_qtype  (pop_qtype[p*QTYPE_W+:QTYPE_W]),
-          .pop_gnt    (pop_gnt[p]),
-          .tt_push    (ttq_valid && tt_port == p && !tt_full[p]),
-          .tt_entry   (ttq_data[TTQ_ENTRY_LSB+:QE_W]),
-          .tt_launch  (ttq_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
-          .tt_full    (tt_full[p]),
-          .txq_valid  (txq_valid[p]),
-          .txq_ready  (txq_ready[p]),
-          .txq_data   (txq_data[p*TXB_W+:TXB_W]),
-          .txq_flush  (txq_flush[p]),
-          .rd_req     (rd_req[p]),
-          .rd_cell    (rd_cell[p*CELL_W+:CELL_W]),
-          .rd_half    (rd_half[p]),
-          .rd_first   (rd_first[p]),
-          .rd_race    (rd_race[p]),
-          .rd_gnt     (rd_gnt[p]),
-          .resp_valid (rd_valid && rd_port == p),
-          .resp_data  (rd_data),
-          .resp_half  (rd_resp_half),
-          .resp_next  (rd_next),
-          .rel_valid  (rel_valid[p]),
-          .rel_data   (rel_data[p*REL_W+:REL_W]),
-          .rel_ack    (rel_ack[p]),
-          .cev_valid  (cev_valid[p]),
-          .cev_data   (cev_data[p*CEV_W+:CEV_W])
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .now            (now_q),
+          .now_start      (now_start_q),
+          .protected_valid(protected_valid[p]),
+          .protected_time (protected_time[p*LAUNCH_W+:LAUNCH_W]),
+          .cfg_shuffle    (cfg_port_shuffle[p]),
+          .win_valid      (pcf_win_valid && pcf_win_ports[p]),
+          .win_start      (pcf_win_start[FRAC_W+:LAUNCH_W]),
+          .win_end        (pcf_win_end[FRAC_W+:LAUNCH_W]),
+          .queue_nonempty (queue_nonempty[p*QTYPES+:QTYPES]),
+          .q_head         (q_head[p*QTYPES*QE_W+:QTYPES*QE_W]),
+          .pop_req        (pop_req[p]),
+          .pop_qtype      (pop_qtype[p*QTYPE_W+:QTYPE_W]),
+          .pop_gnt        (pop_gnt[p]),
+          .tt_push        (ttq_valid && tt_port == p && !tt_full[p]),
+          .tt_entry       (ttq_data[TTQ_ENTRY_LSB+:QE_W]),
+          .tt_launch      (ttq_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
+          .tt_full        (tt_full[p]),
+          .txq_valid      (txq_valid[p]),
+          .txq_ready      (txq_ready[p]),
+          .txq_data       (txq_data[p*TXB_W+:TXB_W]),
+          .txq_flush      (txq_flush[p]),
+          .rd_req         (rd_req[p]),
+          .rd_cell        (rd_cell[p*CELL_W+:CELL_W]),
+          .rd_half        (rd_half[p]),
+          .rd_first       (rd_first[p]),
+          .rd_race        (rd_race[p]),
+          .rd_gnt         (rd_gnt[p]),
+          .resp_valid     (rd_valid && rd_port == p),
+          .resp_data      (rd_data),
+          .resp_half      (rd_resp_half),
+          .resp_next      (rd_next),
+          .release_valid  (release_valid[p]),
+          .release_data   (release_data[p*REL_W+:REL_W]),
+          .release_ack    (release_ack[p]),
+          .cev_valid      (cev_valid[p]),
+          .cev_data       (cev_data[p*CEV_W+:CEV_W])
       );
     end
   endgenerate

@@ -10,8 +10,8 @@ module als_egress_port #(
     rst_n,
     now,
     now_start,
-    prot_v,
-    prot_t,
+    protected_valid,
+    protected_time,
     cfg_shuffle,
     win_valid,
     win_start,
@@ -39,9 +39,9 @@ module als_egress_port #(
     resp_data,
     resp_half,
     resp_next,
-    rel_valid,
-    rel_data,
-    rel_ack,
+    release_valid,
+    release_data,
+    release_ack,
     cev_valid,
     cev_data
 );
@@ -57,8 +57,8 @@ module als_egress_port #(
   // cluster time and the earliest guarded start, both registered by als_egress
   input wire [LAUNCH_W-1:0] now;
   input wire [LAUNCH_W-1:0] now_start;
-  input wire prot_v;
-  input wire [LAUNCH_W-1:0] prot_t;
+  input wire protected_valid;
+  input wire [LAUNCH_W-1:0] protected_time;
   input wire cfg_shuffle;
   input wire win_valid;
   input wire [LAUNCH_W-1:0] win_start;
@@ -86,9 +86,9 @@ module als_egress_port #(
   input wire [BUF_WORD_W-1:0] resp_data;
   input wire resp_half;
   input wire [CELL_W-1:0] resp_next;
-  output reg rel_valid;
-  output reg [REL_W-1:0] rel_data;
-  input wire rel_ack;
+  output reg release_valid;
+  output reg [REL_W-1:0] release_data;
+  input wire release_ack;
   output reg cev_valid;
   output reg [CEV_W-1:0] cev_data;
 
@@ -104,19 +104,19 @@ module als_egress_port #(
   localparam [LEN_W-1:0] FCS_LEN = FCS_BYTES;
   localparam [LEN_W-1:0] PADDED_LEN = MIN_FRAME_STORED;
   // bytes on the wire of a network port: the transmit MAC pads to 60, then the FCS
-  wire [LEN_W-1:0] wire_len;
+  wire [LEN_W-1:0] wire_length;
   localparam [REF_COUNT_W-1:0] ONE_REF = 1;
 
   integer i;
 
   // TT launch requests
-  reg [QE_W-1:0] tt_mem_e[0:EG_TTQ_DEPTH-1];
-  reg [LW-1:0] tt_mem_l[0:EG_TTQ_DEPTH-1];
-  reg [EG_TTQ_PTR_W-1:0] tt_rd, tt_wr;
+  reg [QE_W-1:0] tt_entries[0:EG_TTQ_DEPTH-1];
+  reg [LW-1:0] tt_launches[0:EG_TTQ_DEPTH-1];
+  reg [EG_TTQ_PTR_W-1:0] tt_read_pointer, tt_write_pointer;
   reg  [EG_TTQ_PTR_W:0] tt_count;
   wire                  tt_not_empty = tt_count != 0;
-  wire [      QE_W-1:0] tt_head_entry = tt_mem_e[tt_rd];
-  wire [        LW-1:0] tt_head_launch = tt_mem_l[tt_rd];
+  wire [      QE_W-1:0] tt_head_entry = tt_entries[tt_read_pointer];
+  wire [        LW-1:0] tt_head_launch = tt_launches[tt_read_pointer];
   reg                   tt_pop;
   assign tt_full = tt_count == EG_TTQ_DEPTH;
 
@@ -129,22 +129,22 @@ module als_egress_port #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tt_rd    <= {EG_TTQ_PTR_W{1'b0}};
-      tt_wr    <= {EG_TTQ_PTR_W{1'b0}};
+      tt_read_pointer    <= {EG_TTQ_PTR_W{1'b0}};
+      tt_write_pointer    <= {EG_TTQ_PTR_W{1'b0}};
       tt_count <= {(EG_TTQ_PTR_W + 1) {1'b0}};
       tt_new   <= {HOLD{1'b0}};
       for (i = 0; i < EG_TTQ_DEPTH; i = i + 1) begin
-        tt_mem_e[i] <= {QE_W{1'b0}};
-        tt_mem_l[i] <= {LW{1'b0}};
+        tt_entries[i]  <= {QE_W{1'b0}};
+        tt_launches[i] <= {LW{1'b0}};
       end
     end else begin
       if (tt_push) begin
-        tt_mem_e[tt_wr] <= tt_entry;
-        tt_mem_l[tt_wr] <= tt_launch;
-        tt_wr <= tt_wr + 1'b1;
+        tt_entries[tt_write_pointer] <= tt_entry;
+        tt_launches[tt_write_pointer] <= tt_launch;
+        tt_write_pointer <= tt_write_pointer + 1'b1;
       end
       if (tt_pop) begin
-        tt_rd <= tt_rd + 1'b1;
+        tt_read_pointer <= tt_read_pointer + 1'b1;
       end
       tt_count <= tt_count + {{EG_TTQ_PTR_W{1'b0}}, tt_push} - {{EG_TTQ_PTR_W{1'b0}}, tt_pop};
       tt_new   <= tt_head_moves ? {HOLD{1'b1}} : {tt_new[HOLD-2:0], 1'b0};
@@ -154,175 +154,180 @@ module als_egress_port #(
   // Candidate: first non-empty of PCF, race, RC, BE
   reg  [   HOLD-1:0] hold;
   wire               hold_any = |hold;
-  reg                cand_v;
-  reg  [QTYPE_W-1:0] cand_q;
+  reg                candidate_valid;
+  reg  [QTYPE_W-1:0] candidate_queue_type;
 
   always @* begin
-    cand_v = 1'b0;
-    cand_q = QTYPE_BE;
+    candidate_valid = 1'b0;
+    candidate_queue_type = QTYPE_BE;
     for (i = QTYPES - 1; i >= 0; i = i - 1) begin
       if (queue_nonempty[i]) begin
-        cand_v = 1'b1;
-        cand_q = i[QTYPE_W-1:0];
+        candidate_valid = 1'b1;
+        candidate_queue_type = i[QTYPE_W-1:0];
       end
     end
   end
 
-  wire [QE_W-1:0] cand_e = q_head[cand_q*QE_W+:QE_W];
+  wire [QE_W-1:0] candidate_entry = q_head[candidate_queue_type*QE_W+:QE_W];
 
   // The guard charges the padded length, because the transmit MAC pads
   // short frames to 60 bytes and the wire stays busy for the padding.
-  wire [LEN_W-1:0] cand_len = cand_e[QE_LEN_LSB+:LEN_W];
-  wire [LEN_W-1:0] tt_head_len = tt_head_entry[QE_LEN_LSB+:LEN_W];
+  wire [LEN_W-1:0] candidate_length = candidate_entry[QE_LEN_LSB+:LEN_W];
+  wire [LEN_W-1:0] tt_head_length = tt_head_entry[QE_LEN_LSB+:LEN_W];
   // Below 60 means nothing above bit 5 and not 60 to 63. We write it out
   // because the plain compare left synthesis short of the margin elsewhere.
-  wire cand_short = cand_len[LEN_W-1:6] == 0 && cand_len[5:2] != 4'hf;
-  wire tt_head_short = tt_head_len[LEN_W-1:6] == 0 && tt_head_len[5:2] != 4'hf;
-  wire [LEN_W-1:0] cand_wire_len = cand_short ? PADDED_LEN : cand_len;
-  wire [LEN_W-1:0] tt_head_wire_len = tt_head_short ? PADDED_LEN : tt_head_len;
+  wire candidate_short = candidate_length[LEN_W-1:6] == 0 && candidate_length[5:2] != 4'hf;
+  wire tt_head_short = tt_head_length[LEN_W-1:6] == 0 && tt_head_length[5:2] != 4'hf;
+  wire [LEN_W-1:0] candidate_wire_length = candidate_short ? PADDED_LEN : candidate_length;
+  wire [LEN_W-1:0] tt_head_wire_length = tt_head_short ? PADDED_LEN : tt_head_length;
 
   // Guard pipeline
-  reg [LW-1:0] proj_free;
-  reg g1_v, g2_v, g3_v, g4_v;
-  reg [QTYPE_W-1:0] g1_q, g2_q, g3_q, g4_q;
-  reg [LEN_W-1:0] g1_len;
-  reg [LEN_W-1:0] g1_tlen;
-  reg [LW-1:0] g1_tt_launch;
-  reg g1_prot_valid, g1_tt_valid, g2_prot_valid, g3_prot_valid;
-  reg [LW-1:0] g1_prot_time, g2_prot_time, g3_prot_time;
-  reg [LW-1:0] g2_start, g3_start;
-  reg [LW-1:0] g2_tstart;
-  reg [15:0] g2_dur, g2_tdur;
-  reg [LW-1:0] g3_end, g3_tend, g4_end, g4_tend;
-  reg g4_pass;
+  reg [LW-1:0] projected_free;
+  reg guard_valid_s1, guard_valid_s2, guard_valid_s3, guard_valid_s4;
+  reg [QTYPE_W-1:0]
+      guard_queue_type_s1, guard_queue_type_s2, guard_queue_type_s3, guard_queue_type_s4;
+  reg [LEN_W-1:0] guard_length_s1;
+  reg [LEN_W-1:0] guard_tt_length_s1;
+  reg [LW-1:0] guard_tt_launch_s1;
+  reg
+      guard_protected_valid_s1,
+      guard_tt_valid_s1,
+      guard_protected_valid_s2,
+      guard_protected_valid_s3;
+  reg [LW-1:0] guard_protected_time_s1, guard_protected_time_s2, guard_protected_time_s3;
+  reg [LW-1:0] guard_start_s2, guard_start_s3;
+  reg [LW-1:0] guard_tt_start_s2;
+  reg [15:0] guard_duration_s2, guard_tt_duration_s2;
+  reg [LW-1:0] guard_end_s3, guard_tt_end_s3, guard_end_s4, guard_tt_end_s4;
+  reg guard_pass_s4;
 
-  wire [LW-1:0] guard_prot_tt_diff = g1_prot_time - g1_tt_launch;
-  wire [LW-1:0] guard_free_now_diff = proj_free - now_start;
-  wire [LW-1:0] guard_free_tt_diff = proj_free - g1_tt_launch;
+  wire [LW-1:0] guard_protected_tt_diff_s1 = guard_protected_time_s1 - guard_tt_launch_s1;
+  wire [LW-1:0] guard_free_now_diff = projected_free - now_start;
+  wire [LW-1:0] guard_free_tt_diff_s1 = projected_free - guard_tt_launch_s1;
   // wire time in ns, rounded up from the 16-bit fraction
-  wire [31:0] dur_c_q16 = ({21'd0, g1_len} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
-  wire [31:0] dur_t_q16 = ({21'd0, g1_tlen} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
-  wire [15:0] dur_c = dur_c_q16[31:16] + {15'd0, |dur_c_q16[15:0]};
-  wire [15:0] dur_t = dur_t_q16[31:16] + {15'd0, |dur_t_q16[15:0]};
-  wire [LW-1:0] guard_prot_end_diff = g3_prot_time - g3_end;
-  wire [LW-1:0] window_start_diff = win_start - g3_end;
-  wire [LW-1:0] window_end_diff = g3_start - win_end;
-  wire win_ok = cfg_shuffle || !win_valid || g3_q == QTYPE_PCF || !window_start_diff[LW-1] || !window_end_diff[LW-1];
+  wire [31:0] guard_duration_q16_s1 = ({21'd0, guard_length_s1} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
+  wire [31:0] guard_tt_duration_q16_s1 = ({21'd0, guard_tt_length_s1} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
+  wire [15:0] guard_duration_s1 = guard_duration_q16_s1[31:16] + {15'd0, |guard_duration_q16_s1[15:0]};
+  wire [15:0] guard_tt_duration_s1 = guard_tt_duration_q16_s1[31:16] + {15'd0, |guard_tt_duration_q16_s1[15:0]};
+  wire [LW-1:0] guard_protected_end_diff_s3 = guard_protected_time_s3 - guard_end_s3;
+  wire [LW-1:0] guard_window_start_diff_s3 = win_start - guard_end_s3;
+  wire [LW-1:0] guard_window_end_diff_s3 = guard_start_s3 - win_end;
+  wire guard_window_ok_s3 = cfg_shuffle || !win_valid || guard_queue_type_s3 == QTYPE_PCF || !guard_window_start_diff_s3[LW-1] || !guard_window_end_diff_s3[LW-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      g1_v          <= 1'b0;
-      g2_v          <= 1'b0;
-      g3_v          <= 1'b0;
-      g4_v          <= 1'b0;
-      g1_q          <= QTYPE_PCF;
-      g2_q          <= QTYPE_PCF;
-      g3_q          <= QTYPE_PCF;
-      g4_q          <= QTYPE_PCF;
-      g1_len        <= {LEN_W{1'b0}};
-      g1_tlen       <= {LEN_W{1'b0}};
-      g1_tt_launch  <= {LW{1'b0}};
-      g1_prot_valid <= 1'b0;
-      g1_tt_valid   <= 1'b0;
-      g2_prot_valid <= 1'b0;
-      g3_prot_valid <= 1'b0;
-      g1_prot_time  <= {LW{1'b0}};
-      g2_prot_time  <= {LW{1'b0}};
-      g3_prot_time  <= {LW{1'b0}};
-      g2_start      <= {LW{1'b0}};
-      g3_start      <= {LW{1'b0}};
-      g2_tstart     <= {LW{1'b0}};
-      g2_dur        <= 16'd0;
-      g2_tdur       <= 16'd0;
-      g3_end        <= {LW{1'b0}};
-      g3_tend       <= {LW{1'b0}};
-      g4_end        <= {LW{1'b0}};
-      g4_tend       <= {LW{1'b0}};
-      g4_pass       <= 1'b0;
+      guard_valid_s1           <= 1'b0;
+      guard_valid_s2           <= 1'b0;
+      guard_valid_s3           <= 1'b0;
+      guard_valid_s4           <= 1'b0;
+      guard_queue_type_s1      <= QTYPE_PCF;
+      guard_queue_type_s2      <= QTYPE_PCF;
+      guard_queue_type_s3      <= QTYPE_PCF;
+      guard_queue_type_s4      <= QTYPE_PCF;
+      guard_length_s1          <= {LEN_W{1'b0}};
+      guard_tt_length_s1       <= {LEN_W{1'b0}};
+      guard_tt_launch_s1       <= {LW{1'b0}};
+      guard_protected_valid_s1 <= 1'b0;
+      guard_tt_valid_s1        <= 1'b0;
+      guard_protected_valid_s2 <= 1'b0;
+      guard_protected_valid_s3 <= 1'b0;
+      guard_protected_time_s1  <= {LW{1'b0}};
+      guard_protected_time_s2  <= {LW{1'b0}};
+      guard_protected_time_s3  <= {LW{1'b0}};
+      guard_start_s2           <= {LW{1'b0}};
+      guard_start_s3           <= {LW{1'b0}};
+      guard_tt_start_s2        <= {LW{1'b0}};
+      guard_duration_s2        <= 16'd0;
+      guard_tt_duration_s2     <= 16'd0;
+      guard_end_s3             <= {LW{1'b0}};
+      guard_tt_end_s3          <= {LW{1'b0}};
+      guard_end_s4             <= {LW{1'b0}};
+      guard_tt_end_s4          <= {LW{1'b0}};
+      guard_pass_s4            <= 1'b0;
     end else begin
       // stage 1: candidate, protected launch and the waiting request
-      g1_v <= cand_v && !hold_any;
-      g1_q <= cand_q;
-      g1_len <= cand_wire_len;
-      g1_tlen <= tt_head_wire_len;
-      g1_tt_launch <= tt_head_launch;
-      g1_prot_valid <= prot_v;
-      g1_tt_valid <= tt_not_empty;
-      g1_prot_time <= prot_t;
+      guard_valid_s1 <= candidate_valid && !hold_any;
+      guard_queue_type_s1 <= candidate_queue_type;
+      guard_length_s1 <= candidate_wire_length;
+      guard_tt_length_s1 <= tt_head_wire_length;
+      guard_tt_launch_s1 <= tt_head_launch;
+      guard_protected_valid_s1 <= protected_valid;
+      guard_tt_valid_s1 <= tt_not_empty;
+      guard_protected_time_s1 <= protected_time;
 
       // stage 2: protected launch, projected start and wire time
-      g2_v <= g1_v && !hold_any;
-      g2_q <= g1_q;
-      g2_prot_valid <= g1_prot_valid || g1_tt_valid;
-      g2_prot_time     <= (g1_prot_valid && (!g1_tt_valid || guard_prot_tt_diff[LW-1])) ? g1_prot_time : g1_tt_launch;
-      g2_start <= guard_free_now_diff[LW-1] ? now_start : proj_free;
-      g2_tstart <= guard_free_tt_diff[LW-1] ? g1_tt_launch : proj_free;
-      g2_dur <= dur_c;
-      g2_tdur <= dur_t;
+      guard_valid_s2 <= guard_valid_s1 && !hold_any;
+      guard_queue_type_s2 <= guard_queue_type_s1;
+      guard_protected_valid_s2 <= guard_protected_valid_s1 || guard_tt_valid_s1;
+      guard_protected_time_s2     <= (guard_protected_valid_s1 && (!guard_tt_valid_s1 || guard_protected_tt_diff_s1[LW-1])) ? guard_protected_time_s1 : guard_tt_launch_s1;
+      guard_start_s2 <= guard_free_now_diff[LW-1] ? now_start : projected_free;
+      guard_tt_start_s2 <= guard_free_tt_diff_s1[LW-1] ? guard_tt_launch_s1 : projected_free;
+      guard_duration_s2 <= guard_duration_s1;
+      guard_tt_duration_s2 <= guard_tt_duration_s1;
 
       // stage 3: projected end
-      g3_v <= g2_v && !hold_any;
-      g3_q <= g2_q;
-      g3_prot_valid <= g2_prot_valid;
-      g3_prot_time <= g2_prot_time;
-      g3_start <= g2_start;
-      g3_end <= g2_start + {24'd0, g2_dur};
-      g3_tend <= g2_tstart + {24'd0, g2_tdur};
+      guard_valid_s3 <= guard_valid_s2 && !hold_any;
+      guard_queue_type_s3 <= guard_queue_type_s2;
+      guard_protected_valid_s3 <= guard_protected_valid_s2;
+      guard_protected_time_s3 <= guard_protected_time_s2;
+      guard_start_s3 <= guard_start_s2;
+      guard_end_s3 <= guard_start_s2 + {24'd0, guard_duration_s2};
+      guard_tt_end_s3 <= guard_tt_start_s2 + {24'd0, guard_tt_duration_s2};
 
       // stage 4: guard verdict
-      g4_v <= g3_v && !hold_any;
-      g4_q <= g3_q;
-      g4_end <= g3_end;
-      g4_tend <= g3_tend;
-      g4_pass <= IS_HOST || ((!g3_prot_valid || !guard_prot_end_diff[LW-1]) && win_ok);
+      guard_valid_s4 <= guard_valid_s3 && !hold_any;
+      guard_queue_type_s4 <= guard_queue_type_s3;
+      guard_end_s4 <= guard_end_s3;
+      guard_tt_end_s4 <= guard_tt_end_s3;
+      guard_pass_s4 <= IS_HOST || ((!guard_protected_valid_s3 || !guard_protected_end_diff_s3[LW-1]) && guard_window_ok_s3);
     end
   end
 
   // Word FIFO between buffer responses and the push side
-  reg [BUF_WORD_W-1:0] wf_data[0:DEPTH-1];
-  reg                  wf_hdr [0:DEPTH-1];
-  reg wf_rd, wf_wr;
-  reg  [           1:0] wf_count;
-  reg  [           1:0] rd_out;
-  wire                  wf_ne = wf_count != 2'd0;
-  wire                  wf_space = ({1'b0, wf_count} + {1'b0, rd_out}) < DEPTH;
-  reg                   wf_push_hdr;
-  reg                   wf_write_hdr;
-  reg  [BUF_WORD_W-1:0] wf_hdr_word;
-  reg                   wf_pop;
+  reg [BUF_WORD_W-1:0] word_fifo_data  [0:DEPTH-1];
+  reg                  word_fifo_header[0:DEPTH-1];
+  reg word_fifo_read, word_fifo_write;
+  reg [1:0] word_fifo_count;
+  reg [1:0] reads_outstanding;
+  wire word_fifo_nonempty = word_fifo_count != 2'd0;
+  wire word_fifo_space = ({1'b0, word_fifo_count} + {1'b0, reads_outstanding}) < DEPTH;
+  reg word_fifo_push_header;
+  reg word_fifo_write_header;
+  reg [BUF_WORD_W-1:0] word_fifo_header_word;
+  reg word_fifo_pop;
 
   // Frame engine
-  localparam FE_IDLE = 2'd0;
-  localparam FE_READ = 2'd1;
-  localparam FE_WAIT = 2'd2;
+  localparam FRAME_IDLE = 2'd0;
+  localparam FRAME_READ = 2'd1;
+  localparam FRAME_WAIT = 2'd2;
 
-  reg [1:0] fe_state;
-  reg [CELL_W-1:0] fe_head;
-  reg [CELL_W-1:0] fe_cell;
-  reg fe_cell_ok;
-  reg [5:0] fe_words;
-  reg [5:0] fe_word;
-  reg fe_race;
+  reg [1:0] frame_state;
+  reg [CELL_W-1:0] frame_head;
+  reg [CELL_W-1:0] frame_cell;
+  reg frame_cell_ready;
+  reg [5:0] frame_words;
+  reg [5:0] frame_word;
+  reg frame_race;
 
   reg push_busy;
-  wire match = g4_v && g4_q == cand_q && cand_v && !hold_any;
-  wire can_pick = fe_state == FE_IDLE && wf_space && !rel_valid && !hold_any;
-  wire flush_drop = can_pick && txq_flush && tt_not_empty && !wf_ne && !push_busy;
-  wire pick_pcf = can_pick && !txq_flush && match && g4_pass && cand_q == QTYPE_PCF;
-  wire pcf_undecided = cand_v && cand_q == QTYPE_PCF && !match;
+  wire match = guard_valid_s4 && guard_queue_type_s4 == candidate_queue_type && candidate_valid && !hold_any;
+  wire can_pick = frame_state == FRAME_IDLE && word_fifo_space && !release_valid && !hold_any;
+  wire flush_drop = can_pick && txq_flush && tt_not_empty && !word_fifo_nonempty && !push_busy;
+  wire pick_pcf = can_pick && !txq_flush && match && guard_pass_s4 && candidate_queue_type == QTYPE_PCF;
+  wire pcf_undecided = candidate_valid && candidate_queue_type == QTYPE_PCF && !match;
   wire pick_tt = can_pick && !txq_flush && !pick_pcf && !pcf_undecided && tt_ready_to_pick;
-  wire want_q = can_pick && !txq_flush && match && g4_pass && (cand_q == QTYPE_PCF || !tt_not_empty);
-  wire pick_q = want_q && pop_gnt;
+  wire want_queue = can_pick && !txq_flush && match && guard_pass_s4 && (candidate_queue_type == QTYPE_PCF || !tt_not_empty);
+  wire pick_queue = want_queue && pop_gnt;
 
   always @* begin
-    pop_req   = want_q;
-    // a pop request implies g4_q == cand_q; the register is closer to the pop
-    pop_qtype = g4_q;
+    pop_req   = want_queue;
+    // a pop request implies guard_queue_type_s4 == candidate_queue_type; the register is closer to the pop
+    pop_qtype = guard_queue_type_s4;
     tt_pop    = pick_tt || flush_drop;
   end
 
   // header of the picked frame
-  wire [ QE_W-1:0] pick_entry = pick_tt ? tt_head_entry : cand_e;
+  wire [ QE_W-1:0] pick_entry = pick_tt ? tt_head_entry : candidate_entry;
   wire [LEN_W-1:0] pick_length = pick_entry[QE_LEN_LSB+:LEN_W];
   wire             pick_launch_enable = pick_tt && !IS_HOST;
   wire [     63:0] pick_header;
@@ -337,110 +342,110 @@ module als_egress_port #(
   assign pick_header[TXH_REASON_LSB+:TXH_REASON_W] = pick_entry[QE_REASON_LSB+:2];
   assign pick_header[63:54] = 10'd0;
 
-  wire picked = pick_tt || pick_q;
+  wire picked = pick_tt || pick_queue;
 
   // A pick that may still lose the pop grant already loads the frame
   // registers and the header slot of the word FIFO, which are unused until
   // the pick is made, so the grant reaches only the state and pointers.
-  wire pick_try = pick_tt || want_q;
+  wire pick_try = pick_tt || want_queue;
 
-  // The end of a picked frame is written to proj_free one cycle after the
+  // The end of a picked frame is written to projected_free one cycle after the
   // pick, so the pop grant does not reach its enable. The guard pipeline is
-  // held then and reads no proj_free.
-  reg proj_pick;
-  reg [LW-1:0] proj_pick_end;
+  // held then and reads no projected_free.
+  reg projected_pick;
+  reg [LW-1:0] projected_pick_end;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      proj_pick     <= 1'b0;
-      proj_pick_end <= {LW{1'b0}};
+      projected_pick     <= 1'b0;
+      projected_pick_end <= {LW{1'b0}};
     end else begin
-      proj_pick     <= picked && !IS_HOST;
-      proj_pick_end <= pick_tt ? g4_tend : g4_end;
+      projected_pick     <= picked && !IS_HOST;
+      projected_pick_end <= pick_tt ? guard_tt_end_s4 : guard_end_s4;
     end
   end
 
   always @* begin
-    wf_push_hdr  = picked;
-    wf_write_hdr = pick_try;
-    wf_hdr_word  = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pick_length, pick_header};
+    word_fifo_push_header  = picked;
+    word_fifo_write_header = pick_try;
+    word_fifo_header_word  = {{(BUF_WORD_W - 64 - LEN_W) {1'b0}}, pick_length, pick_header};
   end
 
   // reads
-  assign rd_req   = fe_state == FE_READ && fe_cell_ok && wf_space;
-  assign rd_cell  = fe_cell;
-  assign rd_half  = fe_word[0];
-  assign rd_first = fe_word == 6'd0;
-  assign rd_race  = fe_race;
+  assign rd_req   = frame_state == FRAME_READ && frame_cell_ready && word_fifo_space;
+  assign rd_cell  = frame_cell;
+  assign rd_half  = frame_word[0];
+  assign rd_first = frame_word == 6'd0;
+  assign rd_race  = frame_race;
   wire rd_take = rd_req && rd_gnt;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fe_state   <= FE_IDLE;
-      fe_head    <= {CELL_W{1'b0}};
-      fe_cell    <= {CELL_W{1'b0}};
-      fe_cell_ok <= 1'b0;
-      fe_words   <= 6'd0;
-      fe_word    <= 6'd0;
-      fe_race    <= 1'b0;
-      rd_out     <= 2'd0;
-      hold       <= {HOLD{1'b0}};
-      proj_free  <= {LW{1'b0}};
-      rel_valid  <= 1'b0;
-      rel_data   <= {REL_W{1'b0}};
+      frame_state       <= FRAME_IDLE;
+      frame_head        <= {CELL_W{1'b0}};
+      frame_cell        <= {CELL_W{1'b0}};
+      frame_cell_ready  <= 1'b0;
+      frame_words       <= 6'd0;
+      frame_word        <= 6'd0;
+      frame_race        <= 1'b0;
+      reads_outstanding <= 2'd0;
+      hold              <= {HOLD{1'b0}};
+      projected_free    <= {LW{1'b0}};
+      release_valid     <= 1'b0;
+      release_data      <= {REL_W{1'b0}};
     end else begin
-      hold   <= {hold[HOLD-2:0], 1'b0};
-      rd_out <= rd_out + {1'b0, rd_take} - {1'b0, resp_valid};
+      hold <= {hold[HOLD-2:0], 1'b0};
+      reads_outstanding <= reads_outstanding + {1'b0, rd_take} - {1'b0, resp_valid};
 
       // projected wire-free time never lags cluster time
-      if (proj_pick) begin
-        proj_free <= proj_pick_end;
+      if (projected_pick) begin
+        projected_free <= projected_pick_end;
       end else if (guard_free_now_diff[LW-1]) begin
-        proj_free <= now;
+        projected_free <= now;
       end
 
-      if (rel_valid && rel_ack) begin
-        rel_valid <= 1'b0;
+      if (release_valid && release_ack) begin
+        release_valid <= 1'b0;
       end
 
-      case (fe_state)
-        FE_IDLE: begin
+      case (frame_state)
+        FRAME_IDLE: begin
           if (flush_drop) begin
-            rel_valid <= 1'b1;
-            rel_data  <= {ONE_REF, tt_head_entry[QE_HEAD_LSB+:CELL_W]};
+            release_valid <= 1'b1;
+            release_data  <= {ONE_REF, tt_head_entry[QE_HEAD_LSB+:CELL_W]};
           end else if (pick_try) begin
-            fe_head    <= pick_entry[QE_HEAD_LSB+:CELL_W];
-            fe_cell    <= pick_entry[QE_HEAD_LSB+:CELL_W];
-            fe_cell_ok <= 1'b1;
-            fe_words   <= pick_length[LEN_W-1:5] + {5'd0, |pick_length[4:0]};
-            fe_word    <= 6'd0;
-            fe_race    <= !pick_tt && cand_q == QTYPE_RACE;
+            frame_head    <= pick_entry[QE_HEAD_LSB+:CELL_W];
+            frame_cell    <= pick_entry[QE_HEAD_LSB+:CELL_W];
+            frame_cell_ready <= 1'b1;
+            frame_words   <= pick_length[LEN_W-1:5] + {5'd0, |pick_length[4:0]};
+            frame_word    <= 6'd0;
+            frame_race    <= !pick_tt && candidate_queue_type == QTYPE_RACE;
             if (picked) begin
-              fe_state <= FE_READ;
-              hold     <= {HOLD{1'b1}};
+              frame_state <= FRAME_READ;
+              hold        <= {HOLD{1'b1}};
             end
           end
         end
-        FE_READ: begin
+        FRAME_READ: begin
           if (rd_take) begin
-            fe_word <= fe_word + 1'b1;
-            if (fe_word[0]) begin
-              fe_cell_ok <= 1'b0;
+            frame_word <= frame_word + 1'b1;
+            if (frame_word[0]) begin
+              frame_cell_ready <= 1'b0;
             end
-            if (fe_word + 1'b1 == fe_words) begin
-              fe_state <= FE_WAIT;
+            if (frame_word + 1'b1 == frame_words) begin
+              frame_state <= FRAME_WAIT;
             end
           end
           if (resp_valid && resp_half) begin
-            fe_cell    <= resp_next;
-            fe_cell_ok <= 1'b1;
+            frame_cell    <= resp_next;
+            frame_cell_ready <= 1'b1;
           end
         end
         default: begin
-          if (rd_out == 2'd0 && !(rd_take) && !rel_valid) begin
-            fe_state  <= FE_IDLE;
-            rel_valid <= 1'b1;
-            rel_data  <= {ONE_REF, fe_head};
+          if (reads_outstanding == 2'd0 && !(rd_take) && !release_valid) begin
+            frame_state   <= FRAME_IDLE;
+            release_valid <= 1'b1;
+            release_data  <= {ONE_REF, frame_head};
           end
         end
       endcase
@@ -450,70 +455,70 @@ module als_egress_port #(
   // Word FIFO storage
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wf_rd    <= 1'b0;
-      wf_wr    <= 1'b0;
-      wf_count <= 2'd0;
+      word_fifo_read  <= 1'b0;
+      word_fifo_write <= 1'b0;
+      word_fifo_count <= 2'd0;
       for (i = 0; i < DEPTH; i = i + 1) begin
-        wf_data[i] <= {BUF_WORD_W{1'b0}};
-        wf_hdr[i]  <= 1'b0;
+        word_fifo_data[i]   <= {BUF_WORD_W{1'b0}};
+        word_fifo_header[i] <= 1'b0;
       end
     end else begin
-      if (wf_write_hdr || resp_valid) begin
-        wf_data[wf_wr] <= wf_write_hdr ? wf_hdr_word : resp_data;
-        wf_hdr[wf_wr]  <= wf_write_hdr;
+      if (word_fifo_write_header || resp_valid) begin
+        word_fifo_data[word_fifo_write] <= word_fifo_write_header ? word_fifo_header_word : resp_data;
+        word_fifo_header[word_fifo_write] <= word_fifo_write_header;
       end
-      if (wf_push_hdr || resp_valid) begin
-        wf_wr <= (DEPTH == 1) ? 1'b0 : ~wf_wr;
+      if (word_fifo_push_header || resp_valid) begin
+        word_fifo_write <= (DEPTH == 1) ? 1'b0 : ~word_fifo_write;
       end
-      if (wf_pop) begin
-        wf_rd <= (DEPTH == 1) ? 1'b0 : ~wf_rd;
+      if (word_fifo_pop) begin
+        word_fifo_read <= (DEPTH == 1) ? 1'b0 : ~word_fifo_read;
       end
-      wf_count <= wf_count + {1'b0, wf_push_hdr || resp_valid} - {1'b0, wf_pop};
+      word_fifo_count <= word_fifo_count + {1'b0, word_fifo_push_header || resp_valid} - {1'b0, word_fifo_pop};
     end
   end
 
   // Push side
-  wire [BUF_WORD_W-1:0] ph_word;
-  wire                  ph_hdr;
+  wire [BUF_WORD_W-1:0] push_word;
+  wire                  push_header;
 
   generate
     if (DEPTH == 1) begin : g_one_word
-      assign ph_word = wf_data[0];
-      assign ph_hdr  = wf_hdr[0];
+      assign push_word   = word_fifo_data[0];
+      assign push_header = word_fifo_header[0];
     end else begin : g_words
-      assign ph_word = wf_data[wf_rd];
-      assign ph_hdr  = wf_hdr[wf_rd];
+      assign push_word   = word_fifo_data[word_fifo_read];
+      assign push_header = word_fifo_header[word_fifo_read];
     end
   endgenerate
-  reg  [      1:0] ph_beat;
-  reg  [LEN_W-1:0] ph_left;
-  reg  [LEN_W-1:0] ph_len;
-  assign wire_len = ((ph_len < PADDED_LEN) ? PADDED_LEN : ph_len) + FCS_LEN;
-  reg              ph_cut;
-  wire             ph_eof = ph_left <= 8;
-  wire             ph_discard = txq_flush || (ph_cut && !ph_hdr);
-  wire [TXB_W-1:0] beat_hdr = {1'b0, 1'b1, 3'd0, ph_word[63:0]};
-  wire [     63:0] beat_word = ph_word[ph_beat*64+:64];
-  wire [TXB_W-1:0] beat_dat = {ph_eof, 1'b0, ph_eof ? ph_left[2:0] : 3'd0, beat_word};
-  wire             push_now = wf_ne && !ph_discard && txq_ready;
+  reg [      1:0] push_beat;
+  reg [LEN_W-1:0] push_left;
+  reg [LEN_W-1:0] push_length;
+  assign wire_length = ((push_length < PADDED_LEN) ? PADDED_LEN : push_length) + FCS_LEN;
+  reg              push_cut;
+  wire             push_last = push_left <= 8;
+  wire             push_discard = txq_flush || (push_cut && !push_header);
+  wire [TXB_W-1:0] beat_header = {1'b0, 1'b1, 3'd0, push_word[63:0]};
+  wire [     63:0] beat_word = push_word[push_beat*64+:64];
+  wire [TXB_W-1:0] beat_data = {push_last, 1'b0, push_last ? push_left[2:0] : 3'd0, beat_word};
+  wire             push_now = word_fifo_nonempty && !push_discard && txq_ready;
 
-  assign txq_valid = wf_ne && !ph_discard;
-  assign txq_data  = ph_hdr ? beat_hdr : beat_dat;
+  assign txq_valid = word_fifo_nonempty && !push_discard;
+  assign txq_data  = push_header ? beat_header : beat_data;
 
   always @* begin
-    push_busy = ph_beat != 2'd0;
-    wf_pop = 1'b0;
-    if (wf_ne && (push_now || ph_discard)) begin
-      wf_pop = ph_hdr || ph_eof || ph_beat == 2'd3;
+    push_busy = push_beat != 2'd0;
+    word_fifo_pop = 1'b0;
+    if (word_fifo_nonempty && (push_now || push_discard)) begin
+      word_fifo_pop = push_header || push_last || push_beat == 2'd3;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ph_beat   <= 2'd0;
-      ph_left   <= {LEN_W{1'b0}};
-      ph_len    <= {LEN_W{1'b0}};
-      ph_cut    <= 1'b0;
+      push_beat   <= 2'd0;
+      push_left   <= {LEN_W{1'b0}};
+      push_length    <= {LEN_W{1'b0}};
+      push_cut    <= 1'b0;
       cev_valid <= 1'b0;
       cev_data  <= {CEV_W{1'b0}};
     end else begin
@@ -522,25 +527,25 @@ module als_egress_port #(
         cev_valid <= 1'b1;
         cev_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
       end
-      if (wf_ne && (push_now || ph_discard)) begin
-        if (ph_hdr) begin
-          ph_len  <= ph_word[64+:LEN_W];
-          ph_left <= ph_word[64+:LEN_W];
-          ph_beat <= 2'd0;
-          ph_cut  <= ph_discard;
-          if (ph_discard) begin
+      if (word_fifo_nonempty && (push_now || push_discard)) begin
+        if (push_header) begin
+          push_length <= push_word[64+:LEN_W];
+          push_left <= push_word[64+:LEN_W];
+          push_beat <= 2'd0;
+          push_cut <= push_discard;
+          if (push_discard) begin
             cev_valid <= 1'b1;
             cev_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
           end
         end else begin
-          ph_left <= ph_left - BEAT_BYTES;
-          ph_beat <= (ph_eof) ? 2'd0 : ph_beat + 1'b1;
-          if (ph_discard) begin
-            ph_cut <= 1'b1;
+          push_left <= push_left - BEAT_BYTES;
+          push_beat <= (push_last) ? 2'd0 : push_beat + 1'b1;
+          if (push_discard) begin
+            push_cut <= 1'b1;
           end
-          if (ph_eof && !ph_discard && !ph_cut) begin
+          if (push_last && !push_discard && !push_cut) begin
             cev_valid <= 1'b1;
-            cev_data  <= {5'd0, (IS_HOST ? ph_len : wire_len), PORT_INDEX, CEV_TX_OK};
+            cev_data  <= {5'd0, (IS_HOST ? push_length : wire_length), PORT_INDEX, CEV_TX_OK};
           end
         end
       end

@@ -33,8 +33,8 @@ module als_sched (
     sev_data,
     ev_done_valid,
     ev_done_port,
-    prot_valid,
-    prot_time,
+    protected_valid,
+    protected_time,
     init_done
 );
 
@@ -71,8 +71,8 @@ module als_sched (
   output reg [SEV_W-1:0] sev_data;
   input wire ev_done_valid;
   input wire [PORT_W-1:0] ev_done_port;
-  output wire [ALL_PORTS-1:0] prot_valid;
-  output wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
+  output wire [ALL_PORTS-1:0] protected_valid;
+  output wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
   output wire init_done;
 
   localparam NP = ALL_PORTS;
@@ -108,20 +108,20 @@ module als_sched (
 
   // Lookahead position: cluster position plus the lead, in three stages
   wire [6:0] k_mask = (7'd1 << cfg_cluster_k) - 7'd1;
-  wire [31:0] la_sum1_c = pos_ofs + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
-  wire [33:0] la_sum2_c = {2'b00, pos_ofs} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
+  wire [31:0] lookahead_offset_s0 = pos_ofs + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
+  wire [33:0] lookahead_wrapped_s0 = {2'b00, pos_ofs} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
       {2'b00, cfg_icycle_len};
 
-  reg [31:0] l1_sum1;
-  reg [33:0] l1_sum2;
-  reg [ICYCLE_W-1:0] l1_num;
-  reg [LW-1:0] l1_start, l1_now;
-  reg [31:0] l1_next_lo;
-  reg l1_next_carry;
-  reg [LW-33:0] l1_start_hi_inc;
-  reg [ICYCLE_W-1:0] l2_num;
-  reg [31:0] l2_ofs;
-  reg [LW-1:0] l2_start, l2_now;
+  reg [31:0] lookahead_offset_s1;
+  reg [33:0] lookahead_wrapped_s1;
+  reg [ICYCLE_W-1:0] lookahead_number_s1;
+  reg [LW-1:0] lookahead_start_s1, lookahead_now_s1;
+  reg [31:0] lookahead_next_low_s1;
+  reg lookahead_next_carry_s1;
+  reg [LW-33:0] lookahead_start_high_plus_s1;
+  reg [ICYCLE_W-1:0] lookahead_number_s2;
+  reg [31:0] lookahead_offset_s2;
+  reg [LW-1:0] lookahead_start_s2, lookahead_now_s2;
   reg [ICYCLE_W-1:0] la_cc;
   reg [15:0] la_base16;
   reg [6:0] la_idx;
@@ -129,53 +129,53 @@ module als_sched (
   reg [LW-1:0] la_start, la_prev, la_next, la_next2, la_now;
 
   // the sum minus the cycle length is not negative: the lookahead is in the next cycle
-  wire l2_wrap = l1_sum2 < {1'b1, 33'd0};
+  wire lookahead_wrap_s1 = lookahead_wrapped_s1 < {1'b1, 33'd0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      l1_sum1         <= 32'd0;
-      l1_sum2         <= 34'd0;
-      l1_num          <= {ICYCLE_W{1'b0}};
-      l1_start        <= {LW{1'b0}};
-      l1_now          <= {LW{1'b0}};
-      l1_next_lo      <= 32'd0;
-      l1_next_carry   <= 1'b0;
-      l1_start_hi_inc <= {(LW - 32) {1'b0}};
-      l2_num          <= {ICYCLE_W{1'b0}};
-      l2_ofs          <= 32'd0;
-      l2_start        <= {LW{1'b0}};
-      l2_now          <= {LW{1'b0}};
-      la_base16       <= 16'd0;
-      la_cc           <= {ICYCLE_W{1'b0}};
-      la_idx          <= 7'd0;
-      la_ofs          <= 32'd0;
-      la_start        <= {LW{1'b0}};
-      la_prev         <= {LW{1'b0}};
-      la_next         <= {LW{1'b0}};
-      la_next2        <= {LW{1'b0}};
-      la_now          <= {LW{1'b0}};
+      lookahead_offset_s1          <= 32'd0;
+      lookahead_wrapped_s1         <= 34'd0;
+      lookahead_number_s1          <= {ICYCLE_W{1'b0}};
+      lookahead_start_s1           <= {LW{1'b0}};
+      lookahead_now_s1             <= {LW{1'b0}};
+      lookahead_next_low_s1        <= 32'd0;
+      lookahead_next_carry_s1      <= 1'b0;
+      lookahead_start_high_plus_s1 <= {(LW - 32) {1'b0}};
+      lookahead_number_s2          <= {ICYCLE_W{1'b0}};
+      lookahead_offset_s2          <= 32'd0;
+      lookahead_start_s2           <= {LW{1'b0}};
+      lookahead_now_s2             <= {LW{1'b0}};
+      la_base16                    <= 16'd0;
+      la_cc                        <= {ICYCLE_W{1'b0}};
+      la_idx                       <= 7'd0;
+      la_ofs                       <= 32'd0;
+      la_start                     <= {LW{1'b0}};
+      la_prev                      <= {LW{1'b0}};
+      la_next                      <= {LW{1'b0}};
+      la_next2                     <= {LW{1'b0}};
+      la_now                       <= {LW{1'b0}};
     end else begin
-      l1_sum1 <= la_sum1_c;
-      l1_sum2 <= la_sum2_c;
-      l1_num <= pos_num;
-      l1_start <= pos_start;
-      l1_now <= pos_now;
-      {l1_next_carry, l1_next_lo} <= {1'b0, pos_start[31:0]} + {1'b0, cfg_icycle_len};
-      l1_start_hi_inc <= pos_start[LW-1:32] + 1'b1;
-      l2_num <= l1_num + {{(ICYCLE_W - 1) {1'b0}}, l2_wrap};
-      l2_ofs <= l2_wrap ? l1_sum2[31:0] : l1_sum1;
-      l2_start  <= !l2_wrap ? l1_start :
-          {l1_next_carry ? l1_start_hi_inc : l1_start[LW-1:32], l1_next_lo};
-      l2_now <= l1_now;
-      la_base16 <= l2_num[15:0] & ~{9'd0, k_mask};
-      la_cc <= l2_num >> cfg_cluster_k;
-      la_idx <= l2_num[6:0] & k_mask;
-      la_ofs <= l2_ofs;
-      la_start <= l2_start;
-      la_prev <= start_move(l2_start, {1'b0, cfg_icycle_len}, 1'b1);
-      la_next <= start_move(l2_start, {1'b0, cfg_icycle_len}, 1'b0);
-      la_next2 <= start_move(l2_start, {cfg_icycle_len, 1'b0}, 1'b0);
-      la_now <= l2_now;
+      lookahead_offset_s1 <= lookahead_offset_s0;
+      lookahead_wrapped_s1 <= lookahead_wrapped_s0;
+      lookahead_number_s1 <= pos_num;
+      lookahead_start_s1 <= pos_start;
+      lookahead_now_s1 <= pos_now;
+      {lookahead_next_carry_s1, lookahead_next_low_s1} <= {1'b0, pos_start[31:0]} + {1'b0, cfg_icycle_len};
+      lookahead_start_high_plus_s1 <= pos_start[LW-1:32] + 1'b1;
+      lookahead_number_s2 <= lookahead_number_s1 + {{(ICYCLE_W - 1) {1'b0}}, lookahead_wrap_s1};
+      lookahead_offset_s2 <= lookahead_wrap_s1 ? lookahead_wrapped_s1[31:0] : lookahead_offset_s1;
+      lookahead_start_s2  <= !lookahead_wrap_s1 ? lookahead_start_s1 :
+          {lookahead_next_carry_s1 ? lookahead_start_high_plus_s1 : lookahead_start_s1[LW-1:32], lookahead_next_low_s1};
+      lookahead_now_s2 <= lookahead_now_s1;
+      la_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
+      la_cc <= lookahead_number_s2 >> cfg_cluster_k;
+      la_idx <= lookahead_number_s2[6:0] & k_mask;
+      la_ofs <= lookahead_offset_s2;
+      la_start <= lookahead_start_s2;
+      la_prev <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b1);
+      la_next <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b0);
+      la_next2 <= start_move(lookahead_start_s2, {cfg_icycle_len, 1'b0}, 1'b0);
+      la_now <= lookahead_now_s2;
     end
   end
 
@@ -204,9 +204,9 @@ module als_sched (
     end else begin
       sw_req_q <= cfg_sc_switch_req;
       if (sw_decide) begin
-        sc_switch_pending    <= 1'b1;
-        sw_cc3               <= sw_cand[2:0];
-        sw_cycle_pending     <= sw_cand << cfg_cluster_k;
+        sc_switch_pending <= 1'b1;
+        sw_cc3            <= sw_cand[2:0];
+        sw_cycle_pending  <= sw_cand << cfg_cluster_k;
       end else if (sc_switch_pending && sw_reached) begin
         sc_switch_pending    <= 1'b0;
         sc_bank_active       <= ~sc_bank_active;
@@ -246,8 +246,8 @@ module als_sched (
   wire [EW-1:0] ram_r_rdata;
   wire visit_busy;
   wire out_free = !sev_valid || sev_ready;
-  wire v4_issue;
-  wire [PORT_W-1:0] v3_port;
+  wire visit_issue_s4;
+  wire [PORT_W-1:0] visit_port_s4;
   wire iss_kind;
   wire [FLOW_W-1:0] iss_flow;
   wire [CYCLE_TAG_W-1:0] iss_cycle;
@@ -294,8 +294,8 @@ module als_sched (
       .ram_r_rdata      (ram_r_rdata),
       .out_free         (out_free),
       .visit_busy       (visit_busy),
-      .iss_valid        (v4_issue),
-      .iss_port         (v3_port),
+      .iss_valid        (visit_issue_s4),
+      .iss_port         (visit_port_s4),
       .iss_kind         (iss_kind),
       .iss_flow         (iss_flow),
       .iss_cycle        (iss_cycle),
@@ -343,9 +343,9 @@ module als_sched (
       if (sev_valid && sev_ready) begin
         sev_valid <= 1'b0;
       end
-      if (v4_issue) begin
+      if (visit_issue_s4) begin
         sev_valid                            <= 1'b1;
-        sev_data[SEV_PORT_LSB+:PORT_W]       <= v3_port;
+        sev_data[SEV_PORT_LSB+:PORT_W]       <= visit_port_s4;
         sev_data[SEV_FLOW_LSB+:FLOW_W]       <= iss_flow;
         sev_data[SEV_KIND_BIT]               <= iss_kind;
         sev_data[SEV_CYCLE_LSB+:CYCLE_TAG_W] <= iss_cycle;
@@ -366,8 +366,8 @@ module als_sched (
       pend_port   <= {PORT_W{1'b0}};
       pend_launch <= {LW{1'b0}};
     end else begin
-      pend_issue  <= v4_issue;
-      pend_port   <= v3_port;
+      pend_issue  <= visit_issue_s4;
+      pend_port   <= visit_port_s4;
       pend_launch <= iss_launch;
     end
   end
@@ -382,8 +382,8 @@ module als_sched (
       reg [LW-1:0] pend_time;
       reg [LW-1:0] look_time;
       reg look_any;
-      reg prot_v;
-      reg [LW-1:0] prot_t;
+      reg port_protected_valid;
+      reg [LW-1:0] port_protected_time;
 
       wire issue_p = pend_issue && pend_port == PN;
       wire done_p = ev_done_valid && ev_done_port == PN && pend_cnt != 3'd0;
@@ -406,8 +406,8 @@ module als_sched (
           pend_time <= {LW{1'b0}};
           look_time <= {LW{1'b0}};
           look_any  <= 1'b0;
-          prot_v    <= 1'b0;
-          prot_t    <= {LW{1'b0}};
+          port_protected_valid    <= 1'b0;
+          port_protected_time    <= {LW{1'b0}};
         end else begin
           if (issue_p && !done_p) begin
             pend_cnt <= pend_cnt + 1'b1;
@@ -423,13 +423,13 @@ module als_sched (
             look_time <= look_pick0 ? look_t0 : look_t1;
           end
 
-          prot_v <= look_on || pend_cnt != 3'd0;
-          prot_t <= pend_first ? pend_time : look_time;
+          port_protected_valid <= look_on || pend_cnt != 3'd0;
+          port_protected_time  <= pend_first ? pend_time : look_time;
         end
       end
 
-      assign prot_valid[gp]       = prot_v;
-      assign prot_time[gp*LW+:LW] = prot_t;
+      assign protected_valid[gp]       = port_protected_valid;
+      assign protected_time[gp*LW+:LW] = port_protected_time;
     end
   endgenerate
 

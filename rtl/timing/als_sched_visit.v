@@ -117,11 +117,11 @@ module als_sched_visit (
   integer i;
 
   // List state, index kind * NP + port
-  reg ls_bank[0:NL-1];
+  reg list_bank[0:NL-1];
   reg [2:0] list_cluster_cycle[0:NL-1];
-  reg [DW-1:0] ls_addr[0:NL-1];
-  reg [DW-1:0] ls_end[0:NL-1];
-  reg ls_parked[0:NL-1];
+  reg [DW-1:0] list_address[0:NL-1];
+  reg [DW-1:0] list_end[0:NL-1];
+  reg list_parked[0:NL-1];
   reg [LW-1:0] list_launch[0:NL-1];
   reg list_launch_valid[0:NL-1];
 
@@ -142,11 +142,11 @@ module als_sched_visit (
       for (k = 0; k < NL; k = k + 1) begin
         if (row_list[r] == k[4:0]) begin
           row[r] = {
-            ls_bank[k],
+            list_bank[k],
             list_cluster_cycle[k],
-            ls_addr[k],
-            ls_end[k],
-            ls_parked[k],
+            list_address[k],
+            list_end[k],
+            list_parked[k],
             list_launch[k],
             list_launch_valid[k]
           };
@@ -165,17 +165,17 @@ module als_sched_visit (
   localparam ROW_LAUNCH_VALID = 0;
 
   // Lists with entries that have moved to the next cluster cycle, and banks in use
-  reg [2:0] c_ahead;
+  reg [2:0] cycles_ahead;
 
   always @* begin
     committed_next = 1'b0;
     bank_used = 2'b00;
     for (i = 0; i < NL; i = i + 1) begin
-      c_ahead = list_cluster_cycle[i] - la_cc3;
-      if (!ls_parked[i] && c_ahead == 3'd1) begin
+      cycles_ahead = list_cluster_cycle[i] - la_cc3;
+      if (!list_parked[i] && cycles_ahead == 3'd1) begin
         committed_next = 1'b1;
       end
-      bank_used[ls_bank[i]] = 1'b1;
+      bank_used[list_bank[i]] = 1'b1;
     end
   end
 
@@ -231,15 +231,15 @@ module als_sched_visit (
   assign visit_busy = visit_read;
 
   // Visit stage 1: list state of one port
-  reg              v1_valid;
-  reg [PORT_W-1:0] v1_port;
-  reg [       2:0] v1_cc        [0:1];
-  reg [    DW-1:0] v1_addr      [0:1];
-  reg [    DW-1:0] v1_end       [0:1];
-  reg              v1_parked    [0:1];
-  reg [    EW-1:0] v1_head      [0:1];
-  reg [    LW-1:0] v1_la        [0:1];
-  reg [       4:0] visit_list_s1[0:1];
+  reg              visit_valid_s2;
+  reg [PORT_W-1:0] visit_port_s2;
+  reg [       2:0] visit_cluster_cycle_s2[0:1];
+  reg [    DW-1:0] visit_address_s2      [0:1];
+  reg [    DW-1:0] visit_end_s2          [0:1];
+  reg              visit_parked_s2       [0:1];
+  reg [    EW-1:0] visit_head_s2         [0:1];
+  reg [    LW-1:0] visit_lookahead_s2    [0:1];
+  reg [       4:0] visit_list_s1         [0:1];
 
   always @* begin
     visit_list_s1[0] = {1'b0, visit_port};
@@ -248,69 +248,69 @@ module als_sched_visit (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v1_valid <= 1'b0;
-      v1_port  <= {PORT_W{1'b0}};
+      visit_valid_s2 <= 1'b0;
+      visit_port_s2  <= {PORT_W{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v1_cc[i]     <= 3'd0;
-        v1_addr[i]   <= {DW{1'b0}};
-        v1_end[i]    <= {DW{1'b0}};
-        v1_parked[i] <= 1'b1;
-        v1_head[i]   <= {EW{1'b0}};
-        v1_la[i]     <= {LW{1'b0}};
+        visit_cluster_cycle_s2[i] <= 3'd0;
+        visit_address_s2[i]       <= {DW{1'b0}};
+        visit_end_s2[i]           <= {DW{1'b0}};
+        visit_parked_s2[i]        <= 1'b1;
+        visit_head_s2[i]          <= {EW{1'b0}};
+        visit_lookahead_s2[i]     <= {LW{1'b0}};
       end
     end else begin
-      v1_valid <= visit_start;
-      v1_port  <= visit_port;
+      visit_valid_s2 <= visit_start;
+      visit_port_s2  <= visit_port;
       if (visit_start) begin
         for (i = 0; i < 2; i = i + 1) begin
-          v1_cc[i]     <= row[i][ROW_CC-:3];
-          v1_addr[i]   <= row[i][ROW_ADDR-:DW];
-          v1_end[i]    <= row[i][ROW_END-:DW];
-          v1_parked[i] <= row[i][ROW_PARKED];
-          v1_head[i]   <= (i == 0) ? ram_d_rdata : ram_r_rdata;
-          v1_la[i]     <= row[i][ROW_LAUNCH-:LW];
+          visit_cluster_cycle_s2[i] <= row[i][ROW_CC-:3];
+          visit_address_s2[i]       <= row[i][ROW_ADDR-:DW];
+          visit_end_s2[i]           <= row[i][ROW_END-:DW];
+          visit_parked_s2[i]        <= row[i][ROW_PARKED];
+          visit_head_s2[i]          <= (i == 0) ? ram_d_rdata : ram_r_rdata;
+          visit_lookahead_s2[i]     <= row[i][ROW_LAUNCH-:LW];
         end
       end
     end
   end
 
   // Visit stage 2: due check, cycle distance and launch base
-  reg              v2_valid;
-  reg [PORT_W-1:0] v2_port;
-  reg [       2:0] v2_cc              [0:1];
-  reg [    DW-1:0] v2_addr            [0:1];
-  reg [    DW-1:0] v2_end             [0:1];
-  reg              v2_parked          [0:1];
-  reg              v2_due             [0:1];
-  reg              v2_behind          [0:1];
-  reg [      11:0] v2_delta           [0:1];
-  reg [      15:0] v2_cycle_number    [0:1];
-  reg [    LW-1:0] v2_base            [0:1];
-  reg [      31:0] v2_offset          [0:1];
-  reg [    EW-1:0] v2_head            [0:1];
-  reg              v2_past            [0:1];
-  reg [    LW-1:0] v2_prev;
+  reg              visit_valid_s3;
+  reg [PORT_W-1:0] visit_port_s3;
+  reg [       2:0] visit_cluster_cycle_s3   [0:1];
+  reg [    DW-1:0] visit_address_s3         [0:1];
+  reg [    DW-1:0] visit_end_s3             [0:1];
+  reg              visit_parked_s3          [0:1];
+  reg              visit_due_s3             [0:1];
+  reg              visit_behind_s3          [0:1];
+  reg [      11:0] visit_delta_s3           [0:1];
+  reg [      15:0] visit_cycle_number_s3    [0:1];
+  reg [    LW-1:0] visit_base_s3            [0:1];
+  reg [      31:0] visit_offset_s3          [0:1];
+  reg [    EW-1:0] visit_head_s3            [0:1];
+  reg              visit_past_s3            [0:1];
+  reg [    LW-1:0] visit_previous_start_s3;
 
-  reg [       2:0] c2_rel             [0:1];
-  reg              c2_due             [0:1];
-  reg [      11:0] c2_delta           [0:1];
-  reg [      15:0] cycle_number_s2    [0:1];
-  reg [      11:0] cluster_offset_s2  [0:1];
-  reg [    LW-1:0] launch_past_diff_s2[0:1];
-  reg [       6:0] c2_index           [0:1];
-  reg [      31:0] c2_offset          [0:1];
+  reg [       2:0] visit_relative_cycle_s2  [0:1];
+  reg              visit_due_s2             [0:1];
+  reg [      11:0] visit_delta_s2           [0:1];
+  reg [      15:0] visit_cycle_number_s2    [0:1];
+  reg [      11:0] visit_cluster_offset_s2  [0:1];
+  reg [    LW-1:0] visit_launch_past_diff_s2[0:1];
+  reg [       6:0] visit_index_s2           [0:1];
+  reg [      31:0] visit_offset_s2          [0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      c2_index[i] = v1_head[i][SCH_E_INDEX_LSB+:SCH_E_INDEX_W];
-      c2_offset[i] = v1_head[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
-      c2_rel[i] = v1_cc[i] - la_cc3;
-      c2_due[i] = !v1_parked[i] && (c2_rel[i][2] ||
-          (c2_rel[i] == 3'd0 && {c2_index[i], c2_offset[i]} <= {la_idx, la_ofs}));
-      cluster_offset_s2[i] = {{9{c2_rel[i][2]}}, c2_rel[i]} << cfg_cluster_k;
-      c2_delta[i] = cluster_offset_s2[i] + {5'd0, c2_index[i]} - {5'd0, la_idx};
-      cycle_number_s2[i] = la_base16 + {{4{cluster_offset_s2[i][11]}}, cluster_offset_s2[i]} + {9'd0, c2_index[i]};
-      launch_past_diff_s2[i] = v1_la[i] - la_now;
+      visit_index_s2[i] = visit_head_s2[i][SCH_E_INDEX_LSB+:SCH_E_INDEX_W];
+      visit_offset_s2[i] = visit_head_s2[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
+      visit_relative_cycle_s2[i] = visit_cluster_cycle_s2[i] - la_cc3;
+      visit_due_s2[i] = !visit_parked_s2[i] && (visit_relative_cycle_s2[i][2] ||
+          (visit_relative_cycle_s2[i] == 3'd0 && {visit_index_s2[i], visit_offset_s2[i]} <= {la_idx, la_ofs}));
+      visit_cluster_offset_s2[i] = {{9{visit_relative_cycle_s2[i][2]}}, visit_relative_cycle_s2[i]} << cfg_cluster_k;
+      visit_delta_s2[i] = visit_cluster_offset_s2[i] + {5'd0, visit_index_s2[i]} - {5'd0, la_idx};
+      visit_cycle_number_s2[i] = la_base16 + {{4{visit_cluster_offset_s2[i][11]}}, visit_cluster_offset_s2[i]} + {9'd0, visit_index_s2[i]};
+      visit_launch_past_diff_s2[i] = visit_lookahead_s2[i] - la_now;
     end
   end
 
@@ -319,125 +319,125 @@ module als_sched_visit (
   // size would otherwise leave it ahead and skip a cluster cycle.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v2_valid <= 1'b0;
-      v2_port  <= {PORT_W{1'b0}};
-      v2_prev  <= {LW{1'b0}};
+      visit_valid_s3 <= 1'b0;
+      visit_port_s3 <= {PORT_W{1'b0}};
+      visit_previous_start_s3 <= {LW{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v2_cc[i]           <= 3'd0;
-        v2_addr[i]         <= {DW{1'b0}};
-        v2_end[i]          <= {DW{1'b0}};
-        v2_parked[i]       <= 1'b1;
-        v2_due[i]          <= 1'b0;
-        v2_behind[i]       <= 1'b0;
-        v2_delta[i]        <= 12'd0;
-        v2_cycle_number[i] <= 16'd0;
-        v2_base[i]         <= {LW{1'b0}};
-        v2_offset[i]       <= 32'd0;
-        v2_head[i]         <= {EW{1'b0}};
-        v2_past[i]         <= 1'b0;
+        visit_cluster_cycle_s3[i] <= 3'd0;
+        visit_address_s3[i]       <= {DW{1'b0}};
+        visit_end_s3[i]           <= {DW{1'b0}};
+        visit_parked_s3[i]        <= 1'b1;
+        visit_due_s3[i]           <= 1'b0;
+        visit_behind_s3[i]        <= 1'b0;
+        visit_delta_s3[i]         <= 12'd0;
+        visit_cycle_number_s3[i]  <= 16'd0;
+        visit_base_s3[i]          <= {LW{1'b0}};
+        visit_offset_s3[i]        <= 32'd0;
+        visit_head_s3[i]          <= {EW{1'b0}};
+        visit_past_s3[i]          <= 1'b0;
       end
     end else begin
-      v2_valid <= v1_valid;
-      v2_port  <= v1_port;
-      v2_prev  <= la_prev;
+      visit_valid_s3 <= visit_valid_s2;
+      visit_port_s3 <= visit_port_s2;
+      visit_previous_start_s3 <= la_prev;
       for (i = 0; i < 2; i = i + 1) begin
-        v2_cc[i]           <= v1_parked[i] ? la_cc3 : v1_cc[i];
-        v2_addr[i]         <= v1_addr[i];
-        v2_end[i]          <= v1_end[i];
-        v2_parked[i]       <= v1_parked[i];
-        v2_due[i]          <= c2_due[i];
-        v2_behind[i]       <= c2_rel[i][2] || c2_rel[i] == 3'd0 || v1_parked[i];
-        v2_delta[i]        <= c2_delta[i];
-        v2_cycle_number[i] <= cycle_number_s2[i];
-        v2_head[i]         <= v1_head[i];
-        v2_past[i]         <= launch_past_diff_s2[i][LW-1] || launch_past_diff_s2[i] == {LW{1'b0}};
-        v2_offset[i]       <= c2_offset[i];
-        if (c2_delta[i] == 12'd0) begin
-          v2_base[i] <= la_start;
-        end else if (c2_delta[i] == 12'd1) begin
-          v2_base[i] <= la_next;
-        end else if (!c2_delta[i][11]) begin
-          v2_base[i]   <= la_next2;
-          v2_offset[i] <= 32'd0;
+        visit_cluster_cycle_s3[i] <= visit_parked_s2[i] ? la_cc3 : visit_cluster_cycle_s2[i];
+        visit_address_s3[i] <= visit_address_s2[i];
+        visit_end_s3[i] <= visit_end_s2[i];
+        visit_parked_s3[i] <= visit_parked_s2[i];
+        visit_due_s3[i] <= visit_due_s2[i];
+        visit_behind_s3[i]       <= visit_relative_cycle_s2[i][2] || visit_relative_cycle_s2[i] == 3'd0 || visit_parked_s2[i];
+        visit_delta_s3[i] <= visit_delta_s2[i];
+        visit_cycle_number_s3[i] <= visit_cycle_number_s2[i];
+        visit_head_s3[i] <= visit_head_s2[i];
+        visit_past_s3[i]         <= visit_launch_past_diff_s2[i][LW-1] || visit_launch_past_diff_s2[i] == {LW{1'b0}};
+        visit_offset_s3[i] <= visit_offset_s2[i];
+        if (visit_delta_s2[i] == 12'd0) begin
+          visit_base_s3[i] <= la_start;
+        end else if (visit_delta_s2[i] == 12'd1) begin
+          visit_base_s3[i] <= la_next;
+        end else if (!visit_delta_s2[i][11]) begin
+          visit_base_s3[i]   <= la_next2;
+          visit_offset_s3[i] <= 32'd0;
         end else begin
-          v2_base[i] <= la_prev;
+          visit_base_s3[i] <= la_prev;
         end
       end
     end
   end
 
   // Visit stage 3: launch times and the choice between the two heads
-  reg v3_valid;
-  reg [PORT_W-1:0] v3_port;
-  reg [2:0] v3_cc[0:1];
-  reg [DW-1:0] v3_addr[0:1];
-  reg [DW-1:0] v3_end[0:1];
-  reg v3_parked[0:1];
-  reg v3_behind[0:1];
-  reg [31:0] v3_launch_lo[0:1];
-  reg v3_launch_carry[0:1];
-  reg [LW-33:0] v3_launch_hi[0:1];
-  reg [LW-33:0] v3_launch_hi_inc[0:1];
-  reg [LW-1:0] v3_launch[0:1];
-  reg [15:0] v3_cycle[0:1];
-  reg [EW-1:0] v3_head[0:1];
-  reg v3_past[0:1];
-  reg [LW-1:0] v3_prev;
-  reg v3_due;
-  reg v3_kind;
+  reg visit_valid_s4;
+  reg [PORT_W-1:0] visit_port_s4;
+  reg [2:0] visit_cluster_cycle_s4[0:1];
+  reg [DW-1:0] visit_address_s4[0:1];
+  reg [DW-1:0] visit_end_s4[0:1];
+  reg visit_parked_s4[0:1];
+  reg visit_behind_s4[0:1];
+  reg [31:0] visit_launch_low_s4[0:1];
+  reg visit_launch_carry_s4[0:1];
+  reg [LW-33:0] visit_launch_high_s4[0:1];
+  reg [LW-33:0] visit_launch_high_plus_s4[0:1];
+  reg [LW-1:0] visit_launch_s4[0:1];
+  reg [15:0] visit_cycle_s4[0:1];
+  reg [EW-1:0] visit_head_s4[0:1];
+  reg visit_past_s4[0:1];
+  reg [LW-1:0] visit_previous_start_s4;
+  reg visit_due_s4;
+  reg visit_kind_s4;
 
-  wire [31:0] ofs0 = v2_head[0][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
-  wire [31:0] ofs1 = v2_head[1][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
-  wire d_first = v2_delta[0][11] != v2_delta[1][11] ? v2_delta[0][11] :
-      (v2_delta[0] != v2_delta[1]) ? (v2_delta[0] < v2_delta[1]) : (ofs0 <= ofs1);
+  wire [31:0] visit_head_offset0_s3 = visit_head_s3[0][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
+  wire [31:0] visit_head_offset1_s3 = visit_head_s3[1][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
+  wire visit_dispatch_first_s3 = visit_delta_s3[0][11] != visit_delta_s3[1][11] ? visit_delta_s3[0][11] :
+      (visit_delta_s3[0] != visit_delta_s3[1]) ? (visit_delta_s3[0] < visit_delta_s3[1]) : (visit_head_offset0_s3 <= visit_head_offset1_s3);
 
-  reg [15:0] c3_pmask[0:1];
+  reg [15:0] visit_period_mask_s3[0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      c3_pmask[i] = 16'hffff << v2_head[i][SCH_E_PLOG2_LSB+:SCH_E_PLOG2_W];
+      visit_period_mask_s3[i] = 16'hffff << visit_head_s3[i][SCH_E_PLOG2_LSB+:SCH_E_PLOG2_W];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v3_valid <= 1'b0;
-      v3_port  <= {PORT_W{1'b0}};
-      v3_due   <= 1'b0;
-      v3_kind  <= 1'b0;
-      v3_prev  <= {LW{1'b0}};
+      visit_valid_s4 <= 1'b0;
+      visit_port_s4 <= {PORT_W{1'b0}};
+      visit_due_s4 <= 1'b0;
+      visit_kind_s4 <= 1'b0;
+      visit_previous_start_s4 <= {LW{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v3_cc[i]            <= 3'd0;
-        v3_addr[i]          <= {DW{1'b0}};
-        v3_end[i]           <= {DW{1'b0}};
-        v3_parked[i]        <= 1'b1;
-        v3_behind[i]        <= 1'b0;
-        v3_launch_lo[i]     <= 32'd0;
-        v3_launch_carry[i]  <= 1'b0;
-        v3_launch_hi[i]     <= {(LW - 32) {1'b0}};
-        v3_launch_hi_inc[i] <= {(LW - 32) {1'b0}};
-        v3_cycle[i]         <= 16'd0;
-        v3_head[i]          <= {EW{1'b0}};
-        v3_past[i]          <= 1'b0;
+        visit_cluster_cycle_s4[i]    <= 3'd0;
+        visit_address_s4[i]          <= {DW{1'b0}};
+        visit_end_s4[i]              <= {DW{1'b0}};
+        visit_parked_s4[i]           <= 1'b1;
+        visit_behind_s4[i]           <= 1'b0;
+        visit_launch_low_s4[i]       <= 32'd0;
+        visit_launch_carry_s4[i]     <= 1'b0;
+        visit_launch_high_s4[i]      <= {(LW - 32) {1'b0}};
+        visit_launch_high_plus_s4[i] <= {(LW - 32) {1'b0}};
+        visit_cycle_s4[i]            <= 16'd0;
+        visit_head_s4[i]             <= {EW{1'b0}};
+        visit_past_s4[i]             <= 1'b0;
       end
     end else begin
-      v3_valid <= v2_valid;
-      v3_port  <= v2_port;
-      v3_prev  <= v2_prev;
-      v3_due   <= v2_due[0] || v2_due[1];
-      v3_kind  <= !(v2_due[0] && (!v2_due[1] || d_first));
+      visit_valid_s4 <= visit_valid_s3;
+      visit_port_s4 <= visit_port_s3;
+      visit_previous_start_s4 <= visit_previous_start_s3;
+      visit_due_s4 <= visit_due_s3[0] || visit_due_s3[1];
+      visit_kind_s4 <= !(visit_due_s3[0] && (!visit_due_s3[1] || visit_dispatch_first_s3));
       for (i = 0; i < 2; i = i + 1) begin
-        v3_cc[i] <= v2_cc[i];
-        v3_addr[i] <= v2_addr[i];
-        v3_end[i] <= v2_end[i];
-        v3_parked[i] <= v2_parked[i];
-        v3_behind[i] <= v2_behind[i];
-        {v3_launch_carry[i], v3_launch_lo[i]} <= {1'b0, v2_base[i][31:0]} + {1'b0, v2_offset[i]};
-        v3_launch_hi[i] <= v2_base[i][LW-1:32];
-        v3_launch_hi_inc[i] <= v2_base[i][LW-1:32] + 1'b1;
-        v3_cycle[i] <= v2_cycle_number[i] & c3_pmask[i];
-        v3_head[i] <= v2_head[i];
-        v3_past[i] <= v2_past[i];
+        visit_cluster_cycle_s4[i] <= visit_cluster_cycle_s3[i];
+        visit_address_s4[i] <= visit_address_s3[i];
+        visit_end_s4[i] <= visit_end_s3[i];
+        visit_parked_s4[i] <= visit_parked_s3[i];
+        visit_behind_s4[i] <= visit_behind_s3[i];
+        {visit_launch_carry_s4[i], visit_launch_low_s4[i]} <= {1'b0, visit_base_s3[i][31:0]} + {1'b0, visit_offset_s3[i]};
+        visit_launch_high_s4[i] <= visit_base_s3[i][LW-1:32];
+        visit_launch_high_plus_s4[i] <= visit_base_s3[i][LW-1:32] + 1'b1;
+        visit_cycle_s4[i] <= visit_cycle_number_s3[i] & visit_period_mask_s3[i];
+        visit_head_s4[i] <= visit_head_s3[i];
+        visit_past_s4[i] <= visit_past_s3[i];
       end
     end
   end
@@ -445,123 +445,149 @@ module als_sched_visit (
   // The launch time's upper bits take the carry of the lower 32 here
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      v3_launch[i] = {v3_launch_carry[i] ? v3_launch_hi_inc[i] : v3_launch_hi[i], v3_launch_lo[i]};
+      visit_launch_s4[i] = {
+        visit_launch_carry_s4[i] ? visit_launch_high_plus_s4[i] : visit_launch_high_s4[i],
+        visit_launch_low_s4[i]
+      };
     end
   end
 
   // Visit stage 4: issue, list update and the next entry's read. With TT
   // dispatch disabled a due head is taken without an event, so the lists
   // keep pace with cluster time.
-  wire v4_take = v3_valid && v3_due && (out_free || !cfg_sc_tt_en);
+  wire visit_take_s4 = visit_valid_s4 && visit_due_s4 && (out_free || !cfg_sc_tt_en);
 
-  assign iss_valid  = v4_take && cfg_sc_tt_en;
-  assign iss_port   = v3_port;
-  assign iss_kind   = v3_kind;
-  assign iss_flow   = v3_head[v3_kind][SCH_E_FLOW_LSB+:FLOW_W];
-  assign iss_cycle  = v3_cycle[v3_kind];
-  assign iss_launch = v3_launch[v3_kind];
+  assign iss_valid  = visit_take_s4 && cfg_sc_tt_en;
+  assign iss_port   = visit_port_s4;
+  assign iss_kind   = visit_kind_s4;
+  assign iss_flow   = visit_head_s4[visit_kind_s4][SCH_E_FLOW_LSB+:FLOW_W];
+  assign iss_cycle  = visit_cycle_s4[visit_kind_s4];
+  assign iss_launch = visit_launch_s4[visit_kind_s4];
 
-  reg          c4_consume[0:1];
-  reg          c4_move   [0:1];
-  reg [   2:0] c4_cc     [0:1];
-  reg          c4_bank   [0:1];
-  reg [   5:0] c4_d      [0:1];
-  reg [   5:0] c4_d1     [0:1];
-  reg [DW-1:0] c4_base   [0:1];
-  reg [DW-1:0] c4_count  [0:1];
-  reg [DW-1:0] c4_next   [0:1];
-  reg [   4:0] c4_list   [0:1];
+  reg          visit_consume_s4           [0:1];
+  reg          visit_move_s4              [0:1];
+  reg [   2:0] visit_next_cluster_cycle_s4[0:1];
+  reg          visit_next_bank_s4         [0:1];
+  reg [   5:0] visit_descriptor_s4        [0:1];
+  reg [   5:0] visit_descriptor_bank1_s4  [0:1];
+  reg [DW-1:0] visit_next_base_s4         [0:1];
+  reg [DW-1:0] visit_next_count_s4        [0:1];
+  reg [DW-1:0] visit_next_address_s4      [0:1];
+  reg [   4:0] visit_list_s4              [0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      c4_list[i] = (i == 0) ? {1'b0, v3_port} : NP5 + {1'b0, v3_port};
-      c4_consume[i] = v4_take && (v3_kind == (i == 1));
-      c4_next[i] = v3_addr[i] + 1'b1;
-      c4_move[i] = v3_valid && ((c4_consume[i] && c4_next[i] == v3_end[i]) || v3_parked[i]);
-      c4_cc[i] = (c4_consume[i] || v3_behind[i]) ? v3_cc[i] + 1'b1 : v3_cc[i];
-      c4_bank[i] =
-          bank_of(c4_cc[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
+      visit_list_s4[i] = (i == 0) ? {1'b0, visit_port_s4} : NP5 + {1'b0, visit_port_s4};
+      visit_consume_s4[i] = visit_take_s4 && (visit_kind_s4 == (i == 1));
+      visit_next_address_s4[i] = visit_address_s4[i] + 1'b1;
+      visit_move_s4[i] = visit_valid_s4 && ((visit_consume_s4[i] && visit_next_address_s4[i] == visit_end_s4[i]) || visit_parked_s4[i]);
+      visit_next_cluster_cycle_s4[i] = (visit_consume_s4[i] || visit_behind_s4[i]) ? visit_cluster_cycle_s4[i] + 1'b1 : visit_cluster_cycle_s4[i];
+      visit_next_bank_s4[i] = bank_of(
+        visit_next_cluster_cycle_s4[i],
+        sw_cc3,
+        sw_cand3,
+        sc_switch_pending,
+        sw_decide,
+        sc_bank_active
+      );
       // both banks' descriptors are read, and the bank picks one late
-      c4_d[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, v3_port};
-      c4_d1[i] = 6'd2 * NP6 + c4_d[i];
-      c4_base[i] = c4_bank[i] ? desc_field(desc_base, c4_d1[i]) : desc_field(desc_base, c4_d[i]);
-      c4_count[i] = c4_bank[i] ? desc_field(desc_count, c4_d1[i]) : desc_field(desc_count, c4_d[i]);
+      visit_descriptor_s4[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, visit_port_s4};
+      visit_descriptor_bank1_s4[i] = 6'd2 * NP6 + visit_descriptor_s4[i];
+      visit_next_base_s4[i] = visit_next_bank_s4[i] ? desc_field(
+          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
+      visit_next_count_s4[i] = visit_next_bank_s4[i] ?
+          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
+          desc_field(desc_count, visit_descriptor_s4[i]);
     end
   end
 
   // The new base and count are formed for both outcomes of the take and
   // chosen last, so sev_ready does not run through the descriptor lookup;
   // their sum, the list end, is taken in stage 5.
-  reg [   2:0] c4_cc_take   [0:1];
-  reg [   2:0] c4_cc_wait   [0:1];
-  reg          c4_bank_take [0:1];
-  reg          c4_bank_wait [0:1];
-  reg [DW-1:0] c4_base_take [0:1];
-  reg [DW-1:0] c4_base_wait [0:1];
-  reg [DW-1:0] c4_count_take[0:1];
-  reg [DW-1:0] c4_count_wait[0:1];
-  reg [DW-1:0] c4_move_base [0:1];
-  reg [DW-1:0] c4_move_count[0:1];
+  reg [   2:0] visit_cluster_cycle_take_s4[0:1];
+  reg [   2:0] visit_cluster_cycle_wait_s4[0:1];
+  reg          visit_bank_take_s4         [0:1];
+  reg          visit_bank_wait_s4         [0:1];
+  reg [DW-1:0] visit_base_take_s4         [0:1];
+  reg [DW-1:0] visit_base_wait_s4         [0:1];
+  reg [DW-1:0] visit_count_take_s4        [0:1];
+  reg [DW-1:0] visit_count_wait_s4        [0:1];
+  reg [DW-1:0] visit_move_base_s4         [0:1];
+  reg [DW-1:0] visit_move_count_s4        [0:1];
 
   always @* begin
     for (i = 0; i < 2; i = i + 1) begin
-      c4_cc_take[i] = v3_cc[i] + 1'b1;
-      c4_cc_wait[i] = v3_behind[i] ? v3_cc[i] + 1'b1 : v3_cc[i];
-      c4_bank_take[i] =
-          bank_of(c4_cc_take[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
-      c4_bank_wait[i] =
-          bank_of(c4_cc_wait[i], sw_cc3, sw_cand3, sc_switch_pending, sw_decide, sc_bank_active);
-      c4_base_take[i] = c4_bank_take[i] ? desc_field(desc_base, c4_d1[i]) :
-          desc_field(desc_base, c4_d[i]);
-      c4_base_wait[i] = c4_bank_wait[i] ? desc_field(desc_base, c4_d1[i]) :
-          desc_field(desc_base, c4_d[i]);
-      c4_count_take[i] = c4_bank_take[i] ? desc_field(desc_count, c4_d1[i]) :
-          desc_field(desc_count, c4_d[i]);
-      c4_count_wait[i] = c4_bank_wait[i] ? desc_field(desc_count, c4_d1[i]) :
-          desc_field(desc_count, c4_d[i]);
-      c4_move_base[i] = c4_consume[i] ? c4_base_take[i] : c4_base_wait[i];
-      c4_move_count[i] = c4_consume[i] ? c4_count_take[i] : c4_count_wait[i];
+      visit_cluster_cycle_take_s4[i] = visit_cluster_cycle_s4[i] + 1'b1;
+      visit_cluster_cycle_wait_s4[i] = visit_behind_s4[i] ? visit_cluster_cycle_s4[i] + 1'b1 : visit_cluster_cycle_s4[i];
+      visit_bank_take_s4[i] = bank_of(
+        visit_cluster_cycle_take_s4[i],
+        sw_cc3,
+        sw_cand3,
+        sc_switch_pending,
+        sw_decide,
+        sc_bank_active
+      );
+      visit_bank_wait_s4[i] = bank_of(
+        visit_cluster_cycle_wait_s4[i],
+        sw_cc3,
+        sw_cand3,
+        sc_switch_pending,
+        sw_decide,
+        sc_bank_active
+      );
+      visit_base_take_s4[i] = visit_bank_take_s4[i] ? desc_field(
+          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
+      visit_base_wait_s4[i] = visit_bank_wait_s4[i] ? desc_field(
+          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
+      visit_count_take_s4[i] = visit_bank_take_s4[i] ?
+          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
+          desc_field(desc_count, visit_descriptor_s4[i]);
+      visit_count_wait_s4[i] = visit_bank_wait_s4[i] ?
+          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
+          desc_field(desc_count, visit_descriptor_s4[i]);
+      visit_move_base_s4[i] = visit_consume_s4[i] ? visit_base_take_s4[i] : visit_base_wait_s4[i];
+      visit_move_count_s4[i] = visit_consume_s4[i] ? visit_count_take_s4[i] : visit_count_wait_s4[i];
     end
   end
 
   // Stage 5: the new list end and the head's launch time are written.
   // The next visit of the port is seven cycles later, and the lookahead
   // below takes the launch time from these registers in the meantime.
-  reg              v5_valid;
-  reg [PORT_W-1:0] v5_port;
-  reg [       4:0] v5_list      [0:1];
-  reg              v5_move      [0:1];
-  reg [    DW-1:0] v5_base      [0:1];
-  reg [    DW-1:0] v5_count     [0:1];
-  reg              v5_launch_set[0:1];
-  reg              v5_launch_clr[0:1];
-  reg [    LW-1:0] v5_launch    [0:1];
+  reg              visit_valid_s5;
+  reg [PORT_W-1:0] visit_port_s5;
+  reg [       4:0] visit_list_s5        [0:1];
+  reg              visit_move_s5        [0:1];
+  reg [    DW-1:0] visit_base_s5        [0:1];
+  reg [    DW-1:0] visit_count_s5       [0:1];
+  reg              visit_launch_set_s5  [0:1];
+  reg              visit_launch_clear_s5[0:1];
+  reg [    LW-1:0] visit_launch_s5      [0:1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      v5_valid <= 1'b0;
-      v5_port  <= {PORT_W{1'b0}};
+      visit_valid_s5 <= 1'b0;
+      visit_port_s5  <= {PORT_W{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
-        v5_list[i]       <= 5'd0;
-        v5_move[i]       <= 1'b0;
-        v5_base[i]       <= {DW{1'b0}};
-        v5_count[i]      <= {DW{1'b0}};
-        v5_launch_set[i] <= 1'b0;
-        v5_launch_clr[i] <= 1'b0;
-        v5_launch[i]     <= {LW{1'b0}};
+        visit_list_s5[i]         <= 5'd0;
+        visit_move_s5[i]         <= 1'b0;
+        visit_base_s5[i]         <= {DW{1'b0}};
+        visit_count_s5[i]        <= {DW{1'b0}};
+        visit_launch_set_s5[i]   <= 1'b0;
+        visit_launch_clear_s5[i] <= 1'b0;
+        visit_launch_s5[i]       <= {LW{1'b0}};
       end
     end else begin
-      v5_valid <= v3_valid;
-      v5_port  <= v3_port;
+      visit_valid_s5 <= visit_valid_s4;
+      visit_port_s5  <= visit_port_s4;
       for (i = 0; i < 2; i = i + 1) begin
-        v5_list[i] <= c4_list[i];
-        v5_move[i] <= c4_move[i];
-        v5_base[i] <= c4_move_base[i];
-        v5_count[i] <= c4_move_count[i];
-        v5_launch_set[i] <= v3_valid && ((!v3_parked[i] && !c4_consume[i]) ||
-            (c4_move[i] && v3_parked[i] && c4_count[i] != {DW{1'b0}}));
-        v5_launch_clr[i] <= v3_valid && !c4_consume[i] && v3_past[i];
-        v5_launch[i] <= (!v3_parked[i] && !c4_consume[i]) ? v3_launch[i] : v3_prev;
+        visit_list_s5[i] <= visit_list_s4[i];
+        visit_move_s5[i] <= visit_move_s4[i];
+        visit_base_s5[i] <= visit_move_base_s4[i];
+        visit_count_s5[i] <= visit_move_count_s4[i];
+        visit_launch_set_s5[i] <= visit_valid_s4 && ((!visit_parked_s4[i] && !visit_consume_s4[i]) ||
+            (visit_move_s4[i] && visit_parked_s4[i] && visit_next_count_s4[i] != {DW{1'b0}}));
+        visit_launch_clear_s5[i] <= visit_valid_s4 && !visit_consume_s4[i] && visit_past_s4[i];
+        visit_launch_s5[i] <= (!visit_parked_s4[i] && !visit_consume_s4[i]) ? visit_launch_s4[i] : visit_previous_start_s4;
       end
     end
   end
@@ -572,34 +598,34 @@ module als_sched_visit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (i = 0; i < NL; i = i + 1) begin
-        ls_bank[i]            <= 1'b0;
+        list_bank[i]          <= 1'b0;
         list_cluster_cycle[i] <= 3'd0;
-        ls_addr[i]            <= {DW{1'b0}};
-        ls_end[i]             <= {DW{1'b0}};
-        ls_parked[i]          <= 1'b1;
+        list_address[i]       <= {DW{1'b0}};
+        list_end[i]           <= {DW{1'b0}};
+        list_parked[i]        <= 1'b1;
         list_launch[i]        <= {LW{1'b0}};
         list_launch_valid[i]  <= 1'b0;
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
-        if (v3_valid) begin
-          if (c4_move[i]) begin
-            list_cluster_cycle[c4_list[i]] <= c4_cc[i];
-            ls_bank[c4_list[i]]            <= c4_bank[i];
-            ls_addr[c4_list[i]]            <= c4_base[i];
-            ls_parked[c4_list[i]]          <= c4_count[i] == {DW{1'b0}};
-          end else if (c4_consume[i]) begin
-            ls_addr[c4_list[i]] <= c4_next[i];
+        if (visit_valid_s4) begin
+          if (visit_move_s4[i]) begin
+            list_cluster_cycle[visit_list_s4[i]] <= visit_next_cluster_cycle_s4[i];
+            list_bank[visit_list_s4[i]]          <= visit_next_bank_s4[i];
+            list_address[visit_list_s4[i]]       <= visit_next_base_s4[i];
+            list_parked[visit_list_s4[i]]        <= visit_next_count_s4[i] == {DW{1'b0}};
+          end else if (visit_consume_s4[i]) begin
+            list_address[visit_list_s4[i]] <= visit_next_address_s4[i];
           end
         end
-        if (v5_move[i]) begin
-          ls_end[v5_list[i]] <= v5_base[i] + v5_count[i];
+        if (visit_move_s5[i]) begin
+          list_end[visit_list_s5[i]] <= visit_base_s5[i] + visit_count_s5[i];
         end
-        if (v5_launch_set[i]) begin
-          list_launch[v5_list[i]]       <= v5_launch[i];
-          list_launch_valid[v5_list[i]] <= 1'b1;
-        end else if (v5_launch_clr[i]) begin
-          list_launch_valid[v5_list[i]] <= 1'b0;
+        if (visit_launch_set_s5[i]) begin
+          list_launch[visit_list_s5[i]]       <= visit_launch_s5[i];
+          list_launch_valid[visit_list_s5[i]] <= 1'b1;
+        end else if (visit_launch_clear_s5[i]) begin
+          list_launch_valid[visit_list_s5[i]] <= 1'b0;
         end
       end
     end
@@ -607,8 +633,8 @@ module als_sched_visit (
 
   // Lookahead of the port of stage 5, with its writes taken first, one
   // cycle later
-  wire [4:0] look_list0 = {1'b0, v5_port};
-  wire [4:0] look_list1 = NP5 + {1'b0, v5_port};
+  wire [4:0] look_list0 = {1'b0, visit_port_s5};
+  wire [4:0] look_list1 = NP5 + {1'b0, visit_port_s5};
 
   always @* begin
     row_list[0] = visit_list_s1[0];
@@ -628,12 +654,12 @@ module als_sched_visit (
       look_v1    <= 1'b0;
       look_t1    <= {LW{1'b0}};
     end else begin
-      look_valid <= v5_valid;
-      look_port  <= v5_port;
-      look_v0    <= v5_launch_set[0] || (!v5_launch_clr[0] && row[4][ROW_LAUNCH_VALID]);
-      look_t0    <= v5_launch_set[0] ? v5_launch[0] : row[4][ROW_LAUNCH-:LW];
-      look_v1    <= v5_launch_set[1] || (!v5_launch_clr[1] && row[5][ROW_LAUNCH_VALID]);
-      look_t1    <= v5_launch_set[1] ? v5_launch[1] : row[5][ROW_LAUNCH-:LW];
+      look_valid <= visit_valid_s5;
+      look_port <= visit_port_s5;
+      look_v0 <= visit_launch_set_s5[0] || (!visit_launch_clear_s5[0] && row[4][ROW_LAUNCH_VALID]);
+      look_t0 <= visit_launch_set_s5[0] ? visit_launch_s5[0] : row[4][ROW_LAUNCH-:LW];
+      look_v1 <= visit_launch_set_s5[1] || (!visit_launch_clear_s5[1] && row[5][ROW_LAUNCH_VALID]);
+      look_t1 <= visit_launch_set_s5[1] ? visit_launch_s5[1] : row[5][ROW_LAUNCH-:LW];
     end
   end
 

@@ -173,8 +173,8 @@ module als_timing (
   wire [31:0] pos_ofs;
   wire [LAUNCH_W-1:0] pos_start;
   wire [LAUNCH_W-1:0] pos_now;
-  wire [ALL_PORTS-1:0] prot_valid;
-  wire [ALL_PORTS*LAUNCH_W-1:0] prot_time;
+  wire [ALL_PORTS-1:0] protected_valid;
+  wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
 
   // Rate, cycle length and the TT enable are registered on entry, because
   // they go straight into wide sums in the time base and the schedule
@@ -294,8 +294,8 @@ module als_timing (
       .sev_data            (sev_data),
       .ev_done_valid       (ev_done_valid),
       .ev_done_port        (ev_done_port),
-      .prot_valid          (prot_valid),
-      .prot_time           (prot_time),
+      .protected_valid     (protected_valid),
+      .protected_time      (protected_time),
       .init_done           (init_done)
   );
 
@@ -303,8 +303,8 @@ module als_timing (
       .clk             (clk),
       .rst_n           (rst_n),
       .now             (pos_now),
-      .prot_valid      (prot_valid),
-      .prot_time       (prot_time),
+      .protected_valid (protected_valid),
+      .protected_time  (protected_time),
       .ttq_valid       (ttq_valid),
       .ttq_ready       (ttq_ready),
       .ttq_data        (ttq_data),

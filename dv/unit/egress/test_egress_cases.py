@@ -279,9 +279,9 @@ async def test_waiting_request_only_protection(dut):
     while tb.tt_waiting:
         await FallingEdge(dut.clk)
     await ClockCycles(dut.clk, 20)
-    prot_v = int(dut.u_sched.prot_valid.value) >> 2 & 1
-    prot_t = int(dut.u_sched.prot_time.value) >> (2 * 40) & tm.MASK40
-    assert prot_v and prot_t == launch + tb.len, f"engine protects {prot_t}, launch {launch}"
+    port_protected_valid = int(dut.u_sched.protected_valid.value) >> 2 & 1
+    port_protected_time = int(dut.u_sched.protected_time.value) >> (2 * 40) & tm.MASK40
+    assert port_protected_valid and port_protected_time == launch + tb.len, f"engine protects {port_protected_time}, launch {launch}"
     assert tb.now < launch - 150
     dut.eg_rel_ready.value = 1
     await ClockCycles(dut.clk, 1500)

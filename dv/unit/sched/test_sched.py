@@ -260,8 +260,8 @@ async def test_bank_switch_pending(dut):
     boundary = s_cc * cc_len
     while tb.cluster[-1] < boundary + 200:
         await FallingEdge(dut.clk)
-    assert int(dut.u_sched.prot_valid.value) >> 3 & 1, "pending launch of port 3 lost"
-    prot3 = (int(dut.u_sched.prot_time.value) >> (3 * 40)) & tm.MASK40
+    assert int(dut.u_sched.protected_valid.value) >> 3 & 1, "pending launch of port 3 lost"
+    prot3 = (int(dut.u_sched.protected_time.value) >> (3 * 40)) & tm.MASK40
     assert prot3 == boundary - 100, f"protected launch {prot3}, expected {boundary - 100}"
     await ClockCycles(dut.clk, (2 * cc_len * 1000) // CLK_PS)
     assert int(dut.sc_bank_active.value) == 0

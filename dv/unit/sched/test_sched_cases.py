@@ -71,7 +71,7 @@ async def test_tt_disabled(dut):
     rise = (start_cc + 1) * cc_len + 10000
     while tb.cluster[-1] < rise:
         await FallingEdge(dut.clk)
-        assert int(dut.u_sched.prot_valid.value) == 0, "protected launch while TT is disabled"
+        assert int(dut.u_sched.protected_valid.value) == 0, "protected launch while TT is disabled"
     assert not tb.events, f"events while TT is disabled: {tb.events[:3]}"
     dut.cfg_sc_tt_en.value = 1
     rise = tb.cluster[-1]
