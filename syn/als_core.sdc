@@ -9,9 +9,13 @@ foreach clock [all_clocks] {
   set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
 }
 
-# Data ports get a fifth of the period outside the unit; the reset stays
-# untimed, because it is not buffered before placement
-set core_io_delay [expr {$core_period / 5.0}]
-set_input_delay $core_io_delay -clock core \
-  [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_output_delay $core_io_delay -clock core [all_outputs]
+# Data ports get at most a fifth of the period outside the unit and at
+# least a twentieth, which is what the hold checks see. The reset stays
+# untimed, because it is not buffered before placement.
+set core_io_max [expr {$core_period / 5.0}]
+set core_io_min [expr {$core_period / 20.0}]
+set core_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
+set_input_delay -max $core_io_max -clock core $core_inputs
+set_input_delay -min $core_io_min -clock core $core_inputs
+set_output_delay -max $core_io_max -clock core [all_outputs]
+set_output_delay -min $core_io_min -clock core [all_outputs]

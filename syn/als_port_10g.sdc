@@ -13,16 +13,21 @@ foreach clock [all_clocks] {
   set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
 }
 
-# Data ports get a fifth of their clock outside the block; resets stay
-# untimed, because they are not buffered before placement
+# Data ports get at most a fifth of their clock outside the block and at
+# least a twentieth, which is what the hold checks see. Resets stay
+# untimed, because they are not buffered before placement.
 set xgmii_rx_ports [get_ports {xgmii_rxd xgmii_rxc}]
 set xgmii_tx_ports [get_ports {xgmii_txd xgmii_txc}]
-set_input_delay [expr {$xgmii_period / 5.0}] -clock xgmii_rx $xgmii_rx_ports
-set_output_delay [expr {$xgmii_period / 5.0}] -clock xgmii_tx $xgmii_tx_ports
+set_input_delay -max [expr {$xgmii_period / 5.0}] -clock xgmii_rx $xgmii_rx_ports
+set_input_delay -min [expr {$xgmii_period / 20.0}] -clock xgmii_rx $xgmii_rx_ports
+set_output_delay -max [expr {$xgmii_period / 5.0}] -clock xgmii_tx $xgmii_tx_ports
+set_output_delay -min [expr {$xgmii_period / 20.0}] -clock xgmii_tx $xgmii_tx_ports
 
 set core_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n
   xgmii_rx_clk xgmii_rx_rst_n xgmii_tx_clk xgmii_tx_rst_n}]]
 set core_inputs [delete_from_list $core_inputs $xgmii_rx_ports]
-set_input_delay [expr {$core_period / 5.0}] -clock core $core_inputs
-set_output_delay [expr {$core_period / 5.0}] -clock core \
-  [delete_from_list [all_outputs] $xgmii_tx_ports]
+set core_outputs [delete_from_list [all_outputs] $xgmii_tx_ports]
+set_input_delay -max [expr {$core_period / 5.0}] -clock core $core_inputs
+set_input_delay -min [expr {$core_period / 20.0}] -clock core $core_inputs
+set_output_delay -max [expr {$core_period / 5.0}] -clock core $core_outputs
+set_output_delay -min [expr {$core_period / 20.0}] -clock core $core_outputs

@@ -13,16 +13,21 @@ foreach clock [all_clocks] {
   set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
 }
 
-# Data ports get a fifth of their clock outside the block; resets stay
-# untimed, because they are not buffered before placement
+# Data ports get at most a fifth of their clock outside the block and at
+# least a twentieth, which is what the hold checks see. Resets stay
+# untimed, because they are not buffered before placement.
 set gmii_rx_ports [get_ports {gmii_rxd gmii_rx_dv gmii_rx_er}]
 set gmii_tx_ports [get_ports {gmii_txd gmii_tx_en gmii_tx_er}]
-set_input_delay [expr {$gmii_period / 5.0}] -clock gmii_rx $gmii_rx_ports
-set_output_delay [expr {$gmii_period / 5.0}] -clock gmii_tx $gmii_tx_ports
+set_input_delay -max [expr {$gmii_period / 5.0}] -clock gmii_rx $gmii_rx_ports
+set_input_delay -min [expr {$gmii_period / 20.0}] -clock gmii_rx $gmii_rx_ports
+set_output_delay -max [expr {$gmii_period / 5.0}] -clock gmii_tx $gmii_tx_ports
+set_output_delay -min [expr {$gmii_period / 20.0}] -clock gmii_tx $gmii_tx_ports
 
 set core_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n
   gmii_rx_clk gmii_rx_rst_n gmii_tx_clk gmii_tx_rst_n}]]
 set core_inputs [delete_from_list $core_inputs $gmii_rx_ports]
-set_input_delay [expr {$core_period / 5.0}] -clock core $core_inputs
-set_output_delay [expr {$core_period / 5.0}] -clock core \
-  [delete_from_list [all_outputs] $gmii_tx_ports]
+set core_outputs [delete_from_list [all_outputs] $gmii_tx_ports]
+set_input_delay -max [expr {$core_period / 5.0}] -clock core $core_inputs
+set_input_delay -min [expr {$core_period / 20.0}] -clock core $core_inputs
+set_output_delay -max [expr {$core_period / 5.0}] -clock core $core_outputs
+set_output_delay -min [expr {$core_period / 20.0}] -clock core $core_outputs

@@ -25,28 +25,34 @@ foreach clock [all_clocks] {
   set_clock_uncertainty -setup [expr {[get_property $clock period] / 10.0}] $clock
 }
 
-# Data ports get a fifth of their own clock outside the block, as for
-# the units; resets stay untimed, because they are not buffered before
-# placement
+# Data ports get at most a fifth of their own clock outside the block and
+# at least a twentieth, as for the units. Resets stay untimed, because
+# they are not buffered before placement.
 set core_period 2778
 set port_ports {clk rst_n}
 foreach p {0 1 2 3 4 5 6 7} {
   set rx_ports [get_ports [list gmii${p}_rxd* gmii${p}_rx_dv gmii${p}_rx_er]]
   set tx_ports [get_ports [list gmii${p}_txd* gmii${p}_tx_en gmii${p}_tx_er]]
-  set_input_delay 1600 -clock gmii${p}_rx $rx_ports
-  set_output_delay 1600 -clock gmii${p}_tx $tx_ports
+  set_input_delay -max 1600 -clock gmii${p}_rx $rx_ports
+  set_input_delay -min 400 -clock gmii${p}_rx $rx_ports
+  set_output_delay -max 1600 -clock gmii${p}_tx $tx_ports
+  set_output_delay -min 400 -clock gmii${p}_tx $tx_ports
   lappend port_ports gmii${p}_*
 }
 foreach p {8 9} {
   set rx_ports [get_ports [list xgmii${p}_rxd* xgmii${p}_rxc*]]
   set tx_ports [get_ports [list xgmii${p}_txd* xgmii${p}_txc*]]
-  set_input_delay 1280 -clock xgmii${p}_rx $rx_ports
-  set_output_delay 1280 -clock xgmii${p}_tx $tx_ports
+  set_input_delay -max 1280 -clock xgmii${p}_rx $rx_ports
+  set_input_delay -min 320 -clock xgmii${p}_rx $rx_ports
+  set_output_delay -max 1280 -clock xgmii${p}_tx $tx_ports
+  set_output_delay -min 320 -clock xgmii${p}_tx $tx_ports
   lappend port_ports xgmii${p}_*
 }
 
 # Host, register and interrupt ports are in the core clock
-set_input_delay [expr {$core_period / 5.0}] -clock core \
-  [delete_from_list [all_inputs] [get_ports $port_ports]]
-set_output_delay [expr {$core_period / 5.0}] -clock core \
-  [delete_from_list [all_outputs] [get_ports $port_ports]]
+set core_inputs [delete_from_list [all_inputs] [get_ports $port_ports]]
+set core_outputs [delete_from_list [all_outputs] [get_ports $port_ports]]
+set_input_delay -max [expr {$core_period / 5.0}] -clock core $core_inputs
+set_input_delay -min [expr {$core_period / 20.0}] -clock core $core_inputs
+set_output_delay -max [expr {$core_period / 5.0}] -clock core $core_outputs
+set_output_delay -min [expr {$core_period / 20.0}] -clock core $core_outputs
