@@ -400,7 +400,7 @@ queue-full counts. The value field is 1 in every event except QUEUE_FULL.
 ``eev_*`` carries at most one error per operation.
 
 Refused copies are counted per queue in an 8-bit count
-(``RF_QFULL_CNT_W``). In each cycle that stream 1 is free, the next queue
+(``RF_QUEUE_FULL_COUNT_W``). In each cycle that stream 1 is free, the next queue
 with a count after the one served last (round robin) leaves as one
 QUEUE_FULL event whose value is the whole count, and the register block
 adds the value to the counter. The count then restarts from the refusal
@@ -453,17 +453,17 @@ admitted entries.
 Interface between als_rfilt and als_qm
 --------------------------------------
 
-==================  =========  ==========================================================
-Signal              Direction  Meaning
-==================  =========  ==========================================================
-``adm_valid``       to qm      admission request of one commit
-``adm_data``        to qm      entry, queue type and wanted ports (``ADM_*``)
-``adm_qtype_hot``   to qm      queue type, one-hot, registered apart
-``adm_cells``       to qm      cells of the frame
-``adm_cells_pair``  to qm      cells of the frame and of the last cycle's frame
-``race_empty``      from qm    race queues without an admitted entry
-``adm_grant``       from qm    admitted ports, in the same cycle
-``adm_room``        from qm    free places in the fuller command FIFO
-``enq_go_valid``    to qm      reference count of the oldest waiting command accepted
-``enq_go_hi``       to qm      that command is PCF or race
-==================  =========  ==========================================================
+==========================  =========  ======================================================
+Signal                      Direction  Meaning
+==========================  =========  ======================================================
+``admission_valid``         to qm      admission request of one commit
+``admission_data``          to qm      entry, queue type and wanted ports (``ADMISSION_*``)
+``admission_qtype_onehot``  to qm      queue type, one-hot, registered apart
+``admission_cells``         to qm      cells of the frame
+``admission_cells_pair``    to qm      cells of the frame and of the last cycle's frame
+``race_empty``              from qm    race queues without an admitted entry
+``admission_grant``         from qm    admitted ports, in the same cycle
+``admission_room``          from qm    free places in the fuller command FIFO
+``enqueue_go_valid``        to qm      reference count of the oldest waiting command accepted
+``enqueue_go_high``         to qm      that command is PCF or race
+==========================  =========  ======================================================

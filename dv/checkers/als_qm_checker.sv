@@ -6,9 +6,9 @@
 module als_qm_checker (
     input logic clk,
     input logic rst_n,
-    input logic adm_valid,
-    input logic [44:0] adm_data,
-    input logic [10:0] adm_grant,
+    input logic admission_valid,
+    input logic [44:0] admission_data,
+    input logic [10:0] admission_grant,
     input logic [43:0] queue_nonempty,
     input logic [44*32-1:0] q_head,
     input logic q_pop_valid,
@@ -35,12 +35,12 @@ module als_qm_checker (
   a_pool_bound :
   assert property (sts_pool_free <= 13'd4096);
   a_grant_wanted :
-  assert property ((adm_grant & ~adm_data[44:34]) == 11'd0);
+  assert property ((admission_grant & ~admission_data[44:34]) == 11'd0);
 
   // Every admission of a taken commit finds a free place in its command
   // FIFO, which a full FIFO would silently drop
   a_cmd_room :
-  assert property (adm_valid |-> (admission_high ? high_fill : low_fill) < 4'd8);
+  assert property (admission_valid |-> (admission_high ? high_fill : low_fill) < 4'd8);
 
   // The registered FIFO choice follows the go counts, PCF and race before
   // RC and BE, and each FIFO's head holds only its own queue types
@@ -68,10 +68,10 @@ module als_qm_checker (
         if (expected[q_pop_queue].size() != 0) void'(expected[q_pop_queue].pop_front());
         queued--;
       end
-      if (adm_valid) begin
+      if (admission_valid) begin
         for (int p = 0; p < 11; p++) begin
-          if (adm_grant[p]) begin
-            expected[p*4+adm_data[33:32]].push_back(adm_data[31:0]);
+          if (admission_grant[p]) begin
+            expected[p*4+admission_data[33:32]].push_back(admission_data[31:0]);
             queued++;
           end
         end
@@ -87,9 +87,9 @@ endmodule
 bind als_qm als_qm_checker u_qm_checker (
     .clk           (clk),
     .rst_n         (rst_n),
-    .adm_valid     (adm_valid),
-    .adm_data      (adm_data),
-    .adm_grant     (adm_grant),
+    .admission_valid     (admission_valid),
+    .admission_data      (admission_data),
+    .admission_grant     (admission_grant),
     .queue_nonempty(queue_nonempty),
     .q_head        (q_head),
     .q_pop_valid   (q_pop_valid),

@@ -36,7 +36,7 @@ module als_rfilt_checker (
     input logic rel_push,
     input logic [3:0] rel_count,
     input logic evq_push,
-    input logic [3:0] evq_count,
+    input logic [3:0] event_queue_count,
     // launch requests decided, stage 2
     input logic launch_valid,
     input logic [3:0] launch_port,
@@ -96,7 +96,7 @@ module als_rfilt_checker (
   a_rel_room :
   assert property (rel_push |-> rel_count < 4'd8);
   a_evq_room :
-  assert property (evq_push |-> evq_count < 4'd8);
+  assert property (evq_push |-> event_queue_count < 4'd8);
 
   // Races to an end-system port without hold are held back for 255 cycles
   // after a launch request to it is decided, which assumes that the request
@@ -285,8 +285,8 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .ref_count    (ref_count),
     .rel_push     (rel_push_s3),
     .rel_count    (rel_count),
-    .evq_push     (evq_push_s3),
-    .evq_count    (evq_count),
+    .evq_push     (event_queue_push_s3),
+    .event_queue_count    (event_queue_count),
     .launch_valid (u_admit.launch_s2),
     .launch_port  (event_port_s2),
     .accept_valid (commit_s1 & u_judge.accept_s1 & u_judge.u_verdict.request_tag),

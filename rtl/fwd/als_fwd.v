@@ -115,99 +115,99 @@ module als_fwd (
   output wire [TIME_W-1:0] hpcf_push_time;
   input wire hpcf_room;
 
-  wire adm_valid;
-  wire [ADM_W-1:0] adm_data;
-  wire [QTYPES-1:0] adm_qtype_hot;
-  wire [FRAME_CELLS_W-1:0] adm_cells;
-  wire [FRAME_CELLS_W:0] adm_cells_pair;
-  wire [PORT_MASK_W-1:0] adm_grant;
-  wire [QM_CMD_CNT_W-1:0] adm_room;
-  wire enq_go_valid;
-  wire enq_go_hi;
+  wire admission_valid;
+  wire [ADMISSION_W-1:0] admission_data;
+  wire [QTYPES-1:0] admission_qtype_onehot;
+  wire [FRAME_CELLS_W-1:0] admission_cells;
+  wire [FRAME_CELLS_W:0] admission_cells_pair;
+  wire [PORT_MASK_W-1:0] admission_grant;
+  wire [QM_COMMAND_COUNT_W-1:0] admission_room;
+  wire enqueue_go_valid;
+  wire enqueue_go_high;
   wire [PORT_MASK_W-1:0] race_empty;
   wire rfilt_init_done;
   wire qm_init_done;
 
   als_rfilt u_rfilt (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cmq_valid      (cmq_valid),
-      .cmq_ready      (cmq_ready),
-      .cmq_data       (cmq_data),
-      .ref_valid      (ref_valid),
-      .ref_ready      (ref_ready),
-      .ref_data       (ref_data),
-      .rel_valid      (rel_valid),
-      .rel_ready      (rel_ready),
-      .rel_data       (rel_data),
-      .sev_valid      (sev_valid),
-      .sev_ready      (sev_ready),
-      .sev_data       (sev_data),
-      .ev_done_valid  (ev_done_valid),
-      .ev_done_port   (ev_done_port),
-      .ttq_valid      (ttq_valid),
-      .ttq_ready      (ttq_ready),
-      .ttq_data       (ttq_data),
-      .adm_valid      (adm_valid),
-      .adm_data       (adm_data),
-      .adm_qtype_hot  (adm_qtype_hot),
-      .adm_cells      (adm_cells),
-      .adm_cells_pair (adm_cells_pair),
-      .adm_grant      (adm_grant),
-      .adm_room       (adm_room),
-      .enq_go_valid   (enq_go_valid),
-      .enq_go_hi      (enq_go_hi),
-      .race_empty     (race_empty),
-      .cfg_port_es    (cfg_port_es),
-      .cfg_port_hold  (cfg_port_hold),
-      .cfg_seq_window (cfg_seq_window),
-      .cfg_seq_resync (cfg_seq_resync),
-      .tb_cycle_num   (tb_cycle_num),
-      .tb_cycle_pulse (tb_cycle_pulse),
-      .tbl_req_valid  (tbl_req_valid),
-      .tbl_req_target (tbl_req_target),
-      .tbl_req_op     (tbl_req_op),
-      .tbl_req_addr   (tbl_req_addr),
-      .tbl_req_wdata  (tbl_req_wdata),
-      .tbl_done       (tbl_done),
-      .tbl_status     (tbl_status),
-      .tbl_rdata      (tbl_rdata),
-      .cev_valid      (cev_valid),
-      .cev_data       (cev_data),
-      .cev_lost       (cev_lost),
-      .eev_valid      (eev_valid),
-      .eev_data       (eev_data),
-      .init_done      (rfilt_init_done),
-      .cfg_sync_en    (cfg_sync_en),
-      .pcf_cap_valid  (pcf_cap_valid),
-      .pcf_cap_data   (pcf_cap_data),
-      .hpcf_push_valid(hpcf_push_valid),
-      .hpcf_push_time (hpcf_push_time),
-      .hpcf_room      (hpcf_room)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .cmq_valid             (cmq_valid),
+      .cmq_ready             (cmq_ready),
+      .cmq_data              (cmq_data),
+      .ref_valid             (ref_valid),
+      .ref_ready             (ref_ready),
+      .ref_data              (ref_data),
+      .rel_valid             (rel_valid),
+      .rel_ready             (rel_ready),
+      .rel_data              (rel_data),
+      .sev_valid             (sev_valid),
+      .sev_ready             (sev_ready),
+      .sev_data              (sev_data),
+      .ev_done_valid         (ev_done_valid),
+      .ev_done_port          (ev_done_port),
+      .ttq_valid             (ttq_valid),
+      .ttq_ready             (ttq_ready),
+      .ttq_data              (ttq_data),
+      .admission_valid       (admission_valid),
+      .admission_data        (admission_data),
+      .admission_qtype_onehot(admission_qtype_onehot),
+      .admission_cells       (admission_cells),
+      .admission_cells_pair  (admission_cells_pair),
+      .admission_grant       (admission_grant),
+      .admission_room        (admission_room),
+      .enqueue_go_valid      (enqueue_go_valid),
+      .enqueue_go_high       (enqueue_go_high),
+      .race_empty            (race_empty),
+      .cfg_port_es           (cfg_port_es),
+      .cfg_port_hold         (cfg_port_hold),
+      .cfg_seq_window        (cfg_seq_window),
+      .cfg_seq_resync        (cfg_seq_resync),
+      .tb_cycle_num          (tb_cycle_num),
+      .tb_cycle_pulse        (tb_cycle_pulse),
+      .tbl_req_valid         (tbl_req_valid),
+      .tbl_req_target        (tbl_req_target),
+      .tbl_req_op            (tbl_req_op),
+      .tbl_req_addr          (tbl_req_addr),
+      .tbl_req_wdata         (tbl_req_wdata),
+      .tbl_done              (tbl_done),
+      .tbl_status            (tbl_status),
+      .tbl_rdata             (tbl_rdata),
+      .cev_valid             (cev_valid),
+      .cev_data              (cev_data),
+      .cev_lost              (cev_lost),
+      .eev_valid             (eev_valid),
+      .eev_data              (eev_data),
+      .init_done             (rfilt_init_done),
+      .cfg_sync_en           (cfg_sync_en),
+      .pcf_cap_valid         (pcf_cap_valid),
+      .pcf_cap_data          (pcf_cap_data),
+      .hpcf_push_valid       (hpcf_push_valid),
+      .hpcf_push_time        (hpcf_push_time),
+      .hpcf_room             (hpcf_room)
   );
 
   als_qm u_qm (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .adm_valid        (adm_valid),
-      .adm_data         (adm_data),
-      .adm_qtype_hot    (adm_qtype_hot),
-      .adm_cells        (adm_cells),
-      .adm_cells_pair   (adm_cells_pair),
-      .adm_grant        (adm_grant),
-      .adm_room         (adm_room),
-      .enq_go_valid     (enq_go_valid),
-      .enq_go_hi        (enq_go_hi),
-      .queue_nonempty   (queue_nonempty),
-      .q_head           (q_head),
-      .q_pop_valid      (q_pop_valid),
-      .q_pop_queue      (q_pop_queue),
-      .cfg_pool_rsv_pcf (cfg_pool_rsv_pcf),
-      .cfg_pool_rsv_race(cfg_pool_rsv_race),
-      .cfg_qlim_cells   (cfg_qlim_cells),
-      .sts_pool_free    (sts_pool_free),
-      .race_empty       (race_empty),
-      .init_done        (qm_init_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .admission_valid       (admission_valid),
+      .admission_data        (admission_data),
+      .admission_qtype_onehot(admission_qtype_onehot),
+      .admission_cells       (admission_cells),
+      .admission_cells_pair  (admission_cells_pair),
+      .admission_grant       (admission_grant),
+      .admission_room        (admission_room),
+      .enqueue_go_valid      (enqueue_go_valid),
+      .enqueue_go_high       (enqueue_go_high),
+      .queue_nonempty        (queue_nonempty),
+      .q_head                (q_head),
+      .q_pop_valid           (q_pop_valid),
+      .q_pop_queue           (q_pop_queue),
+      .cfg_pool_rsv_pcf      (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race     (cfg_pool_rsv_race),
+      .cfg_qlim_cells        (cfg_qlim_cells),
+      .sts_pool_free         (sts_pool_free),
+      .race_empty            (race_empty),
+      .init_done             (qm_init_done)
   );
 
   assign init_done = rfilt_init_done & qm_init_done;

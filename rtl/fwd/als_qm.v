@@ -7,15 +7,15 @@
 module als_qm (
     clk,
     rst_n,
-    adm_valid,
-    adm_data,
-    adm_qtype_hot,
-    adm_cells,
-    adm_cells_pair,
-    adm_grant,
-    adm_room,
-    enq_go_valid,
-    enq_go_hi,
+    admission_valid,
+    admission_data,
+    admission_qtype_onehot,
+    admission_cells,
+    admission_cells_pair,
+    admission_grant,
+    admission_room,
+    enqueue_go_valid,
+    enqueue_go_high,
     queue_nonempty,
     q_head,
     q_pop_valid,
@@ -35,15 +35,15 @@ module als_qm (
 
   input wire clk;
   input wire rst_n;
-  input wire adm_valid;
-  input wire [ADM_W-1:0] adm_data;
-  input wire [QTYPES-1:0] adm_qtype_hot;
-  input wire [FRAME_CELLS_W-1:0] adm_cells;
-  input wire [FRAME_CELLS_W:0] adm_cells_pair;
-  output reg [PORT_MASK_W-1:0] adm_grant;
-  output wire [QM_CMD_CNT_W-1:0] adm_room;
-  input wire enq_go_valid;
-  input wire enq_go_hi;
+  input wire admission_valid;
+  input wire [ADMISSION_W-1:0] admission_data;
+  input wire [QTYPES-1:0] admission_qtype_onehot;
+  input wire [FRAME_CELLS_W-1:0] admission_cells;
+  input wire [FRAME_CELLS_W:0] admission_cells_pair;
+  output reg [PORT_MASK_W-1:0] admission_grant;
+  output wire [QM_COMMAND_COUNT_W-1:0] admission_room;
+  input wire enqueue_go_valid;
+  input wire enqueue_go_high;
   output wire [QUEUES-1:0] queue_nonempty;
   output wire [QUEUES*QE_W-1:0] q_head;
   input wire q_pop_valid;
@@ -118,9 +118,9 @@ module als_qm (
   // ---------------------------------------------------------------------
   // Admission
   // ---------------------------------------------------------------------
-  wire [QE_W-1:0] admission_entry = adm_data[ADM_ENTRY_LSB+:QE_W];
-  wire [QTYPE_W-1:0] admission_qtype = adm_data[ADM_QTYPE_LSB+:QTYPE_W];
-  wire [PORT_MASK_W-1:0] admission_mask = adm_data[ADM_MASK_LSB+:PORT_MASK_W];
+  wire [QE_W-1:0] admission_entry = admission_data[ADMISSION_ENTRY_LSB+:QE_W];
+  wire [QTYPE_W-1:0] admission_qtype = admission_data[ADMISSION_QTYPE_LSB+:QTYPE_W];
+  wire [PORT_MASK_W-1:0] admission_mask = admission_data[ADMISSION_MASK_LSB+:PORT_MASK_W];
 
   // The reserves are registered on entry, because they meet the pool counts
   // in the room arithmetic
@@ -171,9 +171,9 @@ module als_qm (
   wire [ROOM_W-1:0] room_pcf_left = room_left(room_pcf, admission_count_last);
   wire [ROOM_W-1:0] room_race_left = room_left(room_race, admission_count_last);
   wire [ROOM_W-1:0] room_other_left = room_left(room_other, admission_count_last);
-  wire [ROOM_W-1:0] admission_pool_room = (room_pcf_left & {ROOM_W{adm_qtype_hot[QTYPE_PCF]}}) |
-      (room_race_left & {ROOM_W{adm_qtype_hot[QTYPE_RACE]}}) |
-      (room_other_left & {ROOM_W{adm_qtype_hot[QTYPE_RC] | adm_qtype_hot[QTYPE_BE]}});
+  wire [ROOM_W-1:0] admission_pool_room = (room_pcf_left & {ROOM_W{admission_qtype_onehot[QTYPE_PCF]}}) |
+      (room_race_left & {ROOM_W{admission_qtype_onehot[QTYPE_RACE]}}) |
+      (room_other_left & {ROOM_W{admission_qtype_onehot[QTYPE_RC] | admission_qtype_onehot[QTYPE_BE]}});
 
   // The cells admitted in one cycle are added to their queues in the next,
   // so no add follows the grant. Each queue keeps its room (limit less
@@ -184,7 +184,7 @@ module als_qm (
   reg [QUEUES-1:0] held_added;
   reg [FRAME_CELLS_W-1:0] held_added_cells;
   reg [QUEUES-1:0] room_negative;
-  reg [QUEUES-1:0] room_big;
+  reg [QUEUES-1:0] room_large;
   reg [FRAME_CELLS_W:0] room_low[0:QUEUES-1];
 
   reg [PORT_MASK_W-1:0] admission_fits;
@@ -197,8 +197,8 @@ module als_qm (
 
   // The frame's cells, alone and with those of the last cycle's frame, come
   // registered from the commit stage
-  wire [FRAME_CELLS_W:0] admission_need_alone = {1'b0, adm_cells};
-  wire [FRAME_CELLS_W:0] admission_need_with = adm_cells_pair;
+  wire [FRAME_CELLS_W:0] admission_need_alone = {1'b0, admission_cells};
+  wire [FRAME_CELLS_W:0] admission_need_with = admission_cells_pair;
 
   // Copies that fit their queue take the pool room in port order: each
   // counts the candidates below it in a tree of its own rather than a
@@ -210,15 +210,15 @@ module als_qm (
       admission_fits[p] = 1'b0;
       for (t = 0; t < QTYPES; t = t + 1) begin
         admission_queue = {p[PORT_W-1:0], t[QTYPE_W-1:0]};
-        admission_queue_fits = !room_negative[admission_queue] & (room_big[admission_queue] |
+        admission_queue_fits = !room_negative[admission_queue] & (room_large[admission_queue] |
             (held_added[admission_queue] ? (admission_need_with <= room_low[admission_queue]) :
             (admission_need_alone <= room_low[admission_queue])));
-        admission_fits[p] = admission_fits[p] | (admission_queue_fits & adm_qtype_hot[t]);
+        admission_fits[p] = admission_fits[p] | (admission_queue_fits & admission_qtype_onehot[t]);
       end
     end
-    admission_candidates = admission_mask & admission_fits & {PORT_MASK_W{adm_valid}};
+    admission_candidates = admission_mask & admission_fits & {PORT_MASK_W{admission_valid}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
-      adm_grant[p] = admission_candidates[p] &
+      admission_grant[p] = admission_candidates[p] &
           ({1'b0, popcount11(admission_candidates & ~({PORT_MASK_W{1'b1}} << p))} <
            admission_pool_room);
     end
@@ -227,8 +227,8 @@ module als_qm (
   // Some copy is granted exactly when some copy fits and the pool has room
   // for one, because the lowest candidate counts none below it. This keeps
   // the command pointers off the grant tree.
-  wire admission_push = adm_valid & (admission_candidates != {PORT_MASK_W{1'b0}}) & (admission_pool_room != {ROOM_W{1'b0}});
-  wire admission_high = adm_qtype_hot[QTYPE_PCF] | adm_qtype_hot[QTYPE_RACE];
+  wire admission_push = admission_valid & (admission_candidates != {PORT_MASK_W{1'b0}}) & (admission_pool_room != {ROOM_W{1'b0}});
+  wire admission_high = admission_qtype_onehot[QTYPE_PCF] | admission_qtype_onehot[QTYPE_RACE];
 
   // pop
   wire [QTYPE_W-1:0] pop_queue_type = q_pop_queue[QTYPE_W-1:0];
@@ -238,7 +238,7 @@ module als_qm (
   // ---------------------------------------------------------------------
   wire [COUNT_W-1:0] admission_add = {{(COUNT_W - 4) {1'b0}}, admission_count_last};
   wire admission_high_last = (admission_qtype_last == QTYPE_PCF) | (admission_qtype_last == QTYPE_RACE);
-  wire [COUNT_W-1:0] pop_sub = {{(COUNT_W - 1) {1'b0}}, q_pop_valid};
+  wire [COUNT_W-1:0] pop_decrement = {{(COUNT_W - 1) {1'b0}}, q_pop_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -255,15 +255,15 @@ module als_qm (
       room_pcf <= clamp_room(pool_free - {2'b00, shortfall_race});
       room_race <= clamp_room(pool_free - {2'b00, shortfall_pcf});
       room_other <= clamp_room(pool_free - {2'b00, shortfall_pcf} - {2'b00, shortfall_race});
-      admission_grant_last <= adm_grant;
+      admission_grant_last <= admission_grant;
       admission_qtype_last <= admission_qtype;
-      used_total <= used_total + admission_add - pop_sub;
+      used_total <= used_total + admission_add - pop_decrement;
       used_pcf <= used_pcf + ((admission_qtype_last == QTYPE_PCF) ? admission_add : {COUNT_W{1'b0}}) -
-          ((pop_queue_type == QTYPE_PCF) ? pop_sub : {COUNT_W{1'b0}});
+          ((pop_queue_type == QTYPE_PCF) ? pop_decrement : {COUNT_W{1'b0}});
       used_race <= used_race + ((admission_qtype_last == QTYPE_RACE) ? admission_add : {COUNT_W{1'b0}}) -
-          ((pop_queue_type == QTYPE_RACE) ? pop_sub : {COUNT_W{1'b0}});
+          ((pop_queue_type == QTYPE_RACE) ? pop_decrement : {COUNT_W{1'b0}});
       used_other <= used_other + (admission_high_last ? {COUNT_W{1'b0}} : admission_add) -
-          (((pop_queue_type == QTYPE_RC) | (pop_queue_type == QTYPE_BE)) ? pop_sub : {COUNT_W{1'b0}});
+          (((pop_queue_type == QTYPE_RC) | (pop_queue_type == QTYPE_BE)) ? pop_decrement : {COUNT_W{1'b0}});
     end
   end
 
@@ -271,7 +271,7 @@ module als_qm (
     if (!rst_n) begin
       held_added_cells <= {FRAME_CELLS_W{1'b0}};
     end else begin
-      held_added_cells <= adm_cells;
+      held_added_cells <= admission_cells;
     end
   end
 
@@ -282,7 +282,7 @@ module als_qm (
   generate
     for (gh = 0; gh < QUEUES; gh = gh + 1) begin : g_held
       localparam [QUEUE_W-1:0] QUEUE_INDEX = gh;
-      wire held_add_now = adm_grant[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & adm_qtype_hot[QUEUE_INDEX[QTYPE_W-1:0]];
+      wire held_add_now = admission_grant[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & admission_qtype_onehot[QUEUE_INDEX[QTYPE_W-1:0]];
       wire held_pop = q_pop_valid & (q_pop_queue == QUEUE_INDEX);
 
       // Cells of the head entry, found per queue so that a pop needs no
@@ -301,13 +301,13 @@ module als_qm (
           held_added[gh] <= 1'b0;
           held_cells[gh] <= {CELL_COUNT_W{1'b0}};
           room_negative[gh] <= 1'b0;
-          room_big[gh] <= 1'b0;
+          room_large[gh] <= 1'b0;
           room_low[gh] <= {(FRAME_CELLS_W + 1) {1'b0}};
         end else begin
           held_added[gh] <= held_add_now;
           held_cells[gh] <= held_next;
           room_negative[gh] <= room_next[CELL_COUNT_W+1];
-          room_big[gh] <= |room_next[CELL_COUNT_W:FRAME_CELLS_W+1];
+          room_large[gh] <= |room_next[CELL_COUNT_W:FRAME_CELLS_W+1];
           room_low[gh] <= room_next[FRAME_CELLS_W:0];
         end
       end
@@ -330,16 +330,16 @@ module als_qm (
   // ---------------------------------------------------------------------
   wire [COMMAND_W-1:0] high_head;
   wire [COMMAND_W-1:0] low_head;
-  wire [QM_CMD_CNT_W-1:0] high_fill;
-  wire [QM_CMD_CNT_W-1:0] low_fill;
-  reg [QM_CMD_CNT_W-1:0] high_go_count;
-  reg [QM_CMD_CNT_W-1:0] low_go_count;
+  wire [QM_COMMAND_COUNT_W-1:0] high_fill;
+  wire [QM_COMMAND_COUNT_W-1:0] low_fill;
+  reg [QM_COMMAND_COUNT_W-1:0] high_go_count;
+  reg [QM_COMMAND_COUNT_W-1:0] low_go_count;
   reg work_high;
   reg work_low;
 
-  wire [QM_CMD_CNT_W-1:0] high_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - high_fill;
-  wire [QM_CMD_CNT_W-1:0] low_free = QM_CMD_DEPTH[QM_CMD_CNT_W-1:0] - low_fill;
-  assign adm_room = (high_free < low_free) ? high_free : low_free;
+  wire [QM_COMMAND_COUNT_W-1:0] high_free = QM_COMMAND_DEPTH[QM_COMMAND_COUNT_W-1:0] - high_fill;
+  wire [QM_COMMAND_COUNT_W-1:0] low_free = QM_COMMAND_DEPTH[QM_COMMAND_COUNT_W-1:0] - low_fill;
+  assign admission_room = (high_free < low_free) ? high_free : low_free;
 
   wire work_any = work_high | work_low;
   wire [COMMAND_W-1:0] work_command = work_high ? high_head : low_head;
@@ -357,7 +357,7 @@ module als_qm (
   reg refill_valid;
   reg [QUEUE_W-1:0] refill_queue;
   reg [QPOOL_W-1:0] refill_addr;
-  reg refill_fix;
+  reg refill_use_fixed;
   reg [QPOOL_W-1:0] refill_fixed_link;
   wire alloc_valid;
   wire [QPOOL_W-1:0] alloc_index;
@@ -365,7 +365,7 @@ module als_qm (
   reg [PORT_MASK_W-1:0] work_empty;
   reg [PORT_MASK_W-1:0] work_busy;
   reg [PORT_MASK_W-1:0] work_direct;
-  reg [PORT_MASK_W-1:0] work_append_cand;
+  reg [PORT_MASK_W-1:0] work_append_candidate;
   reg [PORT_MASK_W-1:0] work_append;
   reg [PORT_MASK_W-1:0] work_listed;
   reg [PORT_MASK_W-1:0] work_lower;
@@ -385,12 +385,12 @@ module als_qm (
       work_tail[p] = list_tail[work_queue];
     end
     work_direct = work_mask & work_empty;
-    work_append_cand = work_mask & ~work_empty & ~work_busy & {PORT_MASK_W{alloc_valid}};
+    work_append_candidate = work_mask & ~work_empty & ~work_busy & {PORT_MASK_W{alloc_valid}};
     work_lower[0] = 1'b0;
     for (p = 1; p < PORT_MASK_W; p = p + 1) begin
-      work_lower[p] = work_lower[p-1] | work_append_cand[p-1];
+      work_lower[p] = work_lower[p-1] | work_append_candidate[p-1];
     end
-    work_append = work_append_cand & ~work_lower;
+    work_append = work_append_candidate & ~work_lower;
     append_tail = {QPOOL_W{1'b0}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
       append_tail = append_tail | (work_tail[p] & {QPOOL_W{work_append[p]}});
@@ -406,7 +406,7 @@ module als_qm (
   wire [PORT_MASK_W-1:0] work_indirect = work_mask & ~work_empty;
   wire work_one_indirect = (work_indirect & (work_indirect - 1'b1)) == {PORT_MASK_W{1'b0}};
   wire work_done = work_any & ((work_indirect == {PORT_MASK_W{1'b0}}) |
-      (work_one_indirect & ((work_indirect & work_append_cand) != {PORT_MASK_W{1'b0}})));
+      (work_one_indirect & ((work_indirect & work_append_candidate) != {PORT_MASK_W{1'b0}})));
   wire append_link = (work_append & work_listed) != {PORT_MASK_W{1'b0}};
 
   // ---------------------------------------------------------------------
@@ -490,20 +490,20 @@ module als_qm (
       refill_valid <= 1'b0;
       refill_queue <= {QUEUE_W{1'b0}};
       refill_addr <= {QPOOL_W{1'b0}};
-      refill_fix <= 1'b0;
+      refill_use_fixed <= 1'b0;
       refill_fixed_link <= {QPOOL_W{1'b0}};
     end else begin
       refill_valid <= refill_start;
       refill_queue <= refill_start_queue;
       refill_addr <= refill_start_head;
-      refill_fix <= refill_start & append_to_refill & refill_one_entry;
+      refill_use_fixed <= refill_start & append_to_refill & refill_one_entry;
       refill_fixed_link <= alloc_index;
     end
   end
 
   // A one-entry list can be appended to in the cycle its entry is read for
   // the head register; the RAM then returns the old link, so take the new one.
-  wire [QPOOL_W-1:0] refill_link = refill_fix ? refill_fixed_link : pool_link_rd;
+  wire [QPOOL_W-1:0] refill_link = refill_use_fixed ? refill_fixed_link : pool_link_rd;
 
   // ---------------------------------------------------------------------
   // Queue registers
@@ -566,24 +566,24 @@ module als_qm (
   // A request is written whether or not a copy is admitted, so the write
   // enable waits for no grant; only a push keeps it. A full FIFO is never
   // written.
-  wire high_write = adm_valid & admission_high & (high_fill != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
-  wire low_write = adm_valid & !admission_high & (low_fill != QM_CMD_DEPTH[QM_CMD_CNT_W-1:0]);
+  wire high_write = admission_valid & admission_high & (high_fill != QM_COMMAND_DEPTH[QM_COMMAND_COUNT_W-1:0]);
+  wire low_write = admission_valid & !admission_high & (low_fill != QM_COMMAND_DEPTH[QM_COMMAND_COUNT_W-1:0]);
   wire high_pop = work_high & work_done;
   wire low_pop = work_low & work_done;
-  wire go_high = enq_go_valid & enq_go_hi;
-  wire go_low = enq_go_valid & !enq_go_hi;
+  wire go_high = enqueue_go_valid & enqueue_go_high;
+  wire go_low = enqueue_go_valid & !enqueue_go_high;
 
   als_qm_command_fifo #(
       .WIDTH   (COMMAND_W),
-      .DEPTH   (QM_CMD_DEPTH),
-      .COUNT_W (QM_CMD_CNT_W),
+      .DEPTH   (QM_COMMAND_DEPTH),
+      .COUNT_W (QM_COMMAND_COUNT_W),
       .MASK_LSB(QE_W + QTYPE_W),
       .MASK_W  (PORT_MASK_W)
   ) u_command_high (
       .clk        (clk),
       .rst_n      (rst_n),
       .write      (high_write),
-      .write_data ({adm_grant, admission_qtype, admission_entry}),
+      .write_data ({admission_grant, admission_qtype, admission_entry}),
       .push       (admission_push & admission_high),
       .pop        (high_pop),
       .head_update(work_high & !work_done),
@@ -594,15 +594,15 @@ module als_qm (
 
   als_qm_command_fifo #(
       .WIDTH   (COMMAND_W),
-      .DEPTH   (QM_CMD_DEPTH),
-      .COUNT_W (QM_CMD_CNT_W),
+      .DEPTH   (QM_COMMAND_DEPTH),
+      .COUNT_W (QM_COMMAND_COUNT_W),
       .MASK_LSB(QE_W + QTYPE_W),
       .MASK_W  (PORT_MASK_W)
   ) u_command_low (
       .clk        (clk),
       .rst_n      (rst_n),
       .write      (low_write),
-      .write_data ({adm_grant, admission_qtype, admission_entry}),
+      .write_data ({admission_grant, admission_qtype, admission_entry}),
       .push       (admission_push & !admission_high),
       .pop        (low_pop),
       .head_update(work_low & !work_done),
@@ -614,21 +614,21 @@ module als_qm (
   // Commands whose reference count has been taken. The FIFO to serve next
   // is kept in flops as well, with the pop applied last, because the pop
   // comes at the end of the enqueue path that starts from that choice.
-  wire [QM_CMD_CNT_W-1:0] high_go_kept = high_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_high};
-  wire [QM_CMD_CNT_W-1:0] low_go_kept = low_go_count + {{(QM_CMD_CNT_W - 1) {1'b0}}, go_low};
-  wire [QM_CMD_CNT_W-1:0] go_one = {{(QM_CMD_CNT_W - 1) {1'b0}}, 1'b1};
-  wire high_go_left = high_pop ? (high_go_kept > go_one) : (high_go_kept != {QM_CMD_CNT_W{1'b0}});
-  wire low_go_left = low_pop ? (low_go_kept > go_one) : (low_go_kept != {QM_CMD_CNT_W{1'b0}});
+  wire [QM_COMMAND_COUNT_W-1:0] high_go_kept = high_go_count + {{(QM_COMMAND_COUNT_W - 1) {1'b0}}, go_high};
+  wire [QM_COMMAND_COUNT_W-1:0] low_go_kept = low_go_count + {{(QM_COMMAND_COUNT_W - 1) {1'b0}}, go_low};
+  wire [QM_COMMAND_COUNT_W-1:0] go_one = {{(QM_COMMAND_COUNT_W - 1) {1'b0}}, 1'b1};
+  wire high_go_left = high_pop ? (high_go_kept > go_one) : (high_go_kept != {QM_COMMAND_COUNT_W{1'b0}});
+  wire low_go_left = low_pop ? (low_go_kept > go_one) : (low_go_kept != {QM_COMMAND_COUNT_W{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      high_go_count <= {QM_CMD_CNT_W{1'b0}};
-      low_go_count  <= {QM_CMD_CNT_W{1'b0}};
+      high_go_count <= {QM_COMMAND_COUNT_W{1'b0}};
+      low_go_count  <= {QM_COMMAND_COUNT_W{1'b0}};
       work_high     <= 1'b0;
       work_low      <= 1'b0;
     end else begin
-      high_go_count <= high_go_kept - {{(QM_CMD_CNT_W - 1) {1'b0}}, high_pop};
-      low_go_count  <= low_go_kept - {{(QM_CMD_CNT_W - 1) {1'b0}}, low_pop};
+      high_go_count <= high_go_kept - {{(QM_COMMAND_COUNT_W - 1) {1'b0}}, high_pop};
+      low_go_count  <= low_go_kept - {{(QM_COMMAND_COUNT_W - 1) {1'b0}}, low_pop};
       work_high     <= high_go_left;
       work_low      <= !high_go_left & low_go_left;
     end

@@ -23,7 +23,7 @@ module als_rfilt_admit (
     evict_slot_s2,
     evict_head_s2,
     hold_s2,
-    es_race_s2,
+    end_system_race_s2,
     want_s2,
     rx_time_s2,
     queue_type_s2,
@@ -38,9 +38,9 @@ module als_rfilt_admit (
     event_port_s2,
     launch_time_s2,
     table_error_done,
-    adm_valid,
-    adm_data,
-    adm_grant,
+    admission_valid,
+    admission_data,
+    admission_grant,
     race_empty,
     hpcf_room,
     commit_s2,
@@ -59,7 +59,7 @@ module als_rfilt_admit (
     rel_push_s3,
     rel_head_s3,
     rel_pending_s3,
-    evq_push_s3,
+    event_queue_push_s3,
     launch_s3,
     ttq_s3,
     refused_s3,
@@ -103,7 +103,7 @@ module als_rfilt_admit (
   input wire evict_slot_s2;
   input wire [CELL_W-1:0] evict_head_s2;
   input wire [PORT_MASK_W-1:0] hold_s2;
-  input wire [PORT_MASK_W-1:0] es_race_s2;
+  input wire [PORT_MASK_W-1:0] end_system_race_s2;
   input wire [PORT_MASK_W-1:0] want_s2;
   input wire [TIME_W-1:0] rx_time_s2;
   input wire [QTYPE_W-1:0] queue_type_s2;
@@ -118,9 +118,9 @@ module als_rfilt_admit (
   input wire [PORT_W-1:0] event_port_s2;
   input wire [LAUNCH_W-1:0] launch_time_s2;
   input wire table_error_done;
-  output wire adm_valid;
-  output wire [ADM_W-1:0] adm_data;
-  input wire [PORT_MASK_W-1:0] adm_grant;
+  output wire admission_valid;
+  output wire [ADMISSION_W-1:0] admission_data;
+  input wire [PORT_MASK_W-1:0] admission_grant;
   input wire [PORT_MASK_W-1:0] race_empty;
   input wire hpcf_room;
   output wire commit_s2;
@@ -139,7 +139,7 @@ module als_rfilt_admit (
   output reg rel_push_s3;
   output reg [CELL_W-1:0] rel_head_s3;
   output reg [PORT_MASK_W-1:0] rel_pending_s3;
-  output reg evq_push_s3;
+  output reg event_queue_push_s3;
   output reg launch_s3;
   output reg [TTQ_W-1:0] ttq_s3;
   output reg [PORT_MASK_W-1:0] refused_s3;
@@ -157,16 +157,16 @@ module als_rfilt_admit (
   output reg [TBL_DATA_W-1:0] tbl_rdata;
 
   localparam HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
-  localparam PEND0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
-  localparam PEND1_LSB = FS_SLOT1_LSB + HS_PEND_LSB;
+  localparam PENDING0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
+  localparam PENDING1_LSB = FS_SLOT1_LSB + HS_PEND_LSB;
 
   assign commit_s2 = valid_s2 & (op_s2 == RF_OP_COMMIT);
   assign event_s2  = valid_s2 & (op_s2 == RF_OP_EVENT);
 
   // Pending ports and queued end-system ports as the operation in stage 3
   // left them
-  wire [PORT_MASK_W-1:0] pending0_now = hit_s3_s2 ? word_s3[PEND0_LSB+:PORT_MASK_W] : pending0_s2;
-  wire [PORT_MASK_W-1:0] pending1_now = hit_s3_s2 ? word_s3[PEND1_LSB+:PORT_MASK_W] : pending1_s2;
+  wire [PORT_MASK_W-1:0] pending0_now = hit_s3_s2 ? word_s3[PENDING0_LSB+:PORT_MASK_W] : pending0_s2;
+  wire [PORT_MASK_W-1:0] pending1_now = hit_s3_s2 ? word_s3[PENDING1_LSB+:PORT_MASK_W] : pending1_s2;
   wire [PORT_MASK_W-1:0] queued_now = hit_s3_s2 ? word_s3[FS_ES_QUEUED_LSB+:PORT_MASK_W] :
       word_s2[FS_ES_QUEUED_LSB+:PORT_MASK_W];
 
@@ -189,23 +189,23 @@ module als_rfilt_admit (
   wire [PORT_MASK_W-1:0] other_pending = alloc_slot_s2 ?
       (slot_valid[0] ? pending0_now : {PORT_MASK_W{1'b0}}) :
       (slot_valid[1] ? pending1_now : {PORT_MASK_W{1'b0}});
-  wire [PORT_MASK_W-1:0] es_want = accept_s2 ? (es_race_s2 & ~other_pending & ~launch_recent) :
+  wire [PORT_MASK_W-1:0] end_system_want = accept_s2 ? (end_system_race_s2 & ~other_pending & ~launch_recent) :
       {PORT_MASK_W{1'b0}};
 
   // A host copy of reason PCF needs room for its receive time in the host
   // port; without it the copy is refused like one to a full queue
   wire host_pcf = entry_s2[QE_REASON_LSB+:2] == HOST_REASON_PCF;
   wire [PORT_MASK_W-1:0] room_keep = (host_pcf && !hpcf_room) ? ~HOST_BIT : {PORT_MASK_W{1'b1}};
-  wire [PORT_MASK_W-1:0] want = (want_s2 | es_want) & room_keep;
+  wire [PORT_MASK_W-1:0] want = (want_s2 | end_system_want) & room_keep;
 
-  assign adm_valid = commit_s2 & !no_copies_s2;
-  assign adm_data[ADM_ENTRY_LSB+:QE_W] = entry_s2;
-  assign adm_data[ADM_QTYPE_LSB+:QTYPE_W] = queue_type_s2;
-  assign adm_data[ADM_MASK_LSB+:PORT_MASK_W] = want;
+  assign admission_valid = commit_s2 & !no_copies_s2;
+  assign admission_data[ADMISSION_ENTRY_LSB+:QE_W] = entry_s2;
+  assign admission_data[ADMISSION_QTYPE_LSB+:QTYPE_W] = queue_type_s2;
+  assign admission_data[ADMISSION_MASK_LSB+:PORT_MASK_W] = want;
 
-  wire [PORT_MASK_W-1:0] grant_s2 = adm_valid ? (adm_grant & want) : {PORT_MASK_W{1'b0}};
-  wire [PORT_MASK_W-1:0] es_raced = es_want & grant_s2;
-  wire [PORT_MASK_W-1:0] alloc_pending = hold_s2 & ~es_raced;
+  wire [PORT_MASK_W-1:0] grant_s2 = admission_valid ? (admission_grant & want) : {PORT_MASK_W{1'b0}};
+  wire [PORT_MASK_W-1:0] end_system_raced = end_system_want & grant_s2;
+  wire [PORT_MASK_W-1:0] alloc_pending = hold_s2 & ~end_system_raced;
 
   // End-system ports whose race queue may still hold a frame of the flow:
   // set by a race copy, cleared once the queue is seen empty
@@ -273,15 +273,15 @@ module als_rfilt_admit (
     end
   end
 
-  wire [PORT_MASK_W-1:0] queued_next = (commit_s2 & alloc_enable_s2) ? (es_raced | queued_left) :
+  wire [PORT_MASK_W-1:0] queued_next = (commit_s2 & alloc_enable_s2) ? (end_system_raced | queued_left) :
       event_s2 ? queued_left : queued_now;
 
   // write back
   reg [FS_W-1:0] word_final;
   always @(*) begin
     word_final = word_s2;
-    word_final[PEND0_LSB+:PORT_MASK_W] = pending0_next;
-    word_final[PEND1_LSB+:PORT_MASK_W] = pending1_next;
+    word_final[PENDING0_LSB+:PORT_MASK_W] = pending0_next;
+    word_final[PENDING1_LSB+:PORT_MASK_W] = pending1_next;
     word_final[FS_ES_QUEUED_LSB+:PORT_MASK_W] = queued_next;
     write_data_s2 = word_final;
   end
@@ -308,37 +308,37 @@ module als_rfilt_admit (
   assign launch_request[TTQ_LAUNCH_LSB+:LAUNCH_W] = launch_time_s2;
   assign launch_request[TTQ_RELEASE_BIT] = release_s2;
 
-  wire [PORT_MASK_W-1:0] refused = adm_valid ? ((want_s2 | es_want) & ~grant_s2) :
+  wire [PORT_MASK_W-1:0] refused = admission_valid ? ((want_s2 | end_system_want) & ~grant_s2) :
       blocked_s2 ? event_bit : {PORT_MASK_W{1'b0}};
 
   // stage 3 registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      valid_s3         <= 1'b0;
-      commit_s3        <= 1'b0;
-      event_s3         <= 1'b0;
-      ref_push_s3      <= 1'b0;
-      rel_push_s3      <= 1'b0;
-      evq_push_s3      <= 1'b0;
-      verdict_valid_s3 <= 1'b0;
-      overdue_valid_s3 <= 1'b0;
-      refused_s3       <= {PORT_MASK_W{1'b0}};
-      eev_valid        <= 1'b0;
-      hpcf_push_valid  <= 1'b0;
-      tbl_done         <= 1'b0;
+      valid_s3            <= 1'b0;
+      commit_s3           <= 1'b0;
+      event_s3            <= 1'b0;
+      ref_push_s3         <= 1'b0;
+      rel_push_s3         <= 1'b0;
+      event_queue_push_s3 <= 1'b0;
+      verdict_valid_s3    <= 1'b0;
+      overdue_valid_s3    <= 1'b0;
+      refused_s3          <= {PORT_MASK_W{1'b0}};
+      eev_valid           <= 1'b0;
+      hpcf_push_valid     <= 1'b0;
+      tbl_done            <= 1'b0;
     end else begin
-      valid_s3         <= valid_s2;
-      commit_s3        <= commit_s2;
-      event_s3         <= event_s2;
-      ref_push_s3      <= commit_s2;
-      rel_push_s3      <= overdue_s2 | blocked_s2;
-      evq_push_s3      <= event_s2;
-      verdict_valid_s3 <= (commit_s2 & verdict_valid_s2) | miss_s2;
-      overdue_valid_s3 <= overdue_s2;
-      refused_s3       <= refused;
-      eev_valid        <= (commit_s2 & late_s2) | miss_s2 | overdue_s2;
-      hpcf_push_valid  <= grant_s2[HOST_PORT] & host_pcf;
-      tbl_done         <= (valid_s2 & (op_s2 == RF_OP_TABLE)) | table_error_done;
+      valid_s3            <= valid_s2;
+      commit_s3           <= commit_s2;
+      event_s3            <= event_s2;
+      ref_push_s3         <= commit_s2;
+      rel_push_s3         <= overdue_s2 | blocked_s2;
+      event_queue_push_s3 <= event_s2;
+      verdict_valid_s3    <= (commit_s2 & verdict_valid_s2) | miss_s2;
+      overdue_valid_s3    <= overdue_s2;
+      refused_s3          <= refused;
+      eev_valid           <= (commit_s2 & late_s2) | miss_s2 | overdue_s2;
+      hpcf_push_valid     <= grant_s2[HOST_PORT] & host_pcf;
+      tbl_done            <= (valid_s2 & (op_s2 == RF_OP_TABLE)) | table_error_done;
     end
   end
 

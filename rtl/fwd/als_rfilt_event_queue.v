@@ -28,27 +28,27 @@ module als_rfilt_event_queue (
   input wire push;
   input wire push_launch;
   input wire [TTQ_W-1:0] push_request;
-  input wire [RF_FIFO_CNT_W-1:0] refs_ahead;
+  input wire [RF_FIFO_COUNT_W-1:0] refs_ahead;
   input wire ref_taken;
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
   output wire ev_done_valid;
   output wire [PORT_W-1:0] ev_done_port;
-  output reg [RF_FIFO_CNT_W-1:0] count;
+  output reg [RF_FIFO_COUNT_W-1:0] count;
 
-  localparam POINTER_W = RF_FIFO_CNT_W - 1;
+  localparam POINTER_W = RF_FIFO_COUNT_W - 1;
 
-  reg [TTQ_W-1:0] queue_request[0:RF_EVQ_DEPTH-1];
-  reg [RF_EVQ_DEPTH-1:0] queue_launch;
-  reg [RF_FIFO_CNT_W-1:0] queue_refs_ahead[0:RF_EVQ_DEPTH-1];
+  reg [TTQ_W-1:0] queue_request[0:RF_EVENT_QUEUE_DEPTH-1];
+  reg [RF_EVENT_QUEUE_DEPTH-1:0] queue_launch;
+  reg [RF_FIFO_COUNT_W-1:0] queue_refs_ahead[0:RF_EVENT_QUEUE_DEPTH-1];
   reg [POINTER_W-1:0] read_pointer;
   reg [POINTER_W-1:0] write_pointer;
   integer i;
 
-  wire head_valid = count != {RF_FIFO_CNT_W{1'b0}};
+  wire head_valid = count != {RF_FIFO_COUNT_W{1'b0}};
   wire head_launch = queue_launch[read_pointer];
-  wire head_clear = queue_refs_ahead[read_pointer] == {RF_FIFO_CNT_W{1'b0}};
+  wire head_clear = queue_refs_ahead[read_pointer] == {RF_FIFO_COUNT_W{1'b0}};
 
   assign ttq_valid = head_valid & head_launch & head_clear;
   assign ttq_data = queue_request[read_pointer];
@@ -65,17 +65,17 @@ module als_rfilt_event_queue (
     if (!rst_n) begin
       read_pointer <= {POINTER_W{1'b0}};
       write_pointer <= {POINTER_W{1'b0}};
-      count <= {RF_FIFO_CNT_W{1'b0}};
-      queue_launch <= {RF_EVQ_DEPTH{1'b0}};
-      for (i = 0; i < RF_EVQ_DEPTH; i = i + 1) begin
-        queue_refs_ahead[i] <= {RF_FIFO_CNT_W{1'b0}};
+      count <= {RF_FIFO_COUNT_W{1'b0}};
+      queue_launch <= {RF_EVENT_QUEUE_DEPTH{1'b0}};
+      for (i = 0; i < RF_EVENT_QUEUE_DEPTH; i = i + 1) begin
+        queue_refs_ahead[i] <= {RF_FIFO_COUNT_W{1'b0}};
       end
     end else begin
-      for (i = 0; i < RF_EVQ_DEPTH; i = i + 1) begin
+      for (i = 0; i < RF_EVENT_QUEUE_DEPTH; i = i + 1) begin
         if (push && write_pointer == i[POINTER_W-1:0]) begin
           queue_launch[i] <= push_launch;
           queue_refs_ahead[i] <= refs_ahead;
-        end else if (ref_taken && queue_refs_ahead[i] != {RF_FIFO_CNT_W{1'b0}}) begin
+        end else if (ref_taken && queue_refs_ahead[i] != {RF_FIFO_COUNT_W{1'b0}}) begin
           queue_refs_ahead[i] <= queue_refs_ahead[i] - 1'b1;
         end
       end
@@ -85,8 +85,8 @@ module als_rfilt_event_queue (
       if (ev_done_valid) begin
         read_pointer <= read_pointer + 1'b1;
       end
-      count <= count + {{(RF_FIFO_CNT_W - 1) {1'b0}}, push} -
-          {{(RF_FIFO_CNT_W - 1) {1'b0}}, ev_done_valid};
+      count <= count + {{(RF_FIFO_COUNT_W - 1) {1'b0}}, push} -
+          {{(RF_FIFO_COUNT_W - 1) {1'b0}}, ev_done_valid};
     end
   end
 

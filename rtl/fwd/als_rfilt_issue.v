@@ -40,10 +40,10 @@ module als_rfilt_issue (
     rel_count,
     rel_push_s3,
     rel_taken,
-    evq_count,
-    evq_push_s3,
+    event_queue_count,
+    event_queue_push_s3,
     ev_done_valid,
-    adm_room,
+    admission_room,
     valid_s1,
     op_s1,
     commit_s1,
@@ -60,7 +60,7 @@ module als_rfilt_issue (
     due_passed_s1,
     due_s1,
     hold_s1,
-    es_race_s1,
+    end_system_race_s1,
     race_s1,
     too_long_s1,
     cfg_seq_window,
@@ -103,15 +103,15 @@ module als_rfilt_issue (
   input wire event_s3;
   input wire flow_state_s2;
   input wire [FLOW_W-1:0] flow_s2;
-  input wire [RF_FIFO_CNT_W-1:0] ref_count;
+  input wire [RF_FIFO_COUNT_W-1:0] ref_count;
   input wire ref_taken;
-  input wire [RF_FIFO_CNT_W-1:0] rel_count;
+  input wire [RF_FIFO_COUNT_W-1:0] rel_count;
   input wire rel_push_s3;
   input wire rel_taken;
-  input wire [RF_FIFO_CNT_W-1:0] evq_count;
-  input wire evq_push_s3;
+  input wire [RF_FIFO_COUNT_W-1:0] event_queue_count;
+  input wire event_queue_push_s3;
   input wire ev_done_valid;
-  input wire [QM_CMD_CNT_W-1:0] adm_room;
+  input wire [QM_COMMAND_COUNT_W-1:0] admission_room;
   output reg valid_s1;
   output reg [RF_OP_W-1:0] op_s1;
   output wire commit_s1;
@@ -128,7 +128,7 @@ module als_rfilt_issue (
   output reg due_passed_s1;
   output reg [PERIOD_W-1:0] due_s1;
   output reg [PORT_MASK_W-1:0] hold_s1;
-  output reg [PORT_MASK_W-1:0] es_race_s1;
+  output reg [PORT_MASK_W-1:0] end_system_race_s1;
   output reg [PORT_MASK_W-1:0] race_s1;
   output reg too_long_s1;
   input wire [15:0] cfg_seq_window;
@@ -215,19 +215,19 @@ module als_rfilt_issue (
   wire issue_event = event_ok & !pick_valid;
 
   // room in the next cycle, counting any operation started now
-  wire [RF_FIFO_CNT_W:0] release_fill_next = {1'b0, rel_count} + {2'd0, inflight_all} -
-      {{RF_FIFO_CNT_W{1'b0}}, rel_taken};
-  wire [RF_FIFO_CNT_W:0] ref_fill_next = {1'b0, ref_count} + {2'd0, inflight_commit} +
-      {{RF_FIFO_CNT_W{1'b0}}, pick_valid} - {{RF_FIFO_CNT_W{1'b0}}, ref_taken};
-  wire [RF_FIFO_CNT_W:0] event_fill_next = {1'b0, evq_count} + {2'd0, inflight_event} -
-      {{RF_FIFO_CNT_W{1'b0}}, ev_done_valid};
-  wire [RF_FIFO_CNT_W:0] admission_need_next = {2'd0, inflight_admission} +
-      {{RF_FIFO_CNT_W{1'b0}}, pick_valid};
+  wire [RF_FIFO_COUNT_W:0] release_fill_next = {1'b0, rel_count} + {2'd0, inflight_all} -
+      {{RF_FIFO_COUNT_W{1'b0}}, rel_taken};
+  wire [RF_FIFO_COUNT_W:0] ref_fill_next = {1'b0, ref_count} + {2'd0, inflight_commit} +
+      {{RF_FIFO_COUNT_W{1'b0}}, pick_valid} - {{RF_FIFO_COUNT_W{1'b0}}, ref_taken};
+  wire [RF_FIFO_COUNT_W:0] event_fill_next = {1'b0, event_queue_count} + {2'd0, inflight_event} -
+      {{RF_FIFO_COUNT_W{1'b0}}, ev_done_valid};
+  wire [RF_FIFO_COUNT_W:0] admission_need_next = {2'd0, inflight_admission} +
+      {{RF_FIFO_COUNT_W{1'b0}}, pick_valid};
   wire room_release_next = release_fill_next < (RF_REL_DEPTH - 1);
   wire room_ref_next = ref_fill_next < RF_REF_DEPTH;
-  wire room_admission_next = {1'b0, adm_room} > admission_need_next;
+  wire room_admission_next = {1'b0, admission_room} > admission_need_next;
   wire urgent_next = sev_valid & !issue_event & (event_wait >= RF_EVENT_WAIT_MAX - 1) &
-      (event_fill_next < RF_EVQ_DEPTH);
+      (event_fill_next < RF_EVENT_QUEUE_DEPTH);
   wire take_ok = init_done & room_release_next & room_ref_next & room_admission_next & !urgent_next;
   wire commit_take = take_ok & (|cmq_valid);
 
@@ -354,21 +354,21 @@ module als_rfilt_issue (
   wire due_passed_s0;
   wire [PERIOD_W-1:0] due_s0;
   wire [PORT_MASK_W-1:0] hold_s0;
-  wire [PORT_MASK_W-1:0] es_race_s0;
+  wire [PORT_MASK_W-1:0] end_system_race_s0;
   wire [PORT_MASK_W-1:0] race_s0;
   wire too_long_s0;
 
   als_rfilt_request u_request (
-      .request      (pick_request),
-      .cycle        (tb_cycle_num[PERIOD_W-1:0]),
-      .cfg_port_es  (cfg_port_es),
-      .cfg_port_hold(cfg_port_hold),
-      .due_passed   (due_passed_s0),
-      .due          (due_s0),
-      .hold         (hold_s0),
-      .es_race      (es_race_s0),
-      .race         (race_s0),
-      .too_long     (too_long_s0)
+      .request        (pick_request),
+      .cycle          (tb_cycle_num[PERIOD_W-1:0]),
+      .cfg_port_es    (cfg_port_es),
+      .cfg_port_hold  (cfg_port_hold),
+      .due_passed     (due_passed_s0),
+      .due            (due_s0),
+      .hold           (hold_s0),
+      .end_system_race(end_system_race_s0),
+      .race           (race_s0),
+      .too_long       (too_long_s0)
   );
 
   // Same-flow matches against the operations ahead, found a stage early:
@@ -399,35 +399,35 @@ module als_rfilt_issue (
 
   always @(posedge clk) begin
     if (issue_any) begin
-      flow_s1        <= read_flow_s0;
-      port_s1        <= issue_event ? sev_data[SEV_PORT_LSB+:PORT_W] : pick_port;
-      request_s1     <= pick_request;
-      event_word_s1  <= sev_data;
-      table_write_s1 <= table_write;
-      table_data_s1  <= table_data;
-      cycle_s1       <= tb_cycle_num[PERIOD_W-1:0];
-      due_passed_s1  <= due_passed_s0;
-      due_s1         <= due_s0;
-      hold_s1        <= hold_s0;
-      es_race_s1     <= es_race_s0;
-      race_s1        <= race_s0;
-      too_long_s1    <= too_long_s0;
-      window_low_s1  <= {1'b0, pick_request[CMQ_SEQ_LSB+:SEQ_W]} - {1'b0, cfg_seq_window};
+      flow_s1            <= read_flow_s0;
+      port_s1            <= issue_event ? sev_data[SEV_PORT_LSB+:PORT_W] : pick_port;
+      request_s1         <= pick_request;
+      event_word_s1      <= sev_data;
+      table_write_s1     <= table_write;
+      table_data_s1      <= table_data;
+      cycle_s1           <= tb_cycle_num[PERIOD_W-1:0];
+      due_passed_s1      <= due_passed_s0;
+      due_s1             <= due_s0;
+      hold_s1            <= hold_s0;
+      end_system_race_s1 <= end_system_race_s0;
+      race_s1            <= race_s0;
+      too_long_s1        <= too_long_s0;
+      window_low_s1      <= {1'b0, pick_request[CMQ_SEQ_LSB+:SEQ_W]} - {1'b0, cfg_seq_window};
     end
   end
 
   // Queue room of the next cycle, counting the operations in flight then.
   // It is registered to keep the counts off the path to the RAM address.
-  wire [RF_FIFO_CNT_W:0] release_fill_later = {1'b0, rel_count} +
-      {{RF_FIFO_CNT_W{1'b0}}, rel_push_s3} - {{RF_FIFO_CNT_W{1'b0}}, rel_taken} +
-      {{RF_FIFO_CNT_W{1'b0}}, issue_any} + {{RF_FIFO_CNT_W{1'b0}}, valid_s1} +
-      {{RF_FIFO_CNT_W{1'b0}}, valid_s2};
-  wire [RF_FIFO_CNT_W:0] event_fill_later = {1'b0, evq_count} +
-      {{RF_FIFO_CNT_W{1'b0}}, evq_push_s3} - {{RF_FIFO_CNT_W{1'b0}}, ev_done_valid} +
-      {{RF_FIFO_CNT_W{1'b0}}, issue_event} + {{RF_FIFO_CNT_W{1'b0}}, event_s1} +
-      {{RF_FIFO_CNT_W{1'b0}}, event_s2};
+  wire [RF_FIFO_COUNT_W:0] release_fill_later = {1'b0, rel_count} +
+      {{RF_FIFO_COUNT_W{1'b0}}, rel_push_s3} - {{RF_FIFO_COUNT_W{1'b0}}, rel_taken} +
+      {{RF_FIFO_COUNT_W{1'b0}}, issue_any} + {{RF_FIFO_COUNT_W{1'b0}}, valid_s1} +
+      {{RF_FIFO_COUNT_W{1'b0}}, valid_s2};
+  wire [RF_FIFO_COUNT_W:0] event_fill_later = {1'b0, event_queue_count} +
+      {{RF_FIFO_COUNT_W{1'b0}}, event_queue_push_s3} - {{RF_FIFO_COUNT_W{1'b0}}, ev_done_valid} +
+      {{RF_FIFO_COUNT_W{1'b0}}, issue_event} + {{RF_FIFO_COUNT_W{1'b0}}, event_s1} +
+      {{RF_FIFO_COUNT_W{1'b0}}, event_s2};
 
-  wire room_event_next = event_fill_later < RF_EVQ_DEPTH;
+  wire room_event_next = event_fill_later < RF_EVENT_QUEUE_DEPTH;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -21,7 +21,7 @@ module als_rfilt_judge (
     due_passed_s1,
     due_s1,
     hold_s1,
-    es_race_s1,
+    end_system_race_s1,
     race_s1,
     too_long_s1,
     window_low_s1,
@@ -49,13 +49,13 @@ module als_rfilt_judge (
     evict_slot_s2,
     evict_head_s2,
     hold_s2,
-    es_race_s2,
+    end_system_race_s2,
     want_s2,
     rx_time_s2,
     queue_type_s2,
-    adm_qtype_hot,
-    adm_cells,
-    adm_cells_pair,
+    admission_qtype_onehot,
+    admission_cells,
+    admission_cells_pair,
     entry_s2,
     ref_fields_s2,
     verdict_valid_s2,
@@ -92,7 +92,7 @@ module als_rfilt_judge (
   input wire due_passed_s1;
   input wire [PERIOD_W-1:0] due_s1;
   input wire [PORT_MASK_W-1:0] hold_s1;
-  input wire [PORT_MASK_W-1:0] es_race_s1;
+  input wire [PORT_MASK_W-1:0] end_system_race_s1;
   input wire [PORT_MASK_W-1:0] race_s1;
   input wire too_long_s1;
   input wire [SEQ_W:0] window_low_s1;
@@ -120,13 +120,13 @@ module als_rfilt_judge (
   output reg evict_slot_s2;
   output reg [CELL_W-1:0] evict_head_s2;
   output reg [PORT_MASK_W-1:0] hold_s2;
-  output reg [PORT_MASK_W-1:0] es_race_s2;
+  output reg [PORT_MASK_W-1:0] end_system_race_s2;
   output reg [PORT_MASK_W-1:0] want_s2;
   output reg [TIME_W-1:0] rx_time_s2;
   output reg [QTYPE_W-1:0] queue_type_s2;
-  output reg [QTYPES-1:0] adm_qtype_hot;
-  output reg [FRAME_CELLS_W-1:0] adm_cells;
-  output reg [FRAME_CELLS_W:0] adm_cells_pair;
+  output reg [QTYPES-1:0] admission_qtype_onehot;
+  output reg [FRAME_CELLS_W-1:0] admission_cells;
+  output reg [FRAME_CELLS_W:0] admission_cells_pair;
   output reg [QE_W-1:0] entry_s2;
   output reg [REF_COUNT_LSB-1:0] ref_fields_s2;
   output reg verdict_valid_s2;
@@ -139,16 +139,16 @@ module als_rfilt_judge (
   output reg [LAUNCH_W-1:0] launch_time_s2;
 
   localparam HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
-  localparam PEND0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
-  localparam PEND1_LSB = FS_SLOT1_LSB + HS_PEND_LSB;
+  localparam PENDING0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
+  localparam PENDING1_LSB = FS_SLOT1_LSB + HS_PEND_LSB;
 
   // Forward the word of an operation ahead on the same flow. The pending
   // ports of the operation in stage 2 are taken again in stage 2.
   wire [FS_W-1:0] word_s1 = hit_s2_s1 ? word_s2 : hit_s3_s1 ? word_s3 : read_data_s1;
-  wire [PORT_MASK_W-1:0] pending0_s1 = hit_s3_s1 ? word_s3[PEND0_LSB+:PORT_MASK_W] :
-      read_data_s1[PEND0_LSB+:PORT_MASK_W];
-  wire [PORT_MASK_W-1:0] pending1_s1 = hit_s3_s1 ? word_s3[PEND1_LSB+:PORT_MASK_W] :
-      read_data_s1[PEND1_LSB+:PORT_MASK_W];
+  wire [PORT_MASK_W-1:0] pending0_s1 = hit_s3_s1 ? word_s3[PENDING0_LSB+:PORT_MASK_W] :
+      read_data_s1[PENDING0_LSB+:PORT_MASK_W];
+  wire [PORT_MASK_W-1:0] pending1_s1 = hit_s3_s1 ? word_s3[PENDING1_LSB+:PORT_MASK_W] :
+      read_data_s1[PENDING1_LSB+:PORT_MASK_W];
 
   // verdict
   wire [FS_W-1:0] word_next_s1;
@@ -243,11 +243,11 @@ module als_rfilt_judge (
   wire [LEN_W-1:0] length_s1 = request_s1[CMQ_LEN_LSB+:LEN_W];
   wire [FRAME_CELLS_W-1:0] cells_s1 = length_s1[6+:FRAME_CELLS_W] +
       {{(FRAME_CELLS_W - 1) {1'b0}}, |length_s1[5:0]};
-  wire [FRAME_CELLS_W-1:0] cells_next = valid_s1 ? cells_s1 : adm_cells;
+  wire [FRAME_CELLS_W-1:0] cells_next = valid_s1 ? cells_s1 : admission_cells;
 
   always @(posedge clk) begin
-    adm_cells <= cells_next;
-    adm_cells_pair <= {1'b0, cells_next} + {1'b0, adm_cells};
+    admission_cells <= cells_next;
+    admission_cells_pair <= {1'b0, cells_next} + {1'b0, admission_cells};
   end
 
   // stage 2 registers
@@ -267,35 +267,35 @@ module als_rfilt_judge (
 
   always @(posedge clk) begin
     if (valid_s1) begin
-      flow_s2          <= flow_s1;
-      port_s2          <= port_s1;
-      word_s2          <= word_next_s1;
-      pending0_s2      <= pending0_s1;
-      pending1_s2      <= pending1_s1;
-      table_write_s2   <= table_write_s1;
-      no_copies_s2     <= no_copies_s1;
-      accept_s2        <= accept_s1;
-      alloc_enable_s2  <= alloc_enable_s1;
-      alloc_slot_s2    <= alloc_slot_s1;
-      evict_enable_s2  <= evict_enable_s1;
-      evict_slot_s2    <= evict_slot_s1;
-      evict_head_s2    <= evict_head_s1;
-      hold_s2          <= hold_s1;
-      es_race_s2       <= es_race_s1;
-      want_s2          <= want_s1 & keep_s1;
-      rx_time_s2       <= request_s1[CMQ_TS_LSB+:TIME_W];
-      queue_type_s2    <= queue_type_s1;
-      adm_qtype_hot    <= {{(QTYPES - 1) {1'b0}}, 1'b1} << queue_type_s1;
-      entry_s2         <= entry_s1;
-      ref_fields_s2    <= ref_fields_s1;
-      verdict_valid_s2 <= verdict_valid_s1;
-      verdict_code_s2  <= verdict_code_s1;
-      late_s2          <= late_s1;
-      match_enable_s2  <= match_enable_s1;
-      match_slot_s2    <= match_slot_s1;
-      release_s2       <= event_word_s1[SEV_KIND_BIT];
-      event_port_s2    <= event_word_s1[SEV_PORT_LSB+:PORT_W];
-      launch_time_s2   <= event_word_s1[SEV_LAUNCH_LSB+:LAUNCH_W];
+      flow_s2                <= flow_s1;
+      port_s2                <= port_s1;
+      word_s2                <= word_next_s1;
+      pending0_s2            <= pending0_s1;
+      pending1_s2            <= pending1_s1;
+      table_write_s2         <= table_write_s1;
+      no_copies_s2           <= no_copies_s1;
+      accept_s2              <= accept_s1;
+      alloc_enable_s2        <= alloc_enable_s1;
+      alloc_slot_s2          <= alloc_slot_s1;
+      evict_enable_s2        <= evict_enable_s1;
+      evict_slot_s2          <= evict_slot_s1;
+      evict_head_s2          <= evict_head_s1;
+      hold_s2                <= hold_s1;
+      end_system_race_s2     <= end_system_race_s1;
+      want_s2                <= want_s1 & keep_s1;
+      rx_time_s2             <= request_s1[CMQ_TS_LSB+:TIME_W];
+      queue_type_s2          <= queue_type_s1;
+      admission_qtype_onehot <= {{(QTYPES - 1) {1'b0}}, 1'b1} << queue_type_s1;
+      entry_s2               <= entry_s1;
+      ref_fields_s2          <= ref_fields_s1;
+      verdict_valid_s2       <= verdict_valid_s1;
+      verdict_code_s2        <= verdict_code_s1;
+      late_s2                <= late_s1;
+      match_enable_s2        <= match_enable_s1;
+      match_slot_s2          <= match_slot_s1;
+      release_s2             <= event_word_s1[SEV_KIND_BIT];
+      event_port_s2          <= event_word_s1[SEV_PORT_LSB+:PORT_W];
+      launch_time_s2         <= event_word_s1[SEV_LAUNCH_LSB+:LAUNCH_W];
     end
   end
 

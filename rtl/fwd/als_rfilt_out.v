@@ -12,7 +12,7 @@ module als_rfilt_out (
     rel_push_s3,
     rel_head_s3,
     rel_pending_s3,
-    evq_push_s3,
+    event_queue_push_s3,
     launch_s3,
     ttq_s3,
     refused_s3,
@@ -32,8 +32,8 @@ module als_rfilt_out (
     ttq_data,
     ev_done_valid,
     ev_done_port,
-    enq_go_valid,
-    enq_go_hi,
+    enqueue_go_valid,
+    enqueue_go_high,
     cev_valid,
     cev_data,
     cev_lost,
@@ -41,7 +41,7 @@ module als_rfilt_out (
     ref_taken,
     rel_count,
     rel_taken,
-    evq_count
+    event_queue_count
 );
 
   `include "als_params.vh"
@@ -60,7 +60,7 @@ module als_rfilt_out (
   input wire rel_push_s3;
   input wire [CELL_W-1:0] rel_head_s3;
   input wire [PORT_MASK_W-1:0] rel_pending_s3;
-  input wire evq_push_s3;
+  input wire event_queue_push_s3;
   input wire launch_s3;
   input wire [TTQ_W-1:0] ttq_s3;
   input wire [PORT_MASK_W-1:0] refused_s3;
@@ -80,16 +80,16 @@ module als_rfilt_out (
   output wire [TTQ_W-1:0] ttq_data;
   output wire ev_done_valid;
   output wire [PORT_W-1:0] ev_done_port;
-  output wire enq_go_valid;
-  output wire enq_go_hi;
+  output wire enqueue_go_valid;
+  output wire enqueue_go_high;
   output wire [1:0] cev_valid;
   output wire [2*CEV_W-1:0] cev_data;
   output wire [CEV_LOST_W-1:0] cev_lost;
-  output wire [RF_FIFO_CNT_W-1:0] ref_count;
+  output wire [RF_FIFO_COUNT_W-1:0] ref_count;
   output wire ref_taken;
-  output wire [RF_FIFO_CNT_W-1:0] rel_count;
+  output wire [RF_FIFO_COUNT_W-1:0] rel_count;
   output wire rel_taken;
-  output wire [RF_FIFO_CNT_W-1:0] evq_count;
+  output wire [RF_FIFO_COUNT_W-1:0] event_queue_count;
 
   `include "als_popcount.vh"
 
@@ -104,7 +104,7 @@ module als_rfilt_out (
   als_fwd_fifo #(
       .WIDTH  (REF_W + 2),
       .DEPTH  (RF_REF_DEPTH),
-      .COUNT_W(RF_FIFO_CNT_W)
+      .COUNT_W(RF_FIFO_COUNT_W)
   ) u_ref_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -119,8 +119,8 @@ module als_rfilt_out (
   assign ref_valid = ref_head_valid;
   assign ref_data = ref_head[REF_W-1:0];
   assign ref_taken = ref_head_valid & ref_ready;
-  assign enq_go_valid = ref_taken & ref_head[REF_W];
-  assign enq_go_hi = ref_head[REF_W+1];
+  assign enqueue_go_valid = ref_taken & ref_head[REF_W];
+  assign enqueue_go_high = ref_head[REF_W+1];
 
   // returned references
   wire [REL_W-1:0] rel_word;
@@ -132,7 +132,7 @@ module als_rfilt_out (
   als_fwd_fifo #(
       .WIDTH  (REL_W),
       .DEPTH  (RF_REL_DEPTH),
-      .COUNT_W(RF_FIFO_CNT_W)
+      .COUNT_W(RF_FIFO_COUNT_W)
   ) u_rel_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -147,12 +147,12 @@ module als_rfilt_out (
   assign rel_taken = rel_valid & rel_ready;
 
   // references in the FIFO after this cycle, all written before this event
-  wire [RF_FIFO_CNT_W-1:0] refs_ahead = ref_count - {{(RF_FIFO_CNT_W - 1) {1'b0}}, ref_taken};
+  wire [RF_FIFO_COUNT_W-1:0] refs_ahead = ref_count - {{(RF_FIFO_COUNT_W - 1) {1'b0}}, ref_taken};
 
   als_rfilt_event_queue u_event_queue (
       .clk          (clk),
       .rst_n        (rst_n),
-      .push         (evq_push_s3),
+      .push         (event_queue_push_s3),
       .push_launch  (launch_s3),
       .push_request (ttq_s3),
       .refs_ahead   (refs_ahead),
@@ -162,7 +162,7 @@ module als_rfilt_out (
       .ttq_data     (ttq_data),
       .ev_done_valid(ev_done_valid),
       .ev_done_port (ev_done_port),
-      .count        (evq_count)
+      .count        (event_queue_count)
   );
 
   // counter streams

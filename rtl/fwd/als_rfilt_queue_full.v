@@ -30,18 +30,18 @@ module als_rfilt_queue_full (
   output wire [CEV_W-1:0] event_data;
   output reg [CEV_LOST_W-1:0] lost_count;
 
-  localparam COUNT_MAX = (1 << RF_QFULL_CNT_W) - 1;
+  localparam COUNT_MAX = (1 << RF_QUEUE_FULL_COUNT_W) - 1;
 
   `include "als_popcount.vh"
 
-  reg [RF_QFULL_CNT_W-1:0] refused_count[0:QUEUES-1];
+  reg [RF_QUEUE_FULL_COUNT_W-1:0] refused_count[0:QUEUES-1];
   reg [QUEUES-1:0] refused_any;
   wire [QUEUES-1:0] refused_lost;
   integer q;
 
   always @(*) begin
     for (q = 0; q < QUEUES; q = q + 1) begin
-      refused_any[q] = refused_count[q] != {RF_QFULL_CNT_W{1'b0}};
+      refused_any[q] = refused_count[q] != {RF_QUEUE_FULL_COUNT_W{1'b0}};
     end
   end
 
@@ -76,13 +76,13 @@ module als_rfilt_queue_full (
   end
 
   // The event takes the whole count
-  wire [RF_QFULL_CNT_W-1:0] pick_count = refused_count[refused_pick];
+  wire [RF_QUEUE_FULL_COUNT_W-1:0] pick_count = refused_count[refused_pick];
 
   assign event_valid = take & (|refused_any);
   assign event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_QUEUE_FULL;
   assign event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = {{(CEV_INDEX_W - QUEUE_W) {1'b0}}, refused_pick};
   assign event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {
-    {(CEV_VALUE_W - RF_QFULL_CNT_W) {1'b0}}, pick_count
+    {(CEV_VALUE_W - RF_QUEUE_FULL_COUNT_W) {1'b0}}, pick_count
   };
 
   genvar gq;
@@ -91,13 +91,13 @@ module als_rfilt_queue_full (
       localparam [QUEUE_W-1:0] QUEUE_INDEX = gq;
       wire count_add = add_mask[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (add_qtype == QUEUE_INDEX[QTYPE_W-1:0]);
       wire count_take = event_valid & (refused_pick == QUEUE_INDEX);
-      wire count_full = refused_count[gq] == COUNT_MAX[RF_QFULL_CNT_W-1:0];
+      wire count_full = refused_count[gq] == COUNT_MAX[RF_QUEUE_FULL_COUNT_W-1:0];
       assign refused_lost[gq] = count_add & !count_take & count_full;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          refused_count[gq] <= {RF_QFULL_CNT_W{1'b0}};
+          refused_count[gq] <= {RF_QUEUE_FULL_COUNT_W{1'b0}};
         end else if (count_take) begin
-          refused_count[gq] <= {{(RF_QFULL_CNT_W - 1) {1'b0}}, count_add};
+          refused_count[gq] <= {{(RF_QUEUE_FULL_COUNT_W - 1) {1'b0}}, count_add};
         end else if (count_add & !count_full) begin
           refused_count[gq] <= refused_count[gq] + 1'b1;
         end

@@ -8,7 +8,7 @@ module als_rfilt_request (
     due_passed,
     due,
     hold,
-    es_race,
+    end_system_race,
     race,
     too_long
 );
@@ -25,7 +25,7 @@ module als_rfilt_request (
   output wire due_passed;
   output wire [PERIOD_W-1:0] due;
   output wire [PORT_MASK_W-1:0] hold;
-  output wire [PORT_MASK_W-1:0] es_race;
+  output wire [PORT_MASK_W-1:0] end_system_race;
   output wire [PORT_MASK_W-1:0] race;
   output wire too_long;
 
@@ -59,7 +59,7 @@ module als_rfilt_request (
 
   // copies of a TT frame
   assign hold = request_hold & ~HOST_BIT;
-  assign es_race = hold & cfg_port_es & ~cfg_port_hold;
+  assign end_system_race = hold & cfg_port_es & ~cfg_port_hold;
 
   // Every copy fits the reference count: at most eleven held ports and
   // eleven queued copies

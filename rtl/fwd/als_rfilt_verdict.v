@@ -85,10 +85,10 @@ module als_rfilt_verdict (
   function period_passed;
     input [PERIOD_W-1:0] period;
     input [PERIOD_W-1:0] current_period;
-    reg [PERIOD_W-1:0] diff;
+    reg [PERIOD_W-1:0] difference;
     begin
-      diff = current_period - period;
-      period_passed = !diff[PERIOD_W-1] && (diff != {PERIOD_W{1'b0}});
+      difference = current_period - period;
+      period_passed = !difference[PERIOD_W-1] && (difference != {PERIOD_W{1'b0}});
     end
   endfunction
 
@@ -96,9 +96,9 @@ module als_rfilt_verdict (
   wire [SEQ_W-1:0] stored_seq = word[FS_SEQ_LSB+:SEQ_W];
   assign stored_sync = word[FS_SYNC_BIT];
   wire [FS_IDLE_W-1:0] stored_idle = word[FS_IDLE_LSB+:FS_IDLE_W];
-  wire [FS_PLOG2_W-1:0] stored_plog2 = word[FS_PLOG2_LSB+:FS_PLOG2_W];
-  wire stored_disp_valid = word[FS_DISP_VALID_BIT];
-  wire [PERIOD_W-1:0] stored_disp = word[FS_DISP_LSB+:PERIOD_W];
+  wire [FS_PLOG2_W-1:0] stored_period_log2 = word[FS_PLOG2_LSB+:FS_PLOG2_W];
+  wire stored_dispatch_valid = word[FS_DISP_VALID_BIT];
+  wire [PERIOD_W-1:0] stored_dispatch = word[FS_DISP_LSB+:PERIOD_W];
   wire [HS_W-1:0] stored_slot0 = word[FS_SLOT0_LSB+:HS_W];
   wire [HS_W-1:0] stored_slot1 = word[FS_SLOT1_LSB+:HS_W];
   wire [1:0] stored_slot_valid = {stored_slot1[HS_VALID_BIT], stored_slot0[HS_VALID_BIT]};
@@ -110,7 +110,7 @@ module als_rfilt_verdict (
   wire request_drop = request[CMQ_LKR_LSB+LKR_DROP_BIT];
   wire [PORT_MASK_W-1:0] request_mask = request[CMQ_LKR_LSB+LKR_MASK_LSB+:PORT_MASK_W];
   wire request_flow_valid = request[CMQ_LKR_LSB+LKR_FLOW_VALID_BIT];
-  wire [FS_PLOG2_W-1:0] request_plog2 = request[CMQ_LKR_LSB+LKR_PERIOD_LOG2_LSB+:FS_PLOG2_W];
+  wire [FS_PLOG2_W-1:0] request_period_log2 = request[CMQ_LKR_LSB+LKR_PERIOD_LOG2_LSB+:FS_PLOG2_W];
   wire [1:0] request_reason = request[CMQ_LKR_LSB+LKR_HOST_REASON_LSB+:2];
   assign request_head = request[CMQ_HEAD_LSB+:CELL_W];
   wire [CELL_W-1:0] request_tail = request[CMQ_TAIL_LSB+:CELL_W];
@@ -128,7 +128,7 @@ module als_rfilt_verdict (
   wire unused_ok = &{1'b0, event_word[SEV_CYCLE_LSB+PERIOD_W+:CYCLE_TAG_W-PERIOD_W]};
 
   // current period of the flow
-  wire [FS_PLOG2_W-1:0] period_log2 = (op == RF_OP_COMMIT) ? request_plog2 : stored_plog2;
+  wire [FS_PLOG2_W-1:0] period_log2 = (op == RF_OP_COMMIT) ? request_period_log2 : stored_period_log2;
   wire [PERIOD_W-1:0] period_mask = {PERIOD_W{1'b1}} << period_log2;
   wire [PERIOD_W-1:0] period_now = cycle & period_mask;
   wire [1:0] slot_passed = {
@@ -140,8 +140,8 @@ module als_rfilt_verdict (
   wire request_due_passed = due_passed;
   wire [PERIOD_W-1:0] request_due = due;
 
-  wire [PERIOD_W-1:0] request_due_minus_disp = request_due - stored_disp;
-  wire request_disp_late = stored_disp_valid & (request_due_minus_disp[PERIOD_W-1] | (request_due_minus_disp == 0));
+  wire [PERIOD_W-1:0] request_due_minus_dispatch = request_due - stored_dispatch;
+  wire request_dispatch_late = stored_dispatch_valid & (request_due_minus_dispatch[PERIOD_W-1] | (request_due_minus_dispatch == 0));
   wire [1:0] request_live = stored_slot_valid & ~slot_passed;
   wire request_same_due = (request_live[0] & (stored_due0 == request_due)) | (request_live[1] & (stored_due1 == request_due));
   wire [1:0] request_free = ~request_live;
@@ -177,12 +177,12 @@ module als_rfilt_verdict (
     stored_due0[TAG_PERIOD_W-1:0] == event_cycle[TAG_PERIOD_W-1:0]
   };
 
-  wire [PERIOD_W-1:0] event_minus_disp = event_cycle[PERIOD_W-1:0] - stored_disp;
-  wire event_disp_newer = !stored_disp_valid | (!event_minus_disp[PERIOD_W-1] & (event_minus_disp != 0));
+  wire [PERIOD_W-1:0] event_minus_dispatch = event_cycle[PERIOD_W-1:0] - stored_dispatch;
+  wire event_dispatch_newer = !stored_dispatch_valid | (!event_minus_dispatch[PERIOD_W-1] & (event_minus_dispatch != 0));
 
   // sweep
   wire [FS_IDLE_W-1:0] sweep_idle = (stored_idle == FS_IDLE_MAX) ? stored_idle : stored_idle + 1'b1;
-  wire sweep_disp_passed = stored_disp_valid & period_passed(stored_disp, period_now);
+  wire sweep_dispatch_passed = stored_dispatch_valid & period_passed(stored_dispatch, period_now);
   wire sweep_resync = (cfg_seq_resync != 8'd0) & (sweep_idle >= cfg_seq_resync);
 
   // decision
@@ -234,7 +234,7 @@ module als_rfilt_verdict (
             end else if (request_tag & !request_seq_in) begin
               verdict_code = CEV_FLOW_STALE;
             end else if ((hold != {PORT_MASK_W{1'b0}}) &
-                         (request_due_passed | request_disp_late | request_same_due | (request_free == 2'b00))) begin
+                         (request_due_passed | request_dispatch_late | request_same_due | (request_free == 2'b00))) begin
               verdict_code = CEV_FLOW_LATE;
               late = 1'b1;
             end else begin
@@ -247,7 +247,7 @@ module als_rfilt_verdict (
                 word_next[FS_SYNC_BIT] = 1'b1;
               end
               word_next[FS_IDLE_LSB+:FS_IDLE_W]   = {FS_IDLE_W{1'b0}};
-              word_next[FS_PLOG2_LSB+:FS_PLOG2_W] = request_plog2;
+              word_next[FS_PLOG2_LSB+:FS_PLOG2_W] = request_period_log2;
               if (hold != {PORT_MASK_W{1'b0}}) begin
                 alloc_enable = 1'b1;
                 alloc_slot = !request_free[0];
@@ -275,7 +275,7 @@ module als_rfilt_verdict (
       end
 
       RF_OP_EVENT: begin
-        if (!event_release & event_disp_newer) begin
+        if (!event_release & event_dispatch_newer) begin
           word_next[FS_DISP_VALID_BIT] = 1'b1;
           word_next[FS_DISP_LSB+:PERIOD_W] = event_cycle[PERIOD_W-1:0];
         end
@@ -292,7 +292,7 @@ module als_rfilt_verdict (
         if (sweep_resync) begin
           word_next[FS_SYNC_BIT] = 1'b0;
         end
-        if (sweep_disp_passed) begin
+        if (sweep_dispatch_passed) begin
           word_next[FS_DISP_VALID_BIT] = 1'b0;
         end
         if (slot_passed != 2'b00) begin

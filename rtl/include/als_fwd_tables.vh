@@ -41,21 +41,21 @@ localparam HS_W = HS_VLAN_BIT + 1;
 localparam FS_IDLE_MAX = 8'd255;
 
 // Admission request, rfilt to qm (answered in the same cycle)
-localparam ADM_ENTRY_LSB = 0;
-localparam ADM_QTYPE_LSB = ADM_ENTRY_LSB + QE_W;
-localparam ADM_MASK_LSB = ADM_QTYPE_LSB + QTYPE_W;
-localparam ADM_W = ADM_MASK_LSB + PORT_MASK_W;
+localparam ADMISSION_ENTRY_LSB = 0;
+localparam ADMISSION_QTYPE_LSB = ADMISSION_ENTRY_LSB + QE_W;
+localparam ADMISSION_MASK_LSB = ADMISSION_QTYPE_LSB + QTYPE_W;
+localparam ADMISSION_W = ADMISSION_MASK_LSB + PORT_MASK_W;
 
 // Enqueue command FIFOs in the queue manager: one for PCF and race
 // commands, one for RC and BE
-localparam QM_CMD_DEPTH = 8;
-localparam QM_CMD_CNT_W = 4;
+localparam QM_COMMAND_DEPTH = 8;
+localparam QM_COMMAND_COUNT_W = 4;
 
 // Output FIFOs of the commit stage
 localparam RF_REF_DEPTH = 8;
 localparam RF_REL_DEPTH = 8;
-localparam RF_EVQ_DEPTH = 8;
-localparam RF_FIFO_CNT_W = 4;
+localparam RF_EVENT_QUEUE_DEPTH = 8;
+localparam RF_FIFO_COUNT_W = 4;
 
 // An event that has waited this many cycles goes ahead of commits
 localparam RF_EVENT_WAIT_MAX = 4;
@@ -67,7 +67,7 @@ localparam RF_LAUNCH_GUARD_W = 8;
 localparam [RF_LAUNCH_GUARD_W-1:0] RF_LAUNCH_GUARD = 8'd255;
 
 // Refusals waiting per queue; one event a cycle carries a whole count
-localparam RF_QFULL_CNT_W = 8;
+localparam RF_QUEUE_FULL_COUNT_W = 8;
 
 // Commit stage operations
 localparam RF_OP_W = 2;

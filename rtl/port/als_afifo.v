@@ -44,7 +44,7 @@ module als_afifo #(
   output wire rd_mark;
 
   localparam DEPTH = 1 << ADDR_W;
-  localparam PTR_W = ADDR_W + 1;
+  localparam POINTER_W = ADDR_W + 1;
 
   // Storage is a flop array below the RAM macro size, written in the
   // write domain and read through the read pointer mux.
@@ -70,25 +70,25 @@ module als_afifo #(
   wire                       wr_active;
   wire                       rd_active;
 
-  reg     [       PTR_W-1:0] wr_pointer;
-  reg     [       PTR_W-1:0] wr_pointer_gray;
-  wire    [       PTR_W-1:0] wr_read_gray_sync;
-  reg     [       PTR_W-1:0] wr_read_pointer;
-  wire    [       PTR_W-1:0] wr_used;
+  reg     [   POINTER_W-1:0] wr_pointer;
+  reg     [   POINTER_W-1:0] wr_pointer_gray;
+  wire    [   POINTER_W-1:0] wr_read_gray_sync;
+  reg     [   POINTER_W-1:0] wr_read_pointer;
+  wire    [   POINTER_W-1:0] wr_used;
   wire                       wr_full;
   wire                       wr_push;
-  wire    [       PTR_W-1:0] wr_pointer_next;
+  wire    [   POINTER_W-1:0] wr_pointer_next;
 
-  reg     [       PTR_W-1:0] rd_pointer;
-  reg     [       PTR_W-1:0] rd_pointer_gray;
-  wire    [       PTR_W-1:0] rd_write_gray_sync;
-  reg     [       PTR_W-1:0] rd_write_pointer;
+  reg     [   POINTER_W-1:0] rd_pointer;
+  reg     [   POINTER_W-1:0] rd_pointer_gray;
+  wire    [   POINTER_W-1:0] rd_write_gray_sync;
+  reg     [   POINTER_W-1:0] rd_write_pointer;
   wire                       rd_storage_empty;
   wire                       rd_load;
-  wire    [       PTR_W-1:0] rd_pointer_next;
+  wire    [   POINTER_W-1:0] rd_pointer_next;
   reg                        rd_head_valid;
   reg     [       WIDTH-1:0] rd_head_data;
-  wire    [       PTR_W-1:0] rd_used;
+  wire    [   POINTER_W-1:0] rd_used;
   reg     [       DEPTH-1:0] rd_entry_mark;
 
   integer                    bit_index;
@@ -112,7 +112,7 @@ module als_afifo #(
   als_sync_bit #(
       .WIDTH      (2),
       .RESET_VALUE(1'b1)
-  ) u_wr_req_sync (
+  ) u_wr_request_sync (
       .clk  (wr_clk),
       .rst_n(wr_pair_rst_n),
       .d    ({~rd_rst_n, ~wr_rst_n}),
@@ -122,7 +122,7 @@ module als_afifo #(
   als_sync_bit #(
       .WIDTH      (2),
       .RESET_VALUE(1'b1)
-  ) u_rd_req_sync (
+  ) u_rd_request_sync (
       .clk  (rd_clk),
       .rst_n(rd_pair_rst_n),
       .d    ({~wr_rst_n, ~rd_rst_n}),
@@ -150,7 +150,7 @@ module als_afifo #(
       .q    (rd_peer_phase)
   );
 
-  als_afifo_ctl u_wr_ctl (
+  als_afifo_ctl u_wr_control (
       .clk               (wr_clk),
       .pair_rst_n        (wr_pair_rst_n),
       .own_reset_request (wr_own_reset_request),
@@ -162,7 +162,7 @@ module als_afifo #(
       .flush             (wr_flush)
   );
 
-  als_afifo_ctl u_rd_ctl (
+  als_afifo_ctl u_rd_control (
       .clk               (rd_clk),
       .pair_rst_n        (rd_pair_rst_n),
       .own_reset_request (rd_own_reset_request),
@@ -176,7 +176,7 @@ module als_afifo #(
 
   // Pointer synchronizers
   als_sync_bit #(
-      .WIDTH(PTR_W)
+      .WIDTH(POINTER_W)
   ) u_wr_ptr_sync (
       .clk  (wr_clk),
       .rst_n(wr_pair_rst_n),
@@ -185,7 +185,7 @@ module als_afifo #(
   );
 
   als_sync_bit #(
-      .WIDTH(PTR_W)
+      .WIDTH(POINTER_W)
   ) u_rd_ptr_sync (
       .clk  (rd_clk),
       .rst_n(rd_pair_rst_n),
@@ -194,9 +194,9 @@ module als_afifo #(
   );
 
   always @(*) begin
-    wr_read_pointer[PTR_W-1]  = wr_read_gray_sync[PTR_W-1];
-    rd_write_pointer[PTR_W-1] = rd_write_gray_sync[PTR_W-1];
-    for (bit_index = PTR_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
+    wr_read_pointer[POINTER_W-1]  = wr_read_gray_sync[POINTER_W-1];
+    rd_write_pointer[POINTER_W-1] = rd_write_gray_sync[POINTER_W-1];
+    for (bit_index = POINTER_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
       wr_read_pointer[bit_index]  = wr_read_pointer[bit_index+1] ^ wr_read_gray_sync[bit_index];
       rd_write_pointer[bit_index] = rd_write_pointer[bit_index+1] ^ rd_write_gray_sync[bit_index];
     end
@@ -204,18 +204,18 @@ module als_afifo #(
 
   // Write side
   assign wr_used    = wr_pointer - wr_read_pointer;
-  assign wr_full    = wr_used[PTR_W-1];
+  assign wr_full    = wr_used[POINTER_W-1];
   assign wr_ready   = wr_active & ~wr_full;
   assign wr_push    = wr_valid & wr_ready;
   assign wr_pointer_next = wr_pointer + 1'b1;
 
   always @(posedge wr_clk or negedge wr_pair_rst_n) begin
     if (!wr_pair_rst_n) begin
-      wr_pointer <= {PTR_W{1'b0}};
-      wr_pointer_gray <= {PTR_W{1'b0}};
+      wr_pointer <= {POINTER_W{1'b0}};
+      wr_pointer_gray <= {POINTER_W{1'b0}};
     end else if (wr_clear) begin
-      wr_pointer <= {PTR_W{1'b0}};
-      wr_pointer_gray <= {PTR_W{1'b0}};
+      wr_pointer <= {POINTER_W{1'b0}};
+      wr_pointer_gray <= {POINTER_W{1'b0}};
     end else if (wr_push) begin
       wr_pointer <= wr_pointer_next;
       wr_pointer_gray <= wr_pointer_next ^ (wr_pointer_next >> 1);
@@ -250,12 +250,12 @@ module als_afifo #(
 
   always @(posedge rd_clk or negedge rd_pair_rst_n) begin
     if (!rd_pair_rst_n) begin
-      rd_pointer      <= {PTR_W{1'b0}};
-      rd_pointer_gray <= {PTR_W{1'b0}};
+      rd_pointer      <= {POINTER_W{1'b0}};
+      rd_pointer_gray <= {POINTER_W{1'b0}};
       rd_head_valid   <= 1'b0;
     end else if (rd_clear) begin
-      rd_pointer      <= {PTR_W{1'b0}};
-      rd_pointer_gray <= {PTR_W{1'b0}};
+      rd_pointer      <= {POINTER_W{1'b0}};
+      rd_pointer_gray <= {POINTER_W{1'b0}};
       rd_head_valid   <= 1'b0;
     end else begin
       if (rd_load) begin

@@ -103,7 +103,7 @@ module als_mac_tx_10g #(
   wire                      start;
   wire    [            3:0] last_bytes;
   reg     [            7:0] word_mask;
-  wire    [            3:0] term_lane;
+  wire    [            3:0] terminate_lane;
   wire    [            1:0] end_gap;
   wire    [      CRC_W-1:0] line_crc_next;
   wire    [      CRC_W-1:0] line_fcs;
@@ -137,8 +137,8 @@ module als_mac_tx_10g #(
   end
 
   // Idle words after the terminate so that the gap is at least 12 bytes
-  assign term_lane = last_bytes + FCS_BYTES;
-  assign end_gap   = (term_lane[2:0] <= 3'd4) ? 2'd1 : 2'd2;
+  assign terminate_lane = last_bytes + FCS_BYTES;
+  assign end_gap   = (terminate_lane[2:0] <= 3'd4) ? 2'd1 : 2'd2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -191,7 +191,7 @@ module als_mac_tx_10g #(
               end else begin
                 frame_kind_s1 <= LINE_LAST;
                 frame_gap     <= end_gap;
-                frame_state   <= term_lane[3] ? TX_TAIL : TX_IDLE;
+                frame_state   <= terminate_lane[3] ? TX_TAIL : TX_IDLE;
               end
             end
           end

@@ -56,7 +56,7 @@ module als_port_time #(
   reg  [          TIME_W-1:0] offset_effective;
   reg                         offset_reached;
   reg  [          TIME_W-1:0] sample_target;
-  reg  [          TIME_W-1:0] sample_error_q;
+  reg  [          TIME_W-1:0] sample_error_s1;
   reg                         sample_error_valid;
   reg                         locked;
 
@@ -67,7 +67,7 @@ module als_port_time #(
   wire [PORT_TIME_STEP_W-1:0] step_frequency;
   reg  [ EXTENDED_TIME_W-1:0] local_extended_next;
   wire [          TIME_W-1:0] local_next;
-  wire [          TIME_W-1:0] offset_sel;
+  wire [          TIME_W-1:0] offset_select;
   wire [          TIME_W-1:0] effective_difference;
 
   assign time_local = local_extended[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
@@ -90,11 +90,11 @@ module als_port_time #(
   assign sample_error = time_local - sample_local - SAMPLE_DELAY;
 
   // Loop filter
-  assign sample_error_small = (sample_error_q[TIME_W-1] ? (~sample_error_q + 1'b1) : sample_error_q) < ACQUIRE_LIMIT;
+  assign sample_error_small = (sample_error_s1[TIME_W-1] ? (~sample_error_s1 + 1'b1) : sample_error_s1) < ACQUIRE_LIMIT;
   // cycle_step and the extended copy share the same 2^-32 ns unit
   assign step_nominal = {{EXTENDED_TIME_W - PORT_TIME_STEP_W{1'b0}}, cycle_step};
-  assign step_phase = {{PORT_TIME_EXTRA_W{sample_error_q[TIME_W-1]}}, sample_error_q} << (PORT_TIME_EXTRA_W - PORT_TIME_PHASE_SHIFT);
-  assign step_frequency = {{PORT_TIME_STEP_W - PORT_TIME_ERROR_W{sample_error_q[PORT_TIME_ERROR_W-1]}}, sample_error_q[PORT_TIME_ERROR_W-1:0]} << (PORT_TIME_STEP_FRACTION_W - FRAC_W - PORT_TIME_STEP_SHIFT);
+  assign step_phase = {{PORT_TIME_EXTRA_W{sample_error_s1[TIME_W-1]}}, sample_error_s1} << (PORT_TIME_EXTRA_W - PORT_TIME_PHASE_SHIFT);
+  assign step_frequency = {{PORT_TIME_STEP_W - PORT_TIME_ERROR_W{sample_error_s1[PORT_TIME_ERROR_W-1]}}, sample_error_s1[PORT_TIME_ERROR_W-1:0]} << (PORT_TIME_STEP_FRACTION_W - FRAC_W - PORT_TIME_STEP_SHIFT);
 
   always @(*) begin
     if (sample_error_valid & (~locked | ~sample_error_small)) begin
@@ -111,7 +111,7 @@ module als_port_time #(
   // Offset in force: switches to the next offset once local time has
   // reached its effective time, one port cycle after the core at most
   assign effective_difference = local_next - offset_effective;
-  assign offset_sel = offset_reached ? offset_next : offset_current;
+  assign offset_select = offset_reached ? offset_next : offset_current;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,7 +124,7 @@ module als_port_time #(
       offset_effective   <= {TIME_W{1'b0}};
       offset_reached     <= 1'b0;
       sample_target      <= {TIME_W{1'b0}};
-      sample_error_q     <= {TIME_W{1'b0}};
+      sample_error_s1    <= {TIME_W{1'b0}};
       sample_error_valid <= 1'b0;
       locked             <= 1'b0;
       time_cluster       <= {TIME_W{1'b0}};
@@ -136,7 +136,7 @@ module als_port_time #(
       end
       sample_error_valid <= sample_new;
       if (sample_new) begin
-        sample_error_q   <= sample_error;
+        sample_error_s1  <= sample_error;
         sample_target    <= sample_local + SAMPLE_DELAY;
         offset_current   <= sample_offset;
         offset_next      <= sample_offset_next;
@@ -152,7 +152,7 @@ module als_port_time #(
 
       local_extended <= local_extended_next;
       offset_reached <= ~effective_difference[TIME_W-1];
-      time_cluster   <= local_next + offset_sel;
+      time_cluster   <= local_next + offset_select;
       // A load after the time base restarted (core reset) steps the copy,
       // so it is flagged invalid for that cycle
       time_valid     <= locked & ~(sample_error_valid & ~sample_error_small);

@@ -82,10 +82,10 @@ module als_regs_config (
   output reg cfg_sc_tt_en;
 
   localparam CLASSES = 4;
-  localparam integer QIDX_PCF = {30'd0, QTYPE_PCF};
-  localparam integer QIDX_RACE = {30'd0, QTYPE_RACE};
-  localparam integer QIDX_RC = {30'd0, QTYPE_RC};
-  localparam integer QIDX_BE = {30'd0, QTYPE_BE};
+  localparam integer QUEUE_INDEX_PCF = {30'd0, QTYPE_PCF};
+  localparam integer QUEUE_INDEX_RACE = {30'd0, QTYPE_RACE};
+  localparam integer QUEUE_INDEX_RC = {30'd0, QTYPE_RC};
+  localparam integer QUEUE_INDEX_BE = {30'd0, QTYPE_BE};
 
   integer i;
 
@@ -202,13 +202,13 @@ module als_regs_config (
       cfg_quota[CLASS_TT*CELL_COUNT_W+:CELL_COUNT_W]  <= RST_QUOTA_TT[CELL_COUNT_W-1:0];
       cfg_quota[CLASS_PCF*CELL_COUNT_W+:CELL_COUNT_W] <= RST_QUOTA_PCF[CELL_COUNT_W-1:0];
       for (i = 0; i < ALL_PORTS; i = i + 1) begin
-        cfg_qlim_cells[(i*QTYPES+QIDX_PCF)*CELL_COUNT_W+:CELL_COUNT_W] <=
+        cfg_qlim_cells[(i*QTYPES+QUEUE_INDEX_PCF)*CELL_COUNT_W+:CELL_COUNT_W] <=
             RST_QLIM_PCF[CELL_COUNT_W-1:0];
-        cfg_qlim_cells[(i*QTYPES+QIDX_RACE)*CELL_COUNT_W+:CELL_COUNT_W] <=
+        cfg_qlim_cells[(i*QTYPES+QUEUE_INDEX_RACE)*CELL_COUNT_W+:CELL_COUNT_W] <=
             RST_QLIM_RACE[CELL_COUNT_W-1:0];
-        cfg_qlim_cells[(i*QTYPES+QIDX_RC)*CELL_COUNT_W+:CELL_COUNT_W] <=
+        cfg_qlim_cells[(i*QTYPES+QUEUE_INDEX_RC)*CELL_COUNT_W+:CELL_COUNT_W] <=
             RST_QLIM_RC[CELL_COUNT_W-1:0];
-        cfg_qlim_cells[(i*QTYPES+QIDX_BE)*CELL_COUNT_W+:CELL_COUNT_W] <=
+        cfg_qlim_cells[(i*QTYPES+QUEUE_INDEX_BE)*CELL_COUNT_W+:CELL_COUNT_W] <=
             RST_QLIM_BE[CELL_COUNT_W-1:0];
       end
     end else begin

@@ -17,12 +17,12 @@ module als_regs_counter_access (
     host_write,
     host_addr,
     host_field,
-    host_wcount,
-    host_wsum,
+    host_write_count,
+    host_write_sum,
     host_ack,
-    host_rvalid,
-    host_rcount,
-    host_rsum
+    host_read_valid,
+    host_read_count,
+    host_read_sum
 );
 
   `include "als_params.vh"
@@ -44,12 +44,12 @@ module als_regs_counter_access (
   output reg host_write;
   output wire [CNT_BANKS*CNT_PLACE_ADDR_W-1:0] host_addr;
   output wire [CNT_BANKS*2-1:0] host_field;
-  output wire [CNT_BANKS*CNT_COUNT_W-1:0] host_wcount;
-  output wire [CNT_BANKS*CNT_SUM_W-1:0] host_wsum;
+  output wire [CNT_BANKS*CNT_COUNT_W-1:0] host_write_count;
+  output wire [CNT_BANKS*CNT_SUM_W-1:0] host_write_sum;
   input wire [CNT_BANKS-1:0] host_ack;
-  input wire [CNT_BANKS-1:0] host_rvalid;
-  input wire [CNT_BANKS*CNT_COUNT_W-1:0] host_rcount;
-  input wire [CNT_BANKS*CNT_SUM_W-1:0] host_rsum;
+  input wire [CNT_BANKS-1:0] host_read_valid;
+  input wire [CNT_BANKS*CNT_COUNT_W-1:0] host_read_count;
+  input wire [CNT_BANKS*CNT_SUM_W-1:0] host_read_sum;
 
   localparam PLACE_W = CNT_PLACE_ADDR_W + 3;
   localparam STATE_IDLE = 2'd0;
@@ -87,18 +87,18 @@ module als_regs_counter_access (
     for (b = 0; b < CNT_BANKS; b = b + 1) begin : g_place
       localparam [CNT_BANK_W-1:0] BANK = b;
       wire [PLACE_W-1:0] place = cnt_place(BANK, number_code, number_index);
-      reg  [PLACE_W-1:0] place_q;
+      reg  [PLACE_W-1:0] place_registered;
 
       always @(posedge clk) begin
-        place_q <= place;
+        place_registered <= place;
       end
 
-      assign held[b] = number_in_range && place_q[PLACE_W-1];
-      assign host_addr[b*CNT_PLACE_ADDR_W+:CNT_PLACE_ADDR_W] = place_q[CNT_PLACE_ADDR_W-1:0];
-      assign host_field[b*2+:2] = place_q[CNT_PLACE_ADDR_W+:2];
-      assign host_wcount[b*CNT_COUNT_W+:CNT_COUNT_W] = first_bank[b] ? write_count :
+      assign held[b] = number_in_range && place_registered[PLACE_W-1];
+      assign host_addr[b*CNT_PLACE_ADDR_W+:CNT_PLACE_ADDR_W] = place_registered[CNT_PLACE_ADDR_W-1:0];
+      assign host_field[b*2+:2] = place_registered[CNT_PLACE_ADDR_W+:2];
+      assign host_write_count[b*CNT_COUNT_W+:CNT_COUNT_W] = first_bank[b] ? write_count :
           {CNT_COUNT_W{1'b0}};
-      assign host_wsum[b*CNT_SUM_W+:CNT_SUM_W] = first_bank[b] ? write_sum : {CNT_SUM_W{1'b0}};
+      assign host_write_sum[b*CNT_SUM_W+:CNT_SUM_W] = first_bank[b] ? write_sum : {CNT_SUM_W{1'b0}};
     end
   endgenerate
 
@@ -183,8 +183,8 @@ module als_regs_counter_access (
     merge_count = {CNT_COUNT_W{1'b0}};
     merge_sum   = {CNT_SUM_W{1'b0}};
     for (i = 0; i < CNT_BANKS; i = i + 1) begin
-      merge_count = merge_count | ({CNT_COUNT_W{host_rvalid[i]}} & host_rcount[i*CNT_COUNT_W+:CNT_COUNT_W]);
-      merge_sum = merge_sum | ({CNT_SUM_W{host_rvalid[i]}} & host_rsum[i*CNT_SUM_W+:CNT_SUM_W]);
+      merge_count = merge_count | ({CNT_COUNT_W{host_read_valid[i]}} & host_read_count[i*CNT_COUNT_W+:CNT_COUNT_W]);
+      merge_sum = merge_sum | ({CNT_SUM_W{host_read_valid[i]}} & host_read_sum[i*CNT_SUM_W+:CNT_SUM_W]);
     end
   end
 
@@ -193,7 +193,7 @@ module als_regs_counter_access (
       return_valid <= 1'b0;
       high_valid   <= 1'b0;
     end else begin
-      return_valid <= |host_rvalid;
+      return_valid <= |host_read_valid;
       high_valid   <= return_valid;
     end
   end

@@ -35,12 +35,12 @@ module als_regs_counter_bank #(
     input  wire                      host_write,
     input  wire [        ADDR_W-1:0] host_addr,
     input  wire [               1:0] host_field,
-    input  wire [       COUNT_W-1:0] host_wcount,
-    input  wire [         SUM_W-1:0] host_wsum,
+    input  wire [       COUNT_W-1:0] host_write_count,
+    input  wire [         SUM_W-1:0] host_write_sum,
     output wire                      host_ack,
-    output reg                       host_rvalid,
-    output reg  [       COUNT_W-1:0] host_rcount,
-    output reg  [         SUM_W-1:0] host_rsum,
+    output reg                       host_read_valid,
+    output reg  [       COUNT_W-1:0] host_read_count,
+    output reg  [         SUM_W-1:0] host_read_sum,
     output wire                      clear_done
 );
 
@@ -286,9 +286,9 @@ module als_regs_counter_bank #(
       localparam WORDS = (r < REGIONS - 1) ? REGION_DEPTH : LAST_REGION_WORDS;
       localparam RAM_DEPTH = (WORDS < MIN_REGION_DEPTH) ? MIN_REGION_DEPTH : WORDS;
       localparam RAM_ADDR_W = (RAM_DEPTH > 256) ? 9 : (RAM_DEPTH > 128) ? 8 : 7;
-      wire [WIDE_W-1:0] op_addr_r = op_addr_wide_s0;
-      wire [WIDE_W-1:0] host_addr_r = host_addr_wide_s0;
-      wire [WIDE_W-1:0] write_addr_r = write_addr_wide_s2;
+      wire [WIDE_W-1:0] op_ram_addr = op_addr_wide_s0;
+      wire [WIDE_W-1:0] host_ram_addr = host_addr_wide_s0;
+      wire [WIDE_W-1:0] write_ram_addr = write_addr_wide_s2;
       wire write_here = write_valid_s2 && (write_region_s2 == REGION);
 
       als_ram_1r1w #(
@@ -298,10 +298,10 @@ module als_regs_counter_bank #(
       ) u_ram (
           .clk    (clk),
           .rd_en  ((op_valid_s0 || op_read_s0) && (op_region_s0 == REGION)),
-          .rd_addr(op_addr_r[RAM_ADDR_W-1:0]),
+          .rd_addr(op_ram_addr[RAM_ADDR_W-1:0]),
           .rd_data(region_rdata[r*WORD_W+:WORD_W]),
           .wr_en  (write_here),
-          .wr_addr(write_addr_r[RAM_ADDR_W-1:0]),
+          .wr_addr(write_ram_addr[RAM_ADDR_W-1:0]),
           .wr_data(write_word_s2)
       );
 
@@ -313,10 +313,10 @@ module als_regs_counter_bank #(
         ) u_read_ram (
             .clk    (clk),
             .rd_en  (host_copy_s0 && (host_region_s0 == REGION)),
-            .rd_addr(host_addr_r[RAM_ADDR_W-1:0]),
+            .rd_addr(host_ram_addr[RAM_ADDR_W-1:0]),
             .rd_data(region_host_rdata[r*WORD_W+:WORD_W]),
             .wr_en  (write_here),
-            .wr_addr(write_addr_r[RAM_ADDR_W-1:0]),
+            .wr_addr(write_ram_addr[RAM_ADDR_W-1:0]),
             .wr_data(write_word_s2)
         );
       end else begin : g_no_copy
@@ -324,7 +324,7 @@ module als_regs_counter_bank #(
       end
 
       // Address bits above a region are decoded by the region select
-      wire unused_addr = &{1'b0, op_addr_r, host_addr_r, write_addr_r};
+      wire unused_addr = &{1'b0, op_ram_addr, host_ram_addr, write_ram_addr};
     end
   endgenerate
 
@@ -387,8 +387,8 @@ module als_regs_counter_bank #(
       .write      (write_s1),
       .field      (op_field_s1),
       .value      (op_value_s1),
-      .write_count(host_wcount),
-      .write_sum  (host_wsum),
+      .write_count(host_write_count),
+      .write_sum  (host_write_sum),
       .new_word   (next_from_ram_s1)
   );
 
@@ -404,8 +404,8 @@ module als_regs_counter_bank #(
       .write      (write_s1),
       .field      (op_field_s1),
       .value      (op_value_s1),
-      .write_count(host_wcount),
-      .write_sum  (host_wsum),
+      .write_count(host_write_count),
+      .write_sum  (host_write_sum),
       .new_word   (next_from_s2_s1)
   );
 
@@ -421,8 +421,8 @@ module als_regs_counter_bank #(
       .write      (write_s1),
       .field      (op_field_s1),
       .value      (op_value_s1),
-      .write_count(host_wcount),
-      .write_sum  (host_wsum),
+      .write_count(host_write_count),
+      .write_sum  (host_write_sum),
       .new_word   (next_from_s3_s1)
   );
 
@@ -449,15 +449,15 @@ module als_regs_counter_bank #(
 
   // Host read result, one cycle after the access
   always @(*) begin
-    host_rvalid = host_read_s1;
-    host_rsum   = {SUM_W{1'b0}};
+    host_read_valid = host_read_s1;
+    host_read_sum   = {SUM_W{1'b0}};
     case (host_field_s1)
-      CNT_FIELD_LOW: host_rcount = {{(COUNT_W - NARROW_W) {1'b0}}, host_word_s1[NARROW_W-1:0]};
+      CNT_FIELD_LOW: host_read_count = {{(COUNT_W - NARROW_W) {1'b0}}, host_word_s1[NARROW_W-1:0]};
       CNT_FIELD_HIGH:
-      host_rcount = {{(COUNT_W - NARROW_W) {1'b0}}, host_word_s1[2*NARROW_W-1:NARROW_W]};
+      host_read_count = {{(COUNT_W - NARROW_W) {1'b0}}, host_word_s1[2*NARROW_W-1:NARROW_W]};
       default: begin
-        host_rcount = host_word_s1[COUNT_W-1:0];
-        host_rsum   = host_sum_s1;
+        host_read_count = host_word_s1[COUNT_W-1:0];
+        host_read_sum   = host_sum_s1;
       end
     endcase
   end

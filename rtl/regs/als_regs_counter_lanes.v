@@ -11,30 +11,30 @@ module als_regs_counter_lanes (
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
-    rx_lo_valid,
-    rx_lo_addr,
-    rx_lo_value,
-    rx_lo_grant,
-    rx_hi_valid,
-    rx_hi_addr,
-    rx_hi_value,
-    rx_hi_grant,
-    maxlen_lo_valid,
-    maxlen_lo_addr,
-    maxlen_lo_field,
-    maxlen_lo_grant,
-    maxlen_hi_valid,
-    maxlen_hi_addr,
-    maxlen_hi_field,
-    maxlen_hi_grant,
-    tx_lo_valid,
-    tx_lo_addr,
-    tx_lo_value,
-    tx_lo_grant,
-    tx_hi_valid,
-    tx_hi_addr,
-    tx_hi_value,
-    tx_hi_grant,
+    rx_low_valid,
+    rx_low_addr,
+    rx_low_value,
+    rx_low_grant,
+    rx_high_valid,
+    rx_high_addr,
+    rx_high_value,
+    rx_high_grant,
+    maxlen_low_valid,
+    maxlen_low_addr,
+    maxlen_low_field,
+    maxlen_low_grant,
+    maxlen_high_valid,
+    maxlen_high_addr,
+    maxlen_high_field,
+    maxlen_high_grant,
+    tx_low_valid,
+    tx_low_addr,
+    tx_low_value,
+    tx_low_grant,
+    tx_high_valid,
+    tx_high_addr,
+    tx_high_value,
+    tx_high_grant,
     pulse_valid,
     pulse_addr,
     pulse_grant,
@@ -59,30 +59,30 @@ module als_regs_counter_lanes (
   input wire [NET_PORTS-1:0] tx_late_pulse;
   input wire [NET_PORTS-1:0] tx_abort_pulse;
   input wire [NET_PORTS-1:0] rx_drop_pulse;
-  output wire [LANE_STREAMS_LO-1:0] rx_lo_valid;
-  output wire [LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0] rx_lo_addr;
-  output wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] rx_lo_value;
-  input wire [LANE_STREAMS_LO-1:0] rx_lo_grant;
-  output wire [LANE_STREAMS_HI-1:0] rx_hi_valid;
-  output wire [LANE_STREAMS_HI*RX_LANE_ADDR_W-1:0] rx_hi_addr;
-  output wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] rx_hi_value;
-  input wire [LANE_STREAMS_HI-1:0] rx_hi_grant;
-  output wire [LANE_STREAMS_LO-1:0] maxlen_lo_valid;
-  output wire [LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0] maxlen_lo_addr;
-  output wire [LANE_STREAMS_LO*2-1:0] maxlen_lo_field;
-  input wire [LANE_STREAMS_LO-1:0] maxlen_lo_grant;
-  output wire [LANE_STREAMS_HI-1:0] maxlen_hi_valid;
-  output wire [LANE_STREAMS_HI*MAXLEN_LANE_ADDR_W-1:0] maxlen_hi_addr;
-  output wire [LANE_STREAMS_HI*2-1:0] maxlen_hi_field;
-  input wire [LANE_STREAMS_HI-1:0] maxlen_hi_grant;
-  output wire [LANE_STREAMS_LO-1:0] tx_lo_valid;
-  output wire [LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0] tx_lo_addr;
-  output wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] tx_lo_value;
-  input wire [LANE_STREAMS_LO-1:0] tx_lo_grant;
-  output wire [LANE_STREAMS_HI-1:0] tx_hi_valid;
-  output wire [LANE_STREAMS_HI*TX_LANE_ADDR_W-1:0] tx_hi_addr;
-  output wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] tx_hi_value;
-  input wire [LANE_STREAMS_HI-1:0] tx_hi_grant;
+  output wire [LANE_STREAMS_LO-1:0] rx_low_valid;
+  output wire [LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0] rx_low_addr;
+  output wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] rx_low_value;
+  input wire [LANE_STREAMS_LO-1:0] rx_low_grant;
+  output wire [LANE_STREAMS_HI-1:0] rx_high_valid;
+  output wire [LANE_STREAMS_HI*RX_LANE_ADDR_W-1:0] rx_high_addr;
+  output wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] rx_high_value;
+  input wire [LANE_STREAMS_HI-1:0] rx_high_grant;
+  output wire [LANE_STREAMS_LO-1:0] maxlen_low_valid;
+  output wire [LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0] maxlen_low_addr;
+  output wire [LANE_STREAMS_LO*2-1:0] maxlen_low_field;
+  input wire [LANE_STREAMS_LO-1:0] maxlen_low_grant;
+  output wire [LANE_STREAMS_HI-1:0] maxlen_high_valid;
+  output wire [LANE_STREAMS_HI*MAXLEN_LANE_ADDR_W-1:0] maxlen_high_addr;
+  output wire [LANE_STREAMS_HI*2-1:0] maxlen_high_field;
+  input wire [LANE_STREAMS_HI-1:0] maxlen_high_grant;
+  output wire [LANE_STREAMS_LO-1:0] tx_low_valid;
+  output wire [LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0] tx_low_addr;
+  output wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] tx_low_value;
+  input wire [LANE_STREAMS_LO-1:0] tx_low_grant;
+  output wire [LANE_STREAMS_HI-1:0] tx_high_valid;
+  output wire [LANE_STREAMS_HI*TX_LANE_ADDR_W-1:0] tx_high_addr;
+  output wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] tx_high_value;
+  input wire [LANE_STREAMS_HI-1:0] tx_high_grant;
   output wire [PULSES-1:0] pulse_valid;
   output wire [PULSES*PULSE_LANE_ADDR_W-1:0] pulse_addr;
   input wire [PULSES-1:0] pulse_grant;
@@ -116,7 +116,7 @@ module als_regs_counter_lanes (
   wire [ALL_PORTS*MAXLEN_LANE_ADDR_W-1:0] rx_maxlen_addr;
   wire [ALL_PORTS*2-1:0] rx_maxlen_field;
   wire [ALL_PORTS*CEV_VALUE_W-1:0] rx_value;
-  wire [ALL_PORTS-1:0] rx_pop = {maxlen_hi_grant, maxlen_lo_grant} | {rx_hi_grant, rx_lo_grant};
+  wire [ALL_PORTS-1:0] rx_pop = {maxlen_high_grant, maxlen_low_grant} | {rx_high_grant, rx_low_grant};
 
   generate
     for (s = 0; s < ALL_PORTS; s = s + 1) begin : g_rx
@@ -132,7 +132,7 @@ module als_regs_counter_lanes (
 
       als_regs_event_fifo #(
           .DEPTH(PORT_EVENT_DEPTH),
-          .PTR_W(1),
+          .POINTER_W(1),
           .WIDTH(RX_ENTRY_W)
       ) u_fifo (
           .clk(clk),
@@ -159,26 +159,26 @@ module als_regs_counter_lanes (
     end
   endgenerate
 
-  assign rx_lo_valid = rx_lane_request[LANE_STREAMS_LO-1:0];
-  assign rx_hi_valid = rx_lane_request[ALL_PORTS-1:LANE_STREAMS_LO];
-  assign rx_lo_addr = rx_lane_addr[LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0];
-  assign rx_hi_addr = rx_lane_addr[ALL_PORTS*RX_LANE_ADDR_W-1:LANE_STREAMS_LO*RX_LANE_ADDR_W];
-  assign rx_lo_value = rx_value[LANE_STREAMS_LO*CEV_VALUE_W-1:0];
-  assign rx_hi_value = rx_value[ALL_PORTS*CEV_VALUE_W-1:LANE_STREAMS_LO*CEV_VALUE_W];
-  assign maxlen_lo_valid = rx_maxlen_request[LANE_STREAMS_LO-1:0];
-  assign maxlen_hi_valid = rx_maxlen_request[ALL_PORTS-1:LANE_STREAMS_LO];
-  assign maxlen_lo_addr = rx_maxlen_addr[LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0];
-  assign maxlen_hi_addr =
+  assign rx_low_valid = rx_lane_request[LANE_STREAMS_LO-1:0];
+  assign rx_high_valid = rx_lane_request[ALL_PORTS-1:LANE_STREAMS_LO];
+  assign rx_low_addr = rx_lane_addr[LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0];
+  assign rx_high_addr = rx_lane_addr[ALL_PORTS*RX_LANE_ADDR_W-1:LANE_STREAMS_LO*RX_LANE_ADDR_W];
+  assign rx_low_value = rx_value[LANE_STREAMS_LO*CEV_VALUE_W-1:0];
+  assign rx_high_value = rx_value[ALL_PORTS*CEV_VALUE_W-1:LANE_STREAMS_LO*CEV_VALUE_W];
+  assign maxlen_low_valid = rx_maxlen_request[LANE_STREAMS_LO-1:0];
+  assign maxlen_high_valid = rx_maxlen_request[ALL_PORTS-1:LANE_STREAMS_LO];
+  assign maxlen_low_addr = rx_maxlen_addr[LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0];
+  assign maxlen_high_addr =
       rx_maxlen_addr[ALL_PORTS*MAXLEN_LANE_ADDR_W-1:LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W];
-  assign maxlen_lo_field = rx_maxlen_field[LANE_STREAMS_LO*2-1:0];
-  assign maxlen_hi_field = rx_maxlen_field[ALL_PORTS*2-1:LANE_STREAMS_LO*2];
+  assign maxlen_low_field = rx_maxlen_field[LANE_STREAMS_LO*2-1:0];
+  assign maxlen_high_field = rx_maxlen_field[ALL_PORTS*2-1:LANE_STREAMS_LO*2];
 
   // Transmit streams
   wire [ALL_PORTS-1:0] tx_head_valid;
   wire [ALL_PORTS*TX_ENTRY_W-1:0] tx_head_data;
   wire [ALL_PORTS*TX_LANE_ADDR_W-1:0] tx_addr;
   wire [ALL_PORTS*CEV_VALUE_W-1:0] tx_value;
-  wire [ALL_PORTS-1:0] tx_pop = {tx_hi_grant, tx_lo_grant};
+  wire [ALL_PORTS-1:0] tx_pop = {tx_high_grant, tx_low_grant};
 
   generate
     for (s = 0; s < ALL_PORTS; s = s + 1) begin : g_tx
@@ -192,7 +192,7 @@ module als_regs_counter_lanes (
 
       als_regs_event_fifo #(
           .DEPTH(PORT_EVENT_DEPTH),
-          .PTR_W(1),
+          .POINTER_W(1),
           .WIDTH(TX_ENTRY_W)
       ) u_fifo (
           .clk(clk),
@@ -214,12 +214,12 @@ module als_regs_counter_lanes (
     end
   endgenerate
 
-  assign tx_lo_valid = tx_head_valid[LANE_STREAMS_LO-1:0];
-  assign tx_hi_valid = tx_head_valid[ALL_PORTS-1:LANE_STREAMS_LO];
-  assign tx_lo_addr  = tx_addr[LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0];
-  assign tx_hi_addr  = tx_addr[ALL_PORTS*TX_LANE_ADDR_W-1:LANE_STREAMS_LO*TX_LANE_ADDR_W];
-  assign tx_lo_value = tx_value[LANE_STREAMS_LO*CEV_VALUE_W-1:0];
-  assign tx_hi_value = tx_value[ALL_PORTS*CEV_VALUE_W-1:LANE_STREAMS_LO*CEV_VALUE_W];
+  assign tx_low_valid  = tx_head_valid[LANE_STREAMS_LO-1:0];
+  assign tx_high_valid = tx_head_valid[ALL_PORTS-1:LANE_STREAMS_LO];
+  assign tx_low_addr   = tx_addr[LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0];
+  assign tx_high_addr  = tx_addr[ALL_PORTS*TX_LANE_ADDR_W-1:LANE_STREAMS_LO*TX_LANE_ADDR_W];
+  assign tx_low_value  = tx_value[LANE_STREAMS_LO*CEV_VALUE_W-1:0];
+  assign tx_high_value = tx_value[ALL_PORTS*CEV_VALUE_W-1:LANE_STREAMS_LO*CEV_VALUE_W];
 
   // Pulses: late launches at 0 to 9, aborts at 10 to 19, receive drops at
   // 20 to 29. An abort that comes before the counter clear has ended is

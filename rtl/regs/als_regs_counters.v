@@ -69,73 +69,73 @@ module als_regs_counters (
   wire [ALL_PORTS-1:0] rx_lost;
   wire [ALL_PORTS-1:0] tx_lost;
   wire [PULSES-1:0] pulse_lost;
-  wire [LANE_STREAMS_LO-1:0] rx_lo_valid;
-  wire [LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0] rx_lo_addr;
-  wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] rx_lo_value;
-  wire [LANE_STREAMS_LO-1:0] rx_lo_grant;
-  wire [LANE_STREAMS_HI-1:0] rx_hi_valid;
-  wire [LANE_STREAMS_HI*RX_LANE_ADDR_W-1:0] rx_hi_addr;
-  wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] rx_hi_value;
-  wire [LANE_STREAMS_HI-1:0] rx_hi_grant;
-  wire [LANE_STREAMS_LO-1:0] maxlen_lo_valid;
-  wire [LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0] maxlen_lo_addr;
-  wire [LANE_STREAMS_LO*2-1:0] maxlen_lo_field;
-  wire [LANE_STREAMS_LO-1:0] maxlen_lo_grant;
-  wire [LANE_STREAMS_HI-1:0] maxlen_hi_valid;
-  wire [LANE_STREAMS_HI*MAXLEN_LANE_ADDR_W-1:0] maxlen_hi_addr;
-  wire [LANE_STREAMS_HI*2-1:0] maxlen_hi_field;
-  wire [LANE_STREAMS_HI-1:0] maxlen_hi_grant;
-  wire [LANE_STREAMS_LO-1:0] tx_lo_valid;
-  wire [LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0] tx_lo_addr;
-  wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] tx_lo_value;
-  wire [LANE_STREAMS_LO-1:0] tx_lo_grant;
-  wire [LANE_STREAMS_HI-1:0] tx_hi_valid;
-  wire [LANE_STREAMS_HI*TX_LANE_ADDR_W-1:0] tx_hi_addr;
-  wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] tx_hi_value;
-  wire [LANE_STREAMS_HI-1:0] tx_hi_grant;
+  wire [LANE_STREAMS_LO-1:0] rx_low_valid;
+  wire [LANE_STREAMS_LO*RX_LANE_ADDR_W-1:0] rx_low_addr;
+  wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] rx_low_value;
+  wire [LANE_STREAMS_LO-1:0] rx_low_grant;
+  wire [LANE_STREAMS_HI-1:0] rx_high_valid;
+  wire [LANE_STREAMS_HI*RX_LANE_ADDR_W-1:0] rx_high_addr;
+  wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] rx_high_value;
+  wire [LANE_STREAMS_HI-1:0] rx_high_grant;
+  wire [LANE_STREAMS_LO-1:0] maxlen_low_valid;
+  wire [LANE_STREAMS_LO*MAXLEN_LANE_ADDR_W-1:0] maxlen_low_addr;
+  wire [LANE_STREAMS_LO*2-1:0] maxlen_low_field;
+  wire [LANE_STREAMS_LO-1:0] maxlen_low_grant;
+  wire [LANE_STREAMS_HI-1:0] maxlen_high_valid;
+  wire [LANE_STREAMS_HI*MAXLEN_LANE_ADDR_W-1:0] maxlen_high_addr;
+  wire [LANE_STREAMS_HI*2-1:0] maxlen_high_field;
+  wire [LANE_STREAMS_HI-1:0] maxlen_high_grant;
+  wire [LANE_STREAMS_LO-1:0] tx_low_valid;
+  wire [LANE_STREAMS_LO*TX_LANE_ADDR_W-1:0] tx_low_addr;
+  wire [LANE_STREAMS_LO*CEV_VALUE_W-1:0] tx_low_value;
+  wire [LANE_STREAMS_LO-1:0] tx_low_grant;
+  wire [LANE_STREAMS_HI-1:0] tx_high_valid;
+  wire [LANE_STREAMS_HI*TX_LANE_ADDR_W-1:0] tx_high_addr;
+  wire [LANE_STREAMS_HI*CEV_VALUE_W-1:0] tx_high_value;
+  wire [LANE_STREAMS_HI-1:0] tx_high_grant;
   wire [PULSES-1:0] pulse_valid;
   wire [PULSES*PULSE_LANE_ADDR_W-1:0] pulse_addr;
   wire [PULSES-1:0] pulse_grant;
 
   als_regs_counter_lanes u_lanes (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .counting       (counting),
-      .cev_valid      (cev_valid),
-      .cev_data       (cev_data),
-      .tx_late_pulse  (tx_late_pulse),
-      .tx_abort_pulse (tx_abort_pulse),
-      .rx_drop_pulse  (rx_drop_pulse),
-      .rx_lo_valid    (rx_lo_valid),
-      .rx_lo_addr     (rx_lo_addr),
-      .rx_lo_value    (rx_lo_value),
-      .rx_lo_grant    (rx_lo_grant),
-      .rx_hi_valid    (rx_hi_valid),
-      .rx_hi_addr     (rx_hi_addr),
-      .rx_hi_value    (rx_hi_value),
-      .rx_hi_grant    (rx_hi_grant),
-      .maxlen_lo_valid(maxlen_lo_valid),
-      .maxlen_lo_addr (maxlen_lo_addr),
-      .maxlen_lo_field(maxlen_lo_field),
-      .maxlen_lo_grant(maxlen_lo_grant),
-      .maxlen_hi_valid(maxlen_hi_valid),
-      .maxlen_hi_addr (maxlen_hi_addr),
-      .maxlen_hi_field(maxlen_hi_field),
-      .maxlen_hi_grant(maxlen_hi_grant),
-      .tx_lo_valid    (tx_lo_valid),
-      .tx_lo_addr     (tx_lo_addr),
-      .tx_lo_value    (tx_lo_value),
-      .tx_lo_grant    (tx_lo_grant),
-      .tx_hi_valid    (tx_hi_valid),
-      .tx_hi_addr     (tx_hi_addr),
-      .tx_hi_value    (tx_hi_value),
-      .tx_hi_grant    (tx_hi_grant),
-      .pulse_valid    (pulse_valid),
-      .pulse_addr     (pulse_addr),
-      .pulse_grant    (pulse_grant),
-      .rx_lost        (rx_lost),
-      .tx_lost        (tx_lost),
-      .pulse_lost     (pulse_lost)
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .counting         (counting),
+      .cev_valid        (cev_valid),
+      .cev_data         (cev_data),
+      .tx_late_pulse    (tx_late_pulse),
+      .tx_abort_pulse   (tx_abort_pulse),
+      .rx_drop_pulse    (rx_drop_pulse),
+      .rx_low_valid     (rx_low_valid),
+      .rx_low_addr      (rx_low_addr),
+      .rx_low_value     (rx_low_value),
+      .rx_low_grant     (rx_low_grant),
+      .rx_high_valid    (rx_high_valid),
+      .rx_high_addr     (rx_high_addr),
+      .rx_high_value    (rx_high_value),
+      .rx_high_grant    (rx_high_grant),
+      .maxlen_low_valid (maxlen_low_valid),
+      .maxlen_low_addr  (maxlen_low_addr),
+      .maxlen_low_field (maxlen_low_field),
+      .maxlen_low_grant (maxlen_low_grant),
+      .maxlen_high_valid(maxlen_high_valid),
+      .maxlen_high_addr (maxlen_high_addr),
+      .maxlen_high_field(maxlen_high_field),
+      .maxlen_high_grant(maxlen_high_grant),
+      .tx_low_valid     (tx_low_valid),
+      .tx_low_addr      (tx_low_addr),
+      .tx_low_value     (tx_low_value),
+      .tx_low_grant     (tx_low_grant),
+      .tx_high_valid    (tx_high_valid),
+      .tx_high_addr     (tx_high_addr),
+      .tx_high_value    (tx_high_value),
+      .tx_high_grant    (tx_high_grant),
+      .pulse_valid      (pulse_valid),
+      .pulse_addr       (pulse_addr),
+      .pulse_grant      (pulse_grant),
+      .rx_lost          (rx_lost),
+      .tx_lost          (tx_lost),
+      .pulse_lost       (pulse_lost)
   );
 
   // Streams that may report in every cycle: the event is registered, then
@@ -195,33 +195,33 @@ module als_regs_counters (
   wire host_write;
   wire [CNT_BANKS*CNT_PLACE_ADDR_W-1:0] host_addr;
   wire [CNT_BANKS*2-1:0] host_field;
-  wire [CNT_BANKS*CNT_COUNT_W-1:0] host_wcount;
-  wire [CNT_BANKS*CNT_SUM_W-1:0] host_wsum;
+  wire [CNT_BANKS*CNT_COUNT_W-1:0] host_write_count;
+  wire [CNT_BANKS*CNT_SUM_W-1:0] host_write_sum;
   wire [CNT_BANKS-1:0] host_ack;
-  wire [CNT_BANKS-1:0] host_rvalid;
-  wire [CNT_BANKS*CNT_COUNT_W-1:0] host_rcount;
-  wire [CNT_BANKS*CNT_SUM_W-1:0] host_rsum;
+  wire [CNT_BANKS-1:0] host_read_valid;
+  wire [CNT_BANKS*CNT_COUNT_W-1:0] host_read_count;
+  wire [CNT_BANKS*CNT_SUM_W-1:0] host_read_sum;
 
   als_regs_counter_access u_access (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .command_valid (command_valid),
-      .command_write (command_write),
-      .command_number(command_number),
-      .command_wdata (command_wdata),
-      .command_done  (command_done),
-      .command_status(command_status),
-      .command_rdata (command_rdata),
-      .host_valid    (host_valid),
-      .host_write    (host_write),
-      .host_addr     (host_addr),
-      .host_field    (host_field),
-      .host_wcount   (host_wcount),
-      .host_wsum     (host_wsum),
-      .host_ack      (host_ack),
-      .host_rvalid   (host_rvalid),
-      .host_rcount   (host_rcount),
-      .host_rsum     (host_rsum)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .command_valid   (command_valid),
+      .command_write   (command_write),
+      .command_number  (command_number),
+      .command_wdata   (command_wdata),
+      .command_done    (command_done),
+      .command_status  (command_status),
+      .command_rdata   (command_rdata),
+      .host_valid      (host_valid),
+      .host_write      (host_write),
+      .host_addr       (host_addr),
+      .host_field      (host_field),
+      .host_write_count(host_write_count),
+      .host_write_sum  (host_write_sum),
+      .host_ack        (host_ack),
+      .host_read_valid (host_read_valid),
+      .host_read_count (host_read_count),
+      .host_read_sum   (host_read_sum)
   );
 
   // Lane banks; their addresses are narrower than a place
@@ -234,24 +234,24 @@ module als_regs_counters (
       .WORD_W (LANE_WORD_W),
       .HAS_SUM(1)
   ) u_rx_lo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(rx_lo_valid),
-      .event_addr (rx_lo_addr),
-      .event_field({LANE_STREAMS_LO{CNT_FIELD_WIDE}}),
-      .event_value(rx_lo_value),
-      .event_grant(rx_lo_grant),
-      .host_valid (host_valid[CBANK_RX_LO]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_RX_LO*CNT_PLACE_ADDR_W+:RX_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_RX_LO*2+:2]),
-      .host_wcount(host_wcount[CBANK_RX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_RX_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_RX_LO]),
-      .host_rvalid(host_rvalid[CBANK_RX_LO]),
-      .host_rcount(host_rcount[CBANK_RX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_RX_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_RX_LO])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (rx_low_valid),
+      .event_addr      (rx_low_addr),
+      .event_field     ({LANE_STREAMS_LO{CNT_FIELD_WIDE}}),
+      .event_value     (rx_low_value),
+      .event_grant     (rx_low_grant),
+      .host_valid      (host_valid[CBANK_RX_LO]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_RX_LO*CNT_PLACE_ADDR_W+:RX_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_RX_LO*2+:2]),
+      .host_write_count(host_write_count[CBANK_RX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_RX_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_RX_LO]),
+      .host_read_valid (host_read_valid[CBANK_RX_LO]),
+      .host_read_count (host_read_count[CBANK_RX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_RX_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_RX_LO])
   );
 
   als_regs_counter_bank #(
@@ -261,24 +261,24 @@ module als_regs_counters (
       .WORD_W (LANE_WORD_W),
       .HAS_SUM(1)
   ) u_rx_hi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(rx_hi_valid),
-      .event_addr (rx_hi_addr),
-      .event_field({LANE_STREAMS_HI{CNT_FIELD_WIDE}}),
-      .event_value(rx_hi_value),
-      .event_grant(rx_hi_grant),
-      .host_valid (host_valid[CBANK_RX_HI]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_RX_HI*CNT_PLACE_ADDR_W+:RX_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_RX_HI*2+:2]),
-      .host_wcount(host_wcount[CBANK_RX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_RX_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_RX_HI]),
-      .host_rvalid(host_rvalid[CBANK_RX_HI]),
-      .host_rcount(host_rcount[CBANK_RX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_RX_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_RX_HI])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (rx_high_valid),
+      .event_addr      (rx_high_addr),
+      .event_field     ({LANE_STREAMS_HI{CNT_FIELD_WIDE}}),
+      .event_value     (rx_high_value),
+      .event_grant     (rx_high_grant),
+      .host_valid      (host_valid[CBANK_RX_HI]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_RX_HI*CNT_PLACE_ADDR_W+:RX_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_RX_HI*2+:2]),
+      .host_write_count(host_write_count[CBANK_RX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_RX_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_RX_HI]),
+      .host_read_valid (host_read_valid[CBANK_RX_HI]),
+      .host_read_count (host_read_count[CBANK_RX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_RX_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_RX_HI])
   );
 
   als_regs_counter_bank #(
@@ -288,24 +288,24 @@ module als_regs_counters (
       .WORD_W (LANE_WORD_W),
       .HAS_SUM(1)
   ) u_tx_lo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(tx_lo_valid),
-      .event_addr (tx_lo_addr),
-      .event_field({LANE_STREAMS_LO{CNT_FIELD_WIDE}}),
-      .event_value(tx_lo_value),
-      .event_grant(tx_lo_grant),
-      .host_valid (host_valid[CBANK_TX_LO]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_TX_LO*CNT_PLACE_ADDR_W+:TX_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_TX_LO*2+:2]),
-      .host_wcount(host_wcount[CBANK_TX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_TX_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_TX_LO]),
-      .host_rvalid(host_rvalid[CBANK_TX_LO]),
-      .host_rcount(host_rcount[CBANK_TX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_TX_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_TX_LO])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (tx_low_valid),
+      .event_addr      (tx_low_addr),
+      .event_field     ({LANE_STREAMS_LO{CNT_FIELD_WIDE}}),
+      .event_value     (tx_low_value),
+      .event_grant     (tx_low_grant),
+      .host_valid      (host_valid[CBANK_TX_LO]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_TX_LO*CNT_PLACE_ADDR_W+:TX_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_TX_LO*2+:2]),
+      .host_write_count(host_write_count[CBANK_TX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_TX_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_TX_LO]),
+      .host_read_valid (host_read_valid[CBANK_TX_LO]),
+      .host_read_count (host_read_count[CBANK_TX_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_TX_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_TX_LO])
   );
 
   als_regs_counter_bank #(
@@ -315,24 +315,24 @@ module als_regs_counters (
       .WORD_W (LANE_WORD_W),
       .HAS_SUM(1)
   ) u_tx_hi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(tx_hi_valid),
-      .event_addr (tx_hi_addr),
-      .event_field({LANE_STREAMS_HI{CNT_FIELD_WIDE}}),
-      .event_value(tx_hi_value),
-      .event_grant(tx_hi_grant),
-      .host_valid (host_valid[CBANK_TX_HI]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_TX_HI*CNT_PLACE_ADDR_W+:TX_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_TX_HI*2+:2]),
-      .host_wcount(host_wcount[CBANK_TX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_TX_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_TX_HI]),
-      .host_rvalid(host_rvalid[CBANK_TX_HI]),
-      .host_rcount(host_rcount[CBANK_TX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_TX_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_TX_HI])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (tx_high_valid),
+      .event_addr      (tx_high_addr),
+      .event_field     ({LANE_STREAMS_HI{CNT_FIELD_WIDE}}),
+      .event_value     (tx_high_value),
+      .event_grant     (tx_high_grant),
+      .host_valid      (host_valid[CBANK_TX_HI]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_TX_HI*CNT_PLACE_ADDR_W+:TX_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_TX_HI*2+:2]),
+      .host_write_count(host_write_count[CBANK_TX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_TX_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_TX_HI]),
+      .host_read_valid (host_read_valid[CBANK_TX_HI]),
+      .host_read_count (host_read_count[CBANK_TX_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_TX_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_TX_HI])
   );
 
   als_regs_counter_bank #(
@@ -342,24 +342,24 @@ module als_regs_counters (
       .WORD_W (CNT_WORD_W),
       .HAS_SUM(0)
   ) u_pulse (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(pulse_valid),
-      .event_addr (pulse_addr),
-      .event_field({PULSES{CNT_FIELD_WIDE}}),
-      .event_value({PULSES * CEV_VALUE_W{1'b0}}),
-      .event_grant(pulse_grant),
-      .host_valid (host_valid[CBANK_PULSE]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_PULSE*CNT_PLACE_ADDR_W+:PULSE_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_PULSE*2+:2]),
-      .host_wcount(host_wcount[CBANK_PULSE*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_PULSE*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_PULSE]),
-      .host_rvalid(host_rvalid[CBANK_PULSE]),
-      .host_rcount(host_rcount[CBANK_PULSE*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_PULSE*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_PULSE])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (pulse_valid),
+      .event_addr      (pulse_addr),
+      .event_field     ({PULSES{CNT_FIELD_WIDE}}),
+      .event_value     ({PULSES * CEV_VALUE_W{1'b0}}),
+      .event_grant     (pulse_grant),
+      .host_valid      (host_valid[CBANK_PULSE]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_PULSE*CNT_PLACE_ADDR_W+:PULSE_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_PULSE*2+:2]),
+      .host_write_count(host_write_count[CBANK_PULSE*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_PULSE*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_PULSE]),
+      .host_read_valid (host_read_valid[CBANK_PULSE]),
+      .host_read_count (host_read_count[CBANK_PULSE*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_PULSE*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_PULSE])
   );
 
   als_regs_counter_bank #(
@@ -369,24 +369,24 @@ module als_regs_counters (
       .WORD_W (CNT_WORD_W),
       .HAS_SUM(0)
   ) u_maxlen_lo (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(maxlen_lo_valid),
-      .event_addr (maxlen_lo_addr),
-      .event_field(maxlen_lo_field),
-      .event_value({LANE_STREAMS_LO * CEV_VALUE_W{1'b0}}),
-      .event_grant(maxlen_lo_grant),
-      .host_valid (host_valid[CBANK_MAXLEN_LO]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_MAXLEN_LO*CNT_PLACE_ADDR_W+:MAXLEN_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_MAXLEN_LO*2+:2]),
-      .host_wcount(host_wcount[CBANK_MAXLEN_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_MAXLEN_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_MAXLEN_LO]),
-      .host_rvalid(host_rvalid[CBANK_MAXLEN_LO]),
-      .host_rcount(host_rcount[CBANK_MAXLEN_LO*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_MAXLEN_LO*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_MAXLEN_LO])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (maxlen_low_valid),
+      .event_addr      (maxlen_low_addr),
+      .event_field     (maxlen_low_field),
+      .event_value     ({LANE_STREAMS_LO * CEV_VALUE_W{1'b0}}),
+      .event_grant     (maxlen_low_grant),
+      .host_valid      (host_valid[CBANK_MAXLEN_LO]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_MAXLEN_LO*CNT_PLACE_ADDR_W+:MAXLEN_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_MAXLEN_LO*2+:2]),
+      .host_write_count(host_write_count[CBANK_MAXLEN_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_MAXLEN_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_MAXLEN_LO]),
+      .host_read_valid (host_read_valid[CBANK_MAXLEN_LO]),
+      .host_read_count (host_read_count[CBANK_MAXLEN_LO*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_MAXLEN_LO*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_MAXLEN_LO])
   );
 
   als_regs_counter_bank #(
@@ -396,24 +396,24 @@ module als_regs_counters (
       .WORD_W (CNT_WORD_W),
       .HAS_SUM(0)
   ) u_maxlen_hi (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .event_valid(maxlen_hi_valid),
-      .event_addr (maxlen_hi_addr),
-      .event_field(maxlen_hi_field),
-      .event_value({LANE_STREAMS_HI * CEV_VALUE_W{1'b0}}),
-      .event_grant(maxlen_hi_grant),
-      .host_valid (host_valid[CBANK_MAXLEN_HI]),
-      .host_write (host_write),
-      .host_addr  (host_addr[CBANK_MAXLEN_HI*CNT_PLACE_ADDR_W+:MAXLEN_LANE_ADDR_W]),
-      .host_field (host_field[CBANK_MAXLEN_HI*2+:2]),
-      .host_wcount(host_wcount[CBANK_MAXLEN_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_wsum  (host_wsum[CBANK_MAXLEN_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .host_ack   (host_ack[CBANK_MAXLEN_HI]),
-      .host_rvalid(host_rvalid[CBANK_MAXLEN_HI]),
-      .host_rcount(host_rcount[CBANK_MAXLEN_HI*CNT_COUNT_W+:CNT_COUNT_W]),
-      .host_rsum  (host_rsum[CBANK_MAXLEN_HI*CNT_SUM_W+:CNT_SUM_W]),
-      .clear_done (bank_clear_done[CBANK_MAXLEN_HI])
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .event_valid     (maxlen_high_valid),
+      .event_addr      (maxlen_high_addr),
+      .event_field     (maxlen_high_field),
+      .event_value     ({LANE_STREAMS_HI * CEV_VALUE_W{1'b0}}),
+      .event_grant     (maxlen_high_grant),
+      .host_valid      (host_valid[CBANK_MAXLEN_HI]),
+      .host_write      (host_write),
+      .host_addr       (host_addr[CBANK_MAXLEN_HI*CNT_PLACE_ADDR_W+:MAXLEN_LANE_ADDR_W]),
+      .host_field      (host_field[CBANK_MAXLEN_HI*2+:2]),
+      .host_write_count(host_write_count[CBANK_MAXLEN_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_write_sum  (host_write_sum[CBANK_MAXLEN_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .host_ack        (host_ack[CBANK_MAXLEN_HI]),
+      .host_read_valid (host_read_valid[CBANK_MAXLEN_HI]),
+      .host_read_count (host_read_count[CBANK_MAXLEN_HI*CNT_COUNT_W+:CNT_COUNT_W]),
+      .host_read_sum   (host_read_sum[CBANK_MAXLEN_HI*CNT_SUM_W+:CNT_SUM_W]),
+      .clear_done      (bank_clear_done[CBANK_MAXLEN_HI])
   );
 
   // Stream banks, each with a read copy
@@ -448,24 +448,24 @@ module als_regs_counters (
           .COUNT_VALUE(BANK == CBANK_COMMIT1),
           .READ_COPY  (1)
       ) u_bank (
-          .clk        (clk),
-          .rst_n      (rst_n),
-          .event_valid(stream_valid[s]),
-          .event_addr (stream_addr[s*CNT_PLACE_ADDR_W+:ADDR_W]),
-          .event_field(stream_field[s*2+:2]),
-          .event_value(stream_value[s*CEV_VALUE_W+:CEV_VALUE_W]),
-          .event_grant(event_grant),
-          .host_valid (host_valid[BANK]),
-          .host_write (host_write),
-          .host_addr  (host_addr[BANK*CNT_PLACE_ADDR_W+:ADDR_W]),
-          .host_field (host_field[BANK*2+:2]),
-          .host_wcount(host_wcount[BANK*CNT_COUNT_W+:CNT_COUNT_W]),
-          .host_wsum  (host_wsum[BANK*CNT_SUM_W+:CNT_SUM_W]),
-          .host_ack   (host_ack[BANK]),
-          .host_rvalid(host_rvalid[BANK]),
-          .host_rcount(host_rcount[BANK*CNT_COUNT_W+:CNT_COUNT_W]),
-          .host_rsum  (host_rsum[BANK*CNT_SUM_W+:CNT_SUM_W]),
-          .clear_done (bank_clear_done[BANK])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .event_valid     (stream_valid[s]),
+          .event_addr      (stream_addr[s*CNT_PLACE_ADDR_W+:ADDR_W]),
+          .event_field     (stream_field[s*2+:2]),
+          .event_value     (stream_value[s*CEV_VALUE_W+:CEV_VALUE_W]),
+          .event_grant     (event_grant),
+          .host_valid      (host_valid[BANK]),
+          .host_write      (host_write),
+          .host_addr       (host_addr[BANK*CNT_PLACE_ADDR_W+:ADDR_W]),
+          .host_field      (host_field[BANK*2+:2]),
+          .host_write_count(host_write_count[BANK*CNT_COUNT_W+:CNT_COUNT_W]),
+          .host_write_sum  (host_write_sum[BANK*CNT_SUM_W+:CNT_SUM_W]),
+          .host_ack        (host_ack[BANK]),
+          .host_read_valid (host_read_valid[BANK]),
+          .host_read_count (host_read_count[BANK*CNT_COUNT_W+:CNT_COUNT_W]),
+          .host_read_sum   (host_read_sum[BANK*CNT_SUM_W+:CNT_SUM_W]),
+          .clear_done      (bank_clear_done[BANK])
       );
     end
   endgenerate

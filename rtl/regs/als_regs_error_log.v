@@ -70,7 +70,7 @@ module als_regs_error_log (
     for (s = 0; s < EEV_STREAMS; s = s + 1) begin : g_stream
       als_regs_event_fifo #(
           .DEPTH(ELOG_EVENT_DEPTH),
-          .PTR_W(2),
+          .POINTER_W(2),
           .WIDTH(EEV_W)
       ) u_fifo (
           .clk       (clk),
@@ -132,7 +132,7 @@ module als_regs_error_log (
   end
 
   // Round robin over the error streams, the late launches and the refusals
-  reg [SOURCE_W-1:0] source_ptr;
+  reg [SOURCE_W-1:0] source_pointer;
   reg [SOURCE_W-1:0] source_pick;
   reg [SOURCE_W:0] source_index;
   reg source_found;
@@ -145,7 +145,7 @@ module als_regs_error_log (
     source_found = 1'b0;
     source_pick  = {SOURCE_W{1'b0}};
     for (i = 0; i < SOURCES; i = i + 1) begin
-      source_index = {1'b0, source_ptr} + i[SOURCE_W:0];
+      source_index = {1'b0, source_pointer} + i[SOURCE_W:0];
       if (source_index >= SOURCES) begin
         source_index = source_index - SOURCES[SOURCE_W:0];
       end
@@ -164,9 +164,9 @@ module als_regs_error_log (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      source_ptr <= {SOURCE_W{1'b0}};
+      source_pointer <= {SOURCE_W{1'b0}};
     end else if (source_found) begin
-      source_ptr <= (source_pick == SOURCES - 1) ? {SOURCE_W{1'b0}} : source_pick + 1'b1;
+      source_pointer <= (source_pick == SOURCES - 1) ? {SOURCE_W{1'b0}} : source_pick + 1'b1;
     end
   end
 
@@ -198,8 +198,8 @@ module als_regs_error_log (
 
   // Log RAM with a show-ahead head register
   reg [ELOG_ADDR_W:0] ram_count;
-  reg [ELOG_ADDR_W-1:0] wr_ptr;
-  reg [ELOG_ADDR_W-1:0] rd_ptr;
+  reg [ELOG_ADDR_W-1:0] write_pointer;
+  reg [ELOG_ADDR_W-1:0] read_pointer;
   reg rd_pending;
   wire [ENTRY_W-1:0] rd_entry;
   wire head_pop = pop & head_valid;
@@ -217,26 +217,26 @@ module als_regs_error_log (
   ) u_ram (
       .clk    (clk),
       .rd_en  (rd_issue),
-      .rd_addr({1'b0, rd_ptr}),
+      .rd_addr({1'b0, read_pointer}),
       .rd_data(rd_entry),
       .wr_en  (log_write),
-      .wr_addr({1'b0, wr_ptr}),
+      .wr_addr({1'b0, write_pointer}),
       .wr_data({time_ns, new_info})
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ram_count  <= {(ELOG_ADDR_W + 1) {1'b0}};
-      wr_ptr     <= {ELOG_ADDR_W{1'b0}};
-      rd_ptr     <= {ELOG_ADDR_W{1'b0}};
-      rd_pending <= 1'b0;
-      head_valid <= 1'b0;
+      ram_count     <= {(ELOG_ADDR_W + 1) {1'b0}};
+      write_pointer <= {ELOG_ADDR_W{1'b0}};
+      read_pointer  <= {ELOG_ADDR_W{1'b0}};
+      rd_pending    <= 1'b0;
+      head_valid    <= 1'b0;
     end else begin
       if (log_write) begin
-        wr_ptr <= wr_ptr + 1'b1;
+        write_pointer <= write_pointer + 1'b1;
       end
       if (rd_issue) begin
-        rd_ptr <= rd_ptr + 1'b1;
+        read_pointer <= read_pointer + 1'b1;
       end
       if (log_write && !rd_issue) begin
         ram_count <= ram_count + 1'b1;

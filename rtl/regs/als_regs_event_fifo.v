@@ -1,7 +1,7 @@
 // Small event FIFO in flops with a show-ahead head
 module als_regs_event_fifo #(
     parameter DEPTH = 2,
-    parameter PTR_W = 1,
+    parameter POINTER_W = 1,
     parameter WIDTH = 8
 ) (
     input  wire             clk,
@@ -15,34 +15,34 @@ module als_regs_event_fifo #(
 );
 
   localparam integer LAST_NUM = DEPTH - 1;
-  localparam [PTR_W-1:0] LAST = LAST_NUM[PTR_W-1:0];
+  localparam [POINTER_W-1:0] LAST = LAST_NUM[POINTER_W-1:0];
   localparam integer DEPTH_NUM = DEPTH;
-  localparam [PTR_W:0] FULL_COUNT = DEPTH_NUM[PTR_W:0];
+  localparam [POINTER_W:0] FULL_COUNT = DEPTH_NUM[POINTER_W:0];
 
-  reg [WIDTH-1:0] fifo_mem[0:DEPTH-1];
-  reg [PTR_W:0] fifo_count;
-  reg [PTR_W-1:0] fifo_wr_ptr;
-  reg [PTR_W-1:0] fifo_rd_ptr;
+  reg [WIDTH-1:0] fifo_storage[0:DEPTH-1];
+  reg [POINTER_W:0] fifo_count;
+  reg [POINTER_W-1:0] fifo_write_pointer;
+  reg [POINTER_W-1:0] fifo_read_pointer;
 
   wire fifo_push = push & ~full;
   wire fifo_pop = pop & head_valid;
 
-  assign head_valid = (fifo_count != {(PTR_W + 1) {1'b0}});
-  assign head_data = fifo_mem[fifo_rd_ptr];
+  assign head_valid = (fifo_count != {(POINTER_W + 1) {1'b0}});
+  assign head_data = fifo_storage[fifo_read_pointer];
   assign full = (fifo_count == FULL_COUNT);
 
   // Pointers and count
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      fifo_count  <= {(PTR_W + 1) {1'b0}};
-      fifo_wr_ptr <= {PTR_W{1'b0}};
-      fifo_rd_ptr <= {PTR_W{1'b0}};
+      fifo_count <= {(POINTER_W + 1) {1'b0}};
+      fifo_write_pointer <= {POINTER_W{1'b0}};
+      fifo_read_pointer <= {POINTER_W{1'b0}};
     end else begin
       if (fifo_push) begin
-        fifo_wr_ptr <= (fifo_wr_ptr == LAST) ? {PTR_W{1'b0}} : fifo_wr_ptr + 1'b1;
+        fifo_write_pointer <= (fifo_write_pointer == LAST) ? {POINTER_W{1'b0}} : fifo_write_pointer + 1'b1;
       end
       if (fifo_pop) begin
-        fifo_rd_ptr <= (fifo_rd_ptr == LAST) ? {PTR_W{1'b0}} : fifo_rd_ptr + 1'b1;
+        fifo_read_pointer <= (fifo_read_pointer == LAST) ? {POINTER_W{1'b0}} : fifo_read_pointer + 1'b1;
       end
       if (fifo_push && !fifo_pop) begin
         fifo_count <= fifo_count + 1'b1;
@@ -55,7 +55,7 @@ module als_regs_event_fifo #(
   // Storage
   always @(posedge clk) begin
     if (fifo_push) begin
-      fifo_mem[fifo_wr_ptr] <= push_data;
+      fifo_storage[fifo_write_pointer] <= push_data;
     end
   end
 

@@ -234,7 +234,7 @@ class FwdModel:
         hostbit = 1 << HOST
         hold = r.hold & ~hostbit
         race = r.race & ~hostbit & ~self.cfg.es
-        es_race = hold & self.cfg.es & ~self.cfg.hold
+        end_system_race = hold & self.cfg.es & ~self.cfg.hold
         host = r.mask & hostbit
         if not r.flow_valid:
             g = self.admit(Q_RACE, race | host, entry)
@@ -285,23 +285,23 @@ class FwdModel:
             if left:
                 trim |= 1 << p
                 left -= 1
-        es_want = 0
+        end_system_want = 0
         empty = sum(1 << p for p in range(PORTS) if self.held[p * 4 + Q_RACE] == 0)
         if alloc is not None:
             other = fs.slots[1 - alloc]
             keep = other.pend if other.valid else 0
             recent = sum(1 << p for p, t in self.last_launch.items() if 1 <= now - t <= 255)
-            es_want = es_race & ~keep & ~recent
+            end_system_want = end_system_race & ~keep & ~recent
             old = fs.slots[alloc]
             if old.valid and old.pend:
                 self._overdue(r.flow, old)
-        want = trim | es_want
+        want = trim | end_system_want
         room_before = want
-        g = self.admit_trimmed(want, race | host | es_want, entry)
+        g = self.admit_trimmed(want, race | host | end_system_want, entry)
         del room_before
         pend = 0
         if alloc is not None:
-            raced = es_want & g
+            raced = end_system_want & g
             pend = hold & ~raced
             fs.es_queued = raced | (fs.es_queued & ~empty)
             fs.slots[alloc] = Slot(True, due, pend, r.head, r.length, r.rtag, r.vlan, r.port)

@@ -431,7 +431,7 @@ async def test_queue_stress(dut):
         while not stop[0]:
             await RisingEdge(dut.clk)
             b.stalled = {p for p in range(11) if rng.random() < 0.6}
-            if dut.u_fwd.u_qm.refill_fix.value == 1:
+            if dut.u_fwd.u_qm.refill_use_fixed.value == 1:
                 fixes[0] += 1
         b.stalled = set()
 

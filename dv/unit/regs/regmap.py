@@ -138,7 +138,8 @@ def counter_number(code, index):
 
 
 # Codes each stream group may report, from the counter table of the document
-SYNC_INDEXES = {C["CEV_SYNC_REJECT"]: range(12), C["CEV_SYNC_STATE"]: range(1, 7),
+SYNC_REJECT_REASONS = 1 + max(v for k, v in C.items() if k.startswith("SYNC_REJ_"))
+SYNC_INDEXES = {C["CEV_SYNC_REJECT"]: range(SYNC_REJECT_REASONS), C["CEV_SYNC_STATE"]: range(1, 7),
                 C["CEV_SYNC_CLIQUE"]: range(2), C["CEV_SYNC_WINDOW"]: range(17),
                 C["CEV_SYNC_ACCEPT"]: range(17)}
 RX_CODES = [C[f"CEV_{n}"] for n in ("RX_OK", "RX_FCS", "RX_SYMBOL", "RX_RUNT", "RX_GIANT",

@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Edge, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
-from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, SYNC_INDEXES, TX_CODES, counter_number,
-                    registers, sync_registers)
+from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, SYNC_INDEXES, SYNC_REJECT_REASONS,
+                    TX_CODES, counter_number, registers, sync_registers)
 
 CEV_W = 31
 EEV_W = 18
@@ -572,7 +572,7 @@ async def test_counters_full_rate(dut):
 
     # Unknown counter numbers end with TBL_ERROR
     for bad in (counter_number(28, 0), counter_number(C["CEV_RX_OK"], 16), 0x8000,
-                counter_number(C["CEV_RX_DROP"], 16), counter_number(C["CEV_SYNC_REJECT"], 12),
+                counter_number(C["CEV_RX_DROP"], 16), counter_number(C["CEV_SYNC_REJECT"], SYNC_REJECT_REASONS),
                 counter_number(C["CEV_SYNC_STATE"], 0), counter_number(C["CEV_SYNC_STATE"], 7),
                 counter_number(C["CEV_SYNC_CLIQUE"], 2), counter_number(C["CEV_SYNC_WINDOW"], 17),
                 counter_number(C["CEV_SYNC_ACCEPT"], 17)):
