@@ -33,6 +33,10 @@ module als_qm (
   `include "als_if.vh"
   `include "als_fwd_tables.vh"
 
+  // Pool of 2^POOL_W entries; smaller pools are for the formal proofs
+  parameter POOL_W = QPOOL_W;
+  localparam POOL_ENTRIES = 1 << POOL_W;
+
   input wire clk;
   input wire rst_n;
   input wire admission_valid;
@@ -48,17 +52,17 @@ module als_qm (
   output wire [QUEUES*QE_W-1:0] q_head;
   input wire q_pop_valid;
   input wire [QUEUE_W-1:0] q_pop_queue;
-  input wire [QPOOL_W-1:0] cfg_pool_rsv_pcf;
-  input wire [QPOOL_W-1:0] cfg_pool_rsv_race;
+  input wire [POOL_W-1:0] cfg_pool_rsv_pcf;
+  input wire [POOL_W-1:0] cfg_pool_rsv_race;
   input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
-  output wire [QPOOL_W:0] sts_pool_free;
+  output wire [POOL_W:0] sts_pool_free;
   output reg [PORT_MASK_W-1:0] race_empty;
   output reg init_done;
 
   localparam COMMAND_W = QE_W + QTYPE_W + PORT_MASK_W;
   localparam ROOM_W = 5;
   localparam ROOM_MAX = (1 << ROOM_W) - 1;
-  localparam COUNT_W = QPOOL_W + 1;
+  localparam COUNT_W = POOL_W + 1;
 
   function [FRAME_CELLS_W-1:0] cells_of;
     input [LEN_W-1:0] length;
@@ -97,8 +101,8 @@ module als_qm (
   reg [QUEUES-1:0] head_valid;
   reg [QE_W-1:0] head_entry[0:QUEUES-1];
   reg [QUEUES-1:0] list_listed;
-  reg [QPOOL_W-1:0] list_head[0:QUEUES-1];
-  reg [QPOOL_W-1:0] list_tail[0:QUEUES-1];
+  reg [POOL_W-1:0] list_head[0:QUEUES-1];
+  reg [POOL_W-1:0] list_tail[0:QUEUES-1];
   reg [CELL_COUNT_W-1:0] held_cells[0:QUEUES-1];
 
   reg [COUNT_W-1:0] used_pcf;
@@ -124,13 +128,13 @@ module als_qm (
 
   // The reserves are registered on entry, because they meet the pool counts
   // in the room arithmetic
-  reg [QPOOL_W-1:0] reserve_pcf;
-  reg [QPOOL_W-1:0] reserve_race;
+  reg [POOL_W-1:0] reserve_pcf;
+  reg [POOL_W-1:0] reserve_race;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_pcf  <= {QPOOL_W{1'b0}};
-      reserve_race <= {QPOOL_W{1'b0}};
+      reserve_pcf  <= {POOL_W{1'b0}};
+      reserve_race <= {POOL_W{1'b0}};
     end else begin
       reserve_pcf  <= cfg_pool_rsv_pcf;
       reserve_race <= cfg_pool_rsv_race;
@@ -155,8 +159,12 @@ module als_qm (
   wire [3:0] admission_count_last = popcount11(admission_grant_last);
   reg [QTYPE_W-1:0] admission_qtype_last;
 
-  assign sts_pool_free = QPOOL_ENTRIES[COUNT_W-1:0] - used_total -
-      {{(COUNT_W - 4) {1'b0}}, admission_count_last};
+  // At most 11 copies a cycle, and never more than the pool holds
+  wire [COUNT_W+3:0] admission_count_wide = {{COUNT_W{1'b0}}, admission_count_last};
+  wire [COUNT_W-1:0] admission_add = admission_count_wide[COUNT_W-1:0];
+  wire unused_count_high = &{1'b0, admission_count_wide[COUNT_W+3:COUNT_W]};
+
+  assign sts_pool_free = POOL_ENTRIES[COUNT_W-1:0] - used_total - admission_add;
 
   // Each class's room is found before the class is picked, so the queue
   // type of the request only selects at the end
@@ -236,7 +244,6 @@ module als_qm (
   // ---------------------------------------------------------------------
   // Pool accounting
   // ---------------------------------------------------------------------
-  wire [COUNT_W-1:0] admission_add = {{(COUNT_W - 4) {1'b0}}, admission_count_last};
   wire admission_high_last = (admission_qtype_last == QTYPE_PCF) | (admission_qtype_last == QTYPE_RACE);
   wire [COUNT_W-1:0] pop_decrement = {{(COUNT_W - 1) {1'b0}}, q_pop_valid};
 
@@ -356,11 +363,11 @@ module als_qm (
   // ---------------------------------------------------------------------
   reg refill_valid;
   reg [QUEUE_W-1:0] refill_queue;
-  reg [QPOOL_W-1:0] refill_addr;
+  reg [POOL_W-1:0] refill_addr;
   reg refill_use_fixed;
-  reg [QPOOL_W-1:0] refill_fixed_link;
+  reg [POOL_W-1:0] refill_fixed_link;
   wire alloc_valid;
-  wire [QPOOL_W-1:0] alloc_index;
+  wire [POOL_W-1:0] alloc_index;
 
   reg [PORT_MASK_W-1:0] work_empty;
   reg [PORT_MASK_W-1:0] work_busy;
@@ -369,8 +376,8 @@ module als_qm (
   reg [PORT_MASK_W-1:0] work_append;
   reg [PORT_MASK_W-1:0] work_listed;
   reg [PORT_MASK_W-1:0] work_lower;
-  reg [QPOOL_W-1:0] work_tail[0:PORT_MASK_W-1];
-  reg [QPOOL_W-1:0] append_tail;
+  reg [POOL_W-1:0] work_tail[0:PORT_MASK_W-1];
+  reg [POOL_W-1:0] append_tail;
   reg [QUEUE_W-1:0] work_queue;
 
   // The queue state is looked up per port and the appended port is kept
@@ -391,9 +398,9 @@ module als_qm (
       work_lower[p] = work_lower[p-1] | work_append_candidate[p-1];
     end
     work_append = work_append_candidate & ~work_lower;
-    append_tail = {QPOOL_W{1'b0}};
+    append_tail = {POOL_W{1'b0}};
     for (p = 0; p < PORT_MASK_W; p = p + 1) begin
-      append_tail = append_tail | (work_tail[p] & {QPOOL_W{work_append[p]}});
+      append_tail = append_tail | (work_tail[p] & {POOL_W{work_append[p]}});
     end
   end
 
@@ -415,15 +422,15 @@ module als_qm (
   reg [QUEUES-1:0] refill_need;
   reg refill_start;
   reg [QUEUE_W-1:0] refill_start_queue;
-  reg [QPOOL_W-1:0] refill_start_head;
-  reg [QPOOL_W-1:0] refill_start_tail;
+  reg [POOL_W-1:0] refill_start_head;
+  reg [POOL_W-1:0] refill_start_tail;
   reg [PORT_MASK_W-1:0] refill_start_port;
 
   always @(*) begin
     refill_start = 1'b0;
     refill_start_queue = {QUEUE_W{1'b0}};
-    refill_start_head = {QPOOL_W{1'b0}};
-    refill_start_tail = {QPOOL_W{1'b0}};
+    refill_start_head = {POOL_W{1'b0}};
+    refill_start_tail = {POOL_W{1'b0}};
     for (q = QUEUES - 1; q >= 0; q = q - 1) begin
       refill_need[q] = !head_valid[q] && list_listed[q] &&
           !(refill_valid && refill_queue == q[QUEUE_W-1:0]);
@@ -445,12 +452,12 @@ module als_qm (
       (work_qtype == refill_start_queue[QTYPE_W-1:0]);
 
   wire [QE_W-1:0] pool_entry_rd;
-  wire [QPOOL_W-1:0] pool_link_rd;
+  wire [POOL_W-1:0] pool_link_rd;
 
   als_ram_1r1w #(
-      .DEPTH (QPOOL_ENTRIES),
+      .DEPTH (POOL_ENTRIES),
       .WIDTH (QE_W),
-      .ADDR_W(QPOOL_W)
+      .ADDR_W(POOL_W)
   ) u_entry_ram (
       .clk    (clk),
       .rd_en  (refill_start),
@@ -462,9 +469,9 @@ module als_qm (
   );
 
   als_ram_1r1w #(
-      .DEPTH (QPOOL_ENTRIES),
-      .WIDTH (QPOOL_W),
-      .ADDR_W(QPOOL_W)
+      .DEPTH (POOL_ENTRIES),
+      .WIDTH (POOL_W),
+      .ADDR_W(POOL_W)
   ) u_link_ram (
       .clk    (clk),
       .rd_en  (refill_start),
@@ -475,7 +482,9 @@ module als_qm (
       .wr_data(alloc_index)
   );
 
-  als_qm_free u_free (
+  als_qm_free #(
+      .POOL_W(POOL_W)
+  ) u_free (
       .clk        (clk),
       .rst_n      (rst_n),
       .free_valid (refill_valid),
@@ -489,9 +498,9 @@ module als_qm (
     if (!rst_n) begin
       refill_valid <= 1'b0;
       refill_queue <= {QUEUE_W{1'b0}};
-      refill_addr <= {QPOOL_W{1'b0}};
+      refill_addr <= {POOL_W{1'b0}};
       refill_use_fixed <= 1'b0;
-      refill_fixed_link <= {QPOOL_W{1'b0}};
+      refill_fixed_link <= {POOL_W{1'b0}};
     end else begin
       refill_valid <= refill_start;
       refill_queue <= refill_start_queue;
@@ -503,7 +512,7 @@ module als_qm (
 
   // A one-entry list can be appended to in the cycle its entry is read for
   // the head register; the RAM then returns the old link, so take the new one.
-  wire [QPOOL_W-1:0] refill_link = refill_use_fixed ? refill_fixed_link : pool_link_rd;
+  wire [POOL_W-1:0] refill_link = refill_use_fixed ? refill_fixed_link : pool_link_rd;
 
   // ---------------------------------------------------------------------
   // Queue registers
@@ -526,8 +535,8 @@ module als_qm (
         if (!rst_n) begin
           head_valid[gr]  <= 1'b0;
           list_listed[gr] <= 1'b0;
-          list_head[gr]   <= {QPOOL_W{1'b0}};
-          list_tail[gr]   <= {QPOOL_W{1'b0}};
+          list_head[gr]   <= {POOL_W{1'b0}};
+          list_tail[gr]   <= {POOL_W{1'b0}};
         end else begin
           if (queue_pop) begin
             head_valid[gr] <= 1'b0;
