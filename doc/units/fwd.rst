@@ -400,13 +400,13 @@ queue-full counts. The value field is 1 in every event except QUEUE_FULL.
 ``eev_*`` carries at most one error per operation.
 
 Refused copies are counted per queue in an 8-bit count
-(``RF_QUEUE_FULL_COUNT_W``). In each cycle that stream 1 is free, the next queue
-with a count after the one served last (round robin) leaves as one
-QUEUE_FULL event whose value is the whole count, and the register block
-adds the value to the counter. The count then restarts from the refusal
-of that cycle, if any. A queue gains at most one refusal a cycle, because
-one operation refuses at most one copy per port, and it waits for at most
-43 other queues. Its count therefore stays below 45 as long as no
+(``RF_QUEUE_FULL_COUNT_W``). In each cycle that stream 1 is free, the
+next queue with a count after the one served last (round robin) leaves as
+one QUEUE_FULL event whose value is the whole count, and the register
+block adds the value to the counter. The count then restarts from the
+refusal of that cycle, if any. A queue gains at most one refusal a cycle,
+because one operation refuses at most one copy per queue, and it waits
+for at most 43 other queues. Its count therefore stays below 45 as long as no
 overdue frame takes the stream, and the design takes up to 11 refusals in
 every cycle (one commit a cycle to eleven full queues) without a loss.
 
@@ -417,7 +417,11 @@ core cycle, well inside the capacity above but more than the one event a
 cycle that the stream takes. ``test_fwd::test_queue_full_burst``
 (``make test-fwd``) runs that storm for 3,000 cycles and then eleven
 ports back to back, and compares QUEUE_FULL of every queue with the
-model.
+model. ``refusal_storm`` (``make test-top-load``) sends the same storm
+through the whole switch and compares every counter. The commit stage's
+checker keeps each queue's refusals less the values of its QUEUE_FULL
+events, and fails on an event that takes more than its queue holds and
+on a queue still owed refusals while the stream is quiet.
 
 A refusal is lost only when its queue's count is at 255. That needs more
 than 210 overdue events while one queue waits, that is, hundreds of held
