@@ -31,7 +31,8 @@ module als_host_checker #(
     input logic               host_enable,
     input logic [        1:0] rx_count,
     input logic               rx_cut,
-    input logic               rx_data_push
+    input logic               rx_data_push,
+    input logic               rx_in_frame
 );
 
   `ALS_ARM(clk, rst_n)
@@ -82,17 +83,17 @@ module als_host_checker #(
   else $error("receive beat dropped or changed before rxq_ready");
 
   // Every frame on the receive side starts with one header beat
-  logic rx_in_frame;
+  logic rxq_in_frame;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_in_frame <= 1'b0;
+      rxq_in_frame <= 1'b0;
     end else if (rxq_valid && rxq_ready) begin
-      assert (rxq_data[RXB_HDR_BIT] == !rx_in_frame)
+      assert (rxq_data[RXB_HDR_BIT] == !rxq_in_frame)
       else $error("header beat out of place");
       if (rxq_data[RXB_HDR_BIT]) begin
-        rx_in_frame <= 1'b1;
+        rxq_in_frame <= 1'b1;
       end else if (rxq_data[RXB_EOF_BIT]) begin
-        rx_in_frame <= 1'b0;
+        rxq_in_frame <= 1'b0;
       end
     end
   end
@@ -130,9 +131,30 @@ module als_host_checker #(
     end
   end
 
+  // Wait rule: a unit frame waits at most 224 cycles behind a host frame
+  // whose header has gone in
+  logic [8:0] unit_wait;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      unit_wait <= 9'd0;
+    end else if (rx_in_frame && pcfb_valid) begin
+      unit_wait <= (unit_wait == 9'd511) ? unit_wait : unit_wait + 9'd1;
+    end else begin
+      unit_wait <= 9'd0;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      rx_cut |-> host_open && !host_cut && host_gap >= 8'd64)
-  else $error("host frame cut before a stall of 65 cycles with a waiting unit frame");
+      rx_cut |-> rx_in_frame && !host_cut && (host_gap >= 8'd64 || unit_wait >= 9'd224))
+  else $error("host frame cut before a stall of 65 cycles or a wait of 224 cycles of a unit frame");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      host_enable && rx_in_frame && unit_wait >= 9'd224 && pcfb_valid && rx_count != 2'd2 |-> rx_cut)
+  else $error("host frame not cut after a unit frame waited 224 cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      rx_in_frame && unit_wait >= 9'd224 |-> !s_axis_tready)
+  else $error("host beat taken after a unit frame waited 224 cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       host_enable && host_open && !host_cut && host_gap >= 8'd64 && !s_axis_tvalid && pcfb_valid &&

@@ -3,8 +3,9 @@
 // directed flag from tuser, and transmit beats of egress port 10 become
 // AXI4-Stream frames with the ingress port, reason and PCF receive time in
 // tuser. The synchronization unit's frames join the receive side whole, at
-// frame boundaries and ahead of the host, and a host frame that stalls for
-// more than 64 cycles while one waits is cut as aborted. Each direction has
+// frame boundaries and ahead of the host. A host frame that stalls for more
+// than 64 cycles while one waits, or that a frame of the unit has waited
+// for 224 cycles, is cut as aborted. Each direction has
 // a two-entry output buffer, so every ready depends only on flops and a
 // stalled host holds back egress port 10 alone.
 module als_host (
@@ -74,6 +75,11 @@ module als_host (
   localparam HOST_MIN_FRAME = OFS_ETYPE + 2;
   localparam GAP_LIMIT = 64;
   localparam GAP_W = 7;
+  // Longest wait of a unit frame behind a host frame: the 192 data beats of
+  // the longest frame at one a cycle, and some cycles in which the ingress
+  // takes no beat. The unit's relay lead counts on it.
+  localparam WAIT_LIMIT = 224;
+  localparam WAIT_W = 8;
   localparam TX_ENTRY_W = HOST_DATA_W + HOST_KEEP_W + 1 + HOST_TUSER_OUT_W;
 
   reg host_enable;
@@ -91,6 +97,7 @@ module als_host (
   reg rx_in_frame;
   reg rx_dropping;
   reg [GAP_W-1:0] rx_gap;
+  reg [WAIT_W-1:0] rx_wait;
   reg rx_keep_error;
   reg [LEN_CNT_W-1:0] rx_length;
   reg [1:0] rx_count;
@@ -110,14 +117,18 @@ module als_host (
   wire rx_sync_push = pcfb_valid && pcfb_ready;
   wire rx_sync_last = pcfb_data[RXB_EOF_BIT] && !pcfb_data[RXB_HDR_BIT];
 
-  // Host gap cut, once the host has stalled mid-frame for more than
-  // GAP_LIMIT cycles in a row while a frame of the unit waits
+  // Host frame cut, once the host has stalled mid-frame for more than
+  // GAP_LIMIT cycles in a row while a frame of the unit waits, or once a
+  // frame of the unit has waited WAIT_LIMIT cycles for it. The beat offered
+  // in the cycle of a wait cut is not taken.
   wire rx_gap_full = (rx_gap == GAP_LIMIT[GAP_W-1:0]);
-  wire rx_cut = host_enable && rx_in_frame && !s_axis_tvalid && pcfb_valid && rx_gap_full &&
-      rx_space;
+  wire rx_wait_full = (rx_wait == WAIT_LIMIT[WAIT_W-1:0]);
+  wire rx_wait_cut = rx_in_frame && pcfb_valid && rx_wait_full;
+  wire rx_cut = host_enable && rx_in_frame && pcfb_valid && rx_space &&
+      ((!s_axis_tvalid && rx_gap_full) || rx_wait_full);
 
   wire rx_header_push = host_enable && s_axis_tvalid && rx_boundary && !pcfb_valid && rx_space;
-  assign s_axis_tready = host_enable && !rx_sync_frame &&
+  assign s_axis_tready = host_enable && !rx_sync_frame && !rx_wait_cut &&
       (rx_dropping || (rx_in_frame && rx_space));
   wire rx_fire = s_axis_tvalid && s_axis_tready;
   wire rx_data_push = rx_fire && rx_in_frame;
@@ -193,6 +204,7 @@ module als_host (
       rx_in_frame   <= 1'b0;
       rx_dropping   <= 1'b0;
       rx_gap        <= {GAP_W{1'b0}};
+      rx_wait       <= {WAIT_W{1'b0}};
       rx_keep_error <= 1'b0;
       rx_length     <= {LEN_CNT_W{1'b0}};
       rx_count      <= 2'd0;
@@ -224,6 +236,11 @@ module als_host (
         rx_gap <= {GAP_W{1'b0}};
       end else if (!rx_gap_full) begin
         rx_gap <= rx_gap + 1'b1;
+      end
+      if (!rx_in_frame || !pcfb_valid) begin
+        rx_wait <= {WAIT_W{1'b0}};
+      end else if (!rx_wait_full) begin
+        rx_wait <= rx_wait + 1'b1;
       end
 
       if (rx_push) begin

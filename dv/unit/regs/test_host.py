@@ -535,3 +535,64 @@ async def test_host_gap(dut):
     assert got[0][3] == RXERR_ABORT and bytes(got[0][2][:24]) == first[:24], got[0]
     assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
     assert got[2] == (0x004, 0, bytearray(second), RXERR_NONE)
+
+
+WAIT_LIMIT = 224
+
+
+async def unit_wait(tb, host_payload, gaps, unit_after=1):
+    """Drive a host frame with the given gaps and offer a unit frame once unit_after
+    host beats are taken. Returns the cycles from the offer to the unit's header
+    being taken, and the frames received."""
+    dut = tb.dut
+    count = len(tb.rx_frames)
+    unit = random_payload(60)
+    host = cocotb.start_soon(drive_host_frame(dut, host_payload, 0x003, gaps))
+    taken = 0
+    while taken < unit_after:
+        await RisingEdge(dut.clk)
+        taken += int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
+    dut.pcfb_valid.value = 1
+    dut.pcfb_data.value = pcfb_beats(unit, 0x155)[0]
+    unit_task = cocotb.start_soon(send_pcfb(tb, [(unit, 0x155)], gap_prob=0))
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        waited += 1
+        if int(dut.pcfb_ready.value):
+            break
+    await unit_task
+    await host
+    for _ in range(200):
+        if len(tb.rx_frames) >= count + 2:
+            break
+        await ClockCycles(dut.clk, 5)
+    return waited, unit, tb.rx_frames[count:]
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_host_wait_limit(dut):
+    """A frame of the unit waits behind a host frame for at most 224 cycles. The
+    longest host frame sent without gaps is never cut, and a host frame whose
+    beats come 40 cycles apart, each stall within the gap limit, is cut once the
+    unit's frame has waited 224 cycles, so the unit's frame is taken right after."""
+    tb = HostTb(dut)
+    await tb.start(with_source=False)
+    dut.s_axis_tvalid.value = 0
+    dut.sys_ready.value = 1
+    tb.rx_ready_prob = 1.0
+    await ClockCycles(dut.clk, 5)
+
+    longest = random_payload(MAX_STORED)
+    waited, unit, got = await unit_wait(tb, longest, {})
+    assert got[0] == (0x003, 0, bytearray(longest), RXERR_NONE), "gapless host frame cut"
+    assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
+    assert waited <= MAX_STORED // 8 + 2, waited
+
+    slow = random_payload(400)
+    waited, unit, got = await unit_wait(tb, slow, {i: 40 for i in range(50)})
+    assert waited <= WAIT_LIMIT + 2, f"the unit's frame waited {waited} cycles"
+    mask, kind, data, err = got[0]
+    assert (mask, kind, err) == (0x003, 0, RXERR_ABORT), got[0]
+    assert bytes(data[:-8]) == slow[:len(data) - 8], data.hex()
+    assert got[1] == (0x155, 2, bytearray(unit), RXERR_NONE)
