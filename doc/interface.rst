@@ -1156,7 +1156,7 @@ TX_ABORT when egress cuts or drops a frame.
      - port
    * - 23
      - SYNC_REJECT
-     - reject reason 0 to 11
+     - reject reason 0 to 11, and 12 for lost log entries (LOG_LOST)
    * - 24
      - SYNC_STATE
      - state entered 1 to 6
@@ -1423,7 +1423,9 @@ D must cover the worst wait of a PCF on each hop: the wire time of the
 longest frame that can be in transmission when it is ready (12,336 ns for
 a 1,522-byte frame at 1G in shuffling mode, or the TT frames that a
 schedule places in the dispatch window), the PCFs queued ahead of it (672
-ns each at 1G) and the switch latency. Schedules keep TT launches on
+ns each at 1G), the wait behind a host frame at the host ingress (up to
+226 core cycles, 628 ns, see "Reset and configuration changes") and the
+switch latency. Schedules keep TT launches on
 SYNC_PORTS out of the PCF dispatch window. When synchronization is used,
 RSV_PCF must be at least 11 x QLIM(PCF) + 32 cells, so that PCFs held by
 ports in transmit reset and by a stalled host never take the last cell of
@@ -1485,12 +1487,18 @@ by reason and logged as PCF_REJECT with its port, reason and sender.
      - the sender already has a PCF held for permanence
    * - 10
      - RELAY_LATE
-     - (relay copy only) the relay could not start before the frame's
-       permanence point; the frame itself is kept
+     - (relay copy only) the relay could not start at least the relay
+       lead (712 ns) before the frame's permanence point; the frame itself
+       is kept
    * - 11
      - RELAY_FULL
      - (relay copy only) the relay queue was full; the frame itself is
        kept
+   * - 12
+     - LOG_LOST
+     - not a reason of a PCF: counts the unit's error-log entries
+       (PCF_REJECT, SYNC_WINDOW, SYNC_CLIQUE) that a burst left no room
+       for, so every entry is either logged or counted
 
 A PCF that passes is counted in SYNC_ACCEPT by sender slot (masters 0 to
 15, slot 16 for the compression master).
@@ -1505,6 +1513,11 @@ machine or the compression see it, in the order of their permanence
 points (PCFs that become permanent in one core cycle are taken in slot
 order, one per cycle). The slot is held until then, so a second PCF of the
 same sender in that time is a duplicate. A core reset empties every slot.
+PCFs that become permanent while the unit takes a time line (see "Clock
+correction") are looked at after the load, on the new line, and none is
+dropped. The only exception is a PCF released in the few core cycles
+before a load whose sender has meanwhile had a second PCF accepted: it is
+dropped and counted as DUPLICATE.
 
 Relay
 ~~~~~
@@ -1519,9 +1532,13 @@ sender, the destination address SYNC_DMAC, the source address SWITCH_MAC,
 and a transparent clock of the received value plus the residence time from
 the receive pins to the transmit pins, so a relayed PCF records its stay
 exactly at port resolution. Relay copies wait in a queue of 32 in arrival
-order. A relay copy that the unit cannot hand to the buffer before the
-frame's permanence point is dropped (RELAY_LATE), and one that finds the
-queue full is dropped (RELAY_FULL). Each counts once per frame, whatever the number of ports of
+order. A relay copy starts only while local time is at least the relay
+lead of 712 ns (256 core cycles) before the frame's permanence point. One
+that has not started by then is dropped (RELAY_LATE), and one that finds
+the queue full is dropped (RELAY_FULL). The lead covers the longest wait of
+a started relay behind a host frame (see "Reset and configuration
+changes"), so every relay that starts is handed to the buffer before the
+permanence point. Each counts once per frame, whatever the number of ports of
 the relay. A relay copy that waits in egress
 past the permanence point is still sent, but its transparent clock then
 exceeds D and every receiver rejects it (AGE), so no PCF takes effect
@@ -1576,6 +1593,14 @@ own bit when SYNC_ID.OWN is below 16), SYNC_ID's domain and priority, and a
 transparent clock that counts from the dispatch point to the frame's
 start on each transmit port. It goes to every port of SYNC_PORTS.
 
+In the cycle c in which a compression master integrates (see "States"),
+the senders of the candidate it integrates on are the senders in schedule,
+and only they: the compressed frame of cycle c carries exactly their
+membership bits (plus the own bit), and SYNC_SEEN shows them. A frame of
+cycle c whose permanence point lies more than AW after the candidate's
+first one is not among them, even when it lies within AW/2 of the median,
+and after the load it is judged on the time line of cycle c + 1.
+
 A switch that is not the compression master takes, instead of a median,
 the deviation of the compressed frame from SYNC_ID.CM: its scheduled
 receive point is ``n*L + 2*D + AW/2 + CD``, its window AW wide around
@@ -1614,7 +1639,12 @@ its scheduled receive point, together with the frame's integration cycle
 number c and that cycle's start ``c*L``. The unit then runs no
 compression, clique check, timer or frame of its own until it sees the
 time base in cycle c. A load is refused like a step while TT is enabled,
-and a refused load returns the unit to listening. The cycle start
+and a refused load returns the unit to listening. Loads need CORR_EN like
+steps: with CORR_EN clear the unit takes each time line in its own terms,
+where the frames put it, and runs its states, checks and frames on it,
+but it never steps or loads the time base, so cluster time is never moved
+and SYNC_LAST_CORR keeps its value. The first check after a time line is
+taken that way is skipped. The cycle start
 ``c*L`` must stay below 2^48 ns (78 hours at L = 1 ms); masters number
 their cycles from 0 at each coldstart.
 
@@ -1681,8 +1711,10 @@ senders in schedule (``in``) and the senders seen only out of schedule
 asynchronous clique, and with ``in < SYNC_MIN`` while stable a synchronous
 clique. Either is counted in SYNC_CLIQUE and logged as SYNC_CLIQUE, and
 the switch returns to listening. A write of SYNC_CTRL.RESTART returns it to
-listening too. Every change of state is counted in SYNC_STATE by the state
-entered and sets IRQ_STATUS.SYNC_STATE.
+listening too. While EN is clear a write of RESTART does nothing, and a
+write that sets EN and RESTART together only enables the unit. Every
+change of state is counted in SYNC_STATE by the state entered and sets
+IRQ_STATUS.SYNC_STATE.
 
 What the switch sends:
 
@@ -1726,11 +1758,18 @@ frame is sent whose dispatch point has not come, and a step already
 armed in the time base is still applied. The timing parameters and
 SYNC_PORTS may change only while EN is clear.
 
-The unit's frames share the host ingress with the host's own frames and
-are taken at a frame boundary. The host must present each frame without
-gaps: a host frame that stops in mid-frame for more than 64 core cycles
-while a frame of the unit waits is cut, dropped and counted RX_ABORT on
-port 10.
+The unit's frames share the host ingress with the host's own frames. A
+frame of the unit is taken at the next frame boundary ahead of any host
+frame. The host should present each frame without gaps, because a host
+frame in progress is cut, dropped and counted RX_ABORT on port 10 when it
+stops in mid-frame for more than 64 core cycles while a frame of the unit
+waits, or when a frame of the unit has waited 224 core cycles for it,
+whatever the host does. A host frame of up to 1,532 bytes sent without
+gaps is therefore never cut while the ingress takes a beat every cycle.
+The worst delay that host traffic adds to a frame of the unit is 226 core
+cycles (628 ns): the wait, the cycle of the cut and that of its own first
+beat, plus any cycles in which the buffer grants the host ingress no
+write. The relay lead (see "Relay") is budgeted on it.
 
 Synchronization protocol
 ------------------------

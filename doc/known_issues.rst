@@ -50,12 +50,6 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
-   * - Setup slack beyond a tenth of the core clock period, ``als_sync``
-       (``make synth``), after two attempts at its pipeline
-     - -52.6 ps, from ``tb_cluster`` into the saturation flags of the
-       relative time; 2,958 of the 3,000 flip-flops are used, so the stages
-       that would close it must come from flops given back elsewhere
-     - zero or more
    * - Setup slack beyond a tenth of the period, whole top (``make
        synth``)
      - core -140.2 ps on the second stage of the time base's step adder
@@ -178,13 +172,28 @@ Synchronization unit:
 
 - A cycle start of a time line load beyond 2^48 ns (78 hours at L = 1 ms)
   is out of range; masters number their cycles from 0 at each coldstart.
-- A relay is judged on time when the builder takes it; a host frame in
-  progress can delay its first beat past the permanence point, and the
-  receivers then reject it by AGE.
-- The log entry of a relay loss that overflows the loss queue, and a third
-  log entry in one cycle, are lost (the losses themselves are counted).
-- Two PCFs already in the first stages when a time line load starts are
-  dropped without a count.
+- Error-log entries of the unit can still be lost in a burst (a relay loss
+  that finds its queue full, a returned DUPLICATE, a third entry in one
+  cycle); each is counted as SYNC_REJECT index 12 (LOG_LOST). The small
+  counts of relay losses, returned duplicates and lost entries have five
+  bits and saturate at 31, which the ports' frame rates keep far away but
+  no proof bounds.
+- A PCF handed back to its slot during a load is dropped and counted as
+  DUPLICATE, without a log entry, when its sender had a second PCF
+  accepted in those few cycles.
+- PCFs in the control side's stages 0 to 2 when the unit returns to
+  listening (RESTART, a clique, a refused load) are dropped without a
+  count; they count as looked at before the return.
+- The host bridge cuts a host frame that a unit frame has waited for
+  during 224 cycles even when the host sent it without gaps, if the buffer
+  grants the host ingress too few writes (fewer than one per five cycles
+  over a 1,532-byte frame); the cut is counted RX_ABORT on port 10.
+- The relay lead of 712 ns assumes that the host ingress takes the cut
+  beat and the relay's header within 23 cycles; under a full buffer that
+  is not proven, and such a relay reaches the buffer late and is rejected
+  by AGE downstream. A relay also needs D - TC of more than 712 ns at each
+  switch, so small values of D leave less room for relays across several
+  hops.
 - An acknowledge that comes during an open integration candidate in
   waiting for acknowledge is not checked against the own time line.
 - An acknowledge of a neighbouring cycle number counts as another time
@@ -215,11 +224,10 @@ Synchronization unit:
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.
-- The specification does not say whether CORR_EN gates time line loads,
-  what a write of RESTART does while EN is clear, or whether the frames a
-  compression master integrates on count as in schedule in that cycle;
-  the design's compressed frame of the integration cycle can carry fewer
-  members than the model's, and the tests do not check it.
+- The membership rule of the integration cycle's compressed frame is
+  checked against the specification in ``make test-sync-ctrl``
+  (``integration_cycle_membership``); no top-level test compares it with
+  the model yet.
 
 Register block and host:
 

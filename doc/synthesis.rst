@@ -68,10 +68,10 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_port_10g``     22,973       5,272  3,450 (0)             core 1,071, xgmii_rx 1,085,
                                                                xgmii_tx 1,196
 ``als_regs``         49,115      10,339  32,485 (25,501)       core 159.9
-``als_host``          2,846         758  691 (275)             core 651.9
+``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
 ``als_timing``       81,557      22,709  30,745 (16,511)       core 39.7
-``als_sync``         18,133       2,958  3,341 (734)           core -52.6
+``als_sync``         18,766       2,992  3,430 (734)           core 31.8
 ``als_top``         428,494     103,523  215,890 (148,900)     core -140.2, every port clock
                                                                met (least 168.1, xgmii8_tx)
 ==================  =======  ==========  ====================  ======================================
@@ -84,17 +84,18 @@ port's read slot. The ports and the whole top were not synthesized again
 after those changes or after the receive MACs' start delay (a 5-bit
 counter a port).
 
-The synchronization unit, its configuration registers included, has 2,958
-flip-flops against the limit of 3,000 for sixteen masters, and ``make
-synth`` prints that count beside the limit. The whole top holds 287
-macros. No unit has a latch, and no synthesis warning was left.
+The ``als_sync`` and ``als_host`` rows come from later runs of each alone
+(``make synth SYNTH_UNITS=als_sync`` and ``SYNTH_UNITS=als_host``), after
+the relay lead, the host bridge's wait cut and the synchronization unit's
+timing changes. The synchronization unit, its configuration registers
+included, has 2,992 flip-flops against the limit of 3,000 for sixteen
+masters, and ``make synth`` prints that count beside the limit. The whole
+top holds 287 macros. No unit has a latch, and no synthesis warning was
+left.
 
-Two results fall short of the margin. They meet the clock itself, but
-not the tenth beyond it, and they are listed in the known issues:
+One result falls short of the margin. It meets the clock itself, but
+not the tenth beyond it, and it is listed in the known issues:
 
-- ``als_sync``, -52.6 ps from ``tb_cluster`` (given a fifth of the period
-  outside the unit) into the saturation flags of the relative time, after
-  two attempts at its pipeline.
 - The whole top, -140.2 ps in the core clock on the second stage of the
   time base's step adder (``u_timing.u_tbase.add_sum_carry`` to
   ``cur_step``, 58 cells deep), a path that ``als_timing`` alone meets
@@ -116,10 +117,10 @@ unit              start                                        end              
 ``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
 ``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
 ``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
-``als_host``      ``txq_data[67]``                             ``u_time_ram.g_macros.side_q[0]``         651.9     10
+``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
 ``als_timing``    ``u_tbase.add_base_hi[0]``                   ``u_tbase.pend_step[63]``                 39.7      43
-``als_sync``      ``tb_cluster[32]``                           ``u_ctrl.u_deviation.rel_fits_r1[1]``     -52.6     36
+``als_sync``      ``u_ctrl.u_deviation.f2_deviation[18]``      ``lost_log[1]``                           31.8      45
 ================  ===========================================  ========================================  ========  =====
 
 Flip-flops
@@ -153,11 +154,11 @@ unit                before    after     where they go now, and what changed
 ``als_regs``        18,485    10,339    counter banks moved into RAM macros; the RAM
                                         wrapper registers (at least 2,824) are most of what
                                         is left
-``als_host``        331       758       the PCF receive-time FIFO's wrapper and the 64-bit
+``als_host``        331       766       the PCF receive-time FIFO's wrapper and the 64-bit
                                         time in each output beat
-``als_sync``        (new)     2,958     frame side 1,469 (slot keys 425, sender ports 160),
-                                        control side 1,489 (median 192, time points about
-                                        400)
+``als_sync``        (new)     2,992     frame side 1,498 (slot keys 425, sender ports 160,
+                                        near flags of the relay lead 17), control side
+                                        1,494 (median 192, time points about 400)
 ``als_top``         120,147   103,523   whole top
 ==================  ========  ========  =====================================================
 

@@ -105,6 +105,15 @@ and one for the RAM read. While the control side takes a time line
 time wait in their slots and are looked at once the load is through. A
 second PCF of such a sender meanwhile is a duplicate.
 
+PCFs that were already released when a load starts are not dropped. The
+control side hands back every PCF that reaches its stage 1 or stage 3
+during the load (``return_slots``), except the one that took the line, and
+the slot is held again, so the PCF is released once more after the load and
+looked at on the new line. These are at most the three PCFs released just
+before the load. A returned PCF whose sender has meanwhile had a second PCF
+accepted (the slot was free for those few cycles) is dropped and counted
+as DUPLICATE, without a log entry (see Counters and log).
+
 The slot RAM is ``als_ram_1r1w`` with 64 rows of 70 bits, of which rows 0
 to 16 are used. It is deeper than the slots need so that it maps to macros
 instead of flops.
@@ -133,31 +142,78 @@ Relay queue
 -----------
 
 The queue has 32 places in arrival order but stores nothing in them. A
-relay must start before the PCF's permanence point, and until then the PCF
-is still in its slot, so each slot only keeps a live bit and the place of
-its relay. The head place belongs to the slot whose live relay sits there,
-found by comparing the 17 places with the head pointer, or to nobody when
-that relay has died. A release kills its slot's relay and reports
-RELAY_LATE with the port from the released row. A dead place leaves the
-head without a frame, one per cycle. A live head starts when the builder
-is idle, no own frame waits and its slot has not been reached. The relay
-takes the due flags of the slots, a cycle old, to keep local time away from
-the RAM's read address, so a relay can start up to a cycle after its point.
-A slot whose key is being written counts as reached for two cycles. When its
-slot has been reached but not yet released, the head waits for the release
-to kill it. A relay that finds 32 places taken, dead ones included, is
-counted RELAY_FULL. A slot has at most one live relay, because a second PCF
-of its sender is a duplicate until the first is released. A relay counts
-as handed to the buffer when the builder takes it from the head. Its header
-beat then waits for the host ingress to reach a frame boundary, so a host
-frame in progress can still delay it past the point.
+relay must start well before the PCF's permanence point, and until then
+the PCF is still in its slot, so each slot only keeps a live bit and the
+place of its relay. The head place belongs to the slot whose live relay
+sits there, found by comparing the 17 places with the head pointer, or to
+nobody when that relay has died. A dead place leaves the head without a
+frame, one per cycle. A live head starts when the builder is idle, no own
+frame waits and its slot is not near. A relay that finds 32 places taken,
+dead ones included, is counted RELAY_FULL. A slot has at most one live
+relay, because a second PCF of its sender is a duplicate until the first
+is released.
+
+A slot is near once local time is less than the relay lead
+(``SYNC_RELAY_LEAD_NS``, 712 ns or 256 core cycles) before its point. Each
+slot compares its key with local time plus the lead every cycle, beside the
+compare for its release, and the relay takes these near flags a cycle old,
+to keep local time off the read port's address. A slot whose key is being
+written counts as near for two cycles, so no relay starts then. A head
+whose slot is near is read out at once, whether the builder is free or not,
+and reported RELAY_LATE with the port from its row instead of being built.
+A relay whose slot is released while it still waits behind the head is
+killed by the release and reported RELAY_LATE then.
+
+The lead is there because a relay is handed to the buffer through the host
+ingress, and a host frame in progress can hold it back. The bridge takes a
+frame of the unit at the next frame boundary ahead of any host frame, and
+cuts a host frame that a frame of the unit has waited for during 224
+cycles (see the host bridge below), so once the builder has started a relay
+its first beat is taken within this budget:
+
+==================================================  ======
+Step                                                Cycles
+==================================================  ======
+near flags a cycle old, key in whole ns                  2
+builder: slot row, transparent clock in three parts      5
+wait behind the host frame, at most                    224
+cut beat, then the relay's header beat                   2
+left for cycles in which the ingress takes no beat      23
+==================================================  ======
+
+The 224 cycles cover the longest host frame (1,532 stored bytes, 192 data
+beats) at one beat a cycle with 32 cycles to spare, so a host that sends
+its frames without gaps is never cut when the buffer keeps up. For
+example, behind a 1,522-byte host frame whose header went in just before
+the relay's header was offered, the relay waits 191 cycles (531 ns) and
+goes in 2 cycles later, still about 158 ns before its point.
+
+Host bridge
+-----------
+
+``als_host`` (in ``rtl/regs``) turns AXI4-Stream frames of the host into
+receive beats of port 10 and merges the unit's frames into them. Its
+receive side has a two-beat buffer. A frame of the unit that is offered at
+a frame boundary goes first, and then holds the buffer until its last
+beat, so the host is stalled meanwhile. A host frame in progress is
+finished first, unless one of two cuts ends it: a stall of the host of
+more than 64 cycles in a row while a unit frame waits, or 224 cycles of a
+unit frame waiting, whatever the host does. A cut ends the host frame
+with an aborted end beat (RX_ABORT on port 10), the host beat offered in
+that cycle is not taken, and the rest of the host frame is discarded
+between the unit's frames. The worst delay that a frame of the unit sees
+from host traffic is therefore 226 cycles (the wait, the cut beat and its
+own header), plus any cycles in which the ingress takes no beat because
+the buffer has not granted the host a write.
 
 Frame builder
 -------------
 
 The builder takes an own frame first. It latches the frame's fields, and
 for a relay it reads the slot row (one cycle). For either kind it then
-computes the transparent clock field in two halves (two cycles). It sends nine beats on ``pcfb_*``.
+computes the transparent clock field in three parts of about 21 bits (three
+cycles), because one 32-bit subtract behind the state decode did not fit
+the core clock. It sends nine beats on ``pcfb_*``.
 
 =========  ==================================================================
 Beat       Contents
@@ -205,16 +261,24 @@ Counters and log
 
 Stream 0 of ``cev_*`` carries SYNC_ACCEPT by slot and SYNC_REJECT by reason
 from the filter, one event per PCF. Relay losses (RELAY_FULL from the
-filter, RELAY_LATE from a release) wait in a queue of two and use the
-cycles without a filter event. A loss that finds the queue full is
-counted in a small count of its reason (up to 31), which goes to SYNC_REJECT
-with that value in a cycle with no other event. Its log entry is lost, so
-the log can miss a relay loss in bursts of three or more. Each reject, relay losses included, is logged as PCF_REJECT with
-the ingress port and the slot and reason in the FLOW field. The log entries
-of the filter and of the control side share the unit's ``eev_*``. When both
-come in one cycle, one waits in a hold register; a third entry in a cycle
-that finds the hold register taken is lost. Both streams leave without a
-register of their own, because their sources are registers.
+filter, RELAY_LATE from a release or from a near head) wait in a queue of
+two and use the cycles without a filter event. A loss that finds the queue
+full is counted in a small count of its reason, which goes to SYNC_REJECT
+with that count as its value in a cycle with no other event. Returned PCFs
+that found their slot taken are counted the same way as DUPLICATE. Each
+reject, relay losses included, is logged as PCF_REJECT with the ingress
+port and the slot and reason in the FLOW field. The log entries of the
+filter and of the control side share the unit's ``eev_*``. When both come
+in one cycle, one waits in a hold register.
+
+Log entries can still be lost in a burst: that of a loss that finds the
+loss queue full, that of a returned DUPLICATE, and a third entry in a cycle
+that finds the hold register taken. Each is counted as SYNC_REJECT index
+12 (LOG_LOST), so every entry is either in the log or counted. The small
+counts have five bits and saturate at 31. They wait only while filter
+events and queued losses come back to back, which the ports keep to a few
+cycles, so none has come near its limit in any test. Both streams leave
+without a register of their own, because their sources are registers.
 
 Flip-flops
 ----------
@@ -226,41 +290,56 @@ whole unit.
 =====================================  =========
 Part                                   Flops
 =====================================  =========
-whole unit                             2,958
-control side (``u_ctrl``)              1,489
-frame side                             1,469
+whole unit                             2,992
+control side (``u_ctrl``)              1,494
+frame side                             1,498
 =====================================  =========
 
-On the frame side the slot keys take 425, the two RAM wrappers' write and
-read registers about 230, the registers 394 (of which 160 are
-``SYNC_SENDER_PORTS``), the filter's second stage 42, the builder 132 and
-the relay queue 118. The filter writes the slot in its first stage, so its
-second stage no longer copies the PCF's fields, and the RAM wrapper's write
-register holds them instead. The same run met the core clock with 128.8
-ps to spare. Its worst paths run from ``tb_cluster`` (a fifth of the period
-after the clock edge in the unit's constraints) through the 32-bit
-subtract of the relative time into its saturation flags, through the
-median's pick and halving, and from ``SYNC_ACCEPT`` through the window
-check of stage 3 into ``line_offset``.
+On the frame side the slot keys take 425, the near flags of the relay lead
+17, the two RAM wrappers' write and read registers about 230, the
+registers 394 (of which 160 are ``SYNC_SENDER_PORTS``), the filter's second
+stage 42, the builder 132 and the relay queue 118. The same run met the
+core clock with 31.8 ps to spare beyond the tenth. Its worst paths run from
+the control side's stage 3 into the count of lost log entries and from
+``cfg_icycle_len`` into the load multiplier.
+
+Two paths were shortened to get there without new pipeline registers. The
+saturation flags of the relative time no longer take a whole 32-bit
+difference of cluster time: the high half is split at bit 18, and only the
+flags that tell whether the top 14 bits of the difference, less the low
+part's borrow, are zero or all ones are registered. The median adds its
+halved sum in two 16-bit parts over two cycles, so ``median_valid`` comes
+two cycles after the take.
 
 Verification
 ------------
 
-``make test-sync-frame`` runs eight directed tests of the frame side on the
-whole unit: every filter reason in order with its log entry, a permanence
-release with its point and the relay frame's bytes, a late relay with the
-table reads, the registers, the filter's split arithmetic against plain
-arithmetic on 600 random and boundary values, relay order and a full relay
-queue, five relay losses on consecutive cycles that overflow the loss
-queue and must all be counted, and points on both sides of a 2^25 ns
-boundary. The own frames of
-the control side are not exercised there; the top-level tests send them.
+``make test-sync-frame`` runs eleven directed tests of the frame side on
+the whole unit: every filter reason in order with its log entry, a
+permanence release with its point and the relay frame's bytes, a late
+relay with the table reads, the registers and their fields, the filter's
+split arithmetic against plain arithmetic on 600 random and boundary
+values, relay order and a full relay queue, five relay losses on
+consecutive cycles that overflow the loss queue, each of which must be
+counted and either logged or counted as LOG_LOST, the relay lead (a relay
+with less than the lead left is never offered and is counted RELAY_LATE,
+one with more is sent), table reads during releases, and points on both
+sides of a 2^25 ns boundary. The own frames of the control side and the
+hand-back of PCFs during a load are not exercised there; the top-level
+tests send own frames, and ``make test-sync-ctrl`` checks the hand-back.
+
+``make test-host`` checks the host bridge, among others the 64-cycle stall
+cut and the 224-cycle wait cut: a gapless host frame of 1,532 bytes is not
+cut, and one whose beats come 40 cycles apart is cut so that the unit's
+frame is taken within 226 cycles.
 
 ``dv/checkers/als_sync_checker.sv`` checks the builder and own-frame
 handshakes, the frame shape, that a slot is taken only when free and
 released only once its point has passed and one at a time, and that the
 relay queue stays within its depth, takes no relay when full and holds at
-most one live relay per slot.
+most one live relay per slot. ``dv/checkers/als_host_checker.sv`` checks
+both cuts of the host bridge and that no host beat is taken once a unit
+frame has waited 224 cycles.
 
 Control side
 ------------
@@ -294,7 +373,10 @@ Cluster time minus the reference is formed in one stage: the low and the
 high half are subtracted side by side, the high half for either borrow of
 the low one, and the borrow is chosen in the next cycle. The frame sums
 take the high half without the borrow and take the borrow off the age
-instead, which is formed in the same cycle. The line offset is taken off in
+instead, which is formed in the same cycle. Cluster time comes late in the
+cycle, so the first stage keeps only flags of the top 14 bits of the high
+half's difference, which tell in the second stage whether the relative time
+must saturate. The line offset is taken off in
 whole ns in a second stage. This relative time drives
 every trigger: the window close and the dispatch point of the compressed
 frame. After any change of the reference or the offset the triggers wait
@@ -426,8 +508,11 @@ close, check, timer or own frame. The line then goes on from
 because that cycle's window is still open, and in cycle ``c+1`` after a
 candidate's close.
 
-Steps and loads need CORR_EN. Without it the state machine runs and the
-line is taken where the frames say, but cluster time is never moved.
+Steps and loads need CORR_EN. Without it the unit never steps and never
+loads the time base: it takes each time line in its own terms, where the
+frames put it, and runs its states, checks and own frames on it, but
+cluster time is never moved and no load can be refused. The first close
+after such a line is taken runs no clique check.
 
 Integration
 ~~~~~~~~~~~
@@ -445,6 +530,16 @@ integrate: the line point moves to the median, the load puts it on ``c*L
 ``c`` once the load is in. With fewer members the candidate is dropped,
 and the next frame opens a new one, so a master that is early or on
 another cycle number does not block integration.
+
+The members of an integrating candidate are the in-schedule set of cycle
+``c`` and nothing else: SYNC_SEEN shows them after that close, and the
+compressed frame of cycle ``c`` carries exactly their membership bits
+plus the own bit. A frame of cycle ``c`` whose point lies more than AW
+after the first one's is not a member, even when it lies within AW/2 of
+the median, and once the load is in it is judged against the line of
+cycle ``c+1``. For example, with points at 0, 300, 310, 320 and 450 ns
+after the first one's scheduled point, the first four integrate (median
+305 ns) and the compressed frame carries four bits.
 
 A listening switch that follows integrates on one compressed frame from
 SYNC_ID.CM whose membership has INT_MIN bits or more.
@@ -487,12 +582,14 @@ machine moves.
      - listen timer (CS_EN: LISTEN cycles, then the own coldstart and
        coldstart sent); coldstart sent to waiting for acknowledge; waiting
        for acknowledge to listening
-   * - refused load, RESTART
+   * - refused load, RESTART while enabled
      - listening
    * - EN clear
      - disabled
 
-Timers of 0 act as 1. An acknowledge is on a time line when its cycle is
+Timers of 0 act as 1. A write of RESTART while EN is clear, or in the
+write that sets EN, does nothing: the restart pulse comes before the
+registered enable, and a disabled unit ignores it. An acknowledge is on a time line when its cycle is
 the line's and its permanence point lies within ``AW/2`` of that cycle's
 ``n*L + D``. The own coldstart opens the switch's time line: at the cycle
 start that ends the listen time the unit loads that start as cluster time
@@ -526,8 +623,8 @@ Decisions where the specification is silent
 * An integration frame counts in the checks of the first close at or
   after its permanence point.
 * Frames that fall due while a load is computed or waits for the time base
-  wait in their slots and are looked at afterwards. Those already in
-  stages 0 and 1 when the load starts (at most two) are dropped.
+  wait in their slots and are looked at afterwards, and so do those that
+  were already released when it started (see Permanence slots).
 * Integration frames are taken in coldstart sent and waiting for
   acknowledge as in listening; while a candidate is open there, an
   acknowledge is not checked against the own time line.
@@ -545,11 +642,12 @@ Decisions where the specification is silent
 Size and checks
 ~~~~~~~~~~~~~~~
 
-The control side has 1,489 flip-flops in the synthesis of ``als_sync``
-(``make synth``: 2,958 for the whole unit against the limit of 3,000;
-worst setup slack at the slow corner +128.8 ps in the unit). Of these, 192
+The control side has 1,494 flip-flops in the synthesis of ``als_sync``
+(``make synth``: 2,992 for the whole unit against the limit of 3,000;
+worst setup slack at the slow corner 31.8 ps beyond the tenth in the
+unit). Of these, 192
 hold the smallest and largest deviations, about 400 the 64-bit time points
-(line reference, own frame, dispatch window, load and step), and 326 are
+(line reference, own frame, dispatch window, load and step), and 329 are
 in ``als_sync_deviation`` (stage registers and relative time).
 
 .. list-table::
@@ -560,12 +658,13 @@ in ``als_sync_deviation`` (stage registers and relative time).
    * - ``make test-sync-median``
      - every count 1 to 16, random, equal, extreme and negative values,
        more than 16 values, against an independent implementation of the
-       table
+       table, with the result two cycles after the take
    * - ``make test-sync-ctrl``
      - integration and compression, out-of-schedule frames and an
        asynchronous clique, a following switch in and out of schedule, the
        own coldstart and its acknowledges, a coldstart of another master,
-       acknowledges to stable, a tentative switch following other time
+       the frames behind a load handed back, the membership of the
+       integration cycle's compressed frame, acknowledges to stable, a tentative switch following other time
        lines, integration while a coldstart waits, the rate, refused loads
        and steps, a restart before a dispatch point, and 14 random cycles
        (deviations, window edges at and 2^-16 ns beyond ``AW/2``, early

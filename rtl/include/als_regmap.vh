@@ -215,7 +215,7 @@ localparam SYNC_INDEX_W = 5;
 localparam CNT_PLACE_ADDR_W = 12;
 
 // Index ranges of the synchronization codes
-localparam SYNC_REJECT_INDEXES = 12;
+localparam SYNC_REJECT_INDEXES = 13;
 localparam SYNC_STATE_INDEX_FIRST = 1;
 localparam SYNC_STATE_INDEX_LAST = 6;
 localparam SYNC_CLIQUE_INDEXES = 2;

@@ -33,7 +33,9 @@ localparam SYNC_REJ_CYCLE = 4'd8;
 localparam SYNC_REJ_DUPLICATE = 4'd9;
 localparam SYNC_REJ_RELAY_LATE = 4'd10;
 localparam SYNC_REJ_RELAY_FULL = 4'd11;
-localparam SYNC_REASONS = 12;
+// log entries of the unit lost in a burst, not a reason of a PCF
+localparam SYNC_REJ_LOG_LOST = 4'd12;
+localparam SYNC_REASONS = 13;
 
 // Clique kinds, the index of counter SYNC_CLIQUE
 localparam SYNC_CLIQUE_SYNCHRONOUS = 1'b0;
@@ -145,6 +147,11 @@ localparam SYNC_RELAY_PTR_W = 5;
 // to find the slot due, up to sixteen behind PCFs that fell due with it and
 // one for the RAM read
 localparam SYNC_PERM_LAG_CYCLES = 20;
+// A relay starts only while local time is at least this many ns before
+// the PCF's permanence point: 256 core cycles of 2.78 ns, which cover the
+// longest wait behind a host frame (SYNC_HOST_WAIT_CYCLES and its cut), the
+// builder's three cycles and the host ingress taking the cut and the header
+localparam SYNC_RELAY_LEAD_NS = 712;
 // Frame builder: a host header beat and eight data beats
 localparam SYNC_FRAME_BEATS = 9;
 

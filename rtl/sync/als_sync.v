@@ -175,7 +175,10 @@ module als_sync (
   wire [PORT_W-1:0] ev_port;
   wire ev_relay_full;
   wire [SYNC_SLOTS-1:0] slot_held;
+  wire [1:0] return_lost;
+  wire [SYNC_SLOTS-1:0] return_slots;
   wire [SYNC_SLOTS-1:0] slot_reached;
+  wire [SYNC_SLOTS-1:0] slot_near;
   wire rel_valid;
   wire [SYNC_SLOT_W-1:0] rel_slot;
   wire [PORT_W-1:0] rel_port;
@@ -189,6 +192,8 @@ module als_sync (
   wire relay_rd_valid;
   wire [SYNC_SLOT_W-1:0] relay_rd_slot;
   wire relay_rd_grant;
+  wire relay_rd_late;
+  wire [SYNC_SLOT_W-1:0] relay_row_slot;
   wire relay_row_valid;
   wire [SYNC_ROW_W-1:0] relay_row;
   wire relay_ready;
@@ -317,8 +322,11 @@ module als_sync (
       .key_valid      (key_valid),
       .key_slot       (key_slot),
       .key_value      (key_value),
+      .return_slots   (return_slots),
       .slot_held      (slot_held),
+      .return_lost    (return_lost),
       .slot_reached   (slot_reached),
+      .slot_near      (slot_near),
       .seen_in        (seen_in),
       .rel_valid      (rel_valid),
       .rel_slot       (rel_slot),
@@ -335,6 +343,7 @@ module als_sync (
       .relay_row_valid(relay_row_valid),
       .relay_row      (relay_row),
       .relay_point    (relay_point),
+      .relay_row_slot (relay_row_slot),
       .diag_valid     (diag_valid),
       .diag_slot      (diag_slot),
       .diag_deviation (diag_deviation),
@@ -361,9 +370,11 @@ module als_sync (
       .kill_live   (kill_live),
       .slot_held   (slot_held),
       .slot_reached(slot_reached),
+      .slot_near   (slot_near),
       .start_ready (relay_ready),
       .rd_valid    (relay_rd_valid),
       .rd_slot     (relay_rd_slot),
+      .rd_late     (relay_rd_late),
       .rd_grant    (relay_rd_grant)
   );
 
@@ -386,7 +397,7 @@ module als_sync (
       .own_membership (own_membership),
       .own_ref_local  (own_ref_local),
       .relay_ready    (relay_ready),
-      .relay_start    (relay_rd_grant),
+      .relay_start    (relay_rd_grant && !relay_rd_late),
       .relay_slot     (relay_rd_slot),
       .relay_row_valid(relay_row_valid),
       .relay_row      (relay_row),
@@ -431,6 +442,7 @@ module als_sync (
       .perm_membership       (perm_membership),
       .perm_point            (perm_point),
       .release_hold          (release_hold),
+      .return_slots          (return_slots),
       .own_valid             (own_valid),
       .own_ready             (own_ready),
       .own_type              (own_type),
@@ -472,10 +484,24 @@ module als_sync (
 
   reg [LOSS_W-1:0] loss_q[0:LOSS_DEPTH-1];
   reg [LOSS_COUNT_W-1:0] loss_count;
-  wire late_push = rel_valid && kill_live;
+  // A relay is late when its release kills it, or when the queue reads its
+  // row because less than the relay lead was left. The read is granted only
+  // in a cycle without a release, so the two never come together, and both
+  // take the port from the slot RAM's output.
+  reg late_read_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      late_read_q <= 1'b0;
+    end else begin
+      late_read_q <= relay_rd_grant && relay_rd_late && unit_on;
+    end
+  end
+
+  wire late_push = (rel_valid && kill_live) || late_read_q;
   wire loss_pop = !ev_valid && loss_count != {LOSS_COUNT_W{1'b0}};
   wire [LOSS_W-1:0] full_entry = {1'b0, ev_port, ev_slot};
-  wire [LOSS_W-1:0] late_entry = {1'b1, rel_port, rel_slot};
+  wire [LOSS_W-1:0] late_entry = {1'b1, rel_port, late_read_q ? relay_row_slot : rel_slot};
   wire [LOSS_COUNT_W-1:0] loss_base = loss_count - {{(LOSS_COUNT_W - 1) {1'b0}}, loss_pop};
   wire [LOSS_COUNT_W-1:0] loss_room = LOSS_DEPTH[LOSS_COUNT_W-1:0] - loss_base;
   wire take_full = ev_relay_full && loss_room != {LOSS_COUNT_W{1'b0}};
@@ -515,39 +541,84 @@ module als_sync (
   wire [PORT_W-1:0] fs_port = ev_valid ? ev_port : loss_head[SYNC_SLOT_W+:PORT_W];
 
   // Losses that find the queue full are counted here and added to their
-  // counters in a cycle with no other event. Their log entries are lost.
+  // counters in a cycle with no other event, and so are PCFs that came back
+  // from the control side to a slot taken meanwhile (DUPLICATE). Their log
+  // entries are lost, and so is a third log entry in one cycle (see the log
+  // merge below): those are counted as LOG_LOST. A count waits only while
+  // filter events and queued losses come back to back, which the ports keep
+  // far below its limit.
   localparam LOST_W = 5;
   localparam [LOST_W-1:0] LOST_MAX = {LOST_W{1'b1}};
 
   reg [LOST_W-1:0] lost_full;
   reg [LOST_W-1:0] lost_late;
+  reg [LOST_W-1:0] lost_dup;
+  reg [LOST_W-1:0] lost_log;
   wire drop_full = ev_relay_full && !take_full;
   wire drop_late = late_push && !take_late;
   wire lost_slot_free = !ev_valid && !loss_pop;
   wire lost_full_pop = lost_slot_free && lost_full != {LOST_W{1'b0}};
   wire lost_late_pop = lost_slot_free && !lost_full_pop && lost_late != {LOST_W{1'b0}};
+  wire lost_dup_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && lost_dup != {LOST_W{1'b0}};
+  wire lost_log_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && !lost_dup_pop &&
+      lost_log != {LOST_W{1'b0}};
   wire [LOST_W-1:0] lost_full_base = lost_full_pop ? {LOST_W{1'b0}} : lost_full;
   wire [LOST_W-1:0] lost_late_base = lost_late_pop ? {LOST_W{1'b0}} : lost_late;
+  wire [LOST_W-1:0] lost_dup_base = lost_dup_pop ? {LOST_W{1'b0}} : lost_dup;
+  wire [LOST_W-1:0] lost_log_base = lost_log_pop ? {LOST_W{1'b0}} : lost_log;
+  wire log_overrun;
+  reg log_overrun_q;
+  wire [2:0] log_lost_now = {2'd0, drop_full} + {2'd0, drop_late} + {2'd0, log_overrun_q} +
+      {1'b0, return_lost};
+
+  // Saturating add of a few losses
+  function [LOST_W-1:0] lost_add;
+    input [LOST_W-1:0] base;
+    input [2:0] more;
+    reg [LOST_W:0] sum;
+    begin
+      sum = {1'b0, base} + {{(LOST_W - 2) {1'b0}}, more};
+      lost_add = sum[LOST_W] ? LOST_MAX : sum[LOST_W-1:0];
+    end
+  endfunction
+
+  // A third log entry is counted a cycle later, because the control side's
+  // entry comes late in its cycle
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      log_overrun_q <= 1'b0;
+    end else begin
+      log_overrun_q <= log_overrun && unit_on;
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lost_full <= {LOST_W{1'b0}};
       lost_late <= {LOST_W{1'b0}};
+      lost_dup  <= {LOST_W{1'b0}};
+      lost_log  <= {LOST_W{1'b0}};
     end else if (!unit_on) begin
       lost_full <= {LOST_W{1'b0}};
       lost_late <= {LOST_W{1'b0}};
+      lost_dup  <= {LOST_W{1'b0}};
+      lost_log  <= {LOST_W{1'b0}};
     end else begin
-      lost_full <= lost_full_base + {{(LOST_W - 1) {1'b0}}, drop_full && lost_full_base != LOST_MAX};
-      lost_late <= lost_late_base + {{(LOST_W - 1) {1'b0}}, drop_late && lost_late_base != LOST_MAX};
+      lost_full <= lost_add(lost_full_base, {2'd0, drop_full});
+      lost_late <= lost_add(lost_late_base, {2'd0, drop_late});
+      lost_dup  <= lost_add(lost_dup_base, {1'b0, return_lost});
+      lost_log  <= lost_add(lost_log_base, log_lost_now);
     end
   end
 
   // The events come from registers (the filter's second stage, the loss
   // queue and the lost counts), so the streams leave without a register of
   // their own
-  wire lost_pop = lost_full_pop || lost_late_pop;
-  wire [SYNC_REASON_W-1:0] lost_reason = lost_full_pop ? SYNC_REJ_RELAY_FULL : SYNC_REJ_RELAY_LATE;
-  wire [LOST_W-1:0] lost_count = lost_full_pop ? lost_full : lost_late;
+  wire lost_pop = lost_full_pop || lost_late_pop || lost_dup_pop || lost_log_pop;
+  wire [SYNC_REASON_W-1:0] lost_reason = lost_full_pop ? SYNC_REJ_RELAY_FULL :
+      lost_late_pop ? SYNC_REJ_RELAY_LATE : lost_dup_pop ? SYNC_REJ_DUPLICATE : SYNC_REJ_LOG_LOST;
+  wire [LOST_W-1:0] lost_count = lost_full_pop ? lost_full : lost_late_pop ? lost_late :
+      lost_dup_pop ? lost_dup : lost_log;
 
   assign cev_valid[0] = ev_valid || loss_pop || lost_pop;
   assign cev_data[CEV_CODE_LSB+:CEV_CODE_W] = (fs_reject || lost_pop) ? CEV_SYNC_REJECT : CEV_SYNC_ACCEPT;
@@ -569,6 +640,7 @@ module als_sync (
 
   reg hold_valid;
   reg [EEV_W-1:0] hold_data;
+  assign log_overrun = hold_valid && fs_eev_valid && ctrl_eev_valid;
 
   assign eev_valid = hold_valid || fs_eev_valid || ctrl_eev_valid;
   assign eev_data  = hold_valid ? hold_data : (fs_eev_valid ? fs_eev_data : ctrl_eev_data);

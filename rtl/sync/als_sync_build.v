@@ -74,6 +74,7 @@ module als_sync_build (
   localparam [STATE_W-1:0] ST_PREP_LO = 3'd2;
   localparam [STATE_W-1:0] ST_PREP_HI = 3'd3;
   localparam [STATE_W-1:0] ST_SEND = 3'd4;
+  localparam [STATE_W-1:0] ST_PREP_MID = 3'd5;
 
   reg [STATE_W-1:0] state;
   reg prep_borrow;
@@ -94,12 +95,20 @@ module als_sync_build (
 
   // Relay row fields; the point comes whole on relay_point
   wire unused_ok = &{1'b0, relay_row[SYNC_ROW_W-1:SYNC_ROW_FRAC_LSB]};
-  // D - P for a relay, or minus the dispatch point for an own frame, in two
-  // halves, the high half one cycle later with the borrow
+  // D - P for a relay, or minus the dispatch point for an own frame, in
+  // three parts of about 21 bits, each a cycle after the one below with its
+  // borrow, because a 32-bit subtract behind the state decode did not fit
+  // the core clock
+  localparam LO_W = 22;
+  localparam MID_W = 21;
+  localparam HI_W = TIME_W - LO_W - MID_W;
   wire [TIME_W-1:0] delay_time = f_own ? {TIME_W{1'b0}} :
       {{(NS_W - SYNC_DELAY_W) {1'b0}}, cfg_max_delay, {FRAC_W{1'b0}}};
-  wire [32:0] prep_lo = {1'b0, delay_time[31:0]} - {1'b0, f_tc[31:0]};
-  wire [31:0] prep_hi = delay_time[63:32] - f_tc[63:32] - {31'd0, prep_borrow};
+  wire [LO_W:0] prep_lo = {1'b0, delay_time[LO_W-1:0]} - {1'b0, f_tc[LO_W-1:0]};
+  wire [MID_W:0] prep_mid = {1'b0, delay_time[LO_W+:MID_W]} - {1'b0, f_tc[LO_W+:MID_W]} -
+      {{MID_W{1'b0}}, prep_borrow};
+  wire [HI_W-1:0] prep_hi = delay_time[TIME_W-1-:HI_W] - f_tc[TIME_W-1-:HI_W] -
+      {{(HI_W - 1) {1'b0}}, prep_borrow};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -120,7 +129,8 @@ module als_sync_build (
             state <= ST_PREP_LO;
           end
         end
-        ST_PREP_LO: state <= ST_PREP_HI;
+        ST_PREP_LO: state <= ST_PREP_MID;
+        ST_PREP_MID: state <= ST_PREP_HI;
         ST_PREP_HI: state <= ST_SEND;
         default: begin
           if (beat_take) begin
@@ -153,10 +163,13 @@ module als_sync_build (
       f_tc <= relay_point;
       f_port <= relay_row[SYNC_ROW_PORT_LSB+:PORT_W];
     end else if (state == ST_PREP_LO) begin
-      f_tc[31:0]  <= prep_lo[31:0];
-      prep_borrow <= prep_lo[32];
+      f_tc[LO_W-1:0] <= prep_lo[LO_W-1:0];
+      prep_borrow    <= prep_lo[LO_W];
+    end else if (state == ST_PREP_MID) begin
+      f_tc[LO_W+:MID_W] <= prep_mid[MID_W-1:0];
+      prep_borrow       <= prep_mid[MID_W];
     end else if (state == ST_PREP_HI) begin
-      f_tc[63:32] <= prep_hi;
+      f_tc[TIME_W-1-:HI_W] <= prep_hi;
     end
   end
 

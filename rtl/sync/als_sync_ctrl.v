@@ -39,6 +39,7 @@ module als_sync_ctrl (
     perm_membership,
     perm_point,
     release_hold,
+    return_slots,
     own_valid,
     own_ready,
     own_type,
@@ -148,6 +149,7 @@ module als_sync_ctrl (
   input wire [PCF_TYPE_W-1:0] perm_type;
   input wire [TIME_W-1:0] perm_point;
   output wire release_hold;
+  output wire [SYNC_SLOTS-1:0] return_slots;
   /* verilator lint_on UNUSEDSIGNAL */
   output reg own_valid;
   input wire own_ready;
@@ -361,6 +363,15 @@ module als_sync_ctrl (
   );
 
 
+  // PCFs that reach stage 1 or stage 3 while a load runs go back to their
+  // slots and are released again once it is through. The frame that took
+  // the line is not among them.
+  wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
+  wire return_early = p0_valid && loading && !flush;
+  wire return_late = f2_valid && loading && !f2_changed && !flush;
+  assign return_slots = (return_early ? one_slot << p0_slot : {SYNC_SLOTS{1'b0}}) |
+      (return_late ? one_slot << f2_slot : {SYNC_SLOTS{1'b0}});
+
   // Frame stage 3: in or out of schedule, median, sets and events
   wire f2_master = !f2_slot[4];
   wire f2_from_cm = f2_slot == SYNC_SLOT_CM;
@@ -433,7 +444,9 @@ module als_sync_ctrl (
     end
   end
 
-  als_sync_median u_median (
+  als_sync_median #(
+      .VALUE_W(SYNC_DEV_W)
+  ) u_median (
       .clk          (clk),
       .rst_n        (rst_n),
       .median_clear (median_clear_now),

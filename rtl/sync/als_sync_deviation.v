@@ -109,18 +109,29 @@ module als_sync_deviation (
   // one, and the borrow is only applied in the next cycle, so that no carry
   // runs from bit 0 to bit 49 in one cycle. Only the bits that survive the
   // saturation are kept.
+  //
+  // Cluster time comes late in the cycle, so the saturation flags are not
+  // taken from a whole 32-bit difference of the high halves. The high half
+  // is split at bit 18: the low part is subtracted in full, and of the top
+  // 14 bits only the flags that tell whether the top difference, less the
+  // low part's borrow, is 0 or all ones are kept.
   localparam REL_HIGH_W = RW - 32;
+  localparam TOP_W = 32 - REL_HIGH_W;
   reg [31:0] rel_low_r1;
   reg rel_borrow_r1;
   reg [REL_HIGH_W-1:0] rel_high_plain_r1;
   reg [REL_HIGH_W-1:0] rel_high_borrowed_r1;
-  reg [1:0] rel_fits_r1;
-  reg [1:0] rel_sign_r1;
+  reg [1:0] rel_part_borrow_r1;
+  reg rel_top_zero_r1;
+  reg rel_top_one_r1;
+  reg rel_top_ones_r1;
+  reg rel_top_min_r1;
+  reg rel_top_sign_r1;
   wire [32:0] rel_low_diff = {1'b0, tb_cluster[31:0]} - {1'b0, line_ref[31:0]};
-  wire [31:0] rel_high_plain = tb_cluster[63:32] - line_ref[63:32];
-  wire [31:0] rel_high_borrowed = tb_cluster[63:32] + ~line_ref[63:32];
-  wire rel_fits_plain = &rel_high_plain[31:REL_HIGH_W-1] || ~|rel_high_plain[31:REL_HIGH_W-1];
-  wire rel_fits_borrowed = &rel_high_borrowed[31:REL_HIGH_W-1] || ~|rel_high_borrowed[31:REL_HIGH_W-1];
+  wire [REL_HIGH_W:0] rel_part_plain = {1'b0, tb_cluster[32+:REL_HIGH_W]} - {1'b0, line_ref[32+:REL_HIGH_W]};
+  wire [REL_HIGH_W:0] rel_part_borrowed = {1'b0, tb_cluster[32+:REL_HIGH_W]} +
+      {1'b1, ~line_ref[32+:REL_HIGH_W]};
+  wire [TOP_W-1:0] rel_top = tb_cluster[63-:TOP_W] - line_ref[63-:TOP_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -128,20 +139,34 @@ module als_sync_deviation (
       rel_borrow_r1        <= 1'b0;
       rel_high_plain_r1    <= {REL_HIGH_W{1'b0}};
       rel_high_borrowed_r1 <= {REL_HIGH_W{1'b0}};
-      rel_fits_r1          <= 2'b00;
-      rel_sign_r1          <= 2'b00;
+      rel_part_borrow_r1   <= 2'b00;
+      rel_top_zero_r1      <= 1'b0;
+      rel_top_one_r1       <= 1'b0;
+      rel_top_ones_r1      <= 1'b0;
+      rel_top_min_r1       <= 1'b0;
+      rel_top_sign_r1      <= 1'b0;
     end else begin
       rel_low_r1           <= rel_low_diff[31:0];
       rel_borrow_r1        <= rel_low_diff[32];
-      rel_high_plain_r1    <= rel_high_plain[REL_HIGH_W-1:0];
-      rel_high_borrowed_r1 <= rel_high_borrowed[REL_HIGH_W-1:0];
-      rel_fits_r1          <= {rel_fits_borrowed, rel_fits_plain};
-      rel_sign_r1          <= {rel_high_borrowed[31], rel_high_plain[31]};
+      rel_high_plain_r1    <= rel_part_plain[REL_HIGH_W-1:0];
+      rel_high_borrowed_r1 <= rel_part_borrowed[REL_HIGH_W-1:0];
+      rel_part_borrow_r1   <= {rel_part_borrowed[REL_HIGH_W], rel_part_plain[REL_HIGH_W]};
+      rel_top_zero_r1      <= rel_top == {TOP_W{1'b0}};
+      rel_top_one_r1       <= rel_top == {{(TOP_W - 1) {1'b0}}, 1'b1};
+      rel_top_ones_r1      <= rel_top == {TOP_W{1'b1}};
+      rel_top_min_r1       <= rel_top == {1'b1, {(TOP_W - 1) {1'b0}}};
+      rel_top_sign_r1      <= rel_top[TOP_W-1];
     end
   end
 
-  wire rel_fits = rel_fits_r1[rel_borrow_r1];
-  wire rel_sign = rel_sign_r1[rel_borrow_r1];
+  // The high half fits when its bits 31:17 are all equal. Its top bits are
+  // the top difference less the borrow of the low part.
+  wire rel_part_borrow = rel_part_borrow_r1[rel_borrow_r1];
+  wire rel_part_sign = rel_borrow_r1 ? rel_high_borrowed_r1[REL_HIGH_W-1] : rel_high_plain_r1[REL_HIGH_W-1];
+  wire rel_top_zero = rel_part_borrow ? rel_top_one_r1 : rel_top_zero_r1;
+  wire rel_top_ones = rel_part_borrow ? rel_top_zero_r1 : rel_top_ones_r1;
+  wire rel_fits = (rel_top_zero && !rel_part_sign) || (rel_top_ones && rel_part_sign);
+  wire rel_sign = rel_part_borrow ? rel_top_sign_r1 ^ (rel_top_zero_r1 || rel_top_min_r1) : rel_top_sign_r1;
 
   // The frame sums take the high half without the borrow and take the
   // borrow off the age instead, which is formed in the same cycle as the

@@ -4,9 +4,11 @@
 // them in two short sorted register arrays. Each deviation is inserted as
 // it arrives, one per cycle: it is compared with every entry at once and
 // the entries it displaces move one place. On a take pulse the two middle
-// extremes for the current count are picked and their sum is halved by a
-// shift.
-module als_sync_median (
+// extremes for the current count are picked, and their halved sum is ready
+// two cycles later.
+module als_sync_median #(
+    parameter VALUE_W = 32
+) (
     clk,
     rst_n,
     median_clear,
@@ -29,15 +31,15 @@ module als_sync_median (
   input wire rst_n;
   input wire median_clear;
   input wire median_insert;
-  input wire [SYNC_DEV_W-1:0] median_value;
+  input wire [VALUE_W-1:0] median_value;
   input wire median_take;
   output reg median_valid;
-  output reg [SYNC_DEV_W-1:0] median_result;
+  output reg [VALUE_W-1:0] median_result;
   output reg [COUNT_W-1:0] median_count;
 
   // smallest[0] <= smallest[1] <= smallest[2], largest[0] >= largest[1] >= largest[2]
-  reg [SYNC_DEV_W-1:0] smallest[0:KEEP-1];
-  reg [SYNC_DEV_W-1:0] largest[0:KEEP-1];
+  reg [VALUE_W-1:0] smallest[0:KEEP-1];
+  reg [VALUE_W-1:0] largest[0:KEEP-1];
   reg [COUNT_W-1:0] count;
 
   // Places of the new value; entries beyond the count are empty
@@ -64,8 +66,8 @@ module als_sync_median (
     if (!rst_n) begin
       count <= {COUNT_W{1'b0}};
       for (j = 0; j < KEEP; j = j + 1) begin
-        smallest[j] <= {SYNC_DEV_W{1'b0}};
-        largest[j]  <= {SYNC_DEV_W{1'b0}};
+        smallest[j] <= {VALUE_W{1'b0}};
+        largest[j]  <= {VALUE_W{1'b0}};
       end
     end else begin
       if (median_insert) begin
@@ -83,33 +85,49 @@ module als_sync_median (
   end
 
   // Two middle extremes: f = 0, 1 or 2 values dropped at each end, kept
-  // in a register next to the count so that the pick starts from a flop
+  // in a register next to the count so that the pick starts from a flop.
+  // It holds for the cycle after a take, whose clear has already emptied
+  // the count, because the upper half of the sum is added then.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       drop <= 2'd0;
-    end else begin
+    end else if (!median_take) begin
       drop <= drop_next;
     end
   end
 
-  // Halving the sum rounds down: (a >> 1) + (b >> 1) plus one when both are odd
-  // drop is 0 to 2, so the picks name every entry and no other
-  wire [SYNC_DEV_W-1:0] low_value = drop[1] ? smallest[2] : (drop[0] ? smallest[1] : smallest[0]);
-  wire [SYNC_DEV_W-1:0] high_value = drop[1] ? largest[2] : (drop[0] ? largest[1] : largest[0]);
-  wire [SYNC_DEV_W-1:0] pair_half = {low_value[SYNC_DEV_W-1], low_value[SYNC_DEV_W-1:1]} +
-      {high_value[SYNC_DEV_W-1], high_value[SYNC_DEV_W-1:1]} +
-      {{(SYNC_DEV_W - 1) {1'b0}}, low_value[0] & high_value[0]};
+  // The halved sum is bits 32:1 of the 33-bit sum, which rounds down. Its
+  // low 16 bits are added in the take cycle and the rest with their carry
+  // in the next, because the pick and a whole add do not fit one cycle.
+  // The entries cannot change meanwhile: a take comes only while no frame
+  // is in the control side's pipeline.
+  localparam LOW_W = VALUE_W / 2;
+  localparam HIGH_W = VALUE_W - LOW_W;
+  wire [VALUE_W-1:0] low_value = drop[1] ? smallest[2] : (drop[0] ? smallest[1] : smallest[0]);
+  wire [VALUE_W-1:0] high_value = drop[1] ? largest[2] : (drop[0] ? largest[1] : largest[0]);
+  wire [LOW_W:0] sum_low = {1'b0, low_value[LOW_W-1:0]} + {1'b0, high_value[LOW_W-1:0]};
+  reg sum_carry;
+  reg take_second;
+  wire [HIGH_W:0] sum_high = {low_value[VALUE_W-1], low_value[VALUE_W-1:LOW_W]} +
+      {high_value[VALUE_W-1], high_value[VALUE_W-1:LOW_W]} + {{HIGH_W{1'b0}}, sum_carry};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      sum_carry     <= 1'b0;
+      take_second   <= 1'b0;
       median_valid  <= 1'b0;
-      median_result <= {SYNC_DEV_W{1'b0}};
+      median_result <= {VALUE_W{1'b0}};
       median_count  <= {COUNT_W{1'b0}};
     end else begin
-      median_valid <= median_take;
+      take_second  <= median_take;
+      median_valid <= take_second;
       if (median_take) begin
-        median_result <= pair_half;
-        median_count  <= count;
+        sum_carry                   <= sum_low[LOW_W];
+        median_result[LOW_W-2:0]    <= sum_low[LOW_W-1:1];
+        median_count                <= count;
+      end
+      if (take_second) begin
+        median_result[VALUE_W-1:LOW_W-1] <= sum_high;
       end
     end
   end

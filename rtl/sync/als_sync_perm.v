@@ -17,8 +17,11 @@ module als_sync_perm (
     key_valid,
     key_slot,
     key_value,
+    return_slots,
     slot_held,
+    return_lost,
     slot_reached,
+    slot_near,
     seen_in,
     rel_valid,
     rel_slot,
@@ -35,6 +38,7 @@ module als_sync_perm (
     relay_row_valid,
     relay_row,
     relay_point,
+    relay_row_slot,
     diag_valid,
     diag_slot,
     diag_deviation,
@@ -66,8 +70,12 @@ module als_sync_perm (
   input wire key_valid;
   input wire [SYNC_SLOT_W-1:0] key_slot;
   input wire [SYNC_KEY_W-1:0] key_value;
+  // released PCFs that the control side could not look at during a load
+  input wire [SYNC_SLOTS-1:0] return_slots;
   output reg [SYNC_SLOTS-1:0] slot_held;
+  output wire [1:0] return_lost;
   output wire [SYNC_SLOTS-1:0] slot_reached;
+  output wire [SYNC_SLOTS-1:0] slot_near;
   input wire [SYNC_MASTERS-1:0] seen_in;
   output reg rel_valid;
   output reg [SYNC_SLOT_W-1:0] rel_slot;
@@ -84,6 +92,7 @@ module als_sync_perm (
   output reg relay_row_valid;
   output wire [SYNC_ROW_W-1:0] relay_row;
   output wire [TIME_W-1:0] relay_point;
+  output wire [SYNC_SLOT_W-1:0] relay_row_slot;
   input wire diag_valid;
   input wire [SYNC_SLOT_W-1:0] diag_slot;
   input wire [SYNC_DEV_W-1:0] diag_deviation;
@@ -164,12 +173,16 @@ module als_sync_perm (
   // slot.
   reg [SYNC_KEY_W-1:0] key_q[0:SYNC_SLOTS-1];
   wire [SYNC_SLOTS-1:0] key_reached;
+  wire [SYNC_SLOTS-1:0] key_near;
+  localparam [SYNC_KEY_W-1:0] RELAY_LEAD = SYNC_RELAY_LEAD_NS;
 
   genvar gs;
   generate
     for (gs = 0; gs < SYNC_SLOTS; gs = gs + 1) begin : g_key
       wire [SYNC_KEY_W-1:0] key_age = now_ns[SYNC_KEY_W-1:0] + ~key_q[gs];
+      wire [SYNC_KEY_W-1:0] key_lead_age = now_ns[SYNC_KEY_W-1:0] + ~key_q[gs] + RELAY_LEAD;
       assign key_reached[gs] = !key_age[SYNC_KEY_W-1];
+      assign key_near[gs] = !key_lead_age[SYNC_KEY_W-1];
       always @(posedge clk) begin
         if (key_valid && key_slot == gs) begin
           key_q[gs] <= key_value;
@@ -213,6 +226,7 @@ module als_sync_perm (
   // Release: a batch is the set of due slots taken when the last batch has
   // gone, so slots that fall due later wait behind it
   reg [SYNC_SLOTS-1:0] due_q;
+  reg [SYNC_SLOTS-1:0] near_q;
   reg [SYNC_SLOTS-1:0] batch_q;
   wire [SYNC_SLOTS-1:0] release_set = (batch_q != {SYNC_SLOTS{1'b0}}) ? batch_q : (due_q & slot_held);
   wire release_go = !release_hold && release_set != {SYNC_SLOTS{1'b0}};
@@ -224,12 +238,20 @@ module als_sync_perm (
   // written a cycle later still, so its compare of that cycle is ignored
   wire [SYNC_SLOTS-1:0] key_bit = key_valid ? (one_slot << key_slot) : {SYNC_SLOTS{1'b0}};
   // and for two cycles the relay counts it as reached, so that it starts no
-  // relay then. The relay takes the due flags, a cycle old, to keep local
-  // time off the read port's address.
+  // relay then. The relay takes the near flags (less than the relay lead
+  // before the point), a cycle old, to keep local time off the read port's
+  // address.
   reg key_valid_q;
   reg [SYNC_SLOT_W-1:0] key_slot_q;
   wire [SYNC_SLOTS-1:0] key_bit_q = key_valid_q ? (one_slot << key_slot_q) : {SYNC_SLOTS{1'b0}};
-  assign slot_reached = due_q | key_bit | key_bit_q;
+  assign slot_reached = near_q | key_bit | key_bit_q;
+  assign slot_near = near_q;
+
+  // A released PCF that comes back from the control side finds its slot
+  // taken when a second PCF of its sender was accepted meanwhile; it is
+  // dropped and counted as a duplicate
+  wire [SYNC_SLOTS-1:0] return_clash = return_slots & (slot_held | accept_bit);
+  assign return_lost = {1'b0, |return_clash} + {1'b0, (return_clash & (return_clash - 1'b1)) != {SYNC_SLOTS{1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -245,17 +267,20 @@ module als_sync_perm (
     if (!rst_n) begin
       slot_held <= {SYNC_SLOTS{1'b0}};
       due_q <= {SYNC_SLOTS{1'b0}};
+      near_q <= {SYNC_SLOTS{1'b0}};
       batch_q <= {SYNC_SLOTS{1'b0}};
       rel_valid <= 1'b0;
       rel_slot <= {SYNC_SLOT_W{1'b0}};
     end else if (!cfg_en) begin
       slot_held <= {SYNC_SLOTS{1'b0}};
       due_q <= {SYNC_SLOTS{1'b0}};
+      near_q <= {SYNC_SLOTS{1'b0}};
       batch_q <= {SYNC_SLOTS{1'b0}};
       rel_valid <= 1'b0;
     end else begin
-      slot_held <= (slot_held & ~release_bit) | accept_bit;
+      slot_held <= (slot_held & ~release_bit) | accept_bit | return_slots;
       due_q <= slot_held & key_reached & ~key_bit;
+      near_q <= slot_held & key_near & ~key_bit;
       batch_q <= release_set & ~release_bit;
       rel_valid <= release_go;
       if (release_go) begin
@@ -385,7 +410,8 @@ module als_sync_perm (
     end
   end
 
-  assign relay_row   = ram_rd_data;
+  assign relay_row = ram_rd_data;
+  assign relay_row_slot = relay_slot_q;
   assign relay_point = {point_hi(now_ns, key_any[relay_slot_q]), key_any[relay_slot_q], row_frac};
 
 endmodule

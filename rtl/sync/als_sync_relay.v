@@ -4,7 +4,9 @@
 // bit and the place of its relay. The head place belongs to the slot whose
 // live place matches it, or to nobody when that relay has died. A release
 // kills its slot's relay and reports it late; a dead place leaves the head
-// without a frame, one per cycle.
+// without a frame, one per cycle. A head whose slot is less than the relay
+// lead before its point is read out at once, whether the builder is free
+// or not, and reported late instead of being built.
 module als_sync_relay (
     clk,
     rst_n,
@@ -17,9 +19,11 @@ module als_sync_relay (
     kill_live,
     slot_held,
     slot_reached,
+    slot_near,
     start_ready,
     rd_valid,
     rd_slot,
+    rd_late,
     rd_grant
 );
 
@@ -37,9 +41,12 @@ module als_sync_relay (
   output wire kill_live;
   input wire [SYNC_SLOTS-1:0] slot_held;
   input wire [SYNC_SLOTS-1:0] slot_reached;
+  // less than the relay lead before the point
+  input wire [SYNC_SLOTS-1:0] slot_near;
   input wire start_ready;
   output wire rd_valid;
   output reg [SYNC_SLOT_W-1:0] rd_slot;
+  output wire rd_late;
   input wire rd_grant;
 
   reg [SYNC_RELAY_PTR_W-1:0] head;
@@ -68,8 +75,11 @@ module als_sync_relay (
   wire [(1<<SYNC_SLOT_W)-1:0] reached_any = {
     {((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, slot_reached
   };
+  wire [(1<<SYNC_SLOT_W)-1:0] near_any = {{((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, slot_near};
   wire head_live = head_match != {SYNC_SLOTS{1'b0}};
-  assign rd_valid = !empty && head_live && start_ready && held_any[rd_slot] && !reached_any[rd_slot];
+  assign rd_late = near_any[rd_slot];
+  assign rd_valid = !empty && head_live && held_any[rd_slot] &&
+      ((start_ready && !reached_any[rd_slot]) || rd_late);
   wire pop = !empty && (!head_live || rd_grant);
 
   wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};

@@ -280,6 +280,7 @@
 #define ALS_SYNC_REJ_DUPLICATE 0x9
 #define ALS_SYNC_REJ_RELAY_LATE 0xA
 #define ALS_SYNC_REJ_RELAY_FULL 0xB
+#define ALS_SYNC_REJ_LOG_LOST 0xC
 
 /* Clique kinds (index of SYNC_CLIQUE) and sender slots */
 #define ALS_SYNC_CLIQUE_SYNCHRONOUS 0x0

@@ -859,3 +859,54 @@ async def early_acknowledge_moves_line(dut):
     assert names == ["listening", "tentative"], f"states {names}"
     assert [load[2] for load in tb.loads] == [c, c + 2], f"loads {tb.loads}"
     assert abs(tb.loads[1][1] - 1999.0) < 0.01, f"second load {tb.loads[1]}"
+
+
+@cocotb.test()
+async def load_returns_frames_behind(dut):
+    """Acknowledges of four masters become permanent on consecutive cycles;
+    the first takes the time line and starts a load. The three behind it,
+    which the time base of this testbench keeps handing over during the
+    load, are each handed back once on return_slots (so the frame side holds
+    them again for after the load), and the frame that took the line is
+    not."""
+    cfg = Config()
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=0, errors=[1.0, -1.0, 2.0, 0.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, ftype=TYPE_CA)
+    returned = []
+
+    async def watch():
+        while True:
+            await RisingEdge(dut.clk)
+            bits = int(dut.return_slots.value)
+            returned.extend(s for s in range(17) if bits >> s & 1)
+
+    cocotb.start_soon(watch())
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    assert len(tb.loads) == 1, f"loads {tb.loads}"
+    assert sorted(returned) == [0, 2, 3], f"returned slots {returned}"
+
+
+@cocotb.test()
+async def integration_cycle_membership(dut):
+    """The frames a compression master integrates on are the in-schedule set
+    of their cycle, and only they: the compressed frame of the integration
+    cycle carries exactly their bits. A fifth master whose point lies more
+    than AW after the first one's (450 ns, past the candidate's end at 400
+    ns, though within AW/2 of the median of 305 ns) is not among them."""
+    cfg = Config(members=0x1F, int_min=2)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=777, errors=[0.0, 300.0, 310.0, 320.0, 450.0])
+    n0 = masters.cycle_at(3000)
+    masters.send(n0)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    assert state_names(tb)[:2] == ["listening", "stable"], state_names(tb)
+    own_in = [o for o in tb.own if o["type"] == TYPE_IN]
+    assert own_in and own_in[0]["icycle"] == n0, f"own {own_in[:2]}"
+    assert own_in[0]["membership"] == 0xF, f"membership {own_in[0]['membership']:#x}"
+    assert own_in[0]["seen_in"] == 0xF, f"SYNC_SEEN in {own_in[0]['seen_in']:#x}"

@@ -483,6 +483,63 @@ async def test_relay_loss_burst(dut):
     assert sum(v for c, i, v in tb.cev_values if c == accept and 3 <= i <= 7) == 5, tail
     logged = [e for e in tb.eev if e[2] & 0xF == 11]
     assert 2 <= len(logged) <= 5, tb.eev
+    # every loss is either logged or counted as a lost log entry
+    lost = sum(v for c, i, v in tb.cev_values if (c, i) == (reject, P["SYNC_REJ_LOG_LOST"]))
+    assert len(logged) + lost == 5, (logged, lost)
+
+
+@cocotb.test()
+async def test_relay_lead(dut):
+    """A relay starts only while its permanence point is at least the relay
+    lead away, which covers the longest wait behind a host frame. A relay
+    that is still queued when less is left is dropped as RELAY_LATE at its
+    point and never offered, and one with more left is sent."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.enable()
+    lead = P["SYNC_RELAY_LEAD_NS"]
+    offered = []
+
+    async def watch():
+        was = 0
+        while True:
+            await RisingEdge(dut.clk)
+            now = int(dut.pcfb_valid.value)
+            if now and not was:
+                offered.append(tb.local() >> 16)
+            was = now
+
+    cocotb.start_soon(watch())
+    # the builder is held by a first relay while the host does not take it
+    tb.pcfb_ready = 0
+    await tb.cycles(2)
+    await tb.send(Pcf(sender=0, port=2, ts=tb.local(), tc=0, icycle=1))
+    await tb.cycles(4)
+    # 2,000 ns to its point: still queued when less than the lead is left
+    r = tb.local()
+    await tb.send(Pcf(sender=1, port=4, ts=r, tc=(D_NS - 2_000) << 16, icycle=2))
+    point1 = (r >> 16) + 2_000
+    while (tb.local() >> 16) < point1 - lead + 100:
+        await RisingEdge(dut.clk)
+    tb.pcfb_ready = 1
+    await tb.cycles(40)
+    tb.pcfb_ready = 0
+    # 3,000 ns to its point, the builder free 1,500 ns before it
+    r = tb.local()
+    await tb.send(Pcf(sender=2, port=5, ts=r, tc=(D_NS - 3_000) << 16, icycle=3))
+    point2 = (r >> 16) + 3_000
+    while (tb.local() >> 16) < point2 - 1_500:
+        await RisingEdge(dut.clk)
+    tb.pcfb_ready = 1
+    while (tb.local() >> 16) < point2 + 200:
+        await RisingEdge(dut.clk)
+    await tb.cycles(40)
+    senders = [frame_bytes(b)[25] for _, b in tb.frames]
+    assert senders == [0, 2], f"relays sent of senders {senders}"
+    assert len(offered) == 2 and point2 - offered[1] >= lead - 20, (offered, point2)
+    reject = P["CEV_SYNC_REJECT"]
+    assert tb.cev.count((reject, 10)) == 1, tb.cev
+    assert tb.eev == [(P["EEV_PCF_REJECT"], 4, (1 << 4) | 10)], tb.eev
 
 
 @cocotb.test()

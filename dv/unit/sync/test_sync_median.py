@@ -72,7 +72,9 @@ class MedianTb:
         dut.median_take.value = 1
         await FallingEdge(dut.clk)
         dut.median_take.value = 0
-        assert int(dut.median_valid.value) == 1, "median_valid missing one cycle after take"
+        assert int(dut.median_valid.value) == 0, "median_valid one cycle after take"
+        await FallingEdge(dut.clk)
+        assert int(dut.median_valid.value) == 1, "median_valid missing two cycles after take"
         count = int(dut.median_count.value)
         result = to_signed(int(dut.median_result.value))
         await FallingEdge(dut.clk)
