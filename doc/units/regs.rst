@@ -484,7 +484,7 @@ has a bank of its own and only that bank holds its codes.
      - ``rx_drop_pulse[p]``
      - 48
    * - SYNC_REJECT
-     - reason 0 to 11
+     - reason 0 to 11, 12 for lost log entries
      - synchronization stream 0
      - 48
    * - SYNC_ACCEPT
