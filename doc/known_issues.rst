@@ -147,6 +147,10 @@ Commit stage and queues:
   which needs more than 210 overdue frames reported while one queue waits
   for the counter stream. No test drives overdue frames and refusals
   together at that rate.
+- The commit stage's checker holds each queue's own QUEUE_FULL total to
+  its refusals only until the first loss is reported on ``cev_lost``,
+  because a loss names no queue. After that it checks the total, and an
+  event that takes more than its queue holds.
 
 - A dispatch to an end-system port without hold is dropped (counted
   QUEUE_FULL) while the port's race queue holds any entry and the flow has
