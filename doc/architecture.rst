@@ -229,7 +229,10 @@ Arbiters
      - 40-slot calendar (10G ports five writes and five reads, 1G ports one
        of each, host two of each); above it a latency tier for TT and PCF
        last writes and race first reads, then other last writes and first
-       reads; unused slots round robin
+       reads. The tier takes a slot whose owner is idle, or a 1G or host
+       slot whose owner asks, and the taker then hands the owner its own
+       next slot; a 10G slot whose owner asks is never taken. Unused slots
+       go round robin
    * - lookup slots
      - 10G, ended frames, table command, other ports, scrub
    * - commit stage
