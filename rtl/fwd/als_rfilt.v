@@ -70,6 +70,10 @@ module als_rfilt (
   `include "als_events.vh"
   `include "als_fwd_tables.vh"
 
+  // Flow state of 2^FLOW_W_P flows; fewer flows are for the formal proofs
+  parameter FLOW_W_P = FLOW_W;
+  localparam FLOWS_P = 1 << FLOW_W_P;
+
   input wire clk;
   input wire rst_n;
   input wire [ALL_PORTS-1:0] cmq_valid;
@@ -129,14 +133,14 @@ module als_rfilt (
   // stage 0
   wire table_error_done;
   wire init_busy;
-  wire [FLOW_W-1:0] init_pointer;
+  wire [FLOW_W_P-1:0] init_pointer;
   wire read_enable_s0;
-  wire [FLOW_W-1:0] read_flow_s0;
+  wire [FLOW_W_P-1:0] read_flow_s0;
   wire valid_s1;
   wire [RF_OP_W-1:0] op_s1;
   wire commit_s1;
   wire flow_state_s1;
-  wire [FLOW_W-1:0] flow_s1;
+  wire [FLOW_W_P-1:0] flow_s1;
   wire [PORT_W-1:0] port_s1;
   wire [CMQ_W-1:0] request_s1;
   wire [SEV_W-1:0] event_word_s1;
@@ -158,7 +162,7 @@ module als_rfilt (
   wire valid_s2;
   wire [RF_OP_W-1:0] op_s2;
   wire flow_state_s2;
-  wire [FLOW_W-1:0] flow_s2;
+  wire [FLOW_W_P-1:0] flow_s2;
   wire [PORT_W-1:0] port_s2;
   wire [FS_W-1:0] word_s2;
   wire [PORT_MASK_W-1:0] pending0_s2;
@@ -224,7 +228,9 @@ module als_rfilt (
 
   assign init_done = !init_busy;
 
-  als_rfilt_issue u_issue (
+  als_rfilt_issue #(
+      .FLOW_W_P(FLOW_W_P)
+  ) u_issue (
       .clk                (clk),
       .rst_n              (rst_n),
       .cmq_valid          (cmq_valid),
@@ -290,13 +296,13 @@ module als_rfilt (
 
   // Flow state RAM, cleared after reset
   wire ram_write_enable = init_busy | write_enable_s2;
-  wire [FLOW_W-1:0] ram_write_flow = init_busy ? init_pointer : flow_s2;
+  wire [FLOW_W_P-1:0] ram_write_flow = init_busy ? init_pointer : flow_s2;
   wire [FS_W-1:0] ram_write_data = init_busy ? {FS_W{1'b0}} : write_data_s2;
 
   als_ram_1r1w #(
-      .DEPTH (FLOWS),
+      .DEPTH (FLOWS_P),
       .WIDTH (FS_W),
-      .ADDR_W(FLOW_W)
+      .ADDR_W(FLOW_W_P)
   ) u_fs_ram (
       .clk    (clk),
       .rd_en  (read_enable_s0),
@@ -307,7 +313,9 @@ module als_rfilt (
       .wr_data(ram_write_data)
   );
 
-  als_rfilt_judge u_judge (
+  als_rfilt_judge #(
+      .FLOW_W_P(FLOW_W_P)
+  ) u_judge (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .valid_s1              (valid_s1),
@@ -373,7 +381,9 @@ module als_rfilt (
       .launch_time_s2        (launch_time_s2)
   );
 
-  als_rfilt_admit u_admit (
+  als_rfilt_admit #(
+      .FLOW_W_P(FLOW_W_P)
+  ) u_admit (
       .clk                (clk),
       .rst_n              (rst_n),
       .valid_s2           (valid_s2),

@@ -83,12 +83,14 @@ module als_rfilt_admit (
   `include "als_events.vh"
   `include "als_fwd_tables.vh"
 
+  parameter FLOW_W_P = FLOW_W;
+
   input wire clk;
   input wire rst_n;
   input wire valid_s2;
   input wire [RF_OP_W-1:0] op_s2;
   input wire flow_state_s2;
-  input wire [FLOW_W-1:0] flow_s2;
+  input wire [FLOW_W_P-1:0] flow_s2;
   input wire [PORT_W-1:0] port_s2;
   input wire [FS_W-1:0] word_s2;
   input wire [PORT_MASK_W-1:0] pending0_s2;
@@ -162,6 +164,9 @@ module als_rfilt_admit (
 
   assign commit_s2 = valid_s2 & (op_s2 == RF_OP_COMMIT);
   assign event_s2  = valid_s2 & (op_s2 == RF_OP_EVENT);
+
+  // Flow index of the counter and error events
+  wire [CEV_INDEX_W-1:0] flow_index_s2 = flow_s2;
 
   // Pending ports and queued end-system ports as the operation in stage 3
   // left them
@@ -356,16 +361,16 @@ module als_rfilt_admit (
     queue_type_s3 <= event_s2 ? QTYPE_RACE : queue_type_s2;
     verdict_s3[CEV_CODE_LSB+:CEV_CODE_W] <= miss_s2 ? CEV_TT_MISS : verdict_code_s2;
     verdict_s3[CEV_INDEX_LSB+:CEV_INDEX_W] <= miss_s2 ?
-        {{(CEV_INDEX_W - PORT_W) {1'b0}}, event_port_s2} : flow_s2;
+        {{(CEV_INDEX_W - PORT_W) {1'b0}}, event_port_s2} : flow_index_s2;
     verdict_s3[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
     overdue_s3[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_FLOW_OVERDUE;
-    overdue_s3[CEV_INDEX_LSB+:CEV_INDEX_W] <= flow_s2;
+    overdue_s3[CEV_INDEX_LSB+:CEV_INDEX_W] <= flow_index_s2;
     overdue_s3[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
     eev_data[EEV_CODE_LSB+:EEV_CODE_W] <=
         miss_s2 ? EEV_TT_MISS : overdue_s2 ? EEV_OVERDUE : EEV_FLOW_LATE;
     eev_data[EEV_PORT_LSB+:PORT_W] <= event_s2 ? event_port_s2 :
         overdue_s2 ? {PORT_W{1'b0}} : port_s2;
-    eev_data[EEV_FLOW_LSB+:FLOW_W] <= flow_s2;
+    eev_data[EEV_FLOW_LSB+:FLOW_W] <= flow_index_s2[FLOW_W-1:0];
     tbl_status <= table_error_done ? TBL_ERROR : TBL_OK;
     tbl_rdata <= table_error_done ? {TBL_DATA_W{1'b0}} : word_final[TBL_DATA_W-1:0];
   end

@@ -72,6 +72,8 @@ module als_rfilt_issue (
   `include "als_if.vh"
   `include "als_fwd_tables.vh"
 
+  parameter FLOW_W_P = FLOW_W;
+
   input wire clk;
   input wire rst_n;
   input wire [ALL_PORTS-1:0] cmq_valid;
@@ -92,9 +94,9 @@ module als_rfilt_issue (
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire tb_cycle_pulse;
   output reg init_busy;
-  output reg [FLOW_W-1:0] init_pointer;
+  output reg [FLOW_W_P-1:0] init_pointer;
   output wire read_enable_s0;
-  output reg [FLOW_W-1:0] read_flow_s0;
+  output reg [FLOW_W_P-1:0] read_flow_s0;
   input wire valid_s2;
   input wire valid_s3;
   input wire commit_s2;
@@ -102,7 +104,7 @@ module als_rfilt_issue (
   input wire event_s2;
   input wire event_s3;
   input wire flow_state_s2;
-  input wire [FLOW_W-1:0] flow_s2;
+  input wire [FLOW_W_P-1:0] flow_s2;
   input wire [RF_FIFO_COUNT_W-1:0] ref_count;
   input wire ref_taken;
   input wire [RF_FIFO_COUNT_W-1:0] rel_count;
@@ -116,7 +118,7 @@ module als_rfilt_issue (
   output reg [RF_OP_W-1:0] op_s1;
   output wire commit_s1;
   output reg flow_state_s1;
-  output reg [FLOW_W-1:0] flow_s1;
+  output reg [FLOW_W_P-1:0] flow_s1;
   output reg [PORT_W-1:0] port_s1;
   output reg [CMQ_W-1:0] request_s1;
   output reg [SEV_W-1:0] event_word_s1;
@@ -144,7 +146,7 @@ module als_rfilt_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       init_busy    <= 1'b1;
-      init_pointer <= {FLOW_W{1'b0}};
+      init_pointer <= {FLOW_W_P{1'b0}};
     end else if (init_busy) begin
       init_pointer <= init_pointer + 1'b1;
       if (&init_pointer) begin
@@ -172,17 +174,17 @@ module als_rfilt_issue (
   reg table_busy;
   reg table_wait;
   reg table_write;
-  reg [FLOW_W-1:0] table_flow;
+  reg [FLOW_W_P-1:0] table_flow;
   reg [FS_SEQ_PART_W-1:0] table_data;
 
   wire table_take = tbl_req_valid & (tbl_req_target == TBL_SEQ) & !table_busy & init_done;
   wire table_op_ok = ((tbl_req_op == TBL_OP_READ) | (tbl_req_op == TBL_OP_WRITE)) &
-      (tbl_req_addr[TBL_ADDR_W-1:FLOW_W] == {(TBL_ADDR_W - FLOW_W) {1'b0}});
+      (tbl_req_addr[TBL_ADDR_W-1:FLOW_W_P] == {(TBL_ADDR_W - FLOW_W_P) {1'b0}});
 
   // Sweep passes, one started by each integration cycle
   reg sweep_active;
   reg sweep_again;
-  reg [FLOW_W-1:0] sweep_pointer;
+  reg [FLOW_W_P-1:0] sweep_pointer;
 
   // Commit requests of the high group
   reg [2:0] event_wait;
@@ -301,13 +303,13 @@ module als_rfilt_issue (
     end
   end
 
-  wire [FLOW_W-1:0] sweep_pointer_next = issue_sweep ? sweep_pointer + 1'b1 : sweep_pointer;
+  wire [FLOW_W_P-1:0] sweep_pointer_next = issue_sweep ? sweep_pointer + 1'b1 : sweep_pointer;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sweep_active  <= 1'b0;
       sweep_again   <= 1'b0;
-      sweep_pointer <= {FLOW_W{1'b0}};
+      sweep_pointer <= {FLOW_W_P{1'b0}};
     end else begin
       sweep_pointer <= sweep_pointer_next;
       if (issue_sweep & (&sweep_pointer)) begin
@@ -324,14 +326,14 @@ module als_rfilt_issue (
   end
 
   wire table_wait_next = table_take ? table_op_ok : (table_wait & !issue_table);
-  wire [FLOW_W-1:0] table_flow_next = table_take ? tbl_req_addr[FLOW_W-1:0] : table_flow;
+  wire [FLOW_W_P-1:0] table_flow_next = table_take ? tbl_req_addr[FLOW_W_P-1:0] : table_flow;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       table_busy       <= 1'b0;
       table_wait       <= 1'b0;
       table_write      <= 1'b0;
-      table_flow       <= {FLOW_W{1'b0}};
+      table_flow       <= {FLOW_W_P{1'b0}};
       table_data       <= {FS_SEQ_PART_W{1'b0}};
       table_error_done <= 1'b0;
     end else begin
@@ -450,9 +452,9 @@ module als_rfilt_issue (
 
   always @(posedge clk) begin
     if (commit_take) begin
-      read_flow_s0 <= request_selected[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W];
+      read_flow_s0 <= request_selected[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W_P];
     end else if (event_first_next) begin
-      read_flow_s0 <= sev_data[SEV_FLOW_LSB+:FLOW_W];
+      read_flow_s0 <= sev_data[SEV_FLOW_LSB+:FLOW_W_P];
     end else if (table_wait_next) begin
       read_flow_s0 <= table_flow_next;
     end else begin

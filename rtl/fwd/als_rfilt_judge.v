@@ -74,13 +74,15 @@ module als_rfilt_judge (
   `include "als_events.vh"
   `include "als_fwd_tables.vh"
 
+  parameter FLOW_W_P = FLOW_W;
+
   input wire clk;
   input wire rst_n;
   input wire valid_s1;
   input wire [RF_OP_W-1:0] op_s1;
   input wire commit_s1;
   input wire flow_state_s1;
-  input wire [FLOW_W-1:0] flow_s1;
+  input wire [FLOW_W_P-1:0] flow_s1;
   input wire [PORT_W-1:0] port_s1;
   input wire [CMQ_W-1:0] request_s1;
   input wire [SEV_W-1:0] event_word_s1;
@@ -105,7 +107,7 @@ module als_rfilt_judge (
   output reg valid_s2;
   output reg [RF_OP_W-1:0] op_s2;
   output reg flow_state_s2;
-  output reg [FLOW_W-1:0] flow_s2;
+  output reg [FLOW_W_P-1:0] flow_s2;
   output reg [PORT_W-1:0] port_s2;
   output reg [FS_W-1:0] word_s2;
   output reg [PORT_MASK_W-1:0] pending0_s2;
