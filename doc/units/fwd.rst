@@ -33,6 +33,11 @@ Module                    Contents
                           and the command FIFOs (``als_qm_command_fifo``)
 ========================  ======================================================
 
+``als_rfilt`` takes a parameter ``FLOW_W_P`` (flows as a power of two)
+and ``als_qm`` a parameter ``POOL_W`` (pool entries as a power of two).
+Only the formal proofs set them below their defaults of 1,024 flows and
+4,096 entries, and ``als_fwd`` does not pass them on.
+
 The ports of ``als_fwd`` are listed in ``doc/unit_interfaces.rst``. Fields
 and widths named here are defined in ``rtl/include/als_fwd_tables.vh``,
 ``als_if.vh`` and ``als_params.vh``.
