@@ -83,11 +83,10 @@ Ports and FIFOs:
   every 32 core cycles at 360 MHz, which leaves one cycle in hand at 10G.
   With a slower core clock, frames just after the delay are dropped and
   counted instead of received.
-- An XGMII frame cut by a control character other than terminate, with
-  idles after it in the same word, sends the MAC to skip up to the next
-  terminate or idle word. A frame that starts in lane 4 of that word, or
-  in the next word, is then lost without a count. Found by reading, not
-  tested.
+- On XGMII, a frame that starts in lane 4 of the word in which a control
+  character other than terminate ended the frame before it is lost
+  without a count, because the MAC skips from that word on. Such a start
+  leaves a gap of less than five bytes. Found by reading, not tested.
 - A frame that spans a receive reset shorter than itself is counted twice,
   RX_ABORT for the part the core had begun and RX_DROP for the rest;
   ``receive_reset_inside_a_frame`` checks RX_DROP exactly and RX_ABORT only

@@ -134,6 +134,13 @@ In a word that also starts a frame in lane 4, only a terminate in lanes
 0 to 3 counts. ``test_rx_broken_starts`` sends three such frames on each
 port.
 
+The MAC also skips after a frame that a control character other than
+terminate has ended. A skip ends at the next terminate or idle, and also
+at a start in lane 0, or in lane 4 after a terminate or idle in lanes 0
+to 3, which begins the next frame. A frame whose terminate word a PHY has
+replaced by error characters is therefore followed by the next frame as
+usual (``test_rx_error_block_then_start``).
+
 Every frame dropped whole raises ``rx_drop_pulse`` for one core cycle
 (counted RX_DROP). The pulse crosses through a toggle that only a reset of
 both the core and the receive domain clears, so frames dropped while the

@@ -53,7 +53,9 @@ module als_mac_rx_10g (
   wire                 start_lane4;
   wire                 sfd_lane0_ok;
   wire                 sfd_lane4_ok;
+  wire    [       7:0] lane_end;
   wire                 any_end_character;
+  wire                 skip_start_lane4;
   wire                 in_data;
   wire    [      63:0] view_data;
   wire    [       7:0] view_control;
@@ -123,7 +125,7 @@ module als_mac_rx_10g (
     end
   end
 
-  assign any_end_character = |(rxc_s1 & {
+  assign lane_end = rxc_s1 & {
     rxd_s1[63:56] == XGMII_TERMINATE || rxd_s1[63:56] == XGMII_IDLE,
     rxd_s1[55:48] == XGMII_TERMINATE || rxd_s1[55:48] == XGMII_IDLE,
     rxd_s1[47:40] == XGMII_TERMINATE || rxd_s1[47:40] == XGMII_IDLE,
@@ -132,7 +134,14 @@ module als_mac_rx_10g (
     rxd_s1[23:16] == XGMII_TERMINATE || rxd_s1[23:16] == XGMII_IDLE,
     rxd_s1[15:8] == XGMII_TERMINATE || rxd_s1[15:8] == XGMII_IDLE,
     rxd_s1[7:0] == XGMII_TERMINATE || rxd_s1[7:0] == XGMII_IDLE
-  });
+  };
+  assign any_end_character = |lane_end;
+
+  // A skip ends at a start in lane 0, or in lane 4 after an end in the
+  // lanes before it, because a frame whose end was lost (a terminate
+  // replaced by error characters, for example) may be followed at once
+  // by the next frame's start
+  assign skip_start_lane4 = start_lane4 & (|lane_end[3:0]);
 
   // A word of eight data bytes outside a frame belongs to a frame whose
   // start was not seen, for example one that started while the MAC was
@@ -151,7 +160,8 @@ module als_mac_rx_10g (
   assign end_missed = start_lane4 ? |lane_terminate[3:0] : |lane_terminate;
 
   // Frame events
-  assign sof = ((rx_state == RX_IDLE) & start_lane0 & sfd_lane0_ok) | ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
+  assign sof = (((rx_state == RX_IDLE) | (rx_state == RX_SKIP)) & start_lane0 & sfd_lane0_ok) |
+      ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
   assign sof_time = (rx_state == RX_PREAMBLE_LANE4) ? rx_lane4_time : time_local - LANE0_ADJUST;
   assign push = in_data;
   assign eof = in_data & first_control_found;
@@ -159,6 +169,7 @@ module als_mac_rx_10g (
 
   // Frames given up before their delimiter are counted as drops
   assign abandon = ((rx_state == RX_IDLE) & (start_lane0 ? ~sfd_lane0_ok : (start_missed | end_missed))) |
+      ((rx_state == RX_SKIP) & start_lane0 & ~sfd_lane0_ok) |
       ((rx_state == RX_PREAMBLE_LANE4) & ~sfd_lane4_ok);
 
   assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;
@@ -207,7 +218,13 @@ module als_mac_rx_10g (
           end
         end
         default: begin
-          if (any_end_character) begin
+          rx_crc <= CRC_INIT;
+          if (start_lane0) begin
+            rx_state <= sfd_lane0_ok ? RX_DATA : RX_SKIP;
+          end else if (skip_start_lane4) begin
+            rx_state      <= RX_PREAMBLE_LANE4;
+            rx_lane4_time <= time_local + LANE4_ADJUST;
+          end else if (any_end_character) begin
             rx_state <= RX_IDLE;
           end
         end

@@ -1162,6 +1162,38 @@ async def test_rx_broken_starts(dut):
                 f"{prefix} {name}: {int(drops.value) - before} drops counted for 1"
 
 
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_error_block_then_start(dut):
+    """An XGMII frame whose terminate word is replaced by error characters
+    ends with a symbol error, and the frame that follows at once is not
+    lost: one that starts in lane 4 of a word that begins with idles is
+    received, and one that starts in lane 0 of the next word is dropped
+    and counted, as is any lane-0 start directly after a frame's end."""
+    env = Env(dut)
+    await env.setup()
+    error_word = (0xFEFEFEFEFEFEFEFE, 0xFF)
+    for number, lane in enumerate((4, 0)):
+        # a 100-byte frame has its terminate alone in lane 0 of its last word
+        first, _ = xgmii_pins(ether(100, 990 + number), 0)
+        assert first[-1] == (0x07070707070707FD, 0xFF)
+        good = ether(96, 995 + number)
+        following, _ = xgmii_pins(good, lane)
+        base, before = len(env.x_mon.frames), int(dut.x_drop_count.value)
+        await drive_rx_pins(dut, "x", first[:-1] + [error_word] + following)
+        await Timer(2, "us")
+        got = env.x_mon.frames[base:]
+        counted = int(dut.x_drop_count.value) - before
+        assert not env.x_mon.violations, env.x_mon.violations
+        errors = [f["err"] for f in got]
+        if lane == 4:
+            assert errors == [pm.RXERR_SYMBOL, pm.RXERR_NONE] and counted == 0, (
+                f"start in lane 4: errors {errors}, {counted} drops counted")
+            assert bytes(got[1]["data"]) == good, "start in lane 4: frame after the error differs"
+        else:
+            assert errors == [pm.RXERR_SYMBOL] and counted == 1, (
+                f"start in lane 0: errors {errors}, {counted} drops counted")
+
+
 def xgmii_lane_words(lanes):
     """(rxd, rxc) words of a list of (byte, control) lanes, the last word
     filled with idle characters."""
