@@ -16,7 +16,7 @@ module als_mac_rx_checker #(
 
   logic in_frame;
   int   cycles_out_of_reset;
-  wire  is_hdr = wr_data[67];
+  wire  is_header = wr_data[67];
   wire  is_eof = wr_data[68];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -24,7 +24,7 @@ module als_mac_rx_checker #(
       in_frame <= 1'b0;
     end else if (wr_flush) begin
       in_frame <= 1'b0;
-    end else if (wr_valid && is_hdr) begin
+    end else if (wr_valid && is_header) begin
       in_frame <= 1'b1;
     end else if (wr_valid && is_eof) begin
       in_frame <= 1'b0;
@@ -41,13 +41,13 @@ module als_mac_rx_checker #(
 
   header_after_start_delay :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-    wr_valid && is_hdr |-> cycles_out_of_reset >= START_DELAY);
+    wr_valid && is_header |-> cycles_out_of_reset >= START_DELAY);
   write_when_ready :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid |-> wr_ready);
   header_outside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && is_hdr |-> !in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && is_header |-> !in_frame);
   data_inside_frame :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && !is_hdr |-> in_frame);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && !is_header |-> in_frame);
 
 endmodule
 
