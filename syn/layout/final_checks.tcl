@@ -1,0 +1,62 @@
+# Worst path of every clock at each corner, late and early
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -corner $corner -path_delay $delay -group_path_count 1 \
+      -sort_by_slack -format full_clock_expanded \
+      > $::env(REPORTS_DIR)/6_${corner}_${delay}.rpt
+  }
+}
+
+# Cells, area and wiring of the routed block
+set block [ord::get_db_block]
+set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  set type [$master getType]
+  if {[string match CORE_SPACER* $type] || [string match CORE_WELLTAP* $type]
+    || [string match ENDCAP* $type] || [string match *FILL* [$master getName]]
+    || [string match *DECAP* [$master getName]] || [string match TAPCELL* [$master getName]]} {
+    continue
+  }
+  set area [expr {double([$master getWidth]) * [$master getHeight] / ($dbu * $dbu)}]
+  incr cells
+  set cell_area [expr {$cell_area + $area}]
+  if {[$master isBlock]} {
+    incr macros
+    set macro_area [expr {$macro_area + $area}]
+  }
+}
+set core [$block getCoreArea]
+set core_area [expr {double([$core dx]) * [$core dy] / ($dbu * $dbu)}]
+
+# A signal net with two or more pins and no wire is unrouted
+set nets 0
+set unrouted 0
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND} || [$net isSpecial]} {
+    continue
+  }
+  set pins [expr {[llength [$net getITerms]] + [llength [$net getBTerms]]}]
+  if {$pins < 2} {
+    continue
+  }
+  incr nets
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  }
+}
+
+set out [open $::env(REPORTS_DIR)/6_layout.rpt w]
+puts $out "cells $cells"
+puts $out "macros $macros"
+puts $out [format "cell_area %.1f" $cell_area]
+puts $out [format "macro_area %.1f" $macro_area]
+puts $out [format "core_area %.1f" $core_area]
+puts $out [format "utilisation %.1f" [expr {100.0 * $cell_area / $core_area}]]
+puts $out "signal_nets $nets"
+puts $out "unrouted_nets $unrouted"
+close $out
