@@ -67,7 +67,13 @@ def run_poppy(args, sources, incdirs, build):
     env = cocotb_env(args, build)
     env["GPI_USERS"] = f"{libpython};{entry}"
     cmd = ["poppy", "sim", "--top", args.top, "--timescale", "1ns/1ps", "-vpi", vpi,
-           "--seed", str(args.seed), "-initreg", f"random:{args.seed}"]
+           "--seed", str(args.seed)]
+    if args.gates:
+        # The cell models' flip-flops are sequential tables, which -initreg
+        # would fill; a netlist starts from unknowns, untimed
+        cmd += ["-nospecify"]
+    else:
+        cmd += ["-initreg", f"random:{args.seed}"]
     cmd += [f"+incdir+{d}" for d in incdirs]
     cmd += [f"+define+{d}" for d in args.define]
     cmd += [f"-G{p}" for p in args.param]
@@ -255,6 +261,8 @@ def main():
                         help="signals cocotb can reach on Verilator: all, or the top module's")
     parser.add_argument("--models", default="",
                         help="folder of shared Verilator models (also ALS_VERILATOR_MODELS)")
+    parser.add_argument("--gates", action="store_true",
+                        help="gate netlist with cell models: every register starts unknown")
     parser.add_argument("--known-fail", action="append", default=[],
                         help="test name listed in doc/known_issues.rst")
     args = parser.parse_args()
@@ -269,6 +277,8 @@ def main():
     if results.exists():
         results.unlink()
 
+    if args.gates and args.sim != "poppy":
+        sys.exit("gate netlists run on the default simulator only")
     if args.coverage and args.sim != "verilator":
         sys.exit("coverage is measured on Verilator only (--sim verilator)")
     run = run_poppy if args.sim == "poppy" else run_verilator

@@ -45,7 +45,17 @@ if {$rams eq "macros"} {
 read_rtl -top $top {*}$rtl_options {*}$files
 set_design_rules -same_polarity
 read_sdc $sdc
-synthesize
+
+# For the layout run, SYNTH_STAGES keeps the inner stages that guide
+# eqcheck, and SYNTH_REFERENCE writes the RTL reference it proves against
+if {[info exists ::env(SYNTH_STAGES)] && $::env(SYNTH_STAGES) ne ""} {
+  synthesize -stages $::env(SYNTH_STAGES)
+} else {
+  synthesize
+}
+if {[info exists ::env(SYNTH_REFERENCE)] && $::env(SYNTH_REFERENCE) ne ""} {
+  write_reference -findings $::env(SYNTH_REFERENCE).found $::env(SYNTH_REFERENCE)
+}
 
 # Reports
 report_results > $out_dir/results.txt

@@ -35,3 +35,10 @@ ELAB_CMD = gatesyn lint --top als_top --rules chip --no-latches \
 # summary go to $(BUILD)/synth
 SYNTH_UNITS ?=
 SYNTH_CMD = bash tools/synth.sh $(BUILD)/synth $(SYNTH_UNITS)
+
+# Layout of each unit under the stock flow on laypnr, the check of its
+# reports and the eqcheck proof of the routed netlist, in $(BUILD)/pnr;
+# then the gate-level run of the whole top's netlist on Poppy
+PNR_UNITS ?=
+PNR_CMD = bash tools/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+GATE_CMD = bash tools/gate.sh $(BUILD)/pnr/gate
