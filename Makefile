@@ -6,7 +6,7 @@ SEED ?= 1
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long coverage all lint lint-verilator lint-slang test elab synth model mutants clean
+.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long coverage all lint lint-verilator lint-slang test elab synth pnr model mutants clean
 
 all: lint test elab
 
@@ -24,6 +24,11 @@ elab:
 synth:
 	$(SYNTH_CMD)
 
+# Layout and equivalence of every unit, then the gate-level run; both
+# run before the target fails
+pnr:
+	$(PNR_CMD); status=$$?; $(GATE_CMD) && exit $$status
+
 test: $(TEST_SUITES)
 
 model:
@@ -38,6 +43,11 @@ coverage:
 
 mutants:
 	$(PYTHON) dv/mutants/run_mutants.py --build $(BUILD)/mutants
+
+# Proofs of dv/formal/proofs.tsv; a failed, undecided or timed-out proof fails
+.PHONY: formal
+formal:
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
 
 clean:
 	rm -rf $(BUILD)
