@@ -1425,7 +1425,11 @@ a 1,522-byte frame at 1G in shuffling mode, or the TT frames that a
 schedule places in the dispatch window), the PCFs queued ahead of it (672
 ns each at 1G), the wait behind a host frame at the host ingress (up to
 226 core cycles, 628 ns, see "Reset and configuration changes") and the
-switch latency. Schedules keep TT launches on
+switch latency. A relay also starts only while the relay lead (712 ns, see
+"Relay") is left before the permanence point, so at each switch D less the
+transparent clock that a PCF brings must exceed the lead plus the time to
+receive and capture the PCF (about 640 ns at 1G), or its relay is lost as
+RELAY_LATE. Schedules keep TT launches on
 SYNC_PORTS out of the PCF dispatch window. When synchronization is used,
 RSV_PCF must be at least 11 x QLIM(PCF) + 32 cells, so that PCFs held by
 ports in transmit reset and by a stalled host never take the last cell of
@@ -1598,8 +1602,14 @@ the senders of the candidate it integrates on are the senders in schedule,
 and only they: the compressed frame of cycle c carries exactly their
 membership bits (plus the own bit), and SYNC_SEEN shows them. A frame of
 cycle c whose permanence point lies more than AW after the candidate's
-first one is not among them, even when it lies within AW/2 of the median,
-and after the load it is judged on the time line of cycle c + 1.
+first one is not among them, even when it lies within AW/2 of the median.
+The candidate is decided at its close, which the switch takes 24 core
+cycles after the end of its window, or later in the first core cycle in
+which no PCF is on its way from the slots to the decision. A frame of
+cycle c that becomes permanent between the window's end and the close is
+looked at while the switch still listens, so it is neither a member nor
+counted. One that becomes permanent after the close is judged on the time
+line of cycle c + 1 once the load is in, so it is out of schedule there.
 
 A switch that is not the compression master takes, instead of a median,
 the deviation of the compressed frame from SYNC_ID.CM: its scheduled

@@ -187,6 +187,10 @@ Synchronization unit:
 - PCFs in the control side's stages 0 to 2 when the unit returns to
   listening (RESTART, a clique, a refused load) are dropped without a
   count; they count as looked at before the return.
+- A frame of the integration cycle that becomes permanent between the end
+  of the candidate's window and its close (24 core cycles or more later)
+  is looked at while the switch still listens, so it is neither a member
+  nor counted out of schedule.
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles

@@ -120,7 +120,7 @@ unit              start                                        end              
 ``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
 ``als_timing``    ``u_tbase.add_base_hi[0]``                   ``u_tbase.pend_step[63]``                 39.7      43
-``als_sync``      ``u_ctrl.u_deviation.f2_deviation[18]``      ``lost_log[1]``                           31.8      45
+``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``lost_log[1]``                           31.8      45
 ================  ===========================================  ========================================  ========  =====
 
 Flip-flops

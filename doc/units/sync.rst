@@ -88,7 +88,7 @@ ignored. The fraction of P is
 kept in the slot RAM. The bits above the key are not kept at all: when a
 row is read they are taken from local time, moved by one when the key and
 local time lie on two sides of a 2^25 ns boundary. The control side reads
-only bits 31:0 of ``perm_point`` at present, so the synthesis of the whole
+only bits 31:0 of ``permanent_point`` at present, so the synthesis of the whole
 unit removes the logic behind the upper bits.
 
 Release runs in batches. When no batch is open, the set of held slots that
@@ -96,8 +96,8 @@ were reached in the previous cycle becomes the batch, and one slot of it
 is released per cycle, the lowest number first. Slots reached while a
 batch is open wait for the next one, so a PCF is never overtaken by one
 whose point came later. The release reads the slot's RAM row, and
-``perm_valid`` with the row's fields reaches the control side in the next
-cycle. From local time reaching P to ``perm_valid`` takes at most
+``permanent_valid`` with the row's fields reaches the control side in the next
+cycle. From local time reaching P to ``permanent_valid`` takes at most
 ``SYNC_PERM_LAG_CYCLES`` (20) cycles: one for the compare in whole ns, two
 to find the slot due, up to sixteen behind other slots of the same batch
 and one for the RAM read. While the control side takes a time line
@@ -230,7 +230,7 @@ number, or ``SYNC_ID.CM`` for slot 16. An own frame has sender
 
 The transparent clock field is written so that the transmit MAC's add of
 the frame's start time gives the right value. For an own frame it is minus
-``own_ref_local``. For a relay it is the received value minus the receive
+``own_reference_local``. For a relay it is the received value minus the receive
 time, and since ``P = R + D - TC`` this equals ``D - P``, so the slot does
 not need to keep R or TC. This assumes that D does not change while the
 unit is enabled, which the specification requires. For example, a PCF
@@ -358,9 +358,9 @@ Time line
 ~~~~~~~~~
 
 Everything the control side does is measured against one time line: the
-scheduled receive point ``S`` of the cycle ``line_num`` that it is
+scheduled receive point ``S`` of the cycle ``line_number`` that it is
 collecting, in cluster time. We keep ``S`` as a 64-bit reference
-``line_ref`` plus a signed offset ``line_offset`` of 34 ns bits and 16
+``line_reference`` plus a signed offset ``line_offset`` of 34 ns bits and 16
 fraction bits. The frequent changes (the next cycle, a new candidate) are
 then short adds, and only the rare ones touch 64 bits. For a compression
 master ``S = n*L + D``; for a switch that follows, ``S = n*L + 2*D + AW/2
@@ -404,10 +404,10 @@ A frame goes through four stages. Stages 0 to 2 are in
        late in the cycle. The membership's count is compared with INT_MIN.
    * - 1
      - The age of the frame (local time of this cycle minus its permanence
-       point), the cycle number check against ``line_num``, and
+       point), the cycle number check against ``line_number``, and
        every line change that type, sender and state decide alone: a new
        candidate, a coldstart or acknowledge taken, a compressed frame
-       that integrates a following switch. ``line_num`` and the state
+       that integrates a following switch. ``line_number`` and the state
        change here.
    * - 2
      - The frame's deviation from ``S``: the relative time minus the age
@@ -420,7 +420,7 @@ A frame goes through four stages. Stages 0 to 2 are in
        the median, the in and out sets, SYNC_WINDOW events, the slot
        diagnostics, and the acknowledge decisions that need the deviation.
 
-A frame is in schedule when its integration cycle is ``line_num`` and its
+A frame is in schedule when its integration cycle is ``line_number`` and its
 deviation lies in ``-AW/2`` to ``+AW/2``, both ends included, compared at
 the full 2^-16 ns. The deviation kept for the median and the diagnostics is
 truncated to 2^-8 ns afterwards.
@@ -436,8 +436,13 @@ the entries it displaces move one place, and it takes the free one, so an
 insert takes one cycle and every count from 1 to 16 is served. A take
 picks ``smallest[f]`` and ``largest[f]`` and halves their sum as ``(a >>>
 1) + (b >>> 1) + (a & b & 1)``, which equals the sum shifted right and
-cannot overflow. The count stops at 16; more values (which 16 masters
-cannot send) still drop two at each end.
+cannot overflow. The sum is added in two 16-bit halves over the take
+cycle and the next, so the result comes two cycles after the take. The
+arrays must not change in those two cycles: the control side takes the
+median only in a cycle in which no frame is in its pipeline, so no insert
+can come then, and ``als_sync_ctrl_checker`` asserts that neither an
+insert nor a second take follows a take. The count stops at 16; more
+values (which 16 masters cannot send) still drop two at each end.
 
 .. list-table::
    :header-rows: 1
@@ -472,10 +477,10 @@ checks of the next close, so every frame falls in exactly one check.
 
 A compression master that has a median while tentative or stable requests
 the step ``-m`` and schedules its compressed frame: type 3, cycle
-``line_num`` of the closed window, membership the in-schedule senders plus
+``line_number`` of the closed window, membership the in-schedule senders plus
 the own bit when SYNC_ID.OWN is below 16. The frame is offered on
 ``own_*`` when the relative time reaches ``AW/2 + CD + m``, and
-``own_ref_local`` is the exact local time of that point, so a frame that
+``own_reference_local`` is the exact local time of that point, so a frame that
 goes out a few cycles late still carries a correct transparent clock. A
 following switch requests ``-m`` where ``m`` is the deviation of the
 compressed frame. Its checks count the compressed frame's membership bits
@@ -495,7 +500,7 @@ adjustment and clipped to plus or minus ``TB_RATE >> 12``. A refused step
 changes neither.
 
 Taking a time line is a load. ``als_sync_point`` gives the line point in
-local time (``line_ref + line_offset - tb_offset``), and ``als_sync_corr``
+local time (``line_reference + line_offset - tb_offset``), and ``als_sync_corr``
 works out the new offset ``c*L + Sched - point`` and the cycle start
 ``c*L``, with a shift-and-add multiplier of 32 cycles on the same 33-bit
 adder. ``sync_load_valid`` carries the offset, the cycle ``c`` and its
@@ -536,8 +541,12 @@ The members of an integrating candidate are the in-schedule set of cycle
 compressed frame of cycle ``c`` carries exactly their membership bits
 plus the own bit. A frame of cycle ``c`` whose point lies more than AW
 after the first one's is not a member, even when it lies within AW/2 of
-the median, and once the load is in it is judged against the line of
-cycle ``c+1``. For example, with points at 0, 300, 310, 320 and 450 ns
+the median. The candidate's close comes ``SYNC_CLOSE_MARGIN`` cycles
+after the window's end, like any close, so a frame of cycle ``c`` that
+falls due between the two is looked at while the switch still listens and
+is not counted. One that falls due after the close is handed back during
+the load and judged against the line of cycle ``c+1``, where it is out of
+schedule. For example, with points at 0, 300, 310, 320 and 450 ns
 after the first one's scheduled point, the first four integrate (median
 305 ns) and the compressed frame carries four bits.
 

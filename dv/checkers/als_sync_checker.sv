@@ -14,14 +14,14 @@ module als_sync_checker (
     own_type,
     own_icycle,
     own_membership,
-    own_ref_local,
+    own_reference_local,
     tb_local,
     slot_held,
-    acc_valid,
-    acc_slot,
-    perm_valid,
-    perm_slot,
-    perm_point
+    accept_valid,
+    accept_slot,
+    permanent_valid,
+    permanent_slot,
+    permanent_point
 );
 
   // Properties hold once a reset has been seen, because some simulators
@@ -46,14 +46,14 @@ module als_sync_checker (
   input logic [PCF_TYPE_W-1:0] own_type;
   input logic [ICYCLE_W-1:0] own_icycle;
   input logic [SYNC_MASTERS-1:0] own_membership;
-  input logic [TIME_W-1:0] own_ref_local;
+  input logic [TIME_W-1:0] own_reference_local;
   input logic [TIME_W-1:0] tb_local;
   input logic [SYNC_SLOTS-1:0] slot_held;
-  input logic acc_valid;
-  input logic [SYNC_SLOT_W-1:0] acc_slot;
-  input logic perm_valid;
-  input logic [SYNC_SLOT_W-1:0] perm_slot;
-  input logic [TIME_W-1:0] perm_point;
+  input logic accept_valid;
+  input logic [SYNC_SLOT_W-1:0] accept_slot;
+  input logic permanent_valid;
+  input logic [SYNC_SLOT_W-1:0] permanent_slot;
+  input logic [TIME_W-1:0] permanent_point;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -68,7 +68,7 @@ module als_sync_checker (
   assert property (own_valid && !own_ready && unit_on && !cfg_restart_pulse && !$past(
       cfg_restart_pulse
   ) |=> own_valid && $stable(
-      {own_type, own_icycle, own_membership, own_ref_local}
+      {own_type, own_icycle, own_membership, own_reference_local}
   ));
   a_own_ready_with_valid :
   assert property (own_ready |-> own_valid);
@@ -93,15 +93,15 @@ module als_sync_checker (
   // Permanence: a slot is taken only when free and released only when held,
   // at most one per cycle, and never before its point
   a_accept_free :
-  assert property (acc_valid |-> !slot_held[acc_slot]);
+  assert property (accept_valid |-> !slot_held[accept_slot]);
   a_release_held :
-  assert property (perm_valid |-> (($past(
+  assert property (permanent_valid |-> (($past(
       slot_held
-  ) >> perm_slot) & 1'b1) && !slot_held[perm_slot]);
+  ) >> permanent_slot) & 1'b1) && !slot_held[permanent_slot]);
   a_one_release :
   assert property (unit_on && $past(unit_on) |-> $onehot0($past(slot_held) & ~slot_held));
   a_release_after_point :
-  assert property (perm_valid |-> tb_local >= perm_point);
+  assert property (permanent_valid |-> tb_local >= permanent_point);
 
 endmodule
 
@@ -128,7 +128,7 @@ module als_sync_relay_checker (
   input logic push;
   input logic [SYNC_SLOT_W-1:0] push_slot;
   input logic full;
-  input logic [SYNC_RELAY_PTR_W:0] count;
+  input logic [SYNC_RELAY_POINTER_W:0] count;
   input logic [SYNC_SLOTS-1:0] relay_live;
 
   default clocking cb @(posedge clk);

@@ -18,11 +18,13 @@ module als_sync_ctrl_checker (
     input logic [ 3:0] own_type,
     input logic [31:0] own_icycle,
     input logic [15:0] own_membership,
-    input logic [63:0] own_ref_local,
+    input logic [63:0] own_reference_local,
     input logic [ 2:0] state,
     input logic        pcf_win_valid,
     input logic [63:0] pcf_win_start,
-    input logic [63:0] pcf_win_end
+    input logic [63:0] pcf_win_end,
+    input logic        close_take,
+    input logic        take_frame
 );
 
   `ALS_ARM(clk, rst_n)
@@ -61,11 +63,17 @@ module als_sync_ctrl_checker (
   // own frame held until taken
   a_own_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) own_valid && !own_ready |=> own_valid &&
-      $stable(own_type) && $stable(own_icycle) && $stable(own_membership) && $stable(own_ref_local));
+      $stable(own_type) && $stable(own_icycle) && $stable(own_membership) && $stable(own_reference_local));
 
   // state is one of the encoded states
   a_state_encoded :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) state <= 3'd6);
+
+  // the median adds its sum over the take cycle and the next, so its
+  // arrays must not change then and no second take may follow at once
+  a_median_take_alone :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      close_take |-> !take_frame ##1 !take_frame && !close_take);
 
   // a published dispatch window opens before it closes
   a_window_ordered :

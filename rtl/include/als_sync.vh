@@ -141,24 +141,27 @@ localparam SYNC_ROW_FRAC_LSB = SYNC_ROW_PORT_LSB + PORT_W;
 localparam SYNC_ROW_W = SYNC_ROW_FRAC_LSB + FRAC_W;
 // Relay queue: places in arrival order
 localparam SYNC_RELAY_DEPTH = 32;
-localparam SYNC_RELAY_PTR_W = 5;
+localparam SYNC_RELAY_POINTER_W = 5;
 // Longest wait, in core cycles, from local time reaching a permanence point
-// to perm_valid at the control side: one for the compare in whole ns, two
+// to permanent_valid at the control side: one for the compare in whole ns, two
 // to find the slot due, up to sixteen behind PCFs that fell due with it and
 // one for the RAM read
 localparam SYNC_PERM_LAG_CYCLES = 20;
 // A relay starts only while local time is at least this many ns before
 // the PCF's permanence point: 256 core cycles of 2.78 ns, which cover the
 // longest wait behind a host frame (SYNC_HOST_WAIT_CYCLES and its cut), the
-// builder's three cycles and the host ingress taking the cut and the header
+// builder's five cycles and the host ingress taking the cut and the header
 localparam SYNC_RELAY_LEAD_NS = 712;
+// Longest wait of a unit frame behind a host frame before the host bridge
+// cuts it
+localparam SYNC_HOST_WAIT_CYCLES = 224;
 // Frame builder: a host header beat and eight data beats
 localparam SYNC_FRAME_BEATS = 9;
 
 // Control side: time relative to the line reference, signed, 34 ns bits
 // and 16 fraction bits
-localparam SYNC_REL_W = 50;
-localparam SYNC_REL_NS_W = SYNC_REL_W - FRAC_W;
+localparam SYNC_RELATIVE_W = 50;
+localparam SYNC_RELATIVE_NS_W = SYNC_RELATIVE_W - FRAC_W;
 // Configured times kept in half ns, signed
 localparam SYNC_HALF_W = 28;
 // Core cycles from the end of an acceptance window to its close, so that
@@ -193,32 +196,32 @@ endfunction
 // Sum of four relative times plus two, the way a multi-operand adder is
 // built: two carry-save stages, then a carry-select add in four segments.
 // Subtrahends come in inverted, each with one of the two.
-function [SYNC_REL_W-1:0] sync_sum4;
-  input [SYNC_REL_W-1:0] a;
-  input [SYNC_REL_W-1:0] b;
-  input [SYNC_REL_W-1:0] c;
-  input [SYNC_REL_W-1:0] d;
+function [SYNC_RELATIVE_W-1:0] sync_sum4;
+  input [SYNC_RELATIVE_W-1:0] a;
+  input [SYNC_RELATIVE_W-1:0] b;
+  input [SYNC_RELATIVE_W-1:0] c;
+  input [SYNC_RELATIVE_W-1:0] d;
   input [1:0] ones;
-  reg [SYNC_REL_W-1:0] s1;
-  reg [SYNC_REL_W-1:0] k1;
-  reg [SYNC_REL_W-1:0] s2;
-  reg [SYNC_REL_W-1:0] k2;
+  reg [SYNC_RELATIVE_W-1:0] s1;
+  reg [SYNC_RELATIVE_W-1:0] k1;
+  reg [SYNC_RELATIVE_W-1:0] s2;
+  reg [SYNC_RELATIVE_W-1:0] k2;
   reg [SYNC_SUM_SEGMENT:0] seg0;
   reg [SYNC_SUM_SEGMENT:0] seg1_0;
   reg [SYNC_SUM_SEGMENT:0] seg1_1;
   reg [SYNC_SUM_SEGMENT:0] seg2_0;
   reg [SYNC_SUM_SEGMENT:0] seg2_1;
-  reg [SYNC_REL_W-3*SYNC_SUM_SEGMENT-1:0] seg3_0;
-  reg [SYNC_REL_W-3*SYNC_SUM_SEGMENT-1:0] seg3_1;
+  reg [SYNC_RELATIVE_W-3*SYNC_SUM_SEGMENT-1:0] seg3_0;
+  reg [SYNC_RELATIVE_W-3*SYNC_SUM_SEGMENT-1:0] seg3_1;
   reg carry1;
   reg carry2;
   begin
     s1 = a ^ b ^ c;
-    k1 = {(a[SYNC_REL_W-2:0] & b[SYNC_REL_W-2:0]) | (a[SYNC_REL_W-2:0] & c[SYNC_REL_W-2:0]) |
-          (b[SYNC_REL_W-2:0] & c[SYNC_REL_W-2:0]), ones[0]};
+    k1 = {(a[SYNC_RELATIVE_W-2:0] & b[SYNC_RELATIVE_W-2:0]) | (a[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]) |
+          (b[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]), ones[0]};
     s2 = s1 ^ k1 ^ d;
-    k2 = {(s1[SYNC_REL_W-2:0] & k1[SYNC_REL_W-2:0]) | (s1[SYNC_REL_W-2:0] & d[SYNC_REL_W-2:0]) |
-          (k1[SYNC_REL_W-2:0] & d[SYNC_REL_W-2:0]), ones[1]};
+    k2 = {(s1[SYNC_RELATIVE_W-2:0] & k1[SYNC_RELATIVE_W-2:0]) | (s1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]) |
+          (k1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]), ones[1]};
     seg0 = {1'b0, s2[SYNC_SUM_SEGMENT-1:0]} + {1'b0, k2[SYNC_SUM_SEGMENT-1:0]};
     seg1_0 = {1'b0, s2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]} +
         {1'b0, k2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]};
@@ -228,8 +231,8 @@ function [SYNC_REL_W-1:0] sync_sum4;
         {1'b0, k2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]};
     seg2_1 = {1'b0, s2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]} +
         {1'b0, k2[3*SYNC_SUM_SEGMENT-1:2*SYNC_SUM_SEGMENT]} + 1'b1;
-    seg3_0 = s2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT];
-    seg3_1 = s2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_REL_W-1:3*SYNC_SUM_SEGMENT] + 1'b1;
+    seg3_0 = s2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT];
+    seg3_1 = s2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT] + 1'b1;
     carry1 = seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT] : seg1_0[SYNC_SUM_SEGMENT];
     carry2 = carry1 ? seg2_1[SYNC_SUM_SEGMENT] : seg2_0[SYNC_SUM_SEGMENT];
     sync_sum4 = {carry2 ? seg3_1 : seg3_0,

@@ -41,6 +41,7 @@ module als_host (
 
   `include "als_params.vh"
   `include "als_frame.vh"
+  `include "als_sync.vh"
 
   input wire clk;
   input wire rst_n;
@@ -71,14 +72,14 @@ module als_host (
   input wire [TIME_W-1:0] hpcf_push_time;
   output reg hpcf_room;
 
-  localparam LEN_CNT_W = LEN_W + 1;
+  localparam LENGTH_COUNT_W = LEN_W + 1;
   localparam HOST_MIN_FRAME = OFS_ETYPE + 2;
   localparam GAP_LIMIT = 64;
   localparam GAP_W = 7;
   // Longest wait of a unit frame behind a host frame: the 192 data beats of
   // the longest frame at one a cycle, and some cycles in which the ingress
   // takes no beat. The unit's relay lead counts on it.
-  localparam WAIT_LIMIT = 224;
+  localparam WAIT_LIMIT = SYNC_HOST_WAIT_CYCLES;
   localparam WAIT_W = 8;
   localparam TX_ENTRY_W = HOST_DATA_W + HOST_KEEP_W + 1 + HOST_TUSER_OUT_W;
 
@@ -99,10 +100,10 @@ module als_host (
   reg [GAP_W-1:0] rx_gap;
   reg [WAIT_W-1:0] rx_wait;
   reg rx_keep_error;
-  reg [LEN_CNT_W-1:0] rx_length;
+  reg [LENGTH_COUNT_W-1:0] rx_length;
   reg [1:0] rx_count;
-  reg rx_wr_ptr;
-  reg rx_rd_ptr;
+  reg rx_write_pointer;
+  reg rx_read_pointer;
   reg [RXB_W-1:0] rx_buffer[0:1];
 
   wire rx_space = (rx_count != 2'd2);
@@ -158,7 +159,7 @@ module als_host (
   end
 
   wire rx_keep_bad = !rx_keep_packed || (!s_axis_tlast && (s_axis_tkeep != 8'hFF));
-  wire [LEN_CNT_W-1:0] rx_length_next = rx_length + {{(LEN_CNT_W - 4) {1'b0}}, rx_beat_bytes};
+  wire [LENGTH_COUNT_W-1:0] rx_length_next = rx_length + {{(LENGTH_COUNT_W - 4) {1'b0}}, rx_beat_bytes};
   wire rx_giant = (rx_length_next > MAX_FRAME_STORED);
   wire rx_end = s_axis_tlast || rx_giant;
   reg [RXB_ERR_W-1:0] rx_error;
@@ -200,16 +201,16 @@ module als_host (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rx_sync_frame <= 1'b0;
-      rx_in_frame   <= 1'b0;
-      rx_dropping   <= 1'b0;
-      rx_gap        <= {GAP_W{1'b0}};
-      rx_wait       <= {WAIT_W{1'b0}};
-      rx_keep_error <= 1'b0;
-      rx_length     <= {LEN_CNT_W{1'b0}};
-      rx_count      <= 2'd0;
-      rx_wr_ptr     <= 1'b0;
-      rx_rd_ptr     <= 1'b0;
+      rx_sync_frame    <= 1'b0;
+      rx_in_frame      <= 1'b0;
+      rx_dropping      <= 1'b0;
+      rx_gap           <= {GAP_W{1'b0}};
+      rx_wait          <= {WAIT_W{1'b0}};
+      rx_keep_error    <= 1'b0;
+      rx_length        <= {LENGTH_COUNT_W{1'b0}};
+      rx_count         <= 2'd0;
+      rx_write_pointer <= 1'b0;
+      rx_read_pointer  <= 1'b0;
     end else begin
       if (rx_sync_push) begin
         rx_sync_frame <= !rx_sync_last;
@@ -217,7 +218,7 @@ module als_host (
       if (rx_header_push) begin
         rx_in_frame   <= 1'b1;
         rx_keep_error <= 1'b0;
-        rx_length     <= {LEN_CNT_W{1'b0}};
+        rx_length     <= {LENGTH_COUNT_W{1'b0}};
       end else if (rx_data_push) begin
         rx_length     <= rx_length_next;
         rx_keep_error <= rx_keep_error | rx_keep_bad;
@@ -244,10 +245,10 @@ module als_host (
       end
 
       if (rx_push) begin
-        rx_wr_ptr <= ~rx_wr_ptr;
+        rx_write_pointer <= ~rx_write_pointer;
       end
       if (rx_pop) begin
-        rx_rd_ptr <= ~rx_rd_ptr;
+        rx_read_pointer <= ~rx_read_pointer;
       end
       if (rx_push && !rx_pop) begin
         rx_count <= rx_count + 2'd1;
@@ -259,77 +260,77 @@ module als_host (
 
   always @(posedge clk) begin
     if (rx_push) begin
-      rx_buffer[rx_wr_ptr] <= rx_beat;
+      rx_buffer[rx_write_pointer] <= rx_beat;
     end
   end
 
   assign rxq_valid = (rx_count != 2'd0);
-  assign rxq_data  = rx_buffer[rx_rd_ptr];
+  assign rxq_data  = rx_buffer[rx_read_pointer];
 
   // PCF receive times, one per admitted host PCF copy, in queue order.
   // The FIFO sits in a RAM wrapper of 128 entries, which maps to one
   // register-file macro no larger than a 16-entry flop array, so the room
   // signal never limits the PCF queue below its reset limit of 16 cells.
   localparam TIME_DEPTH = 128;
-  localparam TIME_ADDR_W = 7;
-  localparam TIME_COUNT_W = TIME_ADDR_W + 1;
+  localparam TIME_ADDRESS_W = 7;
+  localparam TIME_COUNT_W = TIME_ADDRESS_W + 1;
   localparam TIME_ROOM = 4;
   localparam integer TIME_ROOM_LIMIT_NUM = TIME_DEPTH - TIME_ROOM;
   localparam [TIME_COUNT_W-1:0] TIME_ROOM_LIMIT = TIME_ROOM_LIMIT_NUM[TIME_COUNT_W-1:0];
 
   reg [TIME_COUNT_W-1:0] time_ram_count;
-  reg [TIME_ADDR_W-1:0] time_wr_ptr;
-  reg [TIME_ADDR_W-1:0] time_rd_ptr;
-  reg time_rd_pending;
+  reg [TIME_ADDRESS_W-1:0] time_write_pointer;
+  reg [TIME_ADDRESS_W-1:0] time_read_pointer;
+  reg time_read_pending;
   reg time_head_valid;
   reg [TIME_W-1:0] time_head;
-  wire [TIME_W-1:0] time_rd_data;
+  wire [TIME_W-1:0] time_read_data;
   wire time_pop;
   wire time_head_pop = time_pop && time_head_valid;
-  wire [TIME_COUNT_W-1:0] time_count = time_ram_count + {{TIME_ADDR_W{1'b0}}, time_head_valid} +
-      {{TIME_ADDR_W{1'b0}}, time_rd_pending};
+  wire [TIME_COUNT_W-1:0] time_count = time_ram_count + {{TIME_ADDRESS_W{1'b0}}, time_head_valid} +
+      {{TIME_ADDRESS_W{1'b0}}, time_read_pending};
   wire time_push = hpcf_push_valid && (time_count != TIME_DEPTH[TIME_COUNT_W-1:0]);
-  wire time_rd_issue = (time_ram_count != {TIME_COUNT_W{1'b0}}) && !time_rd_pending &&
+  wire time_read_issue = (time_ram_count != {TIME_COUNT_W{1'b0}}) && !time_read_pending &&
       (!time_head_valid || time_head_pop);
-  wire [TIME_COUNT_W-1:0] time_count_next = time_count + {{TIME_ADDR_W{1'b0}}, time_push} -
-      {{TIME_ADDR_W{1'b0}}, time_head_pop};
+  wire [TIME_COUNT_W-1:0] time_count_next = time_count + {{TIME_ADDRESS_W{1'b0}}, time_push} -
+      {{TIME_ADDRESS_W{1'b0}}, time_head_pop};
 
   als_ram_1r1w #(
       .DEPTH (TIME_DEPTH),
       .WIDTH (TIME_W),
-      .ADDR_W(TIME_ADDR_W)
+      .ADDR_W(TIME_ADDRESS_W)
   ) u_time_ram (
       .clk    (clk),
-      .rd_en  (time_rd_issue),
-      .rd_addr(time_rd_ptr),
-      .rd_data(time_rd_data),
+      .rd_en  (time_read_issue),
+      .rd_addr(time_read_pointer),
+      .rd_data(time_read_data),
       .wr_en  (time_push),
-      .wr_addr(time_wr_ptr),
+      .wr_addr(time_write_pointer),
       .wr_data(hpcf_push_time)
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      time_ram_count  <= {TIME_COUNT_W{1'b0}};
-      time_wr_ptr     <= {TIME_ADDR_W{1'b0}};
-      time_rd_ptr     <= {TIME_ADDR_W{1'b0}};
-      time_rd_pending <= 1'b0;
-      time_head_valid <= 1'b0;
-      hpcf_room       <= 1'b0;
+      time_ram_count     <= {TIME_COUNT_W{1'b0}};
+      time_write_pointer <= {TIME_ADDRESS_W{1'b0}};
+      time_read_pointer  <= {TIME_ADDRESS_W{1'b0}};
+      time_read_pending  <= 1'b0;
+      time_head_valid    <= 1'b0;
+      hpcf_room          <= 1'b0;
     end else begin
       if (time_push) begin
-        time_wr_ptr <= time_wr_ptr + 1'b1;
+        time_write_pointer <= time_write_pointer + 1'b1;
       end
-      if (time_rd_issue) begin
-        time_rd_ptr <= time_rd_ptr + 1'b1;
+      if (time_read_issue) begin
+        time_read_pointer <= time_read_pointer + 1'b1;
       end
-      if (time_push && !time_rd_issue) begin
+      if (time_push && !time_read_issue) begin
         time_ram_count <= time_ram_count + 1'b1;
-      end else if (time_rd_issue && !time_push) begin
+      end else if (time_read_issue && !time_push) begin
         time_ram_count <= time_ram_count - 1'b1;
       end
-      time_rd_pending <= time_rd_issue;
-      if (time_rd_pending) begin
+      time_read_pending <= time_read_issue;
+      if (time_read_pending) begin
         time_head_valid <= 1'b1;
       end else if (time_head_pop) begin
         time_head_valid <= 1'b0;
@@ -339,8 +340,8 @@ module als_host (
   end
 
   always @(posedge clk) begin
-    if (time_rd_pending) begin
-      time_head <= time_rd_data;
+    if (time_read_pending) begin
+      time_head <= time_read_data;
     end
   end
 
@@ -350,20 +351,20 @@ module als_host (
   reg [TXH_REASON_W-1:0] tx_reason;
   reg [TIME_W-1:0] tx_time;
   reg [1:0] tx_count;
-  reg tx_wr_ptr;
-  reg tx_rd_ptr;
+  reg tx_write_pointer;
+  reg tx_read_pointer;
   reg [TX_ENTRY_W-1:0] tx_buffer[0:1];
 
   assign txq_ready = host_enable && (tx_count != 2'd2);
   wire tx_fire = txq_valid && txq_ready;
   wire tx_header = txq_data[TXB_HDR_BIT];
-  wire tx_eof = txq_data[TXB_EOF_BIT];
-  wire [RXB_NB_W-1:0] tx_nb = txq_data[TXB_NB_LSB+:TXB_NB_W];
+  wire tx_end = txq_data[TXB_EOF_BIT];
+  wire [RXB_NB_W-1:0] tx_bytes = txq_data[TXB_NB_LSB+:TXB_NB_W];
   wire [TXH_REASON_W-1:0] tx_header_reason = txq_data[TXB_DATA_LSB+TXH_REASON_LSB+:TXH_REASON_W];
   wire tx_push = tx_fire && !tx_header && !tx_discard;
   wire tx_pop = m_axis_tvalid && m_axis_tready;
-  wire [HOST_KEEP_W-1:0] tx_keep = (tx_eof && (tx_nb != 3'd0)) ?
-      ~({HOST_KEEP_W{1'b1}} << tx_nb) : {HOST_KEEP_W{1'b1}};
+  wire [HOST_KEEP_W-1:0] tx_keep = (tx_end && (tx_bytes != 3'd0)) ?
+      ~({HOST_KEEP_W{1'b1}} << tx_bytes) : {HOST_KEEP_W{1'b1}};
   wire tx_header_pcf = (tx_header_reason == HOST_REASON_PCF);
   wire [HOST_TUSER_OUT_W-1:0] tx_user = {
     tx_time, {(HTU_TIME_LSB - PORT_W - TXH_REASON_W) {1'b0}}, tx_reason, tx_port
@@ -379,23 +380,23 @@ module als_host (
       tx_reason  <= {TXH_REASON_W{1'b0}};
       tx_time    <= {TIME_W{1'b0}};
       tx_count   <= 2'd0;
-      tx_wr_ptr  <= 1'b0;
-      tx_rd_ptr  <= 1'b0;
+      tx_write_pointer  <= 1'b0;
+      tx_read_pointer  <= 1'b0;
     end else begin
       if (tx_fire && tx_header) begin
         tx_port <= txq_data[TXB_DATA_LSB+TXH_SRC_PORT_LSB+:PORT_W];
         tx_reason <= tx_header_reason;
         tx_time <= (tx_header_pcf && time_head_valid) ? time_head : {TIME_W{1'b0}};
         tx_discard <= tx_header_pcf && !cfg_pcf_to_host;
-      end else if (tx_fire && tx_eof) begin
+      end else if (tx_fire && tx_end) begin
         tx_discard <= 1'b0;
       end
 
       if (tx_push) begin
-        tx_wr_ptr <= ~tx_wr_ptr;
+        tx_write_pointer <= ~tx_write_pointer;
       end
       if (tx_pop) begin
-        tx_rd_ptr <= ~tx_rd_ptr;
+        tx_read_pointer <= ~tx_read_pointer;
       end
       if (tx_push && !tx_pop) begin
         tx_count <= tx_count + 2'd1;
@@ -407,11 +408,11 @@ module als_host (
 
   always @(posedge clk) begin
     if (tx_push) begin
-      tx_buffer[tx_wr_ptr] <= {tx_user, tx_eof, tx_keep, txq_data[TXB_DATA_LSB+:TXB_DATA_W]};
+      tx_buffer[tx_write_pointer] <= {tx_user, tx_end, tx_keep, txq_data[TXB_DATA_LSB+:TXB_DATA_W]};
     end
   end
 
   assign m_axis_tvalid = (tx_count != 2'd0);
-  assign {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = tx_buffer[tx_rd_ptr];
+  assign {m_axis_tuser, m_axis_tlast, m_axis_tkeep, m_axis_tdata} = tx_buffer[tx_read_pointer];
 
 endmodule

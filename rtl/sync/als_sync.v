@@ -149,18 +149,18 @@ module als_sync (
   wire [SYNC_MASTERS*NET_PORTS-1:0] cfg_sender_ports;
 
   // Control side status
-  wire [SYNC_STATE_W-1:0] ctrl_state;
+  wire [SYNC_STATE_W-1:0] control_state;
   wire [7:0] status_good;
   wire [15:0] status_members;
   wire [15:0] seen_in;
   wire [15:0] seen_out;
-  wire [31:0] last_corr;
+  wire [31:0] last_correction;
 
   // Frame side nets
   wire init_done;
-  wire acc_valid;
-  wire [SYNC_SLOT_W-1:0] acc_slot;
-  wire [SYNC_ROW_W-1:0] acc_row;
+  wire accept_valid;
+  wire [SYNC_SLOT_W-1:0] accept_slot;
+  wire [SYNC_ROW_W-1:0] accept_row;
   wire release_hold;
   wire key_valid;
   wire [SYNC_SLOT_W-1:0] key_slot;
@@ -168,31 +168,31 @@ module als_sync (
   wire [TIME_W-1:0] relay_point;
   wire relay_push;
   wire relay_full;
-  wire ev_valid;
-  wire ev_accept;
-  wire [SYNC_REASON_W-1:0] ev_reason;
-  wire [SYNC_SLOT_W-1:0] ev_slot;
-  wire [PORT_W-1:0] ev_port;
-  wire ev_relay_full;
+  wire event_valid;
+  wire event_accept;
+  wire [SYNC_REASON_W-1:0] event_reason;
+  wire [SYNC_SLOT_W-1:0] event_slot;
+  wire [PORT_W-1:0] event_port;
+  wire event_relay_full;
   wire [SYNC_SLOTS-1:0] slot_held;
   wire [1:0] return_lost;
   wire [SYNC_SLOTS-1:0] return_slots;
   wire [SYNC_SLOTS-1:0] slot_reached;
   wire [SYNC_SLOTS-1:0] slot_near;
-  wire rel_valid;
-  wire [SYNC_SLOT_W-1:0] rel_slot;
-  wire [PORT_W-1:0] rel_port;
+  wire release_valid;
+  wire [SYNC_SLOT_W-1:0] release_slot;
+  wire [PORT_W-1:0] release_port;
   wire kill_live;
-  wire perm_valid;
-  wire [SYNC_SLOT_W-1:0] perm_slot;
-  wire [PCF_TYPE_W-1:0] perm_type;
-  wire [ICYCLE_W-1:0] perm_icycle;
-  wire [SYNC_MASTERS-1:0] perm_membership;
-  wire [TIME_W-1:0] perm_point;
-  wire relay_rd_valid;
-  wire [SYNC_SLOT_W-1:0] relay_rd_slot;
-  wire relay_rd_grant;
-  wire relay_rd_late;
+  wire permanent_valid;
+  wire [SYNC_SLOT_W-1:0] permanent_slot;
+  wire [PCF_TYPE_W-1:0] permanent_type;
+  wire [ICYCLE_W-1:0] permanent_icycle;
+  wire [SYNC_MASTERS-1:0] permanent_membership;
+  wire [TIME_W-1:0] permanent_point;
+  wire relay_read_valid;
+  wire [SYNC_SLOT_W-1:0] relay_read_slot;
+  wire relay_read_grant;
+  wire relay_read_late;
   wire [SYNC_SLOT_W-1:0] relay_row_slot;
   wire relay_row_valid;
   wire [SYNC_ROW_W-1:0] relay_row;
@@ -202,12 +202,12 @@ module als_sync (
   wire [PCF_TYPE_W-1:0] own_type;
   wire [ICYCLE_W-1:0] own_icycle;
   wire [15:0] own_membership;
-  wire [TIME_W-1:0] own_ref_local;
-  wire diag_valid;
-  wire [SYNC_SLOT_W-1:0] diag_slot;
-  wire [SYNC_DEV_W-1:0] diag_deviation;
-  wire ctrl_eev_valid;
-  wire [EEV_W-1:0] ctrl_eev_data;
+  wire [TIME_W-1:0] own_reference_local;
+  wire diagnostic_valid;
+  wire [SYNC_SLOT_W-1:0] diagnostic_slot;
+  wire [SYNC_DEV_W-1:0] diagnostic_deviation;
+  wire control_eev_valid;
+  wire [EEV_W-1:0] control_eev_data;
 
   // The slot RAM is cleared before the unit takes PCFs. The enable is
   // registered, because it reaches nearly every flop of the unit.
@@ -224,55 +224,55 @@ module als_sync (
   assign pcf_win_ports = cfg_ports;
 
   als_sync_regs u_regs (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .reg_wr_valid        (reg_wr_valid),
-      .reg_wr_addr         (reg_wr_addr),
-      .reg_wr_data         (reg_wr_data),
-      .reg_wr_strb         (reg_wr_strb),
-      .reg_wr_error        (reg_wr_error),
-      .reg_rd_valid        (reg_rd_valid),
-      .reg_rd_addr         (reg_rd_addr),
-      .reg_rd_data         (reg_rd_data),
-      .reg_rd_error        (reg_rd_error),
-      .sts_state           (ctrl_state),
-      .sts_good            (status_good),
-      .sts_members         (status_members),
-      .sts_seen_in         (seen_in),
-      .sts_seen_out        (seen_out),
-      .sts_last_corr       (last_corr),
-      .sts_rate_adj        (sync_rate_adj[31:0]),
-      .cfg_en              (cfg_en),
-      .cfg_cm              (cfg_cm),
-      .cfg_cs_en           (cfg_cs_en),
-      .cfg_corr_en         (cfg_corr_en),
-      .cfg_rate_en         (cfg_rate_en),
-      .cfg_restart_pulse   (cfg_restart_pulse),
-      .cfg_own_id          (cfg_own_id),
-      .cfg_domain          (cfg_domain),
-      .cfg_priority        (cfg_priority),
-      .cfg_cm_id           (cfg_cm_id),
-      .cfg_ports           (cfg_ports),
-      .cfg_members         (cfg_members),
-      .cfg_max_delay       (cfg_max_delay),
-      .cfg_accept          (cfg_accept),
-      .cfg_comp_delay      (cfg_comp_delay),
-      .cfg_int_min         (cfg_int_min),
-      .cfg_sync_min        (cfg_sync_min),
-      .cfg_listen_cycles   (cfg_listen_cycles),
-      .cfg_tentative_cycles(cfg_tentative_cycles),
-      .cfg_stable_cycles   (cfg_stable_cycles),
-      .cfg_rate_shift      (cfg_rate_shift),
-      .cfg_dmac            (cfg_dmac),
-      .cfg_cm_ports        (cfg_cm_ports),
-      .cfg_sender_ports    (cfg_sender_ports)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .reg_wr_valid          (reg_wr_valid),
+      .reg_wr_addr           (reg_wr_addr),
+      .reg_wr_data           (reg_wr_data),
+      .reg_wr_strb           (reg_wr_strb),
+      .reg_wr_error          (reg_wr_error),
+      .reg_rd_valid          (reg_rd_valid),
+      .reg_rd_addr           (reg_rd_addr),
+      .reg_rd_data           (reg_rd_data),
+      .reg_rd_error          (reg_rd_error),
+      .status_state          (control_state),
+      .status_good           (status_good),
+      .status_members        (status_members),
+      .status_seen_in        (seen_in),
+      .status_seen_out       (seen_out),
+      .status_last_correction(last_correction),
+      .status_rate_adjust    (sync_rate_adj[31:0]),
+      .cfg_en                (cfg_en),
+      .cfg_cm                (cfg_cm),
+      .cfg_cs_en             (cfg_cs_en),
+      .cfg_corr_en           (cfg_corr_en),
+      .cfg_rate_en           (cfg_rate_en),
+      .cfg_restart_pulse     (cfg_restart_pulse),
+      .cfg_own_id            (cfg_own_id),
+      .cfg_domain            (cfg_domain),
+      .cfg_priority          (cfg_priority),
+      .cfg_cm_id             (cfg_cm_id),
+      .cfg_ports             (cfg_ports),
+      .cfg_members           (cfg_members),
+      .cfg_max_delay         (cfg_max_delay),
+      .cfg_accept            (cfg_accept),
+      .cfg_comp_delay        (cfg_comp_delay),
+      .cfg_int_min           (cfg_int_min),
+      .cfg_sync_min          (cfg_sync_min),
+      .cfg_listen_cycles     (cfg_listen_cycles),
+      .cfg_tentative_cycles  (cfg_tentative_cycles),
+      .cfg_stable_cycles     (cfg_stable_cycles),
+      .cfg_rate_shift        (cfg_rate_shift),
+      .cfg_dmac              (cfg_dmac),
+      .cfg_cm_ports          (cfg_cm_ports),
+      .cfg_sender_ports      (cfg_sender_ports)
   );
 
   als_sync_filter u_filter (
       .clk             (clk),
       .rst_n           (rst_n),
-      .cap_valid       (pcf_cap_valid && unit_on),
-      .cap_data        (pcf_cap_data),
+      .capture_valid   (pcf_cap_valid && unit_on),
+      .capture_data    (pcf_cap_data),
       .cfg_en          (unit_on),
       .cfg_cm          (cfg_cm),
       .cfg_domain      (cfg_domain),
@@ -283,79 +283,81 @@ module als_sync (
       .cfg_cm_ports    (cfg_cm_ports),
       .cfg_sender_ports(cfg_sender_ports),
       .cfg_max_delay   (cfg_max_delay),
-      .state           (ctrl_state),
+      .state           (control_state),
       .tb_cycle_num    (tb_cycle_num),
       .slot_held       (slot_held),
       .relay_full      (relay_full),
-      .acc_valid       (acc_valid),
-      .acc_slot        (acc_slot),
-      .acc_row         (acc_row),
+      .accept_valid    (accept_valid),
+      .accept_slot     (accept_slot),
+      .accept_row      (accept_row),
       .key_valid       (key_valid),
       .key_slot        (key_slot),
       .key_value       (key_value),
       .relay_push      (relay_push),
-      .ev_valid        (ev_valid),
-      .ev_accept       (ev_accept),
-      .ev_reason       (ev_reason),
-      .ev_slot         (ev_slot),
-      .ev_port         (ev_port),
-      .ev_relay_full   (ev_relay_full)
+      .event_valid     (event_valid),
+      .event_accept    (event_accept),
+      .event_reason    (event_reason),
+      .event_slot      (event_slot),
+      .event_port      (event_port),
+      .event_relay_full(event_relay_full)
   );
 
   // A deviation within AW/2 (AW >> 1 in whole ns, deviations in units of
   // 2^-8 ns) marks the compression master in schedule for TBL_SYNC
-  wire signed [SYNC_DEV_W:0] diag_signed = {diag_deviation[SYNC_DEV_W-1], diag_deviation};
+  wire signed [SYNC_DEV_W:0] diagnostic_signed = {
+    diagnostic_deviation[SYNC_DEV_W-1], diagnostic_deviation
+  };
   wire signed [SYNC_DEV_W:0] half_window = {
     {(SYNC_DEV_W - SYNC_ACCEPT_W - 6) {1'b0}}, cfg_accept[SYNC_ACCEPT_W-1:1], 8'd0
   };
-  wire diag_in_window = diag_signed <= half_window && diag_signed >= -half_window;
+  wire diagnostic_in_window = diagnostic_signed <= half_window && diagnostic_signed >= -half_window;
 
   als_sync_perm u_perm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_en         (unit_on),
-      .release_hold   (release_hold),
-      .now_ns         (tb_local[TIME_W-1:FRAC_W]),
-      .acc_valid      (acc_valid),
-      .acc_slot       (acc_slot),
-      .acc_row        (acc_row),
-      .key_valid      (key_valid),
-      .key_slot       (key_slot),
-      .key_value      (key_value),
-      .return_slots   (return_slots),
-      .slot_held      (slot_held),
-      .return_lost    (return_lost),
-      .slot_reached   (slot_reached),
-      .slot_near      (slot_near),
-      .seen_in        (seen_in),
-      .rel_valid      (rel_valid),
-      .rel_slot       (rel_slot),
-      .rel_port       (rel_port),
-      .perm_valid     (perm_valid),
-      .perm_slot      (perm_slot),
-      .perm_type      (perm_type),
-      .perm_icycle    (perm_icycle),
-      .perm_membership(perm_membership),
-      .perm_point     (perm_point),
-      .relay_rd_valid (relay_rd_valid),
-      .relay_rd_slot  (relay_rd_slot),
-      .relay_rd_grant (relay_rd_grant),
-      .relay_row_valid(relay_row_valid),
-      .relay_row      (relay_row),
-      .relay_point    (relay_point),
-      .relay_row_slot (relay_row_slot),
-      .diag_valid     (diag_valid),
-      .diag_slot      (diag_slot),
-      .diag_deviation (diag_deviation),
-      .diag_in_window (diag_in_window),
-      .tbl_req_valid  (tbl_req_valid),
-      .tbl_req_target (tbl_req_target),
-      .tbl_req_op     (tbl_req_op),
-      .tbl_req_addr   (tbl_req_addr),
-      .tbl_done       (tbl_done),
-      .tbl_status     (tbl_status),
-      .tbl_rdata      (tbl_rdata),
-      .init_done      (init_done)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg_en              (unit_on),
+      .release_hold        (release_hold),
+      .now_ns              (tb_local[TIME_W-1:FRAC_W]),
+      .accept_valid        (accept_valid),
+      .accept_slot         (accept_slot),
+      .accept_row          (accept_row),
+      .key_valid           (key_valid),
+      .key_slot            (key_slot),
+      .key_value           (key_value),
+      .return_slots        (return_slots),
+      .slot_held           (slot_held),
+      .return_lost         (return_lost),
+      .slot_reached        (slot_reached),
+      .slot_near           (slot_near),
+      .seen_in             (seen_in),
+      .release_valid       (release_valid),
+      .release_slot        (release_slot),
+      .release_port        (release_port),
+      .permanent_valid     (permanent_valid),
+      .permanent_slot      (permanent_slot),
+      .permanent_type      (permanent_type),
+      .permanent_icycle    (permanent_icycle),
+      .permanent_membership(permanent_membership),
+      .permanent_point     (permanent_point),
+      .relay_read_valid    (relay_read_valid),
+      .relay_read_slot     (relay_read_slot),
+      .relay_read_grant    (relay_read_grant),
+      .relay_row_valid     (relay_row_valid),
+      .relay_row           (relay_row),
+      .relay_point         (relay_point),
+      .relay_row_slot      (relay_row_slot),
+      .diagnostic_valid    (diagnostic_valid),
+      .diagnostic_slot     (diagnostic_slot),
+      .diagnostic_deviation(diagnostic_deviation),
+      .diagnostic_in_window(diagnostic_in_window),
+      .tbl_req_valid       (tbl_req_valid),
+      .tbl_req_target      (tbl_req_target),
+      .tbl_req_op          (tbl_req_op),
+      .tbl_req_addr        (tbl_req_addr),
+      .tbl_done            (tbl_done),
+      .tbl_status          (tbl_status),
+      .tbl_rdata           (tbl_rdata),
+      .init_done           (init_done)
   );
 
   als_sync_relay u_relay (
@@ -363,48 +365,48 @@ module als_sync (
       .rst_n       (rst_n),
       .cfg_en      (unit_on),
       .push        (relay_push),
-      .push_slot   (acc_slot),
+      .push_slot   (accept_slot),
       .full        (relay_full),
-      .kill_valid  (rel_valid),
-      .kill_slot   (rel_slot),
+      .kill_valid  (release_valid),
+      .kill_slot   (release_slot),
       .kill_live   (kill_live),
       .slot_held   (slot_held),
       .slot_reached(slot_reached),
       .slot_near   (slot_near),
       .start_ready (relay_ready),
-      .rd_valid    (relay_rd_valid),
-      .rd_slot     (relay_rd_slot),
-      .rd_late     (relay_rd_late),
-      .rd_grant    (relay_rd_grant)
+      .read_valid  (relay_read_valid),
+      .read_slot   (relay_read_slot),
+      .read_late   (relay_read_late),
+      .read_grant  (relay_read_grant)
   );
 
   als_sync_build u_build (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cfg_ports      (cfg_ports),
-      .cfg_dmac       (cfg_dmac),
-      .cfg_switch_mac (cfg_switch_mac),
-      .cfg_pcf_etype  (cfg_pcf_etype),
-      .cfg_domain     (cfg_domain),
-      .cfg_priority   (cfg_priority),
-      .cfg_own_id     (cfg_own_id),
-      .cfg_cm_id      (cfg_cm_id),
-      .cfg_max_delay  (cfg_max_delay),
-      .own_valid      (own_valid),
-      .own_ready      (own_ready),
-      .own_type       (own_type),
-      .own_icycle     (own_icycle),
-      .own_membership (own_membership),
-      .own_ref_local  (own_ref_local),
-      .relay_ready    (relay_ready),
-      .relay_start    (relay_rd_grant && !relay_rd_late),
-      .relay_slot     (relay_rd_slot),
-      .relay_row_valid(relay_row_valid),
-      .relay_row      (relay_row),
-      .relay_point    (relay_point),
-      .pcfb_valid     (pcfb_valid),
-      .pcfb_ready     (pcfb_ready),
-      .pcfb_data      (pcfb_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_ports          (cfg_ports),
+      .cfg_dmac           (cfg_dmac),
+      .cfg_switch_mac     (cfg_switch_mac),
+      .cfg_pcf_etype      (cfg_pcf_etype),
+      .cfg_domain         (cfg_domain),
+      .cfg_priority       (cfg_priority),
+      .cfg_own_id         (cfg_own_id),
+      .cfg_cm_id          (cfg_cm_id),
+      .cfg_max_delay      (cfg_max_delay),
+      .own_valid          (own_valid),
+      .own_ready          (own_ready),
+      .own_type           (own_type),
+      .own_icycle         (own_icycle),
+      .own_membership     (own_membership),
+      .own_reference_local(own_reference_local),
+      .relay_ready        (relay_ready),
+      .relay_start        (relay_read_grant && !relay_read_late),
+      .relay_slot         (relay_read_slot),
+      .relay_row_valid    (relay_row_valid),
+      .relay_row          (relay_row),
+      .relay_point        (relay_point),
+      .pcfb_valid         (pcfb_valid),
+      .pcfb_ready         (pcfb_ready),
+      .pcfb_data          (pcfb_data)
   );
 
   als_sync_ctrl u_ctrl (
@@ -435,12 +437,12 @@ module als_sync (
       .tb_cycle_start        (tb_cycle_start),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),
-      .perm_valid            (perm_valid),
-      .perm_slot             (perm_slot),
-      .perm_type             (perm_type),
-      .perm_icycle           (perm_icycle),
-      .perm_membership       (perm_membership),
-      .perm_point            (perm_point),
+      .permanent_valid       (permanent_valid),
+      .permanent_slot        (permanent_slot),
+      .permanent_type        (permanent_type),
+      .permanent_icycle      (permanent_icycle),
+      .permanent_membership  (permanent_membership),
+      .permanent_point       (permanent_point),
       .release_hold          (release_hold),
       .return_slots          (return_slots),
       .own_valid             (own_valid),
@@ -448,8 +450,8 @@ module als_sync (
       .own_type              (own_type),
       .own_icycle            (own_icycle),
       .own_membership        (own_membership),
-      .own_ref_local         (own_ref_local),
-      .state                 (ctrl_state),
+      .own_reference_local   (own_reference_local),
+      .state                 (control_state),
       .sync_corr_valid       (sync_corr_valid),
       .sync_corr_offset      (sync_corr_offset),
       .sync_load_valid       (sync_load_valid),
@@ -466,14 +468,14 @@ module als_sync (
       .status_members        (status_members),
       .seen_in               (seen_in),
       .seen_out              (seen_out),
-      .last_corr             (last_corr),
-      .diag_valid            (diag_valid),
-      .diag_slot             (diag_slot),
-      .diag_deviation        (diag_deviation),
+      .last_correction       (last_correction),
+      .diagnostic_valid      (diagnostic_valid),
+      .diagnostic_slot       (diagnostic_slot),
+      .diagnostic_deviation  (diagnostic_deviation),
       .cev_valid             (cev_valid[1]),
       .cev_data              (cev_data[CEV_W+:CEV_W]),
-      .eev_valid             (ctrl_eev_valid),
-      .eev_data              (ctrl_eev_data),
+      .eev_valid             (control_eev_valid),
+      .eev_data              (control_eev_data),
       .state_pulse           (state_pulse)
   );
 
@@ -482,7 +484,7 @@ module als_sync (
   localparam LOSS_COUNT_W = 2;
   localparam LOSS_W = 1 + PORT_W + SYNC_SLOT_W;
 
-  reg [LOSS_W-1:0] loss_q[0:LOSS_DEPTH-1];
+  reg [LOSS_W-1:0] loss_queue[0:LOSS_DEPTH-1];
   reg [LOSS_COUNT_W-1:0] loss_count;
   // A relay is late when its release kills it, or when the queue reads its
   // row because less than the relay lead was left. The read is granted only
@@ -494,17 +496,17 @@ module als_sync (
     if (!rst_n) begin
       late_read_q <= 1'b0;
     end else begin
-      late_read_q <= relay_rd_grant && relay_rd_late && unit_on;
+      late_read_q <= relay_read_grant && relay_read_late && unit_on;
     end
   end
 
-  wire late_push = (rel_valid && kill_live) || late_read_q;
-  wire loss_pop = !ev_valid && loss_count != {LOSS_COUNT_W{1'b0}};
-  wire [LOSS_W-1:0] full_entry = {1'b0, ev_port, ev_slot};
-  wire [LOSS_W-1:0] late_entry = {1'b1, rel_port, late_read_q ? relay_row_slot : rel_slot};
+  wire late_push = (release_valid && kill_live) || late_read_q;
+  wire loss_pop = !event_valid && loss_count != {LOSS_COUNT_W{1'b0}};
+  wire [LOSS_W-1:0] full_entry = {1'b0, event_port, event_slot};
+  wire [LOSS_W-1:0] late_entry = {1'b1, release_port, late_read_q ? relay_row_slot : release_slot};
   wire [LOSS_COUNT_W-1:0] loss_base = loss_count - {{(LOSS_COUNT_W - 1) {1'b0}}, loss_pop};
   wire [LOSS_COUNT_W-1:0] loss_room = LOSS_DEPTH[LOSS_COUNT_W-1:0] - loss_base;
-  wire take_full = ev_relay_full && loss_room != {LOSS_COUNT_W{1'b0}};
+  wire take_full = event_relay_full && loss_room != {LOSS_COUNT_W{1'b0}};
   wire take_late = late_push && loss_room > {{(LOSS_COUNT_W - 1) {1'b0}}, take_full};
   wire [LOSS_COUNT_W-1:0] late_place = loss_base + {{(LOSS_COUNT_W - 1) {1'b0}}, take_full};
   integer k;
@@ -523,22 +525,22 @@ module als_sync (
   always @(posedge clk) begin
     for (k = 0; k < LOSS_DEPTH; k = k + 1) begin
       if (take_full && loss_base == k[LOSS_COUNT_W-1:0]) begin
-        loss_q[k] <= full_entry;
+        loss_queue[k] <= full_entry;
       end else if (take_late && late_place == k[LOSS_COUNT_W-1:0]) begin
-        loss_q[k] <= late_entry;
+        loss_queue[k] <= late_entry;
       end else if (loss_pop && k < LOSS_DEPTH - 1) begin
-        loss_q[k] <= loss_q[k+1];
+        loss_queue[k] <= loss_queue[k+1];
       end
     end
   end
 
   // Frame side event: the filter's first, else the oldest relay loss
-  wire [LOSS_W-1:0] loss_head = loss_q[0];
-  wire fs_reject = ev_valid ? !ev_accept : loss_pop;
-  wire [SYNC_REASON_W-1:0] fs_reason = ev_valid ? ev_reason :
+  wire [LOSS_W-1:0] loss_head = loss_queue[0];
+  wire frame_reject = event_valid ? !event_accept : loss_pop;
+  wire [SYNC_REASON_W-1:0] frame_reason = event_valid ? event_reason :
       (loss_head[LOSS_W-1] ? SYNC_REJ_RELAY_LATE : SYNC_REJ_RELAY_FULL);
-  wire [SYNC_SLOT_W-1:0] fs_slot = ev_valid ? ev_slot : loss_head[SYNC_SLOT_W-1:0];
-  wire [PORT_W-1:0] fs_port = ev_valid ? ev_port : loss_head[SYNC_SLOT_W+:PORT_W];
+  wire [SYNC_SLOT_W-1:0] frame_slot = event_valid ? event_slot : loss_head[SYNC_SLOT_W-1:0];
+  wire [PORT_W-1:0] frame_port = event_valid ? event_port : loss_head[SYNC_SLOT_W+:PORT_W];
 
   // Losses that find the queue full are counted here and added to their
   // counters in a cycle with no other event, and so are PCFs that came back
@@ -552,19 +554,19 @@ module als_sync (
 
   reg [LOST_W-1:0] lost_full;
   reg [LOST_W-1:0] lost_late;
-  reg [LOST_W-1:0] lost_dup;
+  reg [LOST_W-1:0] lost_duplicate;
   reg [LOST_W-1:0] lost_log;
-  wire drop_full = ev_relay_full && !take_full;
+  wire drop_full = event_relay_full && !take_full;
   wire drop_late = late_push && !take_late;
-  wire lost_slot_free = !ev_valid && !loss_pop;
+  wire lost_slot_free = !event_valid && !loss_pop;
   wire lost_full_pop = lost_slot_free && lost_full != {LOST_W{1'b0}};
   wire lost_late_pop = lost_slot_free && !lost_full_pop && lost_late != {LOST_W{1'b0}};
-  wire lost_dup_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && lost_dup != {LOST_W{1'b0}};
-  wire lost_log_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && !lost_dup_pop &&
+  wire lost_duplicate_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && lost_duplicate != {LOST_W{1'b0}};
+  wire lost_log_pop = lost_slot_free && !lost_full_pop && !lost_late_pop && !lost_duplicate_pop &&
       lost_log != {LOST_W{1'b0}};
   wire [LOST_W-1:0] lost_full_base = lost_full_pop ? {LOST_W{1'b0}} : lost_full;
   wire [LOST_W-1:0] lost_late_base = lost_late_pop ? {LOST_W{1'b0}} : lost_late;
-  wire [LOST_W-1:0] lost_dup_base = lost_dup_pop ? {LOST_W{1'b0}} : lost_dup;
+  wire [LOST_W-1:0] lost_duplicate_base = lost_duplicate_pop ? {LOST_W{1'b0}} : lost_duplicate;
   wire [LOST_W-1:0] lost_log_base = lost_log_pop ? {LOST_W{1'b0}} : lost_log;
   wire log_overrun;
   reg log_overrun_q;
@@ -596,66 +598,66 @@ module als_sync (
     if (!rst_n) begin
       lost_full <= {LOST_W{1'b0}};
       lost_late <= {LOST_W{1'b0}};
-      lost_dup  <= {LOST_W{1'b0}};
-      lost_log  <= {LOST_W{1'b0}};
+      lost_duplicate <= {LOST_W{1'b0}};
+      lost_log <= {LOST_W{1'b0}};
     end else if (!unit_on) begin
       lost_full <= {LOST_W{1'b0}};
       lost_late <= {LOST_W{1'b0}};
-      lost_dup  <= {LOST_W{1'b0}};
-      lost_log  <= {LOST_W{1'b0}};
+      lost_duplicate <= {LOST_W{1'b0}};
+      lost_log <= {LOST_W{1'b0}};
     end else begin
       lost_full <= lost_add(lost_full_base, {2'd0, drop_full});
       lost_late <= lost_add(lost_late_base, {2'd0, drop_late});
-      lost_dup  <= lost_add(lost_dup_base, {1'b0, return_lost});
-      lost_log  <= lost_add(lost_log_base, log_lost_now);
+      lost_duplicate <= lost_add(lost_duplicate_base, {1'b0, return_lost});
+      lost_log <= lost_add(lost_log_base, log_lost_now);
     end
   end
 
   // The events come from registers (the filter's second stage, the loss
   // queue and the lost counts), so the streams leave without a register of
   // their own
-  wire lost_pop = lost_full_pop || lost_late_pop || lost_dup_pop || lost_log_pop;
+  wire lost_pop = lost_full_pop || lost_late_pop || lost_duplicate_pop || lost_log_pop;
   wire [SYNC_REASON_W-1:0] lost_reason = lost_full_pop ? SYNC_REJ_RELAY_FULL :
-      lost_late_pop ? SYNC_REJ_RELAY_LATE : lost_dup_pop ? SYNC_REJ_DUPLICATE : SYNC_REJ_LOG_LOST;
+      lost_late_pop ? SYNC_REJ_RELAY_LATE : lost_duplicate_pop ? SYNC_REJ_DUPLICATE : SYNC_REJ_LOG_LOST;
   wire [LOST_W-1:0] lost_count = lost_full_pop ? lost_full : lost_late_pop ? lost_late :
-      lost_dup_pop ? lost_dup : lost_log;
+      lost_duplicate_pop ? lost_duplicate : lost_log;
 
-  assign cev_valid[0] = ev_valid || loss_pop || lost_pop;
-  assign cev_data[CEV_CODE_LSB+:CEV_CODE_W] = (fs_reject || lost_pop) ? CEV_SYNC_REJECT : CEV_SYNC_ACCEPT;
+  assign cev_valid[0] = event_valid || loss_pop || lost_pop;
+  assign cev_data[CEV_CODE_LSB+:CEV_CODE_W] = (frame_reject || lost_pop) ? CEV_SYNC_REJECT : CEV_SYNC_ACCEPT;
   assign cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = lost_pop ?
       {{(CEV_INDEX_W - SYNC_REASON_W) {1'b0}}, lost_reason} :
-      fs_reject ? {{(CEV_INDEX_W - SYNC_REASON_W) {1'b0}}, fs_reason} :
-      {{(CEV_INDEX_W - SYNC_SLOT_W) {1'b0}}, fs_slot};
+      frame_reject ? {{(CEV_INDEX_W - SYNC_REASON_W) {1'b0}}, frame_reason} :
+      {{(CEV_INDEX_W - SYNC_SLOT_W) {1'b0}}, frame_slot};
   assign cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = lost_pop ?
       {{(CEV_VALUE_W - LOST_W) {1'b0}}, lost_count} : {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
 
   // Log merge: a second entry of one cycle waits in the hold register
-  wire fs_eev_valid = (ev_valid && !ev_accept) || loss_pop;
-  wire [EEV_W-1:0] fs_eev_data;
-  assign fs_eev_data[EEV_CODE_LSB+:EEV_CODE_W] = EEV_PCF_REJECT;
-  assign fs_eev_data[EEV_PORT_LSB+:PORT_W] = fs_port;
-  assign fs_eev_data[EEV_FLOW_LSB+:FLOW_W] = {
-    {(FLOW_W - SYNC_SLOT_W - SYNC_REASON_W) {1'b0}}, fs_slot, fs_reason
+  wire frame_eev_valid = (event_valid && !event_accept) || loss_pop;
+  wire [EEV_W-1:0] frame_eev_data;
+  assign frame_eev_data[EEV_CODE_LSB+:EEV_CODE_W] = EEV_PCF_REJECT;
+  assign frame_eev_data[EEV_PORT_LSB+:PORT_W] = frame_port;
+  assign frame_eev_data[EEV_FLOW_LSB+:FLOW_W] = {
+    {(FLOW_W - SYNC_SLOT_W - SYNC_REASON_W) {1'b0}}, frame_slot, frame_reason
   };
 
   reg hold_valid;
   reg [EEV_W-1:0] hold_data;
-  assign log_overrun = hold_valid && fs_eev_valid && ctrl_eev_valid;
+  assign log_overrun = hold_valid && frame_eev_valid && control_eev_valid;
 
-  assign eev_valid = hold_valid || fs_eev_valid || ctrl_eev_valid;
-  assign eev_data  = hold_valid ? hold_data : (fs_eev_valid ? fs_eev_data : ctrl_eev_data);
+  assign eev_valid = hold_valid || frame_eev_valid || control_eev_valid;
+  assign eev_data = hold_valid ? hold_data : (frame_eev_valid ? frame_eev_data : control_eev_data);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       hold_valid <= 1'b0;
       hold_data  <= {EEV_W{1'b0}};
     end else begin
-      hold_valid <= (hold_valid && (fs_eev_valid || ctrl_eev_valid)) ||
-          (fs_eev_valid && ctrl_eev_valid);
-      if (hold_valid && fs_eev_valid) begin
-        hold_data <= fs_eev_data;
-      end else if (ctrl_eev_valid) begin
-        hold_data <= ctrl_eev_data;
+      hold_valid <= (hold_valid && (frame_eev_valid || control_eev_valid)) ||
+          (frame_eev_valid && control_eev_valid);
+      if (hold_valid && frame_eev_valid) begin
+        hold_data <= frame_eev_data;
+      end else if (control_eev_valid) begin
+        hold_data <= control_eev_data;
       end
     end
   end

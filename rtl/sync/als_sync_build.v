@@ -22,7 +22,7 @@ module als_sync_build (
     own_type,
     own_icycle,
     own_membership,
-    own_ref_local,
+    own_reference_local,
     relay_ready,
     relay_start,
     relay_slot,
@@ -54,7 +54,7 @@ module als_sync_build (
   input wire [PCF_TYPE_W-1:0] own_type;
   input wire [ICYCLE_W-1:0] own_icycle;
   input wire [SYNC_MASTERS-1:0] own_membership;
-  input wire [TIME_W-1:0] own_ref_local;
+  input wire [TIME_W-1:0] own_reference_local;
   output wire relay_ready;
   input wire relay_start;
   input wire [SYNC_SLOT_W-1:0] relay_slot;
@@ -71,21 +71,21 @@ module als_sync_build (
   localparam STATE_W = 3;
   localparam [STATE_W-1:0] ST_IDLE = 3'd0;
   localparam [STATE_W-1:0] ST_LOAD = 3'd1;
-  localparam [STATE_W-1:0] ST_PREP_LO = 3'd2;
-  localparam [STATE_W-1:0] ST_PREP_HI = 3'd3;
+  localparam [STATE_W-1:0] ST_PREP_LOW = 3'd2;
+  localparam [STATE_W-1:0] ST_PREP_HIGH = 3'd3;
   localparam [STATE_W-1:0] ST_SEND = 3'd4;
-  localparam [STATE_W-1:0] ST_PREP_MID = 3'd5;
+  localparam [STATE_W-1:0] ST_PREP_MIDDLE = 3'd5;
 
   reg [STATE_W-1:0] state;
   reg prep_borrow;
   reg [BEAT_W-1:0] beat;
-  reg [PCF_TYPE_W-1:0] f_type;
-  reg f_own;
-  reg [SYNC_SLOT_W-1:0] f_slot;
-  reg [PORT_W-1:0] f_port;
-  reg [ICYCLE_W-1:0] f_icycle;
-  reg [SYNC_MASTERS-1:0] f_membership;
-  reg [TIME_W-1:0] f_tc;
+  reg [PCF_TYPE_W-1:0] frame_type;
+  reg frame_own;
+  reg [SYNC_SLOT_W-1:0] frame_slot;
+  reg [PORT_W-1:0] frame_port;
+  reg [ICYCLE_W-1:0] frame_icycle;
+  reg [SYNC_MASTERS-1:0] frame_membership;
+  reg [TIME_W-1:0] frame_clock;
 
   wire idle = state == ST_IDLE;
   assign own_ready   = idle && own_valid;
@@ -99,16 +99,16 @@ module als_sync_build (
   // three parts of about 21 bits, each a cycle after the one below with its
   // borrow, because a 32-bit subtract behind the state decode did not fit
   // the core clock
-  localparam LO_W = 22;
-  localparam MID_W = 21;
-  localparam HI_W = TIME_W - LO_W - MID_W;
-  wire [TIME_W-1:0] delay_time = f_own ? {TIME_W{1'b0}} :
+  localparam LOW_W = 22;
+  localparam MIDDLE_W = 21;
+  localparam HIGH_W = TIME_W - LOW_W - MIDDLE_W;
+  wire [TIME_W-1:0] delay_time = frame_own ? {TIME_W{1'b0}} :
       {{(NS_W - SYNC_DELAY_W) {1'b0}}, cfg_max_delay, {FRAC_W{1'b0}}};
-  wire [LO_W:0] prep_lo = {1'b0, delay_time[LO_W-1:0]} - {1'b0, f_tc[LO_W-1:0]};
-  wire [MID_W:0] prep_mid = {1'b0, delay_time[LO_W+:MID_W]} - {1'b0, f_tc[LO_W+:MID_W]} -
-      {{MID_W{1'b0}}, prep_borrow};
-  wire [HI_W-1:0] prep_hi = delay_time[TIME_W-1-:HI_W] - f_tc[TIME_W-1-:HI_W] -
-      {{(HI_W - 1) {1'b0}}, prep_borrow};
+  wire [LOW_W:0] prep_low = {1'b0, delay_time[LOW_W-1:0]} - {1'b0, frame_clock[LOW_W-1:0]};
+  wire [MIDDLE_W:0] prep_middle = {1'b0, delay_time[LOW_W+:MIDDLE_W]} - {1'b0, frame_clock[LOW_W+:MIDDLE_W]} -
+      {{MIDDLE_W{1'b0}}, prep_borrow};
+  wire [HIGH_W-1:0] prep_high = delay_time[TIME_W-1-:HIGH_W] - frame_clock[TIME_W-1-:HIGH_W] -
+      {{(HIGH_W - 1) {1'b0}}, prep_borrow};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -119,19 +119,19 @@ module als_sync_build (
         ST_IDLE: begin
           beat <= {BEAT_W{1'b0}};
           if (own_valid) begin
-            state <= ST_PREP_LO;
+            state <= ST_PREP_LOW;
           end else if (relay_start) begin
             state <= ST_LOAD;
           end
         end
         ST_LOAD: begin
           if (relay_row_valid) begin
-            state <= ST_PREP_LO;
+            state <= ST_PREP_LOW;
           end
         end
-        ST_PREP_LO: state <= ST_PREP_MID;
-        ST_PREP_MID: state <= ST_PREP_HI;
-        ST_PREP_HI: state <= ST_SEND;
+        ST_PREP_LOW: state <= ST_PREP_MIDDLE;
+        ST_PREP_MIDDLE: state <= ST_PREP_HIGH;
+        ST_PREP_HIGH: state <= ST_SEND;
         default: begin
           if (beat_take) begin
             beat <= beat + 1'b1;
@@ -146,41 +146,41 @@ module als_sync_build (
 
   always @(posedge clk) begin
     if (own_ready) begin
-      f_own <= 1'b1;
-      f_type <= own_type;
-      f_icycle <= own_icycle;
-      f_membership <= own_membership;
-      f_tc <= own_ref_local;
+      frame_own <= 1'b1;
+      frame_type <= own_type;
+      frame_icycle <= own_icycle;
+      frame_membership <= own_membership;
+      frame_clock <= own_reference_local;
     end else if (idle && relay_start) begin
-      f_own  <= 1'b0;
-      f_slot <= relay_slot;
+      frame_own  <= 1'b0;
+      frame_slot <= relay_slot;
     end else if (state == ST_LOAD && relay_row_valid) begin
-      f_type <= {
+      frame_type <= {
         {(PCF_TYPE_W - SYNC_ROW_TYPE_W) {1'b0}}, relay_row[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]
       };
-      f_icycle <= relay_row[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
-      f_membership <= relay_row[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
-      f_tc <= relay_point;
-      f_port <= relay_row[SYNC_ROW_PORT_LSB+:PORT_W];
-    end else if (state == ST_PREP_LO) begin
-      f_tc[LO_W-1:0] <= prep_lo[LO_W-1:0];
-      prep_borrow    <= prep_lo[LO_W];
-    end else if (state == ST_PREP_MID) begin
-      f_tc[LO_W+:MID_W] <= prep_mid[MID_W-1:0];
-      prep_borrow       <= prep_mid[MID_W];
-    end else if (state == ST_PREP_HI) begin
-      f_tc[TIME_W-1-:HI_W] <= prep_hi;
+      frame_icycle <= relay_row[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+      frame_membership <= relay_row[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+      frame_clock <= relay_point;
+      frame_port <= relay_row[SYNC_ROW_PORT_LSB+:PORT_W];
+    end else if (state == ST_PREP_LOW) begin
+      frame_clock[LOW_W-1:0] <= prep_low[LOW_W-1:0];
+      prep_borrow    <= prep_low[LOW_W];
+    end else if (state == ST_PREP_MIDDLE) begin
+      frame_clock[LOW_W+:MIDDLE_W] <= prep_middle[MIDDLE_W-1:0];
+      prep_borrow                  <= prep_middle[MIDDLE_W];
+    end else if (state == ST_PREP_HIGH) begin
+      frame_clock[TIME_W-1-:HIGH_W] <= prep_high;
     end
   end
 
   // Sender and port mask: the unit's own number and every synchronization
   // port for its own frames; the slot's sender and every port but the
   // ingress for a relay
-  wire [PCF_SENDER_W-1:0] f_sender = f_own ? cfg_own_id :
-      ((f_slot == SYNC_SLOT_CM) ? cfg_cm_id : {{(PCF_SENDER_W - SYNC_SLOT_W) {1'b0}}, f_slot});
-  wire [NET_PORTS-1:0] f_ingress = f_own ? {NET_PORTS{1'b0}} :
-      ({{(NET_PORTS - 1) {1'b0}}, 1'b1} << f_port);
-  wire [NET_PORTS-1:0] f_mask = cfg_ports & ~f_ingress;
+  wire [PCF_SENDER_W-1:0] frame_sender = frame_own ? cfg_own_id :
+      ((frame_slot == SYNC_SLOT_CM) ? cfg_cm_id : {{(PCF_SENDER_W - SYNC_SLOT_W) {1'b0}}, frame_slot});
+  wire [NET_PORTS-1:0] frame_ingress = frame_own ? {NET_PORTS{1'b0}} :
+      ({{(NET_PORTS - 1) {1'b0}}, 1'b1} << frame_port);
+  wire [NET_PORTS-1:0] frame_mask = cfg_ports & ~frame_ingress;
 
   // Beats, frame byte k of a data beat at bits 8k+7:8k
   reg [RXB_DATA_W-1:0] data;
@@ -188,7 +188,7 @@ module als_sync_build (
     data = {RXB_DATA_W{1'b0}};
     case (beat)
       4'd0: begin
-        data[HRX_MASK_LSB+:PORT_MASK_W] = {1'b0, f_mask};
+        data[HRX_MASK_LSB+:PORT_MASK_W] = {1'b0, frame_mask};
         data[HRX_DIRECTED_BIT] = 1'b1;
         data[HRX_TC_READY_BIT] = 1'b1;
       end
@@ -206,8 +206,8 @@ module als_sync_build (
       end
       4'd2: begin
         data = {
-          f_icycle[23:16],
-          f_icycle[31:24],
+          frame_icycle[23:16],
+          frame_icycle[31:24],
           cfg_pcf_etype[7:0],
           cfg_pcf_etype[15:8],
           cfg_switch_mac[7:0],
@@ -220,27 +220,27 @@ module als_sync_build (
         data = {
           cfg_domain,
           cfg_priority,
-          f_membership[7:0],
-          f_membership[15:8],
+          frame_membership[7:0],
+          frame_membership[15:8],
           16'h0000,
-          f_icycle[7:0],
-          f_icycle[15:8]
+          frame_icycle[7:0],
+          frame_icycle[15:8]
         };
       end
       4'd4: begin
         data = {
-          f_tc[39:32],
-          f_tc[47:40],
-          f_tc[55:48],
-          f_tc[63:56],
+          frame_clock[39:32],
+          frame_clock[47:40],
+          frame_clock[55:48],
+          frame_clock[63:56],
           16'h0000,
-          f_sender,
+          frame_sender,
           {(8 - PCF_TYPE_W) {1'b0}},
-          f_type
+          frame_type
         };
       end
       4'd5: begin
-        data[31:0] = {f_tc[7:0], f_tc[15:8], f_tc[23:16], f_tc[31:24]};
+        data[31:0] = {frame_clock[7:0], frame_clock[15:8], frame_clock[23:16], frame_clock[31:24]};
       end
       default: ;
     endcase

@@ -18,17 +18,17 @@ module als_sync_corr (
     step_valid,
     step_median,
     line_valid,
-    line_num,
+    line_number,
     line_point,
     line_sched,
-    corr_busy,
+    correction_busy,
     sync_corr_valid,
     sync_corr_offset,
     sync_load_valid,
     sync_load_offset,
     sync_load_start,
     sync_rate_adj,
-    last_corr
+    last_correction
 );
 
   `include "als_params.vh"
@@ -37,15 +37,15 @@ module als_sync_corr (
   localparam PRODUCT_W = 2 * ICYCLE_W;
   localparam SHIFTED_W = SYNC_DEV_W + 1 + 24;
   localparam RATE_SUM_W = 34;
-  localparam [3:0] SEQ_IDLE = 4'd0;
-  localparam [3:0] SEQ_LINE_HIGH = 4'd1;
-  localparam [3:0] SEQ_MULTIPLY = 4'd2;
-  localparam [3:0] SEQ_SUM_LOW = 4'd3;
-  localparam [3:0] SEQ_SUM_HIGH = 4'd4;
-  localparam [3:0] SEQ_RATE_WAIT = 4'd5;
-  localparam [3:0] SEQ_RATE_SHIFT = 4'd6;
-  localparam [3:0] SEQ_RATE_SUM = 4'd7;
-  localparam [3:0] SEQ_RATE_CLIP = 4'd8;
+  localparam [3:0] SEQUENCE_IDLE = 4'd0;
+  localparam [3:0] SEQUENCE_LINE_HIGH = 4'd1;
+  localparam [3:0] SEQUENCE_MULTIPLY = 4'd2;
+  localparam [3:0] SEQUENCE_SUM_LOW = 4'd3;
+  localparam [3:0] SEQUENCE_SUM_HIGH = 4'd4;
+  localparam [3:0] SEQUENCE_RATE_WAIT = 4'd5;
+  localparam [3:0] SEQUENCE_RATE_SHIFT = 4'd6;
+  localparam [3:0] SEQUENCE_RATE_SUM = 4'd7;
+  localparam [3:0] SEQUENCE_RATE_CLIP = 4'd8;
   // the time base refuses a request two or three cycles after it
   localparam [5:0] REFUSE_WAIT = 6'd4;
 
@@ -61,17 +61,17 @@ module als_sync_corr (
   input wire step_valid;
   input wire [SYNC_DEV_W-1:0] step_median;
   input wire line_valid;
-  input wire [ICYCLE_W-1:0] line_num;
+  input wire [ICYCLE_W-1:0] line_number;
   input wire [TIME_W-1:0] line_point;
-  input wire [SYNC_REL_W-1:0] line_sched;
-  output wire corr_busy;
+  input wire [SYNC_RELATIVE_W-1:0] line_sched;
+  output wire correction_busy;
   output reg sync_corr_valid;
   output wire [TIME_W-1:0] sync_corr_offset;
   output reg sync_load_valid;
   output wire [TIME_W-1:0] sync_load_offset;
   output wire [TIME_W-1:0] sync_load_start;
   output wire [RATE_W-1:0] sync_rate_adj;
-  output reg [31:0] last_corr;
+  output reg [31:0] last_correction;
 
   // 32-bit add with a carry in, as two carry-select halves, so that the
   // state decode in front of the step register leaves room for the add
@@ -90,23 +90,25 @@ module als_sync_corr (
     end
   endfunction
 
-  reg [3:0] seq;
+  reg [3:0] sequence_state;
   reg [5:0] iteration;
   reg [TIME_W-1:0] step;
   reg [PRODUCT_W-1:0] product;
   reg carry;
-  reg [RATE_SUM_W-1:0] rate_adj;
+  reg [RATE_SUM_W-1:0] rate_adjust;
 
-  assign corr_busy = seq != SEQ_IDLE;
+  assign correction_busy = sequence_state != SEQUENCE_IDLE;
   assign sync_corr_offset = step;
   assign sync_load_offset = step;
   assign sync_load_start = {product[NS_W-1:0], {FRAC_W{1'b0}}};
-  assign sync_rate_adj = {{(RATE_W - RATE_SUM_W) {rate_adj[RATE_SUM_W-1]}}, rate_adj};
+  assign sync_rate_adj = {{(RATE_W - RATE_SUM_W) {rate_adjust[RATE_SUM_W-1]}}, rate_adjust};
 
   // Regular step: minus the median, 2^-8 ns to 48.16
   // the carry out of ~m + 1 is set only for m = 0
   wire [31:0] median_inverted = add32(~step_median, 32'd0, 1'b1);
-  wire [SYNC_DEV_W:0] median_negated = {~step_median[SYNC_DEV_W-1] ^ (step_median == 32'd0), median_inverted};
+  wire [SYNC_DEV_W:0] median_negated = {
+    ~step_median[SYNC_DEV_W-1] ^ (step_median == 32'd0), median_inverted
+  };
   wire [TIME_W-1:0] regular_step = {
     {(TIME_W - SYNC_DEV_W - 9) {median_negated[SYNC_DEV_W]}}, median_negated, 8'd0
   };
@@ -114,14 +116,16 @@ module als_sync_corr (
 
   // Load, first half: sched - point. The point is valid in the request
   // cycle only, so its upper half waits in the product register.
-  wire [TIME_W-1:0] sched_wide = {{(TIME_W - SYNC_REL_W) {line_sched[SYNC_REL_W-1]}}, line_sched};
-  wire [32:0] line_low = {1'b0, sched_wide[31:0]} - {1'b0, line_point[31:0]};
+  wire [TIME_W-1:0] schedule_wide = {
+    {(TIME_W - SYNC_RELATIVE_W) {line_sched[SYNC_RELATIVE_W-1]}}, line_sched
+  };
+  wire [32:0] line_low = {1'b0, schedule_wide[31:0]} - {1'b0, line_point[31:0]};
 
   // Shift-and-add multiply, then (num * L) << 16 plus the first half
   wire [32:0] multiply_sum = {1'b0, product[PRODUCT_W-1:32]} + (product[0] ? {1'b0, cfg_icycle_len} : 33'd0);
   wire [32:0] sum_low = {1'b0, product[15:0], 16'd0} + {1'b0, step[31:0]};
   wire [31:0] sum_high = add32(product[47:16], step[63:32], carry);
-  wire [31:0] line_high = add32(sched_wide[63:32], ~product[PRODUCT_W-1:32], !carry);
+  wire [31:0] line_high = add32(schedule_wide[63:32], ~product[PRODUCT_W-1:32], !carry);
 
 
   // Rate: (-m * 2^24) >>> shift, saturated to the sum width, plus the
@@ -131,107 +135,111 @@ module als_sync_corr (
   wire rate_fits = &rate_shifted[SHIFTED_W-1:RATE_SUM_W-2] || ~|rate_shifted[SHIFTED_W-1:RATE_SUM_W-2];
   wire [RATE_SUM_W-1:0] rate_bounded = rate_fits ? {rate_shifted[RATE_SUM_W-1:0]} :
       {rate_shifted[SHIFTED_W-1], rate_shifted[SHIFTED_W-1], {(RATE_SUM_W - 2) {~rate_shifted[SHIFTED_W-1]}}};
-  wire [RATE_SUM_W-1:0] limit = {{(RATE_SUM_W - RATE_W + SYNC_RATE_LIMIT_SHIFT) {1'b0}}, rate_limit};
+  wire [RATE_SUM_W-1:0] limit = {
+    {(RATE_SUM_W - RATE_W + SYNC_RATE_LIMIT_SHIFT) {1'b0}}, rate_limit
+  };
   wire [RATE_SUM_W-1:0] rate_sum = product[RATE_SUM_W-1:0];
   wire rate_above = $signed(rate_sum) > $signed(limit);
   wire rate_below = $signed(rate_sum) < -$signed(limit);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      seq             <= SEQ_IDLE;
+      sequence_state  <= SEQUENCE_IDLE;
       sync_load_valid <= 1'b0;
       iteration       <= 6'd0;
       step            <= {TIME_W{1'b0}};
       product         <= {PRODUCT_W{1'b0}};
       carry           <= 1'b0;
-      rate_adj        <= {RATE_SUM_W{1'b0}};
+      rate_adjust     <= {RATE_SUM_W{1'b0}};
       sync_corr_valid <= 1'b0;
-      last_corr       <= 32'd0;
+      last_correction <= 32'd0;
     end else begin
       sync_corr_valid <= 1'b0;
       sync_load_valid <= 1'b0;
-      case (seq)
-        SEQ_IDLE: begin
+      case (sequence_state)
+        SEQUENCE_IDLE: begin
           if (line_valid && cfg_corr_en) begin
             // Line step first half
             step[31:0] <= line_low[31:0];
             carry <= line_low[32];
-            product <= {line_point[63:32], line_num};
-            seq <= SEQ_LINE_HIGH;
+            product <= {line_point[63:32], line_number};
+            sequence_state <= SEQUENCE_LINE_HIGH;
           end else if (step_valid && cfg_corr_en) begin
             step <= regular_step;
             sync_corr_valid <= 1'b1;
-            product <= {{(PRODUCT_W - SYNC_DEV_W - 1) {median_negated[SYNC_DEV_W]}}, median_negated};
+            product <= {
+              {(PRODUCT_W - SYNC_DEV_W - 1) {median_negated[SYNC_DEV_W]}}, median_negated
+            };
             iteration <= 6'd0;
-            seq <= SEQ_RATE_WAIT;
+            sequence_state <= SEQUENCE_RATE_WAIT;
           end
         end
 
-        SEQ_LINE_HIGH: begin
+        SEQUENCE_LINE_HIGH: begin
           step[63:32] <= line_high;
           product[PRODUCT_W-1:32] <= {ICYCLE_W{1'b0}};
           iteration <= 6'd0;
-          seq <= SEQ_MULTIPLY;
+          sequence_state <= SEQUENCE_MULTIPLY;
         end
 
-        SEQ_MULTIPLY: begin
-          product <= {multiply_sum, product[31:1]};
+        SEQUENCE_MULTIPLY: begin
+          product   <= {multiply_sum, product[31:1]};
           iteration <= iteration + 1'b1;
           if (iteration == 6'd31) begin
-            seq <= SEQ_SUM_LOW;
+            sequence_state <= SEQUENCE_SUM_LOW;
           end
         end
 
-        SEQ_SUM_LOW: begin
+        SEQUENCE_SUM_LOW: begin
           step[31:0] <= sum_low[31:0];
           carry <= sum_low[32];
-          seq <= SEQ_SUM_HIGH;
+          sequence_state <= SEQUENCE_SUM_HIGH;
         end
 
-        SEQ_SUM_HIGH: begin
+        SEQUENCE_SUM_HIGH: begin
           step[63:32] <= sum_high;
           sync_load_valid <= 1'b1;
-          seq <= SEQ_IDLE;
+          sequence_state <= SEQUENCE_IDLE;
         end
 
         // A refused step shows in neither SYNC_LAST_CORR nor the rate
-        SEQ_RATE_WAIT: begin
+        SEQUENCE_RATE_WAIT: begin
           iteration <= iteration + 1'b1;
           if (refused) begin
-            seq <= SEQ_IDLE;
+            sequence_state <= SEQUENCE_IDLE;
           end else if (iteration == REFUSE_WAIT) begin
-            last_corr <= step_over ? 32'h7fff_ffff : product[31:0];
-            seq <= cfg_rate_en ? SEQ_RATE_SHIFT : SEQ_IDLE;
+            last_correction <= step_over ? 32'h7fff_ffff : product[31:0];
+            sequence_state  <= cfg_rate_en ? SEQUENCE_RATE_SHIFT : SEQUENCE_IDLE;
           end
         end
 
-        SEQ_RATE_SHIFT: begin
+        SEQUENCE_RATE_SHIFT: begin
           product[RATE_SUM_W-1:0] <= rate_bounded;
-          seq <= SEQ_RATE_SUM;
+          sequence_state <= SEQUENCE_RATE_SUM;
         end
 
-        SEQ_RATE_SUM: begin
-          product[RATE_SUM_W-1:0] <= product[RATE_SUM_W-1:0] + rate_adj;
-          seq <= SEQ_RATE_CLIP;
+        SEQUENCE_RATE_SUM: begin
+          product[RATE_SUM_W-1:0] <= product[RATE_SUM_W-1:0] + rate_adjust;
+          sequence_state <= SEQUENCE_RATE_CLIP;
         end
 
         default: begin
           if (rate_above) begin
-            rate_adj <= limit;
+            rate_adjust <= limit;
           end else if (rate_below) begin
-            rate_adj <= -limit;
+            rate_adjust <= -limit;
           end else begin
-            rate_adj <= rate_sum;
+            rate_adjust <= rate_sum;
           end
-          seq <= SEQ_IDLE;
+          sequence_state <= SEQUENCE_IDLE;
         end
       endcase
 
       if (rate_clear) begin
-        rate_adj <= {RATE_SUM_W{1'b0}};
-        if (seq == SEQ_RATE_WAIT || seq == SEQ_RATE_SHIFT || seq == SEQ_RATE_SUM ||
-            seq == SEQ_RATE_CLIP) begin
-          seq <= SEQ_IDLE;
+        rate_adjust <= {RATE_SUM_W{1'b0}};
+        if (sequence_state == SEQUENCE_RATE_WAIT || sequence_state == SEQUENCE_RATE_SHIFT || sequence_state == SEQUENCE_RATE_SUM ||
+            sequence_state == SEQUENCE_RATE_CLIP) begin
+          sequence_state <= SEQUENCE_IDLE;
         end
       end
     end

@@ -59,8 +59,8 @@ module als_sync_events (
     end else begin
       cev_valid <= 1'b0;
       eev_valid <= 1'b0;
-      cev_data  <= {CEV_W{1'b0}};
-      eev_data  <= {EEV_W{1'b0}};
+      cev_data <= {CEV_W{1'b0}};
+      eev_data <= {EEV_W{1'b0}};
       cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
 
       // Counter stream
@@ -71,7 +71,9 @@ module als_sync_events (
       end else if (take_state) begin
         cev_valid <= 1'b1;
         cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_STATE;
-        cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {{(CEV_INDEX_W - SYNC_STATE_W) {1'b0}}, state_queue[0]};
+        cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
+          {(CEV_INDEX_W - SYNC_STATE_W) {1'b0}}, state_queue[0]
+        };
       end else if (take_clique_count) begin
         cev_valid <= 1'b1;
         cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_CLIQUE;

@@ -128,9 +128,9 @@ module als_sync_fsm (
     end
   end
 
-  assign coldstart_due = state_next == SYNC_CS_SENT && state != SYNC_CS_SENT;
+  assign coldstart_due  = state_next == SYNC_CS_SENT && state != SYNC_CS_SENT;
   assign listen_entered = back_to_listen;
-  assign restart_clear = !cfg_en || restart;
+  assign restart_clear  = !cfg_en || restart;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -142,11 +142,11 @@ module als_sync_fsm (
       clique_valid    <= 1'b0;
       clique_kind     <= 1'b0;
     end else begin
-      state         <= state_next;
+      state <= state_next;
       state_changed <= state_next != state;
       clique_valid  <= cfg_en && !start && !restart && !frame_event &&
           (clique_asynchronous || clique_synchronous);
-      clique_kind   <= clique_asynchronous ? SYNC_CLIQUE_ASYNCHRONOUS : SYNC_CLIQUE_SYNCHRONOUS;
+      clique_kind <= clique_asynchronous ? SYNC_CLIQUE_ASYNCHRONOUS : SYNC_CLIQUE_SYNCHRONOUS;
 
       // Listen timer
       if (state_next != SYNC_LISTEN || back_to_listen) begin

@@ -122,9 +122,9 @@ module als_sync_median #(
       take_second  <= median_take;
       median_valid <= take_second;
       if (median_take) begin
-        sum_carry                   <= sum_low[LOW_W];
-        median_result[LOW_W-2:0]    <= sum_low[LOW_W-1:1];
-        median_count                <= count;
+        sum_carry                <= sum_low[LOW_W];
+        median_result[LOW_W-2:0] <= sum_low[LOW_W-1:1];
+        median_count             <= count;
       end
       if (take_second) begin
         median_result[VALUE_W-1:LOW_W-1] <= sum_high;

@@ -11,9 +11,9 @@ module als_sync_perm (
     cfg_en,
     release_hold,
     now_ns,
-    acc_valid,
-    acc_slot,
-    acc_row,
+    accept_valid,
+    accept_slot,
+    accept_row,
     key_valid,
     key_slot,
     key_value,
@@ -23,26 +23,26 @@ module als_sync_perm (
     slot_reached,
     slot_near,
     seen_in,
-    rel_valid,
-    rel_slot,
-    rel_port,
-    perm_valid,
-    perm_slot,
-    perm_type,
-    perm_icycle,
-    perm_membership,
-    perm_point,
-    relay_rd_valid,
-    relay_rd_slot,
-    relay_rd_grant,
+    release_valid,
+    release_slot,
+    release_port,
+    permanent_valid,
+    permanent_slot,
+    permanent_type,
+    permanent_icycle,
+    permanent_membership,
+    permanent_point,
+    relay_read_valid,
+    relay_read_slot,
+    relay_read_grant,
     relay_row_valid,
     relay_row,
     relay_point,
     relay_row_slot,
-    diag_valid,
-    diag_slot,
-    diag_deviation,
-    diag_in_window,
+    diagnostic_valid,
+    diagnostic_slot,
+    diagnostic_deviation,
+    diagnostic_in_window,
     tbl_req_valid,
     tbl_req_target,
     tbl_req_op,
@@ -64,9 +64,9 @@ module als_sync_perm (
   // the control side is taking a time line and looks at no frame
   input wire release_hold;
   input wire [NS_W-1:0] now_ns;
-  input wire acc_valid;
-  input wire [SYNC_SLOT_W-1:0] acc_slot;
-  input wire [SYNC_ROW_W-1:0] acc_row;
+  input wire accept_valid;
+  input wire [SYNC_SLOT_W-1:0] accept_slot;
+  input wire [SYNC_ROW_W-1:0] accept_row;
   input wire key_valid;
   input wire [SYNC_SLOT_W-1:0] key_slot;
   input wire [SYNC_KEY_W-1:0] key_value;
@@ -77,26 +77,26 @@ module als_sync_perm (
   output wire [SYNC_SLOTS-1:0] slot_reached;
   output wire [SYNC_SLOTS-1:0] slot_near;
   input wire [SYNC_MASTERS-1:0] seen_in;
-  output reg rel_valid;
-  output reg [SYNC_SLOT_W-1:0] rel_slot;
-  output wire [PORT_W-1:0] rel_port;
-  output wire perm_valid;
-  output wire [SYNC_SLOT_W-1:0] perm_slot;
-  output wire [PCF_TYPE_W-1:0] perm_type;
-  output wire [ICYCLE_W-1:0] perm_icycle;
-  output wire [SYNC_MASTERS-1:0] perm_membership;
-  output wire [TIME_W-1:0] perm_point;
-  input wire relay_rd_valid;
-  input wire [SYNC_SLOT_W-1:0] relay_rd_slot;
-  output wire relay_rd_grant;
+  output reg release_valid;
+  output reg [SYNC_SLOT_W-1:0] release_slot;
+  output wire [PORT_W-1:0] release_port;
+  output wire permanent_valid;
+  output wire [SYNC_SLOT_W-1:0] permanent_slot;
+  output wire [PCF_TYPE_W-1:0] permanent_type;
+  output wire [ICYCLE_W-1:0] permanent_icycle;
+  output wire [SYNC_MASTERS-1:0] permanent_membership;
+  output wire [TIME_W-1:0] permanent_point;
+  input wire relay_read_valid;
+  input wire [SYNC_SLOT_W-1:0] relay_read_slot;
+  output wire relay_read_grant;
   output reg relay_row_valid;
   output wire [SYNC_ROW_W-1:0] relay_row;
   output wire [TIME_W-1:0] relay_point;
   output wire [SYNC_SLOT_W-1:0] relay_row_slot;
-  input wire diag_valid;
-  input wire [SYNC_SLOT_W-1:0] diag_slot;
-  input wire [SYNC_DEV_W-1:0] diag_deviation;
-  input wire diag_in_window;
+  input wire diagnostic_valid;
+  input wire [SYNC_SLOT_W-1:0] diagnostic_slot;
+  input wire [SYNC_DEV_W-1:0] diagnostic_deviation;
+  input wire diagnostic_in_window;
   input wire tbl_req_valid;
   input wire [TBL_TARGET_W-1:0] tbl_req_target;
   input wire [TBL_OP_W-1:0] tbl_req_op;
@@ -122,12 +122,12 @@ module als_sync_perm (
   endfunction
 
   // Slot RAM
-  reg ram_wr_en;
-  reg [SYNC_RAM_ADDR_W-1:0] ram_wr_addr;
-  reg [SYNC_ROW_W-1:0] ram_wr_data;
-  reg ram_rd_en;
-  reg [SYNC_RAM_ADDR_W-1:0] ram_rd_addr;
-  wire [SYNC_ROW_W-1:0] ram_rd_data;
+  reg ram_write_enable;
+  reg [SYNC_RAM_ADDR_W-1:0] ram_write_address;
+  reg [SYNC_ROW_W-1:0] ram_write_data;
+  reg ram_read_enable;
+  reg [SYNC_RAM_ADDR_W-1:0] ram_read_address;
+  wire [SYNC_ROW_W-1:0] ram_read_data;
 
   als_ram_1r1w #(
       .DEPTH (SYNC_RAM_DEPTH),
@@ -135,12 +135,12 @@ module als_sync_perm (
       .ADDR_W(SYNC_RAM_ADDR_W)
   ) u_ram (
       .clk    (clk),
-      .rd_en  (ram_rd_en),
-      .rd_addr(ram_rd_addr),
-      .rd_data(ram_rd_data),
-      .wr_en  (ram_wr_en),
-      .wr_addr(ram_wr_addr),
-      .wr_data(ram_wr_data)
+      .rd_en  (ram_read_enable),
+      .rd_addr(ram_read_address),
+      .rd_data(ram_read_data),
+      .wr_en  (ram_write_enable),
+      .wr_addr(ram_write_address),
+      .wr_data(ram_write_data)
   );
 
   // Clear after reset
@@ -159,11 +159,11 @@ module als_sync_perm (
   // use it, so the clear may fill it with anything, and the adder result
   // needs no mux.
   always @(*) begin
-    ram_wr_en   = !init_done || acc_valid;
-    ram_wr_addr = init_done ? {1'b0, acc_slot} : init_count[SYNC_RAM_ADDR_W-1:0];
-    ram_wr_data = acc_row;
+    ram_write_enable = !init_done || accept_valid;
+    ram_write_address = init_done ? {1'b0, accept_slot} : init_count[SYNC_RAM_ADDR_W-1:0];
+    ram_write_data = accept_row;
     if (!init_done) begin
-      ram_wr_data[SYNC_ROW_FRAC_LSB-1:0] = {SYNC_ROW_FRAC_LSB{1'b0}};
+      ram_write_data[SYNC_ROW_FRAC_LSB-1:0] = {SYNC_ROW_FRAC_LSB{1'b0}};
     end
   end
 
@@ -205,23 +205,23 @@ module als_sync_perm (
 
   // Bits of a point above its key: local time's, moved by one when the key
   // and local time lie on two sides of a 2^25 ns boundary
-  function [SYNC_POINT_HI_W-1:0] point_hi;
+  function [SYNC_POINT_HI_W-1:0] point_high;
     input [NS_W-1:0] now;
     input [SYNC_KEY_W-1:0] key;
     reg [SYNC_KEY_W-1:0] ahead;
     begin
       ahead = key - now[SYNC_KEY_W-1:0];
       if (!ahead[SYNC_KEY_W-1] && key < now[SYNC_KEY_W-1:0]) begin
-        point_hi = now[NS_W-1:SYNC_KEY_W] + 1'b1;
+        point_high = now[NS_W-1:SYNC_KEY_W] + 1'b1;
       end else if (ahead[SYNC_KEY_W-1] && key > now[SYNC_KEY_W-1:0]) begin
-        point_hi = now[NS_W-1:SYNC_KEY_W] - 1'b1;
+        point_high = now[NS_W-1:SYNC_KEY_W] - 1'b1;
       end else begin
-        point_hi = now[NS_W-1:SYNC_KEY_W];
+        point_high = now[NS_W-1:SYNC_KEY_W];
       end
     end
   endfunction
 
-  wire [FRAC_W-1:0] row_frac = ram_rd_data[SYNC_ROW_FRAC_LSB+:FRAC_W];
+  wire [FRAC_W-1:0] row_fraction = ram_read_data[SYNC_ROW_FRAC_LSB+:FRAC_W];
 
   // Release: a batch is the set of due slots taken when the last batch has
   // gone, so slots that fall due later wait behind it
@@ -233,7 +233,7 @@ module als_sync_perm (
   wire [SYNC_SLOT_W-1:0] release_pick = lowest(release_set);
   wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
   wire [SYNC_SLOTS-1:0] release_bit = release_go ? (one_slot << release_pick) : {SYNC_SLOTS{1'b0}};
-  wire [SYNC_SLOTS-1:0] accept_bit = acc_valid ? (one_slot << acc_slot) : {SYNC_SLOTS{1'b0}};
+  wire [SYNC_SLOTS-1:0] accept_bit = accept_valid ? (one_slot << accept_slot) : {SYNC_SLOTS{1'b0}};
   // A slot is held from the cycle after its PCF is accepted, and its key is
   // written a cycle later still, so its compare of that cycle is ignored
   wire [SYNC_SLOTS-1:0] key_bit = key_valid ? (one_slot << key_slot) : {SYNC_SLOTS{1'b0}};
@@ -269,119 +269,121 @@ module als_sync_perm (
       due_q <= {SYNC_SLOTS{1'b0}};
       near_q <= {SYNC_SLOTS{1'b0}};
       batch_q <= {SYNC_SLOTS{1'b0}};
-      rel_valid <= 1'b0;
-      rel_slot <= {SYNC_SLOT_W{1'b0}};
+      release_valid <= 1'b0;
+      release_slot <= {SYNC_SLOT_W{1'b0}};
     end else if (!cfg_en) begin
       slot_held <= {SYNC_SLOTS{1'b0}};
       due_q <= {SYNC_SLOTS{1'b0}};
       near_q <= {SYNC_SLOTS{1'b0}};
       batch_q <= {SYNC_SLOTS{1'b0}};
-      rel_valid <= 1'b0;
+      release_valid <= 1'b0;
     end else begin
       slot_held <= (slot_held & ~release_bit) | accept_bit | return_slots;
       due_q <= slot_held & key_reached & ~key_bit;
       near_q <= slot_held & key_near & ~key_bit;
       batch_q <= release_set & ~release_bit;
-      rel_valid <= release_go;
+      release_valid <= release_go;
       if (release_go) begin
-        rel_slot <= release_pick;
+        release_slot <= release_pick;
       end
     end
   end
 
-  assign perm_valid = rel_valid;
-  assign perm_slot = rel_slot;
-  assign perm_type = {
-    {(PCF_TYPE_W - SYNC_ROW_TYPE_W) {1'b0}}, ram_rd_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]
+  assign permanent_valid = release_valid;
+  assign permanent_slot = release_slot;
+  assign permanent_type = {
+    {(PCF_TYPE_W - SYNC_ROW_TYPE_W) {1'b0}}, ram_read_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]
   };
-  assign perm_icycle = ram_rd_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
-  assign perm_membership = ram_rd_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
-  assign perm_point = {point_hi(now_ns, key_any[rel_slot]), key_any[rel_slot], row_frac};
-  assign rel_port = ram_rd_data[SYNC_ROW_PORT_LSB+:PORT_W];
+  assign permanent_icycle = ram_read_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+  assign permanent_membership = ram_read_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+  assign permanent_point = {
+    point_high(now_ns, key_any[release_slot]), key_any[release_slot], row_fraction
+  };
+  assign release_port = ram_read_data[SYNC_ROW_PORT_LSB+:PORT_W];
 
   // Table reads: the slot row and the deviation in one cycle, when the slot
   // RAM's read port is free, answered in the next
-  localparam TBL_IDLE = 2'd0;
-  localparam TBL_READ = 2'd1;
-  localparam TBL_ANSWER = 2'd2;
+  localparam TABLE_IDLE = 2'd0;
+  localparam TABLE_READ = 2'd1;
+  localparam TABLE_ANSWER = 2'd2;
 
-  reg [1:0] tbl_state;
-  reg [SYNC_SLOT_W-1:0] tbl_slot;
-  reg tbl_error;
+  reg [1:0] table_state;
+  reg [SYNC_SLOT_W-1:0] table_slot;
+  reg table_error;
 
   // Deviations, with their window flag, written as they come and cleared
   // after reset like the slot RAM
-  localparam DEV_ROW_W = SYNC_DEV_W + 1;
-  reg dev_rd_en;
-  wire [DEV_ROW_W-1:0] dev_rd_data;
+  localparam DEVIATION_ROW_W = SYNC_DEV_W + 1;
+  reg deviation_read_enable;
+  wire [DEVIATION_ROW_W-1:0] deviation_read_data;
 
   als_ram_1r1w #(
       .DEPTH (SYNC_DEV_RAM_DEPTH),
-      .WIDTH (DEV_ROW_W),
+      .WIDTH (DEVIATION_ROW_W),
       .ADDR_W(SYNC_DEV_RAM_ADDR_W)
-  ) u_dev_ram (
+  ) u_deviation_ram (
       .clk(clk),
-      .rd_en(dev_rd_en),
-      .rd_addr({{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, tbl_slot}),
-      .rd_data(dev_rd_data),
-      .wr_en(!init_done || diag_valid),
-      .wr_addr(init_done ? {{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, diag_slot} :
+      .rd_en(deviation_read_enable),
+      .rd_addr({{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, table_slot}),
+      .rd_data(deviation_read_data),
+      .wr_en(!init_done || diagnostic_valid),
+      .wr_addr(init_done ? {{(SYNC_DEV_RAM_ADDR_W - SYNC_SLOT_W) {1'b0}}, diagnostic_slot} :
                            {{(SYNC_DEV_RAM_ADDR_W - SYNC_RAM_ADDR_W) {1'b0}},
                             init_count[SYNC_RAM_ADDR_W-1:0]}),
-      .wr_data(init_done ? {diag_in_window, diag_deviation} : {DEV_ROW_W{1'b0}})
+      .wr_data(init_done ? {diagnostic_in_window, diagnostic_deviation} : {DEVIATION_ROW_W{1'b0}})
   );
 
-  wire tbl_mine = tbl_req_valid && tbl_req_target == TBL_SYNC;
-  wire tbl_good = tbl_req_op == TBL_OP_READ && tbl_req_addr < SYNC_SLOTS;
-  wire tbl_read = tbl_state == TBL_READ && !release_go && !relay_rd_valid;
+  wire table_mine = tbl_req_valid && tbl_req_target == TBL_SYNC;
+  wire table_good = tbl_req_op == TBL_OP_READ && tbl_req_addr < SYNC_SLOTS;
+  wire table_read = table_state == TABLE_READ && !release_go && !relay_read_valid;
 
   // The answer leaves in the cycle after the reads, while both RAM outputs
   // still hold them
-  assign tbl_done = tbl_error || tbl_state == TBL_ANSWER;
-  assign tbl_status = tbl_error ? TBL_ERROR : TBL_OK;
+  assign tbl_done = table_error || table_state == TABLE_ANSWER;
+  assign tbl_status = table_error ? TBL_ERROR : TBL_OK;
 
-  assign relay_rd_grant = relay_rd_valid && !release_go;
+  assign relay_read_grant = relay_read_valid && !release_go;
 
   always @(*) begin
-    ram_rd_en   = 1'b1;
-    ram_rd_addr = {1'b0, release_pick};
-    dev_rd_en   = 1'b0;
+    ram_read_enable = 1'b1;
+    ram_read_address = {1'b0, release_pick};
+    deviation_read_enable = 1'b0;
     if (release_go) begin
-      ram_rd_en = 1'b1;
-    end else if (relay_rd_valid) begin
-      ram_rd_addr = {1'b0, relay_rd_slot};
-    end else if (tbl_read) begin
-      ram_rd_addr = {1'b0, tbl_slot};
-      dev_rd_en   = 1'b1;
+      ram_read_enable = 1'b1;
+    end else if (relay_read_valid) begin
+      ram_read_address = {1'b0, relay_read_slot};
+    end else if (table_read) begin
+      ram_read_address = {1'b0, table_slot};
+      deviation_read_enable = 1'b1;
     end else begin
-      ram_rd_en = 1'b0;
+      ram_read_enable = 1'b0;
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_state <= TBL_IDLE;
-      tbl_slot <= {SYNC_SLOT_W{1'b0}};
-      tbl_error <= 1'b0;
+      table_state <= TABLE_IDLE;
+      table_slot <= {SYNC_SLOT_W{1'b0}};
+      table_error <= 1'b0;
       relay_row_valid <= 1'b0;
     end else begin
-      tbl_error <= 1'b0;
-      relay_row_valid <= relay_rd_grant;
-      case (tbl_state)
-        TBL_IDLE: begin
-          if (tbl_mine && tbl_good) begin
-            tbl_state <= TBL_READ;
-            tbl_slot  <= tbl_req_addr[SYNC_SLOT_W-1:0];
-          end else if (tbl_mine) begin
-            tbl_error <= 1'b1;
+      table_error <= 1'b0;
+      relay_row_valid <= relay_read_grant;
+      case (table_state)
+        TABLE_IDLE: begin
+          if (table_mine && table_good) begin
+            table_state <= TABLE_READ;
+            table_slot  <= tbl_req_addr[SYNC_SLOT_W-1:0];
+          end else if (table_mine) begin
+            table_error <= 1'b1;
           end
         end
-        TBL_READ: begin
-          if (tbl_read) begin
-            tbl_state <= TBL_ANSWER;
+        TABLE_READ: begin
+          if (table_read) begin
+            table_state <= TABLE_ANSWER;
           end
         end
-        default: tbl_state <= TBL_IDLE;
+        default: table_state <= TABLE_IDLE;
       endcase
     end
   end
@@ -389,29 +391,31 @@ module als_sync_perm (
   // In schedule: the control side's last check for a master, the window
   // flag of the last deviation for the compression master
   wire [(1<<SYNC_SLOT_W)-1:0] held_any = {{((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, slot_held};
-  wire [(1<<SYNC_SLOT_W)-1:0] sched_any = {
-    {((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, dev_rd_data[SYNC_DEV_W], seen_in
+  wire [(1<<SYNC_SLOT_W)-1:0] schedule_any = {
+    {((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, deviation_read_data[SYNC_DEV_W], seen_in
   };
 
-  assign tbl_rdata[31:0] = dev_rd_data[SYNC_DEV_W-1:0];
-  assign tbl_rdata[63:32] = ram_rd_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
-  assign tbl_rdata[67:64] = {2'b00, ram_rd_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]};
-  assign tbl_rdata[71:68] = ram_rd_data[SYNC_ROW_PORT_LSB+:PORT_W];
-  assign tbl_rdata[72] = sched_any[tbl_slot];
-  assign tbl_rdata[73] = held_any[tbl_slot];
+  assign tbl_rdata[31:0] = deviation_read_data[SYNC_DEV_W-1:0];
+  assign tbl_rdata[63:32] = ram_read_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+  assign tbl_rdata[67:64] = {2'b00, ram_read_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]};
+  assign tbl_rdata[71:68] = ram_read_data[SYNC_ROW_PORT_LSB+:PORT_W];
+  assign tbl_rdata[72] = schedule_any[table_slot];
+  assign tbl_rdata[73] = held_any[table_slot];
   assign tbl_rdata[95:74] = 22'd0;
-  assign tbl_rdata[111:96] = ram_rd_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+  assign tbl_rdata[111:96] = ram_read_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
   assign tbl_rdata[127:112] = 16'd0;
 
   reg [SYNC_SLOT_W-1:0] relay_slot_q;
   always @(posedge clk) begin
-    if (relay_rd_grant) begin
-      relay_slot_q <= relay_rd_slot;
+    if (relay_read_grant) begin
+      relay_slot_q <= relay_read_slot;
     end
   end
 
-  assign relay_row = ram_rd_data;
+  assign relay_row = ram_read_data;
   assign relay_row_slot = relay_slot_q;
-  assign relay_point = {point_hi(now_ns, key_any[relay_slot_q]), key_any[relay_slot_q], row_frac};
+  assign relay_point = {
+    point_high(now_ns, key_any[relay_slot_q]), key_any[relay_slot_q], row_fraction
+  };
 
 endmodule

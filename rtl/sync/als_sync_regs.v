@@ -13,13 +13,13 @@ module als_sync_regs (
     reg_rd_addr,
     reg_rd_data,
     reg_rd_error,
-    sts_state,
-    sts_good,
-    sts_members,
-    sts_seen_in,
-    sts_seen_out,
-    sts_last_corr,
-    sts_rate_adj,
+    status_state,
+    status_good,
+    status_members,
+    status_seen_in,
+    status_seen_out,
+    status_last_correction,
+    status_rate_adjust,
     cfg_en,
     cfg_cm,
     cfg_cs_en,
@@ -60,13 +60,13 @@ module als_sync_regs (
   input wire [7:0] reg_rd_addr;
   output wire [31:0] reg_rd_data;
   output wire reg_rd_error;
-  input wire [SYNC_STATE_W-1:0] sts_state;
-  input wire [7:0] sts_good;
-  input wire [15:0] sts_members;
-  input wire [15:0] sts_seen_in;
-  input wire [15:0] sts_seen_out;
-  input wire [31:0] sts_last_corr;
-  input wire [31:0] sts_rate_adj;
+  input wire [SYNC_STATE_W-1:0] status_state;
+  input wire [7:0] status_good;
+  input wire [15:0] status_members;
+  input wire [15:0] status_seen_in;
+  input wire [15:0] status_seen_out;
+  input wire [31:0] status_last_correction;
+  input wire [31:0] status_rate_adjust;
   output wire cfg_en;
   output wire cfg_cm;
   output wire cfg_cs_en;
@@ -95,13 +95,13 @@ module als_sync_regs (
   localparam CTRL_BITS = SYNC_CTRL_RATE_EN_BIT + 1;
   localparam [7:0] SENDER_PORTS_END = SYNC_REG_SENDER_PORTS + 8'h40;
 
-  reg [CTRL_BITS-1:0] ctrl_q;
+  reg [CTRL_BITS-1:0] control_q;
   reg [31:0] id_q;
   reg [NET_PORTS-1:0] ports_q;
   reg [SYNC_MASTERS-1:0] members_q;
   reg [SYNC_DELAY_W-1:0] max_delay_q;
   reg [SYNC_ACCEPT_W-1:0] accept_q;
-  reg [SYNC_COMP_DELAY_W-1:0] comp_delay_q;
+  reg [SYNC_COMP_DELAY_W-1:0] compression_delay_q;
   reg [SYNC_THRESH_W-1:0] int_min_q;
   reg [SYNC_THRESH_W-1:0] sync_min_q;
   reg [3*SYNC_TIMER_W-1:0] timers_q;
@@ -117,18 +117,18 @@ module als_sync_regs (
 
   // Address decode
   function listed;
-    input [7:0] addr;
+    input [7:0] address;
     begin
-      listed = (addr[1:0] == 2'b00) &&
-          ((addr <= SYNC_REG_CM_PORTS) ||
-           (addr >= SYNC_REG_SENDER_PORTS && addr < SENDER_PORTS_END) ||
-           (addr >= SYNC_REG_STATUS && addr <= SYNC_REG_RATE_ADJ));
+      listed = (address[1:0] == 2'b00) &&
+          ((address <= SYNC_REG_CM_PORTS) ||
+           (address >= SYNC_REG_SENDER_PORTS && address < SENDER_PORTS_END) ||
+           (address >= SYNC_REG_STATUS && address <= SYNC_REG_RATE_ADJ));
     end
   endfunction
 
-  wire wr_take = reg_wr_valid && listed(reg_wr_addr);
-  wire wr_sender = reg_wr_addr >= SYNC_REG_SENDER_PORTS && reg_wr_addr < SENDER_PORTS_END;
-  wire [3:0] wr_master = reg_wr_addr[5:2];
+  wire write_take = reg_wr_valid && listed(reg_wr_addr);
+  wire write_sender = reg_wr_addr >= SYNC_REG_SENDER_PORTS && reg_wr_addr < SENDER_PORTS_END;
+  wire [3:0] write_master = reg_wr_addr[5:2];
 
   assign reg_wr_error = reg_wr_valid && !listed(reg_wr_addr);
 
@@ -140,13 +140,13 @@ module als_sync_regs (
     for (w = 0; w < 64; w = w + 1) begin
       view[w] = 32'd0;
     end
-    view[SYNC_REG_CTRL[7:2]][CTRL_BITS-1:0] = ctrl_q;
+    view[SYNC_REG_CTRL[7:2]][CTRL_BITS-1:0] = control_q;
     view[SYNC_REG_ID[7:2]] = id_q;
     view[SYNC_REG_PORTS[7:2]][NET_PORTS-1:0] = ports_q;
     view[SYNC_REG_MEMBERS[7:2]][SYNC_MASTERS-1:0] = members_q;
     view[SYNC_REG_MAX_DELAY[7:2]][SYNC_DELAY_W-1:0] = max_delay_q;
     view[SYNC_REG_ACCEPT[7:2]][SYNC_ACCEPT_W-1:0] = accept_q;
-    view[SYNC_REG_COMP_DELAY[7:2]][SYNC_COMP_DELAY_W-1:0] = comp_delay_q;
+    view[SYNC_REG_COMP_DELAY[7:2]][SYNC_COMP_DELAY_W-1:0] = compression_delay_q;
     view[SYNC_REG_THRESH[7:2]][SYNC_THRESH_INT_MIN_LSB+:SYNC_THRESH_W] = int_min_q;
     view[SYNC_REG_THRESH[7:2]][SYNC_THRESH_SYNC_MIN_LSB+:SYNC_THRESH_W] = sync_min_q;
     view[SYNC_REG_TIMERS[7:2]][3*SYNC_TIMER_W-1:0] = timers_q;
@@ -157,27 +157,27 @@ module als_sync_regs (
     for (w = 0; w < SYNC_MASTERS; w = w + 1) begin
       view[SYNC_REG_SENDER_PORTS[7:2]+w[5:0]][NET_PORTS-1:0] = sender_ports_q[w*NET_PORTS+:NET_PORTS];
     end
-    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_STATE_LSB+:SYNC_STATE_W] = sts_state;
-    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_GOOD_LSB+:8] = sts_good;
-    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_MEMBERS_LSB+:16] = sts_members;
-    view[SYNC_REG_SEEN[7:2]][SYNC_SEEN_IN_LSB+:16] = sts_seen_in;
-    view[SYNC_REG_SEEN[7:2]][SYNC_SEEN_OUT_LSB+:16] = sts_seen_out;
-    view[SYNC_REG_LAST_CORR[7:2]] = sts_last_corr;
-    view[SYNC_REG_RATE_ADJ[7:2]] = sts_rate_adj;
+    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_STATE_LSB+:SYNC_STATE_W] = status_state;
+    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_GOOD_LSB+:8] = status_good;
+    view[SYNC_REG_STATUS[7:2]][SYNC_STATUS_MEMBERS_LSB+:16] = status_members;
+    view[SYNC_REG_SEEN[7:2]][SYNC_SEEN_IN_LSB+:16] = status_seen_in;
+    view[SYNC_REG_SEEN[7:2]][SYNC_SEEN_OUT_LSB+:16] = status_seen_out;
+    view[SYNC_REG_LAST_CORR[7:2]] = status_last_correction;
+    view[SYNC_REG_RATE_ADJ[7:2]] = status_rate_adjust;
   end
 
-  wire [31:0] wr_merged = (view[reg_wr_addr[7:2]] & ~lane_mask) | (reg_wr_data & lane_mask);
+  wire [31:0] write_merged = (view[reg_wr_addr[7:2]] & ~lane_mask) | (reg_wr_data & lane_mask);
 
   // Writable registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctrl_q <= SYNC_RST_CTRL[CTRL_BITS-1:0];
+      control_q <= SYNC_RST_CTRL[CTRL_BITS-1:0];
       id_q <= SYNC_RST_ID;
       ports_q <= SYNC_RST_PORTS[NET_PORTS-1:0];
       members_q <= SYNC_RST_MEMBERS[SYNC_MASTERS-1:0];
       max_delay_q <= SYNC_RST_MAX_DELAY[SYNC_DELAY_W-1:0];
       accept_q <= SYNC_RST_ACCEPT[SYNC_ACCEPT_W-1:0];
-      comp_delay_q <= SYNC_RST_COMP_DELAY[SYNC_COMP_DELAY_W-1:0];
+      compression_delay_q <= SYNC_RST_COMP_DELAY[SYNC_COMP_DELAY_W-1:0];
       int_min_q <= SYNC_RST_THRESH[SYNC_THRESH_INT_MIN_LSB+:SYNC_THRESH_W];
       sync_min_q <= SYNC_RST_THRESH[SYNC_THRESH_SYNC_MIN_LSB+:SYNC_THRESH_W];
       timers_q <= SYNC_RST_TIMERS[3*SYNC_TIMER_W-1:0];
@@ -187,29 +187,29 @@ module als_sync_regs (
       sender_ports_q <= {SYNC_MASTERS{SYNC_RST_SENDER_PORTS[NET_PORTS-1:0]}};
       cfg_restart_pulse <= 1'b0;
     end else begin
-      cfg_restart_pulse <= wr_take && reg_wr_addr == SYNC_REG_CTRL && reg_wr_strb[0] &&
+      cfg_restart_pulse <= write_take && reg_wr_addr == SYNC_REG_CTRL && reg_wr_strb[0] &&
           reg_wr_data[SYNC_CTRL_RESTART_BIT];
-      if (wr_take) begin
+      if (write_take) begin
         case (reg_wr_addr)
-          SYNC_REG_CTRL: ctrl_q <= wr_merged[CTRL_BITS-1:0];
-          SYNC_REG_ID: id_q <= wr_merged;
-          SYNC_REG_PORTS: ports_q <= wr_merged[NET_PORTS-1:0];
-          SYNC_REG_MEMBERS: members_q <= wr_merged[SYNC_MASTERS-1:0];
-          SYNC_REG_MAX_DELAY: max_delay_q <= wr_merged[SYNC_DELAY_W-1:0];
-          SYNC_REG_ACCEPT: accept_q <= wr_merged[SYNC_ACCEPT_W-1:0];
-          SYNC_REG_COMP_DELAY: comp_delay_q <= wr_merged[SYNC_COMP_DELAY_W-1:0];
+          SYNC_REG_CTRL: control_q <= write_merged[CTRL_BITS-1:0];
+          SYNC_REG_ID: id_q <= write_merged;
+          SYNC_REG_PORTS: ports_q <= write_merged[NET_PORTS-1:0];
+          SYNC_REG_MEMBERS: members_q <= write_merged[SYNC_MASTERS-1:0];
+          SYNC_REG_MAX_DELAY: max_delay_q <= write_merged[SYNC_DELAY_W-1:0];
+          SYNC_REG_ACCEPT: accept_q <= write_merged[SYNC_ACCEPT_W-1:0];
+          SYNC_REG_COMP_DELAY: compression_delay_q <= write_merged[SYNC_COMP_DELAY_W-1:0];
           SYNC_REG_THRESH: begin
-            int_min_q  <= wr_merged[SYNC_THRESH_INT_MIN_LSB+:SYNC_THRESH_W];
-            sync_min_q <= wr_merged[SYNC_THRESH_SYNC_MIN_LSB+:SYNC_THRESH_W];
+            int_min_q  <= write_merged[SYNC_THRESH_INT_MIN_LSB+:SYNC_THRESH_W];
+            sync_min_q <= write_merged[SYNC_THRESH_SYNC_MIN_LSB+:SYNC_THRESH_W];
           end
-          SYNC_REG_TIMERS: timers_q <= wr_merged[3*SYNC_TIMER_W-1:0];
-          SYNC_REG_RATE: rate_shift_q <= wr_merged[SYNC_RATE_SHIFT_W-1:0];
-          SYNC_REG_DMAC_LO: dmac_q[31:0] <= wr_merged;
-          SYNC_REG_DMAC_HI: dmac_q[47:32] <= wr_merged[15:0];
-          SYNC_REG_CM_PORTS: cm_ports_q <= wr_merged[NET_PORTS-1:0];
+          SYNC_REG_TIMERS: timers_q <= write_merged[3*SYNC_TIMER_W-1:0];
+          SYNC_REG_RATE: rate_shift_q <= write_merged[SYNC_RATE_SHIFT_W-1:0];
+          SYNC_REG_DMAC_LO: dmac_q[31:0] <= write_merged;
+          SYNC_REG_DMAC_HI: dmac_q[47:32] <= write_merged[15:0];
+          SYNC_REG_CM_PORTS: cm_ports_q <= write_merged[NET_PORTS-1:0];
           default: begin
-            if (wr_sender) begin
-              sender_ports_q[wr_master*NET_PORTS+:NET_PORTS] <= wr_merged[NET_PORTS-1:0];
+            if (write_sender) begin
+              sender_ports_q[write_master*NET_PORTS+:NET_PORTS] <= write_merged[NET_PORTS-1:0];
             end
           end
         endcase
@@ -219,25 +219,25 @@ module als_sync_regs (
 
   // Reads: the address is kept and the value is taken from it in the
   // answer cycle
-  reg [7:0] rd_addr_q;
+  reg [7:0] read_address_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_addr_q <= 8'd0;
+      read_address_q <= 8'd0;
     end else if (reg_rd_valid) begin
-      rd_addr_q <= reg_rd_addr;
+      read_address_q <= reg_rd_addr;
     end
   end
 
-  assign reg_rd_error = !listed(rd_addr_q);
-  assign reg_rd_data = reg_rd_error ? 32'd0 : view[rd_addr_q[7:2]];
+  assign reg_rd_error = !listed(read_address_q);
+  assign reg_rd_data = reg_rd_error ? 32'd0 : view[read_address_q[7:2]];
 
   // Fields
-  assign cfg_en = ctrl_q[SYNC_CTRL_EN_BIT];
-  assign cfg_cm = ctrl_q[SYNC_CTRL_CM_BIT];
-  assign cfg_cs_en = ctrl_q[SYNC_CTRL_CS_EN_BIT];
-  assign cfg_corr_en = ctrl_q[SYNC_CTRL_CORR_EN_BIT];
-  assign cfg_rate_en = ctrl_q[SYNC_CTRL_RATE_EN_BIT];
+  assign cfg_en = control_q[SYNC_CTRL_EN_BIT];
+  assign cfg_cm = control_q[SYNC_CTRL_CM_BIT];
+  assign cfg_cs_en = control_q[SYNC_CTRL_CS_EN_BIT];
+  assign cfg_corr_en = control_q[SYNC_CTRL_CORR_EN_BIT];
+  assign cfg_rate_en = control_q[SYNC_CTRL_RATE_EN_BIT];
   assign cfg_own_id = id_q[SYNC_ID_OWN_LSB+:8];
   assign cfg_domain = id_q[SYNC_ID_DOMAIN_LSB+:8];
   assign cfg_priority = id_q[SYNC_ID_PRIORITY_LSB+:8];
@@ -246,7 +246,7 @@ module als_sync_regs (
   assign cfg_members = members_q;
   assign cfg_max_delay = max_delay_q;
   assign cfg_accept = accept_q;
-  assign cfg_comp_delay = comp_delay_q;
+  assign cfg_comp_delay = compression_delay_q;
   assign cfg_int_min = int_min_q;
   assign cfg_sync_min = sync_min_q;
   assign cfg_listen_cycles = timers_q[SYNC_TIMERS_LISTEN_LSB+:SYNC_TIMER_W];

@@ -21,10 +21,10 @@ module als_sync_relay (
     slot_reached,
     slot_near,
     start_ready,
-    rd_valid,
-    rd_slot,
-    rd_late,
-    rd_grant
+    read_valid,
+    read_slot,
+    read_late,
+    read_grant
 );
 
   `include "als_params.vh"
@@ -44,29 +44,29 @@ module als_sync_relay (
   // less than the relay lead before the point
   input wire [SYNC_SLOTS-1:0] slot_near;
   input wire start_ready;
-  output wire rd_valid;
-  output reg [SYNC_SLOT_W-1:0] rd_slot;
-  output wire rd_late;
-  input wire rd_grant;
+  output wire read_valid;
+  output reg [SYNC_SLOT_W-1:0] read_slot;
+  output wire read_late;
+  input wire read_grant;
 
-  reg [SYNC_RELAY_PTR_W-1:0] head;
-  reg [SYNC_RELAY_PTR_W-1:0] tail;
-  reg [SYNC_RELAY_PTR_W:0] count;
+  reg [SYNC_RELAY_POINTER_W-1:0] head;
+  reg [SYNC_RELAY_POINTER_W-1:0] tail;
+  reg [SYNC_RELAY_POINTER_W:0] count;
   reg [SYNC_SLOTS-1:0] relay_live;
-  reg [SYNC_RELAY_PTR_W-1:0] relay_place[0:SYNC_SLOTS-1];
+  reg [SYNC_RELAY_POINTER_W-1:0] relay_place[0:SYNC_SLOTS-1];
 
-  wire empty = count == {(SYNC_RELAY_PTR_W + 1) {1'b0}};
-  assign full = count[SYNC_RELAY_PTR_W];
+  wire empty = count == {(SYNC_RELAY_POINTER_W + 1) {1'b0}};
+  assign full = count[SYNC_RELAY_POINTER_W];
 
   // Owner of the head place
   reg [SYNC_SLOTS-1:0] head_match;
   integer s;
   always @(*) begin
-    rd_slot = {SYNC_SLOT_W{1'b0}};
+    read_slot = {SYNC_SLOT_W{1'b0}};
     for (s = SYNC_SLOTS - 1; s >= 0; s = s - 1) begin
       head_match[s] = relay_live[s] && relay_place[s] == head;
       if (head_match[s]) begin
-        rd_slot = s[SYNC_SLOT_W-1:0];
+        read_slot = s[SYNC_SLOT_W-1:0];
       end
     end
   end
@@ -77,33 +77,33 @@ module als_sync_relay (
   };
   wire [(1<<SYNC_SLOT_W)-1:0] near_any = {{((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, slot_near};
   wire head_live = head_match != {SYNC_SLOTS{1'b0}};
-  assign rd_late = near_any[rd_slot];
-  assign rd_valid = !empty && head_live && held_any[rd_slot] &&
-      ((start_ready && !reached_any[rd_slot]) || rd_late);
-  wire pop = !empty && (!head_live || rd_grant);
+  assign read_late = near_any[read_slot];
+  assign read_valid = !empty && head_live && held_any[read_slot] &&
+      ((start_ready && !reached_any[read_slot]) || read_late);
+  wire pop = !empty && (!head_live || read_grant);
 
   wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
   wire [SYNC_SLOTS-1:0] push_bit = push ? (one_slot << push_slot) : {SYNC_SLOTS{1'b0}};
   wire [SYNC_SLOTS-1:0] kill_bit = kill_valid ? (one_slot << kill_slot) : {SYNC_SLOTS{1'b0}};
-  wire [SYNC_SLOTS-1:0] start_bit = rd_grant ? (one_slot << rd_slot) : {SYNC_SLOTS{1'b0}};
+  wire [SYNC_SLOTS-1:0] start_bit = read_grant ? (one_slot << read_slot) : {SYNC_SLOTS{1'b0}};
   assign kill_live = (kill_bit & relay_live) != {SYNC_SLOTS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relay_live <= {SYNC_SLOTS{1'b0}};
-      head <= {SYNC_RELAY_PTR_W{1'b0}};
-      tail <= {SYNC_RELAY_PTR_W{1'b0}};
-      count <= {(SYNC_RELAY_PTR_W + 1) {1'b0}};
+      head <= {SYNC_RELAY_POINTER_W{1'b0}};
+      tail <= {SYNC_RELAY_POINTER_W{1'b0}};
+      count <= {(SYNC_RELAY_POINTER_W + 1) {1'b0}};
     end else if (!cfg_en) begin
       relay_live <= {SYNC_SLOTS{1'b0}};
-      head <= {SYNC_RELAY_PTR_W{1'b0}};
-      tail <= {SYNC_RELAY_PTR_W{1'b0}};
-      count <= {(SYNC_RELAY_PTR_W + 1) {1'b0}};
+      head <= {SYNC_RELAY_POINTER_W{1'b0}};
+      tail <= {SYNC_RELAY_POINTER_W{1'b0}};
+      count <= {(SYNC_RELAY_POINTER_W + 1) {1'b0}};
     end else begin
       relay_live <= (relay_live & ~kill_bit & ~start_bit) | push_bit;
-      head <= head + {{(SYNC_RELAY_PTR_W - 1) {1'b0}}, pop};
-      tail <= tail + {{(SYNC_RELAY_PTR_W - 1) {1'b0}}, push};
-      count <= count + {{SYNC_RELAY_PTR_W{1'b0}}, push} - {{SYNC_RELAY_PTR_W{1'b0}}, pop};
+      head <= head + {{(SYNC_RELAY_POINTER_W - 1) {1'b0}}, pop};
+      tail <= tail + {{(SYNC_RELAY_POINTER_W - 1) {1'b0}}, push};
+      count <= count + {{SYNC_RELAY_POINTER_W{1'b0}}, push} - {{SYNC_RELAY_POINTER_W{1'b0}}, pop};
     end
   end
 

@@ -91,8 +91,8 @@ class SyncCtrlTb:
                             ("cfg_stable_cycles", c.stable), ("cfg_rate_shift", c.rate_shift),
                             ("cfg_own_id", c.own_id), ("cfg_icycle_len", c.icycle_len),
                             ("cfg_tb_rate", int(RATE_NS * (1 << 32))), ("cfg_members", c.members),
-                            ("perm_valid", 0), ("perm_slot", 0), ("perm_type", 0),
-                            ("perm_icycle", 0), ("perm_membership", 0), ("perm_point", 0),
+                            ("permanent_valid", 0), ("permanent_slot", 0), ("permanent_type", 0),
+                            ("permanent_icycle", 0), ("permanent_membership", 0), ("permanent_point", 0),
                             ("own_ready", 1), ("tb_corr_refused_valid", 0),
                             ("tb_corr_refused_source", 0)]:
             getattr(dut, name).value = value
@@ -165,14 +165,14 @@ class SyncCtrlTb:
             # permanent frames, one a cycle, in point order
             if self.frames and self.frames[0][0] * FRAC <= self.local:
                 point, slot, ftype, icycle, memb = self.frames.pop(0)
-                dut.perm_valid.value = 1
-                dut.perm_slot.value = slot
-                dut.perm_type.value = ftype
-                dut.perm_icycle.value = icycle
-                dut.perm_membership.value = memb
-                dut.perm_point.value = int(point * FRAC) & MASK64
+                dut.permanent_valid.value = 1
+                dut.permanent_slot.value = slot
+                dut.permanent_type.value = ftype
+                dut.permanent_icycle.value = icycle
+                dut.permanent_membership.value = memb
+                dut.permanent_point.value = int(point * FRAC) & MASK64
             else:
-                dut.perm_valid.value = 0
+                dut.permanent_valid.value = 0
             dut.own_ready.value = 1 if self.own_ready else 0
 
     def sample(self):
@@ -196,7 +196,7 @@ class SyncCtrlTb:
             self.loads.append((self.cycle, (offset - self.offset) / FRAC, cycle))
             self.load_at = (self.cycle + 2, offset, cycle, start)
         if int(dut.own_valid.value) and int(dut.own_ready.value):
-            ref_local = int(dut.own_ref_local.value)
+            ref_local = int(dut.own_reference_local.value)
             self.own.append(dict(cycle=self.cycle, type=int(dut.own_type.value),
                                  seen_in=int(dut.seen_in.value), seen_out=int(dut.seen_out.value),
                                  ref_raw=ref_local,
@@ -213,10 +213,10 @@ class SyncCtrlTb:
             self.eev.append((self.cycle, data & 15, (data >> 4) & 15, data >> 8))
         if int(dut.state_pulse.value):
             self.states.append((self.cycle, int(dut.state.value)))
-        if int(dut.diag_valid.value):
-            dev = int(dut.diag_deviation.value)
+        if int(dut.diagnostic_valid.value):
+            dev = int(dut.diagnostic_deviation.value)
             dev = dev - (1 << 32) if dev >> 31 else dev
-            self.diag.append((self.cycle, int(dut.diag_slot.value), dev / 256))
+            self.diag.append((self.cycle, int(dut.diagnostic_slot.value), dev / 256))
         if int(dut.pcf_win_valid.value):
             w = (signed64(int(dut.pcf_win_start.value)) // FRAC,
                  signed64(int(dut.pcf_win_end.value)) // FRAC)

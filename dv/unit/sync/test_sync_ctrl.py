@@ -87,7 +87,7 @@ async def integrate_and_compress(dut):
     for cyc, step, pos, num in tb.corrections:
         per_cycle[num] = per_cycle.get(num, 0) + 1
     assert max(per_cycle.values()) == 1, f"corrections per cycle {per_cycle}"
-    last = int(dut.last_corr.value)
+    last = int(dut.last_correction.value)
     last = last - (1 << 32) if last >> 31 else last
     assert last == round(regular[-1][1] * 256), f"SYNC_LAST_CORR {last} for {regular[-1]}"
     dut._log.info("median %s, first step %s, own frames %d", med, first, len(own_in))
@@ -287,7 +287,7 @@ async def refused_load_and_step(dut):
     assert tb.state() == 6, f"state {STATES[tb.state()]}"
     assert tb.corrections, "no regular step"
     assert int(dut.sync_rate_adj.value) == 0, "a refused step moved the rate"
-    assert int(dut.last_corr.value) == 0, "a refused step shows in SYNC_LAST_CORR"
+    assert int(dut.last_correction.value) == 0, "a refused step shows in SYNC_LAST_CORR"
 
 
 @cocotb.test()

@@ -173,9 +173,9 @@ class Tb:
                 v = int(d.eev_data.value)
                 self.eev.append((field(v, P["EEV_CODE_LSB"], 4), field(v, P["EEV_PORT_LSB"], 4),
                                  field(v, P["EEV_FLOW_LSB"], P["FLOW_W"])))
-            if d.u_perm.perm_valid.value == 1:
-                self.perm.append((self.now, self.local(), int(d.u_perm.perm_slot.value),
-                                  int(d.u_perm.perm_point.value), int(d.u_perm.perm_icycle.value)))
+            if d.u_perm.permanent_valid.value == 1:
+                self.perm.append((self.now, self.local(), int(d.u_perm.permanent_slot.value),
+                                  int(d.u_perm.permanent_point.value), int(d.u_perm.permanent_icycle.value)))
             if d.pcfb_valid.value == 1 and self.pcfb_ready:
                 beat = int(d.pcfb_data.value)
                 self.beats.append(beat)
@@ -203,9 +203,9 @@ class Tb:
             await RisingEdge(self.dut.clk)
         return self.rd_result
 
-    async def table(self, addr, op=0, target=None):
+    async def table(self, address, op=0, target=None):
         await RisingEdge(self.dut.clk)
-        self.tbl = (P["TBL_SYNC"] if target is None else target, op, addr)
+        self.tbl = (P["TBL_SYNC"] if target is None else target, op, address)
         self.tbl_result = None
         for _ in range(200):
             await RisingEdge(self.dut.clk)
@@ -418,7 +418,7 @@ async def test_filter_arithmetic(dut):
             want = (r + (d << 16) - tc) & ((1 << 41) - 1)
             # the fraction comes from the first stage, which still sees the
             # same capture data, and the key from the second
-            got = (int(f.key_value.value) << 16) | (int(f.point_frac.value) & 0xFFFF)
+            got = (int(f.key_value.value) << 16) | (int(f.point_fraction.value) & 0xFFFF)
             assert got == want, f"point R={r:#x} TC={tc:#x} D={d}: {got:#x}, expected {want:#x}"
 
 
