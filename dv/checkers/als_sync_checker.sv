@@ -21,7 +21,10 @@ module als_sync_checker (
     accept_slot,
     permanent_valid,
     permanent_slot,
-    permanent_point
+    permanent_point,
+    relay_read_grant,
+    relay_read_late,
+    relay_point
 );
 
   // Properties hold once a reset has been seen, because some simulators
@@ -54,6 +57,9 @@ module als_sync_checker (
   input logic permanent_valid;
   input logic [SYNC_SLOT_W-1:0] permanent_slot;
   input logic [TIME_W-1:0] permanent_point;
+  input logic relay_read_grant;
+  input logic relay_read_late;
+  input logic [TIME_W-1:0] relay_point;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -102,6 +108,14 @@ module als_sync_checker (
   assert property (unit_on && $past(unit_on) |-> $onehot0($past(slot_held) & ~slot_held));
   a_release_after_point :
   assert property (permanent_valid |-> tb_local >= permanent_point);
+
+  // Relay lead: the builder starts a relay only while at least the lead is
+  // left before its point. The near flags are a cycle old and whole ns, so
+  // 4 ns of the lead are allowed for.
+  localparam logic [TIME_W-1:0] LEAD_CHECKED = (SYNC_RELAY_LEAD_NS - 4) << FRAC_W;
+  a_relay_lead :
+  assert property (relay_read_grant && !relay_read_late |=>
+      relay_point >= $past(tb_local) + LEAD_CHECKED);
 
 endmodule
 
