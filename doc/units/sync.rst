@@ -337,7 +337,8 @@ frame is taken within 226 cycles.
 handshakes, the frame shape, that a slot is taken only when free and
 released only once its point has passed and one at a time, and that the
 relay queue stays within its depth, takes no relay when full and holds at
-most one live relay per slot. ``dv/checkers/als_host_checker.sv`` checks
+most one live relay per slot, and that the builder starts a relay only
+while the relay lead (less 4 ns) is left before its point. ``dv/checkers/als_host_checker.sv`` checks
 both cuts of the host bridge and that no host beat is taken once a unit
 frame has waited 224 cycles.
 
