@@ -191,6 +191,11 @@ Synchronization unit:
   of the candidate's window and its close (24 core cycles or more later)
   is looked at while the switch still listens, so it is neither a member
   nor counted out of schedule.
+- The relay lead is a constant of 712 ns, worked out for the 360 MHz core
+  clock (256 cycles); a slower core clock would need a larger value.
+- ``als_sync_ctrl.v`` holds about 1,070 lines, past the house limit of
+  about 600 lines of logic a file, and the synchronization unit keeps only
+  8 of its 3,000 flip-flops in hand (``make synth``).
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles
