@@ -377,6 +377,14 @@ Cluster time runs at TB_RATE plus the rate adjustment of the
 synchronization unit (zero while the unit does not correct the rate).
 The port time copies follow both the offset and the rate.
 
+The arrival cycle of a received frame is the integration cycle in which
+its start (its timestamp plus the cluster offset at its lookup) lies. The
+switch tells it for a frame that started in the current integration
+cycle or in one of the three before it at the time of its lookup. A frame
+that started earlier, which can happen only when its start waited in the
+receive FIFO for three integration cycles, is dropped whole, whatever its
+class, and counted as RX_DROP of its port.
+
 Timing parameters
 -----------------
 
@@ -1201,6 +1209,10 @@ Errors
        FIFO is full or flushing, or before the port time copy has its
        first sample)
      - dropped at its start
+     - RX_DROP by port
+   * - frame whose start lies before the oldest arrival cycle that the
+       switch tells (see Time)
+     - dropped whole
      - RX_DROP by port
    * - frame on a disabled port
      - dropped at its start

@@ -10,17 +10,7 @@ it does not fail the target.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test (make target, seed)
-     - What fails
-   * - ``test_cls::test_arrival_two_cycles_old`` (``make test-cls``,
-       seed 1)
-     - A frame whose start waited two integration cycles is given the
-       arrival cycle before its own (cycle 9 for a frame that started in
-       cycle 8); see the lookup engine weaknesses below.
+No test of ``make test`` fails at present.
 
 Features not built
 ------------------
@@ -112,13 +102,15 @@ Ports and FIFOs:
 
 Buffer system and lookup engine:
 
-- The arrival cycle of a frame whose start waited more than one
-  integration cycle in its receive FIFO is one cycle off
-  (``test_cls::test_arrival_two_cycles_old``, a listed failure); a right
-  cycle for any age needs a division or a search.
+- A frame whose start waited three integration cycles or more in its
+  receive FIFO is dropped and counted RX_DROP by the arrival cycle rule.
+  Only the lookup engine's unit test (``test_arrival_oldest_start``) makes
+  such a frame; no top-level test holds a frame that long.
 - The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
-  within 73,728 cycles) rest on each port having one lookup outstanding,
-  which the lookup engine does not enforce.
+  within 73,728 cycles) rest on each port asking again no sooner than ten
+  cycles after its grant. The lookup engine does not enforce this; its
+  bound checker asserts it in every unit and top-level test, in simulation
+  only.
 - The race clone budget counts no lookup time. A minimum-size 10G
   original whose lookup ends after its last byte was not measured.
 - Status registers FREE_CELLS and CLASS_CELLS show an operation one

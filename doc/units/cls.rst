@@ -39,10 +39,19 @@ a slot starts every four cycles. It also has a share of one slot in 16
 (``CLS_SCRUB_SHARE``): once 15 slots in a row have gone to lookups and
 commands, the next step is due and goes ahead of everything except 10G
 requests. A port has at most one lookup outstanding and asks again at the
-earliest ten cycles after its grant, so a 10G port never takes two slots
-of any three, and a due step waits at most two slots. Lookups therefore
-get at least 15 slots in 16, about 84 million a second, which is twice the
-42 million minimum-size frames a second of all ports and the host.
+earliest ten cycles after its grant (``CLS_REQUEST_GAP``), so a 10G port
+never takes two slots of any three, and a due step waits at most two
+slots. Lookups therefore get at least 15 slots in 16, about 84 million a
+second, which is twice the 42 million minimum-size frames a second of all
+ports and the host.
+
+The request gap is a rule for the requesters, not something the engine
+enforces, because holding a port back inside the engine would count
+against its own 10G wait. The ingress keeps it by asking only after the
+result of its previous lookup. The assertion ``a_request_gap`` in the
+engine's bound checker checks it on every port in every test that holds
+the engine, the unit tests of ``make test-cls`` and every top-level test,
+and the unit testbench keeps to it.
 
 Within its slot a lookup reads the hash table in the second cycle, the
 flow table and the policer state in the fourth cycle, and writes the
@@ -228,23 +237,36 @@ Every lookup works out the integration cycle in which its frame started.
 With the request's local timestamp ``TS``, the arrival time in cluster
 time is ``A = TS + tb_offset`` (48.16, modulo 2^64). With
 ``N = tb_cycle_num``, ``S = tb_cycle_start`` and ``L = cfg_icycle_len``,
-and differences taken as signed 64-bit values:
+the engine compares ``A`` with the starts of cycle ``N`` and the three
+cycles before it, ``S - k * L * 2^16`` for ``k`` from 0 to 3, and takes the
+latest start that is not after ``A``. With differences taken as signed
+64-bit values, the arrival cycle is ``c = N - k`` and
+``d = A - S + k * L * 2^16`` for the smallest ``k`` that gives ``d >= 0``.
 
-* if ``A - S >= 0``, the arrival cycle is ``c = N`` and ``d = A - S``,
-* otherwise ``c = N - 1`` and ``d = A - S + L * 2^16``.
+The frame is far when ``d`` is ``2^48`` or more (over ``2^32`` ns), which
+only a timestamp ahead of the current cycle can give. ``LKR_CYCLE`` holds
+``c`` modulo ``2^16``. For example, with ``L`` = 100,000 ns, ``S`` at
+cycle 10 and a frame that started 1,000 ns into cycle 8, ``k`` = 2 and the
+frame gets cycle 8 with ``d`` = 1,000 ns.
 
-The frame is far when ``d`` is negative or ``d`` is ``2^48`` or more (over
-``2^32`` ns). ``LKR_CYCLE`` holds ``c`` modulo ``2^16`` for every frame. The
-time inputs are those of the third cycle before the handshake, and the
-configuration inputs are read while the lookup is in the pipeline. Note that the
-arrival cycle is right only if the time base moves ``tb_cycle_start`` and
-``tb_cycle_num`` to a new cycle before any frame that starts in it is
-looked up, which holds because a request leaves the ingress at least 24
-byte times after the frame's start. A frame whose start waited in its
-receive FIFO for more than an integration cycle (only while its ingress
-has no spare cell) gets a negative ``d`` and is far, so a TT original of
-it fails its window, but its ``LKR_CYCLE`` and bank are those of cycle
-``N - 1``.
+A frame that started before the start of cycle ``N - 3`` is old. Its
+response has ``LKR_DROP_BIT`` set with ``LKR_DROP_WHY`` none, so the
+ingress drops it whole and counts RX_DROP of its port. The engine sends no
+counter or error event for it (no lookup miss, window or policer event),
+does not police it, and it carries the cycle and bank of ``N - 3``. A frame
+can be old only after its start waited in its receive FIFO for three
+integration cycles, which happens only while its ingress has no spare
+cell.
+
+Inside the engine the snapshot of the time base keeps the four local
+starts ``S - k * L * 2^16 - tb_offset``, and each request subtracts all
+four from its timestamp in parallel. The time inputs are those of the
+third cycle before the handshake, and the configuration inputs are read
+while the lookup is in the pipeline. Note that the arrival cycle is right
+only if the time base moves ``tb_cycle_start`` and ``tb_cycle_num`` to a
+new cycle before any frame that starts in it is looked up, which holds
+because a request leaves the ingress at least 24 byte times after the
+frame's start.
 
 The flow fields come from bank ``b``. The schedule engine publishes
 ``sc_bank_switch_cycle`` when a switch takes effect, together with the new
@@ -285,7 +307,8 @@ above.
 
 A request from a port that is disabled in ``cfg_port_en`` is answered with
 ``LKR_DROP_BIT`` and ``LKR_DROP_DISABLED``, and it is neither counted nor
-policed.
+policed. An old frame from an enabled port is answered as the arrival
+cycle section above says, whatever its class.
 
 Receive window
 --------------
@@ -331,8 +354,8 @@ exactly as a ``TAT`` far in the past.
 Two scrub steps are at most 18 slots (72 cycles) apart under any load the
 ports can offer, so every flow's state is checked at least once every
 1,024 x 72 = 73,728 cycles (204.8 us at 360 MHz). The bound rests on the
-one outstanding lookup per port, which the engine does not check. A state can go wrong only after ``2^47`` ns
-(about 39 hours) without a check, so the margin is large. The unit test
+request gap above. A state can go wrong only after ``2^47`` ns (about 39
+hours) without a check, so the margin is large. The unit test
 ``test_scrub_full_load`` (``make test-cls``) keeps every slot busy, with the
 10G ports asking as often as an ingress can, and checks both the gap and
 that an idle flow is cleared within the bound.

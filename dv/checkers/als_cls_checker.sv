@@ -1,5 +1,5 @@
 // Assertions of the lookup engine: slot spacing, fixed latencies, the
-// request handshake and the table command pulse.
+// request handshake and spacing, and the table command pulse.
 `include "als_checker_arm.svh"
 
 module als_cls_checker (
@@ -93,6 +93,17 @@ module als_cls_checker (
   assert property (init_done && $rose(lkq_valid[8]) |-> ##[0:8] lkq_ready[8]);
   a_fast_wait_9 :
   assert property (init_done && $rose(lkq_valid[9]) |-> ##[0:8] lkq_ready[9]);
+
+  // One lookup outstanding a port, and the next request no sooner than
+  // CLS_REQUEST_GAP cycles after the grant. The 10G wait and the scrub
+  // bound rest on it, and the engine does not enforce it.
+  genvar p;
+  generate
+    for (p = 0; p < 11; p++) begin : g_port
+      a_request_gap :
+      assert property (lkq_valid[p] && lkq_ready[p] |=> !lkq_valid[p] [* (CLS_REQUEST_GAP - 1)]);
+    end
+  endgenerate
 
   a_init_stays :
   assert property (init_done |=> init_done);

@@ -154,6 +154,7 @@ module als_cls (
   reg request_tt_flow_s4;
   reg request_rc_flow_s4;
   reg request_bank_s4;
+  reg request_old_s4;
   reg [NS_W-1:0] request_stamp_ns_s4;
 
   reg [PORT_W-1:0] request_port_s5;
@@ -166,6 +167,7 @@ module als_cls (
   reg request_tt_flow_s5;
   reg request_rc_flow_s5;
   reg request_bank_s5;
+  reg request_old_s5;
   reg request_full_s5;
 
   reg [PORT_W-1:0] request_port_s6;
@@ -178,6 +180,7 @@ module als_cls (
   reg request_tt_flow_s6;
   reg request_rc_flow_s6;
   reg request_bank_s6;
+  reg request_old_s6;
   reg request_full_s6;
 
   reg [PORT_W-1:0] request_port_s7;
@@ -190,11 +193,13 @@ module als_cls (
   reg request_tt_flow_s7;
   reg request_rc_flow_s7;
   reg request_bank_s7;
+  reg request_old_s7;
   reg request_full_s7;
 
   // Unit outputs
   wire [NS_W-1:0] time_now_ns;
   wire time_bank_s3;
+  wire time_old_s3;
   wire [CYCLE_TAG_W-1:0] time_cycle_s4;
   wire [31:0] time_delta_s4;
   wire time_far_s4;
@@ -376,6 +381,7 @@ module als_cls (
       .time_stamp_s1       (request_stamp_s1),
       .time_now_ns         (time_now_ns),
       .time_bank_s3        (time_bank_s3),
+      .time_old_s3         (time_old_s3),
       .time_cycle_s4       (time_cycle_s4),
       .time_delta_s4       (time_delta_s4),
       .time_far_s4         (time_far_s4),
@@ -405,7 +411,7 @@ module als_cls (
   assign flow_ok_s3 = hash_hit_s3 && result_flow_s3 && !request_pcf_s3 && !request_local_s3 &&
       (result_class_s3 == CLASS_TT || result_class_s3 == CLASS_RC);
   assign flow_read_s3 = stage_lookup[3] && flow_ok_s3;
-  assign flow_police_s3 = flow_read_s3 && result_class_s3 == CLASS_RC && request_enabled_s3;
+  assign flow_police_s3 = flow_read_s3 && result_class_s3 == CLASS_RC && request_enabled_s3 && !time_old_s3;
   assign flow_index_s3 = stage_scrub[3] ? scrub_index_s3 : hash_result_s3[RESULT_FLOW_LSB+:FLOW_W];
 
   als_cls_flow u_flow (
@@ -466,6 +472,7 @@ module als_cls (
       request_tt_flow_s4 <= 1'b0;
       request_rc_flow_s4 <= 1'b0;
       request_bank_s4 <= 1'b0;
+      request_old_s4 <= 1'b0;
       request_stamp_ns_s4 <= {NS_W{1'b0}};
       request_port_s5 <= {PORT_W{1'b0}};
       request_clone_s5 <= 1'b0;
@@ -477,6 +484,7 @@ module als_cls (
       request_tt_flow_s5 <= 1'b0;
       request_rc_flow_s5 <= 1'b0;
       request_bank_s5 <= 1'b0;
+      request_old_s5 <= 1'b0;
       request_full_s5 <= 1'b0;
       request_port_s6 <= {PORT_W{1'b0}};
       request_clone_s6 <= 1'b0;
@@ -488,6 +496,7 @@ module als_cls (
       request_tt_flow_s6 <= 1'b0;
       request_rc_flow_s6 <= 1'b0;
       request_bank_s6 <= 1'b0;
+      request_old_s6 <= 1'b0;
       request_full_s6 <= 1'b0;
       request_port_s7 <= {PORT_W{1'b0}};
       request_clone_s7 <= 1'b0;
@@ -499,6 +508,7 @@ module als_cls (
       request_tt_flow_s7 <= 1'b0;
       request_rc_flow_s7 <= 1'b0;
       request_bank_s7 <= 1'b0;
+      request_old_s7 <= 1'b0;
       request_full_s7 <= 1'b0;
     end else begin
       request_port_s2 <= request_port_s1;
@@ -525,6 +535,7 @@ module als_cls (
       request_tt_flow_s4 <= flow_ok_s3 && result_class_s3 == CLASS_TT;
       request_rc_flow_s4 <= flow_ok_s3 && result_class_s3 == CLASS_RC;
       request_bank_s4 <= time_bank_s3;
+      request_old_s4 <= time_old_s3;
       request_stamp_ns_s4 <= request_stamp_s1[TIME_W-1:FRAC_W];
 
       request_port_s5 <= request_port_s4;
@@ -537,6 +548,7 @@ module als_cls (
       request_tt_flow_s5 <= request_tt_flow_s4;
       request_rc_flow_s5 <= request_rc_flow_s4;
       request_bank_s5 <= request_bank_s4;
+      request_old_s5 <= request_old_s4;
       request_full_s5 <= stage_table[4] && command_hash && hash_status == TBL_FULL;
 
       request_port_s6 <= request_port_s5;
@@ -549,6 +561,7 @@ module als_cls (
       request_tt_flow_s6 <= request_tt_flow_s5;
       request_rc_flow_s6 <= request_rc_flow_s5;
       request_bank_s6 <= request_bank_s5;
+      request_old_s6 <= request_old_s5;
       request_full_s6 <= request_full_s5;
 
       request_port_s7 <= request_port_s6;
@@ -561,6 +574,7 @@ module als_cls (
       request_tt_flow_s7 <= request_tt_flow_s6;
       request_rc_flow_s7 <= request_rc_flow_s6;
       request_bank_s7 <= request_bank_s6;
+      request_old_s7 <= request_old_s6;
       request_full_s7 <= request_full_s6;
     end
   end
@@ -585,6 +599,7 @@ module als_cls (
       .request_tt_flow_s7(request_tt_flow_s7),
       .request_rc_flow_s7(request_rc_flow_s7),
       .request_bank_s7   (request_bank_s7),
+      .request_old_s7    (request_old_s7),
       .request_full_s7   (request_full_s7),
       .request_cycle_s7  (time_cycle_s4),
       .flow_entry_s7     (flow_entry_s7),

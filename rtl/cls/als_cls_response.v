@@ -20,6 +20,7 @@ module als_cls_response (
     request_tt_flow_s7,
     request_rc_flow_s7,
     request_bank_s7,
+    request_old_s7,
     request_full_s7,
     request_cycle_s7,
     flow_entry_s7,
@@ -57,6 +58,7 @@ module als_cls_response (
   input wire request_tt_flow_s7;
   input wire request_rc_flow_s7;
   input wire request_bank_s7;
+  input wire request_old_s7;
   input wire request_full_s7;
   input wire [CYCLE_TAG_W-1:0] request_cycle_s7;
   input wire [FE_W-1:0] flow_entry_s7;
@@ -144,7 +146,7 @@ module als_cls_response (
       end
     end else begin
       response_mask = flood_s7;
-      response_miss = request_enabled_s7;
+      response_miss = request_enabled_s7 && !request_old_s7;
     end
     response_mask = response_mask & cfg_port_en;
     response_race = response_race & cfg_port_en;
@@ -154,6 +156,8 @@ module als_cls_response (
     response_why  = LKR_DROP_NONE;
     if (!request_enabled_s7) begin
       response_why = LKR_DROP_DISABLED;
+    end else if (request_old_s7) begin
+      response_why = LKR_DROP_NONE;
     end else if (request_tt_flow_s7 && !request_clone_s7 && !flow_inside_s7) begin
       response_why = LKR_DROP_WINDOW;
     end else if (request_rc_flow_s7 && !flow_conform_s7) begin
@@ -205,7 +209,7 @@ module als_cls_response (
           cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
             {(CEV_INDEX_W - PORT_W) {1'b0}}, request_port_s7
           };
-        end else if (response_drop && response_why != LKR_DROP_DISABLED) begin
+        end else if (response_why == LKR_DROP_WINDOW || response_why == LKR_DROP_POLICED) begin
           cev_valid <= 1'b1;
           cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? CEV_FLOW_WINDOW :
               CEV_FLOW_POLICED;
@@ -213,7 +217,7 @@ module als_cls_response (
         end
 
         // Error log
-        if (response_drop && response_why != LKR_DROP_DISABLED) begin
+        if (response_why == LKR_DROP_WINDOW || response_why == LKR_DROP_POLICED) begin
           eev_valid <= 1'b1;
           eev_data[EEV_CODE_LSB+:EEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? EEV_WINDOW :
               EEV_POLICED;

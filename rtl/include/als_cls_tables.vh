@@ -67,10 +67,15 @@ localparam CLS_LATENCY = 8;
 localparam CLS_TBL_LATENCY = 4;
 // The policer scrub takes at least one slot in CLS_SCRUB_SHARE
 localparam CLS_SCRUB_SHARE = 16;
+// A port asks again at the earliest this many cycles after its grant
+localparam CLS_REQUEST_GAP = 10;
 localparam CLS_SCRUB_WAIT_W = 4;
 // Frames arriving up to this many integration cycles before the
 // switch cycle use the old bank
 localparam CLS_BANK_LOOKAHEAD = 256;
+// Arrival cycles told apart: the current one and the three before it.
+// als_cls_time forms the cycle lengths for exactly four.
+localparam CLS_ARRIVAL_CYCLES = 4;
 localparam CLS_SWEEP_ENTRIES = FLOW_ENTRIES;
 localparam CLS_SWEEP_W = FLOW_ADDR_W;
 

@@ -39,6 +39,8 @@ BE, RC, TT, PCF = 0, 1, 2, 3
 HOST = 10
 CAM_BASE = 2048
 FLOWS = 1024
+# Arrival cycles told apart: the current one and the three before it
+ARRIVAL_CYCLES = 4
 
 # Policer scrub: at least one slot in SCRUB_SHARE, and a due step waits at
 # most two slots behind 10G requests
@@ -194,17 +196,21 @@ class ClsModel:
     # Lookup -----------------------------------------------------------
     @staticmethod
     def arrival(ts, tb):
-        """Arrival cycle, offset in ns within it, far flag and bank."""
+        """Arrival cycle, offset in ns within it, far flag, bank and old flag.
+        The cycle is the latest of N to N - 3 whose start is not after the
+        frame's; an older frame keeps N - 3 and is old."""
         a = (ts + tb["offset"]) % (1 << 64)
         diff = sext(a - tb["cycle_start"], 64)
-        if diff >= 0:
-            c, d = tb["cycle_num"], diff
-        else:
-            c, d = (tb["cycle_num"] - 1) % (1 << 32), diff + (tb["icycle_len"] << 16)
-        far = d < 0 or d >= (1 << 48)
+        for back in range(ARRIVAL_CYCLES):
+            d = diff + back * (tb["icycle_len"] << 16)
+            if d >= 0:
+                break
+        old = d < 0
+        c = (tb["cycle_num"] - back) % (1 << 32)
+        far = d >= (1 << 48)
         dist = (tb["switch_cycle"] - c) % (1 << 32)
         bank = tb["bank_active"] ^ (1 if 1 <= dist <= 256 else 0)
-        return c, d >> 16, far, bank
+        return c, d >> 16, far, bank, old
 
     def lookup(self, req, cfg, tb):
         """Returns (lkr fields, cev (code, index) or None, eev (code, port, flow) or None)."""
@@ -214,7 +220,7 @@ class ClsModel:
         found = self.find(key)
         hit = found is not None
         entry = found[2] if hit else 0
-        c, d_ns, far, bank = self.arrival(req["ts"], tb)
+        c, d_ns, far, bank, old = self.arrival(req["ts"], tb)
         enabled = cfg["port_en"] >> port & 1
         pcf = req["etype"] == cfg["pcf_etype"]
         local = req["dmac"] == cfg["switch_mac"]
@@ -255,13 +261,15 @@ class ClsModel:
                 out["max_len"] = field(FE_TT, fe, "max_len")
         else:
             out["mask"] = cfg["flood"][port] & ~(1 << port)
-            if enabled:
+            if enabled and not old:
                 cev = (P["CEV_LOOKUP_MISS"], port)
         for name in ("mask", "race", "hold"):
             out[name] &= cfg["port_en"]
 
         if not enabled:
             out["drop"], out["why"] = 1, P["LKR_DROP_DISABLED"]
+        elif old:
+            out["drop"], out["why"] = 1, P["LKR_DROP_NONE"]
         elif flow_ok and ecls == TT and not req["kind"]:
             k = field(FE_TT, fe, "log2")
             offset = d_ns + (c % (1 << k)) * tb["icycle_len"]

@@ -14,6 +14,7 @@ PORTS = 11
 LKQ_W = P["LKQ_W"]
 LATENCY = 8
 SLOT = 4
+REQUEST_GAP = 10
 WATCHDOG = 200000
 
 
@@ -43,6 +44,8 @@ class Env:
                        bank_active=0, switch_cycle=0)
         self.last_grant = PORTS - 1
         self.errors = []
+        # a port asks again at the earliest REQUEST_GAP cycles after its grant
+        self.next_ask = [0] * PORTS
 
     def apply(self):
         d, c, t = self.dut, self.cfg, self.tb
@@ -94,7 +97,7 @@ class Env:
             valid = ended = 0
             data = 0
             for p, queue in enumerate(self.queues):
-                if queue:
+                if queue and self.cycle >= self.next_ask[p]:
                     valid |= 1 << p
                     ended |= queue[0].get("ended", 0) << p
                     data |= m.lkq_pack(queue[0]) << (p * LKQ_W)
@@ -127,6 +130,7 @@ class Env:
                 self.log.append((self.cycle, "lookup", req, dict(self.cfg), dict(self.tb),
                                  valid, ended, self.last_grant))
                 self.last_grant = port
+                self.next_ask[port] = self.cycle + REQUEST_GAP
             if int(d.tbl_done.value):
                 if self.cmd_inflight is None:
                     self.errors.append(f"cycle {self.cycle}: tbl_done without command")
@@ -375,7 +379,11 @@ async def test_full_rate(dut):
                      ended=int(rng.random() < 0.2))
     await env.drain()
     slots = [e[0] for e in env.log if e[1] == "lookup"]
-    gaps = [b - a for a, b in zip(slots, slots[1:])]
+    # Near the end too few ports are left to fill every slot, because each
+    # asks again only REQUEST_GAP cycles after its grant.
+    thin = [e[0] for e in env.log if e[1] == "lookup" and bin(e[5]).count("1") < 3]
+    busy = [slot for slot in slots if not thin or slot < thin[0]]
+    gaps = [b - a for a, b in zip(busy, busy[1:])]
     # the scrub takes one slot in SCRUB_SHARE
     assert set(gaps) <= {SLOT, 2 * SLOT}, f"slot spacing {set(gaps)}"
     scrubbed = gaps.count(2 * SLOT)
@@ -661,8 +669,7 @@ async def test_scrub_full_load(dut):
 @cocotb.test()
 async def test_arrival_two_cycles_old(dut):
     """A frame looked up more than an integration cycle after its start gets
-    its own arrival cycle. Known to fail: the engine only tells the current
-    cycle from the one before, and gives such a frame the one before."""
+    its own arrival cycle, not the one after it."""
     env = Env(dut)
     length = 100000
     env.tb.update(offset=0, cycle_start=ns(10 * length), cycle_num=10)
@@ -676,3 +683,46 @@ async def test_arrival_two_cycles_old(dut):
         assert m.lkr_unpack(got)["cycle"] == true_cycle, \
             f"arrival cycle {m.lkr_unpack(got)['cycle']}, frame started in cycle {true_cycle}"
     assert env.lkr, "no response"
+
+
+@cocotb.test()
+async def test_arrival_oldest_start(dut):
+    """A frame that started exactly at the start of the third cycle before the
+    current one gets that cycle; one that started a fraction of a ns earlier
+    is dropped without a reason (counted RX_DROP by its ingress), counted
+    nowhere else and not policed."""
+    env = Env(dut)
+    length = 100000
+    offset = 2500
+    now_cycle = 20
+    env.tb.update(offset=ns(offset), cycle_start=ns(now_cycle * length), cycle_num=now_cycle)
+    await env.start()
+    tt_dmac, rc_dmac, miss_dmac = 0x0A0000000020, 0x0A0000000021, 0x0A0000000022
+    env.command(m.TBL_HASH, m.INSERT, 0, he(tt_dmac, 0, m.TT, 0x001, 7))
+    env.command(m.TBL_FLOW, m.WRITE, 7, tt_entry(0, length - 1, tt=0x002))
+    env.command(m.TBL_HASH, m.INSERT, 0, he(rc_dmac, 0, m.RC, 0x004, 8))
+    env.command(m.TBL_FLOW, m.WRITE, 8, rc_entry(1 << 31, 1))
+    await env.drain()
+    env.check()
+
+    # local stamp of the oldest start that is handled
+    oldest = ns((now_cycle - 3) * length - offset)
+    for dmac in (tt_dmac, miss_dmac, rc_dmac):
+        env.send(4, dmac=dmac, ts=oldest - 1)
+        env.send(4, dmac=dmac, ts=oldest)
+        env.send(4, dmac=dmac, ts=oldest + ns(length) - 1)
+    await env.drain()
+    results = env.check()
+
+    # The RC frame at the oldest start conforms only if the old one before it
+    # left the policer alone; the one after it falls inside the 2^31 ns gap.
+    lookups = [r for r in results if r[1] == "lookup"]
+    assert len(lookups) == 9, len(lookups)
+    for _, _, req, got in lookups:
+        age = req["ts"] - oldest
+        if age < 0:
+            assert got["drop"] and got["why"] == 0, f"old frame {req['dmac']:x}: {got}"
+            continue
+        assert got["cycle"] == now_cycle - 3 + (age >= ns(length)), f"frame at {age}: {got}"
+        policed = req["dmac"] == rc_dmac and age > 0
+        assert got["drop"] == policed, f"frame {req['dmac']:x} at {age}: {got}"
