@@ -15,6 +15,12 @@ from vh import P
 
 Q8 = 256
 RELAY_DEPTH = 32
+# a relay starts only this long before its permanence point
+RELAY_LEAD_NS = P["SYNC_RELAY_LEAD_NS"]
+# a host frame that a unit frame has waited for this long is cut
+HOST_WAIT_CYCLES = 224
+# a released slot still counts as held for a duplicate
+RELEASE_HOLD_CYCLES = 4
 MASTERS = P["SYNC_MASTERS"]
 SLOT_CM = P["SYNC_SLOT_CM"]
 NO_SLOT = 31
@@ -170,7 +176,11 @@ class SyncConfig:
         self.tt_en = False
         self.switch_mac = 0x020000000000
         self.pcf_etype = P["ETYPE_PCF_DEFAULT"]
-        self.relay_latency = 300.0        # receive end to relay start, estimate
+        # Receive end to relay start, an estimate, since the specification
+        # gives no figure. The relay deadline leaves a 1G relay 212 ns from
+        # its receive end at D = 1,500 ns, so the estimate decides RELAY_LATE
+        # for frames whose transparent clock is near 100 ns.
+        self.relay_latency = 100.0
         self.capture_latency = 120.0      # receive end to the unit's filter, estimate
         self.build_ns = 12 * CORE_NS      # one relay through the frame builder, estimate
 
@@ -312,12 +322,17 @@ class TimeBase:
         self.pending_cycle = None         # cycle whose correction point applies it
         self.last_request = None
         self.refused = []
+        self.unit_ahead = 0.0             # unit's time line less cluster time, from loads without CORR_EN
 
     def ratio(self):
         return self.adj / 2**32 / (self.cfg.tb_rate / 2**32)
 
     def cluster(self, t):
         return t + self.off + (t - self.t_ref) * self.ratio()
+
+    def switch_cluster(self, t):
+        """The switch's cluster time, which a load without CORR_EN leaves."""
+        return self.cluster(t) - self.unit_ahead
 
     def real(self, cl):
         r = self.ratio()
@@ -335,14 +350,19 @@ class TimeBase:
         self.t_ref = t
         self.adj = adj
 
-    def load(self, t, cluster_now, cycle):
+    def load(self, t, cluster_now, cycle, move=True):
         """A time line load: cluster time cluster_now at t, in cycle number
-        cycle. Returns False when refused."""
+        cycle. Returns False when refused. Without move (CORR_EN clear) the
+        unit takes the time line in its own terms: the switch's cluster
+        time stays, and the load is never refused."""
         cfg = self.cfg
-        if cfg.tt_en:
+        if move and cfg.tt_en:
             self.refused.append((t, 1))
             return False
-        self.off += cluster_now - self.cluster(t)
+        delta = cluster_now - self.cluster(t)
+        self.off += delta
+        if not move:
+            self.unit_ahead += delta
         ln = cfg.icycle_len
         self.cycle = cycle
         self.cycle_start_cl = cycle * ln
@@ -424,13 +444,15 @@ class Sent:
     """A frame that the switch sends: own frames (kind 'compressed', 'cs',
     'ca') and relays."""
 
-    def __init__(self, kind, pcf, ports, t_ready, tc_base=None, rx=None):
+    def __init__(self, kind, pcf, ports, t_ready, tc_base=None, rx=None, t_in=None):
         self.kind = kind
         self.pcf = pcf
         self.ports = ports
         self.t_ready = t_ready            # dispatch point or relay decision, real time
         self.tc_base = tc_base            # real time the transparent clock counts from
         self.rx = rx
+        # header beat into the host ingress, after any host frame it waits for
+        self.t_in = t_ready if t_in is None else t_in
 
     def __repr__(self):
         return f"Sent({self.kind} {self.pcf} ports={self.ports:#x} at {self.t_ready:.1f})"
@@ -455,11 +477,13 @@ class SyncSwitch:
         self.diag = {}                    # slot -> dict of table target 5 fields
         self.results = []                 # (receive time, port, reject reason or None)
         self.now = origin
-        self.host_frames = []             # (first beat, last beat) of gapped host frames
+        self.host_frames = []             # (first beat, last beat) of host frames
+        self.host_cuts = {}               # (first, last) of a host frame cut for a unit frame -> cut
         self._reset_unit()
 
     def _reset_unit(self):
         self.slots = {}
+        self.released = {}                # slot -> release time, held a few cycles more
         self.perm = []
         self.captures = []
         self.order = 0
@@ -472,6 +496,8 @@ class SyncSwitch:
         self.cm_in = None                 # (deviation, membership) of the compressed frame
         self.cm_out = 0
         self.checked_cycle = None
+        self.closed_cycle = None          # cycle whose candidate closed in an integration
+        self.next_cycle = []              # frames judged for the cycle after the next check
         self.pending_dispatch = None
         self.pending_own = []
         self.candidate = None             # listening: the candidate time line being collected
@@ -558,7 +584,10 @@ class SyncSwitch:
         if self.state == DISABLED:
             return None
         cfg = self.cfg
-        reason = filter_reason(cfg, self.state, self.tb.cycle, set(self.slots), data, port)
+        at = self.now if t_cap is None else t_cap
+        held_slots = set(self.slots) | {s for s, t_rel in self.released.items()
+                                        if at - t_rel < RELEASE_HOLD_CYCLES * CORE_NS}
+        reason = filter_reason(cfg, self.state, self.tb.cycle, held_slots, data, port)
         pcf = Pcf.parse(data) if len(data) >= P["PCF_LEN"] else None
         slot = sender_slot(cfg, pcf) if pcf is not None else NO_SLOT
         if reason is not None:
@@ -599,11 +628,23 @@ class SyncSwitch:
         that the builder has taken waits for its end."""
         self.host_frames.append((first, last))
 
-    def _builder_done(self, t):
+    def _header_in(self, t):
+        """When the header beat of a unit frame offered at t goes into the
+        host ingress: at once, at the end of the host frame in progress, or
+        when that frame is cut after HOST_WAIT_CYCLES."""
         for first, last in self.host_frames:
+            last = min(last, self.host_cuts.get((first, last), last))
             if first <= t < last:
-                return last + self.cfg.build_ns
-        return t + self.cfg.build_ns
+                cut = t + HOST_WAIT_CYCLES * CORE_NS
+                if last > cut:
+                    self.host_cuts[(first, last)] = cut
+                    # the cut beat, then the header
+                    return cut + 2 * CORE_NS
+                return last
+        return t
+
+    def _builder_done(self, t):
+        return self._header_in(t) + self.cfg.build_ns
 
     def _relay_event(self):
         """(time, kind) of the next change at the head of the relay queue."""
@@ -615,7 +656,7 @@ class SyncSwitch:
             return (since + CORE_NS, "skip")
         take = max(head.ready, since, self.builder_free if self.builder_free is not None
                    else since)
-        if take < head.held.perm_t:
+        if take <= head.held.perm_t - RELAY_LEAD_NS:
             return (take, "take")
         return None
 
@@ -633,11 +674,13 @@ class SyncSwitch:
         head = self.relay_places.pop(0)
         if nxt[1] == "take":
             head.taken = True
-            self.builder_free = self._builder_done(t)
+            t_in = self._header_in(t)
+            self.builder_free = t_in + self.cfg.build_ns
             held, pcf, cfg = head.held, head.held.pcf, self.cfg
             out = Pcf(pcf.ptype, pcf.icycle, pcf.membership, pcf.sender, pcf.priority,
                       pcf.domain, pcf.tc, cfg.dmac, cfg.switch_mac, cfg.pcf_etype)
-            self.sent.append(Sent("relay", out, head.ports, t, tc_base=held.rx_t, rx=held))
+            self.sent.append(Sent("relay", out, head.ports, t, tc_base=held.rx_t, rx=held,
+                                  t_in=t_in))
         self.relay_head_since = t
 
     def _kill_relay(self, t, held):
@@ -697,6 +740,7 @@ class SyncSwitch:
         _, slot, _, held = heapq.heappop(self.perm)
         if self.slots.get(slot) is held:
             del self.slots[slot]
+            self.released[slot] = t
         self._kill_relay(t, held)
         self.permanent(t, held)
 
@@ -723,13 +767,22 @@ class SyncSwitch:
     def _on_dispatch(self, t):
         _, pcf = self.pending_dispatch
         self.pending_dispatch = None
-        self.sent.append(Sent("compressed", pcf, self.cfg.ports, t, tc_base=t))
+        self.sent.append(Sent("compressed", pcf, self.cfg.ports, t, tc_base=t,
+                              t_in=self._own_in(t)))
 
     def _send_own(self, t, kind, ptype, icycle):
         cfg = self.cfg
         pcf = Pcf(ptype, icycle, self._own_bit(), cfg.own, cfg.priority, cfg.domain, 0,
                   cfg.dmac, cfg.switch_mac, cfg.pcf_etype)
-        self.sent.append(Sent(kind, pcf, cfg.ports, t, tc_base=t))
+        self.sent.append(Sent(kind, pcf, cfg.ports, t, tc_base=t, t_in=self._own_in(t)))
+
+    def _own_in(self, t):
+        """An own frame goes ahead of relays in the builder, but waits for
+        the host frame in progress like them."""
+        t_in = self._header_in(t)
+        free = t_in + self.cfg.build_ns
+        self.builder_free = free if self.builder_free is None else max(self.builder_free, free)
+        return t_in
 
     def _own_bit(self):
         return (1 << self.cfg.own) if self.cfg.own < MASTERS else 0
@@ -750,7 +803,7 @@ class SyncSwitch:
     def _load(self, t, cluster_now, cycle):
         """Take a time line: load the time base so that now is cluster_now
         in cycle number cycle. A refused load returns to listening."""
-        if self.tb.load(t, cluster_now, cycle):
+        if self.tb.load(t, cluster_now, cycle, move=self.cfg.corr_en):
             self.checked_cycle = None
             return True
         self.event_log(t, "CORR_REFUSED", 1, 0)
@@ -800,6 +853,13 @@ class SyncSwitch:
         if st not in (TENTATIVE, STABLE):
             return
         n = self.ucycle(t)
+        later = False
+        if self.checked_cycle == n or self.closed_cycle == n:
+            # The cycle has been checked, or its candidate has closed after
+            # an integration, so a later frame is judged against the next
+            # cycle's line and counts in that cycle's check.
+            n += 1
+            later = self.checked_cycle != n - 1
         if cfg.cm:
             sched = n * ln + d
         else:
@@ -807,20 +867,27 @@ class SyncSwitch:
         dev = to_q8(cl - sched)
         diag["deviation"] = dev
         inside = abs(cl - sched) <= aw / 2 and pcf.icycle == n
+        if not inside:
+            self.count("SYNC_WINDOW", held.slot)
+            self.event_log(t, "SYNC_WINDOW", held.port, held.slot)
+        if later:
+            self.next_cycle.append((inside, dev, pcf))
+        else:
+            self._judged(inside, dev, pcf)
+
+    def _judged(self, inside, dev, pcf):
+        """An integration frame in or out of schedule in the cycle to check."""
         if inside:
-            if cfg.cm:
+            if self.cfg.cm:
                 self.in_devs[pcf.sender] = dev
                 self.in_members |= pcf.membership
                 self.in_senders.add(pcf.sender)
             else:
                 self.cm_in = (dev, pcf.membership)
+        elif self.cfg.cm:
+            self.out_senders.add(pcf.sender)
         else:
-            self.count("SYNC_WINDOW", held.slot)
-            self.event_log(t, "SYNC_WINDOW", held.port, held.slot)
-            if cfg.cm:
-                self.out_senders.add(pcf.sender)
-            else:
-                self.cm_out = 1
+            self.cm_out = 1
 
     def _integrate(self, t, held, cl):
         cfg = self.cfg
@@ -857,8 +924,10 @@ class SyncSwitch:
         if not self._load(t, cl - m / Q8, cand["cycle"]):
             return
         self.goto(t, STABLE)
-        # the frames it integrates on are compressed in their own cycle
+        # the frames it integrates on are compressed in their own cycle,
+        # and they alone are in schedule there
         self.checked_cycle = None
+        self.closed_cycle = cand["cycle"]
         self.in_devs = {s: dv - m for (p, s, mb), dv in zip(group, devs)}
         self.in_senders = {s for _, s, _ in group}
         self.out_senders = set()
@@ -894,6 +963,10 @@ class SyncSwitch:
         self.in_devs, self.in_senders, self.out_senders = {}, set(), set()
         self.in_members_cycle, self.in_members = self.in_members, 0
         self.cm_in, self.cm_out = None, 0
+        self.closed_cycle = None
+        for inside, dev, pcf in self.next_cycle:
+            self._judged(inside, dev, pcf)
+        self.next_cycle = []
 
         # clique checks
         if n_out > n_in:
@@ -1249,7 +1322,7 @@ class Network:
                 for port in range(P["NET_PORTS"]):
                     if not (s.ports >> port) & 1:
                         continue
-                    start = max(s.t_ready + self.egress_latency, self.port_free[(name, port, "tx")])
+                    start = max(s.t_in + self.egress_latency, self.port_free[(name, port, "tx")])
                     self.port_free[(name, port, "tx")] = start + wire_ns(port, 60)
                     out = Pcf.parse(s.pcf.data())
                     out.tc = (s.pcf.tc + int(round((start - s.tc_base) * 65536))) % 2**64

@@ -156,6 +156,7 @@ def test_relay_rules():
     sw.enable(0.0)
     sw.receive(0.0, 1, pcf(ptype=1, icycle=0, sender=1, membership=2))
     sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    # permanent 100 ns after its receive, so its relay is past the deadline
     sw.receive(10.0, 3, pcf(ptype=2, icycle=0, sender=3, membership=8, tc=(D - 100) << 16))
     sw.advance(2_000.0)
     relays = [s for s in sw.sent if s.kind == "relay"]
@@ -171,34 +172,52 @@ def test_relay_rules():
 
 
 
-def test_relay_queue_fills_behind_a_live_head():
-    """With the builder held by a host frame, a long-lived relay stays at the
-    head, short-lived ones die behind it and keep their places, and the
-    relay that finds 32 places taken is lost as RELAY_FULL. The head and
-    later relays go out once the host frame has ended."""
+def test_host_frame_cut_for_a_relay():
+    """A relay that waits 224 core cycles for a host frame in progress cuts
+    it, and goes in after the cut beat; the next relay waits for nothing."""
     cfg = config(cm=True, ports=0xFF, max_delay=30_000, icycle_len=200_000)
     sw = sm.SyncSwitch(cfg)
     sw.enable(0.0)
     sw.host_frame(100.0, 20_000.0)
-    sw.receive(200.0, 7, pcf(ptype=1, icycle=1, sender=15, membership=1 << 15,
-                             tc=(30_000 - 1_500) << 16))
+    sw.receive(200.0, 7, pcf(ptype=1, icycle=1, sender=15, membership=1 << 15))
     sw.receive(1_000.0, 0, pcf(ptype=1, icycle=2, sender=0, membership=1))
-    for j in range(33):
-        sender = 1 + j % 4
-        sw.receive(2_000.0 + 450 * j, 1 + j % 6, pcf(ptype=1, icycle=10 + j, sender=sender,
+    sw.advance(5_000.0)
+    relays = [s for s in sw.sent if s.kind == "relay"]
+    assert [s.pcf.sender for s in relays] == [15, 0]
+    cut = relays[0].t_ready + sm.HOST_WAIT_CYCLES * sm.CORE_NS
+    assert sw.host_cuts == {(100.0, 20_000.0): cut}
+    assert relays[0].t_in == cut + 2 * sm.CORE_NS
+    assert relays[1].t_in == relays[1].t_ready < 20_000.0
+
+
+def test_relay_queue_fills_behind_host_frames():
+    """Back-to-back host frames of 216 core cycles are never cut, and each
+    holds the builder for one relay. Twelve long-lived relays wait their turn
+    at the head, short-lived ones die behind them and keep their places, and
+    the relays that find 32 places taken are lost as RELAY_FULL."""
+    cfg = config(cm=True, ports=0xFF, max_delay=30_000, icycle_len=200_000)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    span = 216 * sm.CORE_NS
+    for k in range(40):
+        first = 100.0 + k * (span + 2 * sm.CORE_NS)
+        sw.host_frame(first, first + span)
+    for j in range(12):
+        sw.receive(200.0 + 90.0 * j, j % 8, pcf(ptype=1, icycle=j, sender=j, membership=1 << j))
+    short = 50
+    for k in range(short):
+        sender = 12 + k % 4
+        sw.receive(1_300.0 + 150.0 * k, k % 8, pcf(ptype=1, icycle=100 + k, sender=sender,
                                                    membership=1 << sender,
-                                                   tc=(30_000 - 1_500) << 16))
-    sw.advance(25_000.0)
-    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])] == 31
-    assert sw.counters[("SYNC_REJECT", sm.REJ["RELAY_FULL"])] == 2
-    relays = [(s.pcf.sender, s.t_ready) for s in sw.sent if s.kind == "relay"]
-    assert [r[0] for r in relays] == [15, 0]
-    assert relays[0][1] < 1_500.0 and relays[1][1] > 20_000.0
-    sw.receive(22_000.0, 2, pcf(ptype=1, icycle=99, sender=2, membership=4))
+                                                   tc=(30_000 - 550) << 16))
     sw.advance(30_000.0)
-    assert [s.pcf.icycle for s in sw.sent if s.kind == "relay"][-1] == 99
-    full = [flow for _, code, _, flow in sw.log if flow & 0xF == sm.REJ["RELAY_FULL"]]
-    assert len(full) == 2 and all(code == "PCF_REJECT" for _, code, _, _ in sw.log)
+    full = sw.counters[("SYNC_REJECT", sm.REJ["RELAY_FULL"])]
+    late = sw.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])]
+    relays = [s for s in sw.sent if s.kind == "relay"]
+    assert not sw.host_cuts
+    assert full > 0 and len(relays) + late + full == 12 + short
+    assert [s.pcf.sender for s in relays[:12]] == list(range(12))
+    assert all(b.t_in - a.t_in >= span for a, b in zip(relays[:12], relays[1:12]))
 
 
 # Networks of masters
@@ -421,7 +440,7 @@ def test_switch_never_relays_after_permanence():
     sw = sm.SyncSwitch(cfg)
     sw.enable(0.0)
     sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1, tc=(D - 50) << 16))
-    sw.receive(0.0, 1, pcf(ptype=3, icycle=0, sender=1, membership=2, tc=100 << 16))
+    sw.receive(0.0, 1, pcf(ptype=3, icycle=0, sender=1, membership=2))
     sw.advance(3_000.0)
     relays = [s for s in sw.sent if s.kind == "relay"]
     assert [s.pcf.sender for s in relays] == [1]
@@ -484,3 +503,89 @@ def test_listening_candidate_window():
     # cycle 1's scheduled receive point
     assert abs(sw.tb.cluster(11_100.0 + D) - (L + D)) < 0.01
     assert sw.tb.cycle == 1
+
+
+# Rules of CORR_EN, RESTART, the integration cycle and released slots
+
+def integrating_switch(**kw):
+    """A compression master and four masters stable on one time line 300 ns
+    after the switch's cycle starts."""
+    cfg = config(ports=0xFF, members=0xF, **kw)
+    sw = sm.SyncSwitch(cfg)
+    net = sm.Network({"a": sw})
+    mc = sm.MasterConfig(L, D, AW, CD)
+    masters = []
+    for i in range(4):
+        m = sm.Master(i, mc)
+        net.add_master(m, "a", i)
+        m.t_on = 0.0
+        m.state = sm.STABLE
+        m.set_cluster(L + 300.0, L)
+        m._realign(0.0)
+        masters.append(m)
+    sw.enable(0.0)
+    return cfg, sw, net, masters
+
+
+def test_integration_without_corr_en_leaves_cluster_time():
+    """With CORR_EN clear and TT enabled the switch integrates and runs its
+    states on the masters' time line, but its cluster time never moves and
+    no load is refused."""
+    cfg, sw, net, masters = integrating_switch(corr_en=False, tt_en=True)
+    run_cycles(net, 6)
+    assert sw.state == sm.STABLE
+    assert not sw.tb.refused and not sw.corrections
+    assert not [e for e in sw.log if e[1] == "CORR_REFUSED"]
+    assert abs(sw.tb.switch_cluster(net.now) - net.now) < 1e-6
+    # the masters' cycles start 300 ns after the switch's
+    assert abs(sw.tb.unit_ahead + 300.0) < 1.0
+    compressed = [s.pcf for s in sw.sent if s.kind == "compressed"]
+    assert compressed and all(p.membership == 0xF for p in compressed)
+
+
+def test_integration_with_corr_en_refused_while_tt():
+    cfg, sw, net, masters = integrating_switch(tt_en=True)
+    run_cycles(net, 2)
+    assert sw.tb.refused and sw.state == sm.LISTEN
+    assert [e for e in sw.log if e[1] == "CORR_REFUSED"]
+
+
+def test_restart_while_disabled_does_nothing():
+    cfg = config()
+    sw = sm.SyncSwitch(cfg)
+    sw.restart(10.0)
+    assert sw.state == sm.DISABLED and not sw.counters
+    sw.enable(20.0)
+    sw.restart(20.0)
+    assert sw.state == sm.LISTEN and sw.counters == {("SYNC_STATE", sm.LISTEN): 1}
+
+
+def test_integration_cycle_members_and_later_frame():
+    """Permanence points at -250, 0, +100 and +180 ns: the candidate opened
+    by the first closes at +150 with three members, and the fourth, inside
+    the window around their median but after the close, is out of schedule
+    in the next cycle's check. The compressed frame of the integration
+    cycle carries the three, the next ones the three in schedule then."""
+    cfg, sw, net, masters = integrating_switch()
+    for m, late in zip(masters, (-250.0, 0.0, 100.0, 180.0)):
+        m.go_rogue(0.0, -late)
+    run_cycles(net, 4)
+    members = [s.pcf.membership for s in sw.sent if s.kind == "compressed"]
+    assert members[:3] == [0x7, 0xE, 0xE]
+    assert sw.counters[("SYNC_WINDOW", 3)] == 1
+    assert sw.counters[("SYNC_WINDOW", 0)] >= 2
+    assert sw.state == sm.STABLE
+
+
+def test_slot_held_four_cycles_after_release():
+    cfg = config(max_delay=1_000)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.advance(1_000.0 + 2 * sm.CORE_NS)
+    assert not sw.slots
+    # captured 2 cycles after the release: a duplicate
+    t_rx = 1_000.0 + 2 * sm.CORE_NS - (8 + 60 + 4) * 8.0 - cfg.capture_latency
+    sw.receive(t_rx, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
+    sw.advance(1_100.0)
+    assert sw.counters[("SYNC_REJECT", sm.REJ["DUPLICATE"])] == 1
