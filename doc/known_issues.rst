@@ -10,7 +10,19 @@ it does not fail the target.
 Failing tests
 -------------
 
-No test of ``make test`` fails at present.
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Test (make target, seed)
+     - What fails
+   * - ``test_top_sync::integration_cycle_members_in_compressed_frame``
+       (``make test-top-sync``, seed 1)
+     - A frame of the integration cycle whose permanence point falls
+       30 ns after the candidate's close (master 3 at +180 ns, close at
+       +150 ns) is neither in the candidate nor counted SYNC_WINDOW; the
+       model counts it out of schedule in the next cycle. The compressed
+       frames' membership in the same test is right.
 
 Features not built
 ------------------
@@ -221,10 +233,26 @@ Synchronization unit:
   median. ``rate_correction_follows_drifting_masters`` therefore compares
   the rate with the model only within 2 ns / L (200 ppm) in ``make test``;
   the 20 ppm comparison runs at L = 100 us in ``make test-top-sync-long``.
-- The RELAY_FULL test fills the relay queue by holding the frame builder
-  with a host frame whose beats come 40 cycles apart; the model's relay
-  timing is exact only while the builder is held, and it leaves out the
+- ``relay_queue_full_losses_and_later_relays`` checks the sum of
+  RELAY_LATE and RELAY_FULL exactly, but their split only within one,
+  because which short-lived relay finds the queue full depends on the
+  switch's latency from a frame's end to its relay, for which the
+  specification gives no figure. The model's relay timing leaves out the
   switch's own frames.
+- The model's latency from a frame's end to its relay (100 ns, and never
+  before its 120 ns capture estimate) and its builder time per relay (12
+  core cycles) are estimates, so RELAY_LATE decisions within about 50 ns
+  of the relay lead can differ from the switch's.
+  ``coldstart_four_masters_then_tt`` (D 1,900 ns) and
+  ``sync_switch_timing_fault`` (transparent clock 0) keep about 90 ns from
+  the lead for that reason.
+- In ``relay_and_compressed_frame_under_host_frames`` the host frames take
+  213 to 230 core cycles each, and no host frame was cut in the run, so
+  the 224-cycle cut under host traffic at full rate is checked only by its
+  bound (no frame of 224 cycles or less cut, every frame delivered or
+  counted); ``host_stall_while_unit_frame_waits`` measures the cut itself
+  with a gapped host frame. The test runs with D = 3,000 ns, which
+  budgets the wait behind a host frame.
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.

@@ -69,7 +69,7 @@ class SyncAccess:
     async def counters(self, names=None):
         """Every sync counter as a Counter-like dict of (name, index)."""
         out = {}
-        sizes = {"SYNC_REJECT": 12, "SYNC_STATE": 7, "SYNC_CLIQUE": 2, "SYNC_WINDOW": 17,
+        sizes = {"SYNC_REJECT": 13, "SYNC_STATE": 7, "SYNC_CLIQUE": 2, "SYNC_WINDOW": 17,
                  "SYNC_ACCEPT": 17}
         for name in (names or sizes):
             for index in range(sizes[name]):

@@ -21,6 +21,7 @@ from test_top_regs import core_reset, raw_access
 OKAY, SLVERR = 0, 2
 RATE_READING_ERROR_NS = 2.0
 CYCLE_CORE = int(L / 2.778) + 1
+LOG_ENTRIES = 32
 
 
 async def wait_ns(ns):
@@ -112,7 +113,9 @@ async def sync_registers_and_table(dut):
 
 @cocotb.test()
 async def coldstart_four_masters_then_tt(dut):
-    cfg = sync_config(masters=0xF, ports=0x0F)
+    # D leaves the fourth of four coldstart relays built one after another
+    # well inside the relay lead (D + 3*AW/2 + CD = 2,300 < L/4)
+    cfg = sync_config(masters=0xF, ports=0x0F, max_delay=1_900, accept=200, comp_delay=100)
     env, run = await bring_up_sync(dut, seed=101, budget=budget(16), cfg=cfg)
     ppm = [40, -60, 100, -100]
     for i in range(4):
@@ -655,74 +658,103 @@ def check_relays(env, run, recs, ports):
 
 @cocotb.test()
 async def relay_queue_full_losses_and_later_relays(dut):
-    """A host frame whose beats come 40 core cycles apart (inside the host
-    gap rule, so it is not cut) keeps the frame builder waiting for a frame
-    boundary for about 21 us. The first relay is taken by the builder, twelve
-    relays with a long permanence time wait live at the head, and relays of
-    a short permanence time die behind them (RELAY_LATE) but keep their
-    places until the queue of 32 is full (RELAY_FULL). Once the host frame
-    has ended, the live relays and later ones go out."""
-    life = 1_500
+    """Back-to-back 1,500-byte host frames to the switch's own address hold
+    the frame builder for up to a host frame per relay. Twelve relays with a
+    long permanence time wait their turn at the head, one a host frame,
+    while relays of a short permanence time die behind them (RELAY_LATE)
+    but keep their places until the queue of 32 is full (RELAY_FULL).
+    Once the host frames stop, later relays go out at once. The host frames
+    that a relay waited 224 core cycles for are cut (RX_ABORT on port 10)."""
+    life = 550
     cfg = sync_config(masters=0xFFFF, ports=0xFF, icycle_len=200_000, max_delay=30_000)
     delay = cfg.max_delay
-    env, run = await bring_up_sync(dut, seed=114, budget=80_000, cfg=cfg)
+    env, run = await bring_up_sync(dut, seed=114, budget=60_000, cfg=cfg)
     await run.enable()
-    host = frames.build(station(0x1E0), station(0x1E1), length=1500)
-    host_task = cocotb.start_soon(host_beats(env, host, tuser=directed(9),
-                                             idle_before=lambda i: 40))
+    host = []
+
+    async def host_stream(until_ns):
+        n = 0
+        while env.cluster_ns() < until_ns:
+            while env.src[HOST].count() < 2:
+                data = frames.build(env.cfg.switch_mac, station(0x1E1), length=1500,
+                                    payload=frames.filler(n, 64))
+                host.append(env.send(HOST, data, model=False))
+                n += 1
+            await Timer(100, "ns")
+    host_task = cocotb.start_soon(host_stream(env.cluster_ns() + 12_000))
     recs = []
 
     def send(sender, port, tc, icycle):
         frame = pcf(sender, ptype=sm.CS, icycle=icycle, tc=tc << 16)
         recs.append((env.send(port, frame.data(), model=False), frame))
 
-    # the builder's own frame, then the long-lived head, then the short-lived
     await Timer(300, "ns")
-    send(15, 7, delay - life, 1000)
-    await Timer(700, "ns")
+    # twelve long-lived relays, then short-lived ones from four senders, each
+    # sender again only once its last one has become permanent
     for k in range(12):
-        send(k, k % 7, 0, 100 + k)
-        await Timer(250, "ns")
-    for j in range(23):
+        send(k, k % 8, 0, 100 + k)
+        await Timer(90, "ns")
+    await Timer(300, "ns")
+    for j in range(50):
         send(12 + j % 4, j % 8, delay - life, 200 + j)
-        await Timer(450, "ns")
-    # each port then sends thirteen relays, 672 ns apiece
-    beats = await host_task
-    await Timer(10_000, "ns")
-    # relays after the queue has drained
+        await Timer(150, "ns")
+    await host_task
+    await env.idle_sources()
+    await Timer(5_000, "ns")
     for sender, port in ((12, 0), (13, 1)):
         send(sender, port, 100, 300 + sender)
         await Timer(300, "ns")
     await Timer(3_000, "ns")
 
-    first, last = env.cluster_ns(beats[0]), env.cluster_ns(beats[-1])
-    env.log.info("host frame from %.1f to %.1f ns (%d beats)", first, last, len(beats))
-    run.switch.host_frame(first, last)
+    done = [r for r in host if "t_eof" in r]
+    for r in done:
+        run.switch.host_frame(r["t_sof"], r["t_eof"])
     for rec, frame in sorted(recs, key=lambda r: r[0]["t_sof"]):
         run.switch.receive(rec["t_sof"], rec["port"], frame.data())
     run.model_to_now()
     full = run.switch.counters[("SYNC_REJECT", sm.REJ["RELAY_FULL"])]
     late = run.switch.counters[("SYNC_REJECT", sm.REJ["RELAY_LATE"])]
-    env.log.info("model: %d RELAY_FULL, %d RELAY_LATE", full, late)
-    env.check(full == 3 and late == 20, f"the plan fills the queue with 20 dead relays and "
-                                        f"loses 3, model gives {full} and {late}")
+    env.log.info("model: %d RELAY_FULL, %d RELAY_LATE, %d host frames cut", full, late,
+                 len(run.switch.host_cuts))
+    env.check(full > 0 and late > 0, f"the plan must fill the queue with dead relays: model "
+                                     f"gives {full} RELAY_FULL and {late} RELAY_LATE")
 
-    host_out = [s for s in env.seen[9] if s.data == host]
-    env.check(len(host_out) == 1 and len(env.seen[9]) == 1,
-              f"port 9: {len(env.seen[9])} frames, {len(host_out)} equal to the host frame")
     aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
-    env.check(aborts == 0, f"RX_ABORT[10] = {aborts} for a host frame with 40-cycle gaps")
+    whole = [r for r in done if any(s.data == r["data"] for s in env.seen[HOST])]
+    env.log.info("%d host frames, %d delivered, RX_ABORT[10] %d", len(done), len(whole), aborts)
+    env.check(len(whole) + aborts == len(done), f"{len(whole)} host frames delivered and "
+                                                f"RX_ABORT[10] {aborts} of {len(done)} sent")
     out = check_relays(env, run, recs, range(8))
     for sender in (12, 13):
         for p, t_out, actual in out.get((sender, sm.CS, 300 + sender), []):
             env.check(actual < 2_000, f"later relay of sender {sender} on port {p} left "
                                       f"{actual:.1f} ns after it arrived")
-    plug = out.get((15, sm.CS, 1000), [])
-    env.check(len(plug) == 7 and all(t >= last for _, t, _ in plug),
-              f"relay held by the builder: {plug}, expected on 7 ports after the host "
-              f"frame's last beat at {last:.1f}")
-    await run.check_counters()
-    await run.check_log(codes=("PCF_REJECT",))
+    # Every short-lived relay is lost. Which of them finds the queue full
+    # and which dies in it depends on the switch's latency from a frame's
+    # end to its relay, for which the specification gives no figure, so the
+    # split may differ from the model's by one.
+    got = await run.check_counters(slack={"SYNC_REJECT": 1})
+    lost = [got.get(("SYNC_REJECT", sm.REJ[r]), 0) for r in ("RELAY_LATE", "RELAY_FULL")]
+    env.check(sum(lost) == full + late, f"RELAY_LATE and RELAY_FULL {lost}, model {late} and "
+                                        f"{full}; their sum must agree")
+    merge = {sm.REJ["RELAY_FULL"]: sm.REJ["RELAY_LATE"]}
+    overflow = await env.read("REG_ELOG_OVERFLOW")
+    entries = await run.acc.log()
+    got_log = sorted((port, flow & ~0xF | merge.get(flow & 0xF, flow & 0xF))
+                     for _, code, port, flow in entries if code == P["EEV_PCF_REJECT"])
+    want_log = sorted((port & 0xF, flow & 0x3F0 | merge.get(flow & 0xF, flow & 0xF))
+                      for _, code, port, flow in run.switch.log if code == "PCF_REJECT")
+    # the log keeps 32 entries, so some of the model's find it full
+    extra = list(want_log)
+    for entry in got_log:
+        if entry in extra:
+            extra.remove(entry)
+    env.check(len(got_log) == min(LOG_ENTRIES, len(want_log)) and
+              len(extra) == len(want_log) - len(got_log),
+              f"PCF_REJECT log (port, slot and lost relay) {got_log}, model {want_log}")
+    env.check(overflow == len(want_log) - len(got_log),
+              f"ELOG_OVERFLOW {overflow} with {len(want_log)} entries for a log of "
+              f"{LOG_ENTRIES}")
     await run.check_state()
     env.finish()
 
@@ -730,10 +762,11 @@ async def relay_queue_full_losses_and_later_relays(dut):
 @cocotb.test()
 async def host_stall_while_unit_frame_waits(dut):
     """A relay that becomes ready while a host frame is in progress. With
-    stalls of 40 core cycles the host frame is kept and the relay follows
-    it. With one stall of 2,000 cycles the host frame is cut once the relay
-    has waited 64 cycles (RX_ABORT on port 10), the relay leaves that much
-    later than an unhindered one, and the host's next frame passes."""
+    stalls of 40 core cycles, each shorter than the stall limit, the host
+    frame is cut once the relay has waited 224 cycles for it; with one
+    stall of 2,000 cycles it is cut once the relay has waited 64 cycles of
+    the stall. Each cut counts RX_ABORT on port 10, the relay leaves that
+    much later than an unhindered one, and the host's next frame passes."""
     cfg = sync_config(masters=0x0F, ports=0x0F)
     env, run = await bring_up_sync(dut, seed=115, budget=40_000, cfg=cfg)
     await run.enable()
@@ -760,27 +793,26 @@ async def host_stall_while_unit_frame_waits(dut):
     env.log.info("relay latency without the host: %s", base)
 
     # stalls of 40 cycles from before the relay is ready until after it
+    cycle = CORE_PS / 1000
     short = frames.build(station(0x1E2), station(0x1E3), length=200)
 
     async def gapped():
         await Timer(400, "ns")
         return await host_beats(env, short, tuser=directed(9), idle_before=lambda i: 40)
     lat, beats = await relay_of(2, gapped)
-    last = env.cluster_ns(beats[-1])
     env.log.info("with 40-cycle stalls: relay latency %s, host frame from %.1f to %.1f after "
                  "the PCF", lat, env.cluster_ns(beats[0]) - recs[-1][0]["t_sof"],
-                 last - recs[-1][0]["t_sof"])
-    sent = [s for s in env.seen[9] if s.data == short]
-    env.check(len(sent) == 1, f"host frame with 40-cycle stalls seen {len(sent)} times on "
-                              f"port 9, expected once")
+                 env.cluster_ns(beats[-1]) - recs[-1][0]["t_sof"])
     for p, value in lat.items():
-        t_out = recs[-1][0]["t_sof"] + value
-        # from the host frame's end the relay needs at most its unhindered
-        # way from the end of the PCF
-        bound = last + base[p] - (8 + 64) * 8.0 + 10 * CORE_PS / 1000
-        env.check(last <= t_out <= bound,
-                  f"port {p}: relay at {t_out:.1f}, host frame's last beat at {last:.1f}, "
-                  f"bound {bound:.1f}")
+        wait = value - base[p]
+        print(f"HOST WAIT port {p}: relay {wait:.1f} ns ({wait / cycle:.1f} core cycles) "
+              f"later than unhindered", flush=True)
+        env.check(224 * cycle - 8.0 - 3.0 <= wait <= (226 + 16) * cycle + 8.0,
+                  f"port {p}: relay {wait:.1f} ns later than unhindered; the host frame must "
+                  f"be cut once the relay has waited 224 cycles")
+    aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
+    env.check(aborts == 1, f"RX_ABORT[10] = {aborts} after a host frame with 40-cycle stalls, "
+                           f"expected 1")
 
     # one long stall after two beats: the host frame is cut
     cut = frames.build(station(0x1E4), station(0x1E5), length=200)
@@ -790,7 +822,6 @@ async def host_stall_while_unit_frame_waits(dut):
         return await host_beats(env, cut, tuser=directed(9),
                                 idle_before=lambda i: 2_000 if i == 2 else 0)
     lat, beats = await relay_of(3, stalled)
-    cycle = CORE_PS / 1000
     for p, value in lat.items():
         wait = value - base[p]
         print(f"HOST STALL port {p}: relay {wait:.1f} ns ({wait / cycle:.1f} core cycles) "
@@ -799,15 +830,14 @@ async def host_stall_while_unit_frame_waits(dut):
                   f"port {p}: relay {wait:.1f} ns later than unhindered; the host frame must "
                   f"be cut after 64 cycles of its stall")
     aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
-    env.check(aborts == 1, f"RX_ABORT[10] = {aborts} after a stall of 2,000 cycles, "
-                           f"expected 1")
+    env.check(aborts == 2, f"RX_ABORT[10] = {aborts} after a stall of 2,000 cycles, "
+                           f"expected 2 with the cut before")
     after = frames.build(station(0x1E6), station(0x1E7), length=120)
     await host_beats(env, after, tuser=directed(9))
     await Timer(2_000, "ns")
     got = [s.data for s in env.seen[9]]
-    env.check(got == [short, after], f"port 9 frames {[len(d) for d in got]} bytes, expected "
-                                     f"the kept host frame and the one after the cut "
-                                     f"({len(short)}, {len(after)})")
+    env.check(got == [after], f"port 9 frames {[len(d) for d in got]} bytes, expected only "
+                              f"the one after the cuts ({len(after)})")
     for p in range(8):
         stray = [s for s in env.seen[p] if s.data[12:14] != bytes.fromhex("88b6")]
         env.check(not stray, f"port {p}: frames other than relays {stray}")
@@ -1039,7 +1069,9 @@ async def sync_switch_timing_fault(dut):
     env, run = await bring_up_sync(dut, seed=113, budget=30_000, cfg=cfg)
     await run.enable()
     late = pcf(1, ptype=sm.CS, tc=(D - 100) << 16)
-    fine = pcf(2, ptype=sm.CS, tc=100 << 16)
+    # the fine PCF's relay has about 90 ns in hand at the relay lead in the
+    # model, whose latency is an estimate
+    fine = pcf(2, ptype=sm.CS, tc=0)
     for port, frame in ((1, late), (2, fine)):
         rec = env.send(port, frame.data(), model=False)
         await Timer(3_000, "ns")
@@ -1051,4 +1083,119 @@ async def sync_switch_timing_fault(dut):
         env.check(senders == [2], f"port {p}: relays from senders {senders}, expected [2]")
     await run.check_counters(names=("SYNC_REJECT", "SYNC_ACCEPT"))
     await run.check_log(codes=("PCF_REJECT",))
+    env.finish()
+
+
+# CORR_EN, RESTART and the integration cycle
+
+def compressed_on_ports(env, run, ports):
+    """(port, cycle, membership) of every compressed frame seen on ports."""
+    return sorted((p, x.icycle, x.membership) for p in ports for _, x, _ in pcf_wire(env, p)
+                  if x.sender == run.cfg.own and x.ptype == sm.INT)
+
+
+def compressed_of_model(run, ports, until):
+    """The same from the model, for the frames it had sent by until."""
+    return sorted((p, s.pcf.icycle, s.pcf.membership) for s in run.switch.sent
+                  if s.kind == "compressed" and s.t_in < until for p in ports
+                  if (s.ports >> p) & 1)
+
+
+@cocotb.test()
+async def integration_without_corr_en_while_tt_enabled(dut):
+    """A write of RESTART while EN is clear changes nothing. With CORR_EN
+    clear and TT enabled the switch integrates on four stable masters,
+    runs its cycles and compressed frames on their time line, and neither
+    loads nor steps its clock: the cluster time stays, no load is refused
+    and SYNC_LAST_CORR stays zero. The compressed frames, states and
+    counters are compared with the model."""
+    cycles = 5
+    cfg = sync_config(masters=0xF, ports=0x0F, corr_en=False, tt_en=True)
+    env, run = await bring_up_sync(dut, seed=116, budget=budget(cycles + 4), cfg=cfg)
+    for i in range(4):
+        run.add_master(i, i)
+
+    # RESTART alone while disabled
+    await env.write("REG_IRQ_STATUS", 0xFFFFFFFF)
+    await run.acc.write(sm.reg("CTRL"), 1 << P["SYNC_CTRL_RESTART_BIT"])
+    run.model_to_now()
+    run.switch.restart(env.cluster_ns())
+    status = await run.acc.status()
+    irq = await env.read("REG_IRQ_STATUS")
+    env.check(status & 7 == sm.DISABLED and not irq & irq_sync_bit(),
+              f"after RESTART with EN clear: state {status & 7}, IRQ_STATUS {irq:#x}; "
+              f"expected disabled and no SYNC_STATE")
+    count = await run.acc.counter("SYNC_STATE", sm.LISTEN)
+    env.check(count == 0, f"SYNC_STATE[listening] = {count} after RESTART with EN clear")
+
+    await env.enable_tt(True)
+    await run.enable()
+    run.start_stable()
+    run.start()
+    await run.run_cycles(cycles)
+    await run.check_state("without CORR_EN: ")
+    t, cluster = await run.acc.cluster_sample()
+    env.check(abs(cluster - t) <= 1.0, f"cluster time {cluster:.0f} ns at {t:.1f} ns: the "
+                                       f"unit moved it without CORR_EN")
+    corr = sm.s32(await run.acc.read(sm.reg("LAST_CORR")))
+    env.check(corr == 0, f"SYNC_LAST_CORR {corr} without CORR_EN")
+    run.model_to_now()
+    env.check(abs(run.switch.tb.unit_ahead + 300.0) < 20.0,
+              f"model: the unit's time line {run.switch.tb.unit_ahead:.1f} ns from the cluster "
+              f"time, expected the masters' 300 ns")
+    for a, b in run.pairs:
+        env.check(a.state == b.state == sm.STABLE,
+                  f"master {a.id}: {sm.STATE_NAMES[a.state]}, model {sm.STATE_NAMES[b.state]}")
+    want = compressed_of_model(run, range(4), run.now() - 2_000)
+    got = [c for c in compressed_on_ports(env, run, range(4))
+           if c[1] <= max((w[1] for w in want), default=-1)]
+    env.check(got == want, f"compressed frames (port, cycle, members) {got}, model {want}")
+    env.check(len(want) >= 4 * (cycles - 2), f"model sent only {len(want)} compressed frames")
+    await run.quiet()
+    await run.check_counters()
+    await run.check_log(codes=("PCF_REJECT", "SYNC_WINDOW", "SYNC_CLIQUE", "CORR_REFUSED"))
+    env.finish()
+
+
+@cocotb.test()
+async def integration_cycle_members_in_compressed_frame(dut):
+    """Four masters that keep their own time lines, with permanence points
+    at -250, 0, +100 and +180 ns from a common line. The candidate opened
+    by the first closes AW = 400 ns later, so the switch integrates on the
+    first three: the compressed frame of that cycle carries exactly their
+    membership, SYNC_SEEN shows them, and the fourth, permanent after the
+    close but inside the window around their median, is out of schedule.
+    Every compressed frame's membership, on every master port, and the
+    counters are compared with the model."""
+    cycles = 4
+    cfg = sync_config(masters=0xF, ports=0x0F)
+    env, run = await bring_up_sync(dut, seed=117, budget=budget(cycles + 4), cfg=cfg)
+    late = (-250.0, 0.0, 100.0, 180.0)
+    for i in range(4):
+        run.add_master(i, i)
+    await run.enable()
+    run.start_stable()
+    t = env.cluster_ns()
+    for (a, b), shift in zip(run.pairs, late):
+        for m in (a, b):
+            m.go_rogue(t, -shift)
+    run.start()
+    await run.run_cycles(2)
+    seen = await run.acc.read(sm.reg("SEEN"))
+    run.model_to_now()
+    env.log.info("SYNC_SEEN %#x after integration, model %#x; model states %s", seen,
+                 run.switch.seen_reg, run.switch.states)
+    await run.run_cycles(cycles - 2)
+    await run.check_state("after integration: ")
+    run.model_to_now()
+    first = [s.pcf for s in run.switch.sent if s.kind == "compressed"][:1]
+    env.check(first and first[0].membership == 0x7,
+              f"model: the first compressed frame is {first}, expected members 0x7")
+    want = compressed_of_model(run, range(4), run.now() - 2_000)
+    got = [c for c in compressed_on_ports(env, run, range(4))
+           if c[1] <= max((w[1] for w in want), default=-1)]
+    env.check(got == want, f"compressed frames (port, cycle, members) {got}, model {want}")
+    await run.quiet()
+    await run.check_counters()
+    await run.check_log()
     env.finish()
