@@ -9,8 +9,9 @@ import cocotb
 from cocotb.triggers import Timer
 from cocotbext.eth import XgmiiSink
 
-from top_common import ICYCLE_NS, P, add_tt_flow, am, frames, load_schedule, station, tt_frame
-from als_env import port_period_ps
+from top_common import (HOST, ICYCLE_NS, P, add_tt_flow, am, frames, load_schedule, station,
+                        tt_frame)
+from als_env import CORE_PS, port_period_ps
 import sync_model as sm
 from sync_common import AW, CD, D, master_config, pcf_wire
 from sync_masters import MasterBench, SwitchEnv, SyncAccess
@@ -359,5 +360,222 @@ async def coldstart_across_two_switches(dut):
         want_counts = {k: v for k, v in model[name].counters.items() if k[0] in keep}
         envs[name].check(got == want_counts, f"switch {name} counters {got}, model "
                                              f"{want_counts}")
+    env_a.finish()
+    env_b.finish()
+
+
+HOST_FRAME_BYTES = 1522
+# D covers a relay's wait behind another relay and behind a host frame (up
+# to 226 core cycles each) on top of the 1G frame and the switch latency,
+# and the relaying switch's limit 2*D + 3*AW/2 + CD < L/4 sets the cycle
+D_HOST = 3_000
+L_HOST = 28_000
+
+
+def host_configs():
+    cfg_a, cfg_b = two_configs()
+    for cfg in (cfg_a, cfg_b):
+        cfg.max_delay, cfg.icycle_len = D_HOST, L_HOST
+    assert cfg_a.limits_ok() and cfg_b.limits_ok()
+    return cfg_a, cfg_b
+
+
+def start_host_stream(env, until, sent):
+    """Back-to-back 1,522-byte host frames to the switch's own address, so
+    they loop to its host port and no network egress waits for them."""
+
+    async def run():
+        n = 0
+        while until():
+            while env.src[HOST].count() < 2:
+                data = frames.build(env.cfg.switch_mac, station(0x1D0), length=HOST_FRAME_BYTES,
+                                    payload=frames.filler(7_000 + n, 64))
+                sent.append(env.send(HOST, data, model=False))
+                n += 1
+            await Timer(100, "ns")
+    return cocotb.start_soon(run())
+
+
+@cocotb.test()
+async def relay_and_compressed_frame_under_host_frames(dut):
+    """Both switches' hosts send back-to-back 1,522-byte frames the whole
+    time, so the relays of masters 2 and 3 by switch b and the compressed
+    frame of switch a wait for a host frame to end. Master 3 waits 2,200 ns
+    on its link (recorded in its transparent clock), so its frames reach b
+    only 800 ns before their permanence point, too late for a relay: b must
+    drop them (RELAY_LATE) rather than send them with a transparent clock
+    above D. Switch a must accept every relay that reaches it, and switch b
+    every compressed frame of a, each with a transparent clock equal to its
+    residence; the compressed frame's membership and every synchronization
+    counter of both switches must equal the model's."""
+    cycles = 7
+    env_a, env_b = await bring_up_two(dut, seed=133, budget=(cycles + 3) * 10_100 + 40_000,
+                                      icycle=L_HOST)
+    link = LinkMonitor(dut)
+    cfg_a, cfg_b = host_configs()
+    acc = {"a": SyncAccess(env_a), "b": SyncAccess(env_b)}
+    envs = {"a": env_a, "b": env_b}
+    bench_a = MasterBench(env_a)
+    bench_b = MasterBench(env_b, clock=env_a)
+    model = {"a": sm.SyncSwitch(_copy(cfg_a)), "b": sm.SyncSwitch(_copy(cfg_b))}
+    model["b"].tb.off = (env_a.t0_ps - env_b.t0_ps) / 1000.0
+    net = sm.Network(model)
+    net.connect("a", 8, "b", 8)
+    mc = master_config(cfg_a)
+    pairs = []
+    ppm = (-80, 30, 90, -50)
+    waits = (0.0, 0.0, 0.0, D_HOST - 800.0)
+    for i, (sw, port) in enumerate((("a", 0), ("a", 1), ("b", 0), ("b", 1))):
+        x = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
+        y = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
+        (bench_a if sw == "a" else bench_b).add(x, port)
+        net.add_master(y, sw, port)
+        pairs.append((x, y))
+    for name, cfg in (("a", cfg_a), ("b", cfg_b)):
+        await acc[name].configure(cfg)
+        net.run_until(env_a.cluster_ns())
+        model[name].enable(env_a.cluster_ns())
+    t = env_a.cluster_ns()
+    net.run_until(t)
+    cycle = int(t // L_HOST) + 1
+    for x, y in pairs:
+        for m in (x, y):
+            m.t_on = t
+            m.state = sm.STABLE
+            m.states.append((t, sm.STABLE))
+            m.set_cluster(cycle * L_HOST + 300, cycle * L_HOST)
+            m._realign(t)
+    end = t + cycles * L_HOST
+    host = {"a": [], "b": []}
+    tasks = [start_host_stream(envs[name], lambda: env_a.cluster_ns() < end, host[name])
+             for name in ("a", "b")]
+    bench_a.start()
+    bench_b.start()
+    await Timer(int((end - env_a.cluster_ns()) * 1000), "ps")
+    for task in tasks:
+        await task
+    bench_a.stop()
+    bench_b.stop()
+    await Timer(int(L_HOST * 1000 / 2), "ps")
+
+    # the host frames in the model, in switch a's time as every model time
+    for name, env in envs.items():
+        spans = [(env_a.cluster_ns(env.sim_ps(r["t_sof"])), env_a.cluster_ns(env.sim_ps(r["t_eof"])))
+                 for r in host[name] if "t_eof" in r]
+        for first, last in spans:
+            model[name].host_frame(first, last)
+        gaps = [b[0] - a[1] for a, b in zip(spans, spans[1:])]
+        env.log.info("switch %s: %d host frames, %.0f to %.0f ns each, gaps up to %.1f ns",
+                     name, len(spans), min(s[1] - s[0] for s in spans),
+                     max(s[1] - s[0] for s in spans), max(gaps, default=0))
+    net.run_until(env_a.cluster_ns())
+
+    # relays of masters 2 and 3 from b's receive pins to the link, in their
+    # transparent clock, and their age when they reach a
+    tol = (port_period_ps(0) + LINK_PS) / 1000.0 + 3.0
+    relays = 0
+    for ident, port, pcf, rec in bench_b.sent:
+        if "t_sof" not in rec:
+            continue
+        match = [(t_link, x) for t_link, x in link.pcfs("b_to_a") if x.sender == ident and
+                 x.icycle == pcf.icycle and x.ptype == pcf.ptype]
+        if not match:
+            continue
+        t_link, x = match[0]
+        residence = (x.tc - pcf.tc) / 65536.0
+        actual = (t_link - env_b.sim_ps(rec["t_sof"])) / 1000.0
+        env_b.check(abs(residence - actual) <= tol,
+                    f"relay of master {ident} cycle {pcf.icycle}: residence {residence:.1f} ns "
+                    f"in the field, {actual:.1f} ns on the wires")
+        env_b.check(x.tc_ns() <= D_HOST, f"relay of master {ident} cycle {pcf.icycle} reached "
+                                         f"switch a with a transparent clock of "
+                                         f"{x.tc_ns():.1f} ns, above D = {D_HOST} ns")
+        relays += 1
+    stays = [(x.tc - pcf.tc) / 65536.0 for ident, port, pcf, rec in bench_b.sent
+             for _, x in link.pcfs("b_to_a") if "t_sof" in rec and x.sender == ident
+             and x.icycle == pcf.icycle and x.ptype == pcf.ptype]
+    if stays:
+        env_b.log.info("relays of switch b: %.1f to %.1f ns from the receive pins to the link",
+                       min(stays), max(stays))
+    want_relays = sum(1 for t_w, sw, p, d, x in net.wire
+                      if sw == "b" and p == 8 and d == "out" and x.sender in (2, 3))
+    env_b.log.info("%d relays of masters 2 and 3 on the link, model %d", relays, want_relays)
+    env_b.check(relays == want_relays, f"{relays} relays of masters 2 and 3 reached the link, "
+                                       f"model {want_relays}")
+
+    # the compressed frame of a: its relay by b to masters 2 and 3, its
+    # transparent clock from the link to b's ports and its membership
+    compressed = []
+    for port in (0, 1):
+        for t_out, out, s in pcf_wire(env_b, port):
+            if out.sender != cfg_a.own or out.ptype != sm.INT:
+                continue
+            compressed.append((out.icycle, out.membership))
+            match = [(t_link, x) for t_link, x in link.pcfs("a_to_b")
+                     if x.sender == out.sender and x.icycle == out.icycle]
+            if not match:
+                env_b.check(False, f"compressed frame {out} on b port {port} never on the link")
+                continue
+            t_link, x = match[0]
+            residence = (out.tc - x.tc) / 65536.0
+            actual = (s.start_ps - t_link) / 1000.0
+            env_b.check(abs(residence - actual) <= tol,
+                        f"switch b relay of the compressed frame of cycle {out.icycle} to port "
+                        f"{port}: residence {residence:.1f} ns in the field, {actual:.1f} ns on "
+                        f"the wires")
+            env_b.check(x.tc_ns() <= D_HOST, f"compressed frame of cycle {x.icycle} reached "
+                                             f"switch b with a transparent clock of "
+                                             f"{x.tc_ns():.1f} ns, above D = {D_HOST} ns")
+    ages = [x.tc_ns() for _, x in link.pcfs("a_to_b") if x.sender == cfg_a.own]
+    if ages:
+        env_a.log.info("compressed frames of switch a: %.1f to %.1f ns from the dispatch point "
+                       "to the link", min(ages), max(ages))
+    want = sorted((s.pcf.icycle, s.pcf.membership) for s in model["a"].sent
+                  if s.kind == "compressed" for _ in (0, 1))
+    env_b.check(sorted(compressed) == want,
+                f"compressed frames (cycle, members) on b's ports 0 and 1: {sorted(compressed)}, "
+                f"model {want}")
+
+    # a host frame is cut only for a unit frame that waited 224 core cycles
+    # for it, so one of no more than 224 cycles from its first to its last
+    # beat is never cut, and each cut counts RX_ABORT on port 10
+    for name, env in envs.items():
+        aborts, _ = await env.read_counter(P["CEV_RX_ABORT"], HOST)
+        done = [r for r in host[name] if "t_eof" in r]
+        whole = [r for r in done if any(s.data == r["data"] for s in env.seen[HOST])]
+        short = [r for r in done
+                 if (r["t_eof"] - r["t_sof"]) * 1000 <= sm.HOST_WAIT_CYCLES * CORE_PS]
+        env.log.info("switch %s: %d host frames, %d delivered, RX_ABORT[10] %d, model cuts %d",
+                     name, len(done), len(whole), aborts, len(model[name].host_cuts))
+        env.check(len(whole) + aborts == len(done),
+                  f"switch {name}: {len(whole)} host frames delivered and RX_ABORT[10] "
+                  f"{aborts} of {len(done)} sent")
+        env.check(all(r in whole for r in short),
+                  f"switch {name}: {sum(r not in whole for r in short)} host frames of at most "
+                  f"{sm.HOST_WAIT_CYCLES} core cycles were not delivered")
+        env.check(aborts <= len(model[name].sent),
+                  f"switch {name}: RX_ABORT[10] {aborts}, more than the {len(model[name].sent)} "
+                  f"frames of its unit")
+
+    late = await acc["b"].counter("SYNC_REJECT", sm.REJ["RELAY_LATE"])
+    aged = await acc["a"].counter("SYNC_REJECT", sm.REJ["AGE"])
+    env_b.log.info("switch b RELAY_LATE %d, switch a AGE %d", late, aged)
+    env_b.check(late >= cycles - 2, f"switch b counted {late} RELAY_LATE for master 3's "
+                                    f"{cycles} frames")
+    env_a.check(aged == 0, f"switch a rejected {aged} PCFs by AGE")
+
+    for name in ("a", "b"):
+        status = await acc[name].status()
+        envs[name].check(status & 7 == model[name].state,
+                         f"switch {name}: state {sm.STATE_NAMES.get(status & 7)}, model "
+                         f"{sm.STATE_NAMES[model[name].state]}")
+        keep = ("SYNC_STATE", "SYNC_CLIQUE", "SYNC_REJECT", "SYNC_WINDOW", "SYNC_ACCEPT")
+        got = await acc[name].counters(keep)
+        want_counts = {k: v for k, v in model[name].counters.items() if k[0] in keep}
+        envs[name].check(got == want_counts, f"switch {name} counters {got}, model "
+                                             f"{want_counts}")
+    for x, y in pairs:
+        env_a.check(x.state == sm.STABLE, f"master {x.id} ends {sm.STATE_NAMES.get(x.state)}, "
+                                          f"model {sm.STATE_NAMES.get(y.state)}")
     env_a.finish()
     env_b.finish()
