@@ -193,3 +193,51 @@ as the other top-level tests do.
        frame must be dropped and counted RX_DROP exactly once, and the
        frame after it must pass.
      - ``make test-top-reset-edges``
+
+Synchronization rules at the pins
+---------------------------------
+
+Each test compares the switch's counters, states and compressed frames
+with the synchronization model running the same masters.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - What it checks
+     - Make target
+   * - relay_and_compressed_frame_under_host_frames
+     - Two switches (D 3,000 ns, L 28 us) whose hosts send back-to-back
+       1,522-byte frames the whole time. Every relay of switch b and every
+       compressed frame of switch a that reaches the other switch carries
+       a transparent clock equal to its residence and at most D, and is
+       accepted there. Master 3 waits 2,200 ns on its link, so switch b
+       must drop its relays as RELAY_LATE instead of sending them late.
+       The compressed frames' membership at b's ports, every
+       synchronization counter of both switches, and the host frames
+       (each either delivered or counted RX_ABORT, none of at most 224
+       core cycles cut) are checked.
+     - ``make test-top-sync-two``
+   * - integration_without_corr_en_while_tt_enabled
+     - A write of RESTART while EN is clear changes nothing. With CORR_EN
+       clear and TT enabled the switch integrates on four masters and
+       runs stable on their time line, while its cluster time stays, no
+       load is refused and SYNC_LAST_CORR stays zero.
+     - ``make test-top-sync``
+   * - integration_cycle_members_in_compressed_frame
+     - Four masters at -250, 0, +100 and +180 ns: the compressed frame of
+       the integration cycle carries exactly the three of the candidate,
+       and the fourth, permanent after the candidate closes, is out of
+       schedule (SYNC_WINDOW).
+     - ``make test-top-sync``
+   * - relay_queue_full_losses_and_later_relays
+     - Back-to-back 1,500-byte host frames hold the frame builder for one
+       relay each. Long-lived relays wait at the head while short-lived
+       ones die behind them and the queue of 32 fills (RELAY_FULL).
+     - ``make test-top-sync``
+   * - host_stall_while_unit_frame_waits
+     - A relay that waits for a host frame with 40-cycle stalls cuts it
+       after 224 core cycles, and one that waits for a stall of 2,000
+       cycles cuts it after 64; each cut counts RX_ABORT on port 10.
+     - ``make test-top-sync``
