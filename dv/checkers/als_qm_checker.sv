@@ -82,6 +82,21 @@ module als_qm_checker (
   a_pool_count :
   assert property (sts_pool_free == 13'(4096 - queued));
 
+  // Queue order as in the formal proof: a head shows only while an entry is
+  // queued, and a pop takes the oldest one
+  logic [43:0] queue_has_entry;
+  logic pop_oldest;
+  always_comb begin
+    foreach (expected[q]) queue_has_entry[q] = expected[q].size() != 0;
+    pop_oldest = !q_pop_valid || (expected[q_pop_queue].size() != 0 &&
+        expected[q_pop_queue][0] == q_head[q_pop_queue*32+:32]);
+  end
+
+  a_head_queued :
+  assert property ((queue_nonempty & ~queue_has_entry) == 44'd0);
+  a_pop_oldest :
+  assert property (pop_oldest);
+
 endmodule
 
 bind als_qm als_qm_checker u_qm_checker (

@@ -83,3 +83,176 @@ module als_sync_ctrl_checker (
 endmodule
 
 bind als_sync_ctrl als_sync_ctrl_checker u_als_sync_ctrl_checker (.*);
+
+// Median and state machine properties of the formal proofs in dv/formal,
+// written again for simulation
+module als_sync_median_checker #(
+    parameter int VALUE_W = 32
+) (
+    input logic               clk,
+    input logic               rst_n,
+    input logic               median_clear,
+    input logic               median_insert,
+    input logic [VALUE_W-1:0] median_value,
+    input logic               median_take,
+    input logic               median_valid,
+    input logic [VALUE_W-1:0] median_result,
+    input logic [        4:0] median_count
+);
+
+  `ALS_ARM(clk, rst_n)
+
+  // Values since the last clear, and a copy of them at each take for the
+  // result two cycles later
+  longint values[$];
+  longint taken_values[2][$];
+  logic [1:0] taken;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      values.delete();
+      taken <= 2'b00;
+    end else begin
+      taken <= {taken[0], median_take};
+      taken_values[1] = taken_values[0];
+      if (median_take) taken_values[0] = values;
+      if (median_clear) values.delete();
+      if (median_insert) values.push_back(longint'($signed(median_value)));
+    end
+  end
+
+  // At least f+1 values lie at or below the result and f+1 at or above it
+  function automatic logic between(input longint result);
+    int k = taken_values[1].size();
+    int f = k <= 2 ? 0 : k <= 4 ? 1 : 2;
+    int below = 0;
+    int above = 0;
+    foreach (taken_values[1][i]) begin
+      if (taken_values[1][i] <= result) below++;
+      if (taken_values[1][i] >= result) above++;
+    end
+    return k == 0 || (below > f && above > f);
+  endfunction
+
+  wire median_between = between(longint'($signed(median_result)));
+  wire [4:0] expected_count = taken_values[1].size() > 16 ? 5'd16 : 5'(taken_values[1].size());
+
+  a_median_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) median_valid == taken[1]);
+  a_median_between :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      median_valid |-> median_between && median_count == expected_count);
+
+endmodule
+
+bind als_sync_median als_sync_median_checker #(
+    .VALUE_W(VALUE_W)
+) u_als_sync_median_checker (
+    .*
+);
+
+module als_sync_fsm_checker (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       cfg_en,
+    input logic       cfg_cs_en,
+    input logic       cfg_restart_pulse,
+    input logic       tb_cycle_pulse,
+    input logic       event_coldstart,
+    input logic       event_acknowledge,
+    input logic       event_integrate,
+    input logic       event_acknowledge_sent,
+    input logic       event_load_refused,
+    input logic       check_valid,
+    input logic [2:0] state
+);
+
+  `ALS_ARM(clk, rst_n)
+
+  localparam logic [2:0] DISABLED = 3'd0;
+  localparam logic [2:0] LISTEN = 3'd1;
+  localparam logic [2:0] CS_SENT = 3'd2;
+  localparam logic [2:0] CS_WAIT = 3'd3;
+  localparam logic [2:0] ACKED = 3'd4;
+  localparam logic [2:0] TENTATIVE = 3'd5;
+  localparam logic [2:0] STABLE = 3'd6;
+
+  // Previous state and events
+  logic checked;
+  logic [2:0] was;
+  logic was_en, was_cs_en, was_restart, was_cycle, was_coldstart, was_acknowledge;
+  logic was_integrate, was_acknowledge_sent, was_refused, was_check;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      checked <= 1'b0;
+    end else begin
+      checked <= 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    was <= state;
+    was_en <= cfg_en;
+    was_cs_en <= cfg_cs_en;
+    was_restart <= cfg_restart_pulse;
+    was_cycle <= tb_cycle_pulse;
+    was_coldstart <= event_coldstart;
+    was_acknowledge <= event_acknowledge;
+    was_integrate <= event_integrate;
+    was_acknowledge_sent <= event_acknowledge_sent;
+    was_refused <= event_load_refused;
+    was_check <= check_valid;
+  end
+
+  // Transitions of the specification's state table
+  wire was_synced = was == TENTATIVE || was == STABLE;
+  wire to_listen = was == DISABLED || was_restart || was_refused || (was_check && was_synced) ||
+      (was == CS_WAIT && was_cycle);
+  wire to_sent = was == LISTEN && was_cs_en && was_cycle;
+  wire to_wait = was == CS_SENT && was_cycle;
+  wire to_acked = was_cs_en && was_coldstart && was != ACKED && was != STABLE && was != DISABLED;
+  wire to_tentative = (was_acknowledge && (was == LISTEN || was == CS_WAIT)) ||
+      (was_acknowledge_sent && was == ACKED);
+  wire to_stable = (was_integrate && (was == LISTEN || was == CS_SENT || was == CS_WAIT)) ||
+      (was_check && was == TENTATIVE);
+
+  logic listed;
+  always_comb begin
+    case (state)
+      DISABLED: listed = !was_en;
+      LISTEN: listed = was_en && to_listen;
+      CS_SENT: listed = was_en && to_sent;
+      CS_WAIT: listed = was_en && to_wait;
+      ACKED: listed = was_en && to_acked;
+      TENTATIVE: listed = was_en && to_tentative;
+      STABLE: listed = was_en && to_stable;
+      default: listed = 1'b0;
+    endcase
+  end
+
+  a_fsm_listed_transition :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || !checked)
+      state == was || listed);
+  a_fsm_disabled :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || !checked)
+      !was_en |-> state == DISABLED);
+
+  // Each event of the control side comes only in the states that give it a
+  // meaning; the proof of the state machine assumes these
+  a_fsm_coldstart_states :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) event_coldstart |->
+      cfg_cs_en && (state == LISTEN || state == CS_SENT || state == CS_WAIT || state == TENTATIVE));
+  a_fsm_acknowledge_states :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) event_acknowledge |->
+      state == LISTEN || state == CS_WAIT || state == TENTATIVE);
+  a_fsm_integrate_states :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) event_integrate |->
+      state == LISTEN || state == CS_SENT || state == CS_WAIT);
+  a_fsm_acknowledge_sent_state :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) event_acknowledge_sent |->
+      state == ACKED);
+
+endmodule
+
+bind als_sync_fsm als_sync_fsm_checker u_als_sync_fsm_checker (.*);

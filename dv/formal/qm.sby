@@ -1,0 +1,34 @@
+[tasks]
+bmc
+cover
+
+[options]
+bmc: mode bmc
+bmc: depth 11
+cover: mode cover
+cover: depth 10
+
+[engines]
+bmc: abc bmc3
+cover: smtbmc yices
+
+[script]
+read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
+prep -top als_qm_formal
+memory_map
+async2sync
+setundef -anyseq
+
+[files]
+../../rtl/include/als_params.vh
+../../rtl/include/als_frame.vh
+../../rtl/include/als_if.vh
+../../rtl/include/als_fwd_tables.vh
+../../rtl/include/als_popcount.vh
+../../rtl/include/als_ram_tiling.vh
+../../rtl/common/als_ram_1r1w.v
+../../rtl/fwd/als_fwd_fifo.v
+../../rtl/fwd/als_qm_free.v
+../../rtl/fwd/als_qm_command_fifo.v
+../../rtl/fwd/als_qm.v
+als_qm_formal.sv
