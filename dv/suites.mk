@@ -15,7 +15,8 @@ test-cls:
 	  -f $(RTL)/cls/cls.f --source dv/checkers/als_cls_checker.sv \
 	  --build $(BUILD)/$(SIM)/cls
 
-TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv)
+TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv) \
+  --source dv/checkers/als_sched_cover.sv --source dv/checkers/als_egress_port_cover.sv
 
 TEST_SUITES += test-sched
 test-sched:
@@ -39,7 +40,8 @@ test-egress-cases:
 	  --pythonpath dv/unit/egress -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) \
 	  --build $(BUILD)/$(SIM)/egress_cases
 
-PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv)
+PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv) \
+  --source dv/checkers/als_port_1g_cover.sv --source dv/checkers/als_port_10g_cover.sv
 
 TEST_SUITES += test-port
 test-port:
@@ -51,13 +53,14 @@ TEST_SUITES += test-bm
 test-bm:
 	$(RUN) --top als_bm --module test_bm --pythonpath dv/unit/bm \
 	  -f $(RTL)/bufsys/bufsys.f --source dv/checkers/als_bm_checker.sv \
-	  --build $(BUILD)/$(SIM)/bm
+	  --source dv/checkers/als_bm_alloc_cover.sv --build $(BUILD)/$(SIM)/bm
 
 TEST_SUITES += test-ingress
 test-ingress:
 	$(RUN) --top als_bufsys --module test_ingress --pythonpath dv/unit/ingress \
 	  -f $(RTL)/bufsys/bufsys.f --source dv/checkers/als_bm_checker.sv \
-	  --source dv/checkers/als_ingress_checker.sv --build $(BUILD)/$(SIM)/ingress
+	  --source dv/checkers/als_ingress_checker.sv --source dv/checkers/als_bm_alloc_cover.sv \
+	  --source dv/checkers/als_ingress_receive_cover.sv --build $(BUILD)/$(SIM)/ingress
 
 TEST_SUITES += test-regs
 test-regs:
@@ -69,7 +72,7 @@ TEST_SUITES += test-host
 test-host:
 	$(RUN) --top als_host --module test_host --pythonpath dv/unit/regs \
 	  -f $(RTL)/regs/regs.f --source dv/checkers/als_host_checker.sv \
-	  --build $(BUILD)/$(SIM)/host
+	  --source dv/checkers/als_host_cover.sv --build $(BUILD)/$(SIM)/host
 
 TEST_SUITES += test-ram
 test-ram:
@@ -87,13 +90,13 @@ TEST_SUITES += test-sync-ctrl
 test-sync-ctrl:
 	$(RUN) --top als_sync_ctrl --module test_sync_ctrl --pythonpath dv/unit/sync \
 	  $(SYNC_CTRL_SOURCES) --source dv/checkers/als_sync_ctrl_checker.sv \
-	  --build $(BUILD)/$(SIM)/sync_ctrl
+	  --source dv/checkers/als_sync_fsm_cover.sv --build $(BUILD)/$(SIM)/sync_ctrl
 
 TEST_SUITES += test-sync-frame
 test-sync-frame:
 	$(RUN) --top als_sync --module test_sync_frame --pythonpath dv/unit/sync \
 	  -f $(RTL)/sync/sync.f --source dv/checkers/als_sync_checker.sv \
-	  --build $(BUILD)/$(SIM)/sync_frame
+	  --source dv/checkers/als_sync_fsm_cover.sv --build $(BUILD)/$(SIM)/sync_frame
 
 
 # Top-level suites: the whole switch against the reference model, with
@@ -137,7 +140,8 @@ test-top-port-reset:
 	$(TOP_RUN) --module test_top_port_reset --build $(BUILD)/$(SIM)/top_port_reset
 
 
-FWD_CHECKERS = $(foreach c,rfilt qm fwd,--source dv/checkers/als_$(c)_checker.sv)
+FWD_CHECKERS = $(foreach c,rfilt qm fwd,--source dv/checkers/als_$(c)_checker.sv) \
+  --source dv/checkers/als_rfilt_cover.sv
 
 TEST_SUITES += test-fwd
 test-fwd:
