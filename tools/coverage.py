@@ -1,10 +1,12 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage of every run of make coverage, apply the
-exclusion list and check lines and branches against the target."""
+exclusion list, check lines and branches against the target and check
+that every cover point was hit or is listed as unreachable."""
 
 import argparse
 import fnmatch
 import json
+import re
 import subprocess
 import sys
 from pathlib import Path
@@ -116,6 +118,63 @@ def percent(hit, found):
     return 100.0 * hit / found if found else 100.0
 
 
+def read_unreachable(path):
+    """Lines of the form NAME | REASON: cover points that no test can hit."""
+    entries, errors = {}, []
+    for number, raw in enumerate(path.read_text().splitlines(), 1):
+        line = raw.strip()
+        if not line or line.startswith("#"):
+            continue
+        name, _, reason = (field.strip() for field in line.partition("|"))
+        if not name or not reason:
+            errors.append(f"{path}:{number}: needs NAME | REASON")
+        elif name in entries:
+            errors.append(f"{path}:{number}: {name} is listed twice")
+        else:
+            entries[name] = reason
+    return entries, errors
+
+
+def read_cover_points(path):
+    """User points of the merged data (cover properties), summed by name
+    over every instance and model. An unnamed property is named by its
+    file and line."""
+    points, errors = {}, []
+    for line in path.read_text(errors="replace").splitlines():
+        if not line.startswith("C '"):
+            continue
+        key, _, count = line[3:].rpartition("' ")
+        fields = dict(field.split("\x02", 1) for field in key.split("\x01") if "\x02" in field)
+        if fields.get("t") != "user":
+            continue
+        source = Path(fields.get("f", "")).resolve()
+        where = (f"{source.relative_to(ROOT)}" if source.is_relative_to(ROOT) else str(source)) + \
+            f":{fields.get('l', '?')}"
+        name = fields.get("o", "")
+        if name in ("", "cover"):
+            name = where
+        point = points.setdefault(name, {"hits": 0, "where": set()})
+        point["hits"] += int(count)
+        point["where"].add(where)
+    # A checker edited while the runs went on moves a point's line, which
+    # is the same point; one name in two files is not
+    for name, point in points.items():
+        if len({where.rpartition(":")[0] for where in point["where"]}) > 1:
+            errors.append(f"cover point {name} is declared at {', '.join(sorted(point['where']))}")
+    return points, errors
+
+
+def declared_cover_points(folder):
+    """Named cover properties in the checker sources, which every report
+    must find in the data."""
+    names = {}
+    for source in sorted(folder.resolve().glob("*.sv")):
+        text = source.read_text()
+        for match in re.finditer(r"^\s*(cover_\w+)\s*:\s*(?:\n\s*)?cover\s+property", text, re.M):
+            names[match.group(1)] = str(source.relative_to(ROOT))
+    return names
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--runs", required=True, help="folder of the coverage runs")
@@ -123,6 +182,9 @@ def main():
     parser.add_argument("--exclude", required=True)
     parser.add_argument("--target", type=float, required=True, help="percent")
     parser.add_argument("--suites", required=True, help="make targets of make test")
+    parser.add_argument("--unreachable", required=True,
+                        help="cover points listed as unreachable, with reasons")
+    parser.add_argument("--checkers", required=True, help="folder of the bound checkers")
     args = parser.parse_args()
 
     out = Path(args.out)
@@ -198,6 +260,37 @@ def main():
             problems.append(f"{entry['where']}: exclusion '{entry['pattern']}' matches nothing")
     write_info(out / "coverage.info", files)
 
+    # Cover points: every one hit, or listed as unreachable with a reason
+    unreachable, errors = read_unreachable(Path(args.unreachable))
+    problems += errors
+    points, errors = read_cover_points(out / "merged.dat")
+    problems += errors
+    if not points:
+        problems.append("no cover point was found in the coverage data")
+    for name, source in declared_cover_points(Path(args.checkers)).items():
+        if name not in points:
+            problems.append(f"cover point {name} ({source}) is in no coverage data")
+    missed = []
+    cover_text = [f"{'cover point':<62} {'hits':>10}  status"]
+    for name in sorted(points):
+        hits = points[name]["hits"]
+        if name in unreachable:
+            status = f"unreachable: {unreachable[name]}" if not hits else \
+                "FAIL: hit, but listed as unreachable"
+            if hits:
+                problems.append(f"cover point {name} was hit but is listed as unreachable")
+        elif hits:
+            status = "hit"
+        else:
+            status = "MISSED"
+            missed.append(name)
+        cover_text.append(f"{name:<62} {hits:>10}  {status}")
+    for name in sorted(set(unreachable) - set(points)):
+        problems.append(f"{args.unreachable}: {name} matches no cover property")
+    if missed:
+        problems.append(f"{len(missed)} cover points never hit: {', '.join(missed)}")
+    (out / "cover.txt").write_text("\n".join(cover_text) + "\n")
+
     # Summary
     rows = []
     for name in sorted(files):
@@ -212,7 +305,10 @@ def main():
             f"lines: {line_hit} of {line_found} ({percent(line_hit, line_found):.1f}%), "
             f"target {args.target:g}%",
             f"branches: {branch_hit} of {branch_found} "
-            f"({percent(branch_hit, branch_found):.1f}%), target {args.target:g}%", ""]
+            f"({percent(branch_hit, branch_found):.1f}%), target {args.target:g}%",
+            f"cover points: {sum(1 for p in points.values() if p['hits'])} of {len(points)} hit, "
+            f"{sum(1 for n in points if n in unreachable)} listed as unreachable, "
+            f"{len(missed)} missed (every point in cover.txt)", ""]
     text.append(f"{'file':<44} {'lines':>16} {'branches':>16} {'missed lines':>12}")
     for name, lh, lf, bh, bf in rows:
         text.append(f"{name:<44} {lh:>5}/{lf:<5} {percent(lh, lf):5.1f}% "
@@ -220,6 +316,8 @@ def main():
     text += ["", "most missed lines:"]
     for name, lh, lf, bh, bf in sorted(rows, key=lambda r: r[1] - r[2])[:10]:
         text.append(f"  {name}: {lf - lh} lines, {bf - bh} branches")
+    if missed:
+        text += ["", "cover points never hit:"] + [f"  {name}" for name in missed]
     if failing:
         text += ["", "runs with failing tests (their coverage is counted, the report fails):"]
         text += [f"  {f}" for f in failing]

@@ -179,7 +179,9 @@ def run_verilator(args, sources, incdirs, build):
     built under an exclusive lock and run under a shared one, so make -j
     builds it once and never rebuilds it under a running suite."""
     jobs = int(os.environ.get("ALS_VERILATOR_JOBS", "4"))
-    arguments = VERILATOR_ARGS + (["--coverage-line"] if args.coverage else [])
+    # Line and branch points of the design, and the cover properties of the
+    # bound checkers as user points
+    arguments = VERILATOR_ARGS + (["--coverage-line", "--coverage-user"] if args.coverage else [])
     options = {"top": args.top, "sources": sources, "incdirs": incdirs, "defines": args.define,
                "params": args.param, "arguments": arguments, "visible": args.visible}
     key = hashlib.sha256(json.dumps(options).encode()).hexdigest()[:12]
