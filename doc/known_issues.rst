@@ -130,16 +130,36 @@ Buffer system and lookup engine:
 - Short host frames whose EtherType announces a VLAN tag, the redundancy
   tag or a PCF make the key fields or the transparent-clock patch read past
   the frame's end; the specification has no rule for them.
-- A 10G port's own read slot can still be taken by the top tier of the
-  buffer arbiter (TT and PCF last writes, race first reads) and is repaid
-  only from an idle slot, so a steady stream of top-tier requests with no
-  idle slot could still drain a 10G transmit FIFO; no test drives that
-  load. The lower tier can still take 10G write slots; a 10G receive FIFO
-  rides out about four lost slots, by reasoning and not by a run.
-- The underrun of a 10G port in a nine-port flood was seen only in random
-  seed 101; two directed versions of it did not cut a frame on the old
-  arbiter, so no directed test holds it. The checker property that keeps
-  a 10G read slot for its owner was not shown to fire on the old arbiter.
+- No top-level test cuts a 10G frame on the buffer arbiter of the start
+  of this release, ``worst_buffer_load`` included.
+  ``test_bm::test_arbiter_shares_under_top_tier`` gives the 10G ports no
+  slot at all on that arbiter, and the checker property that keeps a 10G
+  slot for its asking owner fires there. The cut once seen in random seed
+  101 is held only on the arbiter before that one: there the transmit
+  dry assertion fires on port 9 at 54.0 us, run once outside ``make
+  test`` with that RTL and its tests.
+- The FIFO margins on the buffer system page (three beats of a 1G receive
+  FIFO, for example) are worked out by hand. The bound assertions check in
+  every top-level test that no transmit FIFO runs dry inside a frame and
+  no receive FIFO is full when a beat is due, but no test lines up the
+  worst run of taken slots on a 1G port.
+- A buffer write that carries a cell link waits while the free list's
+  splice queue is nearly full (``link_block``). The calendar bounds leave
+  this out, and how long it can last was not worked out.
+- A top-tier buffer request with ``k`` others ahead of it can wait up to
+  ``4k + 1`` cycles, where the earlier arbiter granted within ``k``,
+  because a 10G slot whose owner asks is closed to the tier. The race
+  clone figures of ``make test-top-targets`` did not change. A host
+  request that owes a slot waits up to 34 cycles for its debt to end.
+- The arbiter's debts take 132 flip-flops, and the buffer system keeps
+  90.4 ps beyond the tenth of the period (``make synth
+  SYNTH_UNITS=als_bufsys``), 26 ps less than before.
+- The line-rate assertions are bound from the buffer manager's checker
+  file, so the port unit tests, which starve and fill the FIFOs on
+  purpose, do not run them, and the simulator warns in ``make test-bm``
+  and ``make test-ingress`` that their targets are missing.
+- The arbiter checker keeps its own copy of the debts from the grants it
+  sees, written from the same rules as the RTL rather than from a model.
 - The ``als_timing`` slack beyond the tenth depends on how the padded
   length compare is written (-56.0, -5.9 and +39.7 ps for three
   equivalent forms); the form in the RTL gives +39.7 ps.

@@ -115,6 +115,18 @@ claimed to pass until its test has been run.
      - A release serves the port, and the dispatch of the same period
        finds the slot, sends nothing and counts no miss.
      - dv/unit/fwd/test_fwd.py (test_release_then_dispatch)
+   * - buffer_shares_under_top_tier
+     - Every buffer requester asks in every cycle while the top of the
+       latency tier asks wherever it can (1G and host ports, 10G ports,
+       both, and random tiers). Every port gets its calendar share, a 10G
+       port outside the tier every slot of its own, and a slot taken from
+       its owner is repaid within 39 cycles.
+     - dv/unit/bm/test_bm.py (test_arbiter_shares_under_top_tier)
+   * - buffer_line_rate_bounds
+     - No transmit FIFO of a network port runs dry inside a frame and no
+       receive FIFO is full when a beat is due, in every top-level test.
+       Bound assertions, with the arbiter's share, repay and taker rules.
+     - dv/checkers/als_bm_checker.sv
 
 Random traffic
 --------------

@@ -189,26 +189,187 @@ the first that applies in this order.
      - ``CEV_RX_OK``, value = stored length
      - port
 
-The lookup engine only logs window and policer drops. It sends no drop
-without a reason, so ``CEV_RX_DROP`` from an ingress points to a fault. Lengths are stored lengths (wire length minus FCS).
+The lookup engine only logs window and policer drops. It sends a drop
+without a reason only for a frame whose start waited three integration
+cycles or more in its receive FIFO (see the lookup engine page), so any
+other ``CEV_RX_DROP`` from an ingress points to a fault. Lengths are stored lengths (wire length minus FCS).
 
-Buffer access and latencies
----------------------------
+Buffer access
+-------------
 
-The arbiter grants one access per cycle. A 40-slot calendar gives each
-10G port five writes and five reads, each 1G port one of each and the host
-two of each. Above the calendar a latency tier serves TT and PCF last
-writes and race first reads first, then other last writes and first
-reads. A slot whose owner does not ask goes round robin to any requester.
+The arbiter grants one access per cycle from a 40-slot calendar of five
+groups of eight slots. The even slots of every group belong to the 10G
+ports (slot 0 a write of port 8, slot 2 a read of port 8, slots 4 and 6
+the same for port 9). The odd slots go to two slower ports: slots 1 and 3
+to the write and read of port ``2g``, slots 5 and 7 to port ``2g + 1`` in
+group ``g`` of 0 to 3, and all four to the host in group 4. A round thus
+gives each 10G port five writes and five reads, each 1G port one of each
+and the host two of each.
 
-The read slots of the 10G ports are an exception. A 10G transmit FIFO
-drains one word every 9.2 cycles and a 10G port's read slots come every
-8, so a few slots lost in mid-frame would run the FIFO dry and cut the
-frame. The owner therefore keeps its read slot against the lower part of
-the tier, which loses at most two of every eight slots to them. When
-the top of the tier takes a read slot that its 10G owner asked for, the
-slot is owed, and the next slot whose owner does not ask goes to that
-port's read ahead of the round robin.
+Above the calendar a latency tier serves last writes and first reads of
+frames first. Its top holds TT and PCF last writes and race first reads,
+its lower part the other last writes and first reads. The tier may take
+a slot only in these cases:
+
+* the owner does not ask, in any slot;
+* the owner asks in a 1G or host slot and the taker owes no slot. The
+  taker then owes the owner this slot, and at the taker's own next slot
+  the owner is served first if it still asks. The debt ends there, repaid
+  or not.
+
+A 10G slot whose owner asks is never taken. Each slot goes to the first
+of these that applies:
+
+#. the owner's creditor, when the owner owes a slot and the creditor asks;
+#. the owner, when it asks in a 10G slot or asks at the top of the tier;
+#. the top of the tier, round robin among those allowed to take the slot;
+#. the owner, when it asks in the lower part of the tier;
+#. the lower part of the tier, round robin likewise;
+#. the owner;
+#. any requester, round robin.
+
+A debtor loses nothing by repaying. It got its access before its own
+slot, and its own slot goes to the creditor, so each of its accesses is
+granted no later than if it had only ever used its own slots. The repay
+comes first so that its bound holds whatever the debtor asks.
+
+Shares at line rate
+~~~~~~~~~~~~~~~~~~~
+
+A frame stored with ``L`` bytes takes ``L + 24`` byte times on the wire
+(FCS, preamble and the minimum gap) and fills ``ceil(L/32)`` words. The
+most words per time come with ``L = 65``, three words in 89 byte times:
+one word per 8.54 core cycles at 10G and per 85.4 at 1G. Inside a frame
+a 10G port moves a word every 9.22 cycles and a beat every 2.30, a 1G port
+a word every 92.2 cycles and a beat every 23.0.
+
+The repay bound is the longest time from a slot to the taker's own next
+slot: 7 cycles for a 10G taker, 34 for the host and 39 for a 1G port,
+whose own slots are 40 apart. A 1G port therefore has at most one slot
+owed to it at a time. The host can have two, from its write slots in
+cycles 33 and 37 of the round.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port and direction
+     - Slots owed per round
+     - Needed at line rate
+     - Slots the tier can take in a row
+     - Repay bound
+     - Longest wait of a word
+     - FIFO depth, fill or drain rate
+     - Margin
+   * - 10G receive
+     - 5 (every 8 cycles)
+     - one per 8.54 cycles
+     - 0
+     - none
+     - 8 cycles
+     - 16 beats, one beat per 2.30 cycles
+     - 10 beats
+   * - 10G transmit
+     - 5 (every 8 cycles)
+     - one per 8.54 cycles
+     - 0
+     - none
+     - 8 cycles
+     - 32 beats, one beat per 2.30 cycles
+     - 10.4 cycles at the third word, growing 1.2 a word
+   * - 1G receive
+     - 1 (every 40 cycles)
+     - one per 85.4 cycles
+     - 1
+     - 39 cycles
+     - 79 cycles
+     - 8 beats, one beat per 23.0 cycles
+     - 3 beats
+   * - 1G transmit
+     - 1 (every 40 cycles)
+     - one per 85.4 cycles
+     - 1
+     - 39 cycles
+     - 79 cycles
+     - 16 beats, one beat per 23.0 cycles
+     - 101 cycles at the third word
+   * - host, each direction
+     - 2 (cycles 33 and 37, or 35 and 39)
+     - no line rate
+     - 2
+     - 39 cycles
+     - 75 cycles
+     - no FIFO
+     -
+
+The rows are worked out as follows.
+
+10G receive. The ingress queues one word for its write while it
+assembles the next, and reads no beat while both are full. A queued word
+is written within 8 cycles, because its slot is never taken (or earlier,
+when the port owes a slot). Inside a
+frame a word takes 9.22 cycles to assemble, so the assembler never waits.
+At the end of a frame a short last word can follow the one before at
+once and wait up to 8 cycles for the queue. The FIFO then holds at most
+the 4 beats of that stall and the 2 beats in the clock crossing, 6 of 16.
+
+10G transmit. The MAC starts a frame with two words (8 beats) in hand.
+The egress asks for the next word as soon as its word FIFO has room, and
+at a cell boundary it has the link 4 cycles after the grant, before the
+next slot. Word ``k`` of a frame (from 0) then reaches the MAC at most
+``8(k - 1)`` cycles after the start decision. The MAC's editor reads one
+beat ahead, so it needs the word at the FIFO head ``4k`` port cycles, or
+``9.22k`` core cycles, after the decision. Word 2 has 10.4 cycles in
+hand, and every later word 1.2 more.
+
+1G receive. The ingress keeps one word and parks one beat while the word
+waits. A word that just missed its slot waits up to 40 cycles, and when that
+slot is taken, up to 39 more. A short last word behind it can lose the
+next slot the same way, so the ingress stalls for at most 119 cycles, in
+which at most 6 beats arrive. One is parked and 5 wait in the FIFO of 8.
+
+1G transmit. A word is granted at most 79 cycles after the one before it
+and needed 92.2 cycles after it. Word 2 is needed at the FIFO head
+``(8 + 56) x 2.88`` = 184 cycles after the start decision (preamble and
+seven beats) and has arrived by 83, with the link, so it has 101 cycles
+in hand.
+
+Host. The host has no line rate. Its share is its four slots a round,
+two words each way per 40 cycles, and the AXI4-Stream input and output
+are throttled by their handshakes, so no FIFO of the host runs dry or
+over. A write that misses cycle 37 waits for cycle 33 of the next round
+(36 cycles), and up to 39 more if that slot is taken.
+
+For example, port 3 writes in cycle 13 of each round. If a TT last write
+of port 8 takes that slot while port 3 asks, port 8 owes it, and in
+cycle 16, port 8's next write slot, port 3 writes three cycles late.
+Had port 0 taken the slot, port 3 would have waited for port 0's write
+slot in cycle 1 of the next round, 28 cycles.
+
+Two cases are outside these bounds. A write that carries a cell link
+waits while the free list's splice queue is nearly full
+(``link_block``), and the cell supply and the pre-class reserve, not the
+calendar, decide when an ingress gets a cell.
+
+Wait of the tier
+~~~~~~~~~~~~~~~~
+
+A top request whose requester owes no slot takes the next 1G or host
+slot, at most one cycle away, or an earlier 10G slot whose owner is idle.
+It loses such a slot only to a repay, to the owner's own top request or
+to another top request that round robin serves first. With ``k`` other
+top requests ahead of it and no slot owed, it is granted within
+``4k + 1`` cycles: one slot for each request ahead and one for the repay
+that its grant can cause. On an idle port a race clone's first read
+waits one cycle at most when no other top request is pending. A
+requester that owes a slot takes only idle slots until its own slot has
+passed, within 7 cycles at 10G, 34 for the host and 39 at 1G. A 10G
+port's next last write or first read comes a frame later, at least 24
+cycles, and a 1G port's at least 241, so the tier's network requesters
+never wait for a debt. A host frame can be a single word, so a host
+request can wait up to 34 cycles for its debt to end.
+
+Latencies
+~~~~~~~~~
 
 .. list-table::
    :header-rows: 1

@@ -9,8 +9,8 @@ module als_bm_checker (
     input logic [1:0] acc_result,
     input logic [10:0] acc_cell,
     input logic [21:0] acc_op,
-    input logic [32:0] acc_aclass,
-    input logic [54:0] acc_n,
+    input logic [32:0] acc_class,
+    input logic [54:0] acc_cells,
     input logic [120:0] acc_head,
     input logic [120:0] acc_tail,
     input logic release_free_valid,
@@ -85,7 +85,7 @@ module als_bm_checker (
       end
       if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_FREE) begin
         walk_cell = acc_head[p*11+:11];
-        cells = acc_n[p*5+:5];
+        cells = acc_cells[p*5+:5];
         for (int k = 0; k < cells; k++) begin
           if ($isunknown(walk_cell) || !in_use_next[walk_cell]) chain_bad = 1'b1;
           in_use_next[walk_cell] = 1'b0;
@@ -187,9 +187,9 @@ module als_bm_checker (
         acc_req[p] && !acc_done[p] |=> acc_req[p] && $stable(
         acc_op[p*2+:2]
     ) && $stable(
-        acc_aclass[p*3+:3]
+        acc_class[p*3+:3]
     ) && $stable(
-        acc_n[p*5+:5]
+        acc_cells[p*5+:5]
     ) && $stable(
         acc_head[p*11+:11]
     ) && $stable(
@@ -207,13 +207,13 @@ module als_bm_ftab_checker (
     input logic rst_n,
     input logic rmw_busy,
     input logic [3:0] entry_count,
-    input logic [3:0] rmw_sub
+    input logic [3:0] rmw_subtract
 );
 
   `ALS_ARM(clk, rst_n)
 
   a_count_not_negative :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count >= rmw_sub);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count >= rmw_subtract);
   a_release_live_frame :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> entry_count != 0);
 
@@ -227,8 +227,8 @@ bind als_bm als_bm_checker u_bm_checker (
     .acc_result          (acc_result),
     .acc_cell            (acc_cell),
     .acc_op              (acc_op),
-    .acc_aclass          (acc_aclass),
-    .acc_n               (acc_n),
+    .acc_class           (acc_class),
+    .acc_cells           (acc_cells),
     .acc_head            (acc_head),
     .acc_tail            (acc_tail),
     .release_free_valid  (release_free_valid),
@@ -261,38 +261,141 @@ bind als_bm als_bm_checker u_bm_checker (
 );
 
 bind als_bm_ftab als_bm_ftab_checker u_ftab_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .rmw_busy   (rmw_busy),
-    .entry_count(entry_count),
-    .rmw_sub    (rmw_sub)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .rmw_busy    (rmw_busy),
+    .entry_count (entry_count),
+    .rmw_subtract(rmw_subtract)
 );
 
-// A 10G port's read slot yields only to the top of the latency tier
+// Calendar shares. The checker works out each slot's owner itself and
+// keeps its own copy of the debts from the grants it sees.
 module als_bm_arbiter_checker (
     input logic clk,
     input logic rst_n,
     input logic [2:0] calendar_slot,
-    input logic [10:0] rd_req,
-    input logic [10:0] rd_gnt,
-    input logic [21:0] request_top
+    input logic [2:0] calendar_group,
+    input logic [21:0] request_all,
+    input logic [21:0] request_top,
+    input logic [21:0] request_tier,
+    input logic [10:0] wr_gnt,
+    input logic [10:0] rd_gnt
 );
   `ALS_ARM(clk, rst_n)
 
-  logic fast_read_slot;
-  logic [3:0] fast_port;
-  assign fast_read_slot = calendar_slot[1] && !calendar_slot[0];
-  assign fast_port = calendar_slot[2] ? 4'd9 : 4'd8;
+  localparam int REQUESTERS = 22;
+  // A 1G requester's own slots are 40 cycles apart, so it repays within 39
+  localparam int REPAY_BOUND = 39;
 
+  int owner;
+  logic fast_slot;
+  logic granted;
+  int grant;
+  logic repay_due;
+  logic slot_taken;
+  logic [REQUESTERS-1:0] debt;
+  int creditor[REQUESTERS];
+  int lost_age[REQUESTERS];
+
+  always_comb begin
+    automatic int port;
+    fast_slot = !calendar_slot[0];
+    if (fast_slot) port = calendar_slot[2] ? 9 : 8;
+    else if (calendar_group == 3'd4) port = 10;
+    else port = 2 * calendar_group + calendar_slot[2];
+    owner   = calendar_slot[1] ? port + 11 : port;
+    granted = (wr_gnt != 0) || (rd_gnt != 0);
+    grant   = 0;
+    for (int p = 0; p < 11; p++) begin
+      if (wr_gnt[p]) grant = p;
+      if (rd_gnt[p]) grant = p + 11;
+    end
+    repay_due  = debt[owner] && request_all[creditor[owner]];
+    slot_taken = request_all[owner] && !repay_due && granted && grant != owner;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      debt <= '0;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        creditor[r] <= 0;
+        lost_age[r] <= 0;
+      end
+    end else begin
+      debt[owner] <= 1'b0;
+      if (slot_taken) begin
+        debt[grant] <= 1'b1;
+        creditor[grant] <= owner;
+      end
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (!request_all[r] || (granted && grant == r)) lost_age[r] <= 0;
+        else if (r == owner && slot_taken) lost_age[r] <= 1;
+        else if (lost_age[r] != 0) lost_age[r] <= lost_age[r] + 1;
+      end
+    end
+  end
+
+  a_work_conserving :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) request_all != 0 |-> granted);
+  a_repay :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) repay_due |-> granted && grant == creditor[owner]);
+  a_fast_slot_kept :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      fast_read_slot && rd_req[fast_port] && request_top == 0 |-> rd_gnt[fast_port]);
+      fast_slot && request_all[owner] && !repay_due |-> granted && grant == owner);
+  a_slow_slot_taker :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      slot_taken |-> !fast_slot && (request_top[grant] || request_tier[grant]) && !debt[grant]);
+  a_top_ahead_of_taker :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      slot_taken && !request_top[grant] |-> (request_top & ~debt) == 0);
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_requester
+    a_repay_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lost_age[r] <= REPAY_BOUND);
+  end
 endmodule
 
 bind als_bm_arbiter als_bm_arbiter_checker u_arbiter_checker (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .calendar_slot(calendar_slot),
-    .rd_req       (rd_req),
-    .rd_gnt       (rd_gnt),
-    .request_top  (request_top)
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .calendar_slot (calendar_slot),
+    .calendar_group(calendar_group),
+    .request_all   (request_all),
+    .request_top   (request_top),
+    .request_tier  (request_tier),
+    .wr_gnt        (wr_gnt),
+    .rd_gnt        (rd_gnt)
+);
+
+// Line-rate bounds of the port FIFOs: no transmit FIFO runs dry inside a
+// frame and no receive FIFO is full when a beat is due. They are bound from
+// here rather than from the port checkers because they hold only with the
+// buffer calendar behind the port; the port unit tests, which starve and
+// fill the FIFOs on purpose, do not compile this file.
+module als_port_line_rate_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic fault
+);
+  `ALS_ARM(clk, rst_n)
+
+  a_line_rate :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !fault);
+endmodule
+
+bind als_mac_tx_1g als_port_line_rate_checker u_tx_dry_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .fault(drop && !cut_request)
+);
+
+bind als_mac_tx_10g als_port_line_rate_checker u_tx_dry_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .fault(drop)
+);
+
+bind als_mac_rx_pack als_port_line_rate_checker u_rx_full_checker (
+    .clk  (clk),
+    .rst_n(rst_n),
+    .fault(beat_wanted && !wr_ready && !wr_flush)
 );

@@ -21,8 +21,8 @@ module als_ingress_checker #(
     input logic acc_req,
     input logic acc_done,
     input logic [1:0] acc_op,
-    input logic [2:0] acc_aclass,
-    input logic [4:0] acc_n,
+    input logic [2:0] acc_class,
+    input logic [4:0] acc_cells,
     input logic cev_valid,
     input logic [30:0] cev_data
 );
@@ -64,9 +64,9 @@ module als_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) acc_req && !acc_done |=> acc_req && $stable(
       acc_op
   ) && $stable(
-      acc_aclass
+      acc_class
   ) && $stable(
-      acc_n
+      acc_cells
   ));
   a_cev_code :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) cev_valid |-> cev_data[4:0] < CEV_CODES);
@@ -79,25 +79,25 @@ endmodule
 bind als_ingress als_ingress_checker #(
     .PORT(PORT)
 ) u_ingress_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .lkq_valid (lkq_valid),
-    .lkq_ready (lkq_ready),
-    .lkq_data  (lkq_data),
-    .lkr_valid (lkr_valid),
-    .lkr_data  (lkr_data),
-    .cmq_valid (cmq_valid),
-    .cmq_ready (cmq_ready),
-    .cmq_data  (cmq_data),
-    .wr_req    (wr_req),
-    .wr_gnt    (wr_gnt),
-    .wr_addr   (wr_addr),
-    .wr_data   (wr_data),
-    .acc_req   (acc_req),
-    .acc_done  (acc_done),
-    .acc_op    (acc_op),
-    .acc_aclass(acc_aclass),
-    .acc_n     (acc_n),
-    .cev_valid (cev_valid),
-    .cev_data  (cev_data)
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .lkq_valid(lkq_valid),
+    .lkq_ready(lkq_ready),
+    .lkq_data (lkq_data),
+    .lkr_valid(lkr_valid),
+    .lkr_data (lkr_data),
+    .cmq_valid(cmq_valid),
+    .cmq_ready(cmq_ready),
+    .cmq_data (cmq_data),
+    .wr_req   (wr_req),
+    .wr_gnt   (wr_gnt),
+    .wr_addr  (wr_addr),
+    .wr_data  (wr_data),
+    .acc_req  (acc_req),
+    .acc_done (acc_done),
+    .acc_op   (acc_op),
+    .acc_class(acc_class),
+    .acc_cells(acc_cells),
+    .cev_valid(cev_valid),
+    .cev_data (cev_data)
 );

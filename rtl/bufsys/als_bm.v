@@ -15,8 +15,8 @@ module als_bm (
     wr_gnt,
     acc_req,
     acc_op,
-    acc_aclass,
-    acc_n,
+    acc_class,
+    acc_cells,
     acc_head,
     acc_tail,
     acc_done,
@@ -72,12 +72,12 @@ module als_bm (
   output wire [ALL_PORTS-1:0] wr_gnt;
   input wire [ALL_PORTS-1:0] acc_req;
   input wire [ALL_PORTS*ACC_OP_W-1:0] acc_op;
-  input wire [ALL_PORTS*ACLASS_W-1:0] acc_aclass;
-  input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_n;
+  input wire [ALL_PORTS*ACLASS_W-1:0] acc_class;
+  input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_cells;
   input wire [ALL_PORTS*CELL_W-1:0] acc_head;
   input wire [ALL_PORTS*CELL_W-1:0] acc_tail;
   output wire [ALL_PORTS-1:0] acc_done;
-  output wire [ACC_RES_W-1:0] acc_result;
+  output wire [ACC_RESULT_W-1:0] acc_result;
   output wire [CELL_W-1:0] acc_cell;
   input wire [4*CELL_COUNT_W-1:0] cfg_quota;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
@@ -281,8 +281,8 @@ module als_bm (
       .rst_n               (rst_n),
       .acc_req             (acc_req),
       .acc_op              (acc_op),
-      .acc_aclass          (acc_aclass),
-      .acc_n               (acc_n),
+      .acc_class           (acc_class),
+      .acc_cells           (acc_cells),
       .acc_head            (acc_head),
       .acc_tail            (acc_tail),
       .acc_done            (acc_done),

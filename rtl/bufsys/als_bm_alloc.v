@@ -9,8 +9,8 @@ module als_bm_alloc (
     rst_n,
     acc_req,
     acc_op,
-    acc_aclass,
-    acc_n,
+    acc_class,
+    acc_cells,
     acc_head,
     acc_tail,
     acc_done,
@@ -47,12 +47,12 @@ module als_bm_alloc (
   input wire rst_n;
   input wire [ALL_PORTS-1:0] acc_req;
   input wire [ALL_PORTS*ACC_OP_W-1:0] acc_op;
-  input wire [ALL_PORTS*ACLASS_W-1:0] acc_aclass;
-  input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_n;
+  input wire [ALL_PORTS*ACLASS_W-1:0] acc_class;
+  input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_cells;
   input wire [ALL_PORTS*CELL_W-1:0] acc_head;
   input wire [ALL_PORTS*CELL_W-1:0] acc_tail;
   output reg [ALL_PORTS-1:0] acc_done;
-  output reg [ACC_RES_W-1:0] acc_result;
+  output reg [ACC_RESULT_W-1:0] acc_result;
   output reg [CELL_W-1:0] acc_cell;
   input wire [4*CELL_COUNT_W-1:0] cfg_quota;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
@@ -106,8 +106,8 @@ module als_bm_alloc (
   localparam PORT_SLOTS = 1 << PORT_W;
   localparam PAD = PORT_SLOTS - ALL_PORTS;
   wire [PORT_SLOTS*ACC_OP_W-1:0] acc_op_slots = {{(PAD * ACC_OP_W) {1'b0}}, acc_op};
-  wire [PORT_SLOTS*ACLASS_W-1:0] acc_aclass_slots = {{(PAD * ACLASS_W) {1'b0}}, acc_aclass};
-  wire [PORT_SLOTS*FRAME_CELLS_W-1:0] acc_n_slots = {{(PAD * FRAME_CELLS_W) {1'b0}}, acc_n};
+  wire [PORT_SLOTS*ACLASS_W-1:0] acc_class_slots = {{(PAD * ACLASS_W) {1'b0}}, acc_class};
+  wire [PORT_SLOTS*FRAME_CELLS_W-1:0] acc_cells_slots = {{(PAD * FRAME_CELLS_W) {1'b0}}, acc_cells};
   wire [PORT_SLOTS*CELL_W-1:0] acc_head_slots = {{(PAD * CELL_W) {1'b0}}, acc_head};
   wire [PORT_SLOTS*CELL_W-1:0] acc_tail_slots = {{(PAD * CELL_W) {1'b0}}, acc_tail};
   wire [PORT_SLOTS*PRE_W-1:0] pre_cells_slots;
@@ -157,8 +157,8 @@ module als_bm_alloc (
   end
 
   wire [ACC_OP_W-1:0] pick_code = acc_op_slots[pick_port*ACC_OP_W+:ACC_OP_W];
-  wire [ACLASS_W-1:0] pick_account_class = acc_aclass_slots[pick_port*ACLASS_W+:ACLASS_W];
-  wire [FRAME_CELLS_W-1:0] pick_cells = acc_n_slots[pick_port*FRAME_CELLS_W+:FRAME_CELLS_W];
+  wire [ACLASS_W-1:0] pick_account_class = acc_class_slots[pick_port*ACLASS_W+:ACLASS_W];
+  wire [FRAME_CELLS_W-1:0] pick_cells = acc_cells_slots[pick_port*FRAME_CELLS_W+:FRAME_CELLS_W];
   wire [CLASS_W-1:0] pick_class = pick_account_class[CLASS_W-1:0];
   wire pick_is_pre = pick_account_class == ACLASS_PRE;
   wire pick_step = pick_code == ACC_STEP;
@@ -415,10 +415,10 @@ module als_bm_alloc (
   wire tt_reserve_left = !tt_reserve_less_one[TEST_W-1];
   wire pcf_reserve_left = !pcf_reserve_less_one[TEST_W-1];
 
-  // Rules of the accounting table. A charge to class c needs
-  // shared + min(n, unused_c) >= back, that is shared + n >= back and
-  // shared + unused_c >= back, and shared + unused_c is the least of the
-  // bounds that keep the room of c.
+  // Rules of the accounting table. A charge of cells to a class needs the
+  // shared count plus the lesser of the cells and the class's unused reserve
+  // to cover the cells going back, so both sums must cover them, and shared
+  // plus that unused reserve is the least of the bounds keeping its room.
   wire shared_positive = &shared_above_zero;
   wire quota_ok = |(quota_fits & operation_class_select);
   wire reserve_ok = (operation_class_select[CLASS_TT] && tt_reserve_left) ||
@@ -434,7 +434,7 @@ module als_bm_alloc (
   wire free_go = operation_free && splice_room;
   wire operation_denied = (operation_step_class && !step_class_ok) || (operation_charge_class && !charge_ok);
 
-  wire [ACC_RES_W-1:0] operation_result = (step_pre_go || step_class_go || charge_go || free_go ||
+  wire [ACC_RESULT_W-1:0] operation_result = (step_pre_go || step_class_go || charge_go || free_go ||
       operation_charge_pre) ? ACC_OK : operation_denied ? ACC_DENY : ACC_RETRY;
 
   // The answer is registered, so the decision does not reach the ingress

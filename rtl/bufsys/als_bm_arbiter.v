@@ -1,9 +1,9 @@
 // Buffer arbiter: grants one buffer access per cycle. A 40-slot calendar
 // gives every port its line-rate share of writes and reads, and a latency
 // tier above it serves last writes and first reads first (TT and PCF last
-// writes and race first reads at its top). A 10G port's read slot yields
-// only to the top of the tier. Slots whose owner is idle go to a 10G read
-// that the top took a slot from, then round robin to any requester.
+// writes and race first reads at its top). A 10G slot whose owner asks is
+// never taken. The tier may take a 1G or host slot whose owner asks, and
+// the taker then owes that slot and hands its own next slot to the owner.
 module als_bm_arbiter (
     clk,
     rst_n,
@@ -67,46 +67,60 @@ module als_bm_arbiter (
   wire [REQUESTERS-1:0] request_tier = {rd_req & rd_first & ~rd_race, wr_last};
 
   // Calendar owner: in every group of eight slots the two 10G ports own a
-  // write and a read each, and two of the slower ports share the rest.
-  reg  [    PORT_W-1:0] own_port;
-  reg                   own_read;
-  reg  [    PORT_W-1:0] own_slow_a;
-  reg  [    PORT_W-1:0] own_slow_b;
+  // write and a read each in the even slots, and two of the slower ports
+  // share the odd ones. The owner of the next slot is decoded a cycle ahead
+  // and registered, to keep the decode off the grant path.
+  wire [2:0] next_slot = calendar_slot + 3'd1;
+  wire [2:0] next_group = (calendar_slot != CAL_LAST_SLOT[2:0]) ? calendar_group :
+      (calendar_group == CAL_GROUPS - 1) ? 3'd0 : calendar_group + 3'd1;
+  reg [PORT_W-1:0] next_port;
+  reg [PORT_W-1:0] next_slow_a;
+  reg [PORT_W-1:0] next_slow_b;
 
   always @(*) begin
-    if (calendar_group == CAL_GROUPS - 1) begin
-      own_slow_a = HOST_PORT;
-      own_slow_b = HOST_PORT;
+    if (next_group == CAL_GROUPS - 1) begin
+      next_slow_a = HOST_PORT;
+      next_slow_b = HOST_PORT;
     end else begin
-      own_slow_a = {1'b0, calendar_group[1:0], 1'b0};
-      own_slow_b = {1'b0, calendar_group[1:0], 1'b1};
+      next_slow_a = {1'b0, next_group[1:0], 1'b0};
+      next_slow_b = {1'b0, next_group[1:0], 1'b1};
     end
-    own_read = calendar_slot[1];
     case ({
-      calendar_slot[2], calendar_slot[0]
+      next_slot[2], next_slot[0]
     })
-      2'b00:   own_port = FIRST_XGMII_PORT;
-      2'b01:   own_port = own_slow_a;
-      2'b10:   own_port = FIRST_XGMII_PORT + 1;
-      default: own_port = own_slow_b;
+      2'b00:   next_port = FIRST_XGMII_PORT;
+      2'b01:   next_port = next_slow_a;
+      2'b10:   next_port = FIRST_XGMII_PORT + 1;
+      default: next_port = next_slow_b;
     endcase
   end
 
-  wire [REQ_W-1:0] own_index = own_read ? own_port + ALL_PORTS : {1'b0, own_port};
-  // Padded to every value of an index, which never passes the requesters
-  wire [(1<<REQ_W)-1:0] request_slots = {{((1 << REQ_W) - REQUESTERS) {1'b0}}, request_all};
-  wire own_wants = request_slots[own_index];
+  wire [REQ_W-1:0] next_index = next_slot[1] ? next_port + ALL_PORTS : {1'b0, next_port};
+  reg  [REQ_W-1:0] own_index;
+  reg              own_fast;
 
-  // A 10G transmit FIFO drains one word per 9.2 cycles and its read slots
-  // come every eight, so a slot lost to the lower tier in mid-frame can run
-  // the FIFO dry. The owner keeps its read slot against the lower tier, and
-  // one taken by the top of the tier is owed and repaid from an idle slot.
-  wire fast_read_slot = own_read && !calendar_slot[0];
-  wire fast_read_wants = fast_read_slot && own_wants;
-  reg [XGMII_PORTS-1:0] fast_read_owed;
-  wire [XGMII_PORTS-1:0] fast_owed_wants = fast_read_owed & rd_req[FIRST_XGMII_PORT+:XGMII_PORTS];
-  wire [     REQ_W-1:0] fast_owed_index = fast_owed_wants[0] ? ALL_PORTS + FIRST_XGMII_PORT :
-      ALL_PORTS + FIRST_XGMII_PORT + 1;
+  // Padded to every value of an index, which never passes the requesters
+  localparam REQUEST_SLOTS = 1 << REQ_W;
+  localparam REQUEST_PAD = REQUEST_SLOTS - REQUESTERS;
+  wire [REQUEST_SLOTS-1:0] request_slots = {{REQUEST_PAD{1'b0}}, request_all};
+  wire [REQUEST_SLOTS-1:0] request_top_slots = {{REQUEST_PAD{1'b0}}, request_top};
+  wire [REQUEST_SLOTS-1:0] request_tier_slots = {{REQUEST_PAD{1'b0}}, request_tier};
+  wire own_wants = request_slots[own_index];
+  wire own_top = request_top_slots[own_index];
+  wire own_tier = request_tier_slots[own_index];
+
+  // Debts: a requester that took a slow slot from its asking owner owes it
+  // its own next slot, and takes no other busy slot until then.
+  reg [REQUESTERS-1:0] debt_valid;
+  reg [REQUESTERS*REQ_W-1:0] debt_creditor;
+  wire [REQUEST_SLOTS-1:0] debt_valid_slots = {{REQUEST_PAD{1'b0}}, debt_valid};
+  wire [REQUEST_SLOTS*REQ_W-1:0] debt_creditor_slots = {
+    {(REQUEST_PAD * REQ_W) {1'b0}}, debt_creditor
+  };
+  wire own_debt = debt_valid_slots[own_index];
+  wire [REQ_W-1:0] own_creditor = debt_creditor_slots[own_index*REQ_W+:REQ_W];
+  wire repay = own_debt && request_slots[own_creditor];
+
 
   // Round robin from the pointer
   function [REQ_W:0] round_robin_pick;
@@ -138,33 +152,44 @@ module als_bm_arbiter (
     end
   endfunction
 
-  wire [REQ_W:0] pick_top = round_robin_pick(request_top, round_robin_pointer);
-  wire [REQ_W:0] pick_tier = round_robin_pick(request_tier, round_robin_pointer);
+  // Who may take this slot from the tiers: anyone when its owner is idle,
+  // nobody when it is a 10G slot whose owner asks, and otherwise only a
+  // requester without a debt. Both picks are made at once and the owner's
+  // request selects one late.
+  wire [REQ_W:0] pick_top_open = round_robin_pick(request_top, round_robin_pointer);
+  wire [REQ_W:0] pick_top_free = round_robin_pick(request_top & ~debt_valid, round_robin_pointer);
+  wire [REQ_W:0] pick_tier_open = round_robin_pick(request_tier, round_robin_pointer);
+  wire [REQ_W:0] pick_tier_free = round_robin_pick(request_tier & ~debt_valid, round_robin_pointer);
   wire [REQ_W:0] pick_any = round_robin_pick(request_all, round_robin_pointer);
-
-  // the top of the tier took a 10G read slot from its owner
-  wire [XGMII_PORTS-1:0] fast_slot_taken = {XGMII_PORTS{fast_read_wants && pick_top[REQ_W]}} &
-      {calendar_slot[2], !calendar_slot[2]};
+  wire [REQ_W:0] pick_top = !own_wants ? pick_top_open : own_fast ? {(REQ_W + 1) {1'b0}} : pick_top_free;
+  wire [REQ_W:0] pick_tier = !own_wants ? pick_tier_open : own_fast ? {(REQ_W + 1) {1'b0}} : pick_tier_free;
 
   reg [REQ_W-1:0] grant_index;
   reg grant_valid;
   reg grant_moves_pointer;
+  reg grant_takes_slot;
 
   always @(*) begin
     grant_valid = 1'b1;
     grant_moves_pointer = 1'b1;
-    if (pick_top[REQ_W]) begin
+    grant_takes_slot = 1'b0;
+    if (repay) begin
+      grant_index = own_creditor;
+      grant_moves_pointer = 1'b0;
+    end else if (own_wants && (own_fast || own_top)) begin
+      grant_index = own_index;
+      grant_moves_pointer = 1'b0;
+    end else if (pick_top[REQ_W]) begin
       grant_index = pick_top[REQ_W-1:0];
-    end else if (fast_read_wants) begin
+      grant_takes_slot = own_wants;
+    end else if (own_wants && own_tier) begin
       grant_index = own_index;
       grant_moves_pointer = 1'b0;
     end else if (pick_tier[REQ_W]) begin
       grant_index = pick_tier[REQ_W-1:0];
+      grant_takes_slot = own_wants;
     end else if (own_wants) begin
       grant_index = own_index;
-      grant_moves_pointer = 1'b0;
-    end else if (|fast_owed_wants) begin
-      grant_index = fast_owed_index;
       grant_moves_pointer = 1'b0;
     end else begin
       grant_index = pick_any[REQ_W-1:0];
@@ -172,37 +197,49 @@ module als_bm_arbiter (
     end
   end
 
+  // Each grant compares the index with its own constant, which is shorter
+  // than decoding the port
+  reg [REQ_W-1:0] grant_port;
+
   always @(*) begin
-    wr_gnt = {ALL_PORTS{1'b0}};
-    rd_gnt = {ALL_PORTS{1'b0}};
     arbiter_valid = grant_valid;
     arbiter_read = grant_index >= ALL_PORTS;
     arbiter_port = arbiter_read ? grant_index[PORT_W-1:0] - ALL_PORTS[PORT_W-1:0] : grant_index[PORT_W-1:0];
-    if (grant_valid) begin
-      if (arbiter_read) begin
-        rd_gnt[arbiter_port] = 1'b1;
-      end else begin
-        wr_gnt[arbiter_port] = 1'b1;
-      end
+    for (i = 0; i < ALL_PORTS; i = i + 1) begin
+      grant_port = i[REQ_W-1:0];
+      wr_gnt[i]  = grant_valid && (grant_index == grant_port);
+      rd_gnt[i]  = grant_valid && (grant_index == grant_port + ALL_PORTS[REQ_W-1:0]);
     end
   end
 
-  // Calendar and pointer
+  // A debt ends at the debtor's own slot, repaid or not: a creditor that
+  // no longer asks was served meanwhile.
+  wire [REQUESTERS-1:0] own_select = {{(REQUESTERS - 1) {1'b0}}, 1'b1} << own_index;
+  wire [REQUESTERS-1:0] taker_select = {{(REQUESTERS - 1) {1'b0}}, grant_takes_slot} << grant_index;
+
+  // Calendar, pointer and debts
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      calendar_slot  <= 3'd0;
+      calendar_slot <= 3'd0;
       calendar_group <= 3'd0;
-      round_robin_pointer    <= {REQ_W{1'b0}};
-      fast_read_owed <= {XGMII_PORTS{1'b0}};
+      own_index <= FIRST_XGMII_PORT;
+      own_fast <= 1'b1;
+      round_robin_pointer <= {REQ_W{1'b0}};
+      debt_valid <= {REQUESTERS{1'b0}};
+      debt_creditor <= {(REQUESTERS * REQ_W) {1'b0}};
     end else begin
-      // owed until the port's next read grant
-      fast_read_owed <= (fast_read_owed | fast_slot_taken) & ~rd_gnt[FIRST_XGMII_PORT+:XGMII_PORTS];
-      calendar_slot <= calendar_slot + 3'd1;
-      if (calendar_slot == CAL_LAST_SLOT[2:0]) begin
-        calendar_group <= (calendar_group == CAL_GROUPS - 1) ? 3'd0 : calendar_group + 3'd1;
-      end
+      calendar_slot <= next_slot;
+      calendar_group <= next_group;
+      own_index <= next_index;
+      own_fast <= !next_slot[0];
       if (grant_valid && grant_moves_pointer) begin
         round_robin_pointer <= (grant_index == REQUESTERS - 1) ? {REQ_W{1'b0}} : grant_index + 1'b1;
+      end
+      debt_valid <= (debt_valid & ~own_select) | taker_select;
+      for (i = 0; i < REQUESTERS; i = i + 1) begin
+        if (taker_select[i]) begin
+          debt_creditor[i*REQ_W+:REQ_W] <= own_index;
+        end
       end
     end
   end

@@ -48,13 +48,13 @@ module als_bm_ftab (
 
   wire [CELL_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_W];
   wire [CELL_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_W];
-  wire [FRAME_CELLS_W-1:0] ref_ncells = ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
+  wire [FRAME_CELLS_W-1:0] ref_cells = ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
   wire [CLASS_W-1:0] ref_class = ref_data[REF_CLASS_LSB+:CLASS_W];
   wire [REF_COUNT_W-1:0] ref_count = ref_data[REF_COUNT_LSB+:REF_COUNT_W];
 
   reg rmw_busy;
   reg [CELL_W-1:0] rmw_head;
-  reg [REF_COUNT_W-1:0] rmw_sub;
+  reg [REF_COUNT_W-1:0] rmw_subtract;
   reg release_prefer_eg;
 
   // Room for this engine's free and one more from the ingress
@@ -65,29 +65,29 @@ module als_bm_ftab (
   wire ref_write = ref_now && (ref_count != 0);
   wire ref_free = ref_now && (ref_count == 0);
   wire release_slot = !rmw_busy && !ref_valid && can_free;
-  wire take_eg = release_slot && eg_rel_valid && (release_prefer_eg || !rf_rel_valid);
-  wire take_rf = release_slot && rf_rel_valid && !take_eg;
-  wire [REL_W-1:0] release_data = take_eg ? eg_rel_data : rf_rel_data;
+  wire take_egress = release_slot && eg_rel_valid && (release_prefer_eg || !rf_rel_valid);
+  wire take_filter = release_slot && rf_rel_valid && !take_egress;
+  wire [REL_W-1:0] release_data = take_egress ? eg_rel_data : rf_rel_data;
 
   assign ref_ready = ref_now;
-  assign eg_rel_ready = take_eg;
-  assign rf_rel_ready = take_rf;
+  assign eg_rel_ready = take_egress;
+  assign rf_rel_ready = take_filter;
 
   // Entry RAM
   wire [FT_W-1:0] entry_read_data;
   wire [REF_COUNT_W-1:0] entry_count = entry_read_data[FT_COUNT_LSB+:REF_COUNT_W];
-  wire rmw_free = rmw_busy && (entry_count <= rmw_sub);
+  wire rmw_free = rmw_busy && (entry_count <= rmw_subtract);
   wire rmw_write = rmw_busy && !rmw_free;
 
   wire [FT_W-1:0] ref_entry;
   assign ref_entry[FT_TAIL_LSB+:CELL_W] = ref_tail;
-  assign ref_entry[FT_NCELLS_LSB+:FRAME_CELLS_W] = ref_ncells;
+  assign ref_entry[FT_CELLS_LSB+:FRAME_CELLS_W] = ref_cells;
   assign ref_entry[FT_CLASS_LSB+:CLASS_W] = ref_class;
   assign ref_entry[FT_COUNT_LSB+:REF_COUNT_W] = ref_count;
 
-  wire [FT_W-1:0] rmw_entry = {entry_count - rmw_sub, entry_read_data[FT_COUNT_LSB-1:0]};
+  wire [FT_W-1:0] rmw_entry = {entry_count - rmw_subtract, entry_read_data[FT_COUNT_LSB-1:0]};
 
-  wire ram_en = ref_write || take_eg || take_rf || rmw_write;
+  wire ram_en = ref_write || take_egress || take_filter || rmw_write;
   wire ram_we = ref_write || rmw_write;
   wire [CELL_W-1:0] ram_address = rmw_busy ? rmw_head : ref_write ? ref_head :
       release_data[REL_HEAD_LSB+:CELL_W];
@@ -110,23 +110,23 @@ module als_bm_ftab (
     if (!rst_n) begin
       rmw_busy <= 1'b0;
       rmw_head <= {CELL_W{1'b0}};
-      rmw_sub <= {REF_COUNT_W{1'b0}};
+      rmw_subtract <= {REF_COUNT_W{1'b0}};
       release_prefer_eg <= 1'b0;
     end else begin
-      rmw_busy <= take_eg || take_rf;
-      if (take_eg || take_rf) begin
+      rmw_busy <= take_egress || take_filter;
+      if (take_egress || take_filter) begin
         rmw_head <= release_data[REL_HEAD_LSB+:CELL_W];
-        rmw_sub <= release_data[REL_COUNT_LSB+:REF_COUNT_W];
-        release_prefer_eg <= !take_eg;
+        rmw_subtract <= release_data[REL_COUNT_LSB+:REF_COUNT_W];
+        release_prefer_eg <= !take_egress;
       end
     end
   end
 
   // Freed frames to the allocator
   assign release_free_valid = ref_free || rmw_free;
-  assign release_free_head = rmw_busy ? rmw_head : ref_head;
-  assign release_free_tail = rmw_busy ? entry_read_data[FT_TAIL_LSB+:CELL_W] : ref_tail;
-  assign release_free_cells = rmw_busy ? entry_read_data[FT_NCELLS_LSB+:FRAME_CELLS_W] : ref_ncells;
+  assign release_free_head  = rmw_busy ? rmw_head : ref_head;
+  assign release_free_tail  = rmw_busy ? entry_read_data[FT_TAIL_LSB+:CELL_W] : ref_tail;
+  assign release_free_cells = rmw_busy ? entry_read_data[FT_CELLS_LSB+:FRAME_CELLS_W] : ref_cells;
   assign release_free_class = rmw_busy ? entry_read_data[FT_CLASS_LSB+:CLASS_W] : ref_class;
 
 endmodule

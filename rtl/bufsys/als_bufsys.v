@@ -113,12 +113,12 @@ module als_bufsys (
   wire [ALL_PORTS-1:0] wr_gnt;
   wire [ALL_PORTS-1:0] acc_req;
   wire [ALL_PORTS*ACC_OP_W-1:0] acc_op;
-  wire [ALL_PORTS*ACLASS_W-1:0] acc_aclass;
-  wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_n;
+  wire [ALL_PORTS*ACLASS_W-1:0] acc_class;
+  wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_cells;
   wire [ALL_PORTS*CELL_W-1:0] acc_head;
   wire [ALL_PORTS*CELL_W-1:0] acc_tail;
   wire [ALL_PORTS-1:0] acc_done;
-  wire [ACC_RES_W-1:0] acc_result;
+  wire [ACC_RESULT_W-1:0] acc_result;
   wire [CELL_W-1:0] acc_cell;
 
   genvar port_index;
@@ -155,8 +155,8 @@ module als_bufsys (
           .wr_gnt        (wr_gnt[port_index]),
           .acc_req       (acc_req[port_index]),
           .acc_op        (acc_op[port_index*ACC_OP_W+:ACC_OP_W]),
-          .acc_aclass    (acc_aclass[port_index*ACLASS_W+:ACLASS_W]),
-          .acc_n         (acc_n[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
+          .acc_class     (acc_class[port_index*ACLASS_W+:ACLASS_W]),
+          .acc_cells     (acc_cells[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
           .acc_head      (acc_head[port_index*CELL_W+:CELL_W]),
           .acc_tail      (acc_tail[port_index*CELL_W+:CELL_W]),
           .acc_done      (acc_done[port_index]),
@@ -180,8 +180,8 @@ module als_bufsys (
       .wr_gnt         (wr_gnt),
       .acc_req        (acc_req),
       .acc_op         (acc_op),
-      .acc_aclass     (acc_aclass),
-      .acc_n          (acc_n),
+      .acc_class      (acc_class),
+      .acc_cells      (acc_cells),
       .acc_head       (acc_head),
       .acc_tail       (acc_tail),
       .acc_done       (acc_done),

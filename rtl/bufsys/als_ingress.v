@@ -30,8 +30,8 @@ module als_ingress (
     wr_gnt,
     acc_req,
     acc_op,
-    acc_aclass,
-    acc_n,
+    acc_class,
+    acc_cells,
     acc_head,
     acc_tail,
     acc_done,
@@ -77,12 +77,12 @@ module als_ingress (
   input wire wr_gnt;
   output wire acc_req;
   output wire [ACC_OP_W-1:0] acc_op;
-  output wire [ACLASS_W-1:0] acc_aclass;
-  output wire [FRAME_CELLS_W-1:0] acc_n;
+  output wire [ACLASS_W-1:0] acc_class;
+  output wire [FRAME_CELLS_W-1:0] acc_cells;
   output wire [CELL_W-1:0] acc_head;
   output wire [CELL_W-1:0] acc_tail;
   input wire acc_done;
-  input wire [ACC_RES_W-1:0] acc_result;
+  input wire [ACC_RESULT_W-1:0] acc_result;
   input wire [CELL_W-1:0] acc_cell;
   output wire cev_valid;
   output wire [CEV_W-1:0] cev_data;
@@ -143,8 +143,8 @@ module als_ingress (
       .wr_gnt              (wr_gnt),
       .acc_req             (acc_req),
       .acc_op              (acc_op),
-      .acc_aclass          (acc_aclass),
-      .acc_n               (acc_n),
+      .acc_class           (acc_class),
+      .acc_cells           (acc_cells),
       .acc_head            (acc_head),
       .acc_tail            (acc_tail),
       .acc_done            (acc_done),

@@ -30,8 +30,8 @@ module als_ingress_receive (
     wr_gnt,
     acc_req,
     acc_op,
-    acc_aclass,
-    acc_n,
+    acc_class,
+    acc_cells,
     acc_head,
     acc_tail,
     acc_done,
@@ -105,12 +105,12 @@ module als_ingress_receive (
   input wire wr_gnt;
   output wire acc_req;
   output wire [ACC_OP_W-1:0] acc_op;
-  output wire [ACLASS_W-1:0] acc_aclass;
-  output wire [FRAME_CELLS_W-1:0] acc_n;
+  output wire [ACLASS_W-1:0] acc_class;
+  output wire [FRAME_CELLS_W-1:0] acc_cells;
   output wire [CELL_W-1:0] acc_head;
   output wire [CELL_W-1:0] acc_tail;
   input wire acc_done;
-  input wire [ACC_RES_W-1:0] acc_result;
+  input wire [ACC_RESULT_W-1:0] acc_result;
   input wire [CELL_W-1:0] acc_cell;
   output wire take_frame;
   output wire take_wait;
@@ -262,8 +262,8 @@ module als_ingress_receive (
   // Accounting request
   assign acc_req = account_valid;
   assign acc_op = account_code;
-  assign acc_aclass = account_class;
-  assign acc_n = account_cells;
+  assign acc_class = account_class;
+  assign acc_cells = account_cells;
   assign acc_head = account_head;
   assign acc_tail = account_tail;
 

@@ -6,7 +6,7 @@ localparam ACC_OP_W = 2;
 localparam ACC_STEP = 2'd0;  // take a new spare, move the old one to aclass
 localparam ACC_CHARGE = 2'd1;  // move n pre-class cells to a class
 localparam ACC_FREE = 2'd2;  // return a chain of n cells
-localparam ACC_RES_W = 2;
+localparam ACC_RESULT_W = 2;
 localparam ACC_OK = 2'd0;
 localparam ACC_DENY = 2'd1;
 localparam ACC_RETRY = 2'd2;
@@ -44,8 +44,8 @@ localparam SPLICE_W = 3;
 
 // Frame table entry
 localparam FT_TAIL_LSB = 0;
-localparam FT_NCELLS_LSB = FT_TAIL_LSB + CELL_W;
-localparam FT_CLASS_LSB = FT_NCELLS_LSB + FRAME_CELLS_W;
+localparam FT_CELLS_LSB = FT_TAIL_LSB + CELL_W;
+localparam FT_CLASS_LSB = FT_CELLS_LSB + FRAME_CELLS_W;
 localparam FT_COUNT_LSB = FT_CLASS_LSB + CLASS_W;
 localparam FT_W = FT_COUNT_LSB + REF_COUNT_W;
 

@@ -50,7 +50,7 @@ class BmTb:
         dut = self.dut
         Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
-        for name in ("acc_req", "acc_op", "acc_aclass", "acc_n", "acc_head", "acc_tail",
+        for name in ("acc_req", "acc_op", "acc_class", "acc_cells", "acc_head", "acc_tail",
                      "wr_req", "wr_addr", "wr_data", "wr_tier", "wr_link_en", "wr_link_prev",
                      "rd_req", "rd_cell", "rd_half", "rd_first", "rd_race",
                      "ref_valid", "ref_data", "rf_rel_valid", "rf_rel_data",
@@ -77,8 +77,8 @@ class BmTb:
         ops = [a or (0, 0, 0, 0, 0) for a in self.acc]
         dut.acc_req.value = pack(req, 1)
         dut.acc_op.value = pack([o[0] for o in ops], 2)
-        dut.acc_aclass.value = pack([o[1] for o in ops], 3)
-        dut.acc_n.value = pack([o[2] for o in ops], 5)
+        dut.acc_class.value = pack([o[1] for o in ops], 3)
+        dut.acc_cells.value = pack([o[2] for o in ops], 5)
         dut.acc_head.value = pack([o[3] for o in ops], 11)
         dut.acc_tail.value = pack([o[4] for o in ops], 11)
         w = [x or (0, 0, 0, 0, 0) for x in self.wr]

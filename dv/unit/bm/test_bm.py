@@ -6,7 +6,7 @@ import cocotb
 from cocotb.triggers import Lock, ReadOnly, RisingEdge
 
 from bm_model import CELLS, CLASS_BE, CLASS_PCF, CLASS_RC, CLASS_TT, PRE, OK, DENY, WAIT
-from bm_tb import BmTb, IngressAgent, TIER_NONE, TIER_URGENT, ACC_STEP
+from bm_tb import BmTb, IngressAgent, TIER_NONE, TIER_LAST, TIER_URGENT, ACC_STEP
 
 
 async def spares(tb, ports=range(11)):
@@ -271,13 +271,116 @@ async def test_arbiter_calendar(dut):
         for kind in (0, 11):
             assert counts[kind + p] >= cycles * share // 40, f"requester {kind + p}"
 
-    # a TT last write is served in the cycle it asks, ahead of the calendar
+    # a TT last write takes the next 1G or host slot, ahead of its owner
     await RisingEdge(dut.clk)
     tb.wr[3] = ((cells[3] << 1), 3, TIER_URGENT, None, 0)
     tb.drive()
+    waited = 0
+    while True:
+        await RisingEdge(dut.clk)
+        await ReadOnly()
+        if (int(dut.wr_gnt.value) >> 3) & 1:
+            break
+        waited += 1
+    assert waited <= 1, f"TT last write waited {waited} cycles"
+    # requests are held until granted, then dropped
     await RisingEdge(dut.clk)
-    await ReadOnly()
-    assert (int(dut.wr_gnt.value) >> 3) & 1
+    while any(tb.wr) or any(tb.rd):
+        await ReadOnly()
+        wr = int(dut.wr_gnt.value)
+        rd = int(dut.rd_gnt.value)
+        await RisingEdge(dut.clk)
+        for p in range(11):
+            if (wr >> p) & 1:
+                tb.wr[p] = None
+            if (rd >> p) & 1:
+                tb.rd[p] = None
+        tb.drive()
+    await tb.settle()
+
+
+SHARE = {8: 5, 9: 5, 10: 2}
+NONE, LOWER, TOP = 0, 1, 2
+
+
+async def ask_every_cycle(tb, cells, cycles, tier_of):
+    """Every requester asks in every cycle, with the tier tier_of(cycle,
+    requester) gives (requesters 0 to 10 write, 11 to 21 read). Returns the
+    grant count and the longest wait between grants of each requester, and
+    the longest wait after the first round of each requester that was never
+    in a tier."""
+    dut = tb.dut
+    counts = [0] * 22
+    last = [0] * 22
+    gap = [0] * 22
+    plain_gap = [0] * 22
+    ever_tier = [False] * 22
+    wr_tier = (TIER_NONE, TIER_LAST, TIER_URGENT)
+    for cycle in range(1, cycles + 1):
+        await RisingEdge(dut.clk)
+        tiers = [tier_of(cycle, r) for r in range(22)]
+        for p in range(11):
+            tb.wr[p] = ((cells[p] << 1), p, wr_tier[tiers[p]], None, 0)
+            tb.rd[p] = (cells[p], 0, int(tiers[11 + p] != NONE), int(tiers[11 + p] == TOP))
+        for r in range(22):
+            ever_tier[r] = ever_tier[r] or tiers[r] != NONE
+        tb.drive()
+        await ReadOnly()
+        grants = int(dut.wr_gnt.value) | (int(dut.rd_gnt.value) << 11)
+        for r in range(22):
+            if (grants >> r) & 1:
+                counts[r] += 1
+                gap[r] = max(gap[r], cycle - last[r])
+                # a debt from the phase before is repaid in the first round
+                if not ever_tier[r] and last[r] >= 40:
+                    plain_gap[r] = max(plain_gap[r], cycle - last[r])
+                last[r] = cycle
+    for r in range(22):
+        gap[r] = max(gap[r], cycles + 1 - last[r])
+    return counts, gap, [g if not t else None for g, t in zip(plain_gap, ever_tier)]
+
+
+def check_shares(name, cycles, counts, gap, plain_gap):
+    for r in range(22):
+        port = r % 11
+        share = SHARE.get(port, 1)
+        owed = cycles * share // 40
+        assert counts[r] >= owed - 1, \
+            f"{name}: requester {r} got {counts[r]} grants in {cycles} cycles, owed {owed}"
+        # own slot, a lost one repaid within 39 cycles, and a slot of its own
+        # that repays its own debt
+        bound = 23 if port in (8, 9) else 119
+        assert gap[r] <= bound, f"{name}: requester {r} waited {gap[r]} cycles for a grant"
+        if plain_gap[r] is not None and port in (8, 9):
+            assert plain_gap[r] <= 8, \
+                f"{name}: 10G requester {r} outside the tier waited {plain_gap[r]} cycles"
+
+
+@cocotb.test(timeout_time=2000, timeout_unit="us")
+async def test_arbiter_shares_under_top_tier(dut):
+    """Every requester asks in every cycle while the top of the latency
+    tier asks wherever it can, and every port still gets its calendar
+    share; the 10G ports outside the tier get every slot of their own."""
+    tb = BmTb(dut)
+    await tb.start()
+    agents = await spares(tb)
+    cells = [a.spare for a in agents]
+    for p in range(11):
+        await tb.write(p, cells[p], 0, p)
+    cycles = 2000
+    fast = (8, 9, 19, 20)
+    rng = random.Random(11)
+    phases = (
+        ("1G and host at the top", lambda c, r: NONE if r in fast else TOP),
+        ("10G at the top", lambda c, r: TOP if r in fast else NONE),
+        ("1G and host in the lower tier", lambda c, r: NONE if r in fast else LOWER),
+        ("every requester at the top", lambda c, r: TOP),
+        ("random tiers", lambda c, r: rng.choice((NONE, NONE, LOWER, TOP))),
+    )
+    for name, tier_of in phases:
+        counts, gap, plain_gap = await ask_every_cycle(tb, cells, cycles, tier_of)
+        dut._log.info("%s: grants %s, longest waits %s", name, counts, gap)
+        check_shares(name, cycles, counts, gap, plain_gap)
     # requests are held until granted, then dropped
     await RisingEdge(dut.clk)
     while any(tb.wr) or any(tb.rd):
