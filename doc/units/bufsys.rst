@@ -12,7 +12,10 @@ commit stage ``als_ingress_commit`` takes the finished frame, waits for its
 lookup result and sends the commit request. The buffer manager
 owns the 2,048 cells (4,096 words in sixteen 256 by 256 single-port
 macros), grants one buffer access per cycle, keeps the cell links and the
-free list, and counts the references of committed frames.
+free list, and counts the references of committed frames. Its parameter
+``CELL_ADDR_W`` (by default ``CELL_W``) narrows every cell index and the
+number of cells. Only the formal harness sets it; the data banks keep
+their size and the counts their width.
 
 Frames are stored without FCS, so a stored frame is 60 to 1,532 bytes and
 fills at most 24 cells. A cell is two consecutive words, and frame byte

@@ -61,24 +61,30 @@ module als_bm (
   localparam ROW_W = 8;
   localparam BANK_ROWS = 256;
 
+  // Cell index width. Only the formal harness narrows it, to prove the
+  // cell accounting over a few cells; the data banks keep their size.
+  parameter CELL_ADDR_W = CELL_W;
+  localparam WORD_ADDR_W = CELL_ADDR_W + 1;
+  localparam CELL_TOTAL = 1 << CELL_ADDR_W;
+
   input wire clk;
   input wire rst_n;
   input wire [ALL_PORTS-1:0] wr_req;
-  input wire [ALL_PORTS*BUF_ADDR_W-1:0] wr_addr;
+  input wire [ALL_PORTS*WORD_ADDR_W-1:0] wr_addr;
   input wire [ALL_PORTS*BUF_WORD_W-1:0] wr_data;
   input wire [ALL_PORTS*WR_TIER_W-1:0] wr_tier;
   input wire [ALL_PORTS-1:0] wr_link_en;
-  input wire [ALL_PORTS*CELL_W-1:0] wr_link_prev;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] wr_link_prev;
   output wire [ALL_PORTS-1:0] wr_gnt;
   input wire [ALL_PORTS-1:0] acc_req;
   input wire [ALL_PORTS*ACC_OP_W-1:0] acc_op;
   input wire [ALL_PORTS*ACLASS_W-1:0] acc_class;
   input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_cells;
-  input wire [ALL_PORTS*CELL_W-1:0] acc_head;
-  input wire [ALL_PORTS*CELL_W-1:0] acc_tail;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] acc_head;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] acc_tail;
   output wire [ALL_PORTS-1:0] acc_done;
   output wire [ACC_RESULT_W-1:0] acc_result;
-  output wire [CELL_W-1:0] acc_cell;
+  output wire [CELL_ADDR_W-1:0] acc_cell;
   input wire [4*CELL_COUNT_W-1:0] cfg_quota;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_pcf;
@@ -89,7 +95,7 @@ module als_bm (
   output wire rf_rel_ready;
   input wire [REL_W-1:0] rf_rel_data;
   input wire [ALL_PORTS-1:0] rd_req;
-  input wire [ALL_PORTS*CELL_W-1:0] rd_cell;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] rd_cell;
   input wire [ALL_PORTS-1:0] rd_half;
   input wire [ALL_PORTS-1:0] rd_first;
   input wire [ALL_PORTS-1:0] rd_race;
@@ -98,7 +104,7 @@ module als_bm (
   output reg [PORT_W-1:0] rd_port;
   output reg rd_resp_half;
   output reg [BUF_WORD_W-1:0] rd_data;
-  output reg [CELL_W-1:0] rd_next;
+  output reg [CELL_ADDR_W-1:0] rd_next;
   input wire eg_rel_valid;
   output wire eg_rel_ready;
   input wire [REL_W-1:0] eg_rel_data;
@@ -137,9 +143,11 @@ module als_bm (
   localparam PAD = PORT_SLOTS - ALL_PORTS;
   wire [PORT_SLOTS-1:0] rd_half_slots = {{PAD{1'b0}}, rd_half};
   wire [PORT_SLOTS-1:0] wr_link_en_slots = {{PAD{1'b0}}, wr_link_en};
-  wire [PORT_SLOTS*CELL_W-1:0] wr_link_prev_slots = {{(PAD * CELL_W) {1'b0}}, wr_link_prev};
-  wire [PORT_SLOTS*CELL_W-1:0] rd_cell_slots = {{(PAD * CELL_W) {1'b0}}, rd_cell};
-  wire [PORT_SLOTS*BUF_ADDR_W-1:0] wr_addr_slots = {{(PAD * BUF_ADDR_W) {1'b0}}, wr_addr};
+  wire [PORT_SLOTS*CELL_ADDR_W-1:0] wr_link_prev_slots = {
+    {(PAD * CELL_ADDR_W) {1'b0}}, wr_link_prev
+  };
+  wire [PORT_SLOTS*CELL_ADDR_W-1:0] rd_cell_slots = {{(PAD * CELL_ADDR_W) {1'b0}}, rd_cell};
+  wire [PORT_SLOTS*WORD_ADDR_W-1:0] wr_addr_slots = {{(PAD * WORD_ADDR_W) {1'b0}}, wr_addr};
   wire [PORT_SLOTS*BUF_WORD_W-1:0] wr_data_slots = {{(PAD * BUF_WORD_W) {1'b0}}, wr_data};
 
   // Access stage: the granted request is registered and drives the RAMs
@@ -148,10 +156,10 @@ module als_bm (
   reg access_write_s1;
   reg access_link_read_s1;
   reg [PORT_W-1:0] access_port_s1;
-  reg [BUF_ADDR_W-1:0] access_address_s1;
+  reg [WORD_ADDR_W-1:0] access_address_s1;
   wire [BUF_WORD_W-1:0] access_write_data_s1;
   reg access_link_write_s1;
-  reg [CELL_W-1:0] access_link_previous_s1;
+  reg [CELL_ADDR_W-1:0] access_link_previous_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,9 +168,9 @@ module als_bm (
       access_write_s1 <= 1'b0;
       access_link_read_s1 <= 1'b0;
       access_port_s1 <= {PORT_W{1'b0}};
-      access_address_s1 <= {BUF_ADDR_W{1'b0}};
+      access_address_s1 <= {WORD_ADDR_W{1'b0}};
       access_link_write_s1 <= 1'b0;
-      access_link_previous_s1 <= {CELL_W{1'b0}};
+      access_link_previous_s1 <= {CELL_ADDR_W{1'b0}};
     end else begin
       access_valid_s1 <= arbiter_valid;
       access_read_s1 <= arbiter_read;
@@ -170,13 +178,13 @@ module als_bm (
       access_link_read_s1 <= arbiter_valid && arbiter_read && rd_half_slots[arbiter_port];
       access_port_s1 <= arbiter_port;
       access_link_write_s1 <= arbiter_valid && !arbiter_read && wr_link_en_slots[arbiter_port];
-      access_link_previous_s1 <= wr_link_prev_slots[arbiter_port*CELL_W+:CELL_W];
+      access_link_previous_s1 <= wr_link_prev_slots[arbiter_port*CELL_ADDR_W+:CELL_ADDR_W];
       if (arbiter_read) begin
         access_address_s1 <= {
-          rd_cell_slots[arbiter_port*CELL_W+:CELL_W], rd_half_slots[arbiter_port]
+          rd_cell_slots[arbiter_port*CELL_ADDR_W+:CELL_ADDR_W], rd_half_slots[arbiter_port]
         };
       end else begin
-        access_address_s1 <= wr_addr_slots[arbiter_port*BUF_ADDR_W+:BUF_ADDR_W];
+        access_address_s1 <= wr_addr_slots[arbiter_port*WORD_ADDR_W+:WORD_ADDR_W];
       end
     end
   end
@@ -185,8 +193,9 @@ module als_bm (
   // the write data is taken from it in the access cycle and not copied.
   assign access_write_data_s1 = wr_data_slots[access_port_s1*BUF_WORD_W+:BUF_WORD_W];
 
-  wire [BANK_W-1:0] access_bank_s1 = access_address_s1[BUF_ADDR_W-1-:BANK_W];
-  wire [ROW_W-1:0] access_row_s1 = access_address_s1[ROW_W-1:0];
+  wire [BUF_ADDR_W-1:0] access_word_s1 = access_address_s1;
+  wire [BANK_W-1:0] access_bank_s1 = access_word_s1[BUF_ADDR_W-1-:BANK_W];
+  wire [ROW_W-1:0] access_row_s1 = access_word_s1[ROW_W-1:0];
   // The link read and the bank write enable have registers of their own,
   // because the bank enables load the read flag heavily.
 
@@ -212,24 +221,24 @@ module als_bm (
   // Cell link table, shared by chaining writes, splices, free-list pops
   // and the link returned with a cell's second word
   wire pop_read_en;
-  wire [CELL_W-1:0] pop_read_address;
+  wire [CELL_ADDR_W-1:0] pop_read_address;
   wire splice_write_en;
-  wire [CELL_W-1:0] splice_write_address;
-  wire [CELL_W-1:0] splice_write_data;
-  wire [CELL_W-1:0] link_read_data;
+  wire [CELL_ADDR_W-1:0] splice_write_address;
+  wire [CELL_ADDR_W-1:0] splice_write_data;
+  wire [CELL_ADDR_W-1:0] link_read_data;
 
   als_ram_1r1w #(
-      .DEPTH (CELLS),
-      .WIDTH (CELL_W),
-      .ADDR_W(CELL_W)
+      .DEPTH (CELL_TOTAL),
+      .WIDTH (CELL_ADDR_W),
+      .ADDR_W(CELL_ADDR_W)
   ) u_links (
       .clk    (clk),
       .rd_en  (access_link_read_s1 || pop_read_en),
-      .rd_addr(access_link_read_s1 ? access_address_s1[BUF_ADDR_W-1:1] : pop_read_address),
+      .rd_addr(access_link_read_s1 ? access_address_s1[WORD_ADDR_W-1:1] : pop_read_address),
       .rd_data(link_read_data),
       .wr_en  (access_link_write_s1 || splice_write_en),
       .wr_addr(access_link_write_s1 ? access_link_previous_s1 : splice_write_address),
-      .wr_data(access_link_write_s1 ? access_address_s1[BUF_ADDR_W-1:1] : splice_write_data)
+      .wr_data(access_link_write_s1 ? access_address_s1[WORD_ADDR_W-1:1] : splice_write_data)
   );
 
   // Read data stage
@@ -247,7 +256,7 @@ module als_bm (
       rd_valid <= 1'b0;
       rd_port <= {PORT_W{1'b0}};
       rd_resp_half <= 1'b0;
-      rd_next <= {CELL_W{1'b0}};
+      rd_next <= {CELL_ADDR_W{1'b0}};
     end else begin
       access_valid_s2 <= access_valid_s1 && access_read_s1;
       access_port_s2 <= access_port_s1;
@@ -270,13 +279,15 @@ module als_bm (
 
   // Allocator and frame table
   wire release_free_valid;
-  wire [CELL_W-1:0] release_free_head;
-  wire [CELL_W-1:0] release_free_tail;
+  wire [CELL_ADDR_W-1:0] release_free_head;
+  wire [CELL_ADDR_W-1:0] release_free_tail;
   wire [FRAME_CELLS_W-1:0] release_free_cells;
   wire [CLASS_W-1:0] release_free_class;
   wire [SPLICE_W:0] splice_count;
 
-  als_bm_alloc u_alloc (
+  als_bm_alloc #(
+      .CELL_ADDR_W(CELL_ADDR_W)
+  ) u_alloc (
       .clk                 (clk),
       .rst_n               (rst_n),
       .acc_req             (acc_req),
@@ -310,7 +321,9 @@ module als_bm (
       .sts_class_cells     (sts_class_cells)
   );
 
-  als_bm_ftab u_ftab (
+  als_bm_ftab #(
+      .CELL_ADDR_W(CELL_ADDR_W)
+  ) u_ftab (
       .clk               (clk),
       .rst_n             (rst_n),
       .ref_valid         (ref_valid),

@@ -43,34 +43,38 @@ module als_bm_alloc (
   `include "als_if.vh"
   `include "als_bufsys.vh"
 
+  // Cell index width, narrowed only by the formal harness
+  parameter CELL_ADDR_W = CELL_W;
+  localparam [CELL_COUNT_W-1:0] CELL_TOTAL = 1 << CELL_ADDR_W;
+
   input wire clk;
   input wire rst_n;
   input wire [ALL_PORTS-1:0] acc_req;
   input wire [ALL_PORTS*ACC_OP_W-1:0] acc_op;
   input wire [ALL_PORTS*ACLASS_W-1:0] acc_class;
   input wire [ALL_PORTS*FRAME_CELLS_W-1:0] acc_cells;
-  input wire [ALL_PORTS*CELL_W-1:0] acc_head;
-  input wire [ALL_PORTS*CELL_W-1:0] acc_tail;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] acc_head;
+  input wire [ALL_PORTS*CELL_ADDR_W-1:0] acc_tail;
   output reg [ALL_PORTS-1:0] acc_done;
   output reg [ACC_RESULT_W-1:0] acc_result;
-  output reg [CELL_W-1:0] acc_cell;
+  output reg [CELL_ADDR_W-1:0] acc_cell;
   input wire [4*CELL_COUNT_W-1:0] cfg_quota;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_pcf;
   input wire release_free_valid;
-  input wire [CELL_W-1:0] release_free_head;
-  input wire [CELL_W-1:0] release_free_tail;
+  input wire [CELL_ADDR_W-1:0] release_free_head;
+  input wire [CELL_ADDR_W-1:0] release_free_tail;
   input wire [FRAME_CELLS_W-1:0] release_free_cells;
   input wire [CLASS_W-1:0] release_free_class;
   output reg [SPLICE_W:0] splice_count;
   input wire link_read_busy;
   input wire link_write_busy;
   output wire pop_read_en;
-  output wire [CELL_W-1:0] pop_read_address;
-  input wire [CELL_W-1:0] link_read_data;
+  output wire [CELL_ADDR_W-1:0] pop_read_address;
+  input wire [CELL_ADDR_W-1:0] link_read_data;
   output wire splice_write_en;
-  output wire [CELL_W-1:0] splice_write_address;
-  output wire [CELL_W-1:0] splice_write_data;
+  output wire [CELL_ADDR_W-1:0] splice_write_address;
+  output wire [CELL_ADDR_W-1:0] splice_write_data;
   output wire link_block;
   output wire [CELL_COUNT_W-1:0] sts_free_cells;
   output wire [4*CELL_COUNT_W-1:0] sts_class_cells;
@@ -108,8 +112,8 @@ module als_bm_alloc (
   wire [PORT_SLOTS*ACC_OP_W-1:0] acc_op_slots = {{(PAD * ACC_OP_W) {1'b0}}, acc_op};
   wire [PORT_SLOTS*ACLASS_W-1:0] acc_class_slots = {{(PAD * ACLASS_W) {1'b0}}, acc_class};
   wire [PORT_SLOTS*FRAME_CELLS_W-1:0] acc_cells_slots = {{(PAD * FRAME_CELLS_W) {1'b0}}, acc_cells};
-  wire [PORT_SLOTS*CELL_W-1:0] acc_head_slots = {{(PAD * CELL_W) {1'b0}}, acc_head};
-  wire [PORT_SLOTS*CELL_W-1:0] acc_tail_slots = {{(PAD * CELL_W) {1'b0}}, acc_tail};
+  wire [PORT_SLOTS*CELL_ADDR_W-1:0] acc_head_slots = {{(PAD * CELL_ADDR_W) {1'b0}}, acc_head};
+  wire [PORT_SLOTS*CELL_ADDR_W-1:0] acc_tail_slots = {{(PAD * CELL_ADDR_W) {1'b0}}, acc_tail};
   wire [PORT_SLOTS*PRE_W-1:0] pre_cells_slots;
   generate
     for (gi = 0; gi < PORT_SLOTS; gi = gi + 1) begin : g_pre_slots
@@ -125,8 +129,8 @@ module als_bm_alloc (
   // are still being decided or answered, so they are masked.
   reg operation_valid;
   reg [PORT_W-1:0] operation_port;
-  reg [CELL_W-1:0] operation_head;
-  reg [CELL_W-1:0] operation_tail;
+  reg [CELL_ADDR_W-1:0] operation_head;
+  reg [CELL_ADDR_W-1:0] operation_tail;
   reg [FRAME_CELLS_W-1:0] operation_cells;
   reg [PORT_W-1:0] pick_pointer;
 
@@ -268,8 +272,8 @@ module als_bm_alloc (
     if (!rst_n) begin
       operation_valid             <= 1'b0;
       operation_port              <= {PORT_W{1'b0}};
-      operation_head              <= {CELL_W{1'b0}};
-      operation_tail              <= {CELL_W{1'b0}};
+      operation_head              <= {CELL_ADDR_W{1'b0}};
+      operation_tail              <= {CELL_ADDR_W{1'b0}};
       operation_cells             <= {FRAME_CELLS_W{1'b0}};
       operation_step_pre          <= 1'b0;
       operation_step_class        <= 1'b0;
@@ -297,8 +301,8 @@ module als_bm_alloc (
       operation_valid <= pick_found;
       if (pick_found) begin
         operation_port              <= pick_port;
-        operation_head              <= acc_head_slots[pick_port*CELL_W+:CELL_W];
-        operation_tail              <= acc_tail_slots[pick_port*CELL_W+:CELL_W];
+        operation_head              <= acc_head_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
+        operation_tail              <= acc_tail_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
         operation_cells             <= pick_cells;
         operation_step_pre          <= pick_step && pick_is_pre;
         operation_step_class        <= pick_step && !pick_is_pre;
@@ -329,13 +333,13 @@ module als_bm_alloc (
   end
 
   // Supply of free cells, filled from the never-used counter or the free list
-  reg [CELL_W-1:0] supply_cell[0:SUPPLY_DEPTH-1];
+  reg [CELL_ADDR_W-1:0] supply_cell[0:SUPPLY_DEPTH-1];
   reg [SUPPLY_W-1:0] supply_read;
   reg [SUPPLY_W-1:0] supply_write;
   reg [SUPPLY_W:0] supply_count;
-  reg [CELL_W:0] fresh_next;
+  reg [CELL_ADDR_W:0] fresh_next;
   wire supply_ready = supply_count != 0;
-  wire [CELL_W-1:0] supply_head = supply_cell[supply_read];
+  wire [CELL_ADDR_W-1:0] supply_head = supply_cell[supply_read];
 
   // The counts are kept as a base that lags one cycle and the pending
   // change of the cycle before. A decision only selects the next pending
@@ -443,7 +447,7 @@ module als_bm_alloc (
     if (!rst_n) begin
       acc_done   <= {ALL_PORTS{1'b0}};
       acc_result <= ACC_RETRY;
-      acc_cell   <= {CELL_W{1'b0}};
+      acc_cell   <= {CELL_ADDR_W{1'b0}};
     end else begin
       acc_done   <= {{(ALL_PORTS - 1) {1'b0}}, operation_valid} << operation_port;
       acc_result <= operation_result;
@@ -518,7 +522,7 @@ module als_bm_alloc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      free_cells <= CELLS;
+      free_cells <= CELL_TOTAL;
       pre_unused <= PRE_UNUSED_RESET;
       free_clip <= {1'b0, {(PENDING_W - 1) {1'b1}}};
       reserve_clip_tt <= {PENDING_W{1'b0}};
@@ -561,28 +565,28 @@ module als_bm_alloc (
   end
 
   // Splice queue of freed chains
-  reg [CELL_W-1:0] splice_head[0:SPLICE_DEPTH-1];
-  reg [CELL_W-1:0] splice_tail[0:SPLICE_DEPTH-1];
+  reg [CELL_ADDR_W-1:0] splice_head[0:SPLICE_DEPTH-1];
+  reg [CELL_ADDR_W-1:0] splice_tail[0:SPLICE_DEPTH-1];
   reg [FRAME_CELLS_W-1:0] splice_cells[0:SPLICE_DEPTH-1];
   reg [SPLICE_W-1:0] splice_read;
   reg [SPLICE_W-1:0] splice_write;
 
   wire splice_push = free_done || release_free_valid;
-  wire [CELL_W-1:0] push_head = free_done ? operation_head : release_free_head;
-  wire [CELL_W-1:0] push_tail = free_done ? operation_tail : release_free_tail;
+  wire [CELL_ADDR_W-1:0] push_head = free_done ? operation_head : release_free_head;
+  wire [CELL_ADDR_W-1:0] push_tail = free_done ? operation_tail : release_free_tail;
   wire [FRAME_CELLS_W-1:0] push_cells = free_done ? operation_cells : release_free_cells;
   wire [COUNT_W-1:0] splice_cells_count = {
     {(COUNT_W - FRAME_CELLS_W) {1'b0}}, splice_cells[splice_read]
   };
 
   // Free list
-  reg [CELL_W-1:0] list_head;
-  reg [CELL_W-1:0] list_tail;
+  reg [CELL_ADDR_W-1:0] list_head;
+  reg [CELL_ADDR_W-1:0] list_tail;
   reg [COUNT_W-1:0] list_length;
   reg pop_pending;
   reg pop_keep;
 
-  wire fresh_left = !fresh_next[CELL_W];
+  wire fresh_left = !fresh_next[CELL_ADDR_W];
   wire supply_room = supply_count < SUPPLY_DEPTH;
   wire supply_pop = step_done;
   wire fresh_push = supply_room && fresh_left;
@@ -605,12 +609,12 @@ module als_bm_alloc (
       supply_read <= {SUPPLY_W{1'b0}};
       supply_write <= {SUPPLY_W{1'b0}};
       supply_count <= {(SUPPLY_W + 1) {1'b0}};
-      fresh_next <= {(CELL_W + 1) {1'b0}};
+      fresh_next <= {(CELL_ADDR_W + 1) {1'b0}};
       splice_read <= {SPLICE_W{1'b0}};
       splice_write <= {SPLICE_W{1'b0}};
       splice_count <= {(SPLICE_W + 1) {1'b0}};
-      list_head <= {CELL_W{1'b0}};
-      list_tail <= {CELL_W{1'b0}};
+      list_head <= {CELL_ADDR_W{1'b0}};
+      list_tail <= {CELL_ADDR_W{1'b0}};
       list_length <= {COUNT_W{1'b0}};
       pop_pending <= 1'b0;
       pop_keep <= 1'b0;
@@ -655,7 +659,7 @@ module als_bm_alloc (
   // Queue storage needs no reset
   always @(posedge clk) begin
     if (supply_push) begin
-      supply_cell[supply_write] <= fresh_push ? fresh_next[CELL_W-1:0] : list_head;
+      supply_cell[supply_write] <= fresh_push ? fresh_next[CELL_ADDR_W-1:0] : list_head;
     end
     if (splice_push) begin
       splice_head[splice_write]  <= push_head;

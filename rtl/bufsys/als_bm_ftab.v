@@ -28,6 +28,10 @@ module als_bm_ftab (
   `include "als_if.vh"
   `include "als_bufsys.vh"
 
+  // Cell index width, narrowed only by the formal harness
+  parameter CELL_ADDR_W = CELL_W;
+  localparam [CELL_COUNT_W-1:0] CELL_TOTAL = 1 << CELL_ADDR_W;
+
   input wire clk;
   input wire rst_n;
   input wire ref_valid;
@@ -41,19 +45,19 @@ module als_bm_ftab (
   input wire [REL_W-1:0] eg_rel_data;
   input wire [SPLICE_W:0] splice_count;
   output wire release_free_valid;
-  output wire [CELL_W-1:0] release_free_head;
-  output wire [CELL_W-1:0] release_free_tail;
+  output wire [CELL_ADDR_W-1:0] release_free_head;
+  output wire [CELL_ADDR_W-1:0] release_free_tail;
   output wire [FRAME_CELLS_W-1:0] release_free_cells;
   output wire [CLASS_W-1:0] release_free_class;
 
-  wire [CELL_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_W];
-  wire [CELL_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_W];
+  wire [CELL_ADDR_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_ADDR_W];
+  wire [CELL_ADDR_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_ADDR_W];
   wire [FRAME_CELLS_W-1:0] ref_cells = ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
   wire [CLASS_W-1:0] ref_class = ref_data[REF_CLASS_LSB+:CLASS_W];
   wire [REF_COUNT_W-1:0] ref_count = ref_data[REF_COUNT_LSB+:REF_COUNT_W];
 
   reg rmw_busy;
-  reg [CELL_W-1:0] rmw_head;
+  reg [CELL_ADDR_W-1:0] rmw_head;
   reg [REF_COUNT_W-1:0] rmw_subtract;
   reg release_prefer_eg;
 
@@ -89,14 +93,14 @@ module als_bm_ftab (
 
   wire ram_en = ref_write || take_egress || take_filter || rmw_write;
   wire ram_we = ref_write || rmw_write;
-  wire [CELL_W-1:0] ram_address = rmw_busy ? rmw_head : ref_write ? ref_head :
-      release_data[REL_HEAD_LSB+:CELL_W];
+  wire [CELL_ADDR_W-1:0] ram_address = rmw_busy ? rmw_head : ref_write ? ref_head :
+      release_data[REL_HEAD_LSB+:CELL_ADDR_W];
   wire [FT_W-1:0] ram_write_data = rmw_busy ? rmw_entry : ref_entry;
 
   als_ram_sp #(
-      .DEPTH (CELLS),
+      .DEPTH (CELL_TOTAL),
       .WIDTH (FT_W),
-      .ADDR_W(CELL_W)
+      .ADDR_W(CELL_ADDR_W)
   ) u_entries (
       .clk  (clk),
       .en   (ram_en),
@@ -109,13 +113,13 @@ module als_bm_ftab (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rmw_busy <= 1'b0;
-      rmw_head <= {CELL_W{1'b0}};
+      rmw_head <= {CELL_ADDR_W{1'b0}};
       rmw_subtract <= {REF_COUNT_W{1'b0}};
       release_prefer_eg <= 1'b0;
     end else begin
       rmw_busy <= take_egress || take_filter;
       if (take_egress || take_filter) begin
-        rmw_head <= release_data[REL_HEAD_LSB+:CELL_W];
+        rmw_head <= release_data[REL_HEAD_LSB+:CELL_ADDR_W];
         rmw_subtract <= release_data[REL_COUNT_LSB+:REF_COUNT_W];
         release_prefer_eg <= !take_egress;
       end
@@ -125,7 +129,7 @@ module als_bm_ftab (
   // Freed frames to the allocator
   assign release_free_valid = ref_free || rmw_free;
   assign release_free_head  = rmw_busy ? rmw_head : ref_head;
-  assign release_free_tail  = rmw_busy ? entry_read_data[FT_TAIL_LSB+:CELL_W] : ref_tail;
+  assign release_free_tail  = rmw_busy ? entry_read_data[FT_TAIL_LSB+:CELL_ADDR_W] : ref_tail;
   assign release_free_cells = rmw_busy ? entry_read_data[FT_CELLS_LSB+:FRAME_CELLS_W] : ref_cells;
   assign release_free_class = rmw_busy ? entry_read_data[FT_CLASS_LSB+:CLASS_W] : ref_class;
 
