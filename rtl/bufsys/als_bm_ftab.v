@@ -59,7 +59,7 @@ module als_bm_ftab (
   reg rmw_busy;
   reg [CELL_ADDR_W-1:0] rmw_head;
   reg [REF_COUNT_W-1:0] rmw_subtract;
-  reg release_prefer_eg;
+  reg release_prefer_egress;
 
   // Room for this engine's free and one more from the ingress
   wire can_free = splice_count <= SPLICE_DEPTH - 3;
@@ -69,7 +69,7 @@ module als_bm_ftab (
   wire ref_write = ref_now && (ref_count != 0);
   wire ref_free = ref_now && (ref_count == 0);
   wire release_slot = !rmw_busy && !ref_valid && can_free;
-  wire take_egress = release_slot && eg_rel_valid && (release_prefer_eg || !rf_rel_valid);
+  wire take_egress = release_slot && eg_rel_valid && (release_prefer_egress || !rf_rel_valid);
   wire take_filter = release_slot && rf_rel_valid && !take_egress;
   wire [REL_W-1:0] release_data = take_egress ? eg_rel_data : rf_rel_data;
 
@@ -115,13 +115,13 @@ module als_bm_ftab (
       rmw_busy <= 1'b0;
       rmw_head <= {CELL_ADDR_W{1'b0}};
       rmw_subtract <= {REF_COUNT_W{1'b0}};
-      release_prefer_eg <= 1'b0;
+      release_prefer_egress <= 1'b0;
     end else begin
       rmw_busy <= take_egress || take_filter;
       if (take_egress || take_filter) begin
         rmw_head <= release_data[REL_HEAD_LSB+:CELL_ADDR_W];
         rmw_subtract <= release_data[REL_COUNT_LSB+:REF_COUNT_W];
-        release_prefer_eg <= !take_egress;
+        release_prefer_egress <= !take_egress;
       end
     end
   end
