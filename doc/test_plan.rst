@@ -253,3 +253,11 @@ with the synchronization model running the same masters.
        after 224 core cycles, and one that waits for a stall of 2,000
        cycles cuts it after 64; each cut counts RX_ABORT on port 10.
      - ``make test-top-sync``
+   * - pcfs_permanent_as_a_load_starts
+     - A listening switch takes an acknowledge's time line when it becomes
+       permanent, and seven integration frames of that cycle become
+       permanent 3 to 21 ns after it. Each must be judged after the load:
+       SYNC_SEEN 0xFE and the compressed frame of the cycle with members
+       0xFE. On the RTL at the start of this release two of them were
+       dropped without a count.
+     - ``make test-top-sync``

@@ -9,6 +9,7 @@ import math
 import os
 
 from cocotb.triggers import RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
 from top_common import (HOST, P, add_tt_flow, add_unicast, cocotb, frames, load_schedule,
                         station, tt_frame)
@@ -1195,6 +1196,64 @@ async def integration_cycle_members_in_compressed_frame(dut):
     got = [c for c in compressed_on_ports(env, run, range(4))
            if c[1] <= max((w[1] for w in want), default=-1)]
     env.check(got == want, f"compressed frames (port, cycle, members) {got}, model {want}")
+    await run.quiet()
+    await run.check_counters()
+    await run.check_log()
+    env.finish()
+
+
+@cocotb.test()
+async def pcfs_permanent_as_a_load_starts(dut):
+    """A listening switch takes the time line of an acknowledge the moment
+    it becomes permanent. Seven integration frames of the same cycle become
+    permanent 3 to 21 ns after it, while that load starts, and every one of
+    them must still be judged after it: in schedule on the new line, shown
+    in SYNC_SEEN and in the compressed frame of that cycle."""
+    cfg = sync_config(masters=0xFF, ports=0xFF)
+    env, run = await bring_up_sync(dut, seed=118, budget=budget(4), cfg=cfg)
+    await run.enable()
+    edges = {}
+    for port in range(8):
+        await RisingEdge(env.sig(f"gmii{port}_rx_clk"))
+        edges[port] = get_sim_time("ps")
+    await Timer(1_000, "ns")
+    cycle = 7
+    period = port_period_ps(0)
+    sent = []
+    base_ps = get_sim_time("ps")
+    for k in range(8):
+        # each frame's wait for the first edge of its port goes into its
+        # transparent clock, so its permanence point is its queue time + D
+        now_ps = get_sim_time("ps")
+        start_ps = edges[k] + ((now_ps - edges[k]) // period + 1) * period
+        wait = int(round((start_ps - now_ps) / 1000.0 * 65536))
+        frame = pcf(k, ptype=sm.CA if k == 0 else sm.INT, icycle=cycle, tc=wait)
+        sent.append((env.send(k, frame.data(), model=False), frame, start_ps))
+        await Timer(3_000, "ps")
+    await Timer(3 * D, "ns")
+    perms = []
+    for rec, frame, start_ps in sent:
+        env.check(abs(env.sim_ps(rec["t_sof"]) - start_ps) < 1.0,
+                  f"port {rec['port']}: frame started at {env.sim_ps(rec['t_sof']):.0f} ps, "
+                  f"{start_ps} ps expected; its permanence point is not where the test put it")
+        perms.append(rec["t_sof"] + D - frame.tc / 65536.0)
+    steps = [b - a for a, b in zip(perms, perms[1:])]
+    env.log.info("permanence points %.1f ns after the first edge wait, steps %s",
+                 perms[0] - env.cluster_ns(base_ps), [round(s, 2) for s in steps])
+    for rec, frame, _ in sent:
+        run.switch.receive(rec["t_sof"], rec["port"], frame.data())
+    run.model_to_now()
+    await Timer(L // 2, "ns")
+    seen = await run.acc.read(sm.reg("SEEN"))
+    run.model_to_now()
+    env.check(seen == run.switch.seen_reg == 0xFE,
+              f"SYNC_SEEN {seen:#x}, model {run.switch.seen_reg:#x}, expected the seven "
+              f"integration senders 0xfe")
+    want = compressed_of_model(run, range(8), run.now() - 1_000)
+    got = compressed_on_ports(env, run, range(8))
+    env.check(got == want and want, f"compressed frames (port, cycle, members) {got}, model "
+                                    f"{want}")
+    await run.check_state("after the load: ")
     await run.quiet()
     await run.check_counters()
     await run.check_log()
