@@ -141,8 +141,11 @@ Buffer system and lookup engine:
 - The FIFO margins on the buffer system page (three beats of a 1G receive
   FIFO, for example) are worked out by hand. The bound assertions check in
   every top-level test that no transmit FIFO runs dry inside a frame and
-  no receive FIFO is full when a beat is due, but no test lines up the
-  worst run of taken slots on a 1G port.
+  no receive FIFO is full when a beat is due, and
+  ``test_ingress::test_line_rate_receive_under_top_tier`` measures the
+  receive side at line rate, but no test lines up the worst run of taken
+  slots on a 1G port, and the transmit side is not measured at the unit
+  level.
 - A buffer write that carries a cell link waits while the free list's
   splice queue is nearly full (``link_block``). The calendar bounds leave
   this out, and how long it can last was not worked out.

@@ -122,6 +122,13 @@ claimed to pass until its test has been run.
        port outside the tier every slot of its own, and a slot taken from
        its owner is repaid within 39 cycles.
      - dv/unit/bm/test_bm.py (test_arbiter_shares_under_top_tier)
+   * - buffer_line_rate_receive
+     - Every network port receives TT frames at line rate (65-byte,
+       minimum and maximum frames) while the host keeps TT last writes
+       asking at the top of the tier. No ingress lets more beats wait
+       than its receive FIFO holds beside the clock crossing.
+     - dv/unit/ingress/test_ingress.py
+       (test_line_rate_receive_under_top_tier)
    * - buffer_line_rate_bounds
      - No transmit FIFO of a network port runs dry inside a frame and no
        receive FIFO is full when a beat is due, in every top-level test.

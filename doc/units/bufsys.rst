@@ -270,7 +270,7 @@ cycles 33 and 37 of the round.
      - none
      - 8 cycles
      - 16 beats, one beat per 2.30 cycles
-     - 10 beats
+     - 8 beats
    * - 10G transmit
      - 5 (every 8 cycles)
      - one per 8.54 cycles
@@ -312,8 +312,11 @@ is written within 8 cycles, because its slot is never taken (or earlier,
 when the port owes a slot). Inside a
 frame a word takes 9.22 cycles to assemble, so the assembler never waits.
 At the end of a frame a short last word can follow the one before at
-once and wait up to 8 cycles for the queue. The FIFO then holds at most
-the 4 beats of that stall and the 2 beats in the clock crossing, 6 of 16.
+once and wait up to 8 cycles for the queue, a stall of 4 beats. The cell
+steps and the header beat add to that, and
+``test_ingress::test_line_rate_receive_under_top_tier`` measures at most
+6 beats waiting at line rate with the top of the tier busy. With the 2
+beats in the clock crossing the FIFO holds 8 of its 16.
 
 10G transmit. The MAC starts a frame with two words (8 beats) in hand.
 The egress asks for the next word as soon as its word FIFO has room, and
@@ -329,6 +332,8 @@ waits. A word that just missed its slot waits up to 40 cycles, and when that
 slot is taken, up to 39 more. A short last word behind it can lose the
 next slot the same way, so the ingress stalls for at most 119 cycles, in
 which at most 6 beats arrive. One is parked and 5 wait in the FIFO of 8.
+The line-rate test above measures at most 2 beats waiting on a 1G port,
+because it does not line up the taken slots this way.
 
 1G transmit. A word is granted at most 79 cycles after the one before it
 and needed 92.2 cycles after it. Word 2 is needed at the FIFO head

@@ -7,6 +7,7 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 
 import ingress_model as im
+import ingress_tb
 from ingress_tb import PORTS, BufsysTb, Frame, PCF_ETYPE, RTAG_ETYPE, port_slice
 
 SMAC = bytes.fromhex("020000000001")
@@ -428,3 +429,100 @@ async def test_stop_while_step_waits(dut):
         assert not tb.cmq[port], f"port {port}: {len(tb.cmq[port])} commits"
     assert tb.free_cells() == start_free
     assert int(dut.sts_class_cells.value) == 0
+
+
+# Core cycles a wire byte takes at 10G and at 1G
+BYTE_CYCLES = {8: 0.288, 9: 0.288}
+BYTE_CYCLES.update({p: 2.88 for p in range(8)})
+# Receive FIFO depth in beats, and the beats in its clock crossing
+FIFO_BEATS = {8: 16, 9: 16}
+FIFO_BEATS.update({p: 8 for p in range(8)})
+CROSSING_BEATS = 2
+
+
+async def line_rate_source(tb, port, frames, worst):
+    """Offers each beat of the frames from the cycle the receive MAC would
+    write it at line rate (header after the preamble, a data beat once its
+    bytes and the packer's five held bytes are in, the end beat after the
+    FCS, and the minimum gap between frames), and records in worst[port]
+    the most beats due and not yet taken by the ingress."""
+    dut = tb.dut
+    pace = BYTE_CYCLES[port]
+    due = []
+    start = 0.0
+    for frame in frames:
+        beats = list(frame.beats())
+        length = len(frame.data)
+        due.append((start + 8 * pace, beats[0]))
+        for k, word in enumerate(beats[1:]):
+            if k == len(beats) - 2:
+                wire_bytes = length + 4
+            else:
+                wire_bytes = 8 * (k + 1) + 5
+            due.append((start + (8 + wire_bytes) * pace, word))
+        start += (length + 24) * pace
+    taken = 0
+    cycle = 0
+    bit = 1 << port
+    while taken < len(due):
+        await RisingEdge(dut.clk)
+        cycle += 1
+        waiting = sum(1 for t, _ in due[taken:] if t <= cycle)
+        worst[port] = max(worst[port], waiting)
+        if waiting:
+            tb.rx_valid |= bit
+            tb.rx_data[port] = due[taken][1]
+        else:
+            tb.rx_valid &= ~bit
+        dut.rxq_valid.value = tb.rx_valid
+        dut.rxq_data.value = sum(d << (ingress_tb.RXB_W * i) for i, d in enumerate(tb.rx_data))
+        await ReadOnly()
+        if waiting and (int(dut.rxq_ready.value) >> port) & 1:
+            taken += 1
+    await RisingEdge(dut.clk)
+    tb.rx_valid &= ~bit
+    dut.rxq_valid.value = tb.rx_valid
+    tb.sent[port] += frames
+
+
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_line_rate_receive_under_top_tier(dut):
+    """Every network port receives TT frames at line rate (lengths that fill
+    the most words per time, minimum and maximum frames) while the host
+    sends minimum TT frames as fast as they are taken, so TT last writes
+    ask at the top of the tier all the time. No ingress falls so far behind
+    that its receive FIFO, less the beats in the clock crossing, would
+    overflow."""
+    tb = BufsysTb(dut)
+    await tb.start()
+    tb.route(0xC1, cls=im.CLASS_TT, mask=0x002)
+    rng = random.Random(21)
+    fast = [65, 60, 65, 97, 65, 1532, 65, 129, 60, 65] * 8
+    slow = [65, 60, 65, 97, 1532, 65]
+    plans = {p: [Frame(p, eth(0xC1, n, seed=rng.getrandbits(16)), ts=i)
+                 for i, n in enumerate(fast if p >= 8 else slow)] for p in range(10)}
+    worst = {p: 0 for p in range(10)}
+    tasks = [cocotb.start_soon(line_rate_source(tb, p, frames, worst))
+             for p, frames in plans.items()]
+    host_stop = []
+
+    async def host():
+        i = 0
+        while not host_stop:
+            await tb.send(Frame(10, eth(0xC1, 60, seed=i), gap=1))
+            i += 1
+
+    host_task = cocotb.start_soon(host())
+    for t in tasks:
+        await t
+    host_stop.append(True)
+    await host_task
+    await tb.idle()
+
+    dut._log.info("most beats waiting at line rate, by port: %s", worst)
+    for p in range(10):
+        room = FIFO_BEATS[p] - CROSSING_BEATS
+        assert worst[p] <= room, f"port {p}: {worst[p]} beats waiting, the FIFO holds {room}"
+        codes = [c[0] for c in tb.cev[p]]
+        assert len(codes) == len(plans[p]), f"port {p}: {len(codes)} events, {len(plans[p])} frames"
+        assert set(codes) <= {im.RX_OK, im.RX_NOCELL}, f"port {p}: events {set(codes)}"
