@@ -54,9 +54,11 @@ Missed or unmeasured figures
      - Target
    * - Setup slack beyond a tenth of the period, whole top (``make
        synth``)
-     - core -140.2 ps on the second stage of the time base's step adder
-       (``add_sum_carry`` to ``cur_step``), which ``als_timing`` alone
-       meets; every port clock is met
+     - core -127.3 ps in the synchronization unit
+       (``u_sync.u_regs.accept_q`` to ``u_sync.u_ctrl.line_offset``),
+       xgmii8_tx -108.6 ps and xgmii9_tx -161.8 ps in the 10G ports'
+       transmit time copies, on a working tree with other units' changes
+       in progress; the time base's step adder, -140.2 ps before, was split
      - zero or more
 
 Weaknesses

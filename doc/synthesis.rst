@@ -61,7 +61,7 @@ in square micrometres, with the share of the macros in parentheses.
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
-``als_cls``          18,538       4,128  24,053 (21,069)       core 170.6
+``als_cls``          20,911       4,942  24,526 (21,069)       core 213.9
 ``als_bufsys``       73,992      19,698  63,360 (51,787)       core 116.4
 ``als_port_1g``      13,121       3,197  2,021 (0)             core 1,254, gmii_rx 3,225,
                                                                gmii_tx 2,708
@@ -70,10 +70,11 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_regs``         49,115      10,339  32,485 (25,501)       core 159.9
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
-``als_timing``       81,557      22,709  30,745 (16,511)       core 39.7
+``als_timing``       81,513      22,711  30,746 (16,511)       core 44.9
 ``als_sync``         18,766       2,992  3,430 (734)           core 31.8
-``als_top``         428,494     103,523  215,890 (148,900)     core -140.2, every port clock
-                                                               met (least 168.1, xgmii8_tx)
+``als_top``         433,951     104,794  216,768 (148,900)     core -127.3, xgmii8_tx -108.6,
+                                                               xgmii9_tx -161.8, every other
+                                                               port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The ``als_fwd``, ``als_regs``, ``als_bufsys`` and ``als_timing`` rows
@@ -84,6 +85,14 @@ port's read slot. The ports and the whole top were not synthesized again
 after those changes or after the receive MACs' start delay (a 5-bit
 counter a port).
 
+The ``als_cls``, ``als_timing`` and ``als_top`` rows come from later
+runs (``make synth SYNTH_UNITS=als_cls``, ``SYNTH_UNITS=als_timing`` and
+``SYNTH_UNITS=als_top``), after the lookup engine began to tell four
+arrival cycles and the time base's step adder and boundary adder were
+split. The top run took the other units as they stood in the working
+tree, with changes of several of them in progress, so its figures for
+those units are not final.
+
 The ``als_sync`` and ``als_host`` rows come from later runs of each alone
 (``make synth SYNTH_UNITS=als_sync`` and ``SYNTH_UNITS=als_host``), after
 the relay lead, the host bridge's wait cut and the synchronization unit's
@@ -93,33 +102,41 @@ masters, and ``make synth`` prints that count beside the limit. The whole
 top holds 287 macros. No unit has a latch, and no synthesis warning was
 left.
 
-One result falls short of the margin. It meets the clock itself, but
-not the tenth beyond it, and it is listed in the known issues:
+The whole top falls short of the margin, and it is listed in the known
+issues:
 
-- The whole top, -140.2 ps in the core clock on the second stage of the
-  time base's step adder (``u_timing.u_tbase.add_sum_carry`` to
-  ``cur_step``, 58 cells deep), a path that ``als_timing`` alone meets
-  with the tenth in hand. The synthesis tool's own layout estimate meets
-  the core clock with 45 ps to spare.
+- The core clock misses the tenth by 127.3 ps from
+  ``u_sync.u_regs.accept_q[4]`` to ``u_sync.u_ctrl.line_offset[49]``
+  (47 cells), a path that ``als_sync`` alone meets.
+- The transmit clocks of both 10G ports miss it by 108.6 and 161.8 ps
+  in their time copies (``u_tx_time.time_cluster``).
+
+The time base's step adder, which missed by 140.2 ps in the top before,
+now adds the upper part of its sum in its first stage. A second run of
+the same top synthesis with one more report, a list of every endpoint
+below 300 ps that ``make synth`` does not write, gave the same cells and
+worst slacks and put the worst endpoint of ``u_timing`` at 10.7 ps
+(``u_tbase.add_sum_low[25]``) and of ``u_cls`` at 36.8 ps.
 
 Worst paths
 -----------
 
-The endpoint of least slack in each unit, from the same run. The depth
+The endpoint of least slack in each unit, from the run of its row above.
+The depth
 counts the cells between the launching register or port and the
 capturing register.
 
 ================  ===========================================  ========================================  ========  =====
 unit              start                                        end                                       slack ps  depth
 ================  ===========================================  ========================================  ========  =====
-``als_cls``       ``u_flow.police_extra_s5[2]``                ``u_flow.police_conform_s6``              170.6     34
+``als_cls``       ``u_flow.u_police.g_macros.read_q``          ``u_flow.police_excess_high_borrow_s5``   213.9     30
 ``als_bufsys``    ``rd_req[9]``                                ``rd_gnt[6]``                             116.4     26
 ``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
 ``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
 ``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
 ``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
-``als_timing``    ``u_tbase.add_base_hi[0]``                   ``u_tbase.pend_step[63]``                 39.7      43
+``als_timing``    ``cfg_icycle_len_q[1]``                      ``u_sched.la_prev[39]``                   44.9      38
 ``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``lost_log[1]``                           31.8      45
 ================  ===========================================  ========================================  ========  =====
 
@@ -143,7 +160,8 @@ unit                before    after     where they go now, and what changed
                                         lookup results 1,868), RAM wrapper registers 4,192;
                                         a 1G port keeps one write-queue word instead of a
                                         whole queue
-``als_cls``         4,406     4,128     time unit 844, flow stage 741, hash stage and its
+``als_cls``         4,406     4,942     time unit 1,622 (844 before it kept four arrival
+                                        cycle starts), flow stage 741, hash stage and its
                                         overflow CAM 1,013, RAM wrapper registers 866
 ``als_fwd``         8,402     8,320     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue

@@ -104,8 +104,11 @@ that was taken with TT disabled is applied even if TT is enabled before
 its correction point.
 
 Inside, a request passes two adder stages, which split the 66-bit sums at
-bit 26. The sum is written to the waiting step at once and the limit is
-judged beside it. A refused sum is undone in the next cycle from a copy,
+bit 26. The first stage also adds the upper part of the sum in two pieces
+(bits 26 to 44 and 45 to 63), each with and without a carry in, so the
+second stage only picks by the carries before it writes. The sum is
+written to the waiting step at once and the limit is judged beside it. A
+refused sum is undone in the next cycle from a copy,
 and a request two cycles later adds to the copy. While a waiting step is
 being added to or undone, the samples keep announcing the previous
 ``tb_smp_offset_next``.
@@ -494,10 +497,12 @@ Synthesis
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The worst slack beyond the tenth of the period
-kept in hand is 39.7 ps, on the time base's waiting step
-(``u_tbase.pend_step``). The time base adds the offset steps in two stages
-split at bit 26, so that no carry chain of a stage runs past about 40
-bits. The flip-flop groups below were counted on an earlier run and were
+kept in hand is 44.9 ps, on the schedule engine's lookahead
+(``u_sched.la_prev``). The time base adds the offset steps in two stages
+split at bit 26, with the upper part in two pieces of 19 bits, so that no
+carry chain of a stage runs past about 40 bits, and the next cycle
+boundary in two halves of 16 bits. The flip-flop groups below were
+counted on an earlier run and were
 not counted again.
 
 The flip-flops are spread as follows (22,677 in all).

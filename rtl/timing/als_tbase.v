@@ -87,49 +87,50 @@ module als_tbase (
   localparam [5:0] SMP_PERIOD = TB_SAMPLE_PERIOD;
 
   // Accumulator, low part with the rate, high part with a registered carry
-  reg [           ACC_LO_W-1:0] acc_lo;
-  reg                           acc_carry;
-  reg [           ACC_HI_W-1:0] acc_hi;
-  reg [ACC_LO_W-ACC_DROP_W-1:0] acc_lo_d;
+  reg [           ACC_LO_W-1:0] accumulator_low;
+  reg                           accumulator_carry;
+  reg [           ACC_HI_W-1:0] accumulator_high;
+  reg [ACC_LO_W-ACC_DROP_W-1:0] accumulator_low_delayed;
   // The 40-bit sum is taken in two halves, the upper one for both carries
   localparam ACC_SPLIT = ACC_LO_W / 2;
-  wire [             ACC_SPLIT:0] acc_part_lo =
-      {1'b0, acc_lo[ACC_SPLIT-1:0]} + {1'b0, cfg_tb_rate[ACC_SPLIT-1:0]};
-  wire [  ACC_LO_W-ACC_SPLIT:0] acc_part_hi0 =
-      {1'b0, acc_lo[ACC_LO_W-1:ACC_SPLIT]} + {1'b0, cfg_tb_rate[ACC_LO_W-1:ACC_SPLIT]};
-  wire [ACC_LO_W-ACC_SPLIT:0] acc_part_hi1 = acc_part_hi0 + 1'b1;
-  wire [ACC_LO_W:0] acc_lo_sum = {
-    acc_part_lo[ACC_SPLIT] ? acc_part_hi1 : acc_part_hi0, acc_part_lo[ACC_SPLIT-1:0]
+  wire [             ACC_SPLIT:0] accumulator_part_low =
+      {1'b0, accumulator_low[ACC_SPLIT-1:0]} + {1'b0, cfg_tb_rate[ACC_SPLIT-1:0]};
+  wire [  ACC_LO_W-ACC_SPLIT:0] accumulator_part_high0 =
+      {1'b0, accumulator_low[ACC_LO_W-1:ACC_SPLIT]} + {1'b0, cfg_tb_rate[ACC_LO_W-1:ACC_SPLIT]};
+  wire [ACC_LO_W-ACC_SPLIT:0] accumulator_part_high1 = accumulator_part_high0 + 1'b1;
+  wire [ACC_LO_W:0] accumulator_low_sum = {
+    accumulator_part_low[ACC_SPLIT] ? accumulator_part_high1 : accumulator_part_high0,
+    accumulator_part_low[ACC_SPLIT-1:0]
   };
 
   // the upper 56 bits take the carry, their upper half only when the lower
   // half is all ones
   localparam HI_SPLIT = ACC_HI_W / 2;
-  wire [HI_SPLIT-1:0] acc_hi_low_inc = acc_hi[HI_SPLIT-1:0] + 1'b1;
-  wire [ACC_HI_W-HI_SPLIT-1:0] acc_hi_top_inc = acc_hi[ACC_HI_W-1:HI_SPLIT] + 1'b1;
-  wire acc_hi_low_full = &acc_hi[HI_SPLIT-1:0];
-  wire [         ACC_HI_W-1:0] acc_hi_next = !acc_carry ? acc_hi :
-      {acc_hi_low_full ? acc_hi_top_inc : acc_hi[ACC_HI_W-1:HI_SPLIT], acc_hi_low_inc};
+  wire [HI_SPLIT-1:0] accumulator_high_low_plus = accumulator_high[HI_SPLIT-1:0] + 1'b1;
+  wire [ACC_HI_W-HI_SPLIT-1:0] accumulator_high_top_plus = accumulator_high[ACC_HI_W-1:HI_SPLIT] + 1'b1;
+  wire accumulator_high_low_full = &accumulator_high[HI_SPLIT-1:0];
+  wire [         ACC_HI_W-1:0] accumulator_high_next = !accumulator_carry ? accumulator_high :
+      {accumulator_high_low_full ? accumulator_high_top_plus : accumulator_high[ACC_HI_W-1:HI_SPLIT], accumulator_high_low_plus};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      acc_lo    <= {ACC_LO_W{1'b0}};
-      acc_carry <= 1'b0;
-      acc_hi    <= {ACC_HI_W{1'b0}};
-      acc_lo_d  <= {(ACC_LO_W - ACC_DROP_W) {1'b0}};
+      accumulator_low    <= {ACC_LO_W{1'b0}};
+      accumulator_carry <= 1'b0;
+      accumulator_high    <= {ACC_HI_W{1'b0}};
+      accumulator_low_delayed  <= {(ACC_LO_W - ACC_DROP_W) {1'b0}};
     end else begin
-      acc_lo    <= acc_lo_sum[ACC_LO_W-1:0];
-      acc_carry <= acc_lo_sum[ACC_LO_W];
-      acc_hi    <= acc_hi_next;
-      acc_lo_d  <= acc_lo[ACC_LO_W-1:ACC_DROP_W];
+      accumulator_low    <= accumulator_low_sum[ACC_LO_W-1:0];
+      accumulator_carry <= accumulator_low_sum[ACC_LO_W];
+      accumulator_high    <= accumulator_high_next;
+      accumulator_low_delayed  <= accumulator_low[ACC_LO_W-1:ACC_DROP_W];
     end
   end
 
-  // {acc_hi, acc_lo_d} is the accumulator value of the previous cycle, with
+  // {accumulator_high, accumulator_low_delayed} is the accumulator value of the previous cycle, with
   // the fraction cut to 16 bits
-  wire [FULL_NS_W+FRAC_W-1:0] loc_full = {acc_hi, acc_lo_d};
-  wire [          TIME_W-1:0] loc_short = loc_full[TIME_W-1:0];
-  wire [                15:0] loc_top = loc_full[FULL_NS_W+FRAC_W-1-:16];
+  wire [FULL_NS_W+FRAC_W-1:0] local_full = {accumulator_high, accumulator_low_delayed};
+  wire [          TIME_W-1:0] local_short = local_full[TIME_W-1:0];
+  wire [                15:0] local_top = local_full[FULL_NS_W+FRAC_W-1-:16];
 
   // Time line load of the synchronization unit: offset, cycle number and
   // cycle start replaced together, refused while TT is enabled. Crossings
@@ -167,36 +168,36 @@ module als_tbase (
   end
 
   // Offset state
-  reg  [          TIME_W-1:0] off_reg;
-  wire                        armed;
-  reg  [          TIME_W-1:0] off_next;
-  reg  [          TIME_W-1:0] eff_reg;
+  reg  [TIME_W-1:0] offset_reg;
+  wire              armed;
+  reg  [TIME_W-1:0] offset_next;
+  reg  [TIME_W-1:0] effective_reg;
 
   // Stage 2: low half of local >= eff
-  reg  [          TIME_W-1:0] loc_s2;
-  reg  [                15:0] top_s2;
-  reg                         borrow_s2;
-  wire                        cmp_lo_borrow = loc_short[31:0] < eff_reg[31:0];
+  reg  [TIME_W-1:0] local_s2;
+  reg  [      15:0] top_s2;
+  reg               borrow_s2;
+  wire              compare_low_borrow = local_short[31:0] < effective_reg[31:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loc_s2    <= {TIME_W{1'b0}};
+      local_s2    <= {TIME_W{1'b0}};
       top_s2    <= 16'd0;
       borrow_s2 <= 1'b0;
     end else begin
-      loc_s2    <= loc_short;
-      top_s2    <= loc_top;
-      borrow_s2 <= cmp_lo_borrow;
+      local_s2    <= local_short;
+      top_s2    <= local_top;
+      borrow_s2 <= compare_low_borrow;
     end
   end
 
   // Stage 3: upper half and the offset that applies to this sample
-  wire [31:0] cmp_hi = loc_s2[63:32] - eff_reg[63:32] - {31'd0, borrow_s2};
+  wire [31:0] compare_high = local_s2[63:32] - effective_reg[63:32] - {31'd0, borrow_s2};
   // The compare takes two stages, so a freshly armed eff is trusted only
   // from the third cycle on.
   reg armed_s2;
   reg armed_s3;
-  wire apply_now = armed && armed_s3 && cmp_hi < 32'h8000_0000;
+  wire apply_now = armed && armed_s3 && compare_high < 32'h8000_0000;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -207,106 +208,106 @@ module als_tbase (
       armed_s3 <= armed_s2 && armed && !apply_now;
     end
   end
-  wire [TIME_W-1:0] off_sample = apply_now ? off_next : off_reg;
+  wire [TIME_W-1:0] offset_sample = apply_now ? offset_next : offset_reg;
 
-  reg [TIME_W-1:0] loc_s3;
+  reg [TIME_W-1:0] local_s3;
   reg [15:0] top_s3;
-  reg [TIME_W-1:0] off_s3;
+  reg [TIME_W-1:0] offset_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loc_s3 <= {TIME_W{1'b0}};
+      local_s3 <= {TIME_W{1'b0}};
       top_s3 <= 16'd0;
-      off_s3 <= {TIME_W{1'b0}};
+      offset_s3 <= {TIME_W{1'b0}};
     end else begin
-      loc_s3 <= loc_s2;
+      local_s3 <= local_s2;
       top_s3 <= top_s2;
-      off_s3 <= off_sample;
+      offset_s3 <= offset_sample;
     end
   end
 
   // Stages 4 to 6: cluster = local + offset, split in three adds
-  reg [TIME_W-1:0] loc_s4, off_s4;
+  reg [TIME_W-1:0] local_s4, offset_s4;
   reg [15:0] top_s4;
-  reg [31:0] clo_s4;
-  reg        c_s4;
-  reg [TIME_W-1:0] loc_s5, off_s5;
+  reg [31:0] cluster_low_s4;
+  reg        carry_s4;
+  reg [TIME_W-1:0] local_s5, offset_s5;
   reg [      15:0] top_s5;
-  reg [TIME_W-1:0] clu_s5;
-  reg              c_s5;
-  reg [TIME_W-1:0] loc_s6, off_s6, clu_s6;
+  reg [TIME_W-1:0] cluster_s5;
+  reg              carry_s5;
+  reg [TIME_W-1:0] local_s6, offset_s6, cluster_s6;
   reg  [15:0] top_s6;
-  wire [32:0] add_lo = {1'b0, loc_s3[31:0]} + {1'b0, off_s3[31:0]};
-  wire [32:0] add_mid = {1'b0, loc_s4[63:32]} + {1'b0, off_s4[63:32]} + {32'd0, c_s4};
-  wire [15:0] add_top = top_s5 + {16{off_s5[TIME_W-1]}} + {15'd0, c_s5};
+  wire [32:0] add_low = {1'b0, local_s3[31:0]} + {1'b0, offset_s3[31:0]};
+  wire [32:0] add_middle = {1'b0, local_s4[63:32]} + {1'b0, offset_s4[63:32]} + {32'd0, carry_s4};
+  wire [15:0] add_top = top_s5 + {16{offset_s5[TIME_W-1]}} + {15'd0, carry_s5};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      loc_s4 <= {TIME_W{1'b0}};
-      off_s4 <= {TIME_W{1'b0}};
+      local_s4 <= {TIME_W{1'b0}};
+      offset_s4 <= {TIME_W{1'b0}};
       top_s4 <= 16'd0;
-      clo_s4 <= 32'd0;
-      c_s4   <= 1'b0;
-      loc_s5 <= {TIME_W{1'b0}};
-      off_s5 <= {TIME_W{1'b0}};
+      cluster_low_s4 <= 32'd0;
+      carry_s4 <= 1'b0;
+      local_s5 <= {TIME_W{1'b0}};
+      offset_s5 <= {TIME_W{1'b0}};
       top_s5 <= 16'd0;
-      clu_s5 <= {TIME_W{1'b0}};
-      c_s5   <= 1'b0;
-      loc_s6 <= {TIME_W{1'b0}};
-      off_s6 <= {TIME_W{1'b0}};
-      clu_s6 <= {TIME_W{1'b0}};
+      cluster_s5 <= {TIME_W{1'b0}};
+      carry_s5 <= 1'b0;
+      local_s6 <= {TIME_W{1'b0}};
+      offset_s6 <= {TIME_W{1'b0}};
+      cluster_s6 <= {TIME_W{1'b0}};
       top_s6 <= 16'd0;
     end else begin
-      loc_s4 <= loc_s3;
-      off_s4 <= off_s3;
+      local_s4 <= local_s3;
+      offset_s4 <= offset_s3;
       top_s4 <= top_s3;
-      clo_s4 <= add_lo[31:0];
-      c_s4   <= add_lo[32];
-      loc_s5 <= loc_s4;
-      off_s5 <= off_s4;
+      cluster_low_s4 <= add_low[31:0];
+      carry_s4 <= add_low[32];
+      local_s5 <= local_s4;
+      offset_s5 <= offset_s4;
       top_s5 <= top_s4;
-      clu_s5 <= {add_mid[31:0], clo_s4};
-      c_s5   <= add_mid[32];
-      loc_s6 <= loc_s5;
-      off_s6 <= off_s5;
-      clu_s6 <= clu_s5;
+      cluster_s5 <= {add_middle[31:0], cluster_low_s4};
+      carry_s5 <= add_middle[32];
+      local_s6 <= local_s5;
+      offset_s6 <= offset_s5;
+      cluster_s6 <= cluster_s5;
       top_s6 <= add_top;
     end
   end
 
-  assign tb_local      = loc_s6;
-  assign tb_offset     = off_s6;
-  assign tb_cluster    = clu_s6;
-  assign tb_cluster_ns = {top_s6, clu_s6[TIME_W-1:FRAC_W]};
+  assign tb_local      = local_s6;
+  assign tb_offset     = offset_s6;
+  assign tb_cluster    = cluster_s6;
+  assign tb_cluster_ns = {top_s6, cluster_s6[TIME_W-1:FRAC_W]};
 
   // Integration cycle tracking
-  reg [ICYCLE_W-1:0] cyc_num;
-  reg [ICYCLE_W-1:0] cyc_num_inc;
-  reg [NS_W-1:0] cyc_start;
-  reg [NS_W-1:0] cyc_next;
-  reg cyc_next_carry;
-  reg cyc_pulse;
-  reg [NS_W-1:0] cyc_sum;
-  reg [LAUNCH_W-1:0] clu_s7;
-  reg [32:0] ofs_start_lo;
-  reg [32:0] ofs_next_lo;
-  reg [NS_W-33:0] ofs_clu_hi;
-  wire [NS_W-1:0] clu_ns_s6 = clu_s6[TIME_W-1:FRAC_W];
+  reg [ICYCLE_W-1:0] cycle_number;
+  reg [ICYCLE_W-1:0] cycle_number_plus;
+  reg [NS_W-1:0] cycle_start;
+  reg [NS_W-1:0] cycle_next;
+  reg cycle_next_carry;
+  reg cycle_pulse;
+  reg [NS_W-1:0] cycle_sum;
+  reg [LAUNCH_W-1:0] cluster_s7;
+  reg [32:0] position_start_low;
+  reg [32:0] position_next_low;
+  reg [NS_W-33:0] position_cluster_high;
+  wire [NS_W-1:0] cluster_ns_s6 = cluster_s6[TIME_W-1:FRAC_W];
   // The crossing compare is made a stage early, on the cluster time that
   // stage 6 is about to take, against the boundary in force and against the
   // one after it, which a crossing in the same cycle loads. A reload of a
   // changed boundary leaves the early compare stale, so no crossing is
   // taken in the cycle after it. Until the first boundary is loaded after
   // reset, no crossing is taken at all.
-  wire [NS_W-1:0] clu_ns_s5 = clu_s5[TIME_W-1:FRAC_W];
+  wire [NS_W-1:0] cluster_ns_s5 = cluster_s5[TIME_W-1:FRAC_W];
   //
   // The boundary is kept with the carry of its last step into bit 32
-  // still waiting (cyc_next_carry), so a crossing adds the length to the
+  // still waiting (cycle_next_carry), so a crossing adds the length to the
   // lower 32 bits only. Both compares take that carry as a third term.
-  wire [NS_W-1:0] carry_term = {{(NS_W - 33) {1'b0}}, cyc_next_carry, 32'd0};
-  wire [NS_W-1:0] after_term = {{(NS_W - 33) {1'b0}}, cyc_next_carry, cfg_icycle_len};
-  wire [NS_W-1:0] cross_now_diff = three_sub(clu_ns_s5, cyc_next, carry_term);
-  wire [NS_W-1:0] cross_after_diff = three_sub(clu_ns_s5, cyc_next, after_term);
+  wire [NS_W-1:0] carry_term = {{(NS_W - 33) {1'b0}}, cycle_next_carry, 32'd0};
+  wire [NS_W-1:0] after_term = {{(NS_W - 33) {1'b0}}, cycle_next_carry, cfg_icycle_len};
+  wire [NS_W-1:0] cross_now_diff = three_sub(cluster_ns_s5, cycle_next, carry_term);
+  wire [NS_W-1:0] cross_after_diff = three_sub(cluster_ns_s5, cycle_next, after_term);
 
   // a - b - c through one carry-save layer
   function [NS_W-1:0] three_sub;
@@ -314,36 +315,46 @@ module als_tbase (
     input [NS_W-1:0] b;
     input [NS_W-1:0] c;
     reg [NS_W-1:0] xor_part;
-    reg [NS_W-2:0] maj_part;
+    reg [NS_W-2:0] majority_part;
     begin
       xor_part = a ^ ~b ^ ~c;
-      maj_part = (a[NS_W-2:0] & ~b[NS_W-2:0]) | (a[NS_W-2:0] & ~c[NS_W-2:0]) |
+      majority_part = (a[NS_W-2:0] & ~b[NS_W-2:0]) | (a[NS_W-2:0] & ~c[NS_W-2:0]) |
           (~b[NS_W-2:0] & ~c[NS_W-2:0]);
-      three_sub = xor_part + {maj_part, 1'b1} + {{(NS_W - 1) {1'b0}}, 1'b1};
+      three_sub = xor_part + {majority_part, 1'b1} + {{(NS_W - 1) {1'b0}}, 1'b1};
     end
   endfunction
   reg cross_now_q;
   reg boundary_set;
   reg cross_after_q;
   reg reload_moved;
-  wire cyc_cross = cyc_pulse ? cross_after_q : cross_now_q;
-  wire cyc_take = cyc_cross && !reload_moved && boundary_set && !load_go && load_hold == 4'd0;
+  wire cycle_cross = cycle_pulse ? cross_after_q : cross_now_q;
+  wire cycle_take = cycle_cross && !reload_moved && boundary_set && !load_go && load_hold == 4'd0;
   // the boundary after a loaded start
-  wire [32:0] load_next_lo = {1'b0, load_start[31:0]} + {1'b0, cfg_icycle_len};
-  wire [32:0] start_lo = {1'b0, clu_ns_s6[31:0]} - {1'b0, cyc_start[31:0]};
-  wire [32:0] next_lo = {1'b0, clu_ns_s6[31:0]} - {1'b0, cyc_next[31:0]};
+  wire [32:0] load_next_low = {1'b0, load_start[31:0]} + {1'b0, cfg_icycle_len};
+  wire [32:0] start_low = {1'b0, cluster_ns_s6[31:0]} - {1'b0, cycle_start[31:0]};
+  wire [32:0] next_low = {1'b0, cluster_ns_s6[31:0]} - {1'b0, cycle_next[31:0]};
 
-  // next boundary after a crossing, and the boundary in force with its
-  // waiting carry taken in
-  wire [32:0] next_part_lo = {1'b0, cyc_next[31:0]} + {1'b0, cfg_icycle_len};
-  wire [NS_W-33:0] next_part_hi = cyc_next[NS_W-1:32] + {{(NS_W - 33) {1'b0}}, cyc_next_carry};
-  wire [NS_W-1:0] cyc_next_whole = {next_part_hi, cyc_next[31:0]};
+  // Next boundary after a crossing, and the boundary in force with its
+  // waiting carry taken in. The lower word is added in two halves, the
+  // upper one for both carries, so that the write after the crossing
+  // choice does not wait on a 32-bit carry chain (short of the margin in
+  // the whole top).
+  wire [16:0] next_half_low = {1'b0, cycle_next[15:0]} + {1'b0, cfg_icycle_len[15:0]};
+  wire [16:0] next_half_high = {1'b0, cycle_next[31:16]} + {1'b0, cfg_icycle_len[31:16]};
+  wire [17:0] next_half_high_plus = {1'b0, cycle_next[31:16], 1'b1} + {1'b0, cfg_icycle_len[31:16], 1'b1};
+  wire [32:0] next_part_low = {
+    next_half_low[16] ? next_half_high_plus[17:1] : next_half_high, next_half_low[15:0]
+  };
+  // the low bit only carries in
+  wire unused_next_carry_in = next_half_high_plus[0];
+  wire [NS_W-33:0] next_part_high = cycle_next[NS_W-1:32] + {{(NS_W - 33) {1'b0}}, cycle_next_carry};
+  wire [NS_W-1:0] cycle_next_whole = {next_part_high, cycle_next[31:0]};
 
   // start plus length, for a changed length, in two stages
-  reg [31:0] sum_part_lo;
+  reg [31:0] sum_part_low;
   reg sum_part_carry;
-  reg [NS_W-33:0] sum_part_hi;
-  reg cyc_pulse_d;
+  reg [NS_W-33:0] sum_part_high;
+  reg cycle_pulse_delayed;
 
   // Outside a crossing the next boundary is reloaded from a registered sum,
   // so the crossing decision selects sums rather than adder inputs. That sum
@@ -351,72 +362,72 @@ module als_tbase (
   // the boundary holds.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cyc_num        <= {ICYCLE_W{1'b0}};
-      cyc_num_inc    <= {{(ICYCLE_W - 1) {1'b0}}, 1'b1};
-      cross_now_q    <= 1'b0;
-      cyc_next_carry <= 1'b0;
-      boundary_set   <= 1'b0;
-      cross_after_q  <= 1'b0;
-      reload_moved   <= 1'b0;
-      cyc_start      <= {NS_W{1'b0}};
-      cyc_next       <= {NS_W{1'b0}};
-      cyc_pulse      <= 1'b0;
-      cyc_sum        <= {NS_W{1'b0}};
-      sum_part_lo    <= 32'd0;
-      sum_part_carry <= 1'b0;
-      sum_part_hi    <= {(NS_W - 32) {1'b0}};
-      cyc_pulse_d    <= 1'b0;
-      clu_s7         <= {LAUNCH_W{1'b0}};
-      ofs_start_lo   <= 33'd0;
-      ofs_next_lo    <= 33'd0;
-      ofs_clu_hi     <= {(NS_W - 32) {1'b0}};
+      cycle_number          <= {ICYCLE_W{1'b0}};
+      cycle_number_plus     <= {{(ICYCLE_W - 1) {1'b0}}, 1'b1};
+      cross_now_q           <= 1'b0;
+      cycle_next_carry      <= 1'b0;
+      boundary_set          <= 1'b0;
+      cross_after_q         <= 1'b0;
+      reload_moved          <= 1'b0;
+      cycle_start           <= {NS_W{1'b0}};
+      cycle_next            <= {NS_W{1'b0}};
+      cycle_pulse           <= 1'b0;
+      cycle_sum             <= {NS_W{1'b0}};
+      sum_part_low          <= 32'd0;
+      sum_part_carry        <= 1'b0;
+      sum_part_high         <= {(NS_W - 32) {1'b0}};
+      cycle_pulse_delayed   <= 1'b0;
+      cluster_s7            <= {LAUNCH_W{1'b0}};
+      position_start_low    <= 33'd0;
+      position_next_low     <= 33'd0;
+      position_cluster_high <= {(NS_W - 32) {1'b0}};
     end else begin
-      clu_s7 <= clu_ns_s6[LAUNCH_W-1:0];
-      ofs_start_lo <= start_lo;
-      ofs_next_lo <= next_lo;
-      ofs_clu_hi <= clu_ns_s6[NS_W-1:32];
-      cyc_pulse <= 1'b0;
-      cyc_pulse_d <= cyc_pulse;
-      {sum_part_carry, sum_part_lo} <= {1'b0, cyc_start[31:0]} + {1'b0, cfg_icycle_len};
-      sum_part_hi <= cyc_start[NS_W-1:32];
-      cyc_sum <= {sum_part_hi + {{(NS_W - 33) {1'b0}}, sum_part_carry}, sum_part_lo};
-      cyc_num_inc <= cyc_take ? cyc_num_inc + 1'b1 : cyc_num_inc;
+      cluster_s7 <= cluster_ns_s6[LAUNCH_W-1:0];
+      position_start_low <= start_low;
+      position_next_low <= next_low;
+      position_cluster_high <= cluster_ns_s6[NS_W-1:32];
+      cycle_pulse <= 1'b0;
+      cycle_pulse_delayed <= cycle_pulse;
+      {sum_part_carry, sum_part_low} <= {1'b0, cycle_start[31:0]} + {1'b0, cfg_icycle_len};
+      sum_part_high <= cycle_start[NS_W-1:32];
+      cycle_sum <= {sum_part_high + {{(NS_W - 33) {1'b0}}, sum_part_carry}, sum_part_low};
+      cycle_number_plus <= cycle_take ? cycle_number_plus + 1'b1 : cycle_number_plus;
       cross_now_q <= !cross_now_diff[NS_W-1];
-      boundary_set <= cyc_next_whole != cyc_start;
+      boundary_set <= cycle_next_whole != cycle_start;
       cross_after_q <= !cross_after_diff[NS_W-1];
-      reload_moved <= !cyc_take && !cyc_pulse && !cyc_pulse_d && cyc_sum != cyc_next_whole;
+      reload_moved <= !cycle_take && !cycle_pulse && !cycle_pulse_delayed && cycle_sum != cycle_next_whole;
       if (load_go) begin
-        cyc_num <= load_cycle;
-        cyc_num_inc <= load_cycle + 1'b1;
-        cyc_start <= load_start;
-        cyc_next <= {load_start[NS_W-1:32], load_next_lo[31:0]};
-        cyc_next_carry <= load_next_lo[32];
-        cyc_pulse <= 1'b1;
-      end else if (cyc_take) begin
-        cyc_num <= cyc_num_inc;
-        cyc_start <= cyc_next_whole;
-        cyc_next <= {next_part_hi, next_part_lo[31:0]};
-        cyc_next_carry <= next_part_lo[32];
-        cyc_pulse <= 1'b1;
-      end else if (!cyc_pulse && !cyc_pulse_d) begin
-        cyc_next <= cyc_sum;
-        cyc_next_carry <= 1'b0;
+        cycle_number <= load_cycle;
+        cycle_number_plus <= load_cycle + 1'b1;
+        cycle_start <= load_start;
+        cycle_next <= {load_start[NS_W-1:32], load_next_low[31:0]};
+        cycle_next_carry <= load_next_low[32];
+        cycle_pulse <= 1'b1;
+      end else if (cycle_take) begin
+        cycle_number <= cycle_number_plus;
+        cycle_start <= cycle_next_whole;
+        cycle_next <= {next_part_high, next_part_low[31:0]};
+        cycle_next_carry <= next_part_low[32];
+        cycle_pulse <= 1'b1;
+      end else if (!cycle_pulse && !cycle_pulse_delayed) begin
+        cycle_next <= cycle_sum;
+        cycle_next_carry <= 1'b0;
       end
     end
   end
 
-  assign tb_cycle_num   = cyc_num;
-  assign tb_cycle_start = {cyc_start, {FRAC_W{1'b0}}};
-  assign tb_cycle_pulse = cyc_pulse;
+  assign tb_cycle_num   = cycle_number;
+  assign tb_cycle_start = {cycle_start, {FRAC_W{1'b0}}};
+  assign tb_cycle_pulse = cycle_pulse;
 
   // Position inside the cycle, clamped at zero after a backward step. The
-  // low half of clu_s7 - cyc_start was taken a cycle early against both the
+  // low half of cluster_s7 - cycle_start was taken a cycle early against both the
   // start and the next boundary, and the crossing of that cycle picks one.
   // The upper half is finished here, against the start now in force.
-  wire [32:0] ofs_lo_pick = cyc_pulse ? ofs_next_lo : ofs_start_lo;
-  wire [31:0] ofs_lo = ofs_lo_pick[31:0];
-  wire [NS_W-33:0] ofs_hi = ofs_clu_hi - cyc_start[NS_W-1:32] -
-      {{(NS_W - 33) {1'b0}}, ofs_lo_pick[32]};
+  wire [32:0] position_low_pick = cycle_pulse ? position_next_low : position_start_low;
+  wire [31:0] position_low = position_low_pick[31:0];
+  wire [NS_W-33:0] position_high = position_cluster_high - cycle_start[NS_W-1:32] -
+      {{(NS_W - 33) {1'b0}}, position_low_pick[32]};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -425,15 +436,15 @@ module als_tbase (
       pos_start <= {LAUNCH_W{1'b0}};
       pos_now   <= {LAUNCH_W{1'b0}};
     end else begin
-      pos_num   <= cyc_num;
-      pos_start <= cyc_start[LAUNCH_W-1:0];
-      pos_now   <= clu_s7;
-      if (ofs_hi[NS_W-33]) begin
+      pos_num   <= cycle_number;
+      pos_start <= cycle_start[LAUNCH_W-1:0];
+      pos_now   <= cluster_s7;
+      if (position_high[NS_W-33]) begin
         pos_ofs <= 32'd0;
-      end else if (|ofs_hi[NS_W-34:0]) begin
+      end else if (|position_high[NS_W-34:0]) begin
         pos_ofs <= 32'hffff_ffff;
       end else begin
-        pos_ofs <= ofs_lo;
+        pos_ofs <= position_low;
       end
     end
   end
@@ -446,74 +457,74 @@ module als_tbase (
   // before. When both sources ask in one cycle the synchronization unit's
   // step is taken and the register's is refused.
   //
-  // Waiting steps: pend_step for the next cycle start, cur_step for the
+  // Waiting steps: pending_step for the next cycle start, current_step for the
   // correction point of the current cycle. The arm, one cycle after
   // tb_cycle_pulse, moves the pending step to the current one, unless a
   // current step is still waiting (only after a shorter cycle length), which
   // then stays for the new cycle's correction point.
-  reg [TIME_W-1:0] pend_step;
-  reg pend_valid;
-  reg [TIME_W-1:0] cur_step;
-  reg cur_valid;
+  reg [TIME_W-1:0] pending_step;
+  reg pending_valid;
+  reg [TIME_W-1:0] current_step;
+  reg current_valid;
   reg quarter_open;
   // The sum is written at once and the limit is judged beside it. A
   // refused sum is undone in the next cycle from a copy of what it
   // replaced, and the reads of that cycle (the next request's base and the
   // arm) take the copy. This keeps the limit out of the wide write enables.
   reg add_refused;
-  reg undo_to_cur;
+  reg undo_to_current;
   reg undo_valid;
   reg [TIME_W-1:0] undo_step;
-  wire [TIME_W-1:0] pend_step_now = (add_refused && !undo_to_cur) ? undo_step : pend_step;
-  wire pend_valid_now = (add_refused && !undo_to_cur) ? undo_valid : pend_valid;
-  wire [TIME_W-1:0] cur_step_now = (add_refused && undo_to_cur) ? undo_step : cur_step;
-  wire cur_valid_now = (add_refused && undo_to_cur) ? undo_valid : cur_valid;
-  wire arm_go = cyc_pulse_d;
-  wire arm_moves = arm_go && !cur_valid_now;
+  wire [TIME_W-1:0] pending_step_now = (add_refused && !undo_to_current) ? undo_step : pending_step;
+  wire pending_valid_now = (add_refused && !undo_to_current) ? undo_valid : pending_valid;
+  wire [TIME_W-1:0] current_step_now = (add_refused && undo_to_current) ? undo_step : current_step;
+  wire current_valid_now = (add_refused && undo_to_current) ? undo_valid : current_valid;
+  wire arm_go = cycle_pulse_delayed;
+  wire arm_moves = arm_go && !current_valid_now;
   wire quarter_hit = {pos_ofs, 2'b00} >= {2'b00, cfg_icycle_len};
-  wire quarter_open_next = arm_go ? !quarter_hit : (quarter_hit || cyc_pulse) ? 1'b0 : quarter_open;
+  wire quarter_open_next = arm_go ? !quarter_hit : (quarter_hit || cycle_pulse) ? 1'b0 : quarter_open;
 
   // The base of the add is chosen as the request is taken. A request taken
   // in the cycle of tb_cycle_pulse reaches the adder in the arm cycle: a
   // synchronization step then adds to the step being armed, and a register
   // step starts the next one from zero.
-  reg req_seen;
-  reg rq_valid;
-  reg rq_sync;
-  reg rq_to_cur;
-  reg rq_base_cur;
-  reg rq_base_pend;
-  reg [TIME_W-1:0] rq_step;
+  reg request_seen;
+  reg request_valid;
+  reg request_sync;
+  reg request_to_current;
+  reg request_base_current;
+  reg request_base_pending;
+  reg [TIME_W-1:0] request_step;
   reg [1:0] spacing_refused;
-  wire req_any = cfg_tb_corr_valid || sync_corr_valid;
-  wire take_sync = sync_corr_valid && !req_seen;
-  wire take_register = cfg_tb_corr_valid && !sync_corr_valid && !req_seen;
+  wire request_any = cfg_tb_corr_valid || sync_corr_valid;
+  wire take_sync = sync_corr_valid && !request_seen;
+  wire take_register = cfg_tb_corr_valid && !sync_corr_valid && !request_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      req_seen        <= 1'b0;
-      rq_valid        <= 1'b0;
-      rq_sync         <= 1'b0;
-      rq_to_cur       <= 1'b0;
-      rq_base_cur     <= 1'b0;
-      rq_base_pend    <= 1'b0;
-      rq_step         <= {TIME_W{1'b0}};
-      spacing_refused <= 2'b00;
+      request_seen         <= 1'b0;
+      request_valid        <= 1'b0;
+      request_sync         <= 1'b0;
+      request_to_current   <= 1'b0;
+      request_base_current <= 1'b0;
+      request_base_pending <= 1'b0;
+      request_step         <= {TIME_W{1'b0}};
+      spacing_refused      <= 2'b00;
     end else begin
-      req_seen <= req_any;
-      rq_valid <= take_sync || take_register;
-      rq_sync <= take_sync;
-      rq_to_cur <= take_sync && (cyc_pulse || quarter_open_next);
-      rq_base_cur <= take_sync && (cyc_pulse ? cur_valid_now : quarter_open_next);
-      rq_base_pend    <= take_sync ? (cyc_pulse ? !cur_valid_now : !quarter_open_next) :
-          !(cyc_pulse && !cur_valid_now);
+      request_seen <= request_any;
+      request_valid <= take_sync || take_register;
+      request_sync <= take_sync;
+      request_to_current <= take_sync && (cycle_pulse || quarter_open_next);
+      request_base_current <= take_sync && (cycle_pulse ? current_valid_now : quarter_open_next);
+      request_base_pending    <= take_sync ? (cycle_pulse ? !current_valid_now : !quarter_open_next) :
+          !(cycle_pulse && !current_valid_now);
       spacing_refused <= {
-        sync_corr_valid && req_seen, cfg_tb_corr_valid && (sync_corr_valid || req_seen)
+        sync_corr_valid && request_seen, cfg_tb_corr_valid && (sync_corr_valid || request_seen)
       };
       if (take_sync) begin
-        rq_step <= sync_corr_offset;
+        request_step <= sync_corr_offset;
       end else if (take_register) begin
-        rq_step <= cfg_tb_corr_offset;
+        request_step <= cfg_tb_corr_offset;
       end
     end
   end
@@ -526,25 +537,30 @@ module als_tbase (
   localparam XW = TIME_W + 2;
   localparam SPLIT = 26;
   localparam HW = XW - SPLIT;
+  localparam TOP_SPLIT = 45;
+  localparam MIDDLE_W = TOP_SPLIT - SPLIT;
+  localparam TOP_W = TIME_W - TOP_SPLIT;
   reg add_valid;
   reg add_sync;
-  reg add_to_cur;
-  reg [SPLIT-1:0] add_sum_lo;
+  reg add_to_current;
+  reg [SPLIT-1:0] add_sum_low;
   reg add_sum_carry;
   reg add_over_carry;
   reg add_under_carry;
   reg add_over_shift;
   reg add_under_shift;
-  reg [TIME_W-SPLIT-1:0] add_base_hi;
-  reg [TIME_W-SPLIT-1:0] add_step_hi;
+  reg [MIDDLE_W:0] add_middle_sum;
+  reg [MIDDLE_W:0] add_middle_sum_plus;
+  reg [TOP_W-1:0] add_top_sum;
+  reg [TOP_W-1:0] add_top_sum_plus;
   reg [HW-1:0] add_over_xor;
-  reg [HW-2:0] add_over_maj;
+  reg [HW-2:0] add_over_majority;
   reg [HW-1:0] add_under_xor;
-  reg [HW-2:0] add_under_maj;
+  reg [HW-2:0] add_under_majority;
   reg [XW-1:0] quarter_neg;
   reg [XW-1:0] quarter_less_one;
-  wire [  TIME_W-1:0] rq_base = (pend_step_now & {TIME_W{rq_base_pend}}) |
-      (cur_step_now & {TIME_W{rq_base_cur}});
+  wire [  TIME_W-1:0] request_base = (pending_step_now & {TIME_W{request_base_pending}}) |
+      (current_step_now & {TIME_W{request_base_current}});
 
   // The lower parts, below bit SPLIT: the sum with its carry, and the
   // carries and shifted-out bits of the two carry-save sums. The split sits
@@ -552,73 +568,95 @@ module als_tbase (
   function [SPLIT+4:0] lower_part;
     input [SPLIT-1:0] base;
     input [SPLIT-1:0] step;
-    input [SPLIT-1:0] over_const;
-    input [SPLIT-1:0] under_const;
+    input [SPLIT-1:0] over_constant;
+    input [SPLIT-1:0] under_constant;
     reg [SPLIT:0] sum;
-    reg [SPLIT-1:0] over_xor, over_maj, under_xor, under_maj;
+    reg [SPLIT-1:0] over_xor, over_majority, under_xor, under_majority;
     begin
       sum = {1'b0, base} + {1'b0, step};
-      over_xor = base ^ step ^ over_const;
-      over_maj = (base & step) | (base & over_const) | (step & over_const);
-      under_xor = base ^ step ^ under_const;
-      under_maj = (base & step) | (base & under_const) | (step & under_const);
+      over_xor = base ^ step ^ over_constant;
+      over_majority = (base & step) | (base & over_constant) | (step & over_constant);
+      under_xor = base ^ step ^ under_constant;
+      under_majority = (base & step) | (base & under_constant) | (step & under_constant);
       lower_part = {
         sum,
-        over_xor > ~{over_maj[SPLIT-2:0], 1'b0},
-        under_xor > ~{under_maj[SPLIT-2:0], 1'b0},
-        over_maj[SPLIT-1],
-        under_maj[SPLIT-1]
+        over_xor > ~{over_majority[SPLIT-2:0], 1'b0},
+        under_xor > ~{under_majority[SPLIT-2:0], 1'b0},
+        over_majority[SPLIT-1],
+        under_majority[SPLIT-1]
       };
     end
   endfunction
 
   // the carry-save layer of the upper parts is taken here as well
-  wire [HW-1:0] rq_base_hi_x = {{2{rq_base[TIME_W-1]}}, rq_base[TIME_W-1:SPLIT]};
-  wire [HW-1:0] rq_step_hi_x = {{2{rq_step[TIME_W-1]}}, rq_step[TIME_W-1:SPLIT]};
-  wire [HW-1:0] rq_over_xor = rq_base_hi_x ^ rq_step_hi_x ^ quarter_neg[XW-1:SPLIT];
-  wire [HW-2:0] rq_over_maj = (rq_base_hi_x[HW-2:0] & rq_step_hi_x[HW-2:0]) |
-      (rq_base_hi_x[HW-2:0] & quarter_neg[XW-2:SPLIT]) |
-      (rq_step_hi_x[HW-2:0] & quarter_neg[XW-2:SPLIT]);
-  wire [HW-1:0] rq_under_xor = rq_base_hi_x ^ rq_step_hi_x ^ quarter_less_one[XW-1:SPLIT];
-  wire [HW-2:0] rq_under_maj = (rq_base_hi_x[HW-2:0] & rq_step_hi_x[HW-2:0]) |
-      (rq_base_hi_x[HW-2:0] & quarter_less_one[XW-2:SPLIT]) |
-      (rq_step_hi_x[HW-2:0] & quarter_less_one[XW-2:SPLIT]);
+  wire [HW-1:0] request_base_high_extended = {
+    {2{request_base[TIME_W-1]}}, request_base[TIME_W-1:SPLIT]
+  };
+  wire [HW-1:0] request_step_high_extended = {
+    {2{request_step[TIME_W-1]}}, request_step[TIME_W-1:SPLIT]
+  };
+  wire [HW-1:0] request_over_xor = request_base_high_extended ^ request_step_high_extended ^ quarter_neg[XW-1:SPLIT];
+  wire [HW-2:0] request_over_majority = (request_base_high_extended[HW-2:0] & request_step_high_extended[HW-2:0]) |
+      (request_base_high_extended[HW-2:0] & quarter_neg[XW-2:SPLIT]) |
+      (request_step_high_extended[HW-2:0] & quarter_neg[XW-2:SPLIT]);
+  wire [HW-1:0] request_under_xor = request_base_high_extended ^ request_step_high_extended ^ quarter_less_one[XW-1:SPLIT];
+  wire [HW-2:0] request_under_majority = (request_base_high_extended[HW-2:0] & request_step_high_extended[HW-2:0]) |
+      (request_base_high_extended[HW-2:0] & quarter_less_one[XW-2:SPLIT]) |
+      (request_step_high_extended[HW-2:0] & quarter_less_one[XW-2:SPLIT]);
+
+  // The upper part of the sum is added here in two pieces, each with and
+  // without a carry in, and stage 2 only picks. A plain add of its 38 bits
+  // in stage 2, before the writes of the waiting steps, left the whole top
+  // short of the margin. The extra low bit of one in each operand makes
+  // the carry in, so the two adds stay apart.
+  wire [MIDDLE_W+1:0] middle_sum_plus =
+      {1'b0, request_base[TOP_SPLIT-1:SPLIT], 1'b1} + {1'b0, request_step[TOP_SPLIT-1:SPLIT], 1'b1};
+  wire [TOP_W:0] top_sum_plus = {request_base[TIME_W-1:TOP_SPLIT], 1'b1} + {request_step[TIME_W-1:TOP_SPLIT], 1'b1};
+  // the low bits only carry in
+  wire unused_carry_in = &{1'b0, middle_sum_plus[0], top_sum_plus[0]};
 
   wire [SPLIT+4:0] lower_pick = lower_part(
-      rq_base[SPLIT-1:0], rq_step[SPLIT-1:0], quarter_neg[SPLIT-1:0], quarter_less_one[SPLIT-1:0]
+      request_base[SPLIT-1:0],
+      request_step[SPLIT-1:0],
+      quarter_neg[SPLIT-1:0],
+      quarter_less_one[SPLIT-1:0]
   );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      add_valid        <= 1'b0;
-      add_sync         <= 1'b0;
-      add_to_cur       <= 1'b0;
-      add_sum_lo       <= {SPLIT{1'b0}};
-      add_sum_carry    <= 1'b0;
-      add_over_carry   <= 1'b0;
-      add_under_carry  <= 1'b0;
-      add_over_shift   <= 1'b0;
-      add_under_shift  <= 1'b0;
-      add_base_hi      <= {(TIME_W - SPLIT) {1'b0}};
-      add_over_xor     <= {HW{1'b0}};
-      add_over_maj     <= {(HW - 1) {1'b0}};
-      add_under_xor    <= {HW{1'b0}};
-      add_under_maj    <= {(HW - 1) {1'b0}};
-      add_step_hi      <= {(TIME_W - SPLIT) {1'b0}};
-      quarter_neg      <= {XW{1'b0}};
-      quarter_less_one <= {XW{1'b0}};
+      add_valid           <= 1'b0;
+      add_sync            <= 1'b0;
+      add_to_current      <= 1'b0;
+      add_sum_low         <= {SPLIT{1'b0}};
+      add_sum_carry       <= 1'b0;
+      add_over_carry      <= 1'b0;
+      add_under_carry     <= 1'b0;
+      add_over_shift      <= 1'b0;
+      add_under_shift     <= 1'b0;
+      add_middle_sum      <= {(MIDDLE_W + 1) {1'b0}};
+      add_middle_sum_plus <= {(MIDDLE_W + 1) {1'b0}};
+      add_top_sum         <= {TOP_W{1'b0}};
+      add_top_sum_plus    <= {TOP_W{1'b0}};
+      add_over_xor        <= {HW{1'b0}};
+      add_over_majority   <= {(HW - 1) {1'b0}};
+      add_under_xor       <= {HW{1'b0}};
+      add_under_majority  <= {(HW - 1) {1'b0}};
+      quarter_neg         <= {XW{1'b0}};
+      quarter_less_one    <= {XW{1'b0}};
     end else begin
-      add_valid <= rq_valid;
-      add_sync <= rq_sync;
-      add_to_cur <= rq_to_cur;
-      {add_sum_carry, add_sum_lo, add_over_carry, add_under_carry, add_over_shift,
+      add_valid <= request_valid;
+      add_sync <= request_sync;
+      add_to_current <= request_to_current;
+      {add_sum_carry, add_sum_low, add_over_carry, add_under_carry, add_over_shift,
        add_under_shift} <= lower_pick;
-      add_base_hi <= rq_base[TIME_W-1:SPLIT];
-      add_step_hi <= rq_step[TIME_W-1:SPLIT];
-      add_over_xor <= rq_over_xor;
-      add_over_maj <= rq_over_maj;
-      add_under_xor <= rq_under_xor;
-      add_under_maj <= rq_under_maj;
+      add_middle_sum <= {1'b0, request_base[TOP_SPLIT-1:SPLIT]} + {1'b0, request_step[TOP_SPLIT-1:SPLIT]};
+      add_middle_sum_plus <= middle_sum_plus[MIDDLE_W+1:1];
+      add_top_sum <= request_base[TIME_W-1:TOP_SPLIT] + request_step[TIME_W-1:TOP_SPLIT];
+      add_top_sum_plus <= top_sum_plus[TOP_W:1];
+      add_over_xor <= request_over_xor;
+      add_over_majority <= request_over_majority;
+      add_under_xor <= request_under_xor;
+      add_under_majority <= request_under_majority;
       quarter_neg <= {~{{(XW - 46) {1'b0}}, cfg_icycle_len} + 1'b1, 14'd0};
       quarter_less_one <= {{(XW - 46) {1'b0}}, cfg_icycle_len - 32'd1, 14'h3fff};
     end
@@ -626,16 +664,16 @@ module als_tbase (
 
   // Add stage 2: the upper parts and the limit. The step is refused while
   // TT is enabled when S - Q is not negative or S + Q - 1 is negative.
-  wire [HW-1:0] over_hi = add_over_xor + {add_over_maj, add_over_shift} +
+  wire [HW-1:0] over_high = add_over_xor + {add_over_majority, add_over_shift} +
       {{(HW - 1) {1'b0}}, add_over_carry};
-  wire [HW-1:0] under_hi = add_under_xor + {add_under_maj, add_under_shift} +
+  wire [HW-1:0] under_high = add_under_xor + {add_under_majority, add_under_shift} +
       {{(HW - 1) {1'b0}}, add_under_carry};
-  wire [TIME_W-SPLIT-1:0] add_sum_hi = add_base_hi + add_step_hi +
-      {{(TIME_W - SPLIT - 1) {1'b0}}, add_sum_carry};
-  wire [TIME_W-1:0] add_sum = {add_sum_hi, add_sum_lo};
-  wire add_over = !over_hi[HW-1] || under_hi[HW-1];
-  wire commit_cur = add_valid && add_to_cur;
-  wire commit_pend = add_valid && !add_to_cur;
+  wire [MIDDLE_W:0] add_sum_middle = add_sum_carry ? add_middle_sum_plus : add_middle_sum;
+  wire [TOP_W-1:0] add_sum_top = add_sum_middle[MIDDLE_W] ? add_top_sum_plus : add_top_sum;
+  wire [TIME_W-1:0] add_sum = {add_sum_top, add_sum_middle[MIDDLE_W-1:0], add_sum_low};
+  wire add_over = !over_high[HW-1] || under_high[HW-1];
+  wire commit_current = add_valid && add_to_current;
+  wire commit_pending = add_valid && !add_to_current;
 
 
   // Refusals, one reported per cycle, the synchronization unit's first
@@ -660,150 +698,152 @@ module als_tbase (
   // Arming at every cycle start, one cycle after tb_cycle_pulse: the
   // correction point of the new cycle is computed, and the quarter in
   // which the synchronization unit adds to the current step opens.
-  reg eff_go;
-  reg eff_run;
-  reg eff_ready;
-  reg [NS_W-1:0] eff_base;
-  reg eff_base_carry;
-  reg [31:0] eff_lo;
-  reg eff_borrow;
+  reg effective_go;
+  reg effective_run;
+  reg effective_ready;
+  reg [NS_W-1:0] effective_base;
+  reg effective_base_carry;
+  reg [31:0] effective_low;
+  reg effective_borrow;
   reg next_busy;
-  wire [32:0] eff_lo_diff = {1'b0, eff_base[15:0], 16'd0} - {1'b0, off_reg[31:0]};
+  wire [32:0] effective_low_diff = {1'b0, effective_base[15:0], 16'd0} - {1'b0, offset_reg[31:0]};
 
-  // off_next follows every change of cur_step two cycles later, its lower
+  // offset_next follows every change of current_step two cycles later, its lower
   // half first
   reg next_upper;
   reg next_carry;
-  wire [32:0] offset_next_lo = {1'b0, off_reg[31:0]} + {1'b0, cur_step[31:0]};
-  wire [31:0] offset_next_hi = off_reg[63:32] + cur_step[63:32] + {31'd0, next_carry};
-  // cur_step is written by a sum, an undo, the arm or an apply
-  wire cur_written = commit_cur || (add_refused && undo_to_cur) || arm_moves || apply_now;
-  assign armed = cur_valid && eff_ready && !next_busy && !(add_valid && add_to_cur) &&
-      !(add_refused && undo_to_cur);
+  wire [32:0] offset_next_low = {1'b0, offset_reg[31:0]} + {1'b0, current_step[31:0]};
+  wire [31:0] offset_next_high = offset_reg[63:32] + current_step[63:32] + {31'd0, next_carry};
+  // current_step is written by a sum, an undo, the arm or an apply
+  wire current_written = commit_current || (add_refused && undo_to_current) || arm_moves || apply_now;
+  assign armed = current_valid && effective_ready && !next_busy && !(add_valid && add_to_current) &&
+      !(add_refused && undo_to_current);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_step      <= {TIME_W{1'b0}};
-      pend_valid     <= 1'b0;
-      cur_step       <= {TIME_W{1'b0}};
-      cur_valid      <= 1'b0;
-      quarter_open   <= 1'b0;
-      eff_go         <= 1'b0;
-      eff_run        <= 1'b0;
-      eff_ready      <= 1'b0;
-      eff_base       <= {NS_W{1'b0}};
-      eff_base_carry <= 1'b0;
-      eff_lo         <= 32'd0;
-      eff_borrow     <= 1'b0;
-      eff_reg        <= {TIME_W{1'b0}};
-      next_busy      <= 1'b0;
-      next_upper     <= 1'b0;
-      next_carry     <= 1'b0;
-      add_refused    <= 1'b0;
-      refused_sync   <= 1'b0;
-      undo_to_cur    <= 1'b0;
-      undo_valid     <= 1'b0;
-      undo_step      <= {TIME_W{1'b0}};
-      off_next       <= {TIME_W{1'b0}};
-      off_reg        <= {TIME_W{1'b0}};
+      pending_step         <= {TIME_W{1'b0}};
+      pending_valid        <= 1'b0;
+      current_step         <= {TIME_W{1'b0}};
+      current_valid        <= 1'b0;
+      quarter_open         <= 1'b0;
+      effective_go         <= 1'b0;
+      effective_run        <= 1'b0;
+      effective_ready      <= 1'b0;
+      effective_base       <= {NS_W{1'b0}};
+      effective_base_carry <= 1'b0;
+      effective_low        <= 32'd0;
+      effective_borrow     <= 1'b0;
+      effective_reg        <= {TIME_W{1'b0}};
+      next_busy            <= 1'b0;
+      next_upper           <= 1'b0;
+      next_carry           <= 1'b0;
+      add_refused          <= 1'b0;
+      refused_sync         <= 1'b0;
+      undo_to_current      <= 1'b0;
+      undo_valid           <= 1'b0;
+      undo_step            <= {TIME_W{1'b0}};
+      offset_next          <= {TIME_W{1'b0}};
+      offset_reg           <= {TIME_W{1'b0}};
     end else begin
       // undo of a refused sum
-      if (add_refused && undo_to_cur) begin
-        cur_step  <= undo_step;
-        cur_valid <= undo_valid;
+      if (add_refused && undo_to_current) begin
+        current_step <= undo_step;
+        current_valid <= undo_valid;
         next_busy <= 1'b1;
       end else if (add_refused) begin
-        pend_step  <= undo_step;
-        pend_valid <= undo_valid;
+        pending_step  <= undo_step;
+        pending_valid <= undo_valid;
       end
 
       // the sum, and the copy of what it replaces; a sum for the pending
       // step written in the arm cycle lands in the current one
       add_refused  <= add_valid && cfg_sc_tt_en && add_over;
       refused_sync <= add_sync;
-      undo_to_cur  <= add_to_cur || arm_moves;
-      undo_valid   <= add_to_cur ? cur_valid_now : pend_valid_now;
-      undo_step    <= add_to_cur ? cur_step_now : pend_step_now;
-      if (commit_pend) begin
-        pend_step  <= add_sum;
-        pend_valid <= 1'b1;
+      undo_to_current  <= add_to_current || arm_moves;
+      undo_valid   <= add_to_current ? current_valid_now : pending_valid_now;
+      undo_step    <= add_to_current ? current_step_now : pending_step_now;
+      if (commit_pending) begin
+        pending_step  <= add_sum;
+        pending_valid <= 1'b1;
       end
-      if (commit_cur) begin
-        cur_step  <= add_sum;
-        cur_valid <= 1'b1;
+      if (commit_current) begin
+        current_step <= add_sum;
+        current_valid <= 1'b1;
         next_busy <= 1'b1;
       end
 
       // the quarter closes on cluster time and at the next cycle start
       quarter_open <= quarter_open_next;
 
-      eff_go <= 1'b0;
-      if (arm_moves && !commit_cur) begin
-        cur_step   <= commit_pend ? add_sum : pend_step_now;
-        cur_valid  <= commit_pend || pend_valid_now;
-        next_busy  <= 1'b1;
-        pend_step  <= {TIME_W{1'b0}};
-        pend_valid <= 1'b0;
+      effective_go <= 1'b0;
+      if (arm_moves && !commit_current) begin
+        current_step <= commit_pending ? add_sum : pending_step_now;
+        current_valid <= commit_pending || pending_valid_now;
+        next_busy <= 1'b1;
+        pending_step <= {TIME_W{1'b0}};
+        pending_valid <= 1'b0;
       end
       if (arm_go) begin
-        eff_go <= 1'b1;
-        eff_ready <= 1'b0;
-        {eff_base_carry, eff_base[31:0]} <= {1'b0, cyc_start[31:0]} + {2'b00, cfg_icycle_len[31:1]};
-        eff_base[NS_W-1:32] <= cyc_start[NS_W-1:32];
+        effective_go <= 1'b1;
+        effective_ready <= 1'b0;
+        {effective_base_carry, effective_base[31:0]} <= {1'b0, cycle_start[31:0]} + {2'b00, cfg_icycle_len[31:1]};
+        effective_base[NS_W-1:32] <= cycle_start[NS_W-1:32];
       end
 
       // correction point in local time, eff = start + L/2 - offset, in halves
-      eff_run <= eff_go;
-      if (eff_go) begin
-        eff_lo              <= eff_lo_diff[31:0];
-        eff_borrow          <= eff_lo_diff[32];
-        eff_base[NS_W-1:32] <= eff_base[NS_W-1:32] + {{(NS_W - 33) {1'b0}}, eff_base_carry};
+      effective_run <= effective_go;
+      if (effective_go) begin
+        effective_low <= effective_low_diff[31:0];
+        effective_borrow <= effective_low_diff[32];
+        effective_base[NS_W-1:32] <= effective_base[NS_W-1:32] + {{(NS_W - 33) {1'b0}}, effective_base_carry};
       end
-      if (eff_run) begin
-        eff_reg   <= {eff_base[47:16] - off_reg[63:32] - {31'd0, eff_borrow}, eff_lo};
-        eff_ready <= 1'b1;
+      if (effective_run) begin
+        effective_reg <= {
+          effective_base[47:16] - offset_reg[63:32] - {31'd0, effective_borrow}, effective_low
+        };
+        effective_ready <= 1'b1;
       end
 
-      // a write of cur_step in either half restarts the two halves, and
+      // a write of current_step in either half restarts the two halves, and
       // next_busy stays set until both have followed it
-      next_upper <= next_busy && !next_upper && !cur_written;
+      next_upper <= next_busy && !next_upper && !current_written;
       if (next_busy && !next_upper) begin
-        off_next[31:0] <= offset_next_lo[31:0];
-        next_carry     <= offset_next_lo[32];
+        offset_next[31:0] <= offset_next_low[31:0];
+        next_carry        <= offset_next_low[32];
       end
       if (next_upper) begin
-        off_next[63:32] <= offset_next_hi;
-        if (!cur_written) begin
+        offset_next[63:32] <= offset_next_high;
+        if (!current_written) begin
           next_busy <= 1'b0;
         end
       end
 
       // apply at the first sample at or past eff
       if (apply_now) begin
-        off_reg   <= off_next;
-        cur_step  <= {TIME_W{1'b0}};
-        cur_valid <= 1'b0;
+        offset_reg <= offset_next;
+        current_step <= {TIME_W{1'b0}};
+        current_valid <= 1'b0;
       end
 
       // a load replaces the offset and drops every waiting step
       if (load_go) begin
-        off_reg    <= load_offset;
-        off_next   <= load_offset;
-        cur_step   <= {TIME_W{1'b0}};
-        cur_valid  <= 1'b0;
-        pend_step  <= {TIME_W{1'b0}};
-        pend_valid <= 1'b0;
+        offset_reg    <= load_offset;
+        offset_next   <= load_offset;
+        current_step   <= {TIME_W{1'b0}};
+        current_valid  <= 1'b0;
+        pending_step  <= {TIME_W{1'b0}};
+        pending_valid <= 1'b0;
         next_busy  <= 1'b0;
       end
     end
   end
 
   // Samples for the port time copies
-  reg [4:0] smp_count;
+  reg [4:0] sample_count;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      smp_count          <= 5'd0;
+      sample_count       <= 5'd0;
       tb_smp_toggle      <= 1'b0;
       tb_smp_local       <= {TIME_W{1'b0}};
       tb_smp_offset      <= {TIME_W{1'b0}};
@@ -811,17 +851,17 @@ module als_tbase (
       tb_smp_offset_eff  <= {TIME_W{1'b0}};
       tb_smp_rate        <= {RATE_W{1'b0}};
     end else begin
-      smp_count <= smp_count + 1'b1;
-      if ({1'b0, smp_count} == SMP_PERIOD - 6'd1) begin
+      sample_count <= sample_count + 1'b1;
+      if ({1'b0, sample_count} == SMP_PERIOD - 6'd1) begin
         tb_smp_toggle <= ~tb_smp_toggle;
-        tb_smp_local  <= loc_s6;
-        tb_smp_offset <= off_s6;
+        tb_smp_local  <= local_s6;
+        tb_smp_offset <= offset_s6;
         // while a waiting step is still being settled (its sum, its undo or
-        // off_next), the previous announcement stands
-        if (!cur_valid || armed) begin
-          tb_smp_offset_next <= armed ? off_next : off_reg;
+        // offset_next), the previous announcement stands
+        if (!current_valid || armed) begin
+          tb_smp_offset_next <= armed ? offset_next : offset_reg;
         end
-        tb_smp_offset_eff <= eff_reg;
+        tb_smp_offset_eff <= effective_reg;
         tb_smp_rate       <= cfg_tb_rate;
       end
     end
