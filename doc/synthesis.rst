@@ -39,8 +39,10 @@ file                   units
 
 Times are in picoseconds, the unit of the ASAP7 libraries. The clocks of
 one block are asynchronous groups, because they meet only in synchronizers
-and asynchronous FIFOs. Every data port is given a fifth of the period of
-its own clock outside the unit, as input delay or output delay. Reset
+and asynchronous FIFOs. Every data port is given at most a fifth of the
+period of its own clock outside the unit and at least a twentieth, as
+maximum and minimum input or output delay, so setup is timed against the
+first and hold against the second. Reset
 ports get no delay and stay untimed, because resets are not buffered
 before placement. The GMII and XGMII data pins are timed to their receive
 or transmit clock. Every other port of a port block is timed to the core
