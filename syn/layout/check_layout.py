@@ -27,7 +27,6 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--unit", required=True)
     parser.add_argument("--reports", type=Path, required=True)
-    parser.add_argument("--logs", type=Path)
     args = parser.parse_args()
 
     faults = []
