@@ -109,8 +109,7 @@ run_flow() {
 run_check() {
   local unit=$1 out=$2
   python3 "$root/syn/layout/check_layout.py" --unit "$unit" \
-    --reports "$out/flow/reports/asap7/$unit/base" \
-    --logs "$out/flow/logs/asap7/$unit/base" > "$out/check.txt" 2>&1
+    --reports "$out/flow/reports/asap7/$unit/base" > "$out/check.txt" 2>&1
 }
 
 # eqcheck runs in the real folder with its inputs one folder below
