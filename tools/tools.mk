@@ -43,4 +43,12 @@ SYNTH_CMD = bash tools/synth.sh $(BUILD)/synth $(SYNTH_UNITS)
 # then the gate-level run of the whole top's netlist on Poppy
 PNR_UNITS ?=
 PNR_CMD = bash tools/pnr.sh $(BUILD)/pnr $(PNR_UNITS)
+
+# PNR_GATE=no leaves the gate-level run out, for make pnr calls that
+# share the units between them; the run says so
+PNR_GATE ?= yes
+ifeq ($(PNR_GATE),no)
+GATE_CMD = echo "gate-level run left out (PNR_GATE=no)"
+else
 GATE_CMD = bash tools/gate.sh $(BUILD)/pnr/gate
+endif
