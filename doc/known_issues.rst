@@ -23,6 +23,12 @@ Failing tests
        +150 ns) is neither in the candidate nor counted SYNC_WINDOW; the
        model counts it out of schedule in the next cycle. The compressed
        frames' membership in the same test is right.
+   * - ``test_top_reset_edges::xgmii_error_word_then_next_frame``
+       (``make test-top-reset-edges``, seed 1)
+     - A frame whose terminate word is replaced by an error character in
+       lane 0 and idles in lanes 1 to 3, with the next frame's start in
+       lane 4 of the same word: the next frame is neither received nor
+       counted. The three other cases of the test pass.
 
 Features not built
 ------------------

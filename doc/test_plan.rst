@@ -212,6 +212,14 @@ as the other top-level tests do.
        frame must be dropped and counted RX_DROP exactly once, and the
        frame after it must pass.
      - ``make test-top-reset-edges``
+   * - xgmii_error_word_then_next_frame
+     - Port 9's pins are driven word by word: a frame whose terminate word
+       a PHY replaced by error characters, and the next frame at once. A
+       next frame that starts in lane 4 after idles (in the next word, or
+       in the same word after an error in lane 0) must pass, and one that
+       starts in lane 0 of the next word must pass or be counted RX_DROP,
+       never be lost without a count.
+     - ``make test-top-reset-edges``
 
 Synchronization rules at the pins
 ---------------------------------

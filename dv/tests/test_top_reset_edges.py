@@ -1,9 +1,11 @@
-"""Receive reset edges at the pins: an XGMII frame of which the MAC samples
-only the terminate word."""
+"""Receive edges at the XGMII pins: a frame of which the MAC samples only the
+terminate word after a receive reset, and frames whose terminate word a PHY
+replaced by error characters."""
 
 from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+from cocotb.utils import get_sim_time
 
-from top_common import add_unicast, bring_up, cocotb, frames, settle, station
+from top_common import P, add_unicast, bring_up, cocotb, frames, settle, station
 
 XGMII_START = 0xFB
 XGMII_TERMINATE = 0xFD
@@ -94,4 +96,120 @@ async def xgmii_terminate_word_after_receive_reset(dut):
               f"after the releases")
     # nothing else may count the frames cut by the releases
     await env.check_all_counters({("CEV_RX_DROP", port): (cases, cases)})
+    env.finish()
+
+
+XGMII_IDLE = 0x07
+XGMII_ERROR = 0xFE
+PREAMBLE = bytes([0x55] * 7 + [0xD5])
+
+
+def xgmii_lanes(data):
+    """(byte, control) lanes of a frame from its start character to its
+    last FCS byte."""
+    wire = PREAMBLE + data + frames.fcs(data)
+    return [(XGMII_START, 1)] + [(b, 0) for b in wire[1:]]
+
+
+def words(lanes):
+    """Eight lanes a word, as (rxd, rxc)."""
+    assert len(lanes) % 8 == 0
+    out = []
+    for i in range(0, len(lanes), 8):
+        rxd = sum(b << (8 * k) for k, (b, _) in enumerate(lanes[i:i + 8]))
+        rxc = sum(c << k for k, (_, c) in enumerate(lanes[i:i + 8]))
+        out.append((rxd, rxc))
+    return out
+
+
+IDLE = [(XGMII_IDLE, 1)]
+ERROR = [(XGMII_ERROR, 1)]
+TERMINATE = [(XGMII_TERMINATE, 1)]
+
+
+@cocotb.test()
+async def xgmii_error_word_then_next_frame(dut):
+    """Port 9's pins are driven word by word. Each case sends a frame whose
+    terminate word a PHY has replaced by error characters, then the next
+    frame at once. The cut frame counts RX_SYMBOL. A next frame that starts
+    in lane 4 after idles in lanes 0 to 3 must pass; one that starts in
+    lane 0 directly after the cut frame may be dropped, but then it is
+    counted RX_DROP. No frame is lost without a count."""
+    env = await bring_up(dut, seed=142, budget=20_000)
+    port, dst = 9, 0
+    await add_unicast(env, station(0x200 + dst), 1 << dst)
+    clk = env.sig(f"xgmii{port}_rx_clk")
+    rxd = env.sig(f"xgmii{port}_rxd")
+    rxc = env.sig(f"xgmii{port}_rxc")
+    source = env.src[port]
+    await source.wait()
+    await RisingEdge(clk)
+    # take the pins from the source, idle from the same edge
+    source._handle_reset(True)
+    rxd.value = 0x0707070707070707
+    rxc.value = 0xFF
+
+    def frame(tag, length):
+        return frames.build(station(0x200 + dst), station(0x300 + port), length=length,
+                            payload=frames.filler(tag, 40))
+
+    # (label, lanes after the cut frame's FCS up to the next start, whether
+    # the next frame must pass); a 100-byte frame ends its FCS at a word's
+    # end, so its terminate word is a word of its own
+    cases = [
+        ("error word, start in lane 4 after idles", ERROR * 8 + IDLE * 4, True),
+        ("error and idles, start in lane 4 of the same word", ERROR + IDLE * 3, True),
+        ("error word, start in lane 0 of the next word", ERROR * 8, False),
+        ("error and idles, start in lane 0 of the next word", ERROR + IDLE * 7, False),
+    ]
+    loose = []
+    for n, (label, cut, must_pass) in enumerate(cases):
+        cut_frame = frame(10 + n, 100)
+        next_frame = frame(20 + n, 92)
+        first = xgmii_lanes(cut_frame)
+        second = xgmii_lanes(next_frame) + TERMINATE
+        lanes = first + cut + second
+        lanes += IDLE * (-len(lanes) % 8) + IDLE * 16
+        plan = words(lanes)
+        times = []
+        drops_before, _ = await env.read_counter(P["CEV_RX_DROP"], port, with_sum=False)
+        for rxd_value, rxc_value in plan:
+            await RisingEdge(clk)
+            times.append(get_sim_time("ps"))
+            rxd.value = rxd_value
+            rxc.value = rxc_value
+        t_first = env.cluster_ns(times[0])
+        t_cut = env.cluster_ns(times[len(first) // 8])
+        env.model.receive(port, cut_frame, t_first, t_cut, err="symbol")
+        t_next = env.cluster_ns(times[(len(first) + len(cut)) // 8])
+        t_end = env.cluster_ns(times[(len(first) + len(cut) + len(second)) // 8])
+        if must_pass:
+            env.model.receive(port, next_frame, t_next, t_end)
+        else:
+            loose.append(next_frame)
+        await Timer(2_000, "ns")
+        drops, _ = await env.read_counter(P["CEV_RX_DROP"], port, with_sum=False)
+        delivered = any(s.data == next_frame for s in env.seen[dst])
+        env.log.info("%s: next frame %s, RX_DROP[%d] +%d", label,
+                     "delivered" if delivered else "not delivered", port, drops - drops_before)
+        if must_pass:
+            env.check(delivered and drops == drops_before,
+                      f"{label}: the next frame was {'' if delivered else 'not '}delivered, "
+                      f"RX_DROP +{drops - drops_before}; it must pass")
+        else:
+            env.check(int(delivered) + drops - drops_before == 1,
+                      f"{label}: the next frame was {'' if delivered else 'not '}delivered and "
+                      f"RX_DROP rose by {drops - drops_before}; it must be one or the other")
+    await RisingEdge(clk)
+    rxd.value = 0x0707070707070707
+    rxc.value = 0xFF
+    source._handle_reset(False)
+    env.send(port, frame(40, 80))
+    await settle(env, 4_000)
+    env.seen[dst] = [s for s in env.seen[dst] if s.data not in loose]
+    env.scoreboard()
+    # each frame that may be dropped is received or dropped, and counted once
+    slack = {("CEV_RX_OK", port): (0, len(loose)), ("CEV_TX_OK", dst): (0, len(loose)),
+             ("CEV_RX_DROP", port): (0, len(loose))}
+    await env.check_all_counters(slack)
     env.finish()
