@@ -276,3 +276,98 @@ with the synchronization model running the same masters.
        0xFE. On the RTL at the start of this release two of them were
        dropped without a count.
      - ``make test-top-sync``
+
+Formal proofs
+-------------
+
+``make formal`` runs the SymbiYosys proofs listed in
+``dv/formal/proofs.tsv`` on the real modules, with parameters reduced
+where a size would make a proof intractable, two at a time. Any result but
+a pass fails the target, a time-out or an undecided proof included. A
+harness in ``dv/formal`` drives the module's inputs freely within the
+rules of its neighbours, which it states as assumptions, and keeps ghost
+state of its own. Each property is also a concurrent assertion in the
+unit's bound checker, so every simulation checks it, and so is each rule
+the proofs assume about a neighbour. A cover task for each harness shows
+that the situations named below are reached. The times below are those
+of one ``make formal`` with two proofs at a time on the shared machine,
+3 min 8 s in all.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 18 12 22 16
+
+   * - Property
+     - Unit and parameters
+     - Engine
+     - Proved or bounded
+     - Result (``make formal``)
+   * - The median of the values inserted since the last clear has at
+       least f+1 of them at or below it and f+1 at or above it, for every
+       count k from 1 to 16 and beyond (f from the unit page's table). It
+       comes two cycles after the take, with ``median_count`` equal to
+       the smaller of k and 16. The harness compares each value with a
+       probe chosen once, so the property holds for every result.
+     - ``als_sync_median``, ``VALUE_W`` = 6, and again at 32
+     - smtbmc with yices
+     - proved, k-induction of depth 4, strengthened by the order of the
+       kept values
+     - pass, 4 s (6 bits) and 49 s (32 bits)
+   * - The state machine leaves a state only by a transition of the
+       specification's state table, taken on the events of the cycle
+       before. EN clear gives disabled, and no state beyond 6 is reached.
+     - ``als_sync_fsm``, full size
+     - abc pdr
+     - proved
+     - pass, 2 s
+   * - A tracked queue pops in admission order and never loses or
+       duplicates an entry. Two admissions chosen freely are marked; a
+       marked entry shows at the head only while it is queued, the second
+       only after the first has been popped, and a head shows only while
+       an entry is queued. Pushes and pops meet on the queue, and the
+       pool fills.
+     - ``als_qm``, ``POOL_W`` = 2 (four entries), 44 queues, command
+       FIFOs of 8
+     - abc bmc3
+     - bounded, depth 11 from reset; depth 12 with every admission of
+       the tracked queue's type
+     - pass, 94 s and 138 s
+
+Each proof assumes these rules of its neighbours.
+
+* Median: no take in the cycle after a take, and no insert in a take
+  cycle or the cycle after it, because the second cycle of the sum reads
+  the kept values again. ``a_median_take_alone`` in
+  ``als_sync_ctrl_checker`` asserts the rule in simulation.
+* State machine: a coldstart comes only with CS_EN in listening,
+  coldstart sent, waiting for acknowledge or tentative; an acknowledge
+  only in listening, waiting for acknowledge or tentative; an integration
+  only in listening, coldstart sent or waiting for acknowledge; an
+  acknowledge sent only in acknowledged. The ``a_fsm_*_states``
+  assertions of ``als_sync_fsm_checker`` check them in simulation.
+* Queue manager: admissions come after ``init_done`` and only with room
+  in the command FIFOs, a release (``enqueue_go_valid``) only for a
+  written command of its FIFO, and pops only of non-empty queues. To keep
+  the proof within its time, admissions go to the tracked port and one
+  other, every frame is one cell, the pool reserves are zero and the
+  queues' cell limits are open, so the pool is what fills a queue.
+
+The queue order proof is bounded. Its cover task reaches a push and a pop
+of the tracked queue in one cycle at step 6, the tracked queue holding the
+whole pool at step 7, the second marked entry popped after the first at
+step 8 and an entry handed out again from the free list at step 9, so the
+depth of 11 checks each of these for at least one cycle. The second run
+keeps every admission to the tracked queue's type, which leaves the other
+command FIFO idle, and reaches one step further in about the same time. A
+command FIFO that keeps appending the same port (its remaining-port mask
+not updated) is caught there at step 11 and not by the first run. Neither
+depth covers the longest sequence of the unit: a command FIFO of eight
+commands to up to eleven ports takes up to 88 cycles of appends, and an
+entry handed out again reaches the head only at the end of the window. One
+more step took more than four minutes in either run. The known issues list
+this shortfall and the proofs not yet written.
+
+The proofs were also run against changed copies of the RTL: a median that
+drops one value too few at k = 5, a state machine that goes from waiting
+for acknowledge to tentative at a cycle start and the command FIFO above
+each failed.
