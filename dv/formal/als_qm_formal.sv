@@ -136,6 +136,12 @@ module als_qm_formal #(
     assume ((admission_mask & ~ports_used) == {PORT_MASK_W{1'b0}});
   end
 
+  // The deeper proof keeps to the tracked queue's own type, so only its
+  // command FIFO works
+`ifdef ALS_QM_ONE_TYPE
+  always @(*) assume (admission_qtype == tracked_qtype);
+`endif
+
   // Entries of the tracked queue and where the two marked ones are
   reg [3:0] tracked_count;
   reg first_in;

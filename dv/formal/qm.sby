@@ -1,19 +1,25 @@
 [tasks]
 bmc
+deep
 cover
 
 [options]
 bmc: mode bmc
 bmc: depth 11
+deep: mode bmc
+deep: depth 12
 cover: mode cover
 cover: depth 10
 
 [engines]
 bmc: abc bmc3
+deep: abc bmc3
 cover: smtbmc yices
 
 [script]
-read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
+bmc: read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
+cover: read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
+deep: read_slang --std 1800-2017 -I . -D ALS_QM_ONE_TYPE als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
 prep -top als_qm_formal
 memory_map
 async2sync
