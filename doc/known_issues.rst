@@ -38,16 +38,27 @@ Features not built
 
    * - Feature
      - Status
-   * - SymbiYosys proofs (reference counts, queue order, at most once
-       through the filter)
-     - Not written. The same properties are checked by bound assertions
-       in simulation only.
+   * - SymbiYosys proofs of the buffer manager's reference counts, of
+       at most once through the filter, and of the progress bounds
+       (commit answer, lookup in 10 cycles, counter read in 12 cycles,
+       buffer request within its calendar bound)
+     - Not written; these properties are checked by bound assertions in
+       simulation only. ``als_bm`` has no cell count parameter yet, so it
+       cannot be reduced to a few cells. The filter's sequence numbers
+       stay 16 bits wide (``FLOW_W_P`` reduces only the flows), so a
+       proof of it would be bounded. ``make formal`` proves queue order
+       only to a depth of 11 and 12 cycles from reset, which does not
+       reach the unit's longest sequence (see the test plan).
    * - Place and route, hold analysis, equivalence of netlists
      - Not scripted. ``make synth`` synthesizes each unit and the whole
        top.
    * - Formal harness of the synchronization unit
-     - Not written; its rules are checked by the unit tests and the
-       top-level synchronization tests.
+     - Written for the median and the state machine only (``make
+       formal``). The median is proved with the control side's take rule
+       as an assumption, and the state machine with four rules on the
+       events of the control side; both sets of rules are asserted in
+       simulation only. The filter, permanence slots, relay queue and
+       corrections have no proof.
 
 Missed or unmeasured figures
 ----------------------------
