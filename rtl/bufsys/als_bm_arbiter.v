@@ -109,8 +109,8 @@ module als_bm_arbiter (
   wire own_top = request_top_slots[own_index];
   wire own_tier = request_tier_slots[own_index];
 
-  // Debts: a requester that took a slow slot from its asking owner owes it
-  // its own next slot, and takes no other busy slot until then.
+  // Debts: a requester that took a 1G or host slot from its asking owner
+  // owes it its own next slot, and takes no other busy slot until then.
   reg [REQUESTERS-1:0] debt_valid;
   reg [REQUESTERS*REQ_W-1:0] debt_creditor;
   wire [REQUEST_SLOTS-1:0] debt_valid_slots = {{REQUEST_PAD{1'b0}}, debt_valid};
