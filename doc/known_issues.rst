@@ -422,12 +422,13 @@ Verification:
   stage's unit test only.
 - The transmit reset tests bound TX_OK and TX_ABORT by the frames seen on
   the wire, because the model does not predict which frame a reset cuts.
-- ``worst_buffer_load`` passes on the RTL as it stood at the start of
-  this release as well, so it has not shown the 10G read-slot weakness of
-  the buffer arbiter. Its host sends one 24-byte TT frame every 12.9 core
-  cycles, so by count of frames the top tier is asked in about one cycle
-  in six, not in every cycle, and the 1G slots are mostly idle for the
-  repayment of a taken 10G read slot.
+- ``worst_buffer_load`` and ``worst_buffer_load_with_ten_g_races`` pass
+  on the RTL as it stood at the start of this release as well, so they
+  have not shown the 10G read-slot weakness of the buffer arbiter. Their
+  host sends one 24-byte TT frame every 12.9 core cycles, so by count of
+  frames the top tier is asked in about one cycle in six (one in three
+  with the 10G races), not in every cycle, and the 1G slots are mostly
+  idle for the repayment of a taken 10G read slot.
 - ``refusal_storm`` fills its queues by holding every port in transmit
   reset, so no queue pops during the storm, and it reaches no storm of
   refusals together with overdue frames.

@@ -195,6 +195,11 @@ as the other top-level tests do.
        TX_ABORT of ports 8 and 9 and CNT_LOST must stay zero, and every
        frame count must match what was sent.
      - ``make test-top-load``
+   * - worst_buffer_load_with_ten_g_races
+     - The same load with the 10G frames sent as TT frames that race to
+       the other 10G port, so that their last writes and first reads are
+       in the top tier too.
+     - ``make test-top-load``
    * - refusal_storm
      - Every network port is held in transmit reset and the host is
        stalled, every best-effort queue is filled to a QLIM of 8 cells,

@@ -42,11 +42,27 @@ def check_ten_g_wire(env, sent):
 
 @cocotb.test()
 async def worst_buffer_load(dut):
-    env = await bring_up(dut, seed=91, budget=80_000)
+    await worst_load(dut, seed=91, ten_g_races=False)
+
+
+@cocotb.test()
+async def worst_buffer_load_with_ten_g_races(dut):
+    """The same load with the 10G frames sent as TT frames that race to the
+    other 10G port, so their last writes and first reads are in the top
+    tier too."""
+    await worst_load(dut, seed=93, ten_g_races=True)
+
+
+async def worst_load(dut, seed, ten_g_races):
+    env = await bring_up(dut, seed=seed, budget=80_000)
     for port in XGMII_PORTS:
         await add_unicast(env, station(0x200 + port), 1 << port)
+        if ten_g_races:
+            await add_tt_flow(env, 110 + port, station(0x110 + port), hold=0,
+                              race=1 << (port ^ 1))
     # the maximum frames keep two or three in each 10G queue
-    await env.configure(qlim={(port, qtype("BE")): 0x180 for port in XGMII_PORTS})
+    await env.configure(qlim={(port, qtype(kind)): 0x180 for port in XGMII_PORTS
+                              for kind in ("BE", "RACE")})
 
     # Each 1G port sends minimum TT frames that race to its neighbour and
     # go to the host, and PCFs to its neighbour, at line rate. The host
@@ -66,9 +82,12 @@ async def worst_buffer_load(dut):
         lengths = [n for phase in TEN_G_PHASES for n in phase]
         sent[port] = len(lengths)
         for i, length in enumerate(lengths):
-            env.send(port, frames.build(station(0x200 + (port ^ 1)), station(0x300 + port),
-                                        payload=frames.filler(port * 1000 + i, 48),
-                                        length=length))
+            if ten_g_races:
+                data = tt_frame(station(0x110 + port), i, period, length=length)
+            else:
+                data = frames.build(station(0x200 + (port ^ 1)), station(0x300 + port),
+                                    payload=frames.filler(port * 1000 + i, 48), length=length)
+            env.send(port, data)
     span_ns = int(sum(am.wire_ns(8, n) for phase in TEN_G_PHASES for n in phase))
     one_g = -(-span_ns // int(am.wire_ns(0, MINIMUM)))
     for port in GMII_PORTS:
