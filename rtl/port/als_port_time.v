@@ -57,11 +57,12 @@ module als_port_time #(
   reg                         offset_reached;
   reg  [          TIME_W-1:0] sample_target;
   reg  [          TIME_W-1:0] sample_error_s1;
+  reg                         sample_error_small_s1;
   reg                         sample_error_valid;
   reg                         locked;
 
   wire [          TIME_W-1:0] sample_error;
-  wire                        sample_error_small;
+  wire [          TIME_W-1:0] sample_error_magnitude;
   wire [ EXTENDED_TIME_W-1:0] step_nominal;
   wire [ EXTENDED_TIME_W-1:0] step_phase;
   wire [PORT_TIME_STEP_W-1:0] step_frequency;
@@ -89,15 +90,18 @@ module als_port_time #(
   // delay, so it is captured here without a synchronizer of its own.
   assign sample_error = time_local - sample_local - SAMPLE_DELAY;
 
+  // The size check is registered with the error, because the compare
+  // ahead of the copy's two adders missed the XGMII period in the whole top.
+  assign sample_error_magnitude = sample_error[TIME_W-1] ? (~sample_error + 1'b1) : sample_error;
+
   // Loop filter
-  assign sample_error_small = (sample_error_s1[TIME_W-1] ? (~sample_error_s1 + 1'b1) : sample_error_s1) < ACQUIRE_LIMIT;
   // cycle_step and the extended copy share the same 2^-32 ns unit
   assign step_nominal = {{EXTENDED_TIME_W - PORT_TIME_STEP_W{1'b0}}, cycle_step};
   assign step_phase = {{PORT_TIME_EXTRA_W{sample_error_s1[TIME_W-1]}}, sample_error_s1} << (PORT_TIME_EXTRA_W - PORT_TIME_PHASE_SHIFT);
   assign step_frequency = {{PORT_TIME_STEP_W - PORT_TIME_ERROR_W{sample_error_s1[PORT_TIME_ERROR_W-1]}}, sample_error_s1[PORT_TIME_ERROR_W-1:0]} << (PORT_TIME_STEP_FRACTION_W - FRAC_W - PORT_TIME_STEP_SHIFT);
 
   always @(*) begin
-    if (sample_error_valid & (~locked | ~sample_error_small)) begin
+    if (sample_error_valid & (~locked | ~sample_error_small_s1)) begin
       local_extended_next = {sample_target, {PORT_TIME_EXTRA_W{1'b0}}} + (step_nominal << 1);
     end else if (sample_error_valid) begin
       local_extended_next = local_extended + step_nominal - step_phase;
@@ -115,20 +119,21 @@ module als_port_time #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      toggle_seen        <= 1'b0;
-      prime_count        <= 2'd0;
-      local_extended     <= {EXTENDED_TIME_W{1'b0}};
-      cycle_step         <= CYCLE_STEP_NOMINAL;
-      offset_current     <= {TIME_W{1'b0}};
-      offset_next        <= {TIME_W{1'b0}};
-      offset_effective   <= {TIME_W{1'b0}};
-      offset_reached     <= 1'b0;
-      sample_target      <= {TIME_W{1'b0}};
-      sample_error_s1    <= {TIME_W{1'b0}};
-      sample_error_valid <= 1'b0;
-      locked             <= 1'b0;
-      time_cluster       <= {TIME_W{1'b0}};
-      time_valid         <= 1'b0;
+      toggle_seen           <= 1'b0;
+      prime_count           <= 2'd0;
+      local_extended        <= {EXTENDED_TIME_W{1'b0}};
+      cycle_step            <= CYCLE_STEP_NOMINAL;
+      offset_current        <= {TIME_W{1'b0}};
+      offset_next           <= {TIME_W{1'b0}};
+      offset_effective      <= {TIME_W{1'b0}};
+      offset_reached        <= 1'b0;
+      sample_target         <= {TIME_W{1'b0}};
+      sample_error_s1       <= {TIME_W{1'b0}};
+      sample_error_small_s1 <= 1'b0;
+      sample_error_valid    <= 1'b0;
+      locked                <= 1'b0;
+      time_cluster          <= {TIME_W{1'b0}};
+      time_valid            <= 1'b0;
     end else begin
       toggle_seen <= toggle_sync;
       if (prime_count != 2'd3) begin
@@ -136,16 +141,17 @@ module als_port_time #(
       end
       sample_error_valid <= sample_new;
       if (sample_new) begin
-        sample_error_s1  <= sample_error;
-        sample_target    <= sample_local + SAMPLE_DELAY;
-        offset_current   <= sample_offset;
-        offset_next      <= sample_offset_next;
-        offset_effective <= sample_offset_effective;
+        sample_error_s1       <= sample_error;
+        sample_error_small_s1 <= sample_error_magnitude < ACQUIRE_LIMIT;
+        sample_target         <= sample_local + SAMPLE_DELAY;
+        offset_current        <= sample_offset;
+        offset_next           <= sample_offset_next;
+        offset_effective      <= sample_offset_effective;
       end
 
       if (sample_error_valid) begin
         locked <= 1'b1;
-        if (locked & sample_error_small) begin
+        if (locked & sample_error_small_s1) begin
           cycle_step <= cycle_step - step_frequency;
         end
       end
@@ -155,7 +161,7 @@ module als_port_time #(
       time_cluster   <= local_next + offset_select;
       // A load after the time base restarted (core reset) steps the copy,
       // so it is flagged invalid for that cycle
-      time_valid     <= locked & ~(sample_error_valid & ~sample_error_small);
+      time_valid     <= locked & ~(sample_error_valid & ~sample_error_small_s1);
     end
   end
 
