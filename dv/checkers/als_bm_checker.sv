@@ -399,3 +399,108 @@ bind als_mac_rx_pack als_port_line_rate_checker u_rx_full_checker (
     .rst_n(rst_n),
     .fault(beat_wanted && !wr_ready && !wr_flush)
 );
+
+// Reference counts as in the formal proof of the frame table: a frame is
+// freed exactly when its last reference is taken, with the fields of its
+// commit, and the commit stage and egress keep to the rules the proof
+// assumes
+module als_bm_ftab_reference_checker #(
+    parameter int CELL_ADDR_W = 11
+) (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   ref_valid,
+    input logic                   ref_ready,
+    input logic [           33:0] ref_data,
+    input logic                   rf_rel_valid,
+    input logic                   rf_rel_ready,
+    input logic [           15:0] rf_rel_data,
+    input logic                   eg_rel_valid,
+    input logic                   eg_rel_ready,
+    input logic [           15:0] eg_rel_data,
+    input logic                   release_free_valid,
+    input logic [CELL_ADDR_W-1:0] release_free_head,
+    input logic [CELL_ADDR_W-1:0] release_free_tail,
+    input logic [            4:0] release_free_cells,
+    input logic [            1:0] release_free_class
+);
+
+  `ALS_ARM(clk, rst_n)
+
+  localparam int HEADS = 1 << CELL_ADDR_W;
+
+  wire [CELL_ADDR_W-1:0] ref_head = ref_data[CELL_ADDR_W-1:0];
+  wire [4:0] ref_count = ref_data[33:29];
+  wire [CELL_ADDR_W-1:0] rf_head = rf_rel_data[CELL_ADDR_W-1:0];
+  wire [4:0] rf_count = rf_rel_data[15:11];
+  wire [CELL_ADDR_W-1:0] eg_head = eg_rel_data[CELL_ADDR_W-1:0];
+  wire [4:0] eg_count = eg_rel_data[15:11];
+
+  // References left per head and the fields of each commit
+  logic live[HEADS];
+  logic [4:0] left[HEADS];
+  logic [CELL_ADDR_W-1:0] tail[HEADS];
+  logic [4:0] cells[HEADS];
+  logic [1:0] frame_class[HEADS];
+  logic freeing;
+  logic [CELL_ADDR_W-1:0] freeing_head;
+
+  wire ref_take = ref_valid && ref_ready;
+  wire rf_take = rf_rel_valid && rf_rel_ready;
+  wire eg_take = eg_rel_valid && eg_rel_ready;
+  wire [CELL_ADDR_W-1:0] take_head = eg_take ? eg_head : rf_head;
+  wire [4:0] take_count = eg_take ? eg_count : rf_count;
+  wire take_last = (rf_take || eg_take) && left[take_head] == take_count;
+  wire free_due = (ref_take && ref_count == 5'd0) || freeing;
+  wire [CELL_ADDR_W-1:0] due_head = freeing ? freeing_head : ref_head;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (live[h]) begin
+        live[h] <= 1'b0;
+        left[h] <= 5'd0;
+      end
+      freeing <= 1'b0;
+    end else begin
+      freeing <= take_last;
+      freeing_head <= take_head;
+      if (ref_take && ref_count != 5'd0) begin
+        live[ref_head] <= 1'b1;
+        left[ref_head] <= ref_count;
+      end
+      if (ref_take) begin
+        tail[ref_head] <= ref_data[11+:CELL_ADDR_W];
+        cells[ref_head] <= ref_data[26:22];
+        frame_class[ref_head] <= ref_data[28:27];
+      end
+      if (rf_take || eg_take) begin
+        left[take_head] <= left[take_head] - take_count;
+        if (take_last) live[take_head] <= 1'b0;
+      end
+    end
+  end
+
+  a_ftab_commit_new :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      ref_take |-> !live[ref_head] && !(freeing && freeing_head == ref_head));
+  a_ftab_filter_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      rf_take |-> live[rf_head] && rf_count != 5'd0 && rf_count <= left[rf_head]);
+  a_ftab_egress_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      eg_take |-> live[eg_head] && eg_count != 5'd0 && eg_count <= left[eg_head]);
+  a_ftab_free_when_due :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      release_free_valid == free_due && (!release_free_valid || release_free_head == due_head));
+  a_ftab_free_fields :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      freeing |-> release_free_tail == tail[freeing_head] &&
+      release_free_cells == cells[freeing_head] && release_free_class == frame_class[freeing_head]);
+
+endmodule
+
+bind als_bm_ftab als_bm_ftab_reference_checker #(
+    .CELL_ADDR_W(CELL_ADDR_W)
+) u_ftab_reference_checker (
+    .*
+);
