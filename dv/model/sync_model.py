@@ -21,6 +21,9 @@ RELAY_LEAD_NS = P["SYNC_RELAY_LEAD_NS"]
 HOST_WAIT_CYCLES = 224
 # a released slot still counts as held for a duplicate
 RELEASE_HOLD_CYCLES = 4
+# a candidate is decided this long after the end of its window; a frame
+# that becomes permanent in between is neither a member nor counted
+CLOSE_MARGIN_CYCLES = P["SYNC_CLOSE_MARGIN"]
 MASTERS = P["SYNC_MASTERS"]
 SLOT_CM = P["SYNC_SLOT_CM"]
 NO_SLOT = 31
@@ -716,7 +719,8 @@ class SyncSwitch:
         if relay is not None:
             cands.append((relay[0], -2, "relay"))
         if self.candidate is not None:
-            cands.append((self.tb.real(self.candidate["end"]), 5, "candidate"))
+            close = self.tb.real(self.candidate["end"]) + CLOSE_MARGIN_CYCLES * CORE_NS
+            cands.append((close, 5, "candidate"))
         return min(cands) if cands else None
 
     def check_point(self, n):

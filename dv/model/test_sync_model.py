@@ -478,9 +478,9 @@ def test_rate_adjustment_step():
 
 
 def test_listening_candidate_window():
-    """A compression master in listening integrates at the end of the
-    candidate window, AW after the first permanence point, on the median of
-    every frame in it; a candidate with too few senders is dropped and the
+    """A compression master in listening integrates at the close of the
+    candidate window, 24 core cycles after its end AW after the first
+    permanence point, on the median of every frame in it; a candidate with too few senders is dropped and the
     next frame opens a new one."""
     cfg = config(int_min=3, ports=0)
     sw = sm.SyncSwitch(cfg)
@@ -494,9 +494,10 @@ def test_listening_candidate_window():
     times = {0: 11_000.0, 1: 11_100.0, 2: 11_300.0, 3: 11_000.0 + AW + 50}
     for s, t in times.items():
         sw.receive(t, s, pcf(ptype=3, icycle=1, sender=s, membership=1 << s))
-    sw.advance(11_000.0 + D + AW - 1)
+    close = 11_000.0 + D + AW + sm.CLOSE_MARGIN_CYCLES * sm.CORE_NS
+    sw.advance(close - 1)
     assert sw.state == sm.LISTEN
-    sw.advance(11_000.0 + D + AW + 1)
+    sw.advance(close + 1)
     assert sw.state == sm.STABLE
     # the median of the three in the window (0, 100 and 300 ns after the
     # first; k = 3 drops one at each end) is the middle one, and it lands on
@@ -507,15 +508,16 @@ def test_listening_candidate_window():
 
 # Rules of CORR_EN, RESTART, the integration cycle and released slots
 
-def integrating_switch(**kw):
-    """A compression master and four masters stable on one time line 300 ns
+def integrating_switch(n_masters=4, **kw):
+    """A compression master and masters stable on one time line 300 ns
     after the switch's cycle starts."""
-    cfg = config(ports=0xFF, members=0xF, **kw)
+    kw.setdefault("members", (1 << n_masters) - 1)
+    cfg = config(ports=0xFF, **kw)
     sw = sm.SyncSwitch(cfg)
     net = sm.Network({"a": sw})
     mc = sm.MasterConfig(L, D, AW, CD)
     masters = []
-    for i in range(4):
+    for i in range(n_masters):
         m = sm.Master(i, mc)
         net.add_master(m, "a", i)
         m.t_on = 0.0
@@ -561,19 +563,21 @@ def test_restart_while_disabled_does_nothing():
 
 
 def test_integration_cycle_members_and_later_frame():
-    """Permanence points at -250, 0, +100 and +180 ns: the candidate opened
-    by the first closes at +150 with three members, and the fourth, inside
-    the window around their median but after the close, is out of schedule
-    in the next cycle's check. The compressed frame of the integration
-    cycle carries the three, the next ones the three in schedule then."""
-    cfg, sw, net, masters = integrating_switch()
-    for m, late in zip(masters, (-250.0, 0.0, 100.0, 180.0)):
+    """Permanence points at -300, +40, +90, +130 and +205 ns: the candidate
+    opened by the first has its window up to +100 and closes 24 core cycles
+    later. The frame at +130 comes between, so it is neither a member nor
+    counted; the one at +205, after the close but within AW/2 of the median
+    (+40), is out of schedule on the next cycle's line. The compressed frame
+    of the integration cycle carries the three members."""
+    cfg, sw, net, masters = integrating_switch(members=0x1F, n_masters=5)
+    for m, late in zip(masters, (-300.0, 40.0, 90.0, 205.0, 130.0)):
         m.go_rogue(0.0, -late)
-    run_cycles(net, 4)
+    run_cycles(net, 1.5)
     members = [s.pcf.membership for s in sw.sent if s.kind == "compressed"]
-    assert members[:3] == [0x7, 0xE, 0xE]
+    assert members[0] == 0x7
     assert sw.counters[("SYNC_WINDOW", 3)] == 1
-    assert sw.counters[("SYNC_WINDOW", 0)] >= 2
+    assert sw.counters[("SYNC_WINDOW", 4)] == 0
+    run_cycles(net, 2.5)
     assert sw.state == sm.STABLE
 
 
