@@ -16,13 +16,6 @@ Failing tests
 
    * - Test (make target, seed)
      - What fails
-   * - ``test_top_sync::integration_cycle_members_in_compressed_frame``
-       (``make test-top-sync``, seed 1)
-     - A frame of the integration cycle whose permanence point falls
-       30 ns after the candidate's close (master 3 at +180 ns, close at
-       +150 ns) is neither in the candidate nor counted SYNC_WINDOW; the
-       model counts it out of schedule in the next cycle. The compressed
-       frames' membership in the same test is right.
    * - ``test_top_reset_edges::xgmii_error_word_then_next_frame``
        (``make test-top-reset-edges``, seed 1)
      - A frame whose terminate word is replaced by an error character in
@@ -295,6 +288,10 @@ Synchronization unit:
   counted); ``host_stall_while_unit_frame_waits`` measures the cut itself
   with a gapped host frame. The test runs with D = 3,000 ns, which
   budgets the wait behind a host frame.
+- ``integration_without_corr_en_while_tt_enabled`` takes a time line
+  without CORR_EN only on a compression master's integration. A load by a
+  coldstart or acknowledge without CORR_EN, whose first check the
+  specification skips, is not tested, and the model skips no check.
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.

@@ -258,10 +258,12 @@ with the synchronization model running the same masters.
        load is refused and SYNC_LAST_CORR stays zero.
      - ``make test-top-sync``
    * - integration_cycle_members_in_compressed_frame
-     - Four masters at -250, 0, +100 and +180 ns: the compressed frame of
-       the integration cycle carries exactly the three of the candidate,
-       and the fourth, permanent after the candidate closes, is out of
-       schedule (SYNC_WINDOW).
+     - Five masters at -300, +40, +90, +130 and +205 ns: the compressed
+       frame of the integration cycle carries exactly the three of the
+       candidate (window up to +100 ns). The frame at +130 ns, between
+       the window's end and the close, is neither a member nor counted,
+       and the one at +205 ns, after the close, is out of schedule
+       (SYNC_WINDOW).
      - ``make test-top-sync``
    * - relay_queue_full_losses_and_later_relays
      - Back-to-back 1,500-byte host frames hold the frame builder for one

@@ -167,7 +167,7 @@ test-port-sweep-full:
 
 # Synchronization unit at the top level; the sync model's own tests run with
 # pytest. A test listed in SYNC_KNOWN_FAIL is a known failure (doc/known_issues.rst).
-SYNC_KNOWN_FAIL ?= integration_cycle_members_in_compressed_frame
+SYNC_KNOWN_FAIL ?=
 SYNC_RUN = $(TOP_RUN) $(foreach t,$(SYNC_KNOWN_FAIL),--known-fail $(t))
 
 TEST_SUITES += test-sync-model

@@ -1160,19 +1160,21 @@ async def integration_without_corr_en_while_tt_enabled(dut):
 
 @cocotb.test()
 async def integration_cycle_members_in_compressed_frame(dut):
-    """Four masters that keep their own time lines, with permanence points
-    at -250, 0, +100 and +180 ns from a common line. The candidate opened
-    by the first closes AW = 400 ns later, so the switch integrates on the
-    first three: the compressed frame of that cycle carries exactly their
-    membership, SYNC_SEEN shows them, and the fourth, permanent after the
-    close but inside the window around their median, is out of schedule.
+    """Five masters that keep their own time lines, with permanence points
+    at -300, +40, +90, +205 and +130 ns from a common line. The candidate
+    opened by the first has its window up to +100 ns and closes 24 core
+    cycles later, so the switch integrates on the first three: the
+    compressed frame of that cycle carries exactly their membership. The
+    frame at +130, between the window's end and the close, is neither a
+    member nor counted, and the one at +205, after the close but within
+    AW/2 of the median (+40), is out of schedule on the next cycle's line.
     Every compressed frame's membership, on every master port, and the
     counters are compared with the model."""
     cycles = 4
-    cfg = sync_config(masters=0xF, ports=0x0F)
+    cfg = sync_config(masters=0x1F, ports=0x1F)
     env, run = await bring_up_sync(dut, seed=117, budget=budget(cycles + 4), cfg=cfg)
-    late = (-250.0, 0.0, 100.0, 180.0)
-    for i in range(4):
+    late = (-300.0, 40.0, 90.0, 205.0, 130.0)
+    for i in range(5):
         run.add_master(i, i)
     await run.enable()
     run.start_stable()
@@ -1181,19 +1183,14 @@ async def integration_cycle_members_in_compressed_frame(dut):
         for m in (a, b):
             m.go_rogue(t, -shift)
     run.start()
-    await run.run_cycles(2)
-    seen = await run.acc.read(sm.reg("SEEN"))
-    run.model_to_now()
-    env.log.info("SYNC_SEEN %#x after integration, model %#x; model states %s", seen,
-                 run.switch.seen_reg, run.switch.states)
-    await run.run_cycles(cycles - 2)
+    await run.run_cycles(cycles)
     await run.check_state("after integration: ")
     run.model_to_now()
     first = [s.pcf for s in run.switch.sent if s.kind == "compressed"][:1]
     env.check(first and first[0].membership == 0x7,
               f"model: the first compressed frame is {first}, expected members 0x7")
-    want = compressed_of_model(run, range(4), run.now() - 2_000)
-    got = [c for c in compressed_on_ports(env, run, range(4))
+    want = compressed_of_model(run, range(5), run.now() - 2_000)
+    got = [c for c in compressed_on_ports(env, run, range(5))
            if c[1] <= max((w[1] for w in want), default=-1)]
     env.check(got == want, f"compressed frames (port, cycle, members) {got}, model {want}")
     await run.quiet()
