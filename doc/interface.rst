@@ -1530,8 +1530,8 @@ points (PCFs that become permanent in one core cycle are taken in slot
 order, one per cycle). The slot is held until then, so a second PCF of the
 same sender in that time is a duplicate. A core reset empties every slot.
 PCFs that become permanent while the unit takes a time line (see "Clock
-correction") are looked at after the load, on the new line, and none is
-dropped. The only exception is a PCF released in the few core cycles
+correction") are looked at after the load, on the new line (in listening
+when the load is refused), and none is dropped. The only exception is a PCF released in the few core cycles
 before a load whose sender has meanwhile had a second PCF accepted: it is
 dropped and counted as DUPLICATE.
 

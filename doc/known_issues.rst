@@ -224,14 +224,19 @@ Synchronization unit:
   DUPLICATE, without a log entry, when its sender had a second PCF
   accepted in those few cycles.
 - PCFs in the control side's stages 0 to 2 when the unit returns to
-  listening (RESTART, a clique, a refused load) are dropped without a
-  count; they count as looked at before the return.
+  listening on a RESTART or a clique are dropped without a count; they
+  count as looked at before the return.
 - A frame of the integration cycle that becomes permanent between the end
   of the candidate's window and its close (24 core cycles or more later)
   is looked at while the switch still listens, so it is neither a member
   nor counted out of schedule.
 - The relay lead is a constant of 712 ns, worked out for the 360 MHz core
   clock (256 cycles); a slower core clock would need a larger value.
+- ``als_sync`` alone meets the tenth (13.4 ps, ``make synth
+  SYNTH_UNITS=als_sync``), but in the synthesis of the whole top its paths
+  into ``line_offset`` and the relative time have come out 127 to 153 ps
+  short of it in two of three runs (the third did not list them among its
+  five worst), because each run draws the cells anew.
 - ``als_sync_ctrl.v`` holds about 1,070 lines, past the house limit of
   about 600 lines of logic a file, and the synchronization unit keeps only
   8 of its 3,000 flip-flops in hand (``make synth``).

@@ -73,7 +73,7 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
 ``als_timing``       81,513      22,711  30,746 (16,511)       core 44.9
-``als_sync``         18,766       2,992  3,430 (734)           core 31.8
+``als_sync``         18,623       2,992  3,415 (734)           core 13.4
 ``als_top``         433,951     104,794  216,768 (148,900)     core -127.3, xgmii8_tx -108.6,
                                                                xgmii9_tx -161.8, every other
                                                                port clock met
@@ -139,7 +139,7 @@ unit              start                                        end              
 ``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
 ``als_timing``    ``cfg_icycle_len_q[1]``                      ``u_sched.la_prev[39]``                   44.9      38
-``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``lost_log[1]``                           31.8      45
+``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``u_ctrl.line_offset[16]``                13.4      39
 ================  ===========================================  ========================================  ========  =====
 
 Flip-flops

@@ -109,7 +109,7 @@ PCFs that were already released when a load starts are not dropped. The
 control side hands back every PCF that reaches its stage 1 or stage 3
 during the load (``return_slots``), except the one that took the line, and
 the slot is held again, so the PCF is released once more after the load and
-looked at on the new line. These are at most the three PCFs released just
+looked at on the new line, or in listening when the load was refused. These are at most the three PCFs released just
 before the load. A returned PCF whose sender has meanwhile had a second PCF
 accepted (the slot was free for those few cycles) is dropped and counted
 as DUPLICATE, without a log entry (see Counters and log).
@@ -299,17 +299,20 @@ On the frame side the slot keys take 425, the near flags of the relay lead
 17, the two RAM wrappers' write and read registers about 230, the
 registers 394 (of which 160 are ``SYNC_SENDER_PORTS``), the filter's second
 stage 42, the builder 132 and the relay queue 118. The same run met the
-core clock with 31.8 ps to spare beyond the tenth. Its worst paths run from
-the control side's stage 3 into the count of lost log entries and from
-``cfg_icycle_len`` into the load multiplier.
+core clock with 13.4 ps to spare beyond the tenth. Its worst paths run from
+the deviation of stage 3 through the acknowledge decision into
+``line_offset``, and from ``line_offset`` into the relative time.
 
-Two paths were shortened to get there without new pipeline registers. The
-saturation flags of the relative time no longer take a whole 32-bit
+Several paths were shortened to get there without new pipeline registers.
+The saturation flags of the relative time no longer take a whole 32-bit
 difference of cluster time: the high half is split at bit 18, and only the
 flags that tell whether the top 14 bits of the difference, less the low
-part's borrow, are zero or all ones are registered. The median adds its
-halved sum in two 16-bit parts over two cycles, so ``median_valid`` comes
-two cycles after the take.
+part's borrow, are zero or all ones are registered. The line offset is
+taken off the relative time in two halves, each for both borrows. The
+median adds its halved sum in two 16-bit parts over two cycles, so
+``median_valid`` comes two cycles after the take. The hand-back of PCFs
+during a load no longer waits for the return to listening, which took the
+acknowledge decision of stage 3 into the lost-entry counts.
 
 Verification
 ------------
@@ -377,7 +380,7 @@ take the high half without the borrow and take the borrow off the age
 instead, which is formed in the same cycle. Cluster time comes late in the
 cycle, so the first stage keeps only flags of the top 14 bits of the high
 half's difference, which tell in the second stage whether the relative time
-must saturate. The line offset is taken off in
+must saturate. The line offset is taken off, in two halves, in
 whole ns in a second stage. This relative time drives
 every trigger: the window close and the dispatch point of the compressed
 frame. After any change of the reference or the offset the triggers wait
@@ -654,7 +657,7 @@ Size and checks
 
 The control side has 1,494 flip-flops in the synthesis of ``als_sync``
 (``make synth``: 2,992 for the whole unit against the limit of 3,000;
-worst setup slack at the slow corner 31.8 ps beyond the tenth in the
+worst setup slack at the slow corner 13.4 ps beyond the tenth in the
 unit). Of these, 192
 hold the smallest and largest deviations, about 400 the 64-bit time points
 (line reference, own frame, dispatch window, load and step), and 329 are

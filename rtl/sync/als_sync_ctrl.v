@@ -371,10 +371,11 @@ module als_sync_ctrl (
 
   // PCFs that reach stage 1 or stage 3 while a load runs go back to their
   // slots and are released again once it is through. The frame that took
-  // the line is not among them.
+  // the line is not among them. A refused load returns them as well, and
+  // they are then looked at in listening.
   wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
-  wire return_early = frame_valid_s0 && loading && !flush;
-  wire return_late = frame_valid_s2 && loading && !frame_changed_s2 && !flush;
+  wire return_early = frame_valid_s0 && loading;
+  wire return_late = frame_valid_s2 && loading && !frame_changed_s2;
   assign return_slots = (return_early ? one_slot << frame_slot_s0 : {SYNC_SLOTS{1'b0}}) |
       (return_late ? one_slot << frame_slot_s2 : {SYNC_SLOTS{1'b0}});
 

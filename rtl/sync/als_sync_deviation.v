@@ -181,10 +181,29 @@ module als_sync_deviation (
     relative_borrow_r1 ? relative_high_borrowed_r1 : relative_high_plain_r1, relative_low_r1
   };
   wire relative_fraction_borrow = relative_value[FRAC_W-1:0] < line_offset[FRAC_W-1:0];
-  wire [RELATIVE_NS_W-1:0] relative_line_plain = relative_value[RELATIVE_W-1:FRAC_W] - line_offset[RELATIVE_W-1:FRAC_W];
-  wire [RELATIVE_NS_W-1:0] relative_line_borrowed = relative_value[RELATIVE_W-1:FRAC_W] + ~line_offset[RELATIVE_W-1:FRAC_W];
+
+  // The whole ns of the line offset are taken off as two halves, each for
+  // both borrows into it, and the borrows pick the results, because one
+  // 34-bit subtract behind the mux of the high half did not fit the clock
+  // in the synthesis of the whole top
+  localparam LINE_LOW_W = RELATIVE_NS_W / 2;
+  localparam LINE_HIGH_W = RELATIVE_NS_W - LINE_LOW_W;
+  wire [RELATIVE_NS_W-1:0] line_minuend = relative_value[RELATIVE_W-1:FRAC_W];
+  wire [RELATIVE_NS_W-1:0] line_subtrahend = line_offset[RELATIVE_W-1:FRAC_W];
+  wire [LINE_LOW_W:0] line_low_plain = {1'b0, line_minuend[LINE_LOW_W-1:0]} -
+      {1'b0, line_subtrahend[LINE_LOW_W-1:0]};
+  wire [LINE_LOW_W:0] line_low_borrowed = {1'b0, line_minuend[LINE_LOW_W-1:0]} +
+      {1'b1, ~line_subtrahend[LINE_LOW_W-1:0]};
+  wire [LINE_HIGH_W-1:0] line_high_plain = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] -
+      line_subtrahend[RELATIVE_NS_W-1:LINE_LOW_W];
+  wire [LINE_HIGH_W-1:0] line_high_borrowed = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] +
+      ~line_subtrahend[RELATIVE_NS_W-1:LINE_LOW_W];
+  wire [LINE_LOW_W:0] line_low = relative_fraction_borrow ? line_low_borrowed : line_low_plain;
+  wire [RELATIVE_NS_W-1:0] relative_line_difference = {
+    line_low[LINE_LOW_W] ? line_high_borrowed : line_high_plain, line_low[LINE_LOW_W-1:0]
+  };
   wire [RELATIVE_NS_W-1:0] relative_line = !relative_fits ? {relative_sign, {(RELATIVE_NS_W - 1) {~relative_sign}}} :
-      relative_fraction_borrow ? relative_line_borrowed : relative_line_plain;
+      relative_line_difference;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
