@@ -206,8 +206,8 @@ module als_bm_ftab_checker (
     input logic clk,
     input logic rst_n,
     input logic rmw_busy,
-    input logic [3:0] entry_count,
-    input logic [3:0] rmw_subtract
+    input logic [4:0] entry_count,
+    input logic [4:0] rmw_subtract
 );
 
   `ALS_ARM(clk, rst_n)
