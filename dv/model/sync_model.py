@@ -325,7 +325,8 @@ class TimeBase:
         self.pending_cycle = None         # cycle whose correction point applies it
         self.last_request = None
         self.refused = []
-        self.unit_ahead = 0.0             # unit's time line less cluster time, from loads without CORR_EN
+        # the unit's time line less the cluster time, from loads without CORR_EN
+        self.unit_ahead = 0.0
 
     def ratio(self):
         return self.adj / 2**32 / (self.cfg.tb_rate / 2**32)
@@ -481,7 +482,7 @@ class SyncSwitch:
         self.results = []                 # (receive time, port, reject reason or None)
         self.now = origin
         self.host_frames = []             # (first beat, last beat) of host frames
-        self.host_cuts = {}               # (first, last) of a host frame cut for a unit frame -> cut
+        self.host_cuts = {}               # (first, last) of a cut host frame -> its cut
         self._reset_unit()
 
     def _reset_unit(self):

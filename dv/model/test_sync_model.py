@@ -480,8 +480,8 @@ def test_rate_adjustment_step():
 def test_listening_candidate_window():
     """A compression master in listening integrates at the close of the
     candidate window, 24 core cycles after its end AW after the first
-    permanence point, on the median of every frame in it; a candidate with too few senders is dropped and the
-    next frame opens a new one."""
+    permanence point, on the median of every frame in it; a candidate with
+    too few senders is dropped and the next frame opens a new one."""
     cfg = config(int_min=3, ports=0)
     sw = sm.SyncSwitch(cfg)
     sw.enable(0.0)

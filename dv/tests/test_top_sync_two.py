@@ -460,7 +460,7 @@ async def relay_and_compressed_frame_under_host_frames(dut):
 
     # the host frames in the model, in switch a's time as every model time
     for name, env in envs.items():
-        spans = [(env_a.cluster_ns(env.sim_ps(r["t_sof"])), env_a.cluster_ns(env.sim_ps(r["t_eof"])))
+        spans = [tuple(env_a.cluster_ns(env.sim_ps(r[key])) for key in ("t_sof", "t_eof"))
                  for r in host[name] if "t_eof" in r]
         for first, last in spans:
             model[name].host_frame(first, last)
@@ -473,7 +473,7 @@ async def relay_and_compressed_frame_under_host_frames(dut):
     # relays of masters 2 and 3 from b's receive pins to the link, in their
     # transparent clock, and their age when they reach a
     tol = (port_period_ps(0) + LINK_PS) / 1000.0 + 3.0
-    relays = 0
+    stays = []
     for ident, port, pcf, rec in bench_b.sent:
         if "t_sof" not in rec:
             continue
@@ -490,10 +490,8 @@ async def relay_and_compressed_frame_under_host_frames(dut):
         env_b.check(x.tc_ns() <= D_HOST, f"relay of master {ident} cycle {pcf.icycle} reached "
                                          f"switch a with a transparent clock of "
                                          f"{x.tc_ns():.1f} ns, above D = {D_HOST} ns")
-        relays += 1
-    stays = [(x.tc - pcf.tc) / 65536.0 for ident, port, pcf, rec in bench_b.sent
-             for _, x in link.pcfs("b_to_a") if "t_sof" in rec and x.sender == ident
-             and x.icycle == pcf.icycle and x.ptype == pcf.ptype]
+        stays.append(residence)
+    relays = len(stays)
     if stays:
         env_b.log.info("relays of switch b: %.1f to %.1f ns from the receive pins to the link",
                        min(stays), max(stays))
@@ -530,8 +528,9 @@ async def relay_and_compressed_frame_under_host_frames(dut):
     if ages:
         env_a.log.info("compressed frames of switch a: %.1f to %.1f ns from the dispatch point "
                        "to the link", min(ages), max(ages))
-    want = sorted((s.pcf.icycle, s.pcf.membership) for s in model["a"].sent
-                  if s.kind == "compressed" for _ in (0, 1))
+    # switch b relays each to both of its master ports
+    want = sorted([(s.pcf.icycle, s.pcf.membership) for s in model["a"].sent
+                   if s.kind == "compressed"] * 2)
     env_b.check(sorted(compressed) == want,
                 f"compressed frames (cycle, members) on b's ports 0 and 1: {sorted(compressed)}, "
                 f"model {want}")
