@@ -1665,8 +1665,12 @@ and a refused load returns the unit to listening. Loads need CORR_EN like
 steps: with CORR_EN clear the unit takes each time line in its own terms,
 where the frames put it, and runs its states, checks and frames on it,
 but it never steps or loads the time base, so cluster time is never moved
-and SYNC_LAST_CORR keeps its value. The first check after a time line is
-taken that way is skipped. The cycle start
+and SYNC_LAST_CORR keeps its value. The first close after a coldstart, an
+acknowledge or a compressed frame has given the time line that way runs
+no clique check and counts no good or bad cycle, because its window may
+have been entered part way; it updates SYNC_SEEN, and the compression
+master takes its median and sends its compressed frame as usual. A
+compression master's integration on a candidate skips nothing. The cycle start
 ``c*L`` must stay below 2^48 ns (78 hours at L = 1 ms); masters number
 their cycles from 0 at each coldstart.
 

@@ -521,7 +521,9 @@ Steps and loads need CORR_EN. Without it the unit never steps and never
 loads the time base: it takes each time line in its own terms, where the
 frames put it, and runs its states, checks and own frames on it, but
 cluster time is never moved and no load can be refused. The first close
-after such a line is taken runs no clique check.
+after a coldstart, an acknowledge or a compressed frame has given such a
+line runs no clique check and counts no good or bad cycle
+(``fresh_line``), because its window may have been entered part way.
 
 Integration
 ~~~~~~~~~~~
@@ -677,7 +679,10 @@ in ``als_sync_deviation`` (stage registers and relative time).
        asynchronous clique, a following switch in and out of schedule, the
        own coldstart and its acknowledges, a coldstart of another master,
        the frames behind a load handed back, the membership of the
-       integration cycle's compressed frame, acknowledges to stable, a tentative switch following other time
+       integration cycle's compressed frame, a coldstart of another master
+       in coldstart sent, waiting for acknowledge and tentative, a
+       coldstart that finds no acknowledge, RESTART while acknowledged,
+       acknowledges to stable, a tentative switch following other time
        lines, integration while a coldstart waits, the rate, refused loads
        and steps, a restart before a dispatch point, and 14 random cycles
        (deviations, window edges at and 2^-16 ns beyond ``AW/2``, early

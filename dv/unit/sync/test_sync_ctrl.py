@@ -910,3 +910,117 @@ async def integration_cycle_membership(dut):
     assert own_in and own_in[0]["icycle"] == n0, f"own {own_in[:2]}"
     assert own_in[0]["membership"] == 0xF, f"membership {own_in[0]['membership']:#x}"
     assert own_in[0]["seen_in"] == 0xF, f"SYNC_SEEN in {own_in[0]['seen_in']:#x}"
+
+
+async def wait_for_state(tb, state, limit_cycles):
+    """Run until the control side is in state, at most limit_cycles."""
+    for _ in range(limit_cycles // 20):
+        if tb.state() == state:
+            return True
+        await ClockCycles(tb.dut.clk, 20)
+    return tb.state() == state
+
+
+async def own_coldstart(tb):
+    """Run until the switch has sent its own coldstart; return the frame."""
+    for _ in range(cycles_for(tb, 4) // 100):
+        await ClockCycles(tb.dut.clk, 100)
+        cs = [o for o in tb.own if o["type"] == TYPE_CS]
+        if cs:
+            return cs[0]
+    return None
+
+
+def local_ns(tb):
+    return tb.local / FRAC
+
+
+@cocotb.test()
+async def coldstart_sent_then_other_coldstart(dut):
+    """A coldstart of another master that becomes permanent while the switch
+    is in coldstart sent makes it acknowledged, and it goes on to tentative
+    with its own acknowledge at the next cycle start."""
+    cfg = Config(cs_en=1, own_id=3)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    cs = await own_coldstart(tb)
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    assert tb.state() == 2, f"state {STATES[tb.state()]} after the own coldstart"
+    tb.add_frame(local_ns(tb) + 300, 1, TYPE_CS, 0, 1 << 1)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:4] == ["listening", "coldstart sent", "acknowledged", "tentative"], names
+    assert [o for o in tb.own if o["type"] == TYPE_CA], f"no acknowledge in {tb.own}"
+
+
+@cocotb.test()
+async def waiting_then_other_coldstart(dut):
+    """A coldstart of another master that becomes permanent while the switch
+    waits for acknowledges makes it acknowledged, then tentative."""
+    cfg = Config(cs_en=1, own_id=3)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    cs = await own_coldstart(tb)
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    assert await wait_for_state(tb, 3, cycles_for(tb, 2)), state_names(tb)
+    tb.add_frame(local_ns(tb) + 300, 1, TYPE_CS, 0, 1 << 1)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:5] == ["listening", "coldstart sent", "waiting for acknowledge", "acknowledged",
+                         "tentative"], names
+
+
+@cocotb.test()
+async def waiting_without_acknowledge(dut):
+    """A switch whose coldstart finds no acknowledge returns to listening at
+    the end of the cycle it waited in, and sends a new coldstart once the
+    listen time has passed again."""
+    cfg = Config(cs_en=1, own_id=3, listen=2)
+    tb = SyncCtrlTb(dut, cfg)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 8))
+    tb.report()
+    names = state_names(tb)
+    assert names[:5] == ["listening", "coldstart sent", "waiting for acknowledge", "listening",
+                         "coldstart sent"], names
+    assert len([o for o in tb.own if o["type"] == TYPE_CS]) >= 2, tb.own
+
+
+@cocotb.test()
+async def tentative_then_newer_coldstart(dut):
+    """A tentative switch with CS_EN takes a newer coldstart: it becomes
+    acknowledged on the coldstart's time line and then tentative again."""
+    cfg = Config(cs_en=1, own_id=5, listen=8)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=0, errors=[1.0, -1.0, 2.0, 0.0])
+    c = masters.cycle_at(3000)
+    masters.send(c, ftype=TYPE_CA)
+    await tb.start()
+    assert await wait_for_state(tb, 5, cycles_for(tb, 2)), state_names(tb)
+    tb.add_frame(local_ns(tb) + 2000, 2, TYPE_CS, 0, 1 << 2)
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:4] == ["listening", "tentative", "acknowledged", "tentative"], names
+
+
+@cocotb.test()
+async def restart_while_acknowledged(dut):
+    """A write of RESTART while the switch is acknowledged returns it to
+    listening, and no acknowledge is sent."""
+    cfg = Config(cs_en=1, own_id=5, listen=8)
+    tb = SyncCtrlTb(dut, cfg)
+    tb.add_frame(4321.5, 1, TYPE_CS, 0, 1 << 1)
+    await tb.start()
+    assert await wait_for_state(tb, 4, cycles_for(tb, 1)), state_names(tb)
+    await FallingEdge(dut.clk)
+    dut.cfg_restart_pulse.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_restart_pulse.value = 0
+    await ClockCycles(dut.clk, cycles_for(tb, 2))
+    tb.report()
+    names = state_names(tb)
+    assert names[:3] == ["listening", "acknowledged", "listening"], names
+    assert not [o for o in tb.own if o["type"] == TYPE_CA], f"acknowledge sent: {tb.own}"
