@@ -30,5 +30,6 @@ export CORE_MARGIN = 2
 export TNS_END_PERCENT = 100
 
 # Hold is repaired on estimated wires, and routing moves it a few ps, so
-# repair leaves 20 ps (a hold miss of 0.2 ps into a macro pin was seen)
-export HOLD_SLACK_MARGIN = 20
+# repair leaves 10 ps. Without a margin a hold miss of 0.2 ps into a macro
+# pin was seen.
+export HOLD_SLACK_MARGIN = 10
