@@ -1790,8 +1790,12 @@ frame. The host should present each frame without gaps, because a host
 frame in progress is cut, dropped and counted RX_ABORT on port 10 when it
 stops in mid-frame for more than 64 core cycles while a frame of the unit
 waits, or when a frame of the unit has waited 224 core cycles for it,
-whatever the host does. A host frame of up to 1,532 bytes sent without
-gaps is therefore never cut while the ingress takes a beat every cycle.
+whatever the host does. The rest of a cut host frame is still taken from
+the host, up to its last beat, and discarded, so it makes no frame. The
+unit frame's first beat goes in within 2 core cycles of a cut while the
+ingress has room. A host frame of up to
+1,532 bytes sent without gaps is therefore never cut while the ingress
+takes a beat every cycle.
 The worst delay that host traffic adds to a frame of the unit is 226 core
 cycles (628 ns): the wait, the cycle of the cut and that of its own first
 beat, plus any cycles in which the buffer grants the host ingress no

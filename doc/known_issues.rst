@@ -257,12 +257,11 @@ Synchronization unit:
 - TBL_SYNC bit 72 of slot 16 is the frame side's own window check.
 - The host gap rule counts only cycles in which the host stall and the
   unit's waiting frame overlap, so a unit frame that arrives in a long
-  stall waits its own 65 cycles. ``host_stall_while_unit_frame_waits``
-  measures 63 to 66 core cycles from the cut; its allowance of 16 cycles
-  from the cut to the relay's start is the test's own, because the
-  specification gives no figure. The specification does not say what
-  becomes of the remaining beats of a cut host frame; the test checks that
-  they make no frame.
+  stall waits its own 65 cycles (or less, once it has waited 224 cycles in
+  all). ``host_stall_while_unit_frame_waits`` measures 63 to 66 core
+  cycles from the cut; its allowance of 16 cycles from the cut to the
+  relay's start is the test's own, because the specification gives a
+  figure only for the header beat (2 cycles while the ingress has room).
 - SYNC_SENDER_PORTS and the slot keys are in flip-flops (585), because
   they are compared every cycle.
 - At an integration cycle of 10 us the relays' transparent clocks at 1G
