@@ -138,7 +138,7 @@ unit              start                                        end              
 ``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
 ``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
 ``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
-``als_timing``    ``cfg_icycle_len_q[1]``                      ``u_sched.la_prev[39]``                   44.9      38
+``als_timing``    ``cfg_icycle_len_q[1]``                      ``u_sched.lookahead_previous[39]``        44.9      38
 ``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``u_ctrl.line_offset[16]``                13.4      39
 ================  ===========================================  ========================================  ========  =====
 

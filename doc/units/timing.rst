@@ -498,10 +498,10 @@ Synthesis
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The worst slack beyond the tenth of the period
 kept in hand is 44.9 ps, on the schedule engine's lookahead
-(``u_sched.la_prev``). The time base adds the offset steps in two stages
-split at bit 26, with the upper part in two pieces of 19 bits, so that no
-carry chain of a stage runs past about 40 bits, and the next cycle
-boundary in two halves of 16 bits. The flip-flop groups below were
+(``u_sched.lookahead_previous``). The time base adds the offset steps in
+two stages split at bit 26, with the upper part in two pieces of 19 bits,
+so that no carry chain of a stage runs past about 40 bits, and the next
+cycle boundary in two halves of 16 bits. The flip-flop groups below were
 counted on an earlier run and were
 not counted again.
 

@@ -12,10 +12,10 @@ module als_sched (
     cfg_cluster_k,
     cfg_sc_switch_req,
     cfg_sc_tt_en,
-    pos_num,
-    pos_ofs,
-    pos_start,
-    pos_now,
+    position_number,
+    position_offset,
+    position_start,
+    position_now,
     tb_cycle_num,
     sc_bank_active,
     sc_switch_pending,
@@ -50,10 +50,10 @@ module als_sched (
   input wire [2:0] cfg_cluster_k;
   input wire cfg_sc_switch_req;
   input wire cfg_sc_tt_en;
-  input wire [ICYCLE_W-1:0] pos_num;
-  input wire [31:0] pos_ofs;
-  input wire [LAUNCH_W-1:0] pos_start;
-  input wire [LAUNCH_W-1:0] pos_now;
+  input wire [ICYCLE_W-1:0] position_number;
+  input wire [31:0] position_offset;
+  input wire [LAUNCH_W-1:0] position_start;
+  input wire [LAUNCH_W-1:0] position_now;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   output reg sc_bank_active;
   output reg sc_switch_pending;
@@ -108,8 +108,8 @@ module als_sched (
 
   // Lookahead position: cluster position plus the lead, in three stages
   wire [6:0] k_mask = (7'd1 << cfg_cluster_k) - 7'd1;
-  wire [31:0] lookahead_offset_s0 = pos_ofs + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
-  wire [33:0] lookahead_wrapped_s0 = {2'b00, pos_ofs} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
+  wire [31:0] lookahead_offset_s0 = position_offset + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
+  wire [33:0] lookahead_wrapped_s0 = {2'b00, position_offset} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
       {2'b00, cfg_icycle_len};
 
   reg [31:0] lookahead_offset_s1;
@@ -122,11 +122,11 @@ module als_sched (
   reg [ICYCLE_W-1:0] lookahead_number_s2;
   reg [31:0] lookahead_offset_s2;
   reg [LW-1:0] lookahead_start_s2, lookahead_now_s2;
-  reg [ICYCLE_W-1:0] la_cc;
-  reg [15:0] la_base16;
-  reg [6:0] la_idx;
-  reg [31:0] la_ofs;
-  reg [LW-1:0] la_start, la_prev, la_next, la_next2, la_now;
+  reg [ICYCLE_W-1:0] lookahead_cluster_cycle;
+  reg [15:0] lookahead_base16;
+  reg [6:0] lookahead_index;
+  reg [31:0] lookahead_offset;
+  reg [LW-1:0] lookahead_start, lookahead_previous, lookahead_next, lookahead_next2, lookahead_now;
 
   // the sum minus the cycle length is not negative: the lookahead is in the next cycle
   wire lookahead_wrap_s1 = lookahead_wrapped_s1 < {1'b1, 33'd0};
@@ -145,72 +145,72 @@ module als_sched (
       lookahead_offset_s2          <= 32'd0;
       lookahead_start_s2           <= {LW{1'b0}};
       lookahead_now_s2             <= {LW{1'b0}};
-      la_base16                    <= 16'd0;
-      la_cc                        <= {ICYCLE_W{1'b0}};
-      la_idx                       <= 7'd0;
-      la_ofs                       <= 32'd0;
-      la_start                     <= {LW{1'b0}};
-      la_prev                      <= {LW{1'b0}};
-      la_next                      <= {LW{1'b0}};
-      la_next2                     <= {LW{1'b0}};
-      la_now                       <= {LW{1'b0}};
+      lookahead_base16             <= 16'd0;
+      lookahead_cluster_cycle      <= {ICYCLE_W{1'b0}};
+      lookahead_index              <= 7'd0;
+      lookahead_offset             <= 32'd0;
+      lookahead_start              <= {LW{1'b0}};
+      lookahead_previous           <= {LW{1'b0}};
+      lookahead_next               <= {LW{1'b0}};
+      lookahead_next2              <= {LW{1'b0}};
+      lookahead_now                <= {LW{1'b0}};
     end else begin
       lookahead_offset_s1 <= lookahead_offset_s0;
       lookahead_wrapped_s1 <= lookahead_wrapped_s0;
-      lookahead_number_s1 <= pos_num;
-      lookahead_start_s1 <= pos_start;
-      lookahead_now_s1 <= pos_now;
-      {lookahead_next_carry_s1, lookahead_next_low_s1} <= {1'b0, pos_start[31:0]} + {1'b0, cfg_icycle_len};
-      lookahead_start_high_plus_s1 <= pos_start[LW-1:32] + 1'b1;
+      lookahead_number_s1 <= position_number;
+      lookahead_start_s1 <= position_start;
+      lookahead_now_s1 <= position_now;
+      {lookahead_next_carry_s1, lookahead_next_low_s1} <= {1'b0, position_start[31:0]} + {1'b0, cfg_icycle_len};
+      lookahead_start_high_plus_s1 <= position_start[LW-1:32] + 1'b1;
       lookahead_number_s2 <= lookahead_number_s1 + {{(ICYCLE_W - 1) {1'b0}}, lookahead_wrap_s1};
       lookahead_offset_s2 <= lookahead_wrap_s1 ? lookahead_wrapped_s1[31:0] : lookahead_offset_s1;
       lookahead_start_s2  <= !lookahead_wrap_s1 ? lookahead_start_s1 :
           {lookahead_next_carry_s1 ? lookahead_start_high_plus_s1 : lookahead_start_s1[LW-1:32], lookahead_next_low_s1};
       lookahead_now_s2 <= lookahead_now_s1;
-      la_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
-      la_cc <= lookahead_number_s2 >> cfg_cluster_k;
-      la_idx <= lookahead_number_s2[6:0] & k_mask;
-      la_ofs <= lookahead_offset_s2;
-      la_start <= lookahead_start_s2;
-      la_prev <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b1);
-      la_next <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b0);
-      la_next2 <= start_move(lookahead_start_s2, {cfg_icycle_len, 1'b0}, 1'b0);
-      la_now <= lookahead_now_s2;
+      lookahead_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
+      lookahead_cluster_cycle <= lookahead_number_s2 >> cfg_cluster_k;
+      lookahead_index <= lookahead_number_s2[6:0] & k_mask;
+      lookahead_offset <= lookahead_offset_s2;
+      lookahead_start <= lookahead_start_s2;
+      lookahead_previous <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b1);
+      lookahead_next <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b0);
+      lookahead_next2 <= start_move(lookahead_start_s2, {cfg_icycle_len, 1'b0}, 1'b0);
+      lookahead_now <= lookahead_now_s2;
     end
   end
 
   // Bank switch
-  wire                committed_next;
-  wire [         1:0] bank_used;
-  reg                 sw_req_q;
-  reg  [         2:0] sw_cc3;
-  wire                sw_decide = init_done && cfg_sc_switch_req && !sw_req_q && !sc_switch_pending;
-  wire [ICYCLE_W-1:0] sw_cand = la_cc + (committed_next ? 32'd2 : 32'd1);
+  wire committed_next;
+  wire [1:0] bank_used;
+  reg switch_request_q;
+  reg [2:0] switch_cluster_cycle3;
+  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !sc_switch_pending;
+  wire [ICYCLE_W-1:0] switch_candidate = lookahead_cluster_cycle + (committed_next ? 32'd2 : 32'd1);
   // The switch cycle is published only when the switch takes effect, so the
   // lookup engine gives a frame that arrives while a switch is pending the
   // bank that is still active
-  reg  [ICYCLE_W-1:0] sw_cycle_pending;
-  wire [ICYCLE_W-1:0] sw_diff = tb_cycle_num - sw_cycle_pending;
-  wire                sw_reached = sw_diff < {1'b1, {(ICYCLE_W - 1) {1'b0}}};
+  reg [ICYCLE_W-1:0] switch_cycle_pending;
+  wire [ICYCLE_W-1:0] switch_diff = tb_cycle_num - switch_cycle_pending;
+  wire switch_reached = switch_diff < {1'b1, {(ICYCLE_W - 1) {1'b0}}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sw_req_q             <= 1'b0;
-      sw_cc3               <= 3'd0;
-      sc_switch_pending    <= 1'b0;
-      sc_bank_active       <= 1'b0;
-      sc_bank_switch_cycle <= {ICYCLE_W{1'b0}};
-      sw_cycle_pending     <= {ICYCLE_W{1'b0}};
+      switch_request_q      <= 1'b0;
+      switch_cluster_cycle3 <= 3'd0;
+      sc_switch_pending     <= 1'b0;
+      sc_bank_active        <= 1'b0;
+      sc_bank_switch_cycle  <= {ICYCLE_W{1'b0}};
+      switch_cycle_pending  <= {ICYCLE_W{1'b0}};
     end else begin
-      sw_req_q <= cfg_sc_switch_req;
-      if (sw_decide) begin
-        sc_switch_pending <= 1'b1;
-        sw_cc3            <= sw_cand[2:0];
-        sw_cycle_pending  <= sw_cand << cfg_cluster_k;
-      end else if (sc_switch_pending && sw_reached) begin
+      switch_request_q <= cfg_sc_switch_req;
+      if (switch_decide) begin
+        sc_switch_pending     <= 1'b1;
+        switch_cluster_cycle3 <= switch_candidate[2:0];
+        switch_cycle_pending  <= switch_candidate << cfg_cluster_k;
+      end else if (sc_switch_pending && switch_reached) begin
         sc_switch_pending    <= 1'b0;
         sc_bank_active       <= ~sc_bank_active;
-        sc_bank_switch_cycle <= sw_cycle_pending;
+        sc_bank_switch_cycle <= switch_cycle_pending;
       end
     end
   end
@@ -236,22 +236,22 @@ module als_sched (
   end
 
   // List visits and tables
-  wire [ND*DW-1:0] desc_base;
-  wire [ND*DW-1:0] desc_count;
-  wire ram_d_read;
-  wire [SCH_DISPATCH_ADDR_W:0] ram_d_addr;
-  wire [EW-1:0] ram_d_rdata;
-  wire ram_r_read;
-  wire [SCH_RELEASE_ADDR_W:0] ram_r_addr;
-  wire [EW-1:0] ram_r_rdata;
+  wire [ND*DW-1:0] descriptor_base;
+  wire [ND*DW-1:0] descriptor_count;
+  wire ram_dispatch_read;
+  wire [SCH_DISPATCH_ADDR_W:0] ram_dispatch_address;
+  wire [EW-1:0] ram_dispatch_read_data;
+  wire ram_release_read;
+  wire [SCH_RELEASE_ADDR_W:0] ram_release_address;
+  wire [EW-1:0] ram_release_read_data;
   wire visit_busy;
   wire out_free = !sev_valid || sev_ready;
   wire visit_issue_s4;
   wire [PORT_W-1:0] visit_port_s4;
-  wire iss_kind;
-  wire [FLOW_W-1:0] iss_flow;
-  wire [CYCLE_TAG_W-1:0] iss_cycle;
-  wire [LW-1:0] iss_launch;
+  wire issue_kind;
+  wire [FLOW_W-1:0] issue_flow;
+  wire [CYCLE_TAG_W-1:0] issue_cycle;
+  wire [LW-1:0] issue_launch;
   wire look_valid;
   wire [PORT_W-1:0] look_port;
   wire look_v0;
@@ -260,78 +260,78 @@ module als_sched (
   wire [LW-1:0] look_t1;
 
   als_sched_visit u_visit (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .cfg_cluster_k    (cfg_cluster_k),
-      .cfg_sc_tt_en     (cfg_sc_tt_en),
-      .visit_start      (visit_start),
-      .visit_port       (slot),
-      .visit_read       (visit_read),
-      .visit_read_port  (slot_next),
-      .la_idx           (la_idx),
-      .la_ofs           (la_ofs),
-      .la_cc3           (la_cc[2:0]),
-      .la_base16        (la_base16),
-      .la_start         (la_start),
-      .la_prev          (la_prev),
-      .la_next          (la_next),
-      .la_next2         (la_next2),
-      .la_now           (la_now),
-      .sc_bank_active   (sc_bank_active),
-      .sc_switch_pending(sc_switch_pending),
-      .sw_cc3           (sw_cc3),
-      .sw_decide        (sw_decide),
-      .sw_cand3         (sw_cand[2:0]),
-      .committed_next   (committed_next),
-      .bank_used        (bank_used),
-      .desc_base        (desc_base),
-      .desc_count       (desc_count),
-      .ram_d_read       (ram_d_read),
-      .ram_d_addr       (ram_d_addr),
-      .ram_d_rdata      (ram_d_rdata),
-      .ram_r_read       (ram_r_read),
-      .ram_r_addr       (ram_r_addr),
-      .ram_r_rdata      (ram_r_rdata),
-      .out_free         (out_free),
-      .visit_busy       (visit_busy),
-      .iss_valid        (visit_issue_s4),
-      .iss_port         (visit_port_s4),
-      .iss_kind         (iss_kind),
-      .iss_flow         (iss_flow),
-      .iss_cycle        (iss_cycle),
-      .iss_launch       (iss_launch),
-      .look_valid       (look_valid),
-      .look_port        (look_port),
-      .look_v0          (look_v0),
-      .look_t0          (look_t0),
-      .look_v1          (look_v1),
-      .look_t1          (look_t1)
+      .clk                     (clk),
+      .rst_n                   (rst_n),
+      .cfg_cluster_k           (cfg_cluster_k),
+      .cfg_sc_tt_en            (cfg_sc_tt_en),
+      .visit_start             (visit_start),
+      .visit_port              (slot),
+      .visit_read              (visit_read),
+      .visit_read_port         (slot_next),
+      .lookahead_index         (lookahead_index),
+      .lookahead_offset        (lookahead_offset),
+      .lookahead_cluster_cycle3(lookahead_cluster_cycle[2:0]),
+      .lookahead_base16        (lookahead_base16),
+      .lookahead_start         (lookahead_start),
+      .lookahead_previous      (lookahead_previous),
+      .lookahead_next          (lookahead_next),
+      .lookahead_next2         (lookahead_next2),
+      .lookahead_now           (lookahead_now),
+      .sc_bank_active          (sc_bank_active),
+      .sc_switch_pending       (sc_switch_pending),
+      .switch_cluster_cycle3   (switch_cluster_cycle3),
+      .switch_decide           (switch_decide),
+      .switch_candidate3       (switch_candidate[2:0]),
+      .committed_next          (committed_next),
+      .bank_used               (bank_used),
+      .descriptor_base         (descriptor_base),
+      .descriptor_count        (descriptor_count),
+      .ram_dispatch_read       (ram_dispatch_read),
+      .ram_dispatch_address    (ram_dispatch_address),
+      .ram_dispatch_read_data  (ram_dispatch_read_data),
+      .ram_release_read        (ram_release_read),
+      .ram_release_address     (ram_release_address),
+      .ram_release_read_data   (ram_release_read_data),
+      .out_free                (out_free),
+      .visit_busy              (visit_busy),
+      .issue_valid             (visit_issue_s4),
+      .issue_port              (visit_port_s4),
+      .issue_kind              (issue_kind),
+      .issue_flow              (issue_flow),
+      .issue_cycle             (issue_cycle),
+      .issue_launch            (issue_launch),
+      .look_valid              (look_valid),
+      .look_port               (look_port),
+      .look_v0                 (look_v0),
+      .look_t0                 (look_t0),
+      .look_v1                 (look_v1),
+      .look_t1                 (look_t1)
   );
 
   als_sched_table u_table (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .tbl_req_valid    (tbl_req_valid),
-      .tbl_req_target   (tbl_req_target),
-      .tbl_req_op       (tbl_req_op),
-      .tbl_req_addr     (tbl_req_addr),
-      .tbl_req_wdata    (tbl_req_wdata),
-      .tbl_done         (tbl_done),
-      .tbl_status       (tbl_status),
-      .tbl_rdata        (tbl_rdata),
-      .sc_bank_active   (sc_bank_active),
-      .sc_switch_pending(sc_switch_pending),
-      .bank_used        (bank_used),
-      .visit_busy       (visit_busy),
-      .ram_d_read       (ram_d_read),
-      .ram_d_addr       (ram_d_addr),
-      .ram_d_rdata      (ram_d_rdata),
-      .ram_r_read       (ram_r_read),
-      .ram_r_addr       (ram_r_addr),
-      .ram_r_rdata      (ram_r_rdata),
-      .desc_base        (desc_base),
-      .desc_count       (desc_count),
-      .init_done        (init_done)
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .tbl_req_valid         (tbl_req_valid),
+      .tbl_req_target        (tbl_req_target),
+      .tbl_req_op            (tbl_req_op),
+      .tbl_req_addr          (tbl_req_addr),
+      .tbl_req_wdata         (tbl_req_wdata),
+      .tbl_done              (tbl_done),
+      .tbl_status            (tbl_status),
+      .tbl_rdata             (tbl_rdata),
+      .sc_bank_active        (sc_bank_active),
+      .sc_switch_pending     (sc_switch_pending),
+      .bank_used             (bank_used),
+      .visit_busy            (visit_busy),
+      .ram_dispatch_read     (ram_dispatch_read),
+      .ram_dispatch_address  (ram_dispatch_address),
+      .ram_dispatch_read_data(ram_dispatch_read_data),
+      .ram_release_read      (ram_release_read),
+      .ram_release_address   (ram_release_address),
+      .ram_release_read_data (ram_release_read_data),
+      .descriptor_base       (descriptor_base),
+      .descriptor_count      (descriptor_count),
+      .init_done             (init_done)
   );
 
   // Event output
@@ -346,29 +346,29 @@ module als_sched (
       if (visit_issue_s4) begin
         sev_valid                            <= 1'b1;
         sev_data[SEV_PORT_LSB+:PORT_W]       <= visit_port_s4;
-        sev_data[SEV_FLOW_LSB+:FLOW_W]       <= iss_flow;
-        sev_data[SEV_KIND_BIT]               <= iss_kind;
-        sev_data[SEV_CYCLE_LSB+:CYCLE_TAG_W] <= iss_cycle;
-        sev_data[SEV_LAUNCH_LSB+:LAUNCH_W]   <= iss_launch;
+        sev_data[SEV_FLOW_LSB+:FLOW_W]       <= issue_flow;
+        sev_data[SEV_KIND_BIT]               <= issue_kind;
+        sev_data[SEV_CYCLE_LSB+:CYCLE_TAG_W] <= issue_cycle;
+        sev_data[SEV_LAUNCH_LSB+:LAUNCH_W]   <= issue_launch;
       end
     end
   end
 
   // The issue reaches the pending launches one cycle after the event
   // register, which the held lookahead of the consumed head covers.
-  reg              pend_issue;
-  reg [PORT_W-1:0] pend_port;
-  reg [    LW-1:0] pend_launch;
+  reg              pending_issue;
+  reg [PORT_W-1:0] pending_port;
+  reg [    LW-1:0] pending_launch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_issue  <= 1'b0;
-      pend_port   <= {PORT_W{1'b0}};
-      pend_launch <= {LW{1'b0}};
+      pending_issue  <= 1'b0;
+      pending_port   <= {PORT_W{1'b0}};
+      pending_launch <= {LW{1'b0}};
     end else begin
-      pend_issue  <= visit_issue_s4;
-      pend_port   <= visit_port_s4;
-      pend_launch <= iss_launch;
+      pending_issue  <= visit_issue_s4;
+      pending_port   <= visit_port_s4;
+      pending_launch <= issue_launch;
     end
   end
 
@@ -378,17 +378,17 @@ module als_sched (
     for (gp = 0; gp < NP; gp = gp + 1) begin : g_port
       localparam [PORT_W-1:0] PN = gp;
 
-      reg [2:0] pend_cnt;
-      reg [LW-1:0] pend_time;
+      reg [2:0] pending_count;
+      reg [LW-1:0] pending_time;
       reg [LW-1:0] look_time;
       reg look_any;
       reg port_protected_valid;
       reg [LW-1:0] port_protected_time;
 
-      wire issue_p = pend_issue && pend_port == PN;
-      wire done_p = ev_done_valid && ev_done_port == PN && pend_cnt != 3'd0;
-      wire [LW-1:0] issue_diff = pend_launch - pend_time;
-      wire issue_first = pend_cnt == 3'd0 || (done_p && pend_cnt == 3'd1);
+      wire issue_here = pending_issue && pending_port == PN;
+      wire done_here = ev_done_valid && ev_done_port == PN && pending_count != 3'd0;
+      wire [LW-1:0] issue_diff = pending_launch - pending_time;
+      wire issue_first = pending_count == 3'd0 || (done_here && pending_count == 3'd1);
       wire issue_earlier = issue_diff >= {1'b1, {(LW - 1) {1'b0}}};
 
       // the earlier of the two heads
@@ -397,25 +397,25 @@ module als_sched (
 
       // the pending launch against the lookahead
       wire look_on = look_any && cfg_sc_tt_en;
-      wire [LW-1:0] pend_diff = pend_time - look_time;
-      wire pend_first = pend_cnt != 3'd0 && (!look_on || pend_diff >= {1'b1, {(LW - 1) {1'b0}}});
+      wire [LW-1:0] pending_diff = pending_time - look_time;
+      wire pending_first = pending_count != 3'd0 && (!look_on || pending_diff >= {1'b1, {(LW - 1) {1'b0}}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          pend_cnt  <= 3'd0;
-          pend_time <= {LW{1'b0}};
+          pending_count  <= 3'd0;
+          pending_time <= {LW{1'b0}};
           look_time <= {LW{1'b0}};
           look_any  <= 1'b0;
           port_protected_valid    <= 1'b0;
           port_protected_time    <= {LW{1'b0}};
         end else begin
-          if (issue_p && !done_p) begin
-            pend_cnt <= pend_cnt + 1'b1;
-          end else if (!issue_p && done_p) begin
-            pend_cnt <= pend_cnt - 1'b1;
+          if (issue_here && !done_here) begin
+            pending_count <= pending_count + 1'b1;
+          end else if (!issue_here && done_here) begin
+            pending_count <= pending_count - 1'b1;
           end
-          if (issue_p && (issue_first || issue_earlier)) begin
-            pend_time <= pend_launch;
+          if (issue_here && (issue_first || issue_earlier)) begin
+            pending_time <= pending_launch;
           end
 
           if (look_valid && look_port == PN) begin
@@ -423,8 +423,8 @@ module als_sched (
             look_time <= look_pick0 ? look_t0 : look_t1;
           end
 
-          port_protected_valid <= look_on || pend_cnt != 3'd0;
-          port_protected_time  <= pend_first ? pend_time : look_time;
+          port_protected_valid <= look_on || pending_count != 3'd0;
+          port_protected_time  <= pending_first ? pending_time : look_time;
         end
       end
 

@@ -13,38 +13,38 @@ module als_sched_visit (
     visit_port,
     visit_read,
     visit_read_port,
-    la_idx,
-    la_ofs,
-    la_cc3,
-    la_base16,
-    la_start,
-    la_prev,
-    la_next,
-    la_next2,
-    la_now,
+    lookahead_index,
+    lookahead_offset,
+    lookahead_cluster_cycle3,
+    lookahead_base16,
+    lookahead_start,
+    lookahead_previous,
+    lookahead_next,
+    lookahead_next2,
+    lookahead_now,
     sc_bank_active,
     sc_switch_pending,
-    sw_cc3,
-    sw_decide,
-    sw_cand3,
+    switch_cluster_cycle3,
+    switch_decide,
+    switch_candidate3,
     committed_next,
     bank_used,
-    desc_base,
-    desc_count,
-    ram_d_read,
-    ram_d_addr,
-    ram_d_rdata,
-    ram_r_read,
-    ram_r_addr,
-    ram_r_rdata,
+    descriptor_base,
+    descriptor_count,
+    ram_dispatch_read,
+    ram_dispatch_address,
+    ram_dispatch_read_data,
+    ram_release_read,
+    ram_release_address,
+    ram_release_read_data,
     out_free,
     visit_busy,
-    iss_valid,
-    iss_port,
-    iss_kind,
-    iss_flow,
-    iss_cycle,
-    iss_launch,
+    issue_valid,
+    issue_port,
+    issue_kind,
+    issue_flow,
+    issue_cycle,
+    issue_launch,
     look_valid,
     look_port,
     look_v0,
@@ -75,38 +75,38 @@ module als_sched_visit (
   input wire [PORT_W-1:0] visit_port;
   input wire visit_read;
   input wire [PORT_W-1:0] visit_read_port;
-  input wire [6:0] la_idx;
-  input wire [31:0] la_ofs;
-  input wire [2:0] la_cc3;
-  input wire [15:0] la_base16;
-  input wire [LW-1:0] la_start;
-  input wire [LW-1:0] la_prev;
-  input wire [LW-1:0] la_next;
-  input wire [LW-1:0] la_next2;
-  input wire [LW-1:0] la_now;
+  input wire [6:0] lookahead_index;
+  input wire [31:0] lookahead_offset;
+  input wire [2:0] lookahead_cluster_cycle3;
+  input wire [15:0] lookahead_base16;
+  input wire [LW-1:0] lookahead_start;
+  input wire [LW-1:0] lookahead_previous;
+  input wire [LW-1:0] lookahead_next;
+  input wire [LW-1:0] lookahead_next2;
+  input wire [LW-1:0] lookahead_now;
   input wire sc_bank_active;
   input wire sc_switch_pending;
-  input wire [2:0] sw_cc3;
-  input wire sw_decide;
-  input wire [2:0] sw_cand3;
+  input wire [2:0] switch_cluster_cycle3;
+  input wire switch_decide;
+  input wire [2:0] switch_candidate3;
   output reg committed_next;
   output reg [1:0] bank_used;
-  input wire [ND*DW-1:0] desc_base;
-  input wire [ND*DW-1:0] desc_count;
-  output wire ram_d_read;
-  output wire [SCH_DISPATCH_ADDR_W:0] ram_d_addr;
-  input wire [EW-1:0] ram_d_rdata;
-  output wire ram_r_read;
-  output wire [SCH_RELEASE_ADDR_W:0] ram_r_addr;
-  input wire [EW-1:0] ram_r_rdata;
+  input wire [ND*DW-1:0] descriptor_base;
+  input wire [ND*DW-1:0] descriptor_count;
+  output wire ram_dispatch_read;
+  output wire [SCH_DISPATCH_ADDR_W:0] ram_dispatch_address;
+  input wire [EW-1:0] ram_dispatch_read_data;
+  output wire ram_release_read;
+  output wire [SCH_RELEASE_ADDR_W:0] ram_release_address;
+  input wire [EW-1:0] ram_release_read_data;
   input wire out_free;
   output wire visit_busy;
-  output wire iss_valid;
-  output wire [PORT_W-1:0] iss_port;
-  output wire iss_kind;
-  output wire [FLOW_W-1:0] iss_flow;
-  output wire [CYCLE_TAG_W-1:0] iss_cycle;
-  output wire [LW-1:0] iss_launch;
+  output wire issue_valid;
+  output wire [PORT_W-1:0] issue_port;
+  output wire issue_kind;
+  output wire [FLOW_W-1:0] issue_flow;
+  output wire [CYCLE_TAG_W-1:0] issue_cycle;
+  output wire [LW-1:0] issue_launch;
   output reg look_valid;
   output reg [PORT_W-1:0] look_port;
   output reg look_v0;
@@ -171,7 +171,7 @@ module als_sched_visit (
     committed_next = 1'b0;
     bank_used = 2'b00;
     for (i = 0; i < NL; i = i + 1) begin
-      cycles_ahead = list_cluster_cycle[i] - la_cc3;
+      cycles_ahead = list_cluster_cycle[i] - lookahead_cluster_cycle3;
       if (!list_parked[i] && cycles_ahead == 3'd1) begin
         committed_next = 1'b1;
       end
@@ -181,15 +181,15 @@ module als_sched_visit (
 
   // One field of the descriptor bus; an index past the 44 descriptors, which
   // the port numbers never give, reads zero
-  function [DW-1:0] desc_field;
+  function [DW-1:0] descriptor_field;
     input [ND*DW-1:0] bus;
     input [5:0] index;
     integer d;
     begin
-      desc_field = {DW{1'b0}};
+      descriptor_field = {DW{1'b0}};
       for (d = 0; d < ND; d = d + 1) begin
         if (index == d[5:0]) begin
-          desc_field = bus[d*DW+:DW];
+          descriptor_field = bus[d*DW+:DW];
         end
       end
     end
@@ -198,17 +198,17 @@ module als_sched_visit (
   // Bank of a cluster cycle: the new bank from the decided switch cycle on.
   // The differences are taken modulo 8, and below 4 means at or after.
   function bank_of;
-    input [2:0] cc;
-    input [2:0] switch_cc;
-    input [2:0] cand_cc;
+    input [2:0] list_cycle;
+    input [2:0] switch_cycle;
+    input [2:0] candidate_cycle;
     input switch_pending;
     input decide;
     input bank_active;
-    reg [2:0] d_pend, d_cand;
+    reg [2:0] pending_distance, candidate_distance;
     begin
-      d_pend = cc - switch_cc;
-      d_cand = cc - cand_cc;
-      if ((switch_pending && d_pend < 3'd4) || (decide && d_cand < 3'd4)) begin
+      pending_distance   = list_cycle - switch_cycle;
+      candidate_distance = list_cycle - candidate_cycle;
+      if ((switch_pending && pending_distance < 3'd4) || (decide && candidate_distance < 3'd4)) begin
         bank_of = ~bank_active;
       end else begin
         bank_of = bank_active;
@@ -224,10 +224,14 @@ module als_sched_visit (
 
   // The region fits its RAM half, so the top address bits are zero
 
-  assign ram_d_read = visit_read && !row[2][ROW_PARKED];
-  assign ram_d_addr = {row[2][ROW_BANK], row[2][ROW_END+SCH_DISPATCH_ADDR_W-:SCH_DISPATCH_ADDR_W]};
-  assign ram_r_read = visit_read && !row[3][ROW_PARKED];
-  assign ram_r_addr = {row[3][ROW_BANK], row[3][ROW_END+SCH_RELEASE_ADDR_W-:SCH_RELEASE_ADDR_W]};
+  assign ram_dispatch_read = visit_read && !row[2][ROW_PARKED];
+  assign ram_dispatch_address = {
+    row[2][ROW_BANK], row[2][ROW_END+SCH_DISPATCH_ADDR_W-:SCH_DISPATCH_ADDR_W]
+  };
+  assign ram_release_read = visit_read && !row[3][ROW_PARKED];
+  assign ram_release_address = {
+    row[3][ROW_BANK], row[3][ROW_END+SCH_RELEASE_ADDR_W-:SCH_RELEASE_ADDR_W]
+  };
   assign visit_busy = visit_read;
 
   // Visit stage 1: list state of one port
@@ -267,7 +271,7 @@ module als_sched_visit (
           visit_address_s2[i]       <= row[i][ROW_ADDR-:DW];
           visit_end_s2[i]           <= row[i][ROW_END-:DW];
           visit_parked_s2[i]        <= row[i][ROW_PARKED];
-          visit_head_s2[i]          <= (i == 0) ? ram_d_rdata : ram_r_rdata;
+          visit_head_s2[i]          <= (i == 0) ? ram_dispatch_read_data : ram_release_read_data;
           visit_lookahead_s2[i]     <= row[i][ROW_LAUNCH-:LW];
         end
       end
@@ -304,13 +308,13 @@ module als_sched_visit (
     for (i = 0; i < 2; i = i + 1) begin
       visit_index_s2[i] = visit_head_s2[i][SCH_E_INDEX_LSB+:SCH_E_INDEX_W];
       visit_offset_s2[i] = visit_head_s2[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
-      visit_relative_cycle_s2[i] = visit_cluster_cycle_s2[i] - la_cc3;
+      visit_relative_cycle_s2[i] = visit_cluster_cycle_s2[i] - lookahead_cluster_cycle3;
       visit_due_s2[i] = !visit_parked_s2[i] && (visit_relative_cycle_s2[i][2] ||
-          (visit_relative_cycle_s2[i] == 3'd0 && {visit_index_s2[i], visit_offset_s2[i]} <= {la_idx, la_ofs}));
+          (visit_relative_cycle_s2[i] == 3'd0 && {visit_index_s2[i], visit_offset_s2[i]} <= {lookahead_index, lookahead_offset}));
       visit_cluster_offset_s2[i] = {{9{visit_relative_cycle_s2[i][2]}}, visit_relative_cycle_s2[i]} << cfg_cluster_k;
-      visit_delta_s2[i] = visit_cluster_offset_s2[i] + {5'd0, visit_index_s2[i]} - {5'd0, la_idx};
-      visit_cycle_number_s2[i] = la_base16 + {{4{visit_cluster_offset_s2[i][11]}}, visit_cluster_offset_s2[i]} + {9'd0, visit_index_s2[i]};
-      visit_launch_past_diff_s2[i] = visit_lookahead_s2[i] - la_now;
+      visit_delta_s2[i] = visit_cluster_offset_s2[i] + {5'd0, visit_index_s2[i]} - {5'd0, lookahead_index};
+      visit_cycle_number_s2[i] = lookahead_base16 + {{4{visit_cluster_offset_s2[i][11]}}, visit_cluster_offset_s2[i]} + {9'd0, visit_index_s2[i]};
+      visit_launch_past_diff_s2[i] = visit_lookahead_s2[i] - lookahead_now;
     end
   end
 
@@ -339,9 +343,9 @@ module als_sched_visit (
     end else begin
       visit_valid_s3 <= visit_valid_s2;
       visit_port_s3 <= visit_port_s2;
-      visit_previous_start_s3 <= la_prev;
+      visit_previous_start_s3 <= lookahead_previous;
       for (i = 0; i < 2; i = i + 1) begin
-        visit_cluster_cycle_s3[i] <= visit_parked_s2[i] ? la_cc3 : visit_cluster_cycle_s2[i];
+        visit_cluster_cycle_s3[i] <= visit_parked_s2[i] ? lookahead_cluster_cycle3 : visit_cluster_cycle_s2[i];
         visit_address_s3[i] <= visit_address_s2[i];
         visit_end_s3[i] <= visit_end_s2[i];
         visit_parked_s3[i] <= visit_parked_s2[i];
@@ -353,14 +357,14 @@ module als_sched_visit (
         visit_past_s3[i]         <= visit_launch_past_diff_s2[i][LW-1] || visit_launch_past_diff_s2[i] == {LW{1'b0}};
         visit_offset_s3[i] <= visit_offset_s2[i];
         if (visit_delta_s2[i] == 12'd0) begin
-          visit_base_s3[i] <= la_start;
+          visit_base_s3[i] <= lookahead_start;
         end else if (visit_delta_s2[i] == 12'd1) begin
-          visit_base_s3[i] <= la_next;
+          visit_base_s3[i] <= lookahead_next;
         end else if (!visit_delta_s2[i][11]) begin
-          visit_base_s3[i]   <= la_next2;
+          visit_base_s3[i]   <= lookahead_next2;
           visit_offset_s3[i] <= 32'd0;
         end else begin
-          visit_base_s3[i] <= la_prev;
+          visit_base_s3[i] <= lookahead_previous;
         end
       end
     end
@@ -457,12 +461,12 @@ module als_sched_visit (
   // keep pace with cluster time.
   wire visit_take_s4 = visit_valid_s4 && visit_due_s4 && (out_free || !cfg_sc_tt_en);
 
-  assign iss_valid  = visit_take_s4 && cfg_sc_tt_en;
-  assign iss_port   = visit_port_s4;
-  assign iss_kind   = visit_kind_s4;
-  assign iss_flow   = visit_head_s4[visit_kind_s4][SCH_E_FLOW_LSB+:FLOW_W];
-  assign iss_cycle  = visit_cycle_s4[visit_kind_s4];
-  assign iss_launch = visit_launch_s4[visit_kind_s4];
+  assign issue_valid  = visit_take_s4 && cfg_sc_tt_en;
+  assign issue_port   = visit_port_s4;
+  assign issue_kind   = visit_kind_s4;
+  assign issue_flow   = visit_head_s4[visit_kind_s4][SCH_E_FLOW_LSB+:FLOW_W];
+  assign issue_cycle  = visit_cycle_s4[visit_kind_s4];
+  assign issue_launch = visit_launch_s4[visit_kind_s4];
 
   reg          visit_consume_s4           [0:1];
   reg          visit_move_s4              [0:1];
@@ -484,20 +488,21 @@ module als_sched_visit (
       visit_next_cluster_cycle_s4[i] = (visit_consume_s4[i] || visit_behind_s4[i]) ? visit_cluster_cycle_s4[i] + 1'b1 : visit_cluster_cycle_s4[i];
       visit_next_bank_s4[i] = bank_of(
         visit_next_cluster_cycle_s4[i],
-        sw_cc3,
-        sw_cand3,
+        switch_cluster_cycle3,
+        switch_candidate3,
         sc_switch_pending,
-        sw_decide,
+        switch_decide,
         sc_bank_active
       );
       // both banks' descriptors are read, and the bank picks one late
       visit_descriptor_s4[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, visit_port_s4};
       visit_descriptor_bank1_s4[i] = 6'd2 * NP6 + visit_descriptor_s4[i];
-      visit_next_base_s4[i] = visit_next_bank_s4[i] ? desc_field(
-          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
+      visit_next_base_s4[i] = visit_next_bank_s4[i] ?
+          descriptor_field(descriptor_base, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_base, visit_descriptor_s4[i]);
       visit_next_count_s4[i] = visit_next_bank_s4[i] ?
-          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
-          desc_field(desc_count, visit_descriptor_s4[i]);
+          descriptor_field(descriptor_count, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_count, visit_descriptor_s4[i]);
     end
   end
 
@@ -521,30 +526,32 @@ module als_sched_visit (
       visit_cluster_cycle_wait_s4[i] = visit_behind_s4[i] ? visit_cluster_cycle_s4[i] + 1'b1 : visit_cluster_cycle_s4[i];
       visit_bank_take_s4[i] = bank_of(
         visit_cluster_cycle_take_s4[i],
-        sw_cc3,
-        sw_cand3,
+        switch_cluster_cycle3,
+        switch_candidate3,
         sc_switch_pending,
-        sw_decide,
+        switch_decide,
         sc_bank_active
       );
       visit_bank_wait_s4[i] = bank_of(
         visit_cluster_cycle_wait_s4[i],
-        sw_cc3,
-        sw_cand3,
+        switch_cluster_cycle3,
+        switch_candidate3,
         sc_switch_pending,
-        sw_decide,
+        switch_decide,
         sc_bank_active
       );
-      visit_base_take_s4[i] = visit_bank_take_s4[i] ? desc_field(
-          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
-      visit_base_wait_s4[i] = visit_bank_wait_s4[i] ? desc_field(
-          desc_base, visit_descriptor_bank1_s4[i]) : desc_field(desc_base, visit_descriptor_s4[i]);
+      visit_base_take_s4[i] = visit_bank_take_s4[i] ?
+          descriptor_field(descriptor_base, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_base, visit_descriptor_s4[i]);
+      visit_base_wait_s4[i] = visit_bank_wait_s4[i] ?
+          descriptor_field(descriptor_base, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_base, visit_descriptor_s4[i]);
       visit_count_take_s4[i] = visit_bank_take_s4[i] ?
-          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
-          desc_field(desc_count, visit_descriptor_s4[i]);
+          descriptor_field(descriptor_count, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_count, visit_descriptor_s4[i]);
       visit_count_wait_s4[i] = visit_bank_wait_s4[i] ?
-          desc_field(desc_count, visit_descriptor_bank1_s4[i]) :
-          desc_field(desc_count, visit_descriptor_s4[i]);
+          descriptor_field(descriptor_count, visit_descriptor_bank1_s4[i]) :
+          descriptor_field(descriptor_count, visit_descriptor_s4[i]);
       visit_move_base_s4[i] = visit_consume_s4[i] ? visit_base_take_s4[i] : visit_base_wait_s4[i];
       visit_move_count_s4[i] = visit_consume_s4[i] ? visit_count_take_s4[i] : visit_count_wait_s4[i];
     end

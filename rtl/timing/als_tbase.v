@@ -33,10 +33,10 @@ module als_tbase (
     tb_smp_offset_next,
     tb_smp_offset_eff,
     tb_smp_rate,
-    pos_num,
-    pos_ofs,
-    pos_start,
-    pos_now
+    position_number,
+    position_offset,
+    position_start,
+    position_now
 );
 
   `include "als_params.vh"
@@ -76,10 +76,10 @@ module als_tbase (
   output reg [TIME_W-1:0] tb_smp_offset_eff;
   output reg [RATE_W-1:0] tb_smp_rate;
   // position for the schedule engine and egress
-  output reg [ICYCLE_W-1:0] pos_num;
-  output reg [31:0] pos_ofs;
-  output reg [LAUNCH_W-1:0] pos_start;
-  output reg [LAUNCH_W-1:0] pos_now;
+  output reg [ICYCLE_W-1:0] position_number;
+  output reg [31:0] position_offset;
+  output reg [LAUNCH_W-1:0] position_start;
+  output reg [LAUNCH_W-1:0] position_now;
 
   localparam ACC_LO_W = TB_RATE_INT_W + TB_ACC_FRAC_W;
   localparam ACC_HI_W = FULL_NS_W - TB_RATE_INT_W;
@@ -431,20 +431,20 @@ module als_tbase (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pos_num   <= {ICYCLE_W{1'b0}};
-      pos_ofs   <= 32'd0;
-      pos_start <= {LAUNCH_W{1'b0}};
-      pos_now   <= {LAUNCH_W{1'b0}};
+      position_number <= {ICYCLE_W{1'b0}};
+      position_offset <= 32'd0;
+      position_start <= {LAUNCH_W{1'b0}};
+      position_now <= {LAUNCH_W{1'b0}};
     end else begin
-      pos_num   <= cycle_number;
-      pos_start <= cycle_start[LAUNCH_W-1:0];
-      pos_now   <= cluster_s7;
+      position_number <= cycle_number;
+      position_start <= cycle_start[LAUNCH_W-1:0];
+      position_now <= cluster_s7;
       if (position_high[NS_W-33]) begin
-        pos_ofs <= 32'd0;
+        position_offset <= 32'd0;
       end else if (|position_high[NS_W-34:0]) begin
-        pos_ofs <= 32'hffff_ffff;
+        position_offset <= 32'hffff_ffff;
       end else begin
-        pos_ofs <= position_low;
+        position_offset <= position_low;
       end
     end
   end
@@ -481,7 +481,7 @@ module als_tbase (
   wire current_valid_now = (add_refused && undo_to_current) ? undo_valid : current_valid;
   wire arm_go = cycle_pulse_delayed;
   wire arm_moves = arm_go && !current_valid_now;
-  wire quarter_hit = {pos_ofs, 2'b00} >= {2'b00, cfg_icycle_len};
+  wire quarter_hit = {position_offset, 2'b00} >= {2'b00, cfg_icycle_len};
   wire quarter_open_next = arm_go ? !quarter_hit : (quarter_hit || cycle_pulse) ? 1'b0 : quarter_open;
 
   // The base of the add is chosen as the request is taken. A request taken

@@ -169,10 +169,10 @@ module als_timing (
   output wire [11*CEV_W-1:0] cev_data;
   output wire init_done;
 
-  wire [ICYCLE_W-1:0] pos_num;
-  wire [31:0] pos_ofs;
-  wire [LAUNCH_W-1:0] pos_start;
-  wire [LAUNCH_W-1:0] pos_now;
+  wire [ICYCLE_W-1:0] position_number;
+  wire [31:0] position_offset;
+  wire [LAUNCH_W-1:0] position_start;
+  wire [LAUNCH_W-1:0] position_now;
   wire [ALL_PORTS-1:0] protected_valid;
   wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
 
@@ -259,10 +259,10 @@ module als_timing (
       .tb_smp_offset_next    (tb_smp_offset_next),
       .tb_smp_offset_eff     (tb_smp_offset_eff),
       .tb_smp_rate           (tb_smp_rate),
-      .pos_num               (pos_num),
-      .pos_ofs               (pos_ofs),
-      .pos_start             (pos_start),
-      .pos_now               (pos_now)
+      .position_number       (position_number),
+      .position_offset       (position_offset),
+      .position_start        (position_start),
+      .position_now          (position_now)
   );
 
   als_sched u_sched (
@@ -273,10 +273,10 @@ module als_timing (
       .cfg_cluster_k       (cfg_cluster_k),
       .cfg_sc_switch_req   (cfg_sc_switch_req),
       .cfg_sc_tt_en        (cfg_sc_tt_en_q),
-      .pos_num             (pos_num),
-      .pos_ofs             (pos_ofs),
-      .pos_start           (pos_start),
-      .pos_now             (pos_now),
+      .position_number     (position_number),
+      .position_offset     (position_offset),
+      .position_start      (position_start),
+      .position_now        (position_now),
       .tb_cycle_num        (tb_cycle_num),
       .sc_bank_active      (sc_bank_active),
       .sc_switch_pending   (sc_switch_pending),
@@ -302,7 +302,7 @@ module als_timing (
   als_egress u_egress (
       .clk             (clk),
       .rst_n           (rst_n),
-      .now             (pos_now),
+      .now             (position_now),
       .protected_valid (protected_valid),
       .protected_time  (protected_time),
       .ttq_valid       (ttq_valid),

@@ -128,7 +128,7 @@ class SchedTb:
         await FallingEdge(dut.clk)
         assert int(dut.sc_switch_pending.value) == 1
         # the decided boundary; sc_bank_switch_cycle shows it once it is reached
-        return int(dut.u_sched.sw_cycle_pending.value)
+        return int(dut.u_sched.switch_cycle_pending.value)
 
     def la_cluster_cycle(self, cycle_index):
         return (self.cluster[cycle_index] + self.lead) // (self.len << self.k)
