@@ -501,6 +501,7 @@ class SyncSwitch:
         self.cm_out = 0
         self.checked_cycle = None
         self.closed_cycle = None          # cycle whose candidate closed in an integration
+        self.skip_check = False           # the next close runs no clique check
         self.next_cycle = []              # frames judged for the cycle after the next check
         self.pending_dispatch = None
         self.pending_own = []
@@ -816,7 +817,14 @@ class SyncSwitch:
         return False
 
     def _timeline(self, t, sched_cl, cycle):
-        return self._load(t, sched_cl, cycle)
+        """A time line from a coldstart, an acknowledge or a compressed
+        frame. Without CORR_EN the first close on it runs no clique check
+        and counts no good or bad cycle, since its window may have been
+        entered part way."""
+        taken = self._load(t, sched_cl, cycle)
+        if taken and not self.cfg.corr_en:
+            self.skip_check = True
+        return taken
 
     # State machine
 
@@ -973,18 +981,19 @@ class SyncSwitch:
             self._judged(inside, dev, pcf)
         self.next_cycle = []
 
+        skip, self.skip_check = self.skip_check, False
         # clique checks
-        if n_out > n_in:
+        if not skip and n_out > n_in:
             self.count("SYNC_CLIQUE", P["SYNC_CLIQUE_ASYNCHRONOUS"])
             self.event_log(t, "SYNC_CLIQUE", 0, P["SYNC_CLIQUE_ASYNCHRONOUS"])
             self.goto(t, LISTEN)
             return
-        if self.state == STABLE and n_in < cfg.sync_min:
+        if not skip and self.state == STABLE and n_in < cfg.sync_min:
             self.count("SYNC_CLIQUE", P["SYNC_CLIQUE_SYNCHRONOUS"])
             self.event_log(t, "SYNC_CLIQUE", 0, P["SYNC_CLIQUE_SYNCHRONOUS"])
             self.goto(t, LISTEN)
             return
-        if self.state == TENTATIVE:
+        if not skip and self.state == TENTATIVE:
             if n_in >= cfg.sync_min:
                 self.good += 1
                 if self.good >= cfg.stable:

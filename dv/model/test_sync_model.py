@@ -593,3 +593,25 @@ def test_slot_held_four_cycles_after_release():
     sw.receive(t_rx, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
     sw.advance(1_100.0)
     assert sw.counters[("SYNC_REJECT", sm.REJ["DUPLICATE"])] == 1
+
+
+def test_coldstart_without_corr_en_skips_first_check():
+    """The first close on an acknowledge's time line comes 200 ns after the
+    load, with the cycle's integration frames gone before it. With CORR_EN
+    it counts a bad cycle; without CORR_EN it counts nothing, and the
+    cluster time never moves."""
+    timers = {}
+    for corr in (True, False):
+        cfg, sw, net, masters = network(4, corr_en=corr)
+        sw.enable(0.0)
+        for m in masters:
+            m.power_up(0.0)
+        while sw.state != sm.TENTATIVE:
+            net.run_until(net.now + 100.0)
+        net.run_until(net.now + AW)
+        timers[corr] = (sw.timer, sw.good)
+        run_cycles(net, 8)
+        assert sw.state == sm.STABLE and all(m.state == sm.STABLE for m in masters)
+        if not corr:
+            assert abs(sw.tb.switch_cluster(net.now) - net.now) < 1e-6
+    assert timers == {True: (cfg.tentative - 1, 0), False: (cfg.tentative, 0)}
