@@ -293,9 +293,10 @@ Synchronization unit:
   with a gapped host frame. The test runs with D = 3,000 ns, which
   budgets the wait behind a host frame.
 - ``integration_without_corr_en_while_tt_enabled`` takes a time line
-  without CORR_EN only on a compression master's integration. A load by a
-  coldstart or acknowledge without CORR_EN, whose first check the
-  specification skips, is not tested, and the model skips no check.
+  without CORR_EN only on a compression master's integration. The first
+  close after a load by a coldstart, an acknowledge or a compressed frame
+  without CORR_EN, which counts no cycle, is checked only in the model's
+  own test; no top-level test loads a time line that way.
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.
