@@ -292,11 +292,11 @@ Synchronization unit:
   counted); ``host_stall_while_unit_frame_waits`` measures the cut itself
   with a gapped host frame. The test runs with D = 3,000 ns, which
   budgets the wait behind a host frame.
-- ``integration_without_corr_en_while_tt_enabled`` takes a time line
-  without CORR_EN only on a compression master's integration. The first
-  close after a load by a coldstart, an acknowledge or a compressed frame
-  without CORR_EN, which counts no cycle, is checked only in the model's
-  own test; no top-level test loads a time line that way.
+- The first close on a time line taken without CORR_EN counts no cycle.
+  ``acknowledge_without_corr_en_then_silence`` checks it for an
+  acknowledge on a compression master only, by the time the switch
+  returns to listening; the coldstart and compressed-frame loads are
+  checked in the model's own test only.
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.

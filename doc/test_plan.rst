@@ -265,6 +265,12 @@ with the synchronization model running the same masters.
        and the one at +205 ns, after the close, is out of schedule
        (SYNC_WINDOW).
      - ``make test-top-sync``
+   * - acknowledge_without_corr_en_then_silence
+     - With CORR_EN clear a listening switch takes an acknowledge's time
+       line without moving its cluster time, and nothing follows. The
+       first close on that line counts no cycle, so the switch returns to
+       listening after three more bad cycles, when the model does.
+     - ``make test-top-sync``
    * - relay_queue_full_losses_and_later_relays
      - Back-to-back 1,500-byte host frames hold the frame builder for one
        relay each. Long-lived relays wait at the head while short-lived

@@ -1255,3 +1255,48 @@ async def pcfs_permanent_as_a_load_starts(dut):
     await run.check_counters()
     await run.check_log()
     env.finish()
+
+
+@cocotb.test()
+async def acknowledge_without_corr_en_then_silence(dut):
+    """With CORR_EN clear a listening switch takes the time line of an
+    acknowledge without moving its cluster time, and no integration frame
+    follows. The first close on that line counts nothing, so the switch
+    returns to listening only after SYNC_TIMERS.TENTATIVE further closes,
+    one cycle later than with CORR_EN. The times of its states are
+    compared with the model's within the polling interval."""
+    cycles = 6
+    poll = 500
+    cfg = sync_config(masters=0xF, ports=0x0F, corr_en=False)
+    env, run = await bring_up_sync(dut, seed=119, budget=budget(cycles + 3), cfg=cfg)
+    await run.enable()
+    await Timer(2_000, "ns")
+    frame = pcf(0, ptype=sm.CA, icycle=5)
+    rec = env.send(0, frame.data(), model=False)
+    states = [(env.cluster_ns(), sm.LISTEN)]
+    end = env.cluster_ns() + cycles * L
+    while env.cluster_ns() < end:
+        await Timer(poll, "ns")
+        state = await run.acc.state()
+        if state != states[-1][1]:
+            states.append((env.cluster_ns(), state))
+    run.switch.receive(rec["t_sof"], 0, frame.data())
+    run.model_to_now()
+    want = [(t, s) for t, s in run.switch.states if s != sm.DISABLED]
+    names = [sm.STATE_NAMES[s] for _, s in states]
+    env.log.info("states %s, model %s", [(round(t), sm.STATE_NAMES[s]) for t, s in states],
+                 [(round(t), sm.STATE_NAMES[s]) for t, s in want])
+    env.check([s for _, s in states] == [s for _, s in want],
+              f"states {names}, model {[sm.STATE_NAMES[s] for _, s in want]}")
+    for (t_got, s), (t_want, _) in list(zip(states, want))[1:]:
+        env.check(t_want <= t_got <= t_want + poll + 500,
+                  f"{sm.STATE_NAMES[s]} seen at {t_got:.0f} ns, model at {t_want:.0f} ns")
+    t, cluster = await run.acc.cluster_sample()
+    env.check(abs(cluster - t) <= 1.0, f"cluster time {cluster:.0f} ns at {t:.1f} ns: the "
+                                       f"unit moved it without CORR_EN")
+    corr = sm.s32(await run.acc.read(sm.reg("LAST_CORR")))
+    env.check(corr == 0, f"SYNC_LAST_CORR {corr} without CORR_EN")
+    await run.quiet()
+    await run.check_counters()
+    await run.check_log(codes=("PCF_REJECT", "SYNC_WINDOW", "SYNC_CLIQUE", "CORR_REFUSED"))
+    env.finish()
