@@ -41,7 +41,8 @@ test-egress-cases:
 	  --build $(BUILD)/$(SIM)/egress_cases
 
 PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv) \
-  --source dv/checkers/als_port_1g_cover.sv --source dv/checkers/als_port_10g_cover.sv
+  --source dv/checkers/als_port_1g_cover.sv --source dv/checkers/als_port_10g_cover.sv \
+  --source dv/checkers/als_port_cover.sv
 
 TEST_SUITES += test-port
 test-port:

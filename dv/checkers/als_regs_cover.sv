@@ -8,7 +8,6 @@ module als_regs_cover (
     cev_data,
     eev_valid,
     eev_data,
-    tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
     tb_corr_refused_valid,
@@ -29,7 +28,6 @@ module als_regs_cover (
   input logic [CEV_STREAMS*CEV_W-1:0] cev_data;
   input logic [EEV_STREAMS-1:0] eev_valid;
   input logic [EEV_STREAMS*EEV_W-1:0] eev_data;
-  input logic [NET_PORTS-1:0] tx_late_pulse;
   input logic [NET_PORTS-1:0] tx_abort_pulse;
   input logic [NET_PORTS-1:0] rx_drop_pulse;
   input logic tb_corr_refused_valid;
@@ -114,7 +112,6 @@ module als_regs_cover (
 
   // Dispatch and transmit
   cover_error_tt_miss : cover property (code_seen[CEV_TT_MISS]);
-  cover_error_tx_late : cover property (code_seen[CEV_TX_LATE] || |tx_late_pulse);
   cover_error_tx_abort : cover property (code_seen[CEV_TX_ABORT] || |tx_abort_pulse);
 
   // Register block's own
