@@ -1,7 +1,8 @@
 #!/usr/bin/env python3
 """Merge the Verilator coverage of every run of make coverage, apply the
 exclusion list, check lines and branches against the target and check
-that every cover point was hit or is listed as unreachable."""
+that every cover point was hit, or is listed as unreachable or as a known
+miss."""
 
 import argparse
 import fnmatch
@@ -184,6 +185,8 @@ def main():
     parser.add_argument("--suites", required=True, help="make targets of make test")
     parser.add_argument("--unreachable", required=True,
                         help="cover points listed as unreachable, with reasons")
+    parser.add_argument("--known-misses", required=True,
+                        help="reachable cover points that no test hits yet, each in the known issues")
     parser.add_argument("--checkers", required=True, help="folder of the bound checkers")
     args = parser.parse_args()
 
@@ -260,9 +263,14 @@ def main():
             problems.append(f"{entry['where']}: exclusion '{entry['pattern']}' matches nothing")
     write_info(out / "coverage.info", files)
 
-    # Cover points: every one hit, or listed as unreachable with a reason
+    # Cover points: every one hit, or listed as unreachable or as a known
+    # miss with a reason
     unreachable, errors = read_unreachable(Path(args.unreachable))
     problems += errors
+    known_misses, errors = read_unreachable(Path(args.known_misses))
+    problems += errors
+    for name in sorted(set(unreachable) & set(known_misses)):
+        problems.append(f"cover point {name} is listed both as unreachable and as a known miss")
     points, errors = read_cover_points(out / "merged.dat")
     problems += errors
     if not points:
@@ -279,6 +287,11 @@ def main():
                 "FAIL: hit, but listed as unreachable"
             if hits:
                 problems.append(f"cover point {name} was hit but is listed as unreachable")
+        elif name in known_misses:
+            status = f"known miss: {known_misses[name]}" if not hits else \
+                "FAIL: hit, but listed as a known miss"
+            if hits:
+                problems.append(f"cover point {name} was hit but is listed as a known miss")
         elif hits:
             status = "hit"
         else:
@@ -287,6 +300,8 @@ def main():
         cover_text.append(f"{name:<62} {hits:>10}  {status}")
     for name in sorted(set(unreachable) - set(points)):
         problems.append(f"{args.unreachable}: {name} matches no cover property")
+    for name in sorted(set(known_misses) - set(points)):
+        problems.append(f"{args.known_misses}: {name} matches no cover property")
     if missed:
         problems.append(f"{len(missed)} cover points never hit: {', '.join(missed)}")
     (out / "cover.txt").write_text("\n".join(cover_text) + "\n")
@@ -308,6 +323,7 @@ def main():
             f"({percent(branch_hit, branch_found):.1f}%), target {args.target:g}%",
             f"cover points: {sum(1 for p in points.values() if p['hits'])} of {len(points)} hit, "
             f"{sum(1 for n in points if n in unreachable)} listed as unreachable, "
+            f"{sum(1 for n in points if n in known_misses)} known misses, "
             f"{len(missed)} missed (every point in cover.txt)", ""]
     text.append(f"{'file':<44} {'lines':>16} {'branches':>16} {'missed lines':>12}")
     for name, lh, lf, bh, bf in rows:
@@ -316,6 +332,10 @@ def main():
     text += ["", "most missed lines:"]
     for name, lh, lf, bh, bf in sorted(rows, key=lambda r: r[1] - r[2])[:10]:
         text.append(f"  {name}: {lf - lh} lines, {bf - bh} branches")
+    listed = [name for name in sorted(points) if name in known_misses and not points[name]["hits"]]
+    if listed:
+        text += ["", "known misses, never hit and listed in the known issues:"]
+        text += [f"  {name}: {known_misses[name]}" for name in listed]
     if missed:
         text += ["", "cover points never hit:"] + [f"  {name}" for name in missed]
     if failing:

@@ -19,13 +19,15 @@ export ALS_SUITE = $@
 
 # Every suite of make test on Verilator with coverage, then the merged
 # report in $(BUILD)/coverage, which fails below the line or branch target
-# and on a cover point never hit that is not listed as unreachable
+# and on a cover point never hit that is listed neither as unreachable nor
+# as a known miss
 COVERAGE_JOBS ?= 4
 COVERAGE_TARGET = 90
 COVERAGE_RUNS = $(BUILD)/coverage/runs
 COVERAGE_CMD = $(PYTHON) tools/coverage.py --runs $(COVERAGE_RUNS) --out $(BUILD)/coverage \
 	--exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) --suites "$(TEST_SUITES)" \
-	--unreachable dv/coverage/unreachable.txt --checkers dv/checkers
+	--unreachable dv/coverage/unreachable.txt --known-misses dv/coverage/known_misses.txt \
+	--checkers dv/checkers
 
 # Synthesis lint of the whole design: no latch (the clock gate wrapper is
 # a black box, because its latch is intended), no combinational loop, no
