@@ -252,12 +252,12 @@ module als_sched (
   wire [FLOW_W-1:0] issue_flow;
   wire [CYCLE_TAG_W-1:0] issue_cycle;
   wire [LW-1:0] issue_launch;
-  wire look_valid;
-  wire [PORT_W-1:0] look_port;
-  wire look_v0;
-  wire look_v1;
-  wire [LW-1:0] look_t0;
-  wire [LW-1:0] look_t1;
+  wire upcoming_valid;
+  wire [PORT_W-1:0] upcoming_port;
+  wire upcoming_dispatch_valid;
+  wire upcoming_release_valid;
+  wire [LW-1:0] upcoming_dispatch_time;
+  wire [LW-1:0] upcoming_release_time;
 
   als_sched_visit u_visit (
       .clk                     (clk),
@@ -300,12 +300,12 @@ module als_sched (
       .issue_flow              (issue_flow),
       .issue_cycle             (issue_cycle),
       .issue_launch            (issue_launch),
-      .look_valid              (look_valid),
-      .look_port               (look_port),
-      .look_v0                 (look_v0),
-      .look_t0                 (look_t0),
-      .look_v1                 (look_v1),
-      .look_t1                 (look_t1)
+      .upcoming_valid          (upcoming_valid),
+      .upcoming_port           (upcoming_port),
+      .upcoming_dispatch_valid (upcoming_dispatch_valid),
+      .upcoming_dispatch_time  (upcoming_dispatch_time),
+      .upcoming_release_valid  (upcoming_release_valid),
+      .upcoming_release_time   (upcoming_release_time)
   );
 
   als_sched_table u_table (
@@ -380,8 +380,8 @@ module als_sched (
 
       reg [2:0] pending_count;
       reg [LW-1:0] pending_time;
-      reg [LW-1:0] look_time;
-      reg look_any;
+      reg [LW-1:0] upcoming_time;
+      reg upcoming_any;
       reg port_protected_valid;
       reg [LW-1:0] port_protected_time;
 
@@ -392,20 +392,20 @@ module als_sched (
       wire issue_earlier = issue_diff >= {1'b1, {(LW - 1) {1'b0}}};
 
       // the earlier of the two heads
-      wire [LW-1:0] look_diff = look_t0 - look_t1;
-      wire look_pick0 = look_v0 && (!look_v1 || look_diff >= {1'b1, {(LW - 1) {1'b0}}});
+      wire [LW-1:0] upcoming_diff = upcoming_dispatch_time - upcoming_release_time;
+      wire upcoming_pick_dispatch = upcoming_dispatch_valid && (!upcoming_release_valid || upcoming_diff >= {1'b1, {(LW - 1) {1'b0}}});
 
       // the pending launch against the lookahead
-      wire look_on = look_any && cfg_sc_tt_en;
-      wire [LW-1:0] pending_diff = pending_time - look_time;
-      wire pending_first = pending_count != 3'd0 && (!look_on || pending_diff >= {1'b1, {(LW - 1) {1'b0}}});
+      wire upcoming_on = upcoming_any && cfg_sc_tt_en;
+      wire [LW-1:0] pending_diff = pending_time - upcoming_time;
+      wire pending_first = pending_count != 3'd0 && (!upcoming_on || pending_diff >= {1'b1, {(LW - 1) {1'b0}}});
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           pending_count  <= 3'd0;
           pending_time <= {LW{1'b0}};
-          look_time <= {LW{1'b0}};
-          look_any  <= 1'b0;
+          upcoming_time <= {LW{1'b0}};
+          upcoming_any  <= 1'b0;
           port_protected_valid    <= 1'b0;
           port_protected_time    <= {LW{1'b0}};
         end else begin
@@ -418,13 +418,13 @@ module als_sched (
             pending_time <= pending_launch;
           end
 
-          if (look_valid && look_port == PN) begin
-            look_any  <= look_v0 || look_v1;
-            look_time <= look_pick0 ? look_t0 : look_t1;
+          if (upcoming_valid && upcoming_port == PN) begin
+            upcoming_any <= upcoming_dispatch_valid || upcoming_release_valid;
+            upcoming_time <= upcoming_pick_dispatch ? upcoming_dispatch_time : upcoming_release_time;
           end
 
-          port_protected_valid <= look_on || pending_count != 3'd0;
-          port_protected_time  <= pending_first ? pending_time : look_time;
+          port_protected_valid <= upcoming_on || pending_count != 3'd0;
+          port_protected_time  <= pending_first ? pending_time : upcoming_time;
         end
       end
 

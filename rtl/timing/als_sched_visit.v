@@ -45,12 +45,12 @@ module als_sched_visit (
     issue_flow,
     issue_cycle,
     issue_launch,
-    look_valid,
-    look_port,
-    look_v0,
-    look_t0,
-    look_v1,
-    look_t1
+    upcoming_valid,
+    upcoming_port,
+    upcoming_dispatch_valid,
+    upcoming_dispatch_time,
+    upcoming_release_valid,
+    upcoming_release_time
 );
 
   `include "als_params.vh"
@@ -107,12 +107,12 @@ module als_sched_visit (
   output wire [FLOW_W-1:0] issue_flow;
   output wire [CYCLE_TAG_W-1:0] issue_cycle;
   output wire [LW-1:0] issue_launch;
-  output reg look_valid;
-  output reg [PORT_W-1:0] look_port;
-  output reg look_v0;
-  output reg [LW-1:0] look_t0;
-  output reg look_v1;
-  output reg [LW-1:0] look_t1;
+  output reg upcoming_valid;
+  output reg [PORT_W-1:0] upcoming_port;
+  output reg upcoming_dispatch_valid;
+  output reg [LW-1:0] upcoming_dispatch_time;
+  output reg upcoming_release_valid;
+  output reg [LW-1:0] upcoming_release_time;
 
   integer i;
 
@@ -640,33 +640,33 @@ module als_sched_visit (
 
   // Lookahead of the port of stage 5, with its writes taken first, one
   // cycle later
-  wire [4:0] look_list0 = {1'b0, visit_port_s5};
-  wire [4:0] look_list1 = NP5 + {1'b0, visit_port_s5};
+  wire [4:0] upcoming_list_dispatch = {1'b0, visit_port_s5};
+  wire [4:0] upcoming_list_release = NP5 + {1'b0, visit_port_s5};
 
   always @* begin
     row_list[0] = visit_list_s1[0];
     row_list[1] = visit_list_s1[1];
     row_list[2] = read_list0;
     row_list[3] = read_list1;
-    row_list[4] = look_list0;
-    row_list[5] = look_list1;
+    row_list[4] = upcoming_list_dispatch;
+    row_list[5] = upcoming_list_release;
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      look_valid <= 1'b0;
-      look_port  <= {PORT_W{1'b0}};
-      look_v0    <= 1'b0;
-      look_t0    <= {LW{1'b0}};
-      look_v1    <= 1'b0;
-      look_t1    <= {LW{1'b0}};
+      upcoming_valid <= 1'b0;
+      upcoming_port  <= {PORT_W{1'b0}};
+      upcoming_dispatch_valid    <= 1'b0;
+      upcoming_dispatch_time    <= {LW{1'b0}};
+      upcoming_release_valid    <= 1'b0;
+      upcoming_release_time    <= {LW{1'b0}};
     end else begin
-      look_valid <= visit_valid_s5;
-      look_port <= visit_port_s5;
-      look_v0 <= visit_launch_set_s5[0] || (!visit_launch_clear_s5[0] && row[4][ROW_LAUNCH_VALID]);
-      look_t0 <= visit_launch_set_s5[0] ? visit_launch_s5[0] : row[4][ROW_LAUNCH-:LW];
-      look_v1 <= visit_launch_set_s5[1] || (!visit_launch_clear_s5[1] && row[5][ROW_LAUNCH_VALID]);
-      look_t1 <= visit_launch_set_s5[1] ? visit_launch_s5[1] : row[5][ROW_LAUNCH-:LW];
+      upcoming_valid <= visit_valid_s5;
+      upcoming_port <= visit_port_s5;
+      upcoming_dispatch_valid <= visit_launch_set_s5[0] || (!visit_launch_clear_s5[0] && row[4][ROW_LAUNCH_VALID]);
+      upcoming_dispatch_time <= visit_launch_set_s5[0] ? visit_launch_s5[0] : row[4][ROW_LAUNCH-:LW];
+      upcoming_release_valid <= visit_launch_set_s5[1] || (!visit_launch_clear_s5[1] && row[5][ROW_LAUNCH_VALID]);
+      upcoming_release_time <= visit_launch_set_s5[1] ? visit_launch_s5[1] : row[5][ROW_LAUNCH-:LW];
     end
   end
 

@@ -130,7 +130,7 @@ class SchedTb:
         # the decided boundary; sc_bank_switch_cycle shows it once it is reached
         return int(dut.u_sched.switch_cycle_pending.value)
 
-    def la_cluster_cycle(self, cycle_index):
+    def lookahead_cluster_cycle(self, cycle_index):
         return (self.cluster[cycle_index] + self.lead) // (self.len << self.k)
 
     def first_cycle_at(self, t):
@@ -198,7 +198,7 @@ async def bring_up(tb, sched):
     await tb.start()
     await tb.load(1, sched)
     switch_cycle = await tb.switch()
-    g = tb.la_cluster_cycle(len(tb.cluster) - 1)
+    g = tb.lookahead_cluster_cycle(len(tb.cluster) - 1)
     assert switch_cycle == (g + 1) << tb.k, f"switch at {switch_cycle}, lookahead cycle {g}"
     await tb.wait_for(tb.dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
     published = int(tb.dut.sc_bank_switch_cycle.value)
@@ -251,7 +251,7 @@ async def test_bank_switch_pending(dut):
     while tb.cluster[-1] < target:
         await FallingEdge(dut.clk)
     switch_cycle = await tb.switch()
-    g = tb.la_cluster_cycle(len(tb.cluster) - 1)
+    g = tb.lookahead_cluster_cycle(len(tb.cluster) - 1)
     assert switch_cycle == (g + 2) << tb.k, f"switch at {switch_cycle}, lookahead cycle {g}"
     await tb.table(tm.OP_WRITE, tm.sched_addr(0, 0, 0), 0, expect=tm.TBL_ERROR)
     s_cc = switch_cycle >> tb.k
