@@ -18,9 +18,7 @@ RELAY_DEPTH = 32
 # a relay starts only this long before its permanence point
 RELAY_LEAD_NS = P["SYNC_RELAY_LEAD_NS"]
 # a host frame that a unit frame has waited for this long is cut
-HOST_WAIT_CYCLES = 224
-# a released slot still counts as held for a duplicate
-RELEASE_HOLD_CYCLES = 4
+HOST_WAIT_CYCLES = P["SYNC_HOST_WAIT_CYCLES"]
 # a candidate is decided this long after the end of its window; a frame
 # that becomes permanent in between is neither a member nor counted
 CLOSE_MARGIN_CYCLES = P["SYNC_CLOSE_MARGIN"]
@@ -487,7 +485,6 @@ class SyncSwitch:
 
     def _reset_unit(self):
         self.slots = {}
-        self.released = {}                # slot -> release time, held a few cycles more
         self.perm = []
         self.captures = []
         self.order = 0
@@ -589,10 +586,7 @@ class SyncSwitch:
         if self.state == DISABLED:
             return None
         cfg = self.cfg
-        at = self.now if t_cap is None else t_cap
-        held_slots = set(self.slots) | {s for s, t_rel in self.released.items()
-                                        if at - t_rel < RELEASE_HOLD_CYCLES * CORE_NS}
-        reason = filter_reason(cfg, self.state, self.tb.cycle, held_slots, data, port)
+        reason = filter_reason(cfg, self.state, self.tb.cycle, set(self.slots), data, port)
         pcf = Pcf.parse(data) if len(data) >= P["PCF_LEN"] else None
         slot = sender_slot(cfg, pcf) if pcf is not None else NO_SLOT
         if reason is not None:
@@ -746,7 +740,6 @@ class SyncSwitch:
         _, slot, _, held = heapq.heappop(self.perm)
         if self.slots.get(slot) is held:
             del self.slots[slot]
-            self.released[slot] = t
         self._kill_relay(t, held)
         self.permanent(t, held)
 

@@ -581,18 +581,20 @@ def test_integration_cycle_members_and_later_frame():
     assert sw.state == sm.STABLE
 
 
-def test_slot_held_four_cycles_after_release():
+def test_slot_free_at_its_release():
+    """A second PCF of a sender captured just after the first one's
+    permanence point is accepted."""
     cfg = config(max_delay=1_000)
     sw = sm.SyncSwitch(cfg)
     sw.enable(0.0)
     sw.receive(0.0, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
     sw.advance(1_000.0 + 2 * sm.CORE_NS)
     assert not sw.slots
-    # captured 2 cycles after the release: a duplicate
     t_rx = 1_000.0 + 2 * sm.CORE_NS - (8 + 60 + 4) * 8.0 - cfg.capture_latency
     sw.receive(t_rx, 0, pcf(ptype=3, icycle=0, sender=0, membership=1))
     sw.advance(1_100.0)
-    assert sw.counters[("SYNC_REJECT", sm.REJ["DUPLICATE"])] == 1
+    assert sw.counters[("SYNC_REJECT", sm.REJ["DUPLICATE"])] == 0
+    assert sw.counters[("SYNC_ACCEPT", 0)] == 2
 
 
 def test_coldstart_without_corr_en_skips_first_check():
