@@ -158,7 +158,8 @@ A slot is near once local time is less than the relay lead
 slot compares its key with local time plus the lead every cycle, beside the
 compare for its release, and the relay takes these near flags a cycle old,
 to keep local time off the read port's address. A slot whose key is being
-written counts as near for two cycles, so no relay starts then. A head
+written starts no relay for two cycles, and its near flag is cleared then,
+so it is not reported late for them either. A head
 whose slot is near is read out at once, whether the builder is free or not,
 and reported RELAY_LATE with the port from its row instead of being built.
 A relay whose slot is released while it still waits behind the head is
