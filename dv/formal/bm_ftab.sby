@@ -14,6 +14,7 @@ cover: smtbmc yices
 [script]
 read_slang --std 1800-2017 -I . -G CELL_ADDR_W=3 als_ram_sp.v als_bm_ftab.v als_bm_ftab_formal.sv --top als_bm_ftab_formal
 prep -top als_bm_ftab_formal
+check -assert
 memory_map
 async2sync
 setundef -anyseq

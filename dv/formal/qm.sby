@@ -21,6 +21,7 @@ bmc: read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v
 cover: read_slang --std 1800-2017 -I . als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
 deep: read_slang --std 1800-2017 -I . -D ALS_QM_ONE_TYPE als_ram_1r1w.v als_fwd_fifo.v als_qm_free.v als_qm_command_fifo.v als_qm.v als_qm_formal.sv --top als_qm_formal
 prep -top als_qm_formal
+check -assert
 memory_map
 async2sync
 setundef -anyseq

@@ -14,6 +14,7 @@ cover: smtbmc yices
 [script]
 read_slang --std 1800-2017 als_sync_fsm.v als_sync_fsm_formal.sv --top als_sync_fsm_formal
 prep -top als_sync_fsm_formal
+check -assert
 
 [files]
 ../../rtl/include/als_params.vh

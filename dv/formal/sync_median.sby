@@ -19,6 +19,7 @@ prove: read_slang --std 1800-2017 -G VALUE_W=6 als_sync_median.v als_sync_median
 wide: read_slang --std 1800-2017 -G VALUE_W=32 als_sync_median.v als_sync_median_formal.sv --top als_sync_median_formal
 cover: read_slang --std 1800-2017 -G VALUE_W=6 als_sync_median.v als_sync_median_formal.sv --top als_sync_median_formal
 prep -top als_sync_median_formal
+check -assert
 
 [files]
 ../../rtl/include/als_params.vh
