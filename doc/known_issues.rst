@@ -31,17 +31,19 @@ Features not built
 
    * - Feature
      - Status
-   * - SymbiYosys proofs of the buffer manager's reference counts, of
-       at most once through the filter, and of the progress bounds
-       (commit answer, lookup in 10 cycles, counter read in 12 cycles,
-       buffer request within its calendar bound)
+   * - SymbiYosys proofs of at most once through the filter and of the
+       progress bounds (commit answer, lookup in 10 cycles, counter read
+       in 12 cycles, buffer request within its calendar bound)
      - Not written; these properties are checked by bound assertions in
-       simulation only. ``als_bm`` has no cell count parameter yet, so it
-       cannot be reduced to a few cells. The filter's sequence numbers
-       stay 16 bits wide (``FLOW_W_P`` reduces only the flows), so a
-       proof of it would be bounded. ``make formal`` proves queue order
-       only to a depth of 11 and 12 cycles from reset, which does not
-       reach the unit's longest sequence (see the test plan).
+       simulation only. The filter's sequence numbers stay 16 bits wide
+       (``FLOW_W_P`` reduces only the flows), so a proof of it would be
+       bounded. Of the proofs that ``make formal`` runs, queue order is
+       bounded at 11 and 12 cycles from reset and the allocator's free
+       list at 26, and neither depth reaches the unit's longest sequence
+       (the test plan lists what they leave out). The buffer manager's
+       cell accounting is proved for the frame table and the allocator
+       apart, each with its neighbours modelled in its harness, and not
+       for ``als_bm`` as a whole.
    * - Place and route, hold analysis, equivalence of netlists
      - Not scripted. ``make synth`` synthesizes each unit and the whole
        top.

@@ -300,11 +300,12 @@ a pass fails the target, a time-out or an undecided proof included. A
 harness in ``dv/formal`` drives the module's inputs freely within the
 rules of its neighbours, which it states as assumptions, and keeps ghost
 state of its own. Each property is also a concurrent assertion in the
-unit's bound checker, so every simulation checks it, and so is each rule
-the proofs assume about a neighbour. A cover task for each harness shows
+unit's bound checker, so every simulation checks it, and so are the
+rules that the median, state machine and frame table proofs assume about
+their neighbours. A cover task for each harness shows
 that the situations named below are reached. The times below are those
 of one ``make formal`` with two proofs at a time on the shared machine,
-3 min 8 s in all.
+4 min 27 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -325,14 +326,14 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - smtbmc with yices
      - proved, k-induction of depth 4, strengthened by the order of the
        kept values
-     - pass, 4 s (6 bits) and 49 s (32 bits)
+     - pass, 2 s (6 bits) and 28 s (32 bits)
    * - The state machine leaves a state only by a transition of the
        specification's state table, taken on the events of the cycle
        before. EN clear gives disabled, and no state beyond 6 is reached.
      - ``als_sync_fsm``, full size
      - abc pdr
      - proved
-     - pass, 2 s
+     - pass, 1 s
    * - A tracked queue pops in admission order and never loses or
        duplicates an entry. Two admissions chosen freely are marked; a
        marked entry shows at the head only while it is queued, the second
@@ -344,7 +345,27 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - abc bmc3
      - bounded, depth 11 from reset; depth 12 with every admission of
        the tracked queue's type
-     - pass, 94 s and 138 s
+     - pass, 50 s and 224 s
+   * - A frame is freed exactly when its last reference is taken, at once
+       for a count of zero and in the cycle after its last release
+       otherwise, with the tail, cell count and class of its commit. A
+       free therefore never meets a count of zero, and no frame is freed
+       twice or left behind.
+     - ``als_bm_ftab``, ``CELL_ADDR_W`` = 3 (eight heads)
+     - abc pdr
+     - proved
+     - pass, 78 s
+   * - The allocator hands out a cell only while it is free, answers one
+       asking port at a time and never refuses the free of a chain, and
+       three cycles after its last answer its free count equals the
+       ghost count of free cells, so no cell leaks and none is counted
+       twice. Cells come from the counter first and then from the free
+       list through the link table.
+     - ``als_bm_alloc`` with the link table of ``als_bm``,
+       ``CELL_ADDR_W`` = 2 (four cells)
+     - abc bmc3
+     - bounded, depth 26 from reset
+     - pass, 102 s
 
 Each proof assumes these rules of its neighbours.
 
@@ -358,6 +379,19 @@ Each proof assumes these rules of its neighbours.
   only in listening, coldstart sent or waiting for acknowledge; an
   acknowledge sent only in acknowledged. The ``a_fsm_*_states``
   assertions of ``als_sync_fsm_checker`` check them in simulation.
+* Frame table: a frame is committed only while it holds no reference,
+  and a release returns at least one of the references still held and
+  no more. ``a_ftab_commit_new`` and the two ``a_ftab_*_release_held``
+  assertions of ``als_bm_ftab_reference_checker`` check this in
+  simulation, next to the proved rules.
+* Allocator: ports 0 (1G) and 8 (10G) build frames of up to three cells
+  with pre-class steps and free them whole; their chaining links are
+  written while ``link_block`` is low, and egress link reads come at any
+  time. The other ports stay idle, quotas are open and reserves zero.
+  Class charges and commits are not driven, because the frame table
+  proof covers the references. The allocator's properties are asserted
+  in simulation by ``a_alloc_free_cell``, ``a_chain_in_use`` and
+  ``a_free_count`` of ``als_bm_checker``.
 * Queue manager: admissions come after ``init_done`` and only with room
   in the command FIFOs, a release (``enqueue_go_valid``) only for a
   written command of its FIFO, and pops only of non-empty queues. To keep
@@ -380,7 +414,19 @@ entry handed out again reaches the head only at the end of the window. One
 more step took more than four minutes in either run. The known issues list
 this shortfall and the proofs not yet written.
 
+The cell accounting of the buffer manager is proved in two parts, the
+frame table's references and the allocator's free list, so the
+allocator's free of a committed frame (``release_free_*``) is taken from
+the frame table proof and not driven in the allocator's harness. The
+allocator proof is bounded. Its cover task hands out the first cell at
+step 5, frees the first chain at step 13 and hands out a freed cell again
+from the free list at step 16, so depth 26 checks ten more steps after
+the first reuse. It does not reach a full splice queue (``link_block``),
+class charges, quota or reserve refusals, or more than two asking ports.
+
 The proofs were also run against changed copies of the RTL: a median that
 drops one value too few at k = 5, a state machine that goes from waiting
-for acknowledge to tentative at a cycle start and the command FIFO above
-each failed.
+for acknowledge to tentative at a cycle start, the command FIFO above,
+a frame table that frees only when the count is below the released
+references, and an allocator that splices the chain's head plus one, each
+failed.
