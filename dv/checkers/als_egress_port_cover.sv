@@ -1,5 +1,6 @@
 // Cover points of one egress port: a class held at the guard by another,
-// and a PCF that becomes ready while a long frame is on the wire
+// a PCF that becomes ready while a long frame is on the wire, and a frame
+// or launch request dropped for a port in transmit reset
 `include "als_checker_arm.svh"
 
 module als_egress_port_cover #(
@@ -18,11 +19,15 @@ module als_egress_port_cover #(
     guard_window_ok_s3,
     picked,
     pick_length,
-    projected_free
+    projected_free,
+    cev_valid,
+    cev_data
 );
 
   `include "als_params.vh"
   `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_events.vh"
 
   // 1,522 bytes on the wire, FCS included
   localparam [LEN_W-1:0] LONG_FRAME = 1518;
@@ -41,6 +46,8 @@ module als_egress_port_cover #(
   input logic picked;
   input logic [LEN_W-1:0] pick_length;
   input logic [LAUNCH_W-1:0] projected_free;
+  input logic cev_valid;
+  input logic [CEV_W-1:0] cev_data;
 
   `ALS_ARM(clk, rst_n)
 
@@ -76,6 +83,9 @@ module als_egress_port_cover #(
   logic pcf_waiting_before;
   always @(posedge clk) pcf_waiting_before <= queue_nonempty[QTYPE_PCF];
   wire pcf_ready = queue_nonempty[QTYPE_PCF] && !pcf_waiting_before;
+
+  cover_error_tx_abort_in_egress :
+  cover property (cev_valid && cev_data[CEV_CODE_LSB+:CEV_CODE_W] == CEV_TX_ABORT);
 
   generate
     if (PORT < HOST_PORT) begin : g_network

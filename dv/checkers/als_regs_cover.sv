@@ -8,7 +8,6 @@ module als_regs_cover (
     cev_data,
     eev_valid,
     eev_data,
-    tx_abort_pulse,
     rx_drop_pulse,
     tb_corr_refused_valid,
     lost_events,
@@ -28,7 +27,6 @@ module als_regs_cover (
   input logic [CEV_STREAMS*CEV_W-1:0] cev_data;
   input logic [EEV_STREAMS-1:0] eev_valid;
   input logic [EEV_STREAMS*EEV_W-1:0] eev_data;
-  input logic [NET_PORTS-1:0] tx_abort_pulse;
   input logic [NET_PORTS-1:0] rx_drop_pulse;
   input logic tb_corr_refused_valid;
   input logic [6:0] lost_events;
@@ -112,7 +110,6 @@ module als_regs_cover (
 
   // Dispatch and transmit
   cover_error_tt_miss : cover property (code_seen[CEV_TT_MISS]);
-  cover_error_tx_abort : cover property (code_seen[CEV_TX_ABORT] || |tx_abort_pulse);
 
   // Register block's own
   cover_error_counter_lost : cover property (lost_events != 7'd0);
