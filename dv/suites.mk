@@ -13,7 +13,7 @@ TEST_SUITES += test-cls
 test-cls:
 	$(RUN) --top als_cls --module test_cls --pythonpath dv/unit/cls \
 	  -f $(RTL)/cls/cls.f --source dv/checkers/als_cls_checker.sv \
-	  --build $(BUILD)/$(SIM)/cls
+	  --source dv/checkers/als_cls_cover.sv --build $(BUILD)/$(SIM)/cls
 
 TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv) \
   --source dv/checkers/als_sched_cover.sv --source dv/checkers/als_egress_port_cover.sv
@@ -203,9 +203,10 @@ TEST_SUITES += test-top-random
 test-top-random:
 	$(TOP_RUN) --module test_top_random --build $(BUILD)/$(SIM)/top_random
 
-# 2.5 ms of traffic a seed, which sends every frame length, in 15 to 45
-# minutes a seed on a shared machine. One target a seed, so make -j3 runs
-# them side by side; not part of make test
+# 2.5 ms of traffic a seed, and on until every frame length has been
+# sent (3.5 ms at most), in 20 to 45 minutes a seed on a shared machine.
+# One target a seed, so make -j3 runs them side by side; not part of make
+# test
 RANDOM_SEEDS = 101 202 303
 RANDOM_LONG_TARGETS = $(foreach s,$(RANDOM_SEEDS),test-top-random-long-$(s))
 .PHONY: $(RANDOM_LONG_TARGETS)

@@ -1,4 +1,4 @@
-// Cover points of the counter and error log events that reach als_regs
+// Cover points of the counter events that reach als_regs
 `include "als_checker_arm.svh"
 
 module als_regs_cover (
@@ -6,8 +6,6 @@ module als_regs_cover (
     rst_n,
     cev_valid,
     cev_data,
-    eev_valid,
-    eev_data,
     rx_drop_pulse,
     tb_corr_refused_valid,
     lost_events,
@@ -25,8 +23,6 @@ module als_regs_cover (
   input logic rst_n;
   input logic [CEV_STREAMS-1:0] cev_valid;
   input logic [CEV_STREAMS*CEV_W-1:0] cev_data;
-  input logic [EEV_STREAMS-1:0] eev_valid;
-  input logic [EEV_STREAMS*EEV_W-1:0] eev_data;
   input logic [NET_PORTS-1:0] rx_drop_pulse;
   input logic tb_corr_refused_valid;
   input logic [6:0] lost_events;
@@ -44,20 +40,15 @@ module als_regs_cover (
   logic [1:0] clique_seen;
   logic master_window_seen;
   logic cm_window_seen;
-  logic [15:0] log_seen;
 
   logic [CEV_CODE_W-1:0] stream_code[CEV_STREAMS];
   logic [CEV_INDEX_W-1:0] stream_index[CEV_STREAMS];
-  logic [EEV_CODE_W-1:0] log_code[EEV_STREAMS];
 
   genvar s;
   generate
     for (s = 0; s < CEV_STREAMS; s++) begin : g_stream
       assign stream_code[s] = cev_data[s*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
       assign stream_index[s] = cev_data[s*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W];
-    end
-    for (s = 0; s < EEV_STREAMS; s++) begin : g_log
-      assign log_code[s] = eev_data[s*EEV_W+EEV_CODE_LSB+:EEV_CODE_W];
     end
   endgenerate
 
@@ -67,7 +58,6 @@ module als_regs_cover (
     clique_seen = '0;
     master_window_seen = 1'b0;
     cm_window_seen = 1'b0;
-    log_seen = '0;
     for (int i = 0; i < CEV_STREAMS; i++) begin
       if (cev_valid[i]) begin
         if (stream_code[i] < CEV_CODES) code_seen[stream_code[i]] = 1'b1;
@@ -81,9 +71,6 @@ module als_regs_cover (
           cm_window_seen = 1'b1;
       end
     end
-    for (int i = 0; i < EEV_STREAMS; i++) begin
-      if (eev_valid[i]) log_seen[log_code[i]] = 1'b1;
-    end
   end
 
   // Receive errors and drops
@@ -96,17 +83,13 @@ module als_regs_cover (
   cover_error_rx_disabled : cover property (code_seen[CEV_RX_DISABLED]);
   cover_error_rx_nocell : cover property (code_seen[CEV_RX_NOCELL]);
 
-  // Lookup, filter and admission
-  cover_error_lookup_miss : cover property (code_seen[CEV_LOOKUP_MISS]);
+  // Filter and admission
   cover_error_flow_maxlen : cover property (code_seen[CEV_FLOW_MAXLEN]);
-  cover_error_flow_window : cover property (code_seen[CEV_FLOW_WINDOW]);
-  cover_error_flow_policed : cover property (code_seen[CEV_FLOW_POLICED]);
   cover_error_flow_dup : cover property (code_seen[CEV_FLOW_DUP]);
   cover_error_flow_stale : cover property (code_seen[CEV_FLOW_STALE]);
   cover_error_flow_late : cover property (code_seen[CEV_FLOW_LATE]);
   cover_error_flow_overdue : cover property (code_seen[CEV_FLOW_OVERDUE]);
   cover_error_queue_full : cover property (code_seen[CEV_QUEUE_FULL]);
-  cover_error_hash_full : cover property (log_seen[EEV_HASH_FULL]);
 
   // Dispatch and transmit
   cover_error_tt_miss : cover property (code_seen[CEV_TT_MISS]);

@@ -1,0 +1,41 @@
+// Cover points of the lookup engine's counter and error log events
+`include "als_checker_arm.svh"
+
+module als_cls_cover (
+    clk,
+    rst_n,
+    cev_valid,
+    cev_data,
+    eev_valid,
+    eev_data
+);
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_events.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic cev_valid;
+  input logic [CEV_W-1:0] cev_data;
+  input logic eev_valid;
+  input logic [EEV_W-1:0] eev_data;
+
+  `ALS_ARM(clk, rst_n)
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !armed_rst_n);
+
+  wire [CEV_CODE_W-1:0] code = cev_data[CEV_CODE_LSB+:CEV_CODE_W];
+  wire [EEV_CODE_W-1:0] log_code = eev_data[EEV_CODE_LSB+:EEV_CODE_W];
+
+  cover_error_lookup_miss : cover property (cev_valid && code == CEV_LOOKUP_MISS);
+  cover_error_flow_window : cover property (cev_valid && code == CEV_FLOW_WINDOW);
+  cover_error_flow_policed : cover property (cev_valid && code == CEV_FLOW_POLICED);
+  cover_error_hash_full : cover property (eev_valid && log_code == EEV_HASH_FULL);
+
+endmodule
+
+bind als_cls als_cls_cover u_als_cls_cover (.*);
