@@ -60,6 +60,23 @@ FREE_CHAIN_NS = 3 * CORE_NS
 LONGEST_WIRE_BYTES = 8 + 1600 + 4
 HOST_LONGEST_NS = 4000.0
 REPORT_SLACK_NS = 100.0
+# With a watch on the buffer's counts, a charge is judged against every
+# count in force from this long before the model's estimate of its cycle to
+# this long after it. A decision that differs inside that span is the
+# design's to make, and its outcome is taken from its ingress event.
+CHARGE_EARLY_NS = 30 * CORE_NS
+CHARGE_LATE_NS = 30 * CORE_NS
+# Cells short of R_p that the pre-class reserves can hold back at most,
+# with every ingress holding its spare
+UNUSED_PRE_MOST = P["GMII_PORTS"] * (P["PRE_RSV_1G"] - 1) + 3 * (P["PRE_RSV_FAST"] - 1)
+# An ingress event that has not come this long after the frame's end is
+# missing
+EVENT_WAIT_NS = 20_000.0
+# A copy is admitted within this long of its frame's ingress event, and a
+# refusal is counted within the second span
+ADMIT_NS = 30 * CORE_NS
+ADMIT_EVENT_NS = 60 * CORE_NS
+ADMITS_KEPT_NS = 200_000.0
 
 # Counter codes by what their index names
 PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
@@ -427,6 +444,9 @@ class Received:
         self.folded_cut = False
         self.cut_index = None
         self.end_folded = False
+        self.number = 0
+        self.unwatched = False
+        self.commit_seen = None
 
 
 def passed(cycle, period, k):
@@ -530,6 +550,16 @@ class SwitchModel:
         self.event_time = 0.0
         self.last_pick = {p: float("-inf") for p in range(P["ALL_PORTS"])}
         self.backdating = False
+        # Buffer counts and ingress outcomes seen on the switch (BufferWatch of
+        # the testbench), or None to decide cell charges from the model's
+        # own estimates alone
+        self.watch = None
+        self.received = Counter()       # port -> frames told so far
+        self.silent = {p: [] for p in range(P["ALL_PORTS"])}   # frames without an ingress event
+        self.watch_problems = []
+        self.admits = {(p, q): [] for p in range(P["ALL_PORTS"]) for q in range(4)}
+        self.admit_base = Counter()
+        self.watch_stats = Counter()
 
     # Time
 
@@ -601,6 +631,8 @@ class SwitchModel:
         if t_eof is None:
             t_eof = t_sof + frame_ns(port, len(data))
         rx = Received(port, data, t_sof, t_eof, err, tuser)
+        rx.number = self.received[port]
+        self.received[port] += 1
         key_time = t_sof + (8 + P["KEY_BYTES"]) * port_byte_ns(port)
         if port == HOST:
             key_time = t_sof
@@ -705,6 +737,12 @@ class SwitchModel:
     def _lookup_filters(self, rx, res):
         if res["drop"] is not None or res["flow"] is None:
             return
+        self._filter_drop(rx, res)
+        if res["drop"] is not None:
+            # the lookup engine counts these, and the ingress gives no event
+            self.silent[rx.port].append(rx.number)
+
+    def _filter_drop(self, rx, res):
         flow = res["flow"]
         fe = self.cfg.flows[res["bank"]][flow]
         if res["klass"] == P["CLASS_TT"] and not res["parsed"].kind:
@@ -949,6 +987,18 @@ class SwitchModel:
         if rx.charge_class is None or not rx.plan:
             return "ok"
         self._fold_ledger()
+        if self.watch is not None and not rx.unwatched:
+            outcome = self._decide_watched(rx)
+            if outcome is not None:
+                return outcome
+            deferrable = rx.charge_class in (P["CLASS_BE"], P["CLASS_RC"])
+            if deferrable and not rx.unwatched and self.watch.until < rx.t_eof + EVENT_WAIT_NS:
+                return None
+            if deferrable and not rx.unwatched:
+                rx.unwatched = True
+                self.watch_problems.append(
+                    f"no ingress event of port {rx.port} for its frame {rx.number} "
+                    f"({len(rx.data)} bytes, ended at {rx.t_eof:.1f} ns)")
         last = rx.plan[-1][0]
         for other in self.ledger:
             if not other.charge_known and other.plan and other.plan[0][0] <= last:
@@ -966,6 +1016,78 @@ class SwitchModel:
         if not state[id(rx)][1]:
             return "ok"
         return None
+
+    def _charge_test(self, klass, n, counts):
+        """The buffer manager's rule for a charge of n cells to klass
+        against the counts (BE, RC, TT, PCF, free) of one cycle: True when
+        granted for every pre-class reserve, False when refused for every
+        one, None when the pre-class counts, which no signal shows, decide."""
+        cfg = self.cfg
+        if counts[klass] + n > cfg.quota[klass]:
+            return False
+        free = counts[4]
+        unused_tt = max(0, cfg.rsv_tt - counts[P["CLASS_TT"]])
+        unused_pcf = max(0, cfg.rsv_pcf - counts[P["CLASS_PCF"]])
+        own = {P["CLASS_TT"]: unused_tt, P["CLASS_PCF"]: unused_pcf}.get(klass, 0)
+        if own >= n:
+            return True
+        shared = free - unused_tt - unused_pcf - (n - own)
+        if shared - UNUSED_PRE_MOST >= 0:
+            return True
+        if shared < 0:
+            return False
+        return None
+
+    def _decide_watched(self, rx):
+        """The charges of the frame judged by the buffer manager's rule
+        against the counts the switch had around the model's estimate of
+        each charge's cycle. Where the rule gives different answers inside
+        that span the frame's ingress event decides, and a refusal there
+        must have been possible. None until the counts and, where needed,
+        the event have been seen."""
+        watch = self.watch
+        klass = rx.charge_class
+        if watch.until < rx.plan[-1][0] + CHARGE_LATE_NS:
+            return None
+        index = rx.number - bisect.bisect_left(self.silent[rx.port], rx.number)
+        event = watch.outcome(rx.port, index)
+        if event is None or watch.until < event[0] + ADMIT_EVENT_NS:
+            return None
+        when, code, value = event
+        stored = code == P["CEV_RX_OK"] and value == len(rx.data)
+        if not stored and code != P["CEV_RX_NOCELL"]:
+            rx.unwatched = True
+            self.watch_problems.append(
+                f"ingress event {index} of port {rx.port} (code {code}, {value}) does not "
+                f"belong to its frame {rx.number} ({len(rx.data)} bytes, class {klass}, "
+                f"ended at {rx.t_eof:.1f} ns)")
+            return None
+        rx.commit_seen = when
+        open_charge = None
+        for i, (t, n) in enumerate(rx.plan):
+            answers = {self._charge_test(klass, n, counts)
+                       for counts in watch.span(t - CHARGE_EARLY_NS, t + CHARGE_LATE_NS)}
+            if answers == {True}:
+                continue
+            if answers == {False}:
+                if open_charge is None:
+                    return ("cut", i)
+                break
+            if open_charge is None:
+                open_charge = i
+        self.watch_stats["frames"] += 1
+        if open_charge is None:
+            return "ok"
+        self.watch_stats["frames_open"] += 1
+        if not stored:
+            return ("cut", open_charge)
+        # a refusal that every count in its span forces still stands
+        for t, n in rx.plan[open_charge:]:
+            answers = {self._charge_test(klass, n, counts)
+                       for counts in watch.span(t - CHARGE_EARLY_NS, t + CHARGE_LATE_NS)}
+            if answers == {False}:
+                return ("cut", open_charge)
+        return "ok"
 
     def _resolve_deferred(self):
         for port in range(P["ALL_PORTS"]):
@@ -1037,10 +1159,39 @@ class SwitchModel:
             return room - spare_pcf > 0
         return room - spare_pcf - spare_race > 0
 
+    def _admit_watched(self, p, qtype, rx, n):
+        """Whether the copy fits its queue's cell limit, with the cells held
+        taken from the pops seen on the switch around the admission, whose
+        cycle is the design's. Where a pop in that span decides, a refusal
+        counted for the queue then decides. None without the design's
+        commit time."""
+        watch = self.watch
+        when = rx.commit_seen
+        if watch is None or when is None or watch.until < when + ADMIT_EVENT_NS:
+            return None
+        queue = p * P["QTYPES"] + qtype
+        admits = self.admits[(p, qtype)]
+        while admits and admits[0][0] < when - ADMITS_KEPT_NS:
+            self.admit_base[(p, qtype)] += admits.pop(0)[1]
+        admitted = self.admit_base[(p, qtype)] + sum(cells for t, cells in admits if t < when)
+        limit = self.cfg.qlim(p, qtype)
+        fits_first = admitted - watch.popped_before(queue, when) + n <= limit
+        fits_last = admitted - watch.popped_before(queue, when + ADMIT_NS) + n <= limit
+        self.watch_stats["copies"] += 1
+        if fits_first and fits_last:
+            return True
+        refused = watch.claim_refusal(queue, when, when + ADMIT_EVENT_NS)
+        if not fits_first and not fits_last:
+            return False
+        self.watch_stats["copies_open"] += 1
+        return not refused
+
     def _enqueue(self, p, qtype, rx, res, kind, flow=None, seq=None):
         n = frames.cells(len(rx.data))
-        if self.held[(p, qtype)] + n > self.cfg.qlim(p, qtype) or \
-                not self._pool_room(qtype, Counter()):
+        fits = self._admit_watched(p, qtype, rx, n)
+        if fits is None:
+            fits = self.held[(p, qtype)] + n <= self.cfg.qlim(p, qtype)
+        if not fits or not self._pool_room(qtype, Counter()):
             self.count("CEV_QUEUE_FULL", p * P["QTYPES"] + qtype)
             return None
         data = rx.data
@@ -1051,6 +1202,7 @@ class SwitchModel:
                     reason=res["reason"] if p == HOST else 0, flow=flow, seq=seq, tc=tc)
         copy.rx = rx
         self.held[(p, qtype)] += n
+        self.admits[(p, qtype)].append((self.now if rx.commit_seen is None else rx.commit_seen, n))
         self.pool[qtype] += 1
         self.refs[id(rx)] = self.refs.get(id(rx), 0) + 1
         queue = self.queues[(p, qtype)]

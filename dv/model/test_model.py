@@ -334,3 +334,111 @@ def test_charges_follow_the_bytes():
     fast = am.charge_plan(8, 0.0, 1500)
     assert sum(n for _, n in fast) == frames.cells(1500)
     assert all(a[0] < b[0] for a, b in zip(fast, fast[1:]))
+
+
+class StillWatch:
+    """Buffer counts that stand still, or step once at `step`, with the
+    ingress events and queue pops a test gives."""
+
+    def __init__(self, be, step=None, after=None, events=(), until=1e9):
+        self.be, self.step, self.after = be, step, after
+        self.events = {p: list(events) if p == 8 else [] for p in range(P["ALL_PORTS"])}
+        self.until = until
+        self.pops = {}
+        self.refused = []
+
+    def _counts(self, be):
+        return (be, 0, 0, 0, P["CELLS"] - 11 - be)
+
+    def span(self, t0, t1):
+        if self.step is None or t1 < self.step:
+            return [self._counts(self.be)]
+        if t0 >= self.step:
+            return [self._counts(self.after)]
+        return [self._counts(self.be), self._counts(self.after)]
+
+    def outcome(self, port, index):
+        events = self.events[port]
+        return events[index] if index < len(events) else None
+
+    def popped_before(self, queue, t):
+        return sum(cells for when, cells in self.pops.get(queue, []) if when < t)
+
+    def claim_refusal(self, queue, t0, t1):
+        for entry in self.refused:
+            if entry[0] == queue and t0 <= entry[1] <= t1:
+                self.refused.remove(entry)
+                return True
+        return False
+
+
+def watched(watch, quota=100):
+    cfg = am.Config()
+    cfg.quota[P["CLASS_BE"]] = quota
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 1))
+    m = am.SwitchModel(cfg)
+    m.watch = watch
+    return m
+
+
+def test_watched_charges_follow_the_counts_seen():
+    # far below the quota the frame is stored, whatever the model's own count
+    m = watched(StillWatch(be=10, events=[(0.0, P["CEV_RX_OK"], 1000)]))
+    rx = m.receive(8, frames.build(DST, SRC, length=1000), 1000.0)
+    m.run_until(rx.t_eof + 1_000)
+    assert rx.outcome == "ok" and m.counter("CEV_RX_OK", 8) == 1
+    # at the quota every charge is refused, so the first one cuts the frame
+    m = watched(StillWatch(be=100, events=[(0.0, P["CEV_RX_NOCELL"], P["CLASS_BE"])]))
+    rx = m.receive(8, frames.build(DST, SRC, length=1000), 1000.0)
+    m.run_until(rx.t_eof + 1_000)
+    assert rx.outcome == ("cut", 0) and m.counter("CEV_RX_NOCELL", P["CLASS_BE"]) == 1
+
+
+def test_watched_charge_at_the_limit_takes_the_ingress_event():
+    for code, value, outcome in ((P["CEV_RX_OK"], 1000, "ok"),
+                                 (P["CEV_RX_NOCELL"], P["CLASS_BE"], "cut")):
+        # the count falls from the quota at the first charge's estimate
+        plan = am.charge_plan(8, 1000.0, 1000)
+        watch = StillWatch(be=100, step=plan[0][0], after=10, events=[(0.0, code, value)])
+        m = watched(watch)
+        rx = m.receive(8, frames.build(DST, SRC, length=1000), 1000.0)
+        m.run_until(rx.t_eof + 1_000)
+        assert (rx.outcome if outcome == "ok" else rx.outcome[0]) == outcome
+        assert m.watch_stats["frames_open"] == 1
+
+
+def test_watched_frame_waits_for_its_event():
+    watch = StillWatch(be=10)
+    m = watched(watch)
+    rx = m.receive(8, frames.build(DST, SRC, length=200), 1000.0)
+    watch.until = rx.t_eof + 1_000
+    m.run_until(watch.until)
+    assert rx.outcome is None and m.deferred[8]
+    watch.events[8].append((rx.t_eof + 50, P["CEV_RX_OK"], 200))
+    watch.until = rx.t_eof + 2_000
+    m.run_until(watch.until)
+    assert rx.outcome == "ok" and len(m.queues[(1, P["QTYPE_BE"])]) + len(m.out[1]) == 1
+
+
+def test_watched_admission_counts_the_pops_seen():
+    # 4 cells held against a limit of 6; a 4-cell copy fits only once the
+    # pop seen inside the admission span has been counted, so the queue's
+    # refusal count decides
+    queue = 1 * P["QTYPES"] + P["QTYPE_BE"]
+    for refused in (False, True):
+        watch = StillWatch(be=10)
+        m = watched(watch, quota=0x400)
+        m.cfg.qlim_cells[(1, P["QTYPE_BE"])] = 6
+        m.tx_blocked.add(1)
+        first = m.receive(8, frames.build(DST, SRC, length=200), 1000.0)
+        watch.events[8].append((first.t_eof + 50, P["CEV_RX_OK"], 200))
+        m.run_until(first.t_eof + 1_000)
+        second = m.receive(8, frames.build(DST, SRC, length=200), 5000.0)
+        seen = second.t_eof + 50
+        watch.events[8].append((seen, P["CEV_RX_OK"], 200))
+        watch.pops[queue] = [(seen + 10 * am.CORE_NS, 4)]
+        if refused:
+            watch.refused.append((queue, seen + 20 * am.CORE_NS))
+        m.run_until(second.t_eof + 1_000)
+        assert m.counter("CEV_QUEUE_FULL", queue) == int(refused)
+        assert m.watch_stats["copies_open"] == 1

@@ -1,6 +1,7 @@
 """Top-level cocotb environment of the switch: clocks, resets, port drivers
 and monitors, the register and table driver, and the scoreboard."""
 
+import bisect
 import copy
 import logging
 import random
@@ -80,6 +81,7 @@ class AlsEnv:
         self.desc = {}
         self.flows_written = set()
         self.loose_data = set()
+        self.watch = None
 
     # Signals
 
@@ -474,7 +476,10 @@ class AlsEnv:
         await self.idle_sources()
         now = self.cluster_ns()
         parked = self._parked(leave)
+        # the copy runs ahead of the counts seen, so it takes its own estimates
+        watch, self.model.watch = self.model.watch, None
         ahead = copy.deepcopy(self.model)
+        self.model.watch = watch
         end = ahead.drain(now, now + max_ns + SETTLE_HORIZON_NS, ignore=parked)
         deadline = (now if end is None else max(now, end)) + max_ns
         want = {p: len(ahead.out[p]) for p in range(P["ALL_PORTS"]) if p not in parked}
@@ -545,6 +550,14 @@ class AlsEnv:
         self.sig(f"{self.port_prefix(port)}_tx_rst_n").value = 0 if blocked else 1
         self.model.block_tx(port, blocked)
 
+    def watch_buffer(self):
+        """Let the model judge cell charges near a limit against the counts
+        that the switch shows. Every frame sent from now on must be told to
+        the model, because ingress events are matched to frames by order."""
+        self.watch = BufferWatch(self)
+        self.watch.start()
+        self.model.watch = self.watch
+
     # Checking
 
     def check(self, cond, message):
@@ -558,6 +571,9 @@ class AlsEnv:
         if until_ns is None:
             until_ns = self.cluster_ns()
         self.model.run_until(until_ns)
+        for problem in self.model.watch_problems:
+            self.check(False, f"buffer watch: {problem}")
+        self.model.watch_problems = []
         launch_errors = []
         for port in (ports if ports is not None else range(P["ALL_PORTS"])):
             expected = list(self.model.out[port])
@@ -774,6 +790,111 @@ class AlsEnv:
         if self.failures:
             raise AssertionError(f"{len(self.failures)} checks failed; first: "
                                  f"{self.failures[0]}")
+
+
+class BufferWatch:
+    """The class and free cell counts, each ingress port's counter events,
+    the queue pops with the popped entry's length and the queue-full events
+    of the commit stage, sampled every core cycle at the signals between
+    the units. The model judges a charge or an admission near a cell limit
+    against them, because the cycles of charges, frees and pops are left to
+    the design."""
+
+    def __init__(self, env):
+        self.env = env
+        self.times = []
+        self.counts = []                # (BE, RC, TT, PCF, free) from times[i] on
+        self.events = {p: [] for p in range(P["ALL_PORTS"])}   # (time, code, index or value)
+        queues = P["ALL_PORTS"] * P["QTYPES"]
+        self.pop_times = {q: [] for q in range(queues)}
+        self.popped = {q: [0] for q in range(queues)}          # cells popped before each pop
+        self.refusals = {q: [] for q in range(queues)}         # [time, copies not yet matched]
+        self.until = float("-inf")
+
+    def start(self):
+        cocotb.start_soon(self._sample())
+
+    async def _sample(self):
+        dut = self.env.dut
+        width = P["CEV_W"]
+        count_w = P["CELL_COUNT_W"]
+        last = None
+        while True:
+            await RisingEdge(dut.clk)
+            now = self.env.cluster_ns()
+            classes = dut.sts_class_cells.value
+            free = dut.sts_free_cells.value
+            if classes.is_resolvable and free.is_resolvable:
+                word = int(classes)
+                counts = tuple((word >> (count_w * c)) & ((1 << count_w) - 1)
+                               for c in range(4)) + (int(free),)
+                if counts != last:
+                    self.times.append(now)
+                    self.counts.append(counts)
+                    last = counts
+            valid = dut.ing_cev_valid.value
+            if valid.is_resolvable and int(valid):
+                valid = int(valid)
+                data = int(dut.ing_cev_data.value)
+                for port in range(P["ALL_PORTS"]):
+                    if (valid >> port) & 1:
+                        event = (data >> (port * width)) & ((1 << width) - 1)
+                        code = (event >> P["CEV_CODE_LSB"]) & ((1 << P["CEV_CODE_W"]) - 1)
+                        index = (event >> P["CEV_INDEX_LSB"]) & ((1 << P["CEV_INDEX_W"]) - 1)
+                        value = (event >> P["CEV_VALUE_LSB"]) & ((1 << P["CEV_VALUE_W"]) - 1)
+                        self.events[port].append(
+                            (now, code, value if code == P["CEV_RX_OK"] else index))
+            pop = dut.q_pop_valid.value
+            if pop.is_resolvable and int(pop):
+                queue = int(dut.q_pop_queue.value)
+                # the heads of empty queues are unknown, so only the popped
+                # field is converted
+                heads = str(dut.q_head.value)
+                low = queue * P["QE_W"] + P["QE_LEN_LSB"]
+                length = int(heads[len(heads) - low - P["LEN_W"]:len(heads) - low], 2)
+                self.pop_times[queue].append(now)
+                self.popped[queue].append(self.popped[queue][-1] + frames.cells(length))
+            valid = dut.fwd_cev_valid.value
+            if valid.is_resolvable and int(valid):
+                valid = int(valid)
+                data = int(dut.fwd_cev_data.value)
+                for stream in range(2):
+                    if (valid >> stream) & 1:
+                        event = (data >> (stream * width)) & ((1 << width) - 1)
+                        code = (event >> P["CEV_CODE_LSB"]) & ((1 << P["CEV_CODE_W"]) - 1)
+                        if code != P["CEV_QUEUE_FULL"]:
+                            continue
+                        index = (event >> P["CEV_INDEX_LSB"]) & ((1 << P["CEV_INDEX_W"]) - 1)
+                        value = (event >> P["CEV_VALUE_LSB"]) & ((1 << P["CEV_VALUE_W"]) - 1)
+                        self.refusals[index].append([now, value])
+            self.until = now
+
+    def span(self, t0, t1):
+        """Every count in force at some time from t0 to t1."""
+        first = max(0, bisect.bisect_right(self.times, t0) - 1)
+        last = bisect.bisect_right(self.times, t1)
+        return self.counts[first:max(last, first + 1)]
+
+    def outcome(self, port, index):
+        """The index-th event of the port's ingress, (time, code, index or
+        value), or None until it came."""
+        events = self.events[port]
+        return events[index] if index < len(events) else None
+
+    def popped_before(self, queue, t):
+        """Cells of the copies popped from queue before time t."""
+        return self.popped[queue][bisect.bisect_left(self.pop_times[queue], t)]
+
+    def claim_refusal(self, queue, t0, t1):
+        """Take one refused copy of queue counted from t0 to t1; False when
+        there is none left."""
+        for entry in self.refusals[queue]:
+            if entry[0] > t1:
+                break
+            if entry[0] >= t0 and entry[1] > 0:
+                entry[1] -= 1
+                return True
+        return False
 
 
 class LooseSlack(dict):

@@ -747,14 +747,24 @@ class RandomTraffic:
         if fill_at_ns is not None:
             self.tasks.append(cocotb.start_soon(self.fill_gen(fill_at_ns)))
 
-    async def run(self, fill_at_ns=None, progress_ns=250_000):
-        """Traffic for duration_ns and until the fill has ended; without
-        cover, a whole-deck run stops once the deck has been dealt."""
+    async def run(self, fill_at_ns=None, progress_ns=250_000, longest_ns=None):
+        """Traffic for duration_ns and until the fill has ended. A
+        whole-deck run without cover stops once the deck has been dealt,
+        and one with cover goes on past duration_ns until every length has
+        been sent, for at most longest_ns in all."""
         self.start(fill_at_ns)
         t_start = self.now_ns()
         t_end = t_start + self.duration_ns
+        t_last = t_start + (longest_ns or self.duration_ns)
         t_log = t_start + progress_ns
-        while self.now_ns() < t_end or (fill_at_ns is not None and not self.fill_done):
+
+        def owed():
+            if fill_at_ns is not None and not self.fill_done:
+                return True
+            return self.whole_deck and self.cover and self.now_ns() < t_last \
+                and bool(self.lengths_missing())
+
+        while self.now_ns() < t_end or owed():
             if self.whole_deck and not self.cover and self.deck_done() and self.fill_done:
                 break
             await Timer(5_000, "ns")

@@ -13,12 +13,14 @@ from als_env import CORE_PS, GMII_PORTS, HOST
 
 LONG = os.environ.get("ALS_RANDOM_LONG") == "1"
 TRAFFIC_NS = 2_500_000 if LONG else 120_000
+# The long form goes on until every length has been sent, up to this
+TRAFFIC_MAX_NS = 3_500_000 if LONG else TRAFFIC_NS
 # In the long form the 1G ports run near 90% busy, and a full best-effort
 # queue takes about 300 us to drain
 SETTLE_NS = 500_000 if LONG else 100_000
 # Room after the traffic for the end of the fill, the settle and the
 # drain; the counter reads extend the budget themselves
-BUDGET = (TRAFFIC_NS + 2 * SETTLE_NS + 100_000) * 1000 // CORE_PS
+BUDGET = (TRAFFIC_MAX_NS + 2 * SETTLE_NS + 100_000) * 1000 // CORE_PS
 FILL_AT_NS = 20_000
 # One launch a cycle on a 1G port leaves no room for a long best-effort
 # frame in a 10 us cycle, so these cycles are four times as long
@@ -156,9 +158,10 @@ def write_timeline(env, path):
 
 async def run_seed(dut, seed):
     env = await bring_up(dut, seed=seed, budget=BUDGET, icycle=ICYCLE_NS)
+    env.watch_buffer()
     traffic = RandomTraffic(env, seed, TRAFFIC_NS, whole_deck=LONG, cover=True)
     await traffic.setup()
-    await traffic.run(fill_at_ns=FILL_AT_NS)
+    await traffic.run(fill_at_ns=FILL_AT_NS, longest_ns=TRAFFIC_MAX_NS)
     stopped = env.cluster_ns()
     await env.idle_sources()
     await env.settle(max_ns=SETTLE_NS, quiet_ns=2_000)
@@ -175,6 +178,10 @@ async def run_seed(dut, seed):
     env.log.info("seed %d mix: %s", seed, ", ".join(
         f"{k} {v}" for k, v in mix_counts(env, traffic).items()))
     env.scoreboard()
+    stats = env.model.watch_stats
+    env.log.info("seed %d: %d frames and %d queue copies judged against the counts seen, "
+                 "%d and %d of them decided by the switch's own events", seed, stats["frames"],
+                 stats["copies"], stats["frames_open"], stats["copies_open"])
     if env.failures:
         write_timeline(env, f"frames_seed{seed}.csv")
     check_mix(env, traffic)
