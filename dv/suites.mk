@@ -97,7 +97,8 @@ TEST_SUITES += test-sync-frame
 test-sync-frame:
 	$(RUN) --top als_sync --module test_sync_frame --pythonpath dv/unit/sync \
 	  -f $(RTL)/sync/sync.f --source dv/checkers/als_sync_checker.sv \
-	  --source dv/checkers/als_sync_fsm_cover.sv --build $(BUILD)/$(SIM)/sync_frame
+	  --source dv/checkers/als_sync_fsm_cover.sv --source dv/checkers/als_sync_cover.sv \
+	  --build $(BUILD)/$(SIM)/sync_frame
 
 
 # Top-level suites: the whole switch against the reference model, with
