@@ -259,8 +259,10 @@ Budgets
      - 64
      - receive MAC and FIFO 9, commit request 1, wait behind other TT and
        PCF commits 11, commit 4, enqueue 2, egress pick and entry 4, first
-       read in the latency tier 11 plus 2, transmit FIFO and MAC 16; about
-       60
+       read in the latency tier 4k + 1 with k other top requests ahead,
+       plus 2, transmit FIFO and MAC 16. The sum stays under 64 with up to
+       three top requests ahead; ``make test-top-targets`` measures 59.9
+       cycles
    * - lookup
      - 8 per frame
      - one slot per 4 cycles, response after 8, a 10G request waits at
