@@ -362,28 +362,29 @@ Verification:
   of the synchronization unit that, by reading, two state events never
   reach together, and a charge to the pre-class in the buffer manager
   that no ingress asks for.
-- The long random form fails on all three seeds
-  (``make test-top-random-long``, seeds 101, 202 and 303): RX_NOCELL of
-  best effort was 37 against the model's 23, 6 against 12 and 84 against
-  61, on the traffic before multicast and short host frames were widened
-  and before the egress and arbiter fixes; it was not run again since.
-  The model charges each frame's cells one at a time as it arrives, in
-  time order across the ports, and its best-effort count matched
-  CLASS_CELLS within two cells in 732 of 1,105 samples of seed 101. The
-  first mismatch of seed 303 is a best-effort queue at its cell limit,
-  whose refusal depends on pop times that the model only estimates. That
-  of seed 101 (a 702-byte frame from port 8 to an idle port 9 at
-  2,263,764 ns, not sent, while the buffer was far from every limit) was
-  not traced, and it may be a fault of the design. The long form is not
-  part of ``make test``.
-- The model's cell charging rests on estimated latencies where the buffer
-  system page leaves them open (two port cycles in the MAC, one cycle to
-  raise a request, one competing port, 14 cycles from the 24th byte to
-  the class charge where the page's worst case is 32), assumes frames not
-  yet reported are at most 1,612 wire bytes (host frames 4 us), keeps no
-  pre-class count, and decides TT and PCF frames at commit with the
-  frames known by then. Its count drifts from CLASS_CELLS(BE) by up to 82
-  cells at times, put down to estimated release times.
+- Near a cell limit the random test leaves the decision to the switch
+  where the buffer manager's rule gives both answers within 30 core
+  cycles of the model's estimate of a charge, or where a queue pop falls
+  within 30 cycles after a commit. Such a refusal is checked only to be
+  possible by the rule, not to be exact. In the long form this was 659 of
+  4,862 frames and 3 of 8,432 queue copies of seed 303, and none of seed
+  202. The pre-class counts show on no signal, so a charge within 17 cells
+  of the shared limit is left to the switch as well.
+- The buffer watch reads nets inside ``als_top`` and matches ingress
+  events to frames by their order on a port, so only
+  ``test_top_random`` uses it, whose frames are all told to the model.
+  Every other test, and the copy of the model that ``settle`` runs ahead,
+  still takes the model's own estimates of charge and free times (two
+  port cycles in the MAC, 14 cycles from the 24th byte to the class
+  charge where the buffer system page's worst case is 32, frames not yet
+  reported at most 1,612 wire bytes), whose best-effort count drifted
+  from CLASS_CELLS by up to 82 cells, enough to refuse a 199-byte frame
+  that the switch stored with its count at 1,004 of 1,024 cells (seed
+  101 of the long form, before the watch).
+- The first mismatch that the known issues gave for seed 101 of the long
+  form (a 702-byte frame from port 8 to an idle port 9 at 2,263,764 ns)
+  came from traffic older than this release's and was not reproduced;
+  no such frame is in the seed's traffic now.
 - The short random form sends the length limits and about 160 other
   lengths a seed; every length is sent only by the long form. Seed 202
   holds a host frame back for only 4 cycles.

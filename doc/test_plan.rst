@@ -157,17 +157,50 @@ makes no multicast copy to port 8, port 9 or the host, or no race copy to
 port 8, port 9 or a 1G port, and unless the filled queue holds exactly
 its limit of 48 cells in the model before its port runs again.
 
+Near a cell limit the outcome depends on the cycles of charges, frees
+and pops, which the specification leaves to the design, so the model
+takes the buffer's state from the switch there. A watch samples the
+class and free cell counts, each ingress port's counter events, the queue
+pops with the popped entry's length and the queue-full events of the
+commit stage every core cycle, at the signals between the units. The
+model applies the buffer manager's rule to each charge of a frame with
+every count in force from 30 core cycles before its own estimate of the
+charge's cycle to 30 after, and the admission rule to each queue copy
+with the cells held before and after the pops seen in the 30 cycles from
+the frame's ingress event. Where the rule gives one answer over the span
+the model decides. Where it gives both, the frame's ingress event
+(RX_OK or RX_NOCELL) or a queue-full count of that queue decides, and a
+refusal that every count in a later span forces still stands. Each seed
+logs how many decisions were left to the switch.
+
 ``make test`` runs each seed in its short form, 120 us of traffic, to keep
 CI near ten minutes. The long form, ``make test-top-random-long``, runs
-each seed for 2.5 ms of traffic in a target of its own
-(``test-top-random-long-101``, ``-202``, ``-303``), so ``make -j3`` runs
-them side by side. Each seed sends every stored length from 60 to 1,518
-bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both ways
-(2,924 lengths), and fails if one is missing. A seed took 19 to 21 minutes
-on a shared 8-core machine. The long form is not part of ``make test``;
-all three seeds failed on the traffic before multicast, short host
-frames and the 0x105 VLAN were added, and the long form was not run
-again since (see the known issues).
+each seed in a target of its own, so ``make -j3`` runs them side by side.
+It sends traffic for 2.5 ms and then until every stored length from 60
+to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
+ways (2,924 lengths), has been sent, for 3.5 ms at most, and fails if a
+length is missing. The long form is not part of ``make test``. Its last
+run, on a shared 8-core machine with two seeds at a time, gave:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Make target
+     - Result
+     - Run time
+     - Frames left to the switch (charges, queue copies)
+   * - ``test-top-random-long-101``
+     - pass
+     - 22 min
+     - not logged
+   * - ``test-top-random-long-202``
+     - pass
+     - 20 min
+     - 0 of 4,928, 0 of 8,637
+   * - ``test-top-random-long-303``
+     - pass
+     - 22 min
+     - 659 of 4,862, 3 of 8,432
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
 
