@@ -124,10 +124,10 @@ async def test_transmit_reset_holds_frames(dut):
 
 @cocotb.test()
 async def test_timely_block_window(dut):
-    """Port 5 in timely-block mode and listed in pcf_win_ports keeps best-effort
-    frames out of the PCF dispatch window while a PCF inside the window leaves at
-    once; in shuffling mode, or in timely-block mode without its bit in
-    pcf_win_ports, the window holds nothing back."""
+    """Port 5 in timely-block mode and listed in pcf_win_ports keeps best-effort,
+    race and RC frames out of the PCF dispatch window while a PCF inside the
+    window leaves at once; in shuffling mode, or in timely-block mode without its
+    bit in pcf_win_ports, the window holds nothing back."""
     tb = CaseTb(dut, 100000)
     await tb.start()
     port = 5
@@ -142,8 +142,14 @@ async def test_timely_block_window(dut):
         dut.pcf_win_end.value = win_end << 16
         dut.pcf_win_valid.value = 1
         mark = len(tb.popped_on(port))
+        sent_mark = len(tb.sent[port])
         for n in range(6):
             tb.queue(port, BE, 500, 16 * n)
+        # a race copy and an RC frame that would end inside the window; in
+        # timely block both must be projected to start after it
+        await tb.until(win_start - 2500)
+        tb.queue(port, RACE, 500, 97)
+        tb.queue(port, RC, 500, 98)
         await tb.until(win_start + 500)
         pcf_at = tb.now
         tb.queue(port, PCF, 60, 99)
@@ -152,20 +158,28 @@ async def test_timely_block_window(dut):
 
         free = 0
         overlap = []
+        held = []
         for cycle, entry, now in tb.popped_on(port)[mark:]:
             length = entry[0] >> 11 & 0x7FF
             start, end = tm.guard_window(free, now, length, False)
             free = end
             if entry[2] == PCF:
                 continue
+            if entry[2] in (RACE, RC):
+                held.append(start >= win_end - 30)
             # the pipeline samples cluster time a few cycles before the pop
             if not tm.outside_window(start, end - 30, win_start, win_end):
                 overlap.append((start, end))
         pcf = [f for f in tb.sent[port] if f["payload"] == fill(60, 99)][-1]
-        results[mode] = (overlap, pcf["start"] - pcf_at)
+        for seed in (97, 98):
+            assert [f for f in tb.sent[port][sent_mark:] if f["payload"] == fill(500, seed)], \
+                f"{mode}: frame {seed} was not sent"
+        assert len(held) == 2, f"{mode}: {len(held)} race and RC pops"
+        results[mode] = (overlap, pcf["start"] - pcf_at, held)
         await ClockCycles(dut.clk, 3000)
     assert not results["block"][0], f"frames in the window in timely block: {results['block'][0]}"
     assert results["block"][1] <= 1500, f"PCF waited {results['block'][1]} ns in timely block"
+    assert all(results["block"][2]), f"race or RC frame not held past the window: {results['block'][2]}"
     assert results["shuffle"][0], "shuffling mode kept the window free"
     assert results["unlisted"][0], "a port outside pcf_win_ports kept the window free"
     dut._log.info("PCF inside the window left after %d ns", results["block"][1])
