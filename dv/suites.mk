@@ -67,7 +67,7 @@ TEST_SUITES += test-regs
 test-regs:
 	$(RUN) --top als_regs --module test_regs --pythonpath dv/unit/regs \
 	  -f $(RTL)/regs/regs.f --source dv/checkers/als_regs_checker.sv \
-	  --build $(BUILD)/$(SIM)/regs
+	  --source dv/checkers/als_regs_cover.sv --build $(BUILD)/$(SIM)/regs
 
 TEST_SUITES += test-host
 test-host:
@@ -228,3 +228,8 @@ TEST_SUITES += test-top-reset-edges
 test-top-reset-edges:
 	$(TOP_RUN) --module test_top_reset_edges --known-fail xgmii_error_word_then_next_frame \
 	  --build $(BUILD)/$(SIM)/top_reset_edges
+
+# Directed cases for cover points that no other test reaches
+TEST_SUITES += test-top-cover
+test-top-cover:
+	$(TOP_RUN) --module test_top_cover --build $(BUILD)/$(SIM)/top_cover
