@@ -251,6 +251,26 @@ module als_rfilt_checker (
     end
   end
 
+  // Latency of a lone commit, as in the formal proof: a commit taken with
+  // no other commit or event taken four cycles either side of it gives
+  // ref_valid five cycles later
+  logic [9:0] operation_history;
+  logic [9:0] commit_history;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      operation_history <= '0;
+      commit_history <= '0;
+    end else begin
+      operation_history <= {operation_history[8:0], (|(cmq_valid & cmq_ready)) || (sev_valid && sev_ready)};
+      commit_history <= {commit_history[8:0], |(cmq_valid & cmq_ready)};
+    end
+  end
+  wire lone_commit_five_ago = commit_history[4] && operation_history[8:0] == 9'b000010000;
+
+  a_commit_latency :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      lone_commit_five_ago |-> ref_valid);
+
 endmodule
 
 bind als_rfilt als_rfilt_checker u_rfilt_checker (
