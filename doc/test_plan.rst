@@ -399,6 +399,14 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - abc bmc3
      - bounded, depth 26 from reset
      - pass, 102 s
+   * - A commit request taken with no other commit or schedule event in
+       the pipeline gives ``ref_valid`` exactly five cycles later, as the
+       commit stage page's latency table states, whatever its verdict,
+       copies and table state.
+     - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows)
+     - abc pdr
+     - proved
+     - pass, 15 s
 
 Each proof assumes these rules of its neighbours.
 
@@ -425,6 +433,12 @@ Each proof assumes these rules of its neighbours.
   proof covers the references. The allocator's properties are asserted
   in simulation by ``a_alloc_free_cell``, ``a_chain_in_use`` and
   ``a_free_count`` of ``als_bm_checker``.
+* Commit stage: one port asks at a time and only once the previous commit
+  has left the pipeline, no schedule event or table access comes, every
+  ready is high and the command FIFOs have room for four. The flow number
+  keeps its unused bits zero. ``a_commit_latency`` of
+  ``als_rfilt_checker`` asserts the latency in simulation for every commit
+  with no other commit or event four cycles either side.
 * Queue manager: admissions come after ``init_done`` and only with room
   in the command FIFOs, a release (``enqueue_go_valid``) only for a
   written command of its FIFO, and pops only of non-empty queues. To keep
@@ -462,4 +476,5 @@ drops one value too few at k = 5, a state machine that goes from waiting
 for acknowledge to tentative at a cycle start, the command FIFO above,
 a frame table that frees only when the count is below the released
 references, and an allocator that splices the chain's head plus one, each
-failed.
+failed, and so did the commit latency proof when its harness expected four
+cycles instead of five.
