@@ -76,7 +76,15 @@ module als_rfilt_queue_full (
   end
 
   // The event takes the whole count
-  wire [RF_QUEUE_FULL_COUNT_W-1:0] pick_count = refused_count[refused_pick];
+  wire [QUEUES-1:0] pick_one_hot = search & (~search + 1'b1);
+  reg [RF_QUEUE_FULL_COUNT_W-1:0] pick_count;
+
+  always @(*) begin
+    pick_count = {RF_QUEUE_FULL_COUNT_W{1'b0}};
+    for (q = 0; q < QUEUES; q = q + 1) begin
+      pick_count = pick_count | ({RF_QUEUE_FULL_COUNT_W{pick_one_hot[q]}} & refused_count[q]);
+    end
+  end
 
   assign event_valid = take & (|refused_any);
   assign event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_QUEUE_FULL;
