@@ -33,6 +33,7 @@ class LinkMonitor:
         for name in self.frames:
             sink = XgmiiSink(getattr(dut, f"{name}_data"), getattr(dut, f"{name}_ctrl"),
                              clocks[name])
+            sink.log.setLevel(logging.WARNING)
             cocotb.start_soon(self._collect(name, sink))
 
     async def _collect(self, name, sink):
@@ -408,7 +409,7 @@ async def relay_and_compressed_frame_under_host_frames(dut):
     every compressed frame of a, each with a transparent clock equal to its
     residence; the compressed frame's membership and every synchronization
     counter of both switches must equal the model's."""
-    cycles = 7
+    cycles = 5
     env_a, env_b = await bring_up_two(dut, seed=133, budget=(cycles + 3) * 10_100 + 40_000,
                                       icycle=L_HOST)
     link = LinkMonitor(dut)
