@@ -443,3 +443,7 @@ Verification:
 - ``refusal_storm`` fills its queues by holding every port in transmit
   reset, so no queue pops during the storm, and it reaches no storm of
   refusals together with overdue frames.
+- ``xgmii_error_word_then_next_frame`` lets a frame that starts in lane 0
+  right after a frame cut by error characters be either received or
+  dropped and counted RX_DROP, because the interface page does not say
+  which; it fails only on a frame lost without a count.
