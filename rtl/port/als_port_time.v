@@ -34,6 +34,10 @@ module als_port_time #(
   output reg time_valid;
 
   localparam EXTENDED_TIME_W = TIME_W + PORT_TIME_EXTRA_W;
+  localparam LOAD_COPIES = 4;
+  localparam REACHED_COPIES = 4;
+  localparam LOAD_BITS_PER_COPY = (EXTENDED_TIME_W + LOAD_COPIES - 1) / LOAD_COPIES;
+  localparam REACHED_BITS_PER_COPY = (TIME_W + REACHED_COPIES - 1) / REACHED_COPIES;
 
   // A sample toggled at core edge t is seen in the cycle that starts at
   // the second port edge after t, on average 1.5 port periods later.
@@ -54,22 +58,36 @@ module als_port_time #(
   reg  [          TIME_W-1:0] offset_current;
   reg  [          TIME_W-1:0] offset_next;
   reg  [          TIME_W-1:0] offset_effective;
-  reg                         offset_reached;
-  reg  [          TIME_W-1:0] sample_target;
+  reg  [ EXTENDED_TIME_W-1:0] load_extended_s1;
   reg  [          TIME_W-1:0] sample_error_s1;
   reg                         sample_error_small_s1;
   reg                         sample_error_valid;
   reg                         locked;
 
+  // Copies of the two selects that reach every bit of the copy's sums, so
+  // that no select drives more than about twenty pins; keep holds them apart
+  (* keep *) reg [LOAD_COPIES-1:0] load_s1;
+  (* keep *) reg [REACHED_COPIES-1:0] offset_reached;
+
   wire [          TIME_W-1:0] sample_error;
   wire [          TIME_W-1:0] sample_error_magnitude;
+  wire                        sample_error_small;
+  wire                        load_next;
   wire [ EXTENDED_TIME_W-1:0] step_nominal;
   wire [ EXTENDED_TIME_W-1:0] step_phase;
   wire [PORT_TIME_STEP_W-1:0] step_frequency;
-  reg  [ EXTENDED_TIME_W-1:0] local_extended_next;
-  wire [          TIME_W-1:0] local_next;
+  wire [PORT_TIME_STEP_W-1:0] cycle_step_next;
+  wire [ EXTENDED_TIME_W-1:0] local_extended_next;
+  wire [ EXTENDED_TIME_W-1:0] local_extended_step;
+  // only the whole ns of these two sums are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ EXTENDED_TIME_W-1:0] cluster_extended_step;
+  wire [ EXTENDED_TIME_W-1:0] difference_extended_step;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [          TIME_W-1:0] load_local;
   wire [          TIME_W-1:0] offset_select;
   wire [          TIME_W-1:0] effective_difference;
+  wire [          TIME_W-1:0] cluster_next;
 
   assign time_local = local_extended[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
 
@@ -90,32 +108,52 @@ module als_port_time #(
   // delay, so it is captured here without a synchronizer of its own.
   assign sample_error = time_local - sample_local - SAMPLE_DELAY;
 
-  // The size check is registered with the error, because the compare
-  // ahead of the copy's two adders missed the XGMII period in the whole top.
+  // The size check and the load decision are registered with the error,
+  // because a select taken late ahead of the copy's sums missed the XGMII
+  // period in the whole top
   assign sample_error_magnitude = sample_error[TIME_W-1] ? (~sample_error + 1'b1) : sample_error;
+  assign sample_error_small = sample_error_magnitude < ACQUIRE_LIMIT;
+  assign load_next = sample_new & ~((locked | sample_error_valid) & sample_error_small);
 
   // Loop filter
-  // cycle_step and the extended copy share the same 2^-32 ns unit
+  // cycle_step and the extended copy share the same 2^-32 ns unit. The
+  // error register is cleared between samples, so the phase step is zero
+  // there and the sums need no select of their own.
   assign step_nominal = {{EXTENDED_TIME_W - PORT_TIME_STEP_W{1'b0}}, cycle_step};
   assign step_phase = {{PORT_TIME_EXTRA_W{sample_error_s1[TIME_W-1]}}, sample_error_s1} << (PORT_TIME_EXTRA_W - PORT_TIME_PHASE_SHIFT);
   assign step_frequency = {{PORT_TIME_STEP_W - PORT_TIME_ERROR_W{sample_error_s1[PORT_TIME_ERROR_W-1]}}, sample_error_s1[PORT_TIME_ERROR_W-1:0]} << (PORT_TIME_STEP_FRACTION_W - FRAC_W - PORT_TIME_STEP_SHIFT);
-
-  always @(*) begin
-    if (sample_error_valid & (~locked | ~sample_error_small_s1)) begin
-      local_extended_next = {sample_target, {PORT_TIME_EXTRA_W{1'b0}}} + (step_nominal << 1);
-    end else if (sample_error_valid) begin
-      local_extended_next = local_extended + step_nominal - step_phase;
-    end else begin
-      local_extended_next = local_extended + step_nominal;
-    end
-  end
-
-  assign local_next = local_extended_next[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
+  assign cycle_step_next = (sample_error_valid & locked & sample_error_small_s1) ? cycle_step - step_frequency : cycle_step;
 
   // Offset in force: switches to the next offset once local time has
   // reached its effective time, one port cycle after the core at most
-  assign effective_difference = local_next - offset_effective;
-  assign offset_select = offset_reached ? offset_next : offset_current;
+  genvar copy;
+  generate
+    for (copy = 0; copy < REACHED_COPIES; copy = copy + 1) begin : g_offset_select
+      localparam LOW = copy * REACHED_BITS_PER_COPY;
+      localparam WIDTH = (LOW + REACHED_BITS_PER_COPY > TIME_W) ? TIME_W - LOW : REACHED_BITS_PER_COPY;
+      assign offset_select[LOW+:WIDTH] = offset_reached[copy] ? offset_next[LOW+:WIDTH] : offset_current[LOW+:WIDTH];
+    end
+  endgenerate
+
+  // Next copy, cluster time and distance to the effective time. Each sum
+  // takes its offset at bit 16 of the extended copy, so that the three
+  // run side by side from registers instead of one behind another.
+  assign local_extended_step = local_extended + step_nominal - step_phase;
+  assign cluster_extended_step = local_extended + step_nominal - step_phase + {offset_select, {PORT_TIME_EXTRA_W{1'b0}}};
+  assign difference_extended_step = local_extended + step_nominal - step_phase - {offset_effective, {PORT_TIME_EXTRA_W{1'b0}}};
+  assign load_local = load_extended_s1[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
+
+  generate
+    for (copy = 0; copy < LOAD_COPIES; copy = copy + 1) begin : g_load_select
+      localparam LOW = copy * LOAD_BITS_PER_COPY;
+      localparam WIDTH = (LOW + LOAD_BITS_PER_COPY > EXTENDED_TIME_W) ? EXTENDED_TIME_W - LOW : LOAD_BITS_PER_COPY;
+      assign local_extended_next[LOW+:WIDTH] = load_s1[copy] ? load_extended_s1[LOW+:WIDTH] : local_extended_step[LOW+:WIDTH];
+    end
+  endgenerate
+
+  assign cluster_next = load_s1[0] ? load_local + offset_select : cluster_extended_step[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
+  assign effective_difference = load_s1[1] ? load_local - offset_effective :
+      difference_extended_step[EXTENDED_TIME_W-1:PORT_TIME_EXTRA_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,8 +164,9 @@ module als_port_time #(
       offset_current        <= {TIME_W{1'b0}};
       offset_next           <= {TIME_W{1'b0}};
       offset_effective      <= {TIME_W{1'b0}};
-      offset_reached        <= 1'b0;
-      sample_target         <= {TIME_W{1'b0}};
+      offset_reached        <= {REACHED_COPIES{1'b0}};
+      load_extended_s1      <= {EXTENDED_TIME_W{1'b0}};
+      load_s1               <= {LOAD_COPIES{1'b0}};
       sample_error_s1       <= {TIME_W{1'b0}};
       sample_error_small_s1 <= 1'b0;
       sample_error_valid    <= 1'b0;
@@ -140,28 +179,29 @@ module als_port_time #(
         prime_count <= prime_count + 1'b1;
       end
       sample_error_valid <= sample_new;
+      sample_error_s1    <= sample_new ? sample_error : {TIME_W{1'b0}};
+      load_s1            <= {LOAD_COPIES{load_next}};
       if (sample_new) begin
-        sample_error_s1       <= sample_error;
-        sample_error_small_s1 <= sample_error_magnitude < ACQUIRE_LIMIT;
-        sample_target         <= sample_local + SAMPLE_DELAY;
-        offset_current        <= sample_offset;
-        offset_next           <= sample_offset_next;
-        offset_effective      <= sample_offset_effective;
+        sample_error_small_s1 <= sample_error_small;
+        // a load lands two cycles after the sample
+        load_extended_s1 <= {sample_local + SAMPLE_DELAY, {PORT_TIME_EXTRA_W{1'b0}}} +
+            ({{EXTENDED_TIME_W - PORT_TIME_STEP_W{1'b0}}, cycle_step_next} << 1);
+        offset_current <= sample_offset;
+        offset_next <= sample_offset_next;
+        offset_effective <= sample_offset_effective;
       end
 
       if (sample_error_valid) begin
         locked <= 1'b1;
-        if (locked & sample_error_small_s1) begin
-          cycle_step <= cycle_step - step_frequency;
-        end
       end
+      cycle_step <= cycle_step_next;
 
       local_extended <= local_extended_next;
-      offset_reached <= ~effective_difference[TIME_W-1];
-      time_cluster   <= local_next + offset_select;
+      offset_reached <= {REACHED_COPIES{~effective_difference[TIME_W-1]}};
+      time_cluster   <= cluster_next;
       // A load after the time base restarted (core reset) steps the copy,
       // so it is flagged invalid for that cycle
-      time_valid     <= locked & ~(sample_error_valid & ~sample_error_small_s1);
+      time_valid     <= locked & ~load_s1[2];
     end
   end
 
