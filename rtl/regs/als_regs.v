@@ -233,6 +233,22 @@ module als_regs (
   wire rd_fire = s_axil_arready & s_axil_arvalid;
   wire [AXIL_ADDR_W-1:0] rd_addr = {s_axil_araddr[AXIL_ADDR_W-1:2], 2'b00};
 
+  // The read mux works from the address of the cycle before the accept,
+  // which the master holds from then on, because the address port with its
+  // input delay ahead of the whole mux missed the clock in the whole top.
+  reg [AXIL_ADDR_W-1:2] rd_addr_held;
+  wire [AXIL_ADDR_W-1:0] rd_addr_q = {rd_addr_held, 2'b00};
+  wire rd_is_sync_q = (rd_addr_q[AXIL_ADDR_W-1:SYNC_REG_ADDR_W] ==
+                       REG_SYNC_BASE[AXIL_ADDR_W-1:SYNC_REG_ADDR_W]);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rd_addr_held <= {(AXIL_ADDR_W - 2) {1'b0}};
+    end else if (!s_axil_arready) begin
+      rd_addr_held <= s_axil_araddr[AXIL_ADDR_W-1:2];
+    end
+  end
+
   // Synchronization registers
   // A read of the unit is issued in the cycle before its address is
   // accepted, because the unit answers one cycle later and the response
@@ -292,7 +308,7 @@ module als_regs (
     begin
       rd_value  = 32'd0;
       rd_mapped = 1'b1;
-      case (rd_addr)
+      case (rd_addr_q)
         REG_ID: rd_value = RST_ID;
         REG_SYS_STATUS: begin
           rd_value[SYS_STATUS_READY_BIT] = sys_ready;
@@ -339,13 +355,13 @@ module als_regs (
           rd_value  = config_read_value;
           rd_mapped = config_read_hit;
           for (n = 0; n < CLASSES; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_CLASS_CELLS_BASE, n[AXIL_ADDR_W-3:0])) begin
+            if (rd_addr_q == slot_addr(REG_CLASS_CELLS_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value[CELL_COUNT_W-1:0] = sts_class_cells[n*CELL_COUNT_W+:CELL_COUNT_W];
               rd_mapped = 1'b1;
             end
           end
           for (n = 0; n < TBL_WORDS; n = n + 1) begin
-            if (rd_addr == slot_addr(REG_TBL_DATA_BASE, n[AXIL_ADDR_W-3:0])) begin
+            if (rd_addr_q == slot_addr(REG_TBL_DATA_BASE, n[AXIL_ADDR_W-3:0])) begin
               rd_value  = tbl_req_wdata[n*32+:32];
               rd_mapped = 1'b1;
             end
@@ -406,7 +422,7 @@ module als_regs (
       .wr_addr           (wr_addr),
       .wr_data           (wr_data),
       .wr_strb           (wr_strb),
-      .rd_addr           (rd_addr),
+      .rd_addr           (rd_addr_q),
       .read_value        (config_read_value),
       .read_hit          (config_read_hit),
       .write_hit         (config_write_hit),
@@ -579,14 +595,14 @@ module als_regs (
       s_axil_arready <= !s_axil_arready && s_axil_arvalid && !s_axil_rvalid;
       if (rd_fire) begin
         s_axil_rvalid <= 1'b1;
-        if (rd_is_sync) begin
+        if (rd_is_sync_q) begin
           s_axil_rresp <= sync_reg_rd_error ? RESP_SLVERR : RESP_OKAY;
           s_axil_rdata <= sync_reg_rd_data;
         end else begin
           s_axil_rresp <= rd_mapped ? RESP_OKAY : RESP_SLVERR;
           s_axil_rdata <= rd_value;
         end
-        if (rd_addr == REG_CLUSTER_NS_LO) begin
+        if (rd_addr_q == REG_CLUSTER_NS_LO) begin
           cluster_ns_hi <= tb_cluster_ns[63:32];
         end
       end else if (s_axil_rready) begin
