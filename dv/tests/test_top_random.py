@@ -1,6 +1,6 @@
 """Seeded mixed traffic on all ten network ports and the host against the
-model. ALS_RANDOM_LONG=1 runs each seed for 2.5 ms, long enough to send
-every frame length (make test-top-random-long)."""
+model. ALS_RANDOM_LONG=1 runs each seed for 2.5 ms and on until every
+frame length has been sent (make test-top-random-long)."""
 
 import os
 
