@@ -271,6 +271,25 @@ module als_rfilt_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       lone_commit_five_ago |-> ref_valid);
 
+  // Sequence window as in the formal proof: an accepted copy of a flow in
+  // step lies ahead of the last accepted one, never on it
+  logic [1023:0] window_synced;
+  logic [15:0] window_last[1024];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      window_synced <= '0;
+    end else if (accept_valid) begin
+      window_synced[accept_flow] <= 1'b1;
+      window_last[accept_flow] <= accept_seq;
+    end
+  end
+  wire [15:0] window_distance = accept_seq - window_last[accept_flow];
+
+  a_accept_ahead :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      accept_valid && !accept_resync && window_synced[accept_flow] |->
+      window_distance != 16'd0 && window_distance < 16'h8000);
+
 endmodule
 
 bind als_rfilt als_rfilt_checker u_rfilt_checker (
