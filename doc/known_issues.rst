@@ -31,25 +31,25 @@ Features not built
 
    * - Feature
      - Status
-   * - SymbiYosys proofs of at most once through the filter and of the
-       progress bounds (commit answer under load, lookup in 10 cycles,
-       counter read in 12 cycles, buffer request within its calendar
-       bound)
+   * - SymbiYosys proofs of the progress bounds (commit answer under
+       load, lookup in 10 cycles, counter read in 12 cycles, buffer
+       request within its calendar bound)
      - Not written; these properties are checked by bound assertions in
        simulation only. ``make formal`` proves the commit latency only for
        a lone commit. A trial harness of the buffer arbiter in which every
        port asked freely, tier requests included, found port 8's write
        waiting 9 cycles; the buffer system page derives its 8-cycle bound
        from the ports' frame timing, which that harness did not model,
-       and the trace was not followed further. The filter's sequence numbers stay 16 bits wide
-       (``FLOW_W_P`` reduces only the flows), so a proof of it would be
-       bounded. Of the proofs that ``make formal`` runs, queue order is
-       bounded at 11 and 12 cycles from reset and the allocator's free
-       list at 26, and neither depth reaches the unit's longest sequence
-       (the test plan lists what they leave out). The buffer manager's
-       cell accounting is proved for the frame table and the allocator
-       apart, each with its neighbours modelled in its harness, and not
-       for ``als_bm`` as a whole.
+       and the trace was not followed further. The filter's window (at
+       most once) is proved only to 13 cycles from reset, without
+       resynchronization or the hold-to-release path. Of the proofs
+       that ``make formal`` runs, queue order is bounded at 11 and 12
+       cycles from reset and the allocator's free list at 26, and
+       neither depth reaches the unit's longest sequence (the test plan
+       lists what they leave out). The buffer manager's cell accounting
+       is proved for the frame table and the allocator apart, each with
+       its neighbours modelled in its harness, and not for ``als_bm``
+       as a whole.
    * - Place and route, hold analysis, equivalence of netlists
      - Not scripted. ``make synth`` synthesizes each unit and the whole
        top.

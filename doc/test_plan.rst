@@ -338,7 +338,7 @@ rules that the median, state machine and frame table proofs assume about
 their neighbours. A cover task for each harness shows
 that the situations named below are reached. The times below are those
 of one ``make formal`` with two proofs at a time on the shared machine,
-4 min 27 s in all.
+4 min 0 s in all.
 
 .. list-table::
    :header-rows: 1
@@ -359,14 +359,14 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - smtbmc with yices
      - proved, k-induction of depth 4, strengthened by the order of the
        kept values
-     - pass, 2 s (6 bits) and 28 s (32 bits)
+     - pass, 4 s (6 bits) and 46 s (32 bits)
    * - The state machine leaves a state only by a transition of the
        specification's state table, taken on the events of the cycle
        before. EN clear gives disabled, and no state beyond 6 is reached.
      - ``als_sync_fsm``, full size
      - abc pdr
      - proved
-     - pass, 1 s
+     - pass, 2 s
    * - A tracked queue pops in admission order and never loses or
        duplicates an entry. Two admissions chosen freely are marked; a
        marked entry shows at the head only while it is queued, the second
@@ -378,7 +378,7 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - abc bmc3
      - bounded, depth 11 from reset; depth 12 with every admission of
        the tracked queue's type
-     - pass, 50 s and 224 s
+     - pass, 67 s and 129 s
    * - A frame is freed exactly when its last reference is taken, at once
        for a count of zero and in the cycle after its last release
        otherwise, with the tail, cell count and class of its commit. A
@@ -387,7 +387,7 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - ``als_bm_ftab``, ``CELL_ADDR_W`` = 3 (eight heads)
      - abc pdr
      - proved
-     - pass, 78 s
+     - pass, 41 s
    * - The allocator hands out a cell only while it is free, answers one
        asking port at a time and never refuses the free of a chain, and
        three cycles after its last answer its free count equals the
@@ -398,7 +398,7 @@ of one ``make formal`` with two proofs at a time on the shared machine,
        ``CELL_ADDR_W`` = 2 (four cells)
      - abc bmc3
      - bounded, depth 26 from reset
-     - pass, 102 s
+     - pass, 66 s
    * - A commit request taken with no other commit or schedule event in
        the pipeline gives ``ref_valid`` exactly five cycles later, as the
        commit stage page's latency table states, whatever its verdict,
@@ -406,7 +406,17 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows)
      - abc pdr
      - proved
-     - pass, 15 s
+     - pass, 9 s
+   * - A copy of a flow is accepted only as the first after reset or when
+       its sequence number lies 1 to W ahead of the last accepted one,
+       modulo 2^16, so no number is accepted twice, across the
+       wraparound too. A reference window per flow, moved by every accept
+       in commit order, is compared with each accept of the judge stage.
+     - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows), 16-bit sequence
+       numbers
+     - abc bmc3
+     - bounded, depth 13 from reset
+     - pass, 39 s
 
 Each proof assumes these rules of its neighbours.
 
@@ -439,6 +449,13 @@ Each proof assumes these rules of its neighbours.
   keeps its unused bits zero. ``a_commit_latency`` of
   ``als_rfilt_checker`` asserts the latency in simulation for every commit
   with no other commit or event four cycles either side.
+* Filter window: any port commits any fields, the configuration holds
+  still with W below 2^15, and no sweep pulse, schedule event or table
+  access comes, so a flow is resynchronized only by its first copy after
+  reset. The accept is observed at the judge stage's signals that
+  ``als_rfilt_checker`` also binds. ``a_accept_ahead`` there asserts in
+  simulation that an accept of a flow in step is never on and never
+  behind the last accepted number (the checker has no W).
 * Queue manager: admissions come after ``init_done`` and only with room
   in the command FIFOs, a release (``enqueue_go_valid``) only for a
   written command of its FIFO, and pops only of non-empty queues. To keep
@@ -471,10 +488,19 @@ from the free list at step 16, so depth 26 checks ten more steps after
 the first reuse. It does not reach a full splice queue (``link_block``),
 class charges, quota or reserve refusals, or more than two asking ports.
 
+The filter window proof is bounded too. Reset and the clear of the two
+flow words take three cycles, and its cover task reaches an accept across
+the wraparound and one exactly W ahead at step 7, so depth 13 sees six
+more commits judged one a cycle on either flow: an original, its clone
+after the next original, and duplicates in consecutive cycles. It does not
+cover a resynchronization by the sweep or a table write, or the
+hold-to-release path, because the harness sends no schedule event.
+
 The proofs were also run against changed copies of the RTL: a median that
 drops one value too few at k = 5, a state machine that goes from waiting
 for acknowledge to tentative at a cycle start, the command FIFO above,
 a frame table that frees only when the count is below the released
 references, and an allocator that splices the chain's head plus one, each
-failed, and so did the commit latency proof when its harness expected four
-cycles instead of five.
+failed, and so did a filter window whose lower bound compare is off by
+one, and the commit latency proof when its harness expected four cycles
+instead of five.
