@@ -475,7 +475,7 @@ not updated) is caught there at step 11 and not by the first run. Neither
 depth covers the longest sequence of the unit: a command FIFO of eight
 commands to up to eleven ports takes up to 88 cycles of appends, and an
 entry handed out again reaches the head only at the end of the window. One
-more step took more than four minutes in either run. The known issues list
+more step took more than three minutes in either run. The known issues list
 this shortfall and the proofs not yet written.
 
 The cell accounting of the buffer manager is proved in two parts, the
@@ -488,11 +488,11 @@ from the free list at step 16, so depth 26 checks ten more steps after
 the first reuse. It does not reach a full splice queue (``link_block``),
 class charges, quota or reserve refusals, or more than two asking ports.
 
-The filter window proof is bounded too. Reset and the clear of the two
-flow words take three cycles, and its cover task reaches an accept across
-the wraparound and one exactly W ahead at step 7, so depth 13 sees six
-more commits judged one a cycle on either flow: an original, its clone
-after the next original, and duplicates in consecutive cycles. It does not
+The filter window proof is bounded too. Its cover task reaches an accept
+across the wraparound and one exactly W ahead at step 7, so depth 13 sees
+six more cycles of commits judged one a cycle on either flow, enough for
+an original, its clone after the next original and duplicates in
+consecutive cycles. It does not
 cover a resynchronization by the sweep or a table write, or the
 hold-to-release path, because the harness sends no schedule event.
 
