@@ -121,7 +121,10 @@ module als_sync_corr (
   };
   wire [32:0] line_low = {1'b0, schedule_wide[31:0]} - {1'b0, line_point[31:0]};
 
-  // Shift-and-add multiply, then (num * L) << 16 plus the first half
+  // Shift-and-add multiply, then (num * L) << 16 plus the first half. The
+  // multiply's sum is kept as a net of its own, because whole-top synthesis
+  // shared one adder among the steps and put its multiplier bit ahead of it.
+  (* keep *)
   wire [32:0] multiply_sum = {1'b0, product[PRODUCT_W-1:32]} + (product[0] ? {1'b0, cfg_icycle_len} : 33'd0);
   wire [32:0] sum_low = {1'b0, product[15:0], 16'd0} + {1'b0, step[31:0]};
   wire [31:0] sum_high = add32(product[47:16], step[63:32], carry);

@@ -225,9 +225,15 @@ module als_sync_ctrl (
   };
   wire [15:0] own_bit = cfg_own_id < 8'd16 ? (16'd1 << cfg_own_id[3:0]) : 16'd0;
 
-  // Window ends from the line point: -(S + AW/2) and 2D + AW + CD - S
-  wire [HALF_W-1:0] window_start_half = -(schedule_half + accept_half);
-  wire [HALF_W-1:0] window_end_half = delay_half + delay_half + accept_full_half + compression_half - schedule_half;
+  // Window ends from the line point: -(S + AW/2) and 2D + AW + CD - S.
+  // Both are kept as nets above their constant bit 0, so that the select
+  // of the window end is not moved ahead of one shared sum.
+  wire [HALF_W-1:0] window_start_sum = -(schedule_half + accept_half);
+  wire [HALF_W-1:0] window_end_sum = delay_half + delay_half + accept_full_half + compression_half - schedule_half;
+  (* keep *) wire [HALF_W-1:1] window_start_kept = window_start_sum[HALF_W-1:1];
+  (* keep *) wire [HALF_W-1:1] window_end_kept = window_end_sum[HALF_W-1:1];
+  wire [HALF_W-1:0] window_start_half = {window_start_kept, window_start_sum[0]};
+  wire [HALF_W-1:0] window_end_half = {window_end_kept, window_end_sum[0]};
 
   // State machine and line state
   wire [SYNC_STATE_W-1:0] fsm_state;
@@ -652,6 +658,13 @@ module als_sync_ctrl (
   wire line_write = line_change_s2 || line_change_s3 || close_now || close_second || fold_write ||
       reload_now || line_ready;
 
+  // Stage 3's sum is a net of its own, because whole-top synthesis moved
+  // the late line decision ahead of a sum shared by the line writes
+  (* keep *)
+  wire [RELATIVE_W-1:0] line_offset_deviated = sync_sum4(
+      line_offset, deviation_s2, {RELATIVE_W{1'b0}}, {RELATIVE_W{1'b0}}, 2'b00
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       line_reference        <= {TIME_W{1'b0}};
@@ -915,9 +928,7 @@ module als_sync_ctrl (
       // writes need a quiet pipeline, a load or a line change in stage 1 or
       // 2, which exclude it.
       if (line_change_s3) begin
-        line_offset <= acknowledge_own ? schedule_relative : sync_sum4(
-            line_offset, deviation_s2, {RELATIVE_W{1'b0}}, {RELATIVE_W{1'b0}}, 2'b00
-        );
+        line_offset <= acknowledge_own ? schedule_relative : line_offset_deviated;
         line_number <= acknowledge_own ? tb_cycle_num : line_number;
         line_active <= 1'b1;
         candidate_open <= 1'b0;

@@ -118,7 +118,9 @@ module als_sync_deviation (
   localparam RELATIVE_HIGH_W = RELATIVE_W - 32;
   localparam TOP_W = 32 - RELATIVE_HIGH_W;
   reg [31:0] relative_low_r1;
-  reg relative_borrow_r1;
+  // three copies of the borrow, one for each group of its readers, so
+  // that its fan-out does not delay the frame sums
+  (* keep *) reg [2:0] relative_borrow_r1;
   reg [RELATIVE_HIGH_W-1:0] relative_high_plain_r1;
   reg [RELATIVE_HIGH_W-1:0] relative_high_borrowed_r1;
   reg [1:0] relative_part_borrow_r1;
@@ -136,7 +138,7 @@ module als_sync_deviation (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       relative_low_r1           <= 32'd0;
-      relative_borrow_r1        <= 1'b0;
+      relative_borrow_r1        <= 3'b000;
       relative_high_plain_r1    <= {RELATIVE_HIGH_W{1'b0}};
       relative_high_borrowed_r1 <= {RELATIVE_HIGH_W{1'b0}};
       relative_part_borrow_r1   <= 2'b00;
@@ -147,7 +149,7 @@ module als_sync_deviation (
       relative_top_sign_r1      <= 1'b0;
     end else begin
       relative_low_r1 <= relative_low_difference[31:0];
-      relative_borrow_r1 <= relative_low_difference[32];
+      relative_borrow_r1 <= {3{relative_low_difference[32]}};
       relative_high_plain_r1 <= relative_part_plain[RELATIVE_HIGH_W-1:0];
       relative_high_borrowed_r1 <= relative_part_borrowed[RELATIVE_HIGH_W-1:0];
       relative_part_borrow_r1 <= {
@@ -163,8 +165,8 @@ module als_sync_deviation (
 
   // The high half fits when its bits 31:17 are all equal. Its top bits are
   // the top difference less the borrow of the low part.
-  wire relative_part_borrow = relative_part_borrow_r1[relative_borrow_r1];
-  wire relative_part_sign = relative_borrow_r1 ? relative_high_borrowed_r1[RELATIVE_HIGH_W-1] : relative_high_plain_r1[RELATIVE_HIGH_W-1];
+  wire relative_part_borrow = relative_part_borrow_r1[relative_borrow_r1[0]];
+  wire relative_part_sign = relative_borrow_r1[0] ? relative_high_borrowed_r1[RELATIVE_HIGH_W-1] : relative_high_plain_r1[RELATIVE_HIGH_W-1];
   wire relative_top_zero = relative_part_borrow ? relative_top_one_r1 : relative_top_zero_r1;
   wire relative_top_ones = relative_part_borrow ? relative_top_zero_r1 : relative_top_ones_r1;
   wire relative_fits = (relative_top_zero && !relative_part_sign) || (relative_top_ones && relative_part_sign);
@@ -178,14 +180,16 @@ module als_sync_deviation (
 
   // Time relative to the line point, in ns
   wire [RELATIVE_W-1:0] relative_value = {
-    relative_borrow_r1 ? relative_high_borrowed_r1 : relative_high_plain_r1, relative_low_r1
+    relative_borrow_r1[1] ? relative_high_borrowed_r1 : relative_high_plain_r1, relative_low_r1
   };
   wire relative_fraction_borrow = relative_value[FRAC_W-1:0] < line_offset[FRAC_W-1:0];
 
   // The whole ns of the line offset are taken off as two halves, each for
   // both borrows into it, and the borrows pick the results, because one
   // 34-bit subtract behind the mux of the high half did not fit the clock
-  // in the synthesis of the whole top
+  // in the synthesis of the whole top. The low half and both high halves
+  // are kept as nets of their own, or synthesis joins them into one chain
+  // again.
   localparam LINE_LOW_W = RELATIVE_NS_W / 2;
   localparam LINE_HIGH_W = RELATIVE_NS_W - LINE_LOW_W;
   wire [RELATIVE_NS_W-1:0] line_minuend = relative_value[RELATIVE_W-1:FRAC_W];
@@ -194,11 +198,11 @@ module als_sync_deviation (
       {1'b0, line_subtrahend[LINE_LOW_W-1:0]};
   wire [LINE_LOW_W:0] line_low_borrowed = {1'b0, line_minuend[LINE_LOW_W-1:0]} +
       {1'b1, ~line_subtrahend[LINE_LOW_W-1:0]};
-  wire [LINE_HIGH_W-1:0] line_high_plain = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] -
+  (* keep *) wire [LINE_HIGH_W-1:0] line_high_plain = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] -
       line_subtrahend[RELATIVE_NS_W-1:LINE_LOW_W];
-  wire [LINE_HIGH_W-1:0] line_high_borrowed = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] +
+  (* keep *) wire [LINE_HIGH_W-1:0] line_high_borrowed = line_minuend[RELATIVE_NS_W-1:LINE_LOW_W] +
       ~line_subtrahend[RELATIVE_NS_W-1:LINE_LOW_W];
-  wire [LINE_LOW_W:0] line_low = relative_fraction_borrow ? line_low_borrowed : line_low_plain;
+  (* keep *) wire [LINE_LOW_W:0] line_low = relative_fraction_borrow ? line_low_borrowed : line_low_plain;
   wire [RELATIVE_NS_W-1:0] relative_line_difference = {
     line_low[LINE_LOW_W] ? line_high_borrowed : line_high_plain, line_low[LINE_LOW_W-1:0]
   };
@@ -281,8 +285,8 @@ module als_sync_deviation (
   // by this frame. A master frame on a following switch is scheduled at D.
   // The age is signed: a frame can arrive in the cycle its point is reached
   // The age plus the borrow of the relative time's low half at bit 32
-  wire [RELATIVE_HIGH_W-1:0] age_high = frame_age_s1[31] ? (relative_borrow_r1 ? {RELATIVE_HIGH_W{1'b0}} : {RELATIVE_HIGH_W{1'b1}}) :
-      {{(RELATIVE_HIGH_W - 1) {1'b0}}, relative_borrow_r1};
+  wire [RELATIVE_HIGH_W-1:0] age_high = frame_age_s1[31] ? (relative_borrow_r1[2] ? {RELATIVE_HIGH_W{1'b0}} : {RELATIVE_HIGH_W{1'b1}}) :
+      {{(RELATIVE_HIGH_W - 1) {1'b0}}, relative_borrow_r1[2]};
   wire [RELATIVE_W-1:0] age_inverted = ~{age_high, frame_age_s1};
   // While waiting for acknowledge the offset holds the own line's point
   // from the cycle start, so an acknowledge needs no operand of its own
