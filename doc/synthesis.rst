@@ -52,95 +52,71 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` over every unit and
-the whole top, except four rows named under the table, with the clock uncertainty of a
-tenth of each period that the constraint files now set. Every slack below
-is therefore what is left beyond that tenth, and a unit that shows zero or
-more keeps the margin that placement, routing and clock skew need.
-``build/synth/UNIT/sources.txt`` lists the blob id of every file that a
-unit read. Cells include the macros, and the area is the Liberty cell area
-in square micrometres, with the share of the macros in parentheses.
+the whole top on commit 3f59f7d, taken from an export of that commit so
+that no change in progress in the working tree was read. It was made in
+two calls, one for the ports and the whole top (``SYNTH_UNITS="als_port_1g
+als_port_10g als_top"``) and one for the seven other units. The
+constraint files set a clock uncertainty of a tenth of each period, so
+every slack below is what is left beyond that tenth, and a unit that
+shows zero or more keeps the margin that placement, routing and clock
+skew need. ``build/synth/UNIT/sources.txt`` lists the blob id of every
+file that a unit read. Cells include the macros, and the area is the
+Liberty cell area in square micrometres, with the share of the macros in
+parentheses.
 
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
 ``als_cls``          20,911       4,942  24,526 (21,069)       core 213.9
-``als_bufsys``       73,992      19,698  63,360 (51,787)       core 116.4
-``als_port_1g``      13,121       3,197  2,021 (0)             core 1,254, gmii_rx 3,225,
-                                                               gmii_tx 2,708
-``als_port_10g``     22,973       5,272  3,450 (0)             core 1,071, xgmii_rx 1,085,
-                                                               xgmii_tx 1,196
-``als_regs``         49,115      10,339  32,485 (25,501)       core 159.9
+``als_bufsys``       74,953      19,833  63,473 (51,787)       core 90.4
+``als_port_1g``      13,722       3,305  2,101 (0)             core 1,229, gmii_rx 2,526,
+                                                               gmii_tx 2,589
+``als_port_10g``     23,559       5,380  3,531 (0)             core 1,081, xgmii_rx 1,038,
+                                                               xgmii_tx 1,316
+``als_regs``         49,366      10,417  32,531 (25,501)       core 260.9
 ``als_host``          2,868         766  696 (275)             core 547.7
-``als_fwd``          36,196       8,320  38,624 (33,023)       core 67.8
+``als_fwd``          37,477       8,539  38,793 (33,023)       core 61.5
 ``als_timing``       81,513      22,711  30,746 (16,511)       core 44.9
 ``als_sync``         18,623       2,992  3,415 (734)           core 13.4
-``als_top``         433,951     104,794  216,768 (148,900)     core -127.3, xgmii8_tx -108.6,
-                                                               xgmii9_tx -161.8, every other
-                                                               port clock met
+``als_top``         437,986     105,868  217,500 (148,900)     core -74.2, every port clock met
+                                                               (least 245.5, xgmii9_rx)
 ==================  =======  ==========  ====================  ======================================
 
-The ``als_fwd``, ``als_regs``, ``als_bufsys`` and ``als_timing`` rows
-come from later runs of each unit alone, after the commit stage began to
-report the refusals it cannot count, the egress guard began to charge a
-short frame its padded length and the buffer arbiter began to keep a 10G
-port's read slot. The ports and the whole top were not synthesized again
-after those changes or after the receive MACs' start delay (a 5-bit
-counter a port).
+The synchronization unit, its configuration registers included, has 2,992
+flip-flops against the limit of 3,000 for sixteen masters, and ``make
+synth`` prints that count beside the limit. The whole top holds 287
+macros. No unit has a latch, and no synthesis warning was left.
 
-The ``als_cls``, ``als_timing`` and ``als_top`` rows come from later
-runs (``make synth SYNTH_UNITS=als_cls``, ``SYNTH_UNITS=als_timing`` and
-``SYNTH_UNITS=als_top``), after the lookup engine began to tell four
-arrival cycles and the time base's step adder and boundary adder were
-split. The top run took the other units as they stood in the working
-tree, with changes of several of them in progress, so its figures for
-those units are not final.
-
-The ``als_sync`` and ``als_host`` rows come from later runs of each alone
-(``make synth SYNTH_UNITS=als_sync`` and ``SYNTH_UNITS=als_host``), after
-the relay lead, the host bridge's wait cut and the synchronization unit's
-timing changes. The synchronization unit, its configuration registers
-included, has 2,992 flip-flops against the limit of 3,000 for sixteen
-masters, and ``make synth`` prints that count beside the limit. The whole
-top holds 287 macros. No unit has a latch, and no synthesis warning was
-left.
-
-The whole top falls short of the margin, and it is listed in the known
-issues:
-
-- The core clock misses the tenth by 127.3 ps from
-  ``u_sync.u_regs.accept_q[4]`` to ``u_sync.u_ctrl.line_offset[49]``
-  (47 cells), a path that ``als_sync`` alone meets.
-- The transmit clocks of both 10G ports miss it by 108.6 and 161.8 ps
-  in their time copies (``u_tx_time.time_cluster``).
-
-The time base's step adder, which missed by 140.2 ps in the top before,
-now adds the upper part of its sum in its first stage. A second run of
-the same top synthesis with one more report, a list of every endpoint
-below 300 ps that ``make synth`` does not write, gave the same cells and
-worst slacks and put the worst endpoint of ``u_timing`` at 10.7 ps
-(``u_tbase.add_sum_low[25]``) and of ``u_cls`` at 36.8 ps.
+The whole top misses the tenth in the core clock, and it is listed in the
+known issues. Its five worst endpoints are three bits of
+``u_sync.u_ctrl.line_offset`` from ``u_sync.u_ctrl.u_deviation.deviation_s2``
+(-74.2, -44.6 and -43.9 ps, 43 to 44 cells), the time base's
+``u_timing.u_tbase.add_sum_low[25]`` (-31.3 ps) and
+``u_sync.u_ctrl.u_deviation.relative_line_ns[33]`` (-22.0 ps). Both units
+meet these paths alone, ``als_sync`` by 13.4 ps and ``als_timing`` by
+44.9 ps. A change to the synchronization unit's control side was in
+progress in the working tree when this run was made, and is not in it.
 
 Worst paths
 -----------
 
-The endpoint of least slack in each unit, from the run of its row above.
-The depth
+The endpoint of least slack in each unit, from the same run. The depth
 counts the cells between the launching register or port and the
 capturing register.
 
-================  ===========================================  ========================================  ========  =====
-unit              start                                        end                                       slack ps  depth
-================  ===========================================  ========================================  ========  =====
-``als_cls``       ``u_flow.u_police.g_macros.read_q``          ``u_flow.police_excess_high_borrow_s5``   213.9     30
-``als_bufsys``    ``rd_req[9]``                                ``rd_gnt[6]``                             116.4     26
-``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[13][0]``  1,254.4   14
-``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out``  ``u_core.u_tx_fifo.fifo_storage[15][0]``  1,071.3   15
-``als_regs``      ``u_counters.u_rx_hi.op_value_s1[0]``        ``u_counters.u_rx_hi.write_word_s2[94]``  159.9     46
-``als_host``      ``txq_data[67]``                             ``tx_buffer[0][68]``                      547.7     10
-``als_fwd``       ``u_qm.work_high``                           ``u_qm.u_command_high.storage[1][0]``     67.8      28
-``als_timing``    ``cfg_icycle_len_q[1]``                      ``u_sched.lookahead_previous[39]``        44.9      38
-``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``      ``u_ctrl.line_offset[16]``                13.4      39
-================  ===========================================  ========================================  ========  =====
+================  ======================================================  ========================================================  ========  =====
+unit              start                                                   end                                                       slack ps  depth
+================  ======================================================  ========================================================  ========  =====
+``als_cls``       ``u_flow.u_police.g_macros.read_q``                     ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
+``als_bufsys``    ``rd_req[9]``                                           ``u_bm.access_address_s1[0]``                             90.4      32
+``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[4]``          ``u_core.u_tx_fifo.fifo_storage[6][0]``                   1,229.2   15
+``als_port_10g``  ``u_core.u_rx_time.cycle_step[4]``                      ``u_core.u_rx_time.offset_reached[0]``                    1,038.2   108
+``als_regs``      ``u_counters.g_stream_bank[1].u_bank.op_region_s1[2]``  ``u_counters.g_stream_bank[1].u_bank.write_word_s2[62]``  260.9     38
+``als_host``      ``txq_data[67]``                                        ``tx_buffer[0][68]``                                      547.7     10
+``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                           ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
+``als_timing``    ``cfg_icycle_len_q[1]``                                 ``u_sched.lookahead_previous[39]``                        44.9      38
+``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``                 ``u_ctrl.line_offset[16]``                                13.4      39
+================  ======================================================  ========================================================  ========  =====
 
 Flip-flops
 ----------
@@ -148,16 +124,18 @@ Flip-flops
 The requirements put least area first, so the flip-flops of every unit
 were counted by register group and state that is read one entry at a
 time was moved into the RAM wrappers where that saves flops. The figures
-before are those of the previous release's ``make synth``.
+before are those of the previous release's ``make synth``, and those after
+come from the run above. The groups were counted on earlier runs, so a
+unit's groups need not add up to its count after.
 
 ==================  ========  ========  =====================================================
 unit                before    after     where they go now, and what changed
 ==================  ========  ========  =====================================================
-``als_port_1g``     4,878     3,197     FIFO storage 1,680 (receive 8 and transmit 16
+``als_port_1g``     4,878     3,305     FIFO storage 1,680 (receive 8 and transmit 16
                                         entries, halved), receive packer 104, each time
                                         copy about 200
-``als_port_10g``    5,169     5,272     FIFO storage 3,360; the transmit line stage adds 103
-``als_bufsys``      21,893    19,698    eleven ingress blocks 14,339 (assembly words 2,816,
+``als_port_10g``    5,169     5,380     FIFO storage 3,360; the transmit line stage adds 103
+``als_bufsys``      21,893    19,833    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192;
                                         a 1G port keeps one write-queue word instead of a
@@ -165,13 +143,13 @@ unit                before    after     where they go now, and what changed
 ``als_cls``         4,406     4,942     time unit 1,622 (844 before it kept four arrival
                                         cycle starts), flow stage 741, hash stage and its
                                         overflow CAM 1,013, RAM wrapper registers 866
-``als_fwd``         8,402     8,320     queue heads and tails 2,464, held cells 528, command
+``als_fwd``         8,402     8,539     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue
                                         limits and the list counts went (1,056)
-``als_timing``      22,604    22,709    egress guard pipelines 5,822, word FIFOs 3,598, TT
+``als_timing``      22,604    22,711    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the 22 list
                                         heads (1,144) now come from the schedule RAMs
-``als_regs``        18,485    10,339    counter banks moved into RAM macros; the RAM
+``als_regs``        18,485    10,417    counter banks moved into RAM macros; the RAM
                                         wrapper registers (at least 2,824) are most of what
                                         is left
 ``als_host``        331       766       the PCF receive-time FIFO's wrapper and the 64-bit
@@ -179,7 +157,7 @@ unit                before    after     where they go now, and what changed
 ``als_sync``        (new)     2,992     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,494 (median 192, time points about 400)
-``als_top``         120,147   103,523   whole top
+``als_top``         120,147   105,868   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
