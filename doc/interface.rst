@@ -100,6 +100,34 @@ A received frame starts with the start character in lane 0 or lane 4. A
 transmitted frame always starts in lane 0. Idle is 0x07 with its control
 flag, start 0xFB, terminate 0xFD and error 0xFE.
 
+A received frame ends at its terminate character. Any other control
+character inside a frame ends it too, with a symbol error, and the port
+then ignores the lanes up to the next terminate or idle character or the
+next start. The next frame may follow the end of a frame at once, and the
+place of its start decides what happens to it, whichever character ended
+the frame before:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Start of the next frame
+     - Outcome
+   * - lane 4 of the word that ended the frame, after a terminate or idle
+       character in lanes 0 to 3
+     - received
+   * - lane 0 of the word after the one that ended the frame
+     - dropped whole, counted RX_DROP
+   * - any later lane 0 or lane 4
+     - received
+
+A frame whose terminate a PHY has replaced by an error character in lane
+0 and idles in lanes 1 to 3, with the next start in lane 4 of that word,
+is counted RX_SYMBOL, and the next frame is received. The rules under
+Errors still apply to a frame of any row. A lane-4 start in the word that
+ended the frame is also dropped whole and counted RX_DROP when the receive
+FIFO has no room for its header in the cycle after the previous frame's
+end, or when the frame ends in its own delimiter word.
+
 Host AXI4-Stream
 ~~~~~~~~~~~~~~~~
 
@@ -1206,8 +1234,9 @@ Errors
      - frame dropped
      - RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT by port
    * - frame dropped whole by the receive MAC (start of frame while its
-       FIFO is full or flushing, or before the port time copy has its
-       first sample)
+       FIFO is full or flushing, before the port time copy has its first
+       sample, or an XGMII start that the rules under XGMII ports 8 and 9
+       drop)
      - dropped at its start
      - RX_DROP by port
    * - frame whose start lies before the oldest arrival cycle that the

@@ -10,18 +10,7 @@ it does not fail the target.
 Failing tests
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 40 60
-
-   * - Test (make target, seed)
-     - What fails
-   * - ``test_top_reset_edges::xgmii_error_word_then_next_frame``
-       (``make test-top-reset-edges``, seed 1)
-     - A frame whose terminate word is replaced by an error character in
-       lane 0 and idles in lanes 1 to 3, with the next frame's start in
-       lane 4 of the same word: the next frame is neither received nor
-       counted. The three other cases of the test pass.
+No test fails.
 
 Features not built
 ------------------
@@ -105,10 +94,17 @@ Ports and FIFOs:
   every 32 core cycles at 360 MHz, which leaves one cycle in hand at 10G.
   With a slower core clock, frames just after the delay are dropped and
   counted instead of received.
-- On XGMII, a frame that starts in lane 4 of the word in which a control
-  character other than terminate ended the frame before it is lost
-  without a count, because the MAC skips from that word on. Such a start
-  leaves a gap of less than five bytes. Found by reading, not tested.
+- On XGMII, a frame that starts in lane 0 of the word right after the one
+  that ended the frame before is dropped and counted RX_DROP, because the
+  packer writes the earlier frame's end beat in that cycle. Such a start
+  can leave a gap of five to eight bytes, which an Ethernet receiver is
+  expected to take. A start in lane 4 of the end word is received,
+  because the packer writes its header a cycle late.
+- On XGMII, a frame whose start character follows the data of the frame
+  before with no terminate or idle character between them is lost without
+  a count. The start ends the frame before with a symbol error, and the
+  MAC skips the new frame as the rest of the cut one. Found by reading,
+  not tested.
 - A frame that spans a receive reset shorter than itself is counted twice,
   RX_ABORT for the part the core had begun and RX_DROP for the rest;
   ``receive_reset_inside_a_frame`` checks RX_DROP exactly and RX_ABORT only

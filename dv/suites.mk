@@ -226,8 +226,7 @@ test-top-load:
 
 TEST_SUITES += test-top-reset-edges
 test-top-reset-edges:
-	$(TOP_RUN) --module test_top_reset_edges --known-fail xgmii_error_word_then_next_frame \
-	  --build $(BUILD)/$(SIM)/top_reset_edges
+	$(TOP_RUN) --module test_top_reset_edges --build $(BUILD)/$(SIM)/top_reset_edges
 
 # Directed cases for cover points that no other test reaches
 TEST_SUITES += test-top-cover

@@ -119,8 +119,21 @@ A frame whose delimiter arrives while the FIFO is full or flushing, while
 the previous frame's end beat is still waiting, within the start delay
 after a receive reset (see Resets), or before the receive time copy has
 taken its first sample, is dropped whole and never reaches the core. An
-XGMII start must be in lane 0 or lane 4, and a start in lane 0 directly
-after a terminate word is dropped too.
+XGMII start must be in lane 0 or lane 4. A start in lane 0 of the word
+right after the one that ended the previous frame is dropped too, because
+its delimiter comes in the cycle in which the packer writes that frame's
+end beat.
+
+A start in lane 4 of the word that ended the previous frame, after a
+terminate or idle in lanes 0 to 3, has its delimiter in that cycle as
+well, but it brings four data bytes and its first data beat is due only
+two cycles later. The packer therefore takes
+the frame, writes the end beat of the frame before, and writes the header
+in the next cycle with the stamp it kept. Such a frame is still dropped
+whole and counted if the end beat has to wait for room, if the FIFO has no
+room left for the header, or if the frame ends in its delimiter word (four
+data bytes or fewer). ``test_rx_lane4_start_in_end_word`` and
+``test_rx_lane4_start_in_end_word_fifo_full`` send these cases.
 
 The MAC also drops a frame that it gives up before the delimiter. On GMII
 that is a burst whose preamble holds another byte or ``rx_er``, or that
@@ -137,7 +150,9 @@ port.
 The MAC also skips after a frame that a control character other than
 terminate has ended. A skip ends at the next terminate or idle, and also
 at a start in lane 0, or in lane 4 after a terminate or idle in lanes 0
-to 3, which begins the next frame. A frame whose terminate word a PHY has
+to 3, which begins the next frame. Such a start in lane 4 of the word
+that ends a frame is taken the same way, whether a terminate or another
+control character ends the frame. A frame whose terminate word a PHY has
 replaced by error characters is therefore followed by the next frame as
 usual (``test_rx_error_block_then_start``).
 

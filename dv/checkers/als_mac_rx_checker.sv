@@ -6,6 +6,7 @@ module als_mac_rx_checker #(
 ) (
     input logic        clk,
     input logic        rst_n,
+    input logic        sof,
     input logic        wr_valid,
     input logic        wr_ready,
     input logic [71:0] wr_data,
@@ -15,6 +16,7 @@ module als_mac_rx_checker #(
   `ALS_ARM(clk, rst_n)
 
   logic in_frame;
+  logic end_written;
   int   cycles_out_of_reset;
   wire  is_header = wr_data[67];
   wire  is_eof = wr_data[68];
@@ -28,6 +30,14 @@ module als_mac_rx_checker #(
       in_frame <= 1'b1;
     end else if (wr_valid && is_eof) begin
       in_frame <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      end_written <= 1'b0;
+    end else begin
+      end_written <= wr_valid && is_eof;
     end
   end
 
@@ -48,6 +58,10 @@ module als_mac_rx_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && is_header |-> !in_frame);
   data_inside_frame :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_valid && !is_header |-> in_frame);
+  // a header a cycle late only behind the end beat of the frame before
+  header_at_start_or_after_end :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+    wr_valid && is_header && !sof |-> end_written);
 
 endmodule
 
@@ -56,6 +70,7 @@ bind als_mac_rx_pack als_mac_rx_checker #(
 ) u_mac_rx_checker (
     .clk     (clk),
     .rst_n   (rst_n),
+    .sof     (sof),
     .wr_valid(wr_valid),
     .wr_ready(wr_ready),
     .wr_data (wr_data),

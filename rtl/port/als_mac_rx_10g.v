@@ -55,7 +55,7 @@ module als_mac_rx_10g (
   wire                 sfd_lane4_ok;
   wire    [       7:0] lane_end;
   wire                 any_end_character;
-  wire                 skip_start_lane4;
+  wire                 start_lane4_after_end;
   wire                 in_data;
   wire    [      63:0] view_data;
   wire    [       7:0] view_control;
@@ -137,11 +137,11 @@ module als_mac_rx_10g (
   };
   assign any_end_character = |lane_end;
 
-  // A skip ends at a start in lane 0, or in lane 4 after an end in the
-  // lanes before it, because a frame whose end was lost (a terminate
-  // replaced by error characters, for example) may be followed at once
-  // by the next frame's start
-  assign skip_start_lane4 = start_lane4 & (|lane_end[3:0]);
+  // A start in lane 4 after a terminate or idle in lanes 0 to 3 begins
+  // a frame, in the word that ends a frame or in a skip. A PHY may have
+  // replaced the terminate with error characters, and the next frame can
+  // follow at once.
+  assign start_lane4_after_end = start_lane4 & (|lane_end[3:0]);
 
   // A word of eight data bytes outside a frame belongs to a frame whose
   // start was not seen, for example one that started while the MAC was
@@ -213,7 +213,10 @@ module als_mac_rx_10g (
         end
         RX_DATA: begin
           rx_crc <= crc_next;
-          if (first_control_found) begin
+          if (start_lane4_after_end) begin
+            rx_state      <= RX_PREAMBLE_LANE4;
+            rx_lane4_time <= time_local + LANE4_ADJUST;
+          end else if (first_control_found) begin
             rx_state <= first_control_terminate ? RX_IDLE : RX_SKIP;
           end
         end
@@ -221,7 +224,7 @@ module als_mac_rx_10g (
           rx_crc <= CRC_INIT;
           if (start_lane0) begin
             rx_state <= sfd_lane0_ok ? RX_DATA : RX_SKIP;
-          end else if (skip_start_lane4) begin
+          end else if (start_lane4_after_end) begin
             rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
           end else if (any_end_character) begin

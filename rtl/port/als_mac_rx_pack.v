@@ -53,12 +53,16 @@ module als_mac_rx_pack #(
   localparam HOLD_BUFFER_BYTES = RX_PACK_HOLD_BYTES + LANES - 1;
   localparam HOLD_BUFFER_W = HOLD_BUFFER_BYTES * 8;
 
-  localparam PACK_IDLE = 2'd0;
-  localparam PACK_FRAME = 2'd1;
-  localparam PACK_END = 2'd2;
-  localparam PACK_DROP = 2'd3;
+  // Only a 10G lane-4 start brings bytes with its delimiter
+  localparam LATE_START = (LANES > 1);
 
-  reg     [                 1:0] pack_state;
+  localparam PACK_IDLE = 3'd0;
+  localparam PACK_FRAME = 3'd1;
+  localparam PACK_END = 3'd2;
+  localparam PACK_DROP = 3'd3;
+  localparam PACK_HEAD = 3'd4;
+
+  reg     [                 2:0] pack_state;
   reg     [   HOLD_BUFFER_W-1:0] pack_hold;
   reg     [ RX_PACK_COUNT_W-1:0] pack_count;
   reg     [ RX_PACK_TOTAL_W-1:0] pack_total;
@@ -67,6 +71,7 @@ module als_mac_rx_pack #(
   reg                            end_valid;
   reg     [           RXB_W-1:0] end_data;
   reg     [RX_START_COUNT_W-1:0] pack_open_count;
+  reg     [          TIME_W-1:0] head_time;
   wire                           pack_open;
   wire                           sof_ready;
 
@@ -80,11 +85,14 @@ module als_mac_rx_pack #(
   reg     [       RXB_ERR_W-1:0] tail_error;
   wire    [           RXB_W-1:0] tail_beat;
   wire    [           RXB_W-1:0] head_beat;
+  wire    [           RXB_W-1:0] late_head_beat;
   wire    [           RXB_W-1:0] pop_beat;
   wire    [           RXB_W-1:0] giant_beat;
   wire    [           RXB_W-1:0] abort_beat;
   reg                            beat_wanted;
   wire                           sof_taken;
+  wire                           late_taken;
+  wire                           head_lost;
   integer                        lane;
 
   // Byte insert and pop
@@ -116,6 +124,7 @@ module als_mac_rx_pack #(
   end
 
   assign head_beat  = {RXERR_NONE, 1'b0, 1'b1, 3'd0, sof_time};
+  assign late_head_beat = {RXERR_NONE, 1'b0, 1'b1, 3'd0, head_time};
   assign pop_beat   = {RXERR_NONE, 1'b0, 1'b0, 3'd0, insert_hold[63:0]};
   assign tail_beat  = {tail_error, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
   assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
@@ -126,6 +135,15 @@ module als_mac_rx_pack #(
   assign pack_open  = (pack_open_count == RX_START_DELAY);
   assign sof_ready  = time_valid & pack_open;
   assign sof_taken  = sof & sof_ready & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
+
+  // A 10G start in lane 4 of the word that ended the frame before comes
+  // while the end beat goes out. We take it and write its header in the
+  // next cycle, which has no data beat because the frame holds 12 bytes
+  // at most by then. A frame that ends in its delimiter word, or whose
+  // header then finds no room, is dropped whole.
+  assign late_taken = LATE_START & sof & push & ~eof & sof_ready & (pack_state == PACK_END) &
+      ~end_valid & wr_ready;
+  assign head_lost = (pack_state == PACK_HEAD) & ~wr_ready;
 
   // Write select: a beat goes out only when the FIFO takes it, because
   // the wire cannot wait.
@@ -147,6 +165,10 @@ module als_mac_rx_pack #(
         PACK_END: begin
           beat_wanted    = 1'b1;
           wr_data = tail_beat;
+        end
+        PACK_HEAD: begin
+          beat_wanted    = 1'b1;
+          wr_data = late_head_beat;
         end
         default: begin
           beat_wanted = 1'b0;
@@ -177,9 +199,10 @@ module als_mac_rx_pack #(
       pack_fcs_ok <= 1'b0;
       end_valid   <= 1'b0;
       end_data    <= {RXB_W{1'b0}};
+      head_time   <= {TIME_W{1'b0}};
       drop_pulse  <= 1'b0;
     end else begin
-      drop_pulse <= (sof & ~sof_taken) | abandon;
+      drop_pulse <= (sof & ~sof_taken & ~late_taken) | abandon | head_lost;
       if (end_valid & (wr_ready | wr_flush)) begin
         end_valid <= 1'b0;
       end
@@ -238,7 +261,32 @@ module als_mac_rx_pack #(
             end_valid <= 1'b1;
             end_data  <= tail_beat;
           end
-          pack_state <= PACK_IDLE;
+          if (late_taken) begin
+            pack_hold  <= {{HOLD_BUFFER_W - LANES * 8{1'b0}}, push_masked};
+            pack_count <= {1'b0, push_count};
+            pack_total <= {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count};
+            head_time  <= sof_time;
+            pack_state <= PACK_HEAD;
+          end else begin
+            pack_state <= PACK_IDLE;
+          end
+        end
+
+        PACK_HEAD: begin
+          if (head_lost) begin
+            pack_state <= eof ? PACK_IDLE : PACK_DROP;
+          end else begin
+            if (push) begin
+              pack_hold  <= insert_hold;
+              pack_count <= insert_count;
+              pack_total <= insert_total;
+            end
+            if (eof) begin
+              pack_symbol <= eof_symbol;
+              pack_fcs_ok <= eof_fcs_ok;
+            end
+            pack_state <= eof ? PACK_END : PACK_FRAME;
+          end
         end
 
         default: begin

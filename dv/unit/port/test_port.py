@@ -1242,6 +1242,64 @@ async def test_rx_lane4_control_characters(dut):
             f"{name}: {int(drops.value) - before} drops counted for {drop_count}"
 
 
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_lane4_start_in_end_word(dut):
+    """XGMII frames that end in lanes 0 to 3, by a terminate or an error
+    character with idles after it, and the next frame starting in lane 4
+    of that same word. The next frame is received with its stamp and
+    nothing is counted RX_DROP, whichever character ended the one before.
+    A next frame that ends in its delimiter word is dropped whole and
+    counted instead."""
+    env = Env(dut)
+    await env.setup()
+    mon, drops = env.x_mon, dut.x_drop_count
+    tolerance = X_RX_PS / 4000 + 0.05
+    runt_lanes = LANE4_START[4:] + [(0x11, 0), (0x22, 0), (0xFD, 1)]
+    # (name, stored length of the first frame, its end character, runt
+    # next); a wire length of 8k + n puts the end character in lane n
+    cases = [
+        ("error character in lane 0", 100, 0xFE, False),
+        ("terminate in lane 0", 100, 0xFD, False),
+        ("error character in lane 2", 102, 0xFE, False),
+        ("terminate in lane 3", 103, 0xFD, False),
+        ("terminate in lane 1, runt next", 101, 0xFD, True),
+    ]
+    for number, (name, length, end, runt) in enumerate(cases):
+        first = ether(length, 1100 + number)
+        good = ether(96, 1110 + number)
+        lanes = LANE4_START[4:] + [(b, 0) for b in wire(first)] + [(end, 1)]
+        end_lane = (len(lanes) - 1) % 8
+        assert end_lane < 4, name
+        lanes += [(0x07, 1)] * (3 - end_lane)
+        start_word = len(lanes) // 8
+        if runt:
+            lanes += runt_lanes
+        else:
+            lanes += LANE4_START[4:] + [(b, 0) for b in wire(good)] + [(0xFD, 1)]
+        words = xgmii_lane_words(lanes) + [(0x0707070707070707, 0xFF)] * 16
+        base, before = len(mon.frames), int(drops.value)
+        times = []
+        for rxd, rxc in words:
+            await RisingEdge(dut.x_rx_clk)
+            times.append(get_sim_time("ps"))
+            dut.xgmii_rxd.value = rxd
+            dut.xgmii_rxc.value = rxc
+        await Timer(2, "us")
+        got = mon.frames[base:]
+        counted = int(drops.value) - before
+        assert not mon.violations, mon.violations
+        errors = [f["err"] for f in got]
+        first_error = pm.RXERR_SYMBOL if end == 0xFE else pm.RXERR_NONE
+        expected = ([first_error], 1) if runt else ([first_error, pm.RXERR_NONE], 0)
+        assert (errors, counted) == expected, f"{name}: errors {errors}, {counted} drops counted"
+        if first_error == pm.RXERR_NONE:
+            assert bytes(got[0]["data"]) == first, f"{name}: first frame differs"
+        if not runt:
+            assert bytes(got[1]["data"]) == good, f"{name}: next frame differs"
+            error = got[1]["ts"] / Q16 - env.expect_ts(times[start_word] + 4 * X_RX_PS / 8)
+            assert abs(error) <= tolerance, f"{name}: next frame's stamp off by {error:.3f} ns"
+
+
 # Receive FIFO depths in beats; the read register may hold one beat more
 # while the core does not read
 RX_FIFO_DEPTH = {"g": 8, "x": 16}
@@ -1292,6 +1350,28 @@ async def receive_after(env, prefix, stored):
     await drive_rx_pins(env.dut, prefix, rx_pins(prefix, stored))
     await Timer(2, "us")
     assert [bytes(f["data"]) for f in mon.frames[base:]] == [stored], f"{prefix} frame after the stall"
+
+
+@cocotb.test(timeout_time=100, timeout_unit="us")
+async def test_rx_lane4_start_in_end_word_fifo_full(dut):
+    """10G: the core stops reading while a frame whose terminate is in
+    lane 0 is followed by a start in lane 4 of the same word. When the
+    first frame's end beat waits for room, or takes the last place in the
+    FIFO, the next frame's header finds none. That frame is dropped whole
+    and counted, and the first ends with its own code."""
+    env = Env(dut)
+    await env.setup()
+    capacity = await stalled_capacity(env, "x")
+    for number, data_beats in enumerate((capacity - 1, capacity - 2)):
+        first = ether(8 * data_beats + 4, 1120 + number)
+        lanes = LANE4_START[4:] + [(b, 0) for b in wire(first)] + [(0xFD, 1)] + [(0x07, 1)] * 3
+        lanes += LANE4_START[4:] + [(b, 0) for b in wire(ether(96, 1125 + number))] + [(0xFD, 1)]
+        got, counted = await receive_stalled(env, "x", [xgmii_lane_words(lanes)])
+        errors = [f["err"] for f in got]
+        assert errors == [pm.RXERR_NONE] and counted == 1, \
+            f"{data_beats} data beats ahead of the end beat: errors {errors}, {counted} drops"
+        assert bytes(got[0]["data"]) == first, f"{data_beats} data beats ahead of the end beat: data differ"
+        await receive_after(env, "x", ether(100, 1130 + number))
 
 
 @cocotb.test(timeout_time=100, timeout_unit="us")
