@@ -255,8 +255,8 @@ as the other top-level tests do.
        a PHY replaced by error characters, and the next frame at once. A
        next frame that starts in lane 4 after idles (in the next word, or
        in the same word after an error in lane 0) must pass, and one that
-       starts in lane 0 of the next word must pass or be counted RX_DROP,
-       never be lost without a count.
+       starts in lane 0 of the next word must be dropped whole and counted
+       RX_DROP once, as the XGMII receive rules say.
      - ``make test-top-reset-edges``
 
 Synchronization rules at the pins

@@ -133,8 +133,8 @@ async def xgmii_error_word_then_next_frame(dut):
     terminate word a PHY has replaced by error characters, then the next
     frame at once. The cut frame counts RX_SYMBOL. A next frame that starts
     in lane 4 after idles in lanes 0 to 3 must pass; one that starts in
-    lane 0 directly after the cut frame may be dropped, but then it is
-    counted RX_DROP. No frame is lost without a count."""
+    lane 0 of the word after the cut frame's end is dropped whole and
+    counted RX_DROP once."""
     env = await bring_up(dut, seed=142, budget=20_000)
     port, dst = 9, 0
     await add_unicast(env, station(0x200 + dst), 1 << dst)
@@ -197,19 +197,16 @@ async def xgmii_error_word_then_next_frame(dut):
                       f"{label}: the next frame was {'' if delivered else 'not '}delivered, "
                       f"RX_DROP +{drops - drops_before}; it must pass")
         else:
-            env.check(int(delivered) + drops - drops_before == 1,
+            env.check(not delivered and drops - drops_before == 1,
                       f"{label}: the next frame was {'' if delivered else 'not '}delivered and "
-                      f"RX_DROP rose by {drops - drops_before}; it must be one or the other")
+                      f"RX_DROP rose by {drops - drops_before}; it must be dropped and counted once")
     await RisingEdge(clk)
     rxd.value = 0x0707070707070707
     rxc.value = 0xFF
     source._handle_reset(False)
     env.send(port, frame(40, 80))
     await settle(env, 4_000)
-    env.seen[dst] = [s for s in env.seen[dst] if s.data not in loose]
     env.scoreboard()
-    # each frame that may be dropped is received or dropped, and counted once
-    slack = {("CEV_RX_OK", port): (0, len(loose)), ("CEV_TX_OK", dst): (0, len(loose)),
-             ("CEV_RX_DROP", port): (0, len(loose))}
-    await env.check_all_counters(slack)
+    # each lane-0 start is dropped and counted once
+    await env.check_all_counters({("CEV_RX_DROP", port): (len(loose), len(loose))})
     env.finish()
