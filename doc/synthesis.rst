@@ -166,10 +166,153 @@ requests of one port within the 128-cycle lead. The macro area of the
 whole top grew from 139,818 to 148,900 square micrometres, mostly by the
 read copies of the counter banks and the wider flow-state words.
 
+Layout
+------
+
+``make pnr`` takes every unit through layout on its own: synthesis as
+above, the stock OpenROAD flow of the ASAP7 platform on the router, a check
+of the flow's reports, and a proof that the routed netlist equals the RTL.
+It then runs the gate-level test of the whole top (below). The settings
+are in ``syn/layout``: one ``config.mk`` for each kind of unit (``core``
+for the seven units on the core clock alone, ``port_1g`` and
+``port_10g``), the settings they share in ``common.mk``, and the
+constraint file of the kind from ``syn``. Every result lands in
+``build/pnr/UNIT``, and ``build/pnr/times.txt`` logs the run time of each
+step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
+
+Every unit went through whole, at the full sizes of the design. The three
+units past 40,000 cells (``als_bufsys``, ``als_regs`` and ``als_timing``)
+took 4 to 10 minutes each on three threads, so none had to be reduced or
+split.
+
+The floorplan is square, with the cells and macros at 40% of the core
+area in the core units and 50% in the port blocks. The macro placer puts
+the RAM macros with a halo of 2 um. The flow then places the cells, builds
+the clock tree, repairs setup, slew and hold, routes globally and in
+detail, and fills the rows. Every step times both corners of the platform,
+WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). The macros have one
+Liberty view, which serves both. The constraint files still hold the
+setup uncertainty of a tenth of each period, so a layout slack of zero
+keeps that tenth in hand beyond the propagated clock tree. Hold repair
+aims at 20 ps, because the first layout of ``als_sync`` came out of
+routing with -0.2 ps into a macro's data pin, where the flow had repaired
+to zero on estimated wires.
+
+Two settings depart from the platform's defaults:
+
+- The macro LEF files are copies that ``syn/layout/macro_lefs.py`` writes
+  into the build folder, in which each macro's M4 supply rectangles and
+  M4 blockage begin 0.1 um from the edge that holds the pins instead of
+  0.048 um. In the platform's views every signal pin lies 24 nm from a
+  96 nm wide supply rectangle on the same layer, closer than the 72 nm
+  that M4 asks beside wide metal, so every wire into a pin was a
+  violation (347 in ``als_host``, which holds one macro). With the copies
+  every unit routes without one. Nothing else of the views changes, and
+  the macros stay empty in the GDS (``GDS_ALLOW_EMPTY``).
+- ``als_bufsys`` has 7,807 ports. With the 2 um halo the macro placer put
+  a column of its register files 6.5 um from the die's edge, and global
+  routing could not take the ports behind it through that gap (1,567 nets
+  over 1,195 tracks). Its macros get a 10 um halo, and it routes.
+
+``syn/layout/check_layout.py`` fails a unit on an unrouted net, a DRC
+violation left by the router, a negative setup or hold slack at either
+corner, or a missing report or field. The flow's final report runs
+``syn/layout/final_checks.tcl``, which writes the worst path of every
+clock at each corner and the figures of the routed design. In the table,
+cells are the standard cells and macros after layout, buffers and hold
+cells included and fill, tap and decap cells left out. The area is their
+cell area in square micrometres (macros in parentheses), and utilisation
+is that area over the core area. Slacks are the worst of every clock of
+the unit, in ps. The run time is that of the flow alone (synthesis takes
+under a minute, and the proof is in the next table).
+
+The figures below come from ``make pnr``, run from an export of commit
+3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
+``PNR_GATE=no``). Every net of every unit is routed and the router left
+no DRC violation. Every setup and hold slack is positive at both corners.
+The hold repair added most of the cells beyond those of synthesis: 43,747
+hold buffers in ``als_bufsys`` and 4,381 to 14,917 in the other units with
+macros, mostly on the paths into macro pins, which the macros' Liberty
+views give a hold time of 50 ps.
+
+================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
+unit              commit     cells  area (macros)    util. %  WC setup  WC hold  BC setup  BC hold  unrouted, DRC  minutes
+================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
+``als_cls``       3f59f7d   30,663  25,656 (21,397)     41.4     588.2     55.3   1,006.3     17.9  0, 0               2.2
+``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
+``als_port_1g``   3f59f7d   14,523  2,152 (0)           52.8   1,313.8     62.1   1,627.1     23.3  0, 0               2.7
+``als_port_10g``  3f59f7d   25,283  3,669 (0)           52.9   1,219.5     61.1   1,578.7     22.8  0, 0               2.4
+``als_regs``      3f59f7d   74,832  35,031 (26,030)     42.4     766.2     47.8   1,168.2      8.3  0, 0               4.2
+``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
+``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
+``als_timing``    3f59f7d  110,507  33,566 (16,854)     43.3     361.9     45.8     891.6     16.1  0, 0               7.0
+``als_sync``      3f59f7d   21,698  3,663 (749)         42.9     338.5     51.9   1,166.0     13.7  0, 0               2.8
+================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
+
+Equivalence
+~~~~~~~~~~~
+
+Each routed netlist (``6_final.v``, without fill and tap cells) is proved
+equal to the RTL of its unit by the equivalence checker. The reference is
+written by synthesis from the same sources in the same run, with the
+macros as black boxes that the proof compares at their pins, and the
+inner stages of that synthesis guide the proof. The proof claims that
+every power-up state of the netlist behaves as some power-up state of the
+RTL, and registers may be merged or copied. Only a proof that finds the
+two equal passes; a difference, an undecided proof or a proof that runs
+past its budget of an hour fails the unit. In the port blocks, which have
+three clocks, the check for glitches on clocks and resets is off, so
+neither glitches nor the clock crossings are part of their proof. Every
+proof of the run above found the unit equal to its RTL.
+
+================  =======  ======  =======
+unit              commit   result  seconds
+================  =======  ======  =======
+``als_cls``       3f59f7d  equal        30
+``als_bufsys``    3f59f7d  equal        72
+``als_port_1g``   3f59f7d  equal        17
+``als_port_10g``  3f59f7d  equal        22
+``als_regs``      3f59f7d  equal        48
+``als_host``      3f59f7d  equal         4
+``als_fwd``       3f59f7d  equal        24
+``als_timing``    3f59f7d  equal        43
+``als_sync``      3f59f7d  equal        56
+================  =======  ======  =======
+
+
+Gate level
+~~~~~~~~~~
+
+The last step of ``make pnr`` synthesizes the whole top flat, as ``make
+synth`` does, and runs ``dv/tests/test_gate_top.py`` on that netlist in
+the simulator, with the platform's RVT cell models and our RAM macro
+models. No register, cell or macro model is given a start value, so the
+run starts from unknowns everywhere, and the models run without their
+timing. The test brings the switch up as the top-level tests do, with an
+integration cycle of 5,000 ns to keep the run short, and sends one
+TT frame each from a 1G port (port 0) to a 10G port (port 8), from port 8
+to port 0, and from the host to port 0 and the host. The schedule
+launches them on ports 0 and 8, and the test checks the frames and the
+flow and transmit counters against the model. From the release of the
+last reset to the end of the test it checks at every falling core clock
+edge that each of these 26 outputs is 0 or 1: ``gmii0_tx_en`` to
+``gmii7_tx_en``, ``gmii0_tx_er`` to ``gmii7_tx_er``, ``xgmii8_txc`` and
+``xgmii9_txc`` (every lane), ``s_axis_tready``, ``m_axis_tvalid``, the
+five handshake outputs of the register port (``s_axil_awready``,
+``wready``, ``bvalid``, ``arready``, ``rvalid``) and ``irq``.
+
+The test passed on the netlist of the working tree just after commit
+23085ff, with changes to the port time copy, the time base and the
+schedule engine then in progress, run by ``tools/gate.sh`` on that netlist
+as ``make pnr`` runs it: 26,020 ns of simulated time in 43 minutes, and
+9,282 samples with every output known. The same test takes 8 seconds on
+the RTL.
+
 Not done
 --------
 
-These results come from synthesis alone. There was no place and route,
-so the slacks rest on estimated wires and ideal clocks. Hold time was
-not analysed. The netlists were not checked for equivalence with the RTL.
-Only the slow corner was run.
+The units are laid out one by one, never the whole top, so the paths
+between units are timed only through the port delays of each unit's
+constraints. The router's own DRC check is the only one; there is no DRC
+or LVS sign-off deck for ASAP7 beyond the flow's. ``make pnr`` is not part
+of CI.
