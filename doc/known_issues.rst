@@ -39,9 +39,6 @@ Features not built
        is proved for the frame table and the allocator apart, each with
        its neighbours modelled in its harness, and not for ``als_bm``
        as a whole.
-   * - Place and route, hold analysis, equivalence of netlists
-     - Not scripted. ``make synth`` synthesizes each unit and the whole
-       top.
    * - Formal harness of the synchronization unit
      - Written for the median and the state machine only (``make
        formal``). The median is proved with the control side's take rule
@@ -61,11 +58,12 @@ Missed or unmeasured figures
      - Target
    * - Setup slack beyond a tenth of the period, whole top (``make
        synth``)
-     - core -127.3 ps in the synchronization unit
-       (``u_sync.u_regs.accept_q`` to ``u_sync.u_ctrl.line_offset``),
-       xgmii8_tx -108.6 ps and xgmii9_tx -161.8 ps in the 10G ports'
-       transmit time copies, on a working tree with other units' changes
-       in progress; the time base's step adder, -140.2 ps before, was split
+     - core -74.2 ps in the synchronization unit
+       (``u_sync.u_ctrl.u_deviation.deviation_s2`` to
+       ``u_sync.u_ctrl.line_offset``) and -31.3 ps at the time base's
+       ``add_sum_low[25]``, on commit 3f59f7d. Both units meet these paths
+       alone and after layout, and every port clock of the top keeps its
+       tenth.
      - zero or more
 
 Weaknesses
@@ -331,6 +329,32 @@ RAM wrappers:
 - Narrow two-port RAMs use 64-bit register-file macros, so most of their
   bits are unused. The wrapper registers are now the largest flip-flop
   group left in several units.
+
+Layout:
+
+- The layouts use copies of the RAM macros' LEF views in which the M4
+  supply rectangles and blockage begin 0.1 um from the pin edge. With the
+  platform's own views every wire into a macro pin is a DRC violation
+  (347 in ``als_host``), so a layout with the platform's views does not
+  pass ``make pnr``.
+- The units are laid out alone, never the whole top. Paths between units
+  are timed only through the port delays of each unit's constraints.
+- ``als_bufsys`` needs a macro halo of 10 um instead of 2 um to route,
+  because its 7,807 ports could not pass a register file column placed
+  6.5 um from the die's edge.
+- Hold repair adds 43,747 buffers to ``als_bufsys`` and 4,381 to 14,917 to
+  the other units with macros, mostly before macro pins, whose Liberty
+  views give every input a hold time of 50 ps. The macros have one Liberty
+  corner, used for both WC and BC.
+- The equivalence proofs of the port blocks run without the checker's
+  guard against glitches on clocks and resets, because the blocks have
+  three clocks, so clock crossings are not part of their proof.
+- The gate-level test is one test from one seed, with an integration cycle
+  of 5,000 ns and the cell models without timing. It passed on a netlist
+  of the working tree just after commit 23085ff; the run on the netlist of
+  commit 3f59f7d had not finished by the end of this release's work.
+- The router's DRC check is the only DRC; there is no DRC or LVS sign-off
+  deck for ASAP7 beyond the flow's.
 
 Verification:
 
