@@ -470,28 +470,29 @@ module als_regs_counters (
     end
   endgenerate
 
-  // Lost events, summed in the cycle after
+  // Lost events: the flags are registered and summed in the cycle after,
+  // because they come late from the banks and lanes
   localparam LOST_W = 2 * ALL_PORTS + PULSES + STREAM_BANKS;
   wire [LOST_W-1:0] lost_vector = {stream_lost, pulse_lost, tx_lost, rx_lost};
+  reg [LOST_W-1:0] lost_vector_q;
   reg [5:0] lost_sum;
-  reg [5:0] lost_total;
   integer b;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lost_vector_q <= {LOST_W{1'b0}};
+    end else begin
+      lost_vector_q <= lost_vector;
+    end
+  end
 
   always @(*) begin
     lost_sum = 6'd0;
     for (b = 0; b < LOST_W; b = b + 1) begin
-      lost_sum = lost_sum + {5'd0, lost_vector[b]};
+      lost_sum = lost_sum + {5'd0, lost_vector_q[b]};
     end
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      lost_total <= 6'd0;
-    end else begin
-      lost_total <= lost_sum;
-    end
-  end
-
-  assign lost_count = lost_total;
+  assign lost_count = lost_sum;
 
 endmodule
