@@ -228,7 +228,9 @@ under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
-``PNR_GATE=no``). Every net of every unit is routed and the router left
+``PNR_GATE=no``), and for ``als_sync`` and ``als_port_10g`` from a third
+call on an export of commit 0350f52, after the last committed changes to
+their RTL. Every net of every unit is routed and the router left
 no DRC violation. Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
 hold buffers in ``als_bufsys`` and 4,381 to 14,917 in the other units with
@@ -241,12 +243,12 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ``als_cls``       3f59f7d   30,663  25,656 (21,397)     41.4     588.2     55.3   1,006.3     17.9  0, 0               2.2
 ``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
 ``als_port_1g``   3f59f7d   14,523  2,152 (0)           52.8   1,313.8     62.1   1,627.1     23.3  0, 0               2.7
-``als_port_10g``  3f59f7d   25,283  3,669 (0)           52.9   1,219.5     61.1   1,578.7     22.8  0, 0               2.4
+``als_port_10g``  0350f52   25,217  3,694 (0)           52.7   1,188.9     59.6   1,568.0     24.1  0, 0               1.3
 ``als_regs``      3f59f7d   74,832  35,031 (26,030)     42.4     766.2     47.8   1,168.2      8.3  0, 0               4.2
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
 ``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
 ``als_timing``    3f59f7d  110,507  33,566 (16,854)     43.3     361.9     45.8     891.6     16.1  0, 0               7.0
-``als_sync``      3f59f7d   21,698  3,663 (749)         42.9     338.5     51.9   1,166.0     13.7  0, 0               2.8
+``als_sync``      0350f52   21,807  3,672 (749)         43.0     319.2     41.5   1,159.1     14.9  0, 0               2.1
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
 Equivalence
@@ -271,12 +273,12 @@ unit              commit   result  seconds
 ``als_cls``       3f59f7d  equal        30
 ``als_bufsys``    3f59f7d  equal        72
 ``als_port_1g``   3f59f7d  equal        17
-``als_port_10g``  3f59f7d  equal        22
+``als_port_10g``  0350f52  equal        12
 ``als_regs``      3f59f7d  equal        48
 ``als_host``      3f59f7d  equal         4
 ``als_fwd``       3f59f7d  equal        24
 ``als_timing``    3f59f7d  equal        43
-``als_sync``      3f59f7d  equal        56
+``als_sync``      0350f52  equal        31
 ================  =======  ======  =======
 
 
