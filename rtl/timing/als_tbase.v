@@ -475,10 +475,27 @@ module als_tbase (
   reg undo_to_current;
   reg undo_valid;
   reg [TIME_W-1:0] undo_step;
-  wire [TIME_W-1:0] pending_step_now = (add_refused && !undo_to_current) ? undo_step : pending_step;
-  wire pending_valid_now = (add_refused && !undo_to_current) ? undo_valid : pending_valid;
-  wire [TIME_W-1:0] current_step_now = (add_refused && undo_to_current) ? undo_step : current_step;
-  wire current_valid_now = (add_refused && undo_to_current) ? undo_valid : current_valid;
+
+  // The two undo selects are registered in four copies each, every copy
+  // for a quarter of the step, because one select net ahead of the adder's
+  // base missed the clock in the whole top
+  localparam UNDO_COPIES = 4;
+  localparam UNDO_PART_W = TIME_W / UNDO_COPIES;
+  (* keep *) reg [UNDO_COPIES-1:0] undo_pending_select;
+  (* keep *) reg [UNDO_COPIES-1:0] undo_current_select;
+  wire [TIME_W-1:0] pending_step_now;
+  wire [TIME_W-1:0] current_step_now;
+  genvar part;
+  generate
+    for (part = 0; part < UNDO_COPIES; part = part + 1) begin : g_undo_select
+      assign pending_step_now[part*UNDO_PART_W+:UNDO_PART_W] = undo_pending_select[part] ?
+          undo_step[part*UNDO_PART_W+:UNDO_PART_W] : pending_step[part*UNDO_PART_W+:UNDO_PART_W];
+      assign current_step_now[part*UNDO_PART_W+:UNDO_PART_W] = undo_current_select[part] ?
+          undo_step[part*UNDO_PART_W+:UNDO_PART_W] : current_step[part*UNDO_PART_W+:UNDO_PART_W];
+    end
+  endgenerate
+  wire pending_valid_now = undo_pending_select[0] ? undo_valid : pending_valid;
+  wire current_valid_now = undo_current_select[0] ? undo_valid : current_valid;
   wire arm_go = cycle_pulse_delayed;
   wire arm_moves = arm_go && !current_valid_now;
   wire quarter_hit = {position_offset, 2'b00} >= {2'b00, cfg_icycle_len};
@@ -738,6 +755,8 @@ module als_tbase (
       next_upper           <= 1'b0;
       next_carry           <= 1'b0;
       add_refused          <= 1'b0;
+      undo_pending_select  <= {UNDO_COPIES{1'b0}};
+      undo_current_select  <= {UNDO_COPIES{1'b0}};
       refused_sync         <= 1'b0;
       undo_to_current      <= 1'b0;
       undo_valid           <= 1'b0;
@@ -758,6 +777,8 @@ module als_tbase (
       // the sum, and the copy of what it replaces; a sum for the pending
       // step written in the arm cycle lands in the current one
       add_refused  <= add_valid && cfg_sc_tt_en && add_over;
+      undo_pending_select <= {UNDO_COPIES{add_valid && cfg_sc_tt_en && add_over && !(add_to_current || arm_moves)}};
+      undo_current_select <= {UNDO_COPIES{add_valid && cfg_sc_tt_en && add_over && (add_to_current || arm_moves)}};
       refused_sync <= add_sync;
       undo_to_current  <= add_to_current || arm_moves;
       undo_valid   <= add_to_current ? current_valid_now : pending_valid_now;
