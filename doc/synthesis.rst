@@ -194,7 +194,7 @@ WC (slow, 0.63 V, 100 C) and BC (fast, 0.77 V, 25 C). The macros have one
 Liberty view, which serves both. The constraint files still hold the
 setup uncertainty of a tenth of each period, so a layout slack of zero
 keeps that tenth in hand beyond the propagated clock tree. Hold repair
-aims at 20 ps, because the first layout of ``als_sync`` came out of
+aims at 10 ps, because the first layout of ``als_sync`` came out of
 routing with -0.2 ps into a macro's data pin, where the flow had repaired
 to zero on estimated wires.
 
