@@ -342,8 +342,8 @@ Layout:
 - ``als_bufsys`` needs a macro halo of 10 um instead of 2 um to route,
   because its 7,807 ports could not pass a register file column placed
   6.5 um from the die's edge.
-- Hold repair adds 43,747 buffers to ``als_bufsys`` and 4,381 to 14,917 to
-  the other units with macros, mostly before macro pins, whose Liberty
+- Hold repair adds 43,747 buffers to ``als_bufsys`` and up to 14,917 to
+  each other unit with macros, mostly before macro pins, whose Liberty
   views give every input a hold time of 50 ps. The macros have one Liberty
   corner, used for both WC and BC.
 - The equivalence proofs of the port blocks run without the checker's

@@ -233,7 +233,7 @@ call on an export of commit 0350f52, after the last committed changes to
 their RTL. Every net of every unit is routed and the router left
 no DRC violation. Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
-hold buffers in ``als_bufsys`` and 4,381 to 14,917 in the other units with
+hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
 macros, mostly on the paths into macro pins, which the macros' Liberty
 views give a hold time of 50 ps.
 
