@@ -228,9 +228,9 @@ under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
-``PNR_GATE=no``), and for ``als_sync`` and ``als_port_10g`` from a third
-call on an export of commit 0350f52, after the last committed changes to
-their RTL. Every net of every unit is routed and the router left
+``PNR_GATE=no``). The rows of the units whose RTL changed after that
+commit come from later calls on exports of the commit named in the row,
+each after the last committed change to the unit's RTL. Every net of every unit is routed and the router left
 no DRC violation. Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
 hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
@@ -244,7 +244,7 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
 ``als_port_1g``   3f59f7d   14,523  2,152 (0)           52.8   1,313.8     62.1   1,627.1     23.3  0, 0               2.7
 ``als_port_10g``  0350f52   25,217  3,694 (0)           52.7   1,188.9     59.6   1,568.0     24.1  0, 0               1.3
-``als_regs``      3f59f7d   74,832  35,031 (26,030)     42.4     766.2     47.8   1,168.2      8.3  0, 0               4.2
+``als_regs``      a2e7b28   75,051  35,140 (26,030)     42.5     703.2     51.8   1,095.7     12.2  0, 0               2.5
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
 ``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
 ``als_timing``    3f59f7d  110,507  33,566 (16,854)     43.3     361.9     45.8     891.6     16.1  0, 0               7.0
@@ -274,7 +274,7 @@ unit              commit   result  seconds
 ``als_bufsys``    3f59f7d  equal        72
 ``als_port_1g``   3f59f7d  equal        17
 ``als_port_10g``  0350f52  equal        12
-``als_regs``      3f59f7d  equal        48
+``als_regs``      a2e7b28  equal        27
 ``als_host``      3f59f7d  equal         4
 ``als_fwd``       3f59f7d  equal        24
 ``als_timing``    3f59f7d  equal        43
