@@ -122,10 +122,19 @@ module als_sync_corr (
   wire [32:0] line_low = {1'b0, schedule_wide[31:0]} - {1'b0, line_point[31:0]};
 
   // Shift-and-add multiply, then (num * L) << 16 plus the first half. The
-  // multiply's sum is kept as a net of its own, because whole-top synthesis
-  // shared one adder among the steps and put its multiplier bit ahead of it.
+  // multiply's sum is added in two halves, the upper one for either carry,
+  // and the halves are kept as nets of their own, because whole-top
+  // synthesis built the whole sum as one chain behind the multiplier bit.
+  wire [31:0] multiply_addend = product[0] ? cfg_icycle_len : 32'd0;
   (* keep *)
-  wire [32:0] multiply_sum = {1'b0, product[PRODUCT_W-1:32]} + (product[0] ? {1'b0, cfg_icycle_len} : 33'd0);
+  wire [16:0] multiply_low = {1'b0, product[47:32]} + {1'b0, multiply_addend[15:0]};
+  (* keep *)
+  wire [16:0] multiply_high_plain = {1'b0, product[63:48]} + {1'b0, multiply_addend[31:16]};
+  (* keep *)
+  wire [16:0] multiply_high_carried = {1'b0, product[63:48]} + {1'b0, multiply_addend[31:16]} + 17'd1;
+  wire [32:0] multiply_sum = {
+    multiply_low[16] ? multiply_high_carried : multiply_high_plain, multiply_low[15:0]
+  };
   wire [32:0] sum_low = {1'b0, product[15:0], 16'd0} + {1'b0, step[31:0]};
   wire [31:0] sum_high = add32(product[47:16], step[63:32], carry);
   wire [31:0] line_high = add32(schedule_wide[63:32], ~product[PRODUCT_W-1:32], !carry);
