@@ -504,3 +504,414 @@ references, and an allocator that splices the chain's head plus one, each
 failed, and so did a filter window whose lower bound compare is off by
 one, and the commit latency proof when its harness expected four cycles
 instead of five.
+
+Cover points
+------------
+
+Each cover point is a named ``cover property`` in a checker of its own,
+bound to the unit it watches (``dv/checkers/als_*_cover.sv``), so the
+designers' checkers stay as they are. The top-level suites take every
+checker, and each unit suite takes the cover checkers of its units.
+``make coverage`` runs every suite of ``make test`` on Verilator, which
+records each cover property as a user point, and adds up the hits of a
+point over every instance (all ports, say) and every suite. It writes
+each point with its hits to ``build/coverage/cover.txt`` and fails when
+a point has no hit and is listed neither in ``dv/coverage/unreachable.txt``
+nor in ``dv/coverage/known_misses.txt``, each entry with its reason. The
+simulator of ``make test`` compiles the same properties but counts no
+hits.
+
+Most points are taken at the unit that raises the event, so a unit bench
+counts as well as a top-level test. The receive errors, the filter and
+admission drops, TT_MISS and the refused offset step are taken from the
+counter events where they enter the register block, and only top-level
+tests reach them there, because the register bench drives those events
+itself. A reset point of a port samples the core reset in that port's
+clock to find the edge at which it fell.
+
+The hits below are those of one run of ``make coverage COVERAGE_JOBS=3
+BUILD=build/cover`` on the shared 8-core machine, which took 46 minutes
+for 69 suite runs of 397 tests, none failing. It hit 94 of the 96
+points. The two with no hit could be reached by a test and are listed as
+known misses in ``dv/coverage/known_misses.txt`` and in the known
+issues. No point is listed as unreachable.
+
+Corner cases of the requirements
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_corner_clone_after_original_across_wrap``
+     - A TT copy is judged stale at commit while its number lies
+       behind the flow's last accepted number across the wrap from
+       65,535 to 0 (the clone of the previous period after the
+       current original).
+     - 2
+   * - ``cover_filter_accept_across_wrap``
+     - A TT copy is accepted while its number lies ahead of the
+       last accepted one across the wrap.
+     - 3
+   * - ``cover_corner_bank_switch_with_pending_dispatch``
+     - The active schedule bank changes while an event handed on by
+       the schedule engine has not had its ``ev_done`` yet.
+     - 1
+   * - ``cover_corner_pcf_during_long_frame_timely_block``
+     - A PCF queue of a network port in timely-block mode becomes
+       non-empty while a frame of 1,522 bytes or more (FCS
+       included) is still on the port's wire by egress's
+       projection.
+     - 5
+   * - ``cover_corner_pcf_during_long_frame_shuffling``
+     - The same on a port in shuffling mode.
+     - 3
+   * - ``cover_corner_master_outside_window``
+     - SYNC_WINDOW counts a master (sender slot 0 to 15).
+     - 22
+   * - ``cover_sync_window_compression_master``
+     - SYNC_WINDOW counts the compression master's frame (slot 16)
+       on a switch that is not one.
+     - 0, known miss
+   * - ``cover_corner_buffer_full_of_best_effort``
+     - A best-effort cell request within the BE quota is refused by
+       the shared cells while the TT reserve has room.
+     - 181
+   * - ``cover_corner_tt_reserve_taken_while_best_effort_full``
+     - A TT cell request is granted after such a refusal and before
+       best effort gets a cell again.
+     - 293
+
+Errors and drops
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_error_rx_fcs``
+     - RX_FCS counted.
+     - 18
+   * - ``cover_error_rx_symbol``
+     - RX_SYMBOL counted.
+     - 18
+   * - ``cover_error_rx_runt``
+     - RX_RUNT counted.
+     - 26
+   * - ``cover_error_rx_giant``
+     - RX_GIANT counted.
+     - 23
+   * - ``cover_error_rx_abort``
+     - RX_ABORT counted.
+     - 17
+   * - ``cover_error_rx_drop``
+     - RX_DROP counted.
+     - 25
+   * - ``cover_error_rx_disabled``
+     - RX_DISABLED counted.
+     - 1
+   * - ``cover_error_rx_nocell``
+     - RX_NOCELL counted.
+     - 10
+   * - ``cover_drop_frame_before_ready``
+     - A frame starts at an ingress while ``sys_ready`` is low and
+       is dropped uncounted.
+     - 8
+   * - ``cover_error_lookup_miss``
+     - LOOKUP_MISS counted.
+     - 18579
+   * - ``cover_error_flow_maxlen``
+     - FLOW_MAXLEN counted.
+     - 7
+   * - ``cover_error_flow_window``
+     - FLOW_WINDOW counted.
+     - 95
+   * - ``cover_error_flow_policed``
+     - FLOW_POLICED counted.
+     - 269
+   * - ``cover_error_flow_dup``
+     - FLOW_DUP counted.
+     - 38
+   * - ``cover_error_flow_stale``
+     - FLOW_STALE counted.
+     - 1
+   * - ``cover_error_flow_late``
+     - FLOW_LATE counted.
+     - 2
+   * - ``cover_error_flow_overdue``
+     - FLOW_OVERDUE counted.
+     - 4
+   * - ``cover_error_queue_full``
+     - QUEUE_FULL counted.
+     - 3035
+   * - ``cover_error_hash_full``
+     - HASH_FULL logged.
+     - 2
+   * - ``cover_error_tt_miss``
+     - TT_MISS counted.
+     - 509
+   * - ``cover_error_tx_late``
+     - A port launches more than half a port cycle late (TX_LATE).
+     - 16
+   * - ``cover_error_tx_abort``
+     - A port cuts a frame on the wire (TX_ABORT from the port).
+     - 11
+   * - ``cover_error_tx_abort_in_egress``
+     - Egress drops a picked frame or a launch request of a port in
+       transmit reset (TX_ABORT from egress).
+     - 3
+   * - ``cover_error_counter_lost``
+     - A counter event lost to CNT_LOST.
+     - 144
+   * - ``cover_error_log_overflow``
+     - An error log entry dropped to ELOG_OVERFLOW.
+     - 1664
+   * - ``cover_error_corr_refused``
+     - An offset step refused (CORR_REFUSED).
+     - 2
+   * - ``cover_sync_clique_synchronous``
+     - SYNC_CLIQUE counts a synchronous clique.
+     - 4
+   * - ``cover_sync_clique_asynchronous``
+     - SYNC_CLIQUE counts an asynchronous clique.
+     - 1
+
+Filter reject reasons
+~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_sync_reject_length``
+     - SYNC_REJECT counts LENGTH.
+     - 4
+   * - ``cover_sync_reject_type``
+     - SYNC_REJECT counts TYPE.
+     - 2
+   * - ``cover_sync_reject_domain``
+     - SYNC_REJECT counts DOMAIN.
+     - 516
+   * - ``cover_sync_reject_priority``
+     - SYNC_REJECT counts PRIORITY.
+     - 2
+   * - ``cover_sync_reject_sender``
+     - SYNC_REJECT counts SENDER.
+     - 4
+   * - ``cover_sync_reject_port``
+     - SYNC_REJECT counts PORT.
+     - 2
+   * - ``cover_sync_reject_membership``
+     - SYNC_REJECT counts MEMBERSHIP.
+     - 3
+   * - ``cover_sync_reject_age``
+     - SYNC_REJECT counts AGE.
+     - 4
+   * - ``cover_sync_reject_cycle``
+     - SYNC_REJECT counts CYCLE.
+     - 1
+   * - ``cover_sync_reject_duplicate``
+     - SYNC_REJECT counts DUPLICATE.
+     - 2
+   * - ``cover_sync_reject_relay_late``
+     - SYNC_REJECT counts RELAY_LATE.
+     - 116
+   * - ``cover_sync_reject_relay_full``
+     - SYNC_REJECT counts RELAY_FULL.
+     - 10
+   * - ``cover_sync_reject_log_lost``
+     - SYNC_REJECT counts LOG_LOST (index 12).
+     - 1
+
+Synchronization states and transitions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_sync_state_listening``
+     - Listening entered.
+     - 89
+   * - ``cover_sync_state_coldstart_sent``
+     - Coldstart sent entered.
+     - 9
+   * - ``cover_sync_state_waiting``
+     - Waiting for acknowledge entered.
+     - 5
+   * - ``cover_sync_state_acknowledged``
+     - Acknowledged entered.
+     - 7
+   * - ``cover_sync_state_tentative``
+     - Tentative entered.
+     - 21
+   * - ``cover_sync_state_stable``
+     - Stable entered.
+     - 42
+   * - ``cover_sync_transition_disabled_to_listening``
+     - EN set.
+     - 68
+   * - ``cover_sync_transition_enabled_to_disabled``
+     - EN cleared in any enabled state.
+     - 12
+   * - ``cover_sync_transition_listening_to_coldstart_sent``
+     - Listen time over with CS_EN.
+     - 9
+   * - ``cover_sync_transition_listening_to_acknowledged``
+     - Permanent coldstart with CS_EN.
+     - 3
+   * - ``cover_sync_transition_listening_to_tentative``
+     - Permanent acknowledge.
+     - 14
+   * - ``cover_sync_transition_listening_to_stable``
+     - Integration.
+     - 34
+   * - ``cover_sync_transition_coldstart_sent_to_waiting``
+     - Next cycle start.
+     - 5
+   * - ``cover_sync_transition_coldstart_sent_to_acknowledged``
+     - Coldstart of another sender.
+     - 1
+   * - ``cover_sync_transition_coldstart_sent_to_stable``
+     - Integration.
+     - 1
+   * - ``cover_sync_transition_waiting_to_tentative``
+     - Acknowledge on its own time line.
+     - 2
+   * - ``cover_sync_transition_waiting_to_acknowledged``
+     - Coldstart of another sender.
+     - 1
+   * - ``cover_sync_transition_waiting_to_listening``
+     - Cycle end without either.
+     - 2
+   * - ``cover_sync_transition_acknowledged_to_tentative``
+     - Own acknowledge sent.
+     - 5
+   * - ``cover_sync_transition_acknowledged_to_listening``
+     - Restart or a refused load.
+     - 1
+   * - ``cover_sync_transition_tentative_to_acknowledged``
+     - Newer coldstart.
+     - 2
+   * - ``cover_sync_transition_tentative_to_stable``
+     - SYNC_TIMERS.STABLE good cycles.
+     - 7
+   * - ``cover_sync_transition_tentative_to_listening``
+     - SYNC_TIMERS.TENTATIVE bad cycles, a clique, a restart or a
+       refused load.
+     - 2
+   * - ``cover_sync_transition_stable_to_listening``
+     - Clique or restart.
+     - 16
+   * - ``cover_sync_tentative_moves_time_line``
+     - An acknowledge while tentative (time line taken again).
+     - 3
+   * - ``cover_sync_restart_from_stable``
+     - RESTART written while stable.
+     - 4
+   * - ``cover_sync_load_refused``
+     - A time line load refused while TT is enabled.
+     - 2
+
+Egress classes at the guard
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_guard_pcf_meets_tt``
+     - A PCF held at the guard by a protected TT launch.
+     - 4835
+   * - ``cover_guard_race_meets_tt``
+     - A race copy held by a protected TT launch.
+     - 7803
+   * - ``cover_guard_rc_meets_tt``
+     - An RC frame held by a protected TT launch.
+     - 1382
+   * - ``cover_guard_be_meets_tt``
+     - A BE frame held by a protected TT launch.
+     - 600518
+   * - ``cover_guard_race_meets_pcf_window``
+     - A race copy held by the PCF dispatch window (timely block).
+     - 1788
+   * - ``cover_guard_rc_meets_pcf_window``
+     - An RC frame held by the PCF dispatch window.
+     - 0, known miss
+   * - ``cover_guard_be_meets_pcf_window``
+     - A BE frame held by the PCF dispatch window.
+     - 2562
+
+Cover properties of the designers' checkers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``c_event``
+     - The schedule engine presents an event
+       (``als_timing_checker``).
+     - 11851
+   * - ``c_switch``
+     - A schedule bank switch takes effect (``als_sched_checker``).
+     - 61
+
+Resets in mid-frame
+~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_reset_core_in_receive_frame_1g``
+     - Core reset falls while a GMII port receives a frame.
+     - 7
+   * - ``cover_reset_core_in_transmit_frame_1g``
+     - Core reset falls while a GMII port sends a frame.
+     - 14
+   * - ``cover_reset_receive_in_frame_1g``
+     - A GMII receive reset falls inside a frame.
+     - 12
+   * - ``cover_reset_transmit_in_frame_1g``
+     - A GMII transmit reset falls inside a frame.
+     - 24
+   * - ``cover_reset_core_in_receive_frame_10g``
+     - Core reset falls while an XGMII port receives a frame.
+     - 2
+   * - ``cover_reset_core_in_transmit_frame_10g``
+     - Core reset falls while an XGMII port sends a frame.
+     - 3
+   * - ``cover_reset_receive_in_frame_10g``
+     - An XGMII receive reset falls inside a frame.
+     - 5
+   * - ``cover_reset_transmit_in_frame_10g``
+     - An XGMII transmit reset falls inside a frame.
+     - 3
+   * - ``cover_reset_core_in_host_frame_in``
+     - Core reset falls inside a frame from the host.
+     - 1
+   * - ``cover_reset_core_in_host_frame_out``
+     - Core reset falls inside a frame to the host.
+     - 1
