@@ -382,12 +382,43 @@ Verification:
 - Coverage counts Verilator's line points and the branch points of if
   statements and conditional operators only. A continuous assignment
   without ``?:`` has no point, and no toggle, expression or FSM coverage
-  is measured. The test plan's cover points are not yet measured.
+  is measured. The test plan's cover points are counted apart from
+  these figures.
 - ``make coverage`` lists the lines and branches it still misses in
   ``build/coverage/summary.txt``. Among them are state event queue arms
   of the synchronization unit that, by reading, two state events never
   reach together, and a charge to the pre-class in the buffer manager
   that no ingress asks for.
+- Cover points are counted on Verilator only (``make coverage``). The
+  simulator of ``make test`` compiles the cover checkers and counts
+  nothing.
+- The receive errors, the filter and admission drops, TT_MISS and the
+  refused offset step are covered where their counter events enter the
+  register block, so only top-level tests reach them. The register bench
+  drives those events itself and does not take that checker.
+- Several cover checkers read internal signals of their unit
+  (``als_bm_alloc``, ``als_egress_port``, ``als_rfilt_judge``,
+  ``als_ingress_receive``, ``als_regs``). A rename there stops the
+  elaboration of every suite that takes the checker, which ``make test``
+  shows at once, and the checker must follow it.
+- The bank switch point counts events handed on by the schedule engine
+  and not yet done over all ports, from the event handshake and
+  ``ev_done_valid``, not from the engine's own count per port.
+- The long-frame PCF points use egress's projected end of the frame on
+  the wire rather than the MAC's, and take every frame of 1,518 stored
+  bytes or more.
+- A guard point names the cause of a hold from the guard's third stage
+  one cycle earlier; a frame held by both a protected launch and the PCF
+  window counts for both, and a hit counts every cycle of a hold.
+- Two cover points are never hit in ``make coverage`` and are listed as
+  known misses in ``dv/coverage/known_misses.txt``: an RC frame held by
+  the PCF dispatch window (``cover_guard_rc_meets_pcf_window``), which
+  ``test_timely_block_window`` would reach with an RC frame queued alone,
+  because the guard takes the race copy ahead of it; and a compression
+  master's frame out of schedule at a switch that is not one
+  (``cover_sync_window_compression_master``), which
+  ``client_out_of_schedule`` reaches at ``als_sync_ctrl`` but the cover
+  checker is bound to ``als_sync``, whose benches send no such frame.
 - Near a cell limit the random test leaves the decision to the switch
   where the buffer manager's rule gives both answers within 30 core
   cycles of the model's estimate of a charge, or where a queue pop falls
