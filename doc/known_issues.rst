@@ -408,7 +408,7 @@ Verification:
   the wire rather than the MAC's, and take every frame of 1,518 stored
   bytes or more.
 - A guard point names the cause of a hold from the guard's third stage
-  one cycle earlier; a frame held by both a protected launch and the PCF
+  one cycle earlier. A frame held by both a protected launch and the PCF
   window counts for both, and a hit counts every cycle of a hold.
 - Two cover points are never hit in ``make coverage`` and are listed as
   known misses in ``dv/coverage/known_misses.txt``: an RC frame held by
