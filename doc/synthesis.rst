@@ -230,8 +230,8 @@ The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
 ``PNR_GATE=no``). The rows of the units whose RTL changed after that
 commit come from later calls on exports of the commit named in the row,
-each after the last committed change to the unit's RTL. Every net of every unit is routed and the router left
-no DRC violation. Every setup and hold slack is positive at both corners.
+each after the last committed change to the unit's RTL.
+Every net of every unit is routed and the router left no DRC violation. Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
 hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
 macros, mostly on the paths into macro pins, which the macros' Liberty
@@ -247,7 +247,7 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ``als_regs``      a2e7b28   75,051  35,140 (26,030)     42.5     703.2     51.8   1,095.7     12.2  0, 0               2.5
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
 ``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
-``als_timing``    3f59f7d  110,507  33,566 (16,854)     43.3     361.9     45.8     891.6     16.1  0, 0               7.0
+``als_timing``    bb2eb0a  108,901  33,352 (16,854)     43.0     445.6     41.5     938.2     15.1  0, 0               2.5
 ``als_sync``      0350f52   21,807  3,672 (749)         43.0     319.2     41.5   1,159.1     14.9  0, 0               2.1
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
@@ -277,7 +277,7 @@ unit              commit   result  seconds
 ``als_regs``      a2e7b28  equal        27
 ``als_host``      3f59f7d  equal         4
 ``als_fwd``       3f59f7d  equal        24
-``als_timing``    3f59f7d  equal        43
+``als_timing``    bb2eb0a  equal        25
 ``als_sync``      0350f52  equal        31
 ================  =======  ======  =======
 
