@@ -172,15 +172,15 @@ cuts a host frame that a frame of the unit has waited for during 224
 cycles (see the host bridge below), so once the builder has started a relay
 its first beat is taken within this budget:
 
-==================================================  ======
-Step                                                Cycles
-==================================================  ======
-near flags a cycle old, key in whole ns                  2
-builder: slot row, transparent clock in three parts      5
-wait behind the host frame, at most                    224
-cut beat, then the relay's header beat                   2
-left for cycles in which the ingress takes no beat      23
-==================================================  ======
+======================================================  ======
+Step                                                    Cycles
+======================================================  ======
+near flags a cycle old, key in whole ns                      2
+builder: slot row, transparent clock in three parts          5
+wait behind the host frame, at most                        224
+cut beat, then the relay's header beat                       2
+left for cycles in which the ingress takes no beat          23
+======================================================  ======
 
 The 224 cycles cover the longest host frame (1,532 stored bytes, 192 data
 beats) at one beat a cycle with 32 cycles to spare, so a host that sends
