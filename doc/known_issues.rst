@@ -56,14 +56,17 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
-   * - Setup slack beyond a tenth of the period, whole top (``make
-       synth``)
-     - core -74.2 ps in the synchronization unit
-       (``u_sync.u_ctrl.u_deviation.deviation_s2`` to
-       ``u_sync.u_ctrl.line_offset``) and -31.3 ps at the time base's
-       ``add_sum_low[25]``, on commit 3f59f7d. Both units meet these paths
-       alone and after layout, and every port clock of the top keeps its
-       tenth.
+   * - Setup slack beyond a tenth of the period, ``als_timing`` alone
+       (``make synth SYNTH_UNITS=als_timing``)
+     - core -30.4 ps from ``cfg_icycle_len_q[2]`` to
+       ``u_sched.lookahead_next[37]`` (36 cells), on commit 6a93234. The
+       path was not changed; the unit's synthesis built its sum again as a
+       ripple chain after the time base's undo select was changed. The
+       whole top (``make synth SYNTH_UNITS=als_top``) keeps the tenth on
+       every clock on that commit, with 55.1 ps in the core clock. A split
+       of the sum into kept halves met the unit alone (118.9 ps) but left
+       the whole top 60.3 ps short in the synchronization unit, and was
+       not kept.
      - zero or more
 
 Weaknesses
@@ -234,14 +237,17 @@ Synchronization unit:
   nor counted out of schedule.
 - The relay lead is a constant of 712 ns, worked out for the 360 MHz core
   clock (256 cycles); a slower core clock would need a larger value.
-- ``als_sync`` alone meets the tenth (13.4 ps, ``make synth
-  SYNTH_UNITS=als_sync``), but in the synthesis of the whole top its paths
-  into ``line_offset`` and the relative time have come out 127 to 153 ps
-  short of it in two of three runs (the third did not list them among its
-  five worst), because each run draws the cells anew.
+- The synthesis of the whole top draws its cells anew whenever any unit
+  changes, and its worst paths moved by tens of picoseconds between runs
+  of the same session. The synchronization unit's path from
+  ``u_fsm.state[2]`` to ``line_offset[26]`` missed the tenth by 22.7 ps
+  in one run and was not among the five worst in the next, with no change
+  to the unit. On commit 6a93234 every clock met, the core by 55.1 ps,
+  and a change to the schedule engine alone then moved the core to
+  -60.3 ps at three paths of the synchronization unit.
 - ``als_sync_ctrl.v`` holds about 1,070 lines, past the house limit of
   about 600 lines of logic a file, and the synchronization unit keeps only
-  8 of its 3,000 flip-flops in hand (``make synth``).
+  6 of its 3,000 flip-flops in hand (``make synth``).
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles

@@ -78,8 +78,8 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_fwd``          37,477       8,539  38,793 (33,023)       core 61.5
 ``als_timing``       81,513      22,711  30,746 (16,511)       core 44.9
 ``als_sync``         18,623       2,992  3,415 (734)           core 13.4
-``als_top``         437,986     105,868  217,500 (148,900)     core -74.2, every port clock met
-                                                               (least 245.5, xgmii9_rx)
+``als_top``         439,526     106,443  217,791 (148,900)     core 55.1, every port clock met
+                                                               (least 486.6, xgmii8_rx)
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,992
@@ -87,20 +87,34 @@ flip-flops against the limit of 3,000 for sixteen masters, and ``make
 synth`` prints that count beside the limit. The whole top holds 287
 macros. No unit has a latch, and no synthesis warning was left.
 
-The whole top misses the tenth in the core clock, and it is listed in the
-known issues. Its five worst endpoints are three bits of
-``u_sync.u_ctrl.line_offset`` from ``u_sync.u_ctrl.u_deviation.deviation_s2``
-(-74.2, -44.6 and -43.9 ps, 43 to 44 cells), the time base's
-``u_timing.u_tbase.add_sum_low[25]`` (-31.3 ps) and
-``u_sync.u_ctrl.u_deviation.relative_line_ns[33]`` (-22.0 ps). Both units
-meet these paths alone, ``als_sync`` by 13.4 ps and ``als_timing`` by
-44.9 ps. A change to the synchronization unit's control side was in
-progress in the working tree when this run was made, and is not in it.
+The ``als_top`` row comes from a later run (``make synth
+SYNTH_UNITS=als_top``), whose files are those of commit 6a93234. Between
+the two runs the port time copy,
+the register block's read mux and lost-event sum, the synchronization
+unit and the time base's undo select were changed, each so that no late
+or widely fanned-out select sits ahead of a wide sum. Whole-top synthesis
+builds such sums as ripple chains where its own layout estimate finds
+time, and leaves the buffers of high fan-out nets to layout, so these
+paths had missed the tenth there while every unit met it alone. Every
+clock of the whole top now keeps the tenth.
+
+The units changed after the run of the table were synthesized alone
+again: ``als_regs`` meets with 133.6 ps (10,468 flip-flops), ``als_sync``
+with 69.2 ps (2,994 flip-flops against the limit of 3,000), and
+``als_timing`` misses by 30.4 ps, from ``cfg_icycle_len_q[2]`` to
+``u_sched.lookahead_next[37]`` (36 cells). That schedule path was not
+changed, and the unit's synthesis built it again as a ripple chain after
+the time base's change. Splitting that sum into kept halves made
+``als_timing`` meet with 118.9 ps, but the whole top then missed by
+60.3 ps elsewhere (``u_sync.u_regs.accept_q[1]`` to
+``u_sync.u_ctrl.status_members[14]``), so the split was not kept. Both
+are listed in the known issues.
 
 Worst paths
 -----------
 
-The endpoint of least slack in each unit, from the same run. The depth
+The endpoint of least slack in each unit, from the same run (for
+``als_top``, from its later run). The depth
 counts the cells between the launching register or port and the
 capturing register.
 
@@ -116,6 +130,7 @@ unit              start                                                   end   
 ``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                           ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
 ``als_timing``    ``cfg_icycle_len_q[1]``                                 ``u_sched.lookahead_previous[39]``                        44.9      38
 ``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``                 ``u_ctrl.line_offset[16]``                                13.4      39
+``als_top``       ``u_timing.u_sched.u_visit.visit_offset_s3[1][0]``      ``u_timing.u_sched.u_visit.visit_launch_low_s4[1][31]``   55.1      62
 ================  ======================================================  ========================================================  ========  =====
 
 Flip-flops
