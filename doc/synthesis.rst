@@ -197,8 +197,8 @@ step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
 Every unit went through whole, at the full sizes of the design. The three
 units past 40,000 cells (``als_bufsys``, ``als_regs`` and ``als_timing``)
-took 4 to 10 minutes each on three threads, so none had to be reduced or
-split.
+took 2.5 to 10 minutes each on three or four threads, so none had to be
+reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
 area in the core units and 50% in the port blocks. The macro placer puts
@@ -246,7 +246,8 @@ The figures below come from ``make pnr``, run from an export of commit
 ``PNR_GATE=no``). The rows of the units whose RTL changed after that
 commit come from later calls on exports of the commit named in the row,
 each after the last committed change to the unit's RTL.
-Every net of every unit is routed and the router left no DRC violation. Every setup and hold slack is positive at both corners.
+Every net of every unit is routed and the router left no DRC violation.
+Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
 hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
 macros, mostly on the paths into macro pins, which the macros' Liberty
@@ -263,7 +264,7 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
 ``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
 ``als_timing``    bb2eb0a  108,901  33,352 (16,854)     43.0     445.6     41.5     938.2     15.1  0, 0               2.5
-``als_sync``      0350f52   21,807  3,672 (749)         43.0     319.2     41.5   1,159.1     14.9  0, 0               2.1
+``als_sync``      6a93234   21,853  3,678 (749)         43.0     354.7     46.5   1,179.0     11.7  0, 0               0.7
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
 Equivalence
@@ -293,7 +294,7 @@ unit              commit   result  seconds
 ``als_host``      3f59f7d  equal         4
 ``als_fwd``       3f59f7d  equal        24
 ``als_timing``    bb2eb0a  equal        25
-``als_sync``      0350f52  equal        31
+``als_sync``      6a93234  equal         8
 ================  =======  ======  =======
 
 
