@@ -1,4 +1,4 @@
-# Alshain-TTS: lint, test, elab and model
+# Alshain-TTS: lint, tests, coverage, mutants, proofs, synthesis, layout and protocol models
 PYTHON ?= python3
 BUILD ?= build
 SEED ?= 1
