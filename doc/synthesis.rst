@@ -243,9 +243,9 @@ under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
-``PNR_GATE=no``). The rows of the units whose RTL changed after that
-commit come from later calls on exports of the commit named in the row,
-each after the last committed change to the unit's RTL.
+``PNR_GATE=no``). The units whose RTL changed after that commit were laid
+out again from exports of later commits, and each row names the last
+commit that changed the RTL of its unit.
 Every net of every unit is routed and the router left no DRC violation.
 Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
@@ -258,7 +258,7 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 ``als_cls``       3f59f7d   30,663  25,656 (21,397)     41.4     588.2     55.3   1,006.3     17.9  0, 0               2.2
 ``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
-``als_port_1g``   3f59f7d   14,523  2,152 (0)           52.8   1,313.8     62.1   1,627.1     23.3  0, 0               2.7
+``als_port_1g``   0350f52   14,534  2,152 (0)           52.8   1,312.2     61.6   1,621.9     23.3  0, 0               0.6
 ``als_port_10g``  0350f52   25,217  3,694 (0)           52.7   1,188.9     59.6   1,568.0     24.1  0, 0               1.3
 ``als_regs``      a2e7b28   75,051  35,140 (26,030)     42.5     703.2     51.8   1,095.7     12.2  0, 0               2.5
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
@@ -288,7 +288,7 @@ unit              commit   result  seconds
 ================  =======  ======  =======
 ``als_cls``       3f59f7d  equal        30
 ``als_bufsys``    3f59f7d  equal        72
-``als_port_1g``   3f59f7d  equal        17
+``als_port_1g``   0350f52  equal         3
 ``als_port_10g``  0350f52  equal        12
 ``als_regs``      a2e7b28  equal        27
 ``als_host``      3f59f7d  equal         4
