@@ -244,8 +244,8 @@ under a minute, and the proof is in the next table).
 The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
 ``PNR_GATE=no``). The units whose RTL changed after that commit were laid
-out again from exports of later commits, and each row names the last
-commit that changed the RTL of its unit.
+out again from exports of later commits. Their rows name the last commit
+that changed the RTL of the unit, and the other rows name 3f59f7d.
 Every net of every unit is routed and the router left no DRC violation.
 Every setup and hold slack is positive at both corners.
 The hold repair added most of the cells beyond those of synthesis: 43,747
