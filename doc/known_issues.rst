@@ -430,9 +430,9 @@ Verification:
   cycles of the model's estimate of a charge, or where a queue pop falls
   within 30 cycles after a commit. Such a refusal is checked only to be
   possible by the rule, not to be exact. In the long form this was 659 of
-  4,862 frames and 3 of 8,432 queue copies of seed 303, and none of seed
-  202. The pre-class counts show on no signal, so a charge within 17 cells
-  of the shared limit is left to the switch as well.
+  4,862 frames and 3 of 8,432 queue copies of seed 303 and 210 frames of
+  seed 101. The pre-class counts show on no signal, so a charge within 17
+  cells of the shared limit is left to the switch as well.
 - The buffer watch reads nets inside ``als_top`` and matches ingress
   events to frames by their order on a port, so only
   ``test_top_random`` uses it, whose frames are all told to the model.

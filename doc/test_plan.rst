@@ -191,15 +191,15 @@ run, on a shared 8-core machine with two seeds at a time, gave:
      - Frames left to the switch (charges, queue copies)
    * - ``test-top-random-long-101``
      - pass
-     - 22 min
-     - not logged
+     - 20 min
+     - 210 of 4,877, 0 of 8,489
    * - ``test-top-random-long-202``
      - pass
      - 20 min
      - 0 of 4,928, 0 of 8,637
    * - ``test-top-random-long-303``
      - pass
-     - 22 min
+     - 20 min
      - 659 of 4,862, 3 of 8,432
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
