@@ -195,7 +195,7 @@ run, on a shared 8-core machine with two seeds at a time, gave:
      - 210 of 4,877, 0 of 8,489
    * - ``test-top-random-long-202``
      - pass
-     - 20 min
+     - 15 min
      - 0 of 4,928, 0 of 8,637
    * - ``test-top-random-long-303``
      - pass
