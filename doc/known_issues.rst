@@ -336,6 +336,20 @@ RAM wrappers:
   bits are unused. The wrapper registers are now the largest flip-flop
   group left in several units.
 
+Names:
+
+- Some ports between units still carry short names: ``q_head``,
+  ``q_pop_valid`` and ``q_pop_queue`` between the queue manager and
+  timing, ``ev_done_valid`` and ``ev_done_port``, the table ports
+  ``tbl_cls_*``, ``tbl_fwd_*`` and ``tbl_tim_*``, ``hpcf_push_*``,
+  ``hpcf_room``, ``pcf_cap_*`` and ``fwd_cev_lost``. The names inside
+  the units were made whole words. These ports are also read by the
+  testbench, the formal harnesses and the cover checkers, so they are to
+  be renamed in one change with all of them.
+- The asynchronous FIFO's pointer synchronizers keep the instance names
+  ``u_rd_ptr_sync`` and ``u_wr_ptr_sync``, and its control module is still
+  ``als_afifo_ctl``.
+
 Layout:
 
 - The layouts use copies of the RAM macros' LEF views in which the M4
