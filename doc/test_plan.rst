@@ -201,6 +201,14 @@ run, on a shared 8-core machine with two seeds at a time, gave:
      - pass
      - 20 min
      - 659 of 4,862, 3 of 8,432
+
+These runs started between commits 1756c58 and ba957bb, on a working
+tree that also held changes then in progress. The RTL changed after them
+(the XGMII receive start in lane 4 of an end word, and timing changes in
+the synchronization unit, time base and register block that keep the
+behaviour at the pins), and the long form was not run again on the final
+commit.
+
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
 
