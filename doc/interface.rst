@@ -1151,7 +1151,10 @@ Counter number = code x 1,024 + index. Port counters are 48 bits with a
 are 32 bits. Counters wrap. RX_OK counts a frame when it is committed to
 the buffer, and TX_OK when egress hands its last beat to the port, before
 a network port has sent it. TX_LATE counts when a late frame starts, and
-TX_ABORT when egress cuts or drops a frame.
+TX_ABORT when egress cuts or drops a frame. A TT original outside its
+receive window and an RC frame that does not conform are dropped by the
+lookup, so they count under their flow (FLOW_WINDOW, FLOW_POLICED) and
+under no port counter.
 
 .. list-table::
    :header-rows: 1
