@@ -323,8 +323,9 @@ The test passed on the netlist of the working tree just after commit
 23085ff, with changes to the port time copy, the time base and the
 schedule engine then in progress, run by ``tools/gate.sh`` on that netlist
 as ``make pnr`` runs it: 26,020 ns of simulated time in 43 minutes, and
-9,282 samples with every output known. The same test takes 8 seconds on
-the RTL.
+9,282 samples with every output known. It passed again on the netlist of
+``make synth`` on commit 3f59f7d, in 46 minutes, with every output
+known. The same test takes 8 seconds on the RTL.
 
 Not done
 --------
