@@ -52,86 +52,78 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` over every unit and
-the whole top on commit 3f59f7d, taken from an export of that commit so
-that no change in progress in the working tree was read. It was made in
-two calls, one for the ports and the whole top (``SYNTH_UNITS="als_port_1g
-als_port_10g als_top"``) and one for the seven other units. The
-constraint files set a clock uncertainty of a tenth of each period, so
-every slack below is what is left beyond that tenth, and a unit that
-shows zero or more keeps the margin that placement, routing and clock
-skew need. ``build/synth/UNIT/sources.txt`` lists the blob id of every
-file that a unit read. Cells include the macros, and the area is the
-Liberty cell area in square micrometres, with the share of the macros in
-parentheses.
+the whole top on commit 0cb7706, in a clean clone of that commit, which
+holds the final RTL of this release. The constraint files set a clock
+uncertainty of a tenth of each period, so every slack below is what is
+left beyond that tenth, and a unit that shows zero or more keeps the
+margin that placement, routing and clock skew need.
+``build/synth/UNIT/sources.txt`` lists the blob id of every file that a
+unit read. Cells include the macros, and the area is the Liberty cell
+area in square micrometres, with the share of the macros in parentheses.
 
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
 ``als_cls``          20,911       4,942  24,526 (21,069)       core 213.9
 ``als_bufsys``       74,953      19,833  63,473 (51,787)       core 90.4
-``als_port_1g``      13,722       3,305  2,101 (0)             core 1,229, gmii_rx 2,526,
-                                                               gmii_tx 2,589
-``als_port_10g``     23,559       5,380  3,531 (0)             core 1,081, xgmii_rx 1,038,
-                                                               xgmii_tx 1,316
-``als_regs``         49,366      10,417  32,531 (25,501)       core 260.9
+``als_port_1g``      13,706       3,305  2,102 (0)             core 1,231.9, gmii_rx 2,326.2,
+                                                               gmii_tx 2,453.3
+``als_port_10g``     23,778       5,448  3,572 (0)             core 1,088.9, xgmii_rx 1,171.4,
+                                                               xgmii_tx 1,336.6
+``als_regs``         49,526      10,468  32,552 (25,501)       core 133.6
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          37,477       8,539  38,793 (33,023)       core 61.5
-``als_timing``       81,513      22,711  30,746 (16,511)       core 44.9
-``als_sync``         18,623       2,992  3,415 (734)           core 13.4
+``als_timing``       81,465      22,719  30,742 (16,511)       core -30.4
+``als_sync``         18,667       2,994  3,421 (734)           core 69.2
 ``als_top``         439,526     106,443  217,791 (148,900)     core 55.1, every port clock met
                                                                (least 486.6, xgmii8_rx)
 ==================  =======  ==========  ====================  ======================================
 
-The synchronization unit, its configuration registers included, has 2,992
+The synchronization unit, its configuration registers included, has 2,994
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
 synth`` prints that count beside the limit. The whole top holds 287
 macros. No unit has a latch, and no synthesis warning was left.
 
-The ``als_top`` row comes from a later run (``make synth
-SYNTH_UNITS=als_top``), whose files are those of commit 6a93234. Between
-the two runs the port time copy,
-the register block's read mux and lost-event sum, the synchronization
-unit and the time base's undo select were changed, each so that no late
-or widely fanned-out select sits ahead of a wide sum. Whole-top synthesis
-builds such sums as ripple chains where its own layout estimate finds
-time, and leaves the buffers of high fan-out nets to layout, so these
-paths had missed the tenth there while every unit met it alone. Every
-clock of the whole top now keeps the tenth.
+Every clock of the whole top keeps the tenth. To get there, the port
+time copy, the register block's read mux and lost-event sum, the
+synchronization unit and the time base's undo select were changed so
+that no late or widely fanned-out select sits ahead of a wide sum.
+Whole-top synthesis builds such sums as ripple chains where its own
+layout estimate finds time, and leaves the buffers of high fan-out nets
+to layout, so these paths had missed the tenth there while every unit
+met it alone.
 
-The units changed after the run of the table were synthesized alone
-again: ``als_regs`` meets with 133.6 ps (10,468 flip-flops), ``als_sync``
-with 69.2 ps (2,994 flip-flops against the limit of 3,000), and
-``als_timing`` misses by 30.4 ps, from ``cfg_icycle_len_q[2]`` to
-``u_sched.lookahead_next[37]`` (36 cells). That schedule path was not
-changed, and the unit's synthesis built it again as a ripple chain after
-the time base's change. Splitting that sum into kept halves made
-``als_timing`` meet with 118.9 ps, but the whole top then missed by
-60.3 ps elsewhere (``u_sync.u_regs.accept_q[1]`` to
-``u_sync.u_ctrl.status_members[14]``), so the split was not kept. Both
-are listed in the known issues.
+``als_timing`` alone misses the tenth by 30.4 ps, from
+``cfg_icycle_len_q[2]`` to ``u_sched.lookahead_next[37]`` (36 cells).
+That schedule path was not changed, and the unit's synthesis built it
+again as a ripple chain after the time base's change. Splitting that sum
+into kept halves made ``als_timing`` meet with 118.9 ps, but the whole
+top then missed by 60.3 ps elsewhere (``u_sync.u_regs.accept_q[1]`` to
+``u_sync.u_ctrl.status_members[14]``), so the split was not kept. The
+miss is listed in the known issues. The layout of ``als_timing`` below
+meets both corners.
 
 Worst paths
 -----------
 
-The endpoint of least slack in each unit, from the same run (for
-``als_top``, from its later run). The depth
+The endpoint of least slack in each unit, from the same run. The depth
 counts the cells between the launching register or port and the
 capturing register.
 
-================  ======================================================  ========================================================  ========  =====
-unit              start                                                   end                                                       slack ps  depth
-================  ======================================================  ========================================================  ========  =====
-``als_cls``       ``u_flow.u_police.g_macros.read_q``                     ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
-``als_bufsys``    ``rd_req[9]``                                           ``u_bm.access_address_s1[0]``                             90.4      32
-``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[4]``          ``u_core.u_tx_fifo.fifo_storage[6][0]``                   1,229.2   15
-``als_port_10g``  ``u_core.u_rx_time.cycle_step[4]``                      ``u_core.u_rx_time.offset_reached[0]``                    1,038.2   108
-``als_regs``      ``u_counters.g_stream_bank[1].u_bank.op_region_s1[2]``  ``u_counters.g_stream_bank[1].u_bank.write_word_s2[62]``  260.9     38
-``als_host``      ``txq_data[67]``                                        ``tx_buffer[0][68]``                                      547.7     10
-``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                           ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
-``als_timing``    ``cfg_icycle_len_q[1]``                                 ``u_sched.lookahead_previous[39]``                        44.9      38
-``als_sync``      ``u_ctrl.u_deviation.deviation_s2[18]``                 ``u_ctrl.line_offset[16]``                                13.4      39
-``als_top``       ``u_timing.u_sched.u_visit.visit_offset_s3[1][0]``      ``u_timing.u_sched.u_visit.visit_launch_low_s4[1][31]``   55.1      62
-================  ======================================================  ========================================================  ========  =====
+================  ============================================================================  ========================================================  ========  =====
+unit              start                                                                         end                                                       slack ps  depth
+================  ============================================================================  ========================================================  ========  =====
+``als_cls``       ``u_flow.u_police.g_macros.read_q``                                           ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
+``als_bufsys``    ``rd_req[9]``                                                                 ``u_bm.access_address_s1[0]``                             90.4      32
+``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[4]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,231.9   15
+``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[5]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,088.9   15
+``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  133.6     35
+``als_host``      ``txq_data[67]``                                                              ``tx_buffer[0][68]``                                      547.7     10
+``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                                                 ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
+``als_timing``    ``cfg_icycle_len_q[2]``                                                       ``u_sched.lookahead_next[37]``                            -30.4     36
+``als_sync``      ``tb_cluster[0]``                                                             ``u_ctrl.u_deviation.relative_low_r1[31]``                69.2      33
+``als_top``       ``u_timing.u_sched.u_visit.visit_offset_s3[1][0]``                            ``u_timing.u_sched.u_visit.visit_launch_low_s4[1][31]``   55.1      62
+================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
 ----------
@@ -149,7 +141,8 @@ unit                before    after     where they go now, and what changed
 ``als_port_1g``     4,878     3,305     FIFO storage 1,680 (receive 8 and transmit 16
                                         entries, halved), receive packer 104, each time
                                         copy about 200
-``als_port_10g``    5,169     5,380     FIFO storage 3,360; the transmit line stage adds 103
+``als_port_10g``    5,169     5,448     FIFO storage 3,360; the transmit line stage adds 103,
+                                        the packer's held stamp and its state 65
 ``als_bufsys``      21,893    19,833    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192;
@@ -161,18 +154,18 @@ unit                before    after     where they go now, and what changed
 ``als_fwd``         8,402     8,539     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue
                                         limits and the list counts went (1,056)
-``als_timing``      22,604    22,711    egress guard pipelines 5,822, word FIFOs 3,598, TT
+``als_timing``      22,604    22,719    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the 22 list
                                         heads (1,144) now come from the schedule RAMs
-``als_regs``        18,485    10,417    counter banks moved into RAM macros; the RAM
+``als_regs``        18,485    10,468    counter banks moved into RAM macros; the RAM
                                         wrapper registers (at least 2,824) are most of what
                                         is left
 ``als_host``        331       766       the PCF receive-time FIFO's wrapper and the 64-bit
                                         time in each output beat
-``als_sync``        (new)     2,992     frame side 1,498 (slot keys 425, sender ports 160,
+``als_sync``        (new)     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,494 (median 192, time points about 400)
-``als_top``         120,147   105,868   whole top
+``als_top``         120,147   106,443   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
