@@ -59,7 +59,7 @@ Missed or unmeasured figures
    * - Setup slack beyond a tenth of the period, ``als_timing`` alone
        (``make synth SYNTH_UNITS=als_timing``)
      - core -30.4 ps from ``cfg_icycle_len_q[2]`` to
-       ``u_sched.lookahead_next[37]`` (36 cells), on commit 6a93234. The
+       ``u_sched.lookahead_next[37]`` (36 cells), on commit 0cb7706. The
        path was not changed; the unit's synthesis built its sum again as a
        ripple chain after the time base's undo select was changed. The
        whole top (``make synth SYNTH_UNITS=als_top``) keeps the tenth on
