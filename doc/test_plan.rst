@@ -180,7 +180,9 @@ It sends traffic for 2.5 ms and then until every stored length from 60
 to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
 ways (2,924 lengths), has been sent, for 3.5 ms at most, and fails if a
 length is missing. The long form is not part of ``make test``. Its last
-run, on a shared 8-core machine with two seeds at a time, gave:
+run, on commit 0cb7706 (the final RTL of this release) in a clean clone,
+with the three seeds side by side and CI running on the same 8-core
+machine, gave:
 
 .. list-table::
    :header-rows: 1
@@ -191,23 +193,16 @@ run, on a shared 8-core machine with two seeds at a time, gave:
      - Frames left to the switch (charges, queue copies)
    * - ``test-top-random-long-101``
      - pass
-     - 20 min
+     - 32 min
      - 210 of 4,877, 0 of 8,489
    * - ``test-top-random-long-202``
      - pass
-     - 15 min
+     - 31 min
      - 0 of 4,928, 0 of 8,637
    * - ``test-top-random-long-303``
      - pass
-     - 20 min
+     - 32 min
      - 659 of 4,862, 3 of 8,432
-
-These runs started between commits 1756c58 and ba957bb, on a working
-tree that also held changes then in progress. The RTL changed after them
-(the XGMII receive start in lane 4 of an end word, and timing changes in
-the synchronization unit, time base and register block that keep the
-behaviour at the pins), and the long form was not run again on the final
-commit.
 
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.

@@ -63,15 +63,51 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Race clone start after the original's last byte, idle 1G / 10G port | 59.9 / 56.5 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
 | Release delivery error | 0.28 port cycles | 1 port cycle | `make test-top-targets` |
-| Synchronization unit flip-flops, sixteen masters, registers included | 2,958 | 3,000 | `make synth` |
+| Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.9% / 99.5% of Verilator's points | 90% / 90% | `make coverage` |
-| Whole top, synthesis only, slow corner | 103,523 flip-flops, 215,890 um2; core 140 ps short of the tenth | 2.778 ns core clock with a tenth in hand | `make synth` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.1% of Verilator's points (6,374 of 6,384 lines, 2,562 of 2,585 branches) | 90% / 90% | `make coverage` |
+| Cover points of the test plan | 94 of 96 hit; the other two are known misses that a test could reach, listed in the known issues | every point hit, or listed with its reason | `make coverage` |
+| Formal proofs on reduced units | 16 of 16 tasks pass: four properties proved for any length, three bounded (queue order at 11 and 12 cycles, allocator at 26, filter window at 13), with their covers | every task proved, or its bound reached and argued | `make formal` |
+| Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Whole top, synthesis, slow corner | 106,443 flip-flops, 217,791 um2; every clock met with the tenth of its period in hand (core 55.1 ps beyond it) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
+| Each unit alone, synthesis, slow corner | every unit but `als_timing` keeps the tenth; `als_timing` is 30.4 ps short of it | a tenth in hand | `make synth` |
+| Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | the same | `make pnr` |
+| Long random traffic, three seeds of 2.5 ms or more | all three pass, every frame and counter against the model (on commit 0cb7706) | pass | `make test-top-random-long` |
+
+The simulation, coverage, formal, mutant and synthesis figures above
+come from one run of `.ci/run` and one of `make synth` on commit 0cb7706,
+whose RTL is this release's.
+
+Every unit was laid out alone by `make pnr`, on the last commit that
+changed its RTL, which is the final RTL of every unit. Slacks are in ps
+beyond the tenth of each period that the constraints keep as
+uncertainty; every net was routed with no router DRC violation, and
+every routed netlist was proved equal to its RTL.
+
+| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold |
+| --- | --- | --- | --- | --- | --- |
+| `als_cls` | 30,663 | 588.2 | 55.3 | 1,006.3 | 17.9 |
+| `als_bufsys` | 140,799 | 20.0 | 65.2 | 848.2 | 22.5 |
+| `als_port_1g` | 14,534 | 1,312.2 | 61.6 | 1,621.9 | 23.3 |
+| `als_port_10g` | 25,217 | 1,188.9 | 59.6 | 1,568.0 | 24.1 |
+| `als_regs` | 75,051 | 703.2 | 51.8 | 1,095.7 | 12.2 |
+| `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 |
+| `als_fwd` | 76,526 | 87.2 | 55.8 | 867.8 | 17.0 |
+| `als_timing` | 108,901 | 445.6 | 41.5 | 938.2 | 15.1 |
+| `als_sync` | 21,853 | 354.7 | 46.5 | 1,179.0 | 11.7 |
 
 Launch errors are measured against a time origin read from the cluster
 time register, to its 1 ns resolution. The synthesis page gives every
-unit's figures; the known-issues list names the units that keep less than
-a tenth of the clock period in hand.
+unit's figures, for synthesis and for layout, with the commit each row
+was measured on. Every unit goes through layout whole, at the full sizes
+of the design; the three units past 40,000 cells (`als_bufsys`,
+`als_regs`, `als_timing`) took 2.5 to 9.8 minutes each in the router, so
+none was reduced or split. The layout reads copies of the RAM macros' LEF views in
+which the M4 supply shapes are kept 0.1 um off the pins, because the
+platform's views put every wire into a pin in DRC violation (synthesis
+page, Layout). The test plan gives the formal proofs, their sizes and
+depths, and every cover point with its hits. The known-issues list names
+every figure that is missed.
 
 ## Use
 
@@ -81,14 +117,20 @@ a tenth of the clock period in hand.
 | `make test` | every unit and top-level cocotb test on the simulator |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv`, each against its test |
-| `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90%, report in `build/coverage` |
+| `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90% and the test plan's cover points, report in `build/coverage` |
+| `make formal` | the SymbiYosys proofs of `dv/formal/proofs.tsv` on reduced units; a failed, undecided or timed-out proof fails (needs Yosys and SymbiYosys) |
 | `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
+| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 35 minutes and the gate-level test 43 on a shared 8-core machine; not run in CI) |
+| `make test-top-random-long` | the three random seeds in their long form, about 20 minutes a seed (not in CI) |
+| `make test-top-sync-long` | the synchronization cases that need many integration cycles (not in CI) |
+| `make test-port-sweep-full` | every frame length through a 1G port (not in CI) |
 | `make model` | the two protocol models (needs Debian's `rumur`; not run in CI) |
 
 `make test SIM=verilator` runs the same tests in Verilator. CI runs
 `.ci/run`, which installs the Python packages of `dv/requirements.txt` and
-runs `make lint elab mutants test coverage`. The tools behind these
-targets and their versions are in `tools/README.rst`.
+runs `make lint`, `make elab`, `make mutants`, `make test`, `make
+coverage` and `make formal`. The tools behind these targets and their
+versions are in `tools/README.rst`.
 
 ## Layout
 
@@ -96,8 +138,8 @@ targets and their versions are in `tools/README.rst`.
 | --- | --- |
 | `rtl/` | the design, one folder a unit, shared include files in `rtl/include`, file list `rtl/als.f` |
 | `sw/include/als_regs.h` | the register header |
-| `dv/` | reference model, top-level testbench, unit tests, bound checkers, mutants |
+| `dv/` | reference model, top-level testbench, unit tests, bound checkers and cover points, formal harnesses, mutants |
 | `doc/` | specification (`interface.rst`), microarchitecture, design review, test plan, known issues |
 | `model/` | protocol models |
-| `syn/` | timing constraints |
+| `syn/` | timing constraints and the layout settings of each unit kind |
 | `tools/` | the scripts that name the team's tools |
