@@ -66,13 +66,13 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
 | Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.1% of Verilator's points (6,374 of 6,384 lines, 2,562 of 2,585 branches) | 90% / 90% | `make coverage` |
-| Cover points of the test plan | 94 of 96 hit; the other two are known misses that a test could reach, listed in the known issues | every point hit, or listed with its reason | `make coverage` |
+| Cover points of the test plan | 94 of 96 hit; two are missed, reachable by a test not yet written, and listed as known misses | every point hit, or unreachable with its reason | `make coverage` |
 | Formal proofs on reduced units | 16 of 16 tasks pass: four properties proved for any length, three bounded (queue order at 11 and 12 cycles, allocator at 26, filter window at 13), with their covers | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Whole top, synthesis, slow corner | 106,443 flip-flops, 217,791 um2; every clock met with the tenth of its period in hand (core 55.1 ps beyond it) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
 | Each unit alone, synthesis, slow corner | every unit but `als_timing` keeps the tenth; `als_timing` is 30.4 ps short of it | a tenth in hand | `make synth` |
 | Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | all three pass, every frame and counter against the model (on commit 0cb7706) | pass | `make test-top-random-long` |
+| Long random traffic, three seeds of 2.5 ms or more | all three pass against the model, which leaves some refusals near a cell limit to the switch (known issues), on commit 0cb7706 | pass | `make test-top-random-long` |
 
 The simulation, coverage, formal, mutant and synthesis figures above
 come from one run of `.ci/run` and one of `make synth` on commit 0cb7706,
