@@ -22,23 +22,8 @@ steps=${PNR_STEPS:-synth flow check eq}
 eq_wall=${PNR_EQ_WALL:-3600}
 laypnr_exe=$(command -v laypnr) || { echo "pnr: laypnr not found" >&2; exit 2; }
 
-std_libs=(
-  "$lib/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz"
-  "$lib/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz"
-  "$lib/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz"
-  "$lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib"
-  "$lib/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz"
-)
-macro_libs=(
-  "$lib/fakeram7_256x256.lib"
-  "$lib/fakeram_256x128.lib"
-  "$lib/fakeram_256x64.lib"
-  "$lib/fakeram7_256x32.lib"
-  "$lib/fakeram7_2048x39.lib"
-  "$lib/fakeregfile_128x64.lib"
-  "$lib/fakeregfile_64x64.lib"
-  "$lib/fakeregfile_32x46.lib"
-)
+# Slow corner, RVT cells, and the RAM macros
+source "$(dirname "$0")/asap7_libs.sh"
 
 unit_list() {
   case $1 in
