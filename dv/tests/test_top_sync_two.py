@@ -77,6 +77,38 @@ def two_configs():
     return cfg_a, cfg_b
 
 
+async def start_stable_masters(env_a, bench_a, bench_b, net, model, acc, configs, icycle,
+                               waits=(0.0, 0.0, 0.0, 0.0)):
+    """Four masters, two on ports 0 and 1 of each switch, each with a twin
+    in the model network; both switches configured and enabled, and every
+    master made stable on switch a's cycles, 300 ns in. Returns the master
+    pairs and the time they were made stable."""
+    mc = master_config(configs[0][1])
+    pairs = []
+    ppm = (-80, 30, 90, -50)
+    for i, (sw, port) in enumerate((("a", 0), ("a", 1), ("b", 0), ("b", 1))):
+        x = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
+        y = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
+        (bench_a if sw == "a" else bench_b).add(x, port)
+        net.add_master(y, sw, port)
+        pairs.append((x, y))
+    for name, cfg in configs:
+        await acc[name].configure(cfg)
+        net.run_until(env_a.cluster_ns())
+        model[name].enable(env_a.cluster_ns())
+    t = env_a.cluster_ns()
+    net.run_until(t)
+    cycle = int(t // icycle) + 1
+    for x, y in pairs:
+        for m in (x, y):
+            m.t_on = t
+            m.state = sm.STABLE
+            m.states.append((t, sm.STABLE))
+            m.set_cluster(cycle * icycle + 300, cycle * icycle)
+            m._realign(t)
+    return pairs, t
+
+
 @cocotb.test()
 async def multi_hop_relay_and_transparent_clock(dut):
     cycles = 6
@@ -92,29 +124,8 @@ async def multi_hop_relay_and_transparent_clock(dut):
     model["b"].tb.off = (env_a.t0_ps - env_b.t0_ps) / 1000.0
     net = sm.Network(model)
     net.connect("a", 8, "b", 8)
-    mc = master_config(cfg_a)
-    pairs = []
-    for i, (sw, port) in enumerate((("a", 0), ("a", 1), ("b", 0), ("b", 1))):
-        x = sm.Master(i, mc, ppm=(-80, 30, 90, -50)[i])
-        y = sm.Master(i, mc, ppm=(-80, 30, 90, -50)[i])
-        (bench_a if sw == "a" else bench_b).add(x, port)
-        net.add_master(y, sw, port)
-        pairs.append((x, y))
-    for name, cfg in (("a", cfg_a), ("b", cfg_b)):
-        await acc[name].configure(cfg)
-        net.run_until(env_a.cluster_ns())
-        model[name].enable(env_a.cluster_ns())
-    # masters already stable on switch a's cycles, 300 ns in
-    t = env_a.cluster_ns()
-    net.run_until(t)
-    cycle = int(t // L2) + 1
-    for x, y in pairs:
-        for m in (x, y):
-            m.t_on = t
-            m.state = sm.STABLE
-            m.states.append((t, sm.STABLE))
-            m.set_cluster(cycle * L2 + 300, cycle * L2)
-            m._realign(t)
+    pairs, t = await start_stable_masters(env_a, bench_a, bench_b, net, model, acc,
+                                          (("a", cfg_a), ("b", cfg_b)), L2)
     bench_a.start()
     bench_b.start()
 
@@ -422,30 +433,9 @@ async def relay_and_compressed_frame_under_host_frames(dut):
     model["b"].tb.off = (env_a.t0_ps - env_b.t0_ps) / 1000.0
     net = sm.Network(model)
     net.connect("a", 8, "b", 8)
-    mc = master_config(cfg_a)
-    pairs = []
-    ppm = (-80, 30, 90, -50)
-    waits = (0.0, 0.0, 0.0, D_HOST - 800.0)
-    for i, (sw, port) in enumerate((("a", 0), ("a", 1), ("b", 0), ("b", 1))):
-        x = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
-        y = sm.Master(i, mc, ppm=ppm[i], send_delay=waits[i])
-        (bench_a if sw == "a" else bench_b).add(x, port)
-        net.add_master(y, sw, port)
-        pairs.append((x, y))
-    for name, cfg in (("a", cfg_a), ("b", cfg_b)):
-        await acc[name].configure(cfg)
-        net.run_until(env_a.cluster_ns())
-        model[name].enable(env_a.cluster_ns())
-    t = env_a.cluster_ns()
-    net.run_until(t)
-    cycle = int(t // L_HOST) + 1
-    for x, y in pairs:
-        for m in (x, y):
-            m.t_on = t
-            m.state = sm.STABLE
-            m.states.append((t, sm.STABLE))
-            m.set_cluster(cycle * L_HOST + 300, cycle * L_HOST)
-            m._realign(t)
+    pairs, t = await start_stable_masters(env_a, bench_a, bench_b, net, model, acc,
+                                          (("a", cfg_a), ("b", cfg_b)), L_HOST,
+                                          waits=(0.0, 0.0, 0.0, D_HOST - 800.0))
     end = t + cycles * L_HOST
     host = {"a": [], "b": []}
     tasks = [start_host_stream(envs[name], lambda: env_a.cluster_ns() < end, host[name])
