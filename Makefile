@@ -6,17 +6,24 @@ SEED ?= 1
 include tools/tools.mk
 include dv/suites.mk
 
-.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long coverage all lint lint-verilator lint-slang test elab synth pnr model mutants clean
+.PHONY: $(TEST_SUITES) test-port-sweep-full test-top-random-long test-top-sync-long coverage all lint lint-verilator lint-slang lint-format test elab synth pnr model mutants clean
 
 all: lint test elab
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	verilator --lint-only -Wall -Irtl/include --top-module als_top rtl/lint.vlt rtl/timing/lint.vlt -F rtl/als.f
 
 lint-slang:
 	slang --top als_top -I rtl/include -F rtl/als.f --quiet
+
+# Fails on any RTL file that the formatter would change
+lint-format:
+	@command -v verible-verilog-format > /dev/null || { echo "verible-verilog-format is not installed"; exit 1; }
+	@status=0; for f in $$(find rtl -name '*.v' -o -name '*.vh' | sort); do \
+	  verible-verilog-format --verify $$f > /dev/null 2>&1 || { echo "not formatted: $$f"; status=1; }; \
+	done; exit $$status
 
 elab:
 	$(ELAB_CMD)

@@ -146,17 +146,17 @@ What passes between units
      - schedule, commit
      - dispatch or release event with port, flow, period and launch time
        / the event is finished
-   * - ``ttq``, ``q_head`` / ``q_pop``
+   * - ``ttq``, ``queue_head`` / ``q_pop``
      - commit, egress
      - TT launch requests; head entry of each of the 44 queues / one pop
        per cycle
    * - ``rd_*``
      - egress, buffer manager
      - one read request per port, grant, response 3 cycles after grant
-   * - ``tbl_*``
+   * - ``table_*``
      - registers, table owners
      - one command at a time, 128-bit data word
-   * - ``cev_*``, ``eev_*``
+   * - ``counter_event_*``, ``eev_*``
      - every unit, registers
      - 27 counter streams and 3 error streams, never back-pressured
    * - ``tb_smp_*``

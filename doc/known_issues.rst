@@ -191,7 +191,7 @@ Commit stage and queues:
   for the counter stream. No test drives overdue frames and refusals
   together at that rate.
 - The commit stage's checker holds each queue's own QUEUE_FULL total to
-  its refusals only until the first loss is reported on ``cev_lost``,
+  its refusals only until the first loss is reported on ``counter_event_lost``,
   because a loss names no queue. After that it checks the total, and an
   event that takes more than its queue holds.
 
@@ -336,20 +336,6 @@ RAM wrappers:
   bits are unused. The wrapper registers are now the largest flip-flop
   group left in several units.
 
-Names:
-
-- Some ports between units still carry short names: ``q_head``,
-  ``q_pop_valid`` and ``q_pop_queue`` between the queue manager and
-  timing, ``ev_done_valid`` and ``ev_done_port``, the table ports
-  ``tbl_cls_*``, ``tbl_fwd_*`` and ``tbl_tim_*``, ``hpcf_push_*``,
-  ``hpcf_room``, ``pcf_cap_*`` and ``fwd_cev_lost``. The names inside
-  the units were made whole words. These ports are also read by the
-  testbench, the formal harnesses and the cover checkers, so they are to
-  be renamed in one change with all of them.
-- The asynchronous FIFO's pointer synchronizers keep the instance names
-  ``u_rd_ptr_sync`` and ``u_wr_ptr_sync``, and its control module is still
-  ``als_afifo_ctl``.
-
 Layout:
 
 - The layouts use copies of the RAM macros' LEF views in which the M4
@@ -423,7 +409,7 @@ Verification:
   shows at once, and the checker must follow it.
 - The bank switch point counts events handed on by the schedule engine
   and not yet done over all ports, from the event handshake and
-  ``ev_done_valid``, not from the engine's own count per port.
+  ``event_done_valid``, not from the engine's own count per port.
 - The long-frame PCF points use egress's projected end of the frame on
   the wire rather than the MAC's, and take every frame of 1,518 stored
   bytes or more.

@@ -115,8 +115,8 @@ unit              start                                                         
 ================  ============================================================================  ========================================================  ========  =====
 ``als_cls``       ``u_flow.u_police.g_macros.read_q``                                           ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
 ``als_bufsys``    ``rd_req[9]``                                                                 ``u_bm.access_address_s1[0]``                             90.4      32
-``als_port_1g``   ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[4]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,231.9   15
-``als_port_10g``  ``u_core.u_tx_fifo.u_wr_ptr_sync.sync_out[5]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,088.9   15
+``als_port_1g``   ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[4]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,231.9   15
+``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,088.9   15
 ``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  133.6     35
 ``als_host``      ``txq_data[67]``                                                              ``tx_buffer[0][68]``                                      547.7     10
 ``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                                                 ``u_rfilt.u_judge.word_s2[128]``                          61.5      32

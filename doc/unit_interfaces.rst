@@ -14,12 +14,12 @@ Handshakes are valid and ready: a transfer happens in a cycle with both
 high, and valid, once raised, stays high with stable data until the
 transfer. The one exception is ``LKQ_ENDED``, which may rise while a
 lookup request waits, so the lookup engine can serve a frame that has
-ended ahead of the others. Event streams (``cev_*``, ``eev_*``,
+ended ahead of the others. Event streams (``counter_event_*``, ``eev_*``,
 ``*_pulse``) have no ready and are one cycle wide.
 
-The table bus is not a valid and ready handshake. ``tbl_req_valid`` is a
+The table bus is not a valid and ready handshake. ``table_req_valid`` is a
 one-cycle pulse, and the register block sends no new command until the
-owner of the target has answered with its one-cycle ``tbl_done``. Owners
+owner of the target has answered with its one-cycle ``table_done``. Owners
 ignore commands for targets that are not theirs. Table data words hold
 their fields as the owners' pages in ``doc/units/`` define them, and MAC
 addresses hold the first byte on the wire in bits 47:40.
@@ -116,7 +116,7 @@ host) and ``als_bm``.
    output rd_valid, output [PORT_W-1:0] rd_port, output rd_resp_half,
    output [BUF_WORD_W-1:0] rd_data, output [CELL_W-1:0] rd_next,
    input  eg_rel_valid, output eg_rel_ready, input [REL_W-1:0] eg_rel_data,
-   output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
+   output [10:0] counter_event_valid, output [11*CEV_W-1:0] counter_event_data,
    output [CELL_COUNT_W-1:0] sts_free_cells,
    output [4*CELL_COUNT_W-1:0] sts_class_cells,
    output init_done
@@ -145,15 +145,15 @@ Lookup engine
    input  [TIME_W-1:0] tb_offset, tb_cycle_start,
    input  [ICYCLE_W-1:0] tb_cycle_num,
    input  sc_bank_active, input [ICYCLE_W-1:0] sc_bank_switch_cycle,
-   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
-   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
-   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
-   output cev_valid, output [CEV_W-1:0] cev_data,
+   input  table_req_valid, input [2:0] table_req_target, table_req_op,
+   input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
+   output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
+   output counter_event_valid, output [CEV_W-1:0] counter_event_data,
    output eev_valid, output [EEV_W-1:0] eev_data,
    output init_done
 
 The lookup engine serves targets ``TBL_HASH`` and ``TBL_FLOW``; it
-ignores requests for other targets. ``tbl_done`` is a one-cycle pulse.
+ignores requests for other targets. ``table_done`` is a one-cycle pulse.
 
 Commit stage and queues
 -----------------------
@@ -167,36 +167,36 @@ Commit stage and queues
    output ref_valid, input ref_ready, output [REF_W-1:0] ref_data,
    output rel_valid, input rel_ready, output [REL_W-1:0] rel_data,
    input  sev_valid, output sev_ready, input [SEV_W-1:0] sev_data,
-   output ev_done_valid, output [PORT_W-1:0] ev_done_port,
+   output event_done_valid, output [PORT_W-1:0] event_done_port,
    output ttq_valid, input ttq_ready, output [TTQ_W-1:0] ttq_data,
-   output [QUEUES-1:0] queue_nonempty, output [QUEUES*QE_W-1:0] q_head,
-   input  q_pop_valid, input [QUEUE_W-1:0] q_pop_queue,
+   output [QUEUES-1:0] queue_nonempty, output [QUEUES*QE_W-1:0] queue_head,
+   input  queue_pop_valid, input [QUEUE_W-1:0] queue_pop_index,
    input  [10:0] cfg_port_es, cfg_port_hold,
    input  [15:0] cfg_seq_window, input [7:0] cfg_seq_resync,
    input  [QPOOL_W-1:0] cfg_pool_rsv_pcf, cfg_pool_rsv_race,
    input  [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells,
    input  [ICYCLE_W-1:0] tb_cycle_num, input tb_cycle_pulse,
-   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
-   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
-   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
-   output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
-   output [CEV_LOST_W-1:0] cev_lost,        // refusals not counted, to CNT_LOST
+   input  table_req_valid, input [2:0] table_req_target, table_req_op,
+   input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
+   output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
+   output [1:0] counter_event_valid, output [2*CEV_W-1:0] counter_event_data,
+   output [CEV_LOST_W-1:0] counter_event_lost,        // refusals not counted, to CNT_LOST
    output eev_valid, output [EEV_W-1:0] eev_data,
    output [QPOOL_W:0] sts_pool_free,
    output init_done,
    input  cfg_sync_en,
-   output pcf_cap_valid, output [PCFC_W-1:0] pcf_cap_data,
-   output hpcf_push_valid, output [TIME_W-1:0] hpcf_push_time,
-   input  hpcf_room
+   output pcf_capture_valid, output [PCFC_W-1:0] pcf_capture_data,
+   output host_pcf_push_valid, output [TIME_W-1:0] host_pcf_push_time,
+   input  host_pcf_room
 
-``pcf_cap_valid`` is a one-cycle pulse for each PCF from a network port
+``pcf_capture_valid`` is a one-cycle pulse for each PCF from a network port
 that a good commit takes while ``cfg_sync_en`` is high; such a PCF gets
-no copy other than the host's. ``hpcf_push_valid`` is a one-cycle pulse
+no copy other than the host's. ``host_pcf_push_valid`` is a one-cycle pulse
 for each admitted host copy with reason PCF and carries its receive time.
-A host copy with reason PCF is admitted only while ``hpcf_room`` is high,
+A host copy with reason PCF is admitted only while ``host_pcf_room`` is high,
 and is otherwise refused and counted like a full queue.
 
-``ev_done_valid`` is raised in the cycle a schedule event is finished,
+``event_done_valid`` is raised in the cycle a schedule event is finished,
 either because its launch request was taken by egress or because it
 missed; the schedule engine clears that port's pending launch then.
 A pop removes the head of one queue; that queue's ``queue_nonempty`` may drop
@@ -223,14 +223,14 @@ Timing and egress
    input  cfg_sc_switch_req, cfg_sc_tt_en,
    output sc_bank_active, sc_switch_pending,
    output [ICYCLE_W-1:0] sc_bank_switch_cycle,
-   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
-   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
-   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
+   input  table_req_valid, input [2:0] table_req_target, table_req_op,
+   input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
+   output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
    output sev_valid, input sev_ready, output [SEV_W-1:0] sev_data,
-   input  ev_done_valid, input [PORT_W-1:0] ev_done_port,
+   input  event_done_valid, input [PORT_W-1:0] event_done_port,
    input  ttq_valid, output ttq_ready, input [TTQ_W-1:0] ttq_data,
-   input  [QUEUES-1:0] queue_nonempty, input [QUEUES*QE_W-1:0] q_head,
-   output q_pop_valid, output [QUEUE_W-1:0] q_pop_queue,
+   input  [QUEUES-1:0] queue_nonempty, input [QUEUES*QE_W-1:0] queue_head,
+   output queue_pop_valid, output [QUEUE_W-1:0] queue_pop_index,
    output [10:0] rd_req, output [11*CELL_W-1:0] rd_cell, output [10:0] rd_half,
    output [10:0] rd_first, output [10:0] rd_race, input [10:0] rd_gnt,
    input  rd_valid, input [PORT_W-1:0] rd_port, input rd_resp_half,
@@ -246,7 +246,7 @@ Timing and egress
    input  [ICYCLE_W-1:0] sync_load_cycle, input [TIME_W-1:0] sync_load_start,
    input  [RATE_W-1:0] sync_rate_adj,         // signed, added to cfg_tb_rate
    output tb_corr_refused_valid, output tb_corr_refused_source,  // 0 register, 1 sync
-   output [10:0] cev_valid, output [11*CEV_W-1:0] cev_data,
+   output [10:0] counter_event_valid, output [11*CEV_W-1:0] counter_event_data,
    output init_done
 
 The time samples follow ``tb_smp_toggle``: every toggle announces a new
@@ -276,16 +276,16 @@ table bus and collects the counter and error streams.
    input  clk, rst_n,
    // AXI4-Lite slave s_axil_* as at the top level
    output irq, output sys_ready,
-   output tbl_req_valid, output [2:0] tbl_req_target, tbl_req_op,
-   output [15:0] tbl_req_addr, output [TBL_DATA_W-1:0] tbl_req_wdata,
-   input  tbl_cls_done, input [1:0] tbl_cls_status, input [TBL_DATA_W-1:0] tbl_cls_rdata,
-   input  tbl_fwd_done, input [1:0] tbl_fwd_status, input [TBL_DATA_W-1:0] tbl_fwd_rdata,
-   input  tbl_tim_done, input [1:0] tbl_tim_status, input [TBL_DATA_W-1:0] tbl_tim_rdata,
-   input  [CEV_STREAMS-1:0] cev_valid, input [CEV_STREAMS*CEV_W-1:0] cev_data,
-   input  [CEV_LOST_W-1:0] fwd_cev_lost,    // from als_fwd, added to CNT_LOST
+   output table_req_valid, output [2:0] table_req_target, table_req_op,
+   output [15:0] table_req_addr, output [TBL_DATA_W-1:0] table_req_wdata,
+   input  table_cls_done, input [1:0] table_cls_status, input [TBL_DATA_W-1:0] table_cls_rdata,
+   input  table_fwd_done, input [1:0] table_fwd_status, input [TBL_DATA_W-1:0] table_fwd_rdata,
+   input  table_timing_done, input [1:0] table_timing_status, input [TBL_DATA_W-1:0] table_timing_rdata,
+   input  [CEV_STREAMS-1:0] counter_event_valid, input [CEV_STREAMS*CEV_W-1:0] counter_event_data,
+   input  [CEV_LOST_W-1:0] fwd_counter_event_lost,    // from als_fwd, added to CNT_LOST
    input  [EEV_STREAMS-1:0] eev_valid, input [EEV_STREAMS*EEV_W-1:0] eev_data,
    input  [9:0] tx_late_pulse, tx_abort_pulse, rx_drop_pulse,
-   input  tbl_sync_done, input [1:0] tbl_sync_status, input [TBL_DATA_W-1:0] tbl_sync_rdata,
+   input  table_sync_done, input [1:0] table_sync_status, input [TBL_DATA_W-1:0] table_sync_rdata,
    output sync_reg_wr_valid, output [7:0] sync_reg_wr_addr,
    output [31:0] sync_reg_wr_data, output [3:0] sync_reg_wr_strb,
    input  sync_reg_wr_error,
@@ -321,16 +321,16 @@ is clear.
    input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
    input  cfg_pcf_to_host,
    input  pcfb_valid, output pcfb_ready, input [RXB_W-1:0] pcfb_data,
-   input  hpcf_push_valid, input [TIME_W-1:0] hpcf_push_time,
-   output hpcf_room
+   input  host_pcf_push_valid, input [TIME_W-1:0] host_pcf_push_time,
+   output host_pcf_room
 
 The host ingress stream carries the host's frames and the PCFs that the
 synchronization unit sends (``pcfb_*``, receive FIFO beats with a host
 header beat), taken whole, the unit's first when both wait at a frame
 boundary. ``s_axis_tready`` stays low while a frame of the unit is taken.
-Each ``hpcf_push_valid`` stores a receive time, and each frame of reason
+Each ``host_pcf_push_valid`` stores a receive time, and each frame of reason
 PCF sent on ``m_axis`` takes the oldest one into ``m_axis_tuser[79:16]``.
-``hpcf_room`` is high while at least four entries are free.
+``host_pcf_room`` is high while at least four entries are free.
 
 Synchronization unit
 --------------------
@@ -343,7 +343,7 @@ its flip-flop count includes them.
 .. code-block:: verilog
 
    input  clk, rst_n, sys_ready,
-   input  pcf_cap_valid, input [PCFC_W-1:0] pcf_cap_data,   // from als_fwd
+   input  pcf_capture_valid, input [PCFC_W-1:0] pcf_capture_data,   // from als_fwd
    output sync_en,                                          // SYNC_CTRL.EN
    output pcfb_valid, input pcfb_ready, output [RXB_W-1:0] pcfb_data,  // to als_host
    input  [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
@@ -361,10 +361,10 @@ its flip-flop count includes them.
    input  [3:0] reg_wr_strb, output reg_wr_error,
    input  reg_rd_valid, input [7:0] reg_rd_addr,
    output [31:0] reg_rd_data, output reg_rd_error,
-   input  tbl_req_valid, input [2:0] tbl_req_target, tbl_req_op,
-   input  [15:0] tbl_req_addr, input [TBL_DATA_W-1:0] tbl_req_wdata,
-   output tbl_done, output [1:0] tbl_status, output [TBL_DATA_W-1:0] tbl_rdata,
-   output [1:0] cev_valid, output [2*CEV_W-1:0] cev_data,
+   input  table_req_valid, input [2:0] table_req_target, table_req_op,
+   input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
+   output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
+   output [1:0] counter_event_valid, output [2*CEV_W-1:0] counter_event_data,
    output eev_valid, output [EEV_W-1:0] eev_data,
    output state_pulse                                       // IRQ_STATUS.SYNC_STATE
 
@@ -374,5 +374,5 @@ time (relays) or minus the local time of the dispatch point (the unit's
 own frames), so that the transmit MAC's add gives the residence time. The
 ingress of port 10 leaves the field of such a frame unchanged. In
 ``als_top`` the net names are the port names with the prefix ``sync_``
-where the other side's name differs (``sync_reg_*``, ``tbl_sync_*``,
+where the other side's name differs (``sync_reg_*``, ``table_sync_*``,
 ``sync_state_pulse``).

@@ -5,7 +5,7 @@ common/als_sync_bit.v
 common/als_sync_pulse.v
 common/als_rst_sync.v
 common/als_clk_gate.v
-port/als_afifo_ctl.v
+port/als_afifo_control.v
 port/als_afifo.v
 port/als_mac_crc.v
 port/als_mac_rx_pack.v

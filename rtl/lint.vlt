@@ -9,4 +9,4 @@ lint_off -rule UNUSEDPARAM
 // The receive FIFO's fill level is not needed, so its output pin is left open
 lint_off -rule PINCONNECTEMPTY -file "*rtl/port/als_port_*.v" -match "*'rd_level'*"
 // TBL_SYNC answers reads only, so the synchronization unit takes no table write data
-lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/als_sync.v" -match "*'tbl_req_wdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/sync/als_sync.v" -match "*'table_req_wdata'*"

@@ -17,7 +17,7 @@ lookup request (the ``lkq_valid`` and ``lkq_ready`` handshake), a table
 command or a policer scrub step, and two slot starts are always at least
 four cycles apart. There is no other stall, so the response of a lookup
 taken in cycle ``t`` is on ``lkr_valid`` in cycle ``t + 8`` exactly, and
-``tbl_done`` of a command whose slot starts in cycle ``t`` is high in
+``table_done`` of a command whose slot starts in cycle ``t`` is high in
 cycle ``t + 4``.
 
 When several sources want the next slot, the arbiter grants in this order:
@@ -177,9 +177,9 @@ Table commands
 --------------
 
 The register block starts a command with a one-cycle pulse on
-``tbl_req_valid`` for target ``TBL_HASH`` or ``TBL_FLOW``; the fields are
+``table_req_valid`` for target ``TBL_HASH`` or ``TBL_FLOW``; the fields are
 taken in that cycle. It must not start another command for these targets
-before ``tbl_done``. Requests for other targets are ignored. A command
+before ``table_done``. Requests for other targets are ignored. A command
 that arrives during the sweep waits for its end.
 
 .. list-table::
@@ -187,7 +187,7 @@ that arrives during the sweep waits for its end.
 
    * - target and op
      - action
-     - status and ``tbl_rdata``
+     - status and ``table_rdata``
    * - ``TBL_HASH`` ``READ``
      - read the entry at index ``addr``
      - OK and the entry with ``HE_LOC``, ERROR for an index above 2,055
@@ -226,8 +226,8 @@ writes the valid bit as one.
 A command and a lookup of the same entry are ordered by their slots. A
 lookup taken before the command's slot sees the old contents of both
 tables and one taken after it sees the new, which means every lookup taken
-in or after the cycle of ``tbl_done`` sees the new entry and every lookup
-taken eight or more cycles before ``tbl_done`` sees the old one. No lookup
+in or after the cycle of ``table_done`` sees the new entry and every lookup
+taken eight or more cycles before ``table_done`` sees the old one. No lookup
 is taken in between.
 
 Arrival cycle and bank
@@ -385,7 +385,7 @@ Events and reset
 ----------------
 
 Counter and error events leave together with the response, in the cycle
-of ``lkr_valid``, and ``EEV_HASH_FULL`` four cycles after ``tbl_done``.
+of ``lkr_valid``, and ``EEV_HASH_FULL`` four cycles after ``table_done``.
 A lookup sends at most one of each. ``CEV_VALUE`` is zero.
 
 After reset the engine clears the hash table, both flow banks and the

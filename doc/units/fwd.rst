@@ -89,16 +89,16 @@ equal. P has passed at integration cycle C when ``(C - P) mod 512``, read
 as a signed 9-bit number, is at least 2^k. The ninth bit keeps a slot due
 one period ahead apart from one that has passed when k is 7.
 
-``TBL_SEQ`` takes the flow index in ``tbl_req_addr[9:0]``. A read returns
+``TBL_SEQ`` takes the flow index in ``table_req_addr[9:0]``. A read returns
 bits 127:0 of the word. A write replaces bits 37:0 and leaves the rest as
 it is, so the host can force a resynchronization (``FS_SYNC`` = 0) without
 leaking the references of held frames. Any other operation, or an address
 of 1,024 or more, completes with ``TBL_ERROR``. A request is taken when it
-is valid and no earlier request is in progress. ``tbl_done`` follows two
+is valid and no earlier request is in progress. ``table_done`` follows two
 cycles later for a refused request and at least four cycles later
 otherwise, because the access waits for a cycle without a commit or event.
 The register block keeps one request outstanding and drops
-``tbl_req_valid`` no later than the cycle after ``tbl_done``. Requests for
+``table_req_valid`` no later than the cycle after ``table_done``. Requests for
 other targets are ignored.
 
 Sequence rules
@@ -167,13 +167,13 @@ lookup's host reason. PCF, RC and BE entries leave the tag as received
 While ``cfg_sync_en`` is high, a PCF commit from a network port (0 to 9)
 that is not marked as dropped keeps only the host bit of ``LKR_MASK``, and
 the stage 1 register sends its fields, port, receive time, length and VLAN
-flag to the synchronization unit as a one-cycle ``pcf_cap_valid``. The
+flag to the synchronization unit as a one-cycle ``pcf_capture_valid``. The
 decision and the capture use the same sample of ``cfg_sync_en``.
 
 A host copy whose host reason is ``HOST_REASON_PCF`` is admitted only
-while ``hpcf_room`` is high in its admission cycle. Without room the copy
+while ``host_pcf_room`` is high in its admission cycle. Without room the copy
 is refused and counted ``CEV_QUEUE_FULL`` like one to a full queue. Each
-admitted copy of that reason gives a one-cycle ``hpcf_push_valid`` in the
+admitted copy of that reason gives a one-cycle ``host_pcf_push_valid`` in the
 following cycle with the frame's receive time, so the host port can pair
 the time with the frame it sends.
 
@@ -309,7 +309,7 @@ reference to egress. It is not offered before every reference count
 written ahead of it has been taken by the buffer manager, so egress never
 returns a reference that the frame table does not hold yet. A dispatch
 event also records its period in ``FS_DISP`` when it is later than the one
-there. ``ev_done_*`` names the
+there. ``event_done_*`` names the
 event's port in the cycle its launch request is taken, or in the cycle an
 event without a launch leaves the commit stage's event queue, so events
 finish in the order they were taken.
@@ -399,8 +399,8 @@ An event is taken one cycle after ``sev_valid`` rises at the earliest.
 Counter and error streams
 -------------------------
 
-``cev_valid[0]`` carries the commit verdicts and misses, and
-``cev_valid[1]`` carries overdue frames and, in cycles without one, the
+``counter_event_valid[0]`` carries the commit verdicts and misses, and
+``counter_event_valid[1]`` carries overdue frames and, in cycles without one, the
 queue-full counts. The value field is 1 in every event except QUEUE_FULL.
 ``eev_*`` carries at most one error per operation.
 
@@ -432,7 +432,7 @@ A refusal is lost only when its queue's count is at 255. That needs more
 than 210 overdue events while one queue waits, that is, hundreds of held
 frames that pass their due period with ports pending within a few hundred
 cycles. The commit stage counts such refusals (at most 11 a cycle) and
-gives the number on ``cev_lost`` two cycles later, and the register block
+gives the number on ``counter_event_lost`` two cycles later, and the register block
 adds it to CNT_LOST.
 
 Queue manager
@@ -440,7 +440,7 @@ Queue manager
 
 Each queue is a head register in flops and a linked list in the pool,
 with the list's head, tail and a flag that it holds entries in flops. A
-refill that takes the list's tail clears the flag. ``q_head`` and
+refill that takes the list's tail clears the flag. ``queue_head`` and
 ``queue_nonempty`` show the head registers. A commit's admitted entries wait
 in one of two command FIFOs, PCF and race before RC and BE, until the
 frame's reference count has been accepted by the buffer manager, so

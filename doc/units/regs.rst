@@ -296,12 +296,12 @@ that any write clears the register.
      - 0
    * - 0x600 + 4i
      - TBL_DATA(i), i = 0 to 3
-     - 31:0 entry bits 32i+31 to 32i (``tbl_req_wdata``)
+     - 31:0 entry bits 32i+31 to 32i (``table_req_wdata``)
      - RW
      - 0
    * - 0x610
      - TBL_ADDR
-     - 15:0 entry address or counter number (``tbl_req_addr``)
+     - 15:0 entry address or counter number (``table_req_addr``)
      - RW
      - 0
    * - 0x614
@@ -390,12 +390,12 @@ Table commands
 
 A table entry is staged in TBL_DATA(0) to TBL_DATA(3) and TBL_ADDR, and
 a write of TBL_CMD with GO set starts the command. ``als_regs`` raises
-``tbl_req_valid`` for one cycle with the target, the operation, the
+``table_req_valid`` for one cycle with the target, the operation, the
 address and the 128-bit data, and holds all of them stable until the
 command ends. The owner of the target (lookup engine for ``TBL_HASH`` and
 ``TBL_FLOW``, commit stage for ``TBL_SEQ``, timing for ``TBL_SCHED``,
 synchronization unit for ``TBL_SYNC``) answers with a one-cycle
-``tbl_*_done`` and its status and read data. Target ``TBL_COUNTER`` goes
+``table_*_done`` and its status and read data. Target ``TBL_COUNTER`` goes
 to the counter engine inside the block instead of the bus. The owner
 writes the whole entry in one RAM write, so the datapath never sees half
 an entry.
@@ -413,7 +413,7 @@ changes under the owner.
 Counters
 --------
 
-Every counter event (``cev_*``) names a code, an index and a 16-bit
+Every counter event (``counter_event_*``) names a code, an index and a 16-bit
 value. The counter number used with target ``TBL_COUNTER`` is
 ``code * 1024 + index``. A read returns the event count in TBL_DATA bits
 47:0 and the sum of the event values in bits 111:64. For ``CEV_RX_OK``
@@ -508,7 +508,7 @@ An event with a code that its stream does not report, or with an index
 out of range, is not counted but adds one to CNT_LOST, and so does an
 event that finds its FIFO or pending count full. The commit stage reports
 the refused copies that it could not hold for a QUEUE_FULL event as a
-count on ``fwd_cev_lost`` (up to 11 a cycle), which is added to CNT_LOST
+count on ``fwd_counter_event_lost`` (up to 11 a cycle), which is added to CNT_LOST
 with the engine's own lost events. Events that arrive before the counter
 clear has ended are not counted, because the ports discard frames until
 ``sys_ready``. The exception is ``tx_abort_pulse``:
@@ -831,14 +831,14 @@ discarded here as well. A host that holds ``m_axis_tready`` low stops
 only egress port 10. Its queues then fill to their limits, and the other
 ports go on.
 
-The receive times come from the commit stage, one ``hpcf_push_valid``
-with ``hpcf_push_time`` for each admitted host copy of reason PCF, in the
+The receive times come from the commit stage, one ``host_pcf_push_valid``
+with ``host_pcf_push_time`` for each admitted host copy of reason PCF, in the
 order the copies enter the host's PCF queue. They wait in a FIFO of 128
 entries, and every PCF frame that reaches ``als_host``, also one that is
 discarded here, takes the oldest. The FIFO is a RAM wrapper of 128 x 64
 bits, which maps to one register-file macro. That macro is no larger than
 a 16-entry flop array, and with 128 entries the FIFO never limits the PCF
-queue below its reset limit of 16 cells. ``hpcf_room`` is high while at
+queue below its reset limit of 16 cells. ``host_pcf_room`` is high while at
 least four entries are free, and the commit stage refuses host PCF copies
 while it is low. The oldest time is read from the RAM into a head
 register, so a time must be pushed at least three cycles before the
@@ -879,7 +879,7 @@ of what it drove.
 sides and long host stalls, short frames around 14 bytes, the runt, giant
 and keep errors, PCF discard, a reset in mid-frame, frames of the
 synchronization unit merged with host frames, the PCF receive times in
-``tuser`` (with a discarded PCF in the middle) and ``hpcf_room`` over a
+``tuser`` (with a discarded PCF in the middle) and ``host_pcf_room`` over a
 full FIFO. Its gap test stalls a host frame mid-frame for 64 and 65
 cycles with a unit frame waiting, for 65 and 500 cycles with none, and
 for 364 and 365 cycles with a unit frame that arrives 300 cycles in, and

@@ -260,7 +260,7 @@ deviation.
 Counters and log
 ----------------
 
-Stream 0 of ``cev_*`` carries SYNC_ACCEPT by slot and SYNC_REJECT by reason
+Stream 0 of ``counter_event_*`` carries SYNC_ACCEPT by slot and SYNC_REJECT by reason
 from the filter, one event per PCF. Relay losses (RELAY_FULL from the
 filter, RELAY_LATE from a release or from a near head) wait in a queue of
 two and use the cycles without a filter event. A loss that finds the queue

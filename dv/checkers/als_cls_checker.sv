@@ -10,8 +10,8 @@ module als_cls_checker (
     lkq_data,
     lkr_valid,
     lkr_data,
-    tbl_done,
-    cev_valid,
+    table_done,
+    counter_event_valid,
     eev_valid,
     init_done,
     take_lookup,
@@ -35,8 +35,8 @@ module als_cls_checker (
   input logic [11*LKQ_W-1:0] lkq_data;
   input logic lkr_valid;
   input logic [LKR_W-1:0] lkr_data;
-  input logic tbl_done;
-  input logic cev_valid;
+  input logic table_done;
+  input logic counter_event_valid;
   input logic eev_valid;
   input logic init_done;
   input logic take_lookup;
@@ -80,11 +80,11 @@ module als_cls_checker (
       arbiter_port, CLS_LATENCY
   ));
   a_table_latency :
-  assert property (take_command |-> ##CLS_TBL_LATENCY tbl_done);
+  assert property (take_command |-> ##CLS_TBL_LATENCY table_done);
   a_done_has_command :
-  assert property (tbl_done |-> $past(take_command, CLS_TBL_LATENCY) && command_busy);
+  assert property (table_done |-> $past(take_command, CLS_TBL_LATENCY) && command_busy);
   a_counter_with_slot :
-  assert property (cev_valid |-> lkr_valid);
+  assert property (counter_event_valid |-> lkr_valid);
   a_error_with_slot :
   assert property (eev_valid |-> $past(take_lookup || take_command, CLS_LATENCY));
 

@@ -4,8 +4,8 @@
 module als_cls_cover (
     clk,
     rst_n,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data
 );
@@ -17,8 +17,8 @@ module als_cls_cover (
 
   input logic clk;
   input logic rst_n;
-  input logic cev_valid;
-  input logic [CEV_W-1:0] cev_data;
+  input logic counter_event_valid;
+  input logic [CEV_W-1:0] counter_event_data;
   input logic eev_valid;
   input logic [EEV_W-1:0] eev_data;
 
@@ -28,12 +28,12 @@ module als_cls_cover (
   endclocking
   default disable iff (!rst_n || !armed_rst_n);
 
-  wire [CEV_CODE_W-1:0] code = cev_data[CEV_CODE_LSB+:CEV_CODE_W];
+  wire [CEV_CODE_W-1:0] code = counter_event_data[CEV_CODE_LSB+:CEV_CODE_W];
   wire [EEV_CODE_W-1:0] log_code = eev_data[EEV_CODE_LSB+:EEV_CODE_W];
 
-  cover_error_lookup_miss : cover property (cev_valid && code == CEV_LOOKUP_MISS);
-  cover_error_flow_window : cover property (cev_valid && code == CEV_FLOW_WINDOW);
-  cover_error_flow_policed : cover property (cev_valid && code == CEV_FLOW_POLICED);
+  cover_error_lookup_miss : cover property (counter_event_valid && code == CEV_LOOKUP_MISS);
+  cover_error_flow_window : cover property (counter_event_valid && code == CEV_FLOW_WINDOW);
+  cover_error_flow_policed : cover property (counter_event_valid && code == CEV_FLOW_POLICED);
   cover_error_hash_full : cover property (eev_valid && log_code == EEV_HASH_FULL);
 
 endmodule

@@ -8,8 +8,8 @@ module als_egress_checker (
     ttq_ready,
     ttq_data,
     queue_nonempty,
-    q_pop_valid,
-    q_pop_queue,
+    queue_pop_valid,
+    queue_pop_index,
     eg_rel_valid,
     eg_rel_ready,
     eg_rel_data,
@@ -33,8 +33,8 @@ module als_egress_checker (
   input logic ttq_ready;
   input logic [TTQ_W-1:0] ttq_data;
   input logic [QUEUES-1:0] queue_nonempty;
-  input logic q_pop_valid;
-  input logic [QUEUE_W-1:0] q_pop_queue;
+  input logic queue_pop_valid;
+  input logic [QUEUE_W-1:0] queue_pop_index;
   input logic eg_rel_valid;
   input logic eg_rel_ready;
   input logic [REL_W-1:0] eg_rel_data;
@@ -46,12 +46,12 @@ module als_egress_checker (
   input logic [ALL_PORTS-1:0] rd_gnt;
 
   a_pop_nonempty :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) q_pop_valid |-> queue_nonempty[q_pop_queue]);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) queue_pop_valid |-> queue_nonempty[queue_pop_index]);
 
   // a port whose transmit side is in reset keeps its queued frames
   a_flush_no_pop :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      q_pop_valid |-> !txq_flush[q_pop_queue[QUEUE_W-1:QTYPE_W]]);
+      queue_pop_valid |-> !txq_flush[queue_pop_index[QUEUE_W-1:QTYPE_W]]);
 
   a_ttq_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)

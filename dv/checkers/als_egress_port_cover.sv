@@ -20,8 +20,8 @@ module als_egress_port_cover #(
     picked,
     pick_length,
     projected_free,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   `include "als_params.vh"
@@ -46,8 +46,8 @@ module als_egress_port_cover #(
   input logic picked;
   input logic [LEN_W-1:0] pick_length;
   input logic [LAUNCH_W-1:0] projected_free;
-  input logic cev_valid;
-  input logic [CEV_W-1:0] cev_data;
+  input logic counter_event_valid;
+  input logic [CEV_W-1:0] counter_event_data;
 
   `ALS_ARM(clk, rst_n)
 
@@ -85,7 +85,7 @@ module als_egress_port_cover #(
   wire pcf_ready = queue_nonempty[QTYPE_PCF] && !pcf_waiting_before;
 
   cover_error_tx_abort_in_egress :
-  cover property (cev_valid && cev_data[CEV_CODE_LSB+:CEV_CODE_W] == CEV_TX_ABORT);
+  cover property (counter_event_valid && counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] == CEV_TX_ABORT);
 
   generate
     if (PORT < HOST_PORT) begin : g_network

@@ -13,9 +13,9 @@ module als_fwd_checker (
     input logic ttq_valid,
     input logic ttq_ready,
     input logic [76:0] ttq_data,
-    input logic q_pop_valid,
-    input logic [5:0] q_pop_queue,
-    input logic [44*32-1:0] q_head
+    input logic queue_pop_valid,
+    input logic [5:0] queue_pop_index,
+    input logic [44*32-1:0] queue_head
 );
 
   int outstanding[int];
@@ -43,7 +43,7 @@ module als_fwd_checker (
         else $error("frame %0d counted twice", ref_data[10:0]);
         outstanding[ref_data[10:0]] = ref_data[32:29];
       end
-      if (q_pop_valid) take(q_head[q_pop_queue*32+:11], 1);
+      if (queue_pop_valid) take(queue_head[queue_pop_index*32+:11], 1);
       if (ttq_valid && ttq_ready) take(ttq_data[14:4], 1);
       if (rel_valid && rel_ready) take(rel_data[10:0], rel_data[14:11]);
     end
@@ -64,7 +64,7 @@ bind als_fwd als_fwd_checker u_fwd_checker (
     .ttq_valid  (ttq_valid),
     .ttq_ready  (ttq_ready),
     .ttq_data   (ttq_data),
-    .q_pop_valid(q_pop_valid),
-    .q_pop_queue(q_pop_queue),
-    .q_head     (q_head)
+    .queue_pop_valid(queue_pop_valid),
+    .queue_pop_index(queue_pop_index),
+    .queue_head     (queue_head)
 );

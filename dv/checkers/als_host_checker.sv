@@ -23,8 +23,8 @@ module als_host_checker #(
     input logic               pcfb_ready,
     input logic               rx_sync_frame,
     input logic               s_axis_tlast,
-    input logic               hpcf_push_valid,
-    input logic               hpcf_room,
+    input logic               host_pcf_push_valid,
+    input logic               host_pcf_room,
     input logic [        7:0] time_count,
     input logic               time_pop,
     input logic               time_head_valid,
@@ -166,15 +166,15 @@ module als_host_checker #(
 
   // Receive times: never pushed into a full FIFO, always there for a PCF
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      hpcf_push_valid |-> time_count != 8'd128)
+      host_pcf_push_valid |-> time_count != 8'd128)
   else $error("PCF receive time pushed into a full FIFO");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) time_pop |-> time_head_valid)
   else $error("PCF copy sent without its receive time");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      hpcf_room |-> time_count <= 8'd124)
-  else $error("hpcf_room high with fewer than four free entries");
+      host_pcf_room |-> time_count <= 8'd124)
+  else $error("host_pcf_room high with fewer than four free entries");
 
 endmodule
 

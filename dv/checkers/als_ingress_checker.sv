@@ -23,8 +23,8 @@ module als_ingress_checker #(
     input logic [1:0] acc_op,
     input logic [2:0] acc_class,
     input logic [4:0] acc_cells,
-    input logic cev_valid,
-    input logic [30:0] cev_data
+    input logic counter_event_valid,
+    input logic [30:0] counter_event_data
 );
 
   `ALS_ARM(clk, rst_n)
@@ -69,7 +69,7 @@ module als_ingress_checker #(
       acc_cells
   ));
   a_cev_code :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) cev_valid |-> cev_data[4:0] < CEV_CODES);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) counter_event_valid |-> counter_event_data[4:0] < CEV_CODES);
   a_commit_cells :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       cmq_valid |-> cmq_data[114:110] != 0 && cmq_data[114:110] <= 24);
@@ -98,6 +98,6 @@ bind als_ingress als_ingress_checker #(
     .acc_op   (acc_op),
     .acc_class(acc_class),
     .acc_cells(acc_cells),
-    .cev_valid(cev_valid),
-    .cev_data (cev_data)
+    .counter_event_valid(counter_event_valid),
+    .counter_event_data (counter_event_data)
 );

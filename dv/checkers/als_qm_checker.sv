@@ -10,9 +10,9 @@ module als_qm_checker (
     input logic [44:0] admission_data,
     input logic [10:0] admission_grant,
     input logic [43:0] queue_nonempty,
-    input logic [44*32-1:0] q_head,
-    input logic q_pop_valid,
-    input logic [5:0] q_pop_queue,
+    input logic [44*32-1:0] queue_head,
+    input logic queue_pop_valid,
+    input logic [5:0] queue_pop_index,
     input logic [12:0] sts_pool_free,
     input logic admission_high,
     input logic [3:0] high_fill,
@@ -31,7 +31,7 @@ module als_qm_checker (
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || !armed_rst_n); a_pop_nonempty :
-  assert property (q_pop_valid |-> queue_nonempty[q_pop_queue]);
+  assert property (queue_pop_valid |-> queue_nonempty[queue_pop_index]);
   a_pool_bound :
   assert property (sts_pool_free <= 13'd4096);
   a_grant_wanted :
@@ -60,12 +60,12 @@ module als_qm_checker (
       foreach (expected[q]) expected[q].delete();
       queued = 0;
     end else begin
-      if (q_pop_valid) begin
+      if (queue_pop_valid) begin
         a_queue_order :
-        assert (expected[q_pop_queue].size() != 0 &&
-                expected[q_pop_queue][0] == q_head[q_pop_queue*32+:32])
-        else $error("queue %0d: popped %h out of order", q_pop_queue, q_head[q_pop_queue*32+:32]);
-        if (expected[q_pop_queue].size() != 0) void'(expected[q_pop_queue].pop_front());
+        assert (expected[queue_pop_index].size() != 0 &&
+                expected[queue_pop_index][0] == queue_head[queue_pop_index*32+:32])
+        else $error("queue %0d: popped %h out of order", queue_pop_index, queue_head[queue_pop_index*32+:32]);
+        if (expected[queue_pop_index].size() != 0) void'(expected[queue_pop_index].pop_front());
         queued--;
       end
       if (admission_valid) begin
@@ -88,8 +88,8 @@ module als_qm_checker (
   logic pop_oldest;
   always_comb begin
     foreach (expected[q]) queue_has_entry[q] = expected[q].size() != 0;
-    pop_oldest = !q_pop_valid || (expected[q_pop_queue].size() != 0 &&
-        expected[q_pop_queue][0] == q_head[q_pop_queue*32+:32]);
+    pop_oldest = !queue_pop_valid || (expected[queue_pop_index].size() != 0 &&
+        expected[queue_pop_index][0] == queue_head[queue_pop_index*32+:32]);
   end
 
   a_head_queued :
@@ -106,9 +106,9 @@ bind als_qm als_qm_checker u_qm_checker (
     .admission_data      (admission_data),
     .admission_grant     (admission_grant),
     .queue_nonempty(queue_nonempty),
-    .q_head        (q_head),
-    .q_pop_valid   (q_pop_valid),
-    .q_pop_queue   (q_pop_queue),
+    .queue_head        (queue_head),
+    .queue_pop_valid   (queue_pop_valid),
+    .queue_pop_index   (queue_pop_index),
     .sts_pool_free (sts_pool_free),
     .admission_high(admission_high),
     .high_fill     (high_fill),

@@ -18,12 +18,12 @@ module als_regs_checker (
     input logic         s_axil_rvalid,
     input logic         s_axil_rready,
     input logic         sys_ready,
-    input logic         tbl_req_valid,
-    input logic [  2:0] tbl_req_target,
-    input logic [  2:0] tbl_req_op,
-    input logic [ 15:0] tbl_req_addr,
-    input logic [127:0] tbl_req_wdata,
-    input logic         tbl_busy,
+    input logic         table_req_valid,
+    input logic [  2:0] table_req_target,
+    input logic [  2:0] table_req_op,
+    input logic [ 15:0] table_req_addr,
+    input logic [127:0] table_req_wdata,
+    input logic         table_busy,
     input logic         counter_command_valid,
     input logic         counter_command_done,
     input logic         sync_reg_rd_valid,
@@ -90,23 +90,23 @@ module als_regs_checker (
   else $error("sys_ready fell");
 
   // Table request: one-cycle pulse, fields stable while the command runs
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_req_valid |=> !tbl_req_valid)
-  else $error("tbl_req_valid longer than one cycle");
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_req_valid |=> !table_req_valid)
+  else $error("table_req_valid longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_busy && $past(
-      tbl_busy
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_busy && $past(
+      table_busy
   ) |-> $stable(
-      tbl_req_target
+      table_req_target
   ) && $stable(
-      tbl_req_op
+      table_req_op
   ) && $stable(
-      tbl_req_addr
+      table_req_addr
   ) && $stable(
-      tbl_req_wdata
+      table_req_wdata
   ))
   else $error("table request changed while busy");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_req_valid |-> tbl_busy)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_req_valid |-> table_busy)
   else $error("table request without a busy command");
 
   // Counter reads are bounded
@@ -124,7 +124,7 @@ module als_regs_checker (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      (counter_cycles != 8'd0) && (tbl_req_op == OP_READ) |-> counter_cycles <= COUNTER_READ_BOUND)
+      (counter_cycles != 8'd0) && (table_req_op == OP_READ) |-> counter_cycles <= COUNTER_READ_BOUND)
   else $error("counter read not served within its bound");
 
   // Synchronization register accesses are one cycle wide and one per access

@@ -6,8 +6,8 @@
 module als_regs_event_cover (
     clk,
     rst_n,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     rx_drop_pulse,
     tb_corr_refused_valid
 );
@@ -20,8 +20,8 @@ module als_regs_event_cover (
 
   input logic clk;
   input logic rst_n;
-  input logic [CEV_STREAMS-1:0] cev_valid;
-  input logic [CEV_STREAMS*CEV_W-1:0] cev_data;
+  input logic [CEV_STREAMS-1:0] counter_event_valid;
+  input logic [CEV_STREAMS*CEV_W-1:0] counter_event_data;
   input logic [NET_PORTS-1:0] rx_drop_pulse;
   input logic tb_corr_refused_valid;
 
@@ -39,14 +39,14 @@ module als_regs_event_cover (
   genvar s;
   generate
     for (s = 0; s < CEV_STREAMS; s++) begin : g_stream
-      assign stream_code[s] = cev_data[s*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
+      assign stream_code[s] = counter_event_data[s*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
     end
   endgenerate
 
   always_comb begin
     code_seen = '0;
     for (int i = 0; i < CEV_STREAMS; i++) begin
-      if (cev_valid[i] && stream_code[i] < CEV_CODES) code_seen[stream_code[i]] = 1'b1;
+      if (counter_event_valid[i] && stream_code[i] < CEV_CODES) code_seen[stream_code[i]] = 1'b1;
     end
   end
 

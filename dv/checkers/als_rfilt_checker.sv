@@ -138,7 +138,7 @@ module als_rfilt_checker (
   // Refusals by queue
   // Each queue's refusals, less the values of the QUEUE_FULL events that
   // named it, are what its count holds, and an event can never take more
-  // than that. Losses on cev_lost come two cycles after their refusal and
+  // than that. Losses on counter_event_lost come two cycles after their refusal and
   // name no queue. In a cycle in which the stream is quiet every count is
   // empty, so the refusals owed then must all have been reported lost, and
   // each queue's own total must be zero while nothing has been lost.
@@ -338,9 +338,9 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .race_head    (entry_s2[10:0]),
     .queue_refused(refused_s3),
     .queue_refused_type(queue_type_s3),
-    .queue_full_stream(cev_valid[1]),
-    .queue_full_event(cev_valid[1] && cev_data[CEV_W+CEV_CODE_LSB+:CEV_CODE_W] == CEV_QUEUE_FULL),
-    .queue_full_index(cev_data[CEV_W+CEV_INDEX_LSB+:6]),
-    .queue_full_value(cev_data[CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W]),
-    .queue_full_lost(cev_lost)
+    .queue_full_stream(counter_event_valid[1]),
+    .queue_full_event(counter_event_valid[1] && counter_event_data[CEV_W+CEV_CODE_LSB+:CEV_CODE_W] == CEV_QUEUE_FULL),
+    .queue_full_index(counter_event_data[CEV_W+CEV_INDEX_LSB+:6]),
+    .queue_full_value(counter_event_data[CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W]),
+    .queue_full_lost(counter_event_lost)
 );

@@ -7,7 +7,7 @@ module als_sched_checker (
     input logic        sev_valid,
     input logic        sev_ready,
     input logic [70:0] sev_data,
-    input logic        tbl_done,
+    input logic        table_done,
     input logic        sc_bank_active,
     input logic        sc_switch_pending,
     input logic        init_done,
@@ -35,7 +35,7 @@ module als_sched_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !cfg_sc_tt_en |-> !visit_issue_s4);
 
   a_tbl_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_done |=> !tbl_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_done |=> !table_done);
 
   a_bank_flip :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $changed(

@@ -7,7 +7,7 @@ module als_sched_cover (
     sc_bank_active,
     sev_valid,
     sev_ready,
-    ev_done_valid
+    event_done_valid
 );
 
   input logic clk;
@@ -15,7 +15,7 @@ module als_sched_cover (
   input logic sc_bank_active;
   input logic sev_valid;
   input logic sev_ready;
-  input logic ev_done_valid;
+  input logic event_done_valid;
 
   `ALS_ARM(clk, rst_n)
 
@@ -24,14 +24,14 @@ module als_sched_cover (
   default disable iff (!rst_n || !armed_rst_n);
 
   // Events handed on and not yet done, over all ports. Every issued event
-  // ends with one ev_done_valid for its port.
+  // ends with one event_done_valid for its port.
   logic [15:0] outstanding;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 16'd0;
-    end else if ((sev_valid && sev_ready) && !ev_done_valid) begin
+    end else if ((sev_valid && sev_ready) && !event_done_valid) begin
       outstanding <= outstanding + 16'd1;
-    end else if (!(sev_valid && sev_ready) && ev_done_valid && outstanding != 16'd0) begin
+    end else if (!(sev_valid && sev_ready) && event_done_valid && outstanding != 16'd0) begin
       outstanding <= outstanding - 16'd1;
     end
   end

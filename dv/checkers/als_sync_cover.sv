@@ -5,8 +5,8 @@
 module als_sync_cover (
     clk,
     rst_n,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   `include "als_params.vh"
@@ -17,8 +17,8 @@ module als_sync_cover (
 
   input logic clk;
   input logic rst_n;
-  input logic [1:0] cev_valid;
-  input logic [2*CEV_W-1:0] cev_data;
+  input logic [1:0] counter_event_valid;
+  input logic [2*CEV_W-1:0] counter_event_data;
 
   `ALS_ARM(clk, rst_n)
 
@@ -38,18 +38,18 @@ module als_sync_cover (
     master_window_seen = 1'b0;
     cm_window_seen = 1'b0;
     for (int i = 0; i < 2; i++) begin
-      if (cev_valid[i]) begin
-        case (cev_data[i*CEV_W+CEV_CODE_LSB+:CEV_CODE_W])
+      if (counter_event_valid[i]) begin
+        case (counter_event_data[i*CEV_W+CEV_CODE_LSB+:CEV_CODE_W])
           CEV_SYNC_REJECT:
-          if (cev_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < SYNC_REASONS)
-            reject_seen[cev_data[i*CEV_W+CEV_INDEX_LSB+:SYNC_REASON_W]] = 1'b1;
+          if (counter_event_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < SYNC_REASONS)
+            reject_seen[counter_event_data[i*CEV_W+CEV_INDEX_LSB+:SYNC_REASON_W]] = 1'b1;
           CEV_SYNC_CLIQUE:
-          if (cev_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < 2)
-            clique_seen[cev_data[i*CEV_W+CEV_INDEX_LSB]] = 1'b1;
+          if (counter_event_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < 2)
+            clique_seen[counter_event_data[i*CEV_W+CEV_INDEX_LSB]] = 1'b1;
           CEV_SYNC_WINDOW:
-          if (cev_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < SYNC_MASTERS)
+          if (counter_event_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] < SYNC_MASTERS)
             master_window_seen = 1'b1;
-          else if (cev_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] == SYNC_SLOT_CM)
+          else if (counter_event_data[i*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W] == SYNC_SLOT_CM)
             cm_window_seen = 1'b1;
           default: ;
         endcase

@@ -4,8 +4,8 @@
 module als_timing_checker (
     input logic clk,
     input logic rst_n,
-    input logic tbl_done,
-    input logic ev_done_valid,
+    input logic table_done,
+    input logic event_done_valid,
     input logic sev_valid,
     input logic init_done
 );
@@ -13,7 +13,7 @@ module als_timing_checker (
   `ALS_ARM(clk, rst_n)
 
   a_tbl_done_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tbl_done |=> !tbl_done);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_done |=> !table_done);
 
   a_no_event_before_init :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !init_done |-> !sev_valid);

@@ -9,8 +9,8 @@ module als_qm_formal #(
     input wire [4:0] admission_cells,
     input wire enqueue_go_valid,
     input wire enqueue_go_high,
-    input wire q_pop_valid,
-    input wire [5:0] q_pop_queue
+    input wire queue_pop_valid,
+    input wire [5:0] queue_pop_index
 );
 
   `include "als_params.vh"
@@ -53,7 +53,7 @@ module als_qm_formal #(
   wire [PORT_MASK_W-1:0] admission_grant;
   wire [QM_COMMAND_COUNT_W-1:0] admission_room;
   wire [QUEUES-1:0] queue_nonempty;
-  wire [QUEUES*QE_W-1:0] q_head;
+  wire [QUEUES*QE_W-1:0] queue_head;
   wire [POOL_W:0] sts_pool_free;
   wire [PORT_MASK_W-1:0] race_empty;
   wire init_done;
@@ -73,9 +73,9 @@ module als_qm_formal #(
       .enqueue_go_valid      (enqueue_go_valid),
       .enqueue_go_high       (enqueue_go_high),
       .queue_nonempty        (queue_nonempty),
-      .q_head                (q_head),
-      .q_pop_valid           (q_pop_valid),
-      .q_pop_queue           (q_pop_queue),
+      .queue_head                (queue_head),
+      .queue_pop_valid           (queue_pop_valid),
+      .queue_pop_index           (queue_pop_index),
       .cfg_pool_rsv_pcf      (cfg_pool_rsv_pcf),
       .cfg_pool_rsv_race     (cfg_pool_rsv_race),
       .cfg_qlim_cells        (cfg_qlim_cells),
@@ -107,7 +107,7 @@ module als_qm_formal #(
   end
 
   // Shifts instead of indexed selects keep undefined bits out of the model
-  wire pop_nonempty = |(queue_nonempty & ({{(QUEUES - 1) {1'b0}}, 1'b1} << q_pop_queue));
+  wire pop_nonempty = |(queue_nonempty & ({{(QUEUES - 1) {1'b0}}, 1'b1} << queue_pop_index));
 
   // Commit stage side: admissions with command room after init, a release
   // only for a written command, pops of non-empty queues
@@ -115,7 +115,7 @@ module als_qm_formal #(
     if (rst_n) begin
       assume (!admission_valid || (init_done && admission_room != {QM_COMMAND_COUNT_W{1'b0}}));
       assume (!enqueue_go_valid || (enqueue_go_high ? waiting_high != 5'd0 : waiting_low != 5'd0));
-      assume (!q_pop_valid || (q_pop_queue < QUEUES && pop_nonempty));
+      assume (!queue_pop_valid || (queue_pop_index < QUEUES && pop_nonempty));
     end
   end
 
@@ -149,8 +149,8 @@ module als_qm_formal #(
   reg first_out;
   wire tracked_granted = |(admission_grant & ({{(PORT_MASK_W - 1) {1'b0}}, 1'b1} << tracked_port));
   wire tracked_push = admission_valid && tracked_granted && admission_qtype == tracked_qtype;
-  wire tracked_pop = q_pop_valid && q_pop_queue == tracked;
-  wire [QUEUES*QE_W-1:0] tracked_shifted = q_head >> (tracked * QE_W);
+  wire tracked_pop = queue_pop_valid && queue_pop_index == tracked;
+  wire [QUEUES*QE_W-1:0] tracked_shifted = queue_head >> (tracked * QE_W);
   wire [QE_W-1:0] tracked_head = tracked_shifted[QE_W-1:0];
   wire tracked_nonempty = |(queue_nonempty & ({{(QUEUES - 1) {1'b0}}, 1'b1} << tracked));
 

@@ -16,7 +16,7 @@ module als_rfilt_window_formal #(
     input wire [31:0] tb_cycle_num,
     input wire tb_cycle_pulse,
     input wire cfg_sync_en,
-    input wire hpcf_room
+    input wire host_pcf_room
 );
 
   `include "als_params.vh"
@@ -45,8 +45,8 @@ module als_rfilt_window_formal #(
   wire rel_valid;
   wire [REL_W-1:0] rel_data;
   wire sev_ready;
-  wire ev_done_valid;
-  wire [PORT_W-1:0] ev_done_port;
+  wire event_done_valid;
+  wire [PORT_W-1:0] event_done_port;
   wire ttq_valid;
   wire [TTQ_W-1:0] ttq_data;
   wire admission_valid;
@@ -56,19 +56,19 @@ module als_rfilt_window_formal #(
   wire [FRAME_CELLS_W:0] admission_cells_pair;
   wire enqueue_go_valid;
   wire enqueue_go_high;
-  wire tbl_done;
-  wire [TBL_STATUS_W-1:0] tbl_status;
-  wire [TBL_DATA_W-1:0] tbl_rdata;
-  wire [1:0] cev_valid;
-  wire [2*CEV_W-1:0] cev_data;
-  wire [CEV_LOST_W-1:0] cev_lost;
+  wire table_done;
+  wire [TBL_STATUS_W-1:0] table_status;
+  wire [TBL_DATA_W-1:0] table_rdata;
+  wire [1:0] counter_event_valid;
+  wire [2*CEV_W-1:0] counter_event_data;
+  wire [CEV_LOST_W-1:0] counter_event_lost;
   wire eev_valid;
   wire [EEV_W-1:0] eev_data;
   wire init_done;
-  wire pcf_cap_valid;
-  wire [PCFC_W-1:0] pcf_cap_data;
-  wire hpcf_push_valid;
-  wire [TIME_W-1:0] hpcf_push_time;
+  wire pcf_capture_valid;
+  wire [PCFC_W-1:0] pcf_capture_data;
+  wire host_pcf_push_valid;
+  wire [TIME_W-1:0] host_pcf_push_time;
 
   // The queue manager grants only wanted ports
   wire [PORT_MASK_W-1:0] admission_grant = admission_grant_free &
@@ -91,8 +91,8 @@ module als_rfilt_window_formal #(
       .sev_valid             (1'b0),
       .sev_ready             (sev_ready),
       .sev_data              ({SEV_W{1'b0}}),
-      .ev_done_valid         (ev_done_valid),
-      .ev_done_port          (ev_done_port),
+      .event_done_valid         (event_done_valid),
+      .event_done_port          (event_done_port),
       .ttq_valid             (ttq_valid),
       .ttq_ready             (1'b1),
       .ttq_data              (ttq_data),
@@ -112,26 +112,26 @@ module als_rfilt_window_formal #(
       .cfg_seq_resync        (cfg_seq_resync),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),
-      .tbl_req_valid         (1'b0),
-      .tbl_req_target        ({TBL_TARGET_W{1'b0}}),
-      .tbl_req_op            ({TBL_OP_W{1'b0}}),
-      .tbl_req_addr          ({TBL_ADDR_W{1'b0}}),
-      .tbl_req_wdata         ({TBL_DATA_W{1'b0}}),
-      .tbl_done              (tbl_done),
-      .tbl_status            (tbl_status),
-      .tbl_rdata             (tbl_rdata),
-      .cev_valid             (cev_valid),
-      .cev_data              (cev_data),
-      .cev_lost              (cev_lost),
+      .table_req_valid         (1'b0),
+      .table_req_target        ({TBL_TARGET_W{1'b0}}),
+      .table_req_op            ({TBL_OP_W{1'b0}}),
+      .table_req_addr          ({TBL_ADDR_W{1'b0}}),
+      .table_req_wdata         ({TBL_DATA_W{1'b0}}),
+      .table_done              (table_done),
+      .table_status            (table_status),
+      .table_rdata             (table_rdata),
+      .counter_event_valid             (counter_event_valid),
+      .counter_event_data              (counter_event_data),
+      .counter_event_lost              (counter_event_lost),
       .eev_valid             (eev_valid),
       .eev_data              (eev_data),
       .init_done             (init_done),
       .cfg_sync_en           (cfg_sync_en),
-      .pcf_cap_valid         (pcf_cap_valid),
-      .pcf_cap_data          (pcf_cap_data),
-      .hpcf_push_valid       (hpcf_push_valid),
-      .hpcf_push_time        (hpcf_push_time),
-      .hpcf_room             (hpcf_room)
+      .pcf_capture_valid         (pcf_capture_valid),
+      .pcf_capture_data          (pcf_capture_data),
+      .host_pcf_push_valid       (host_pcf_push_valid),
+      .host_pcf_push_time        (host_pcf_push_time),
+      .host_pcf_room             (host_pcf_room)
   );
 
   // Any port asks with any fields; no sweep and no table write, so a flow

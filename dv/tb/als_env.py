@@ -844,12 +844,12 @@ class BufferWatch:
                         value = (event >> P["CEV_VALUE_LSB"]) & ((1 << P["CEV_VALUE_W"]) - 1)
                         self.events[port].append(
                             (now, code, value if code == P["CEV_RX_OK"] else index))
-            pop = dut.q_pop_valid.value
+            pop = dut.queue_pop_valid.value
             if pop.is_resolvable and int(pop):
-                queue = int(dut.q_pop_queue.value)
+                queue = int(dut.queue_pop_index.value)
                 # the heads of empty queues are unknown, so only the popped
                 # field is converted
-                heads = str(dut.q_head.value)
+                heads = str(dut.queue_head.value)
                 low = queue * P["QE_W"] + P["QE_LEN_LSB"]
                 length = int(heads[len(heads) - low - P["LEN_W"]:len(heads) - low], 2)
                 self.pop_times[queue].append(now)

@@ -91,10 +91,10 @@ module als_bm_alloc (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reserve_tt <= {CELL_COUNT_W{1'b0}};
+      reserve_tt  <= {CELL_COUNT_W{1'b0}};
       reserve_pcf <= {CELL_COUNT_W{1'b0}};
     end else begin
-      reserve_tt <= cfg_rsv_tt;
+      reserve_tt  <= cfg_rsv_tt;
       reserve_pcf <= cfg_rsv_pcf;
     end
   end
@@ -197,7 +197,9 @@ module als_bm_alloc (
   // alike, so that bound stays.
   wire [PENDING_W-1:0] pick_cells_change = {{(PENDING_W - FRAME_CELLS_W) {1'b0}}, pick_cells};
   wire [PENDING_W-1:0] pick_back_change = {{(PENDING_W - FRAME_CELLS_W) {1'b0}}, pick_back};
-  wire [PENDING_W-1:0] pick_less_back_change = {{(PENDING_W - FRAME_CELLS_W) {1'b0}}, pick_cells_less_back};
+  wire [PENDING_W-1:0] pick_less_back_change = {
+    {(PENDING_W - FRAME_CELLS_W) {1'b0}}, pick_cells_less_back
+  };
   wire [PENDING_W-1:0] pick_minus_back_change = pick_pre_below ? -pick_cells_change :
       pick_pre_over_cells ? {PENDING_W{1'b0}} :
       {{(PENDING_W - PRE_W - 1) {pick_minus_back_middle[PRE_W]}}, pick_minus_back_middle};
@@ -300,28 +302,28 @@ module als_bm_alloc (
     end else begin
       operation_valid <= pick_found;
       if (pick_found) begin
-        operation_port              <= pick_port;
-        operation_head              <= acc_head_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
-        operation_tail              <= acc_tail_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
-        operation_cells             <= pick_cells;
-        operation_step_pre          <= pick_step && pick_is_pre;
-        operation_step_class        <= pick_step && !pick_is_pre;
-        operation_charge_class      <= pick_charge && !pick_is_pre;
-        operation_charge_pre        <= pick_charge && pick_is_pre;
-        operation_free              <= pick_free;
-        operation_free_pre          <= pick_free && pick_is_pre;
-        operation_class_select      <= pick_is_pre ? 4'b0000 : 4'b0001 << pick_class;
+        operation_port <= pick_port;
+        operation_head <= acc_head_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
+        operation_tail <= acc_tail_slots[pick_port*CELL_ADDR_W+:CELL_ADDR_W];
+        operation_cells <= pick_cells;
+        operation_step_pre <= pick_step && pick_is_pre;
+        operation_step_class <= pick_step && !pick_is_pre;
+        operation_charge_class <= pick_charge && !pick_is_pre;
+        operation_charge_pre <= pick_charge && pick_is_pre;
+        operation_free <= pick_free;
+        operation_free_pre <= pick_free && pick_is_pre;
+        operation_class_select <= pick_is_pre ? 4'b0000 : 4'b0001 << pick_class;
         // bounds that hold the class's own unused reserve
         operation_charge_bounds     <= (pick_class == CLASS_TT) ? 4'b0101 :
             (pick_class == CLASS_PCF) ? 4'b0011 : 4'b1111;
-        operation_pre_below         <= pick_pre_below;
-        operation_pre_full          <= pick_pre >= PRE_MAX;
-        operation_add               <= pick_step ? {{(FRAME_CELLS_W - 1) {1'b0}}, 1'b1} : pick_cells;
-        operation_back              <= pick_back;
-        operation_cells_less_back   <= pick_cells_less_back;
-        operation_pre_step          <= pick_pre + 1'b1;
-        operation_pre_after         <= pick_pre - {{(PRE_W - FRAME_CELLS_W) {1'b0}}, pick_cells};
-        operation_effect_free       <= pick_effect_free;
+        operation_pre_below <= pick_pre_below;
+        operation_pre_full <= pick_pre >= PRE_MAX;
+        operation_add <= pick_step ? {{(FRAME_CELLS_W - 1) {1'b0}}, 1'b1} : pick_cells;
+        operation_back <= pick_back;
+        operation_cells_less_back <= pick_cells_less_back;
+        operation_pre_step <= pick_pre + 1'b1;
+        operation_pre_after <= pick_pre - {{(PRE_W - FRAME_CELLS_W) {1'b0}}, pick_cells};
+        operation_effect_free <= pick_effect_free;
         operation_effect_pre_unused <= pick_effect_pre_unused;
         for (i = 0; i < 4; i = i + 1) begin
           operation_effect_class[i]  <= pick_effect_class[i];
@@ -402,9 +404,21 @@ module als_bm_alloc (
   generate
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_tests
       wire [TEST_W-1:0] quota_left = widen(quota_clip[gi]) - widen(pending_class[gi]) - add_term;
-      wire [TEST_W-1:0] shared_less_one = widen(shared_clip[gi]) + widen(pending_shared[gi]) - one_term;
-      wire [TEST_W-1:0] shared_with_cells = widen(shared_clip[gi]) + widen(pending_shared[gi]) + less_back_term;
-      wire [TEST_W-1:0] shared_less_back = widen(shared_clip[gi]) + widen(pending_shared[gi]) - back_term;
+      wire [TEST_W-1:0] shared_less_one = widen(
+          shared_clip[gi]
+      ) + widen(
+          pending_shared[gi]
+      ) - one_term;
+      wire [TEST_W-1:0] shared_with_cells = widen(
+          shared_clip[gi]
+      ) + widen(
+          pending_shared[gi]
+      ) + less_back_term;
+      wire [TEST_W-1:0] shared_less_back = widen(
+          shared_clip[gi]
+      ) + widen(
+          pending_shared[gi]
+      ) - back_term;
       assign quota_fits[gi] = !quota_left[TEST_W-1];
       assign shared_above_zero[gi] = !shared_less_one[TEST_W-1];
       assign shared_takes_cells[gi] = !shared_with_cells[TEST_W-1];
@@ -413,8 +427,16 @@ module als_bm_alloc (
   endgenerate
 
   wire [TEST_W-1:0] free_less_one = widen(free_clip) + widen(pending_free) - one_term;
-  wire [TEST_W-1:0] tt_reserve_less_one = widen(reserve_clip_tt) - widen(pending_class[CLASS_TT]) - one_term;
-  wire [TEST_W-1:0] pcf_reserve_less_one = widen(reserve_clip_pcf) - widen(pending_class[CLASS_PCF]) - one_term;
+  wire [TEST_W-1:0] tt_reserve_less_one = widen(
+      reserve_clip_tt
+  ) - widen(
+      pending_class[CLASS_TT]
+  ) - one_term;
+  wire [TEST_W-1:0] pcf_reserve_less_one = widen(
+      reserve_clip_pcf
+  ) - widen(
+      pending_class[CLASS_PCF]
+  ) - one_term;
   wire free_nonzero = !free_less_one[TEST_W-1];
   wire tt_reserve_left = !tt_reserve_less_one[TEST_W-1];
   wire pcf_reserve_left = !pcf_reserve_less_one[TEST_W-1];
@@ -511,7 +533,11 @@ module als_bm_alloc (
   wire [HEADROOM_W-1:0] pre_unused_term = {{(HEADROOM_W - PRE_RSV_SUM_W) {1'b0}}, pre_unused};
   wire [HEADROOM_W-1:0] pre_unused_pending = pending_term(pending_pre_unused);
   wire [HEADROOM_W-1:0] tt_room_base = count_term(reserve_tt) - count_term(class_cells[CLASS_TT]);
-  wire [HEADROOM_W-1:0] pcf_room_base = count_term(reserve_pcf) - count_term(class_cells[CLASS_PCF]);
+  wire [HEADROOM_W-1:0] pcf_room_base = count_term(
+      reserve_pcf
+  ) - count_term(
+      class_cells[CLASS_PCF]
+  );
   wire [HEADROOM_W-1:0] free_full = count_term(free_cells) + pending_term(pending_free);
   reg [HEADROOM_W-1:0] class_full[0:3];
   always @(*) begin
@@ -529,7 +555,7 @@ module als_bm_alloc (
       reserve_clip_pcf <= {PENDING_W{1'b0}};
       for (i = 0; i < 4; i = i + 1) begin
         class_cells[i] <= {COUNT_W{1'b0}};
-        quota_clip[i] <= {PENDING_W{1'b0}};
+        quota_clip[i]  <= {PENDING_W{1'b0}};
         shared_clip[i] <= {1'b0, {(PENDING_W - 1) {1'b1}}};
       end
     end else begin
@@ -540,10 +566,21 @@ module als_bm_alloc (
       reserve_clip_pcf <= clip(pcf_room_base - pending_term(pending_class[CLASS_PCF]));
       for (i = 0; i < 4; i = i + 1) begin
         class_cells[i] <= class_full[i][COUNT_W-1:0];
-        quota_clip[i] <= clip(count_term(cfg_quota[i*CELL_COUNT_W+:CELL_COUNT_W]) -
-            count_term(class_cells[i]) - pending_term(pending_class[i]));
-        shared_clip[i] <= clip(count_term(free_cells) - pre_unused_term - (i[0] ? tt_room_base : {HEADROOM_W{1'b0}}) -
-            (i[1] ? pcf_room_base : {HEADROOM_W{1'b0}}) + pending_term(pending_shared[i]));
+        quota_clip[i] <= clip(
+            count_term(
+                cfg_quota[i*CELL_COUNT_W+:CELL_COUNT_W]
+            ) - count_term(
+                class_cells[i]
+            ) - pending_term(
+                pending_class[i])
+        );
+        shared_clip[i] <= clip(
+            count_term(
+                free_cells
+            ) - pre_unused_term - (i[0] ? tt_room_base : {HEADROOM_W{1'b0}}) -
+                (i[1] ? pcf_room_base : {HEADROOM_W{1'b0}}) + pending_term(
+                pending_shared[i])
+        );
       end
     end
   end

@@ -43,8 +43,8 @@ module als_bufsys (
     eg_rel_valid,
     eg_rel_ready,
     eg_rel_data,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     sts_free_cells,
     sts_class_cells,
     init_done
@@ -97,8 +97,8 @@ module als_bufsys (
   input wire eg_rel_valid;
   output wire eg_rel_ready;
   input wire [REL_W-1:0] eg_rel_data;
-  output wire [10:0] cev_valid;
-  output wire [11*CEV_W-1:0] cev_data;
+  output wire [10:0] counter_event_valid;
+  output wire [11*CEV_W-1:0] counter_event_data;
   output wire [CELL_COUNT_W-1:0] sts_free_cells;
   output wire [4*CELL_COUNT_W-1:0] sts_class_cells;
   output wire init_done;
@@ -127,43 +127,43 @@ module als_bufsys (
       als_ingress #(
           .PORT(port_index)
       ) u_ingress (
-          .clk           (clk),
-          .rst_n         (rst_n),
-          .sys_ready     (sys_ready),
-          .cfg_port_en   (cfg_port_en),
-          .cfg_rtag_etype(cfg_rtag_etype),
-          .cfg_pcf_etype (cfg_pcf_etype),
-          .tb_local      (tb_local),
-          .rxq_valid     (rxq_valid[port_index]),
-          .rxq_ready     (rxq_ready[port_index]),
-          .rxq_data      (rxq_data[port_index*RXB_W+:RXB_W]),
-          .rxq_flush     (rxq_flush[port_index]),
-          .lkq_valid     (lkq_valid[port_index]),
-          .lkq_ready     (lkq_ready[port_index]),
-          .lkq_data      (lkq_data[port_index*LKQ_W+:LKQ_W]),
-          .lkr_valid     (lkr_valid),
-          .lkr_data      (lkr_data),
-          .cmq_valid     (cmq_valid[port_index]),
-          .cmq_ready     (cmq_ready[port_index]),
-          .cmq_data      (cmq_data[port_index*CMQ_W+:CMQ_W]),
-          .wr_req        (wr_req[port_index]),
-          .wr_addr       (wr_addr[port_index*BUF_ADDR_W+:BUF_ADDR_W]),
-          .wr_data       (wr_data[port_index*BUF_WORD_W+:BUF_WORD_W]),
-          .wr_tier       (wr_tier[port_index*WR_TIER_W+:WR_TIER_W]),
-          .wr_link_en    (wr_link_en[port_index]),
-          .wr_link_prev  (wr_link_prev[port_index*CELL_W+:CELL_W]),
-          .wr_gnt        (wr_gnt[port_index]),
-          .acc_req       (acc_req[port_index]),
-          .acc_op        (acc_op[port_index*ACC_OP_W+:ACC_OP_W]),
-          .acc_class     (acc_class[port_index*ACLASS_W+:ACLASS_W]),
-          .acc_cells     (acc_cells[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
-          .acc_head      (acc_head[port_index*CELL_W+:CELL_W]),
-          .acc_tail      (acc_tail[port_index*CELL_W+:CELL_W]),
-          .acc_done      (acc_done[port_index]),
-          .acc_result    (acc_result),
-          .acc_cell      (acc_cell),
-          .cev_valid     (cev_valid[port_index]),
-          .cev_data      (cev_data[port_index*CEV_W+:CEV_W])
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .sys_ready          (sys_ready),
+          .cfg_port_en        (cfg_port_en),
+          .cfg_rtag_etype     (cfg_rtag_etype),
+          .cfg_pcf_etype      (cfg_pcf_etype),
+          .tb_local           (tb_local),
+          .rxq_valid          (rxq_valid[port_index]),
+          .rxq_ready          (rxq_ready[port_index]),
+          .rxq_data           (rxq_data[port_index*RXB_W+:RXB_W]),
+          .rxq_flush          (rxq_flush[port_index]),
+          .lkq_valid          (lkq_valid[port_index]),
+          .lkq_ready          (lkq_ready[port_index]),
+          .lkq_data           (lkq_data[port_index*LKQ_W+:LKQ_W]),
+          .lkr_valid          (lkr_valid),
+          .lkr_data           (lkr_data),
+          .cmq_valid          (cmq_valid[port_index]),
+          .cmq_ready          (cmq_ready[port_index]),
+          .cmq_data           (cmq_data[port_index*CMQ_W+:CMQ_W]),
+          .wr_req             (wr_req[port_index]),
+          .wr_addr            (wr_addr[port_index*BUF_ADDR_W+:BUF_ADDR_W]),
+          .wr_data            (wr_data[port_index*BUF_WORD_W+:BUF_WORD_W]),
+          .wr_tier            (wr_tier[port_index*WR_TIER_W+:WR_TIER_W]),
+          .wr_link_en         (wr_link_en[port_index]),
+          .wr_link_prev       (wr_link_prev[port_index*CELL_W+:CELL_W]),
+          .wr_gnt             (wr_gnt[port_index]),
+          .acc_req            (acc_req[port_index]),
+          .acc_op             (acc_op[port_index*ACC_OP_W+:ACC_OP_W]),
+          .acc_class          (acc_class[port_index*ACLASS_W+:ACLASS_W]),
+          .acc_cells          (acc_cells[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
+          .acc_head           (acc_head[port_index*CELL_W+:CELL_W]),
+          .acc_tail           (acc_tail[port_index*CELL_W+:CELL_W]),
+          .acc_done           (acc_done[port_index]),
+          .acc_result         (acc_result),
+          .acc_cell           (acc_cell),
+          .counter_event_valid(counter_event_valid[port_index]),
+          .counter_event_data (counter_event_data[port_index*CEV_W+:CEV_W])
       );
     end
   endgenerate

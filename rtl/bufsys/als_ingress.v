@@ -37,8 +37,8 @@ module als_ingress (
     acc_done,
     acc_result,
     acc_cell,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   parameter PORT = 0;
@@ -84,8 +84,8 @@ module als_ingress (
   input wire acc_done;
   input wire [ACC_RESULT_W-1:0] acc_result;
   input wire [CELL_W-1:0] acc_cell;
-  output wire cev_valid;
-  output wire [CEV_W-1:0] cev_data;
+  output wire counter_event_valid;
+  output wire [CEV_W-1:0] counter_event_data;
 
   // Receive stage to commit stage
   wire take_frame;
@@ -210,8 +210,8 @@ module als_ingress (
       .commit_head         (commit_head),
       .commit_tail         (commit_tail),
       .commit_event_taken  (commit_event_taken),
-      .cev_valid           (cev_valid),
-      .cev_data            (cev_data)
+      .counter_event_valid (counter_event_valid),
+      .counter_event_data  (counter_event_data)
   );
 
 endmodule

@@ -35,8 +35,8 @@ module als_ingress_commit (
     commit_head,
     commit_tail,
     commit_event_taken,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   parameter PORT = 0;
@@ -78,8 +78,8 @@ module als_ingress_commit (
   output reg [CELL_W-1:0] commit_head;
   output reg [CELL_W-1:0] commit_tail;
   output wire commit_event_taken;
-  output reg cev_valid;
-  output reg [CEV_W-1:0] cev_data;
+  output reg counter_event_valid;
+  output reg [CEV_W-1:0] counter_event_data;
 
   reg [LKR_W-1:0] commit_lookup;
   reg [LEN_W-1:0] commit_length;
@@ -207,23 +207,25 @@ module als_ingress_commit (
 
   // Counter events: the commit side first, a start-of-frame event waits
   always @(*) begin
-    cev_valid = 1'b0;
-    cev_data  = {CEV_W{1'b0}};
+    counter_event_valid = 1'b0;
+    counter_event_data  = {CEV_W{1'b0}};
     if (cmq_valid && cmq_ready) begin
-      cev_valid = 1'b1;
-      cev_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_OK;
-      cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;
-      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {{(CEV_VALUE_W - LEN_W) {1'b0}}, commit_length};
+      counter_event_valid = 1'b1;
+      counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_OK;
+      counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;
+      counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = {
+        {(CEV_VALUE_W - LEN_W) {1'b0}}, commit_length
+      };
     end else if (commit_free_ok && commit_event_valid) begin
-      cev_valid = 1'b1;
-      cev_data[CEV_CODE_LSB+:CEV_CODE_W] = commit_event_code;
-      cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = commit_event_index;
-      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = 1;
+      counter_event_valid = 1'b1;
+      counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] = commit_event_code;
+      counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = commit_event_index;
+      counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = 1;
     end else if (receive_event) begin
-      cev_valid = 1'b1;
-      cev_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_DISABLED;
-      cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;
-      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = 1;
+      counter_event_valid = 1'b1;
+      counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_DISABLED;
+      counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;
+      counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = 1;
     end
   end
 

@@ -23,16 +23,16 @@ module als_cls (
     tb_cycle_num,
     sc_bank_active,
     sc_bank_switch_cycle,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
-    cev_valid,
-    cev_data,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data,
     init_done
@@ -63,16 +63,16 @@ module als_cls (
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire sc_bank_active;
   input wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
-  input wire tbl_req_valid;
-  input wire [2:0] tbl_req_target;
-  input wire [2:0] tbl_req_op;
-  input wire [15:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
-  output wire cev_valid;
-  output wire [CEV_W-1:0] cev_data;
+  input wire table_req_valid;
+  input wire [2:0] table_req_target;
+  input wire [2:0] table_req_op;
+  input wire [15:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
+  output wire counter_event_valid;
+  output wire [CEV_W-1:0] counter_event_data;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output reg init_done;
@@ -251,14 +251,14 @@ module als_cls (
       command_address <= {TBL_ADDR_W{1'b0}};
       command_write_data <= {COMMAND_DATA_W{1'b0}};
     end else begin
-      if (tbl_req_valid && !command_busy && (tbl_req_target == TBL_HASH ||
-                                         tbl_req_target == TBL_FLOW)) begin
+      if (table_req_valid && !command_busy && (table_req_target == TBL_HASH ||
+                                         table_req_target == TBL_FLOW)) begin
         command_busy <= 1'b1;
         command_pending <= 1'b1;
-        command_target <= tbl_req_target;
-        command_operation <= tbl_req_op;
-        command_address <= tbl_req_addr;
-        command_write_data <= tbl_req_wdata[COMMAND_DATA_W-1:0];
+        command_target <= table_req_target;
+        command_operation <= table_req_op;
+        command_address <= table_req_addr;
+        command_write_data <= table_req_wdata[COMMAND_DATA_W-1:0];
       end else begin
         if (take_command) begin
           command_pending <= 1'b0;
@@ -274,7 +274,7 @@ module als_cls (
 
   // The table bus is as wide as the widest table in the switch, and the
   // lookup engine's tables use only its low bits.
-  wire unused_ok = &{1'b0, tbl_req_wdata[TBL_DATA_W-1:COMMAND_DATA_W]};
+  wire unused_ok = &{1'b0, table_req_wdata[TBL_DATA_W-1:COMMAND_DATA_W]};
 
   // Slot arbiter
   assign slot_open = init_done && slot_gap == 2'd0;
@@ -443,9 +443,9 @@ module als_cls (
   );
 
   // Command response, four cycles into the slot
-  assign tbl_done   = stage_table[4];
-  assign tbl_status = command_hash ? hash_status : flow_status;
-  assign tbl_rdata  = command_hash ? hash_read_data : flow_read_data;
+  assign table_done   = stage_table[4];
+  assign table_status = command_hash ? hash_status : flow_status;
+  assign table_rdata  = command_hash ? hash_read_data : flow_read_data;
 
   // Request pipeline
   always @(posedge clk or negedge rst_n) begin
@@ -581,36 +581,36 @@ module als_cls (
 
   // Eighth cycle: class, masks, verdict and events
   als_cls_response u_response (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .cfg_port_en       (cfg_port_en),
-      .cfg_port_es       (cfg_port_es),
-      .cfg_flood_mask    (cfg_flood_mask),
-      .cfg_pcf_to_host   (cfg_pcf_to_host),
-      .response_lookup_s7(stage_lookup[7]),
-      .response_table_s7 (stage_table[7]),
-      .request_port_s7   (request_port_s7),
-      .request_clone_s7  (request_clone_s7),
-      .request_pcf_s7    (request_pcf_s7),
-      .request_local_s7  (request_local_s7),
-      .request_enabled_s7(request_enabled_s7),
-      .request_hit_s7    (request_hit_s7),
-      .request_result_s7 (request_result_s7),
-      .request_tt_flow_s7(request_tt_flow_s7),
-      .request_rc_flow_s7(request_rc_flow_s7),
-      .request_bank_s7   (request_bank_s7),
-      .request_old_s7    (request_old_s7),
-      .request_full_s7   (request_full_s7),
-      .request_cycle_s7  (time_cycle_s4),
-      .flow_entry_s7     (flow_entry_s7),
-      .flow_inside_s7    (flow_inside_s7),
-      .flow_conform_s7   (flow_conform_s7),
-      .lkr_valid         (lkr_valid),
-      .lkr_data          (lkr_data),
-      .cev_valid         (cev_valid),
-      .cev_data          (cev_data),
-      .eev_valid         (eev_valid),
-      .eev_data          (eev_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_port_en        (cfg_port_en),
+      .cfg_port_es        (cfg_port_es),
+      .cfg_flood_mask     (cfg_flood_mask),
+      .cfg_pcf_to_host    (cfg_pcf_to_host),
+      .response_lookup_s7 (stage_lookup[7]),
+      .response_table_s7  (stage_table[7]),
+      .request_port_s7    (request_port_s7),
+      .request_clone_s7   (request_clone_s7),
+      .request_pcf_s7     (request_pcf_s7),
+      .request_local_s7   (request_local_s7),
+      .request_enabled_s7 (request_enabled_s7),
+      .request_hit_s7     (request_hit_s7),
+      .request_result_s7  (request_result_s7),
+      .request_tt_flow_s7 (request_tt_flow_s7),
+      .request_rc_flow_s7 (request_rc_flow_s7),
+      .request_bank_s7    (request_bank_s7),
+      .request_old_s7     (request_old_s7),
+      .request_full_s7    (request_full_s7),
+      .request_cycle_s7   (time_cycle_s4),
+      .flow_entry_s7      (flow_entry_s7),
+      .flow_inside_s7     (flow_inside_s7),
+      .flow_conform_s7    (flow_conform_s7),
+      .lkr_valid          (lkr_valid),
+      .lkr_data           (lkr_data),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data),
+      .eev_valid          (eev_valid),
+      .eev_data           (eev_data)
   );
 
 endmodule

@@ -28,8 +28,8 @@ module als_cls_response (
     flow_conform_s7,
     lkr_valid,
     lkr_data,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data
 );
@@ -66,8 +66,8 @@ module als_cls_response (
   input wire flow_conform_s7;
   output reg lkr_valid;
   output reg [LKR_W-1:0] lkr_data;
-  output reg cev_valid;
-  output reg [CEV_W-1:0] cev_data;
+  output reg counter_event_valid;
+  output reg [CEV_W-1:0] counter_event_data;
   output reg eev_valid;
   output reg [EEV_W-1:0] eev_data;
 
@@ -171,17 +171,17 @@ module als_cls_response (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       lkr_valid <= 1'b0;
-      lkr_data  <= {LKR_W{1'b0}};
-      cev_valid <= 1'b0;
-      cev_data  <= {CEV_W{1'b0}};
+      lkr_data <= {LKR_W{1'b0}};
+      counter_event_valid <= 1'b0;
+      counter_event_data <= {CEV_W{1'b0}};
       eev_valid <= 1'b0;
-      eev_data  <= {EEV_W{1'b0}};
+      eev_data <= {EEV_W{1'b0}};
     end else begin
       lkr_valid <= response_lookup_s7;
-      cev_valid <= 1'b0;
+      counter_event_valid <= 1'b0;
       eev_valid <= 1'b0;
-      cev_data  <= {CEV_W{1'b0}};
-      eev_data  <= {EEV_W{1'b0}};
+      counter_event_data <= {CEV_W{1'b0}};
+      eev_data <= {EEV_W{1'b0}};
       if (response_lookup_s7) begin
         lkr_data <= {LKR_W{1'b0}};
         lkr_data[LKR_PORT_LSB+:PORT_W] <= request_port_s7;
@@ -204,16 +204,16 @@ module als_cls_response (
 
         // Counters
         if (response_miss) begin
-          cev_valid <= 1'b1;
-          cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_LOOKUP_MISS;
-          cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
+          counter_event_valid <= 1'b1;
+          counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_LOOKUP_MISS;
+          counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
             {(CEV_INDEX_W - PORT_W) {1'b0}}, request_port_s7
           };
         end else if (response_why == LKR_DROP_WINDOW || response_why == LKR_DROP_POLICED) begin
-          cev_valid <= 1'b1;
-          cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? CEV_FLOW_WINDOW :
+          counter_event_valid <= 1'b1;
+          counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? CEV_FLOW_WINDOW :
               CEV_FLOW_POLICED;
-          cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= entry_s7[RESULT_FLOW_LSB+:FLOW_W];
+          counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= entry_s7[RESULT_FLOW_LSB+:FLOW_W];
         end
 
         // Error log

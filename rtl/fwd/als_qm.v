@@ -17,9 +17,9 @@ module als_qm (
     enqueue_go_valid,
     enqueue_go_high,
     queue_nonempty,
-    q_head,
-    q_pop_valid,
-    q_pop_queue,
+    queue_head,
+    queue_pop_valid,
+    queue_pop_index,
     cfg_pool_rsv_pcf,
     cfg_pool_rsv_race,
     cfg_qlim_cells,
@@ -49,9 +49,9 @@ module als_qm (
   input wire enqueue_go_valid;
   input wire enqueue_go_high;
   output wire [QUEUES-1:0] queue_nonempty;
-  output wire [QUEUES*QE_W-1:0] q_head;
-  input wire q_pop_valid;
-  input wire [QUEUE_W-1:0] q_pop_queue;
+  output wire [QUEUES*QE_W-1:0] queue_head;
+  input wire queue_pop_valid;
+  input wire [QUEUE_W-1:0] queue_pop_index;
   input wire [POOL_W-1:0] cfg_pool_rsv_pcf;
   input wire [POOL_W-1:0] cfg_pool_rsv_race;
   input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
@@ -113,7 +113,7 @@ module als_qm (
   genvar gq;
   generate
     for (gq = 0; gq < QUEUES; gq = gq + 1) begin : g_head
-      assign q_head[gq*QE_W+:QE_W] = head_entry[gq];
+      assign queue_head[gq*QE_W+:QE_W] = head_entry[gq];
     end
   endgenerate
 
@@ -239,13 +239,13 @@ module als_qm (
   wire admission_high = admission_qtype_onehot[QTYPE_PCF] | admission_qtype_onehot[QTYPE_RACE];
 
   // pop
-  wire [QTYPE_W-1:0] pop_queue_type = q_pop_queue[QTYPE_W-1:0];
+  wire [QTYPE_W-1:0] pop_queue_type = queue_pop_index[QTYPE_W-1:0];
 
   // ---------------------------------------------------------------------
   // Pool accounting
   // ---------------------------------------------------------------------
   wire admission_high_last = (admission_qtype_last == QTYPE_PCF) | (admission_qtype_last == QTYPE_RACE);
-  wire [COUNT_W-1:0] pop_decrement = {{(COUNT_W - 1) {1'b0}}, q_pop_valid};
+  wire [COUNT_W-1:0] pop_decrement = {{(COUNT_W - 1) {1'b0}}, queue_pop_valid};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -290,7 +290,7 @@ module als_qm (
     for (gh = 0; gh < QUEUES; gh = gh + 1) begin : g_held
       localparam [QUEUE_W-1:0] QUEUE_INDEX = gh;
       wire held_add_now = admission_grant[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & admission_qtype_onehot[QUEUE_INDEX[QTYPE_W-1:0]];
-      wire held_pop = q_pop_valid & (q_pop_queue == QUEUE_INDEX);
+      wire held_pop = queue_pop_valid & (queue_pop_index == QUEUE_INDEX);
 
       // Cells of the head entry, found per queue so that a pop needs no
       // select of the popped queue's length
@@ -521,7 +521,7 @@ module als_qm (
   generate
     for (gr = 0; gr < QUEUES; gr = gr + 1) begin : g_queue
       localparam [QUEUE_W-1:0] QUEUE_INDEX = gr;
-      wire queue_pop = q_pop_valid & (q_pop_queue == QUEUE_INDEX);
+      wire queue_pop = queue_pop_valid & (queue_pop_index == QUEUE_INDEX);
       wire queue_direct = work_direct[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (work_qtype == QUEUE_INDEX[QTYPE_W-1:0]);
       wire queue_refill = refill_valid & (refill_queue == QUEUE_INDEX);
       wire queue_append = work_append[QUEUE_INDEX[QUEUE_W-1:QTYPE_W]] & (work_qtype == QUEUE_INDEX[QTYPE_W-1:0]);

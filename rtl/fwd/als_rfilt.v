@@ -21,8 +21,8 @@ module als_rfilt (
     sev_valid,
     sev_ready,
     sev_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     ttq_valid,
     ttq_ready,
     ttq_data,
@@ -42,26 +42,26 @@ module als_rfilt (
     cfg_seq_resync,
     tb_cycle_num,
     tb_cycle_pulse,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
-    cev_valid,
-    cev_data,
-    cev_lost,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
+    counter_event_valid,
+    counter_event_data,
+    counter_event_lost,
     eev_valid,
     eev_data,
     init_done,
     cfg_sync_en,
-    pcf_cap_valid,
-    pcf_cap_data,
-    hpcf_push_valid,
-    hpcf_push_time,
-    hpcf_room
+    pcf_capture_valid,
+    pcf_capture_data,
+    host_pcf_push_valid,
+    host_pcf_push_time,
+    host_pcf_room
 );
 
   `include "als_params.vh"
@@ -88,8 +88,8 @@ module als_rfilt (
   input wire sev_valid;
   output wire sev_ready;
   input wire [SEV_W-1:0] sev_data;
-  output wire ev_done_valid;
-  output wire [PORT_W-1:0] ev_done_port;
+  output wire event_done_valid;
+  output wire [PORT_W-1:0] event_done_port;
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
@@ -109,26 +109,26 @@ module als_rfilt (
   input wire [7:0] cfg_seq_resync;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire tb_cycle_pulse;
-  input wire tbl_req_valid;
-  input wire [TBL_TARGET_W-1:0] tbl_req_target;
-  input wire [TBL_OP_W-1:0] tbl_req_op;
-  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [TBL_STATUS_W-1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
-  output wire [1:0] cev_valid;
-  output wire [2*CEV_W-1:0] cev_data;
-  output wire [CEV_LOST_W-1:0] cev_lost;
+  input wire table_req_valid;
+  input wire [TBL_TARGET_W-1:0] table_req_target;
+  input wire [TBL_OP_W-1:0] table_req_op;
+  input wire [TBL_ADDR_W-1:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [TBL_STATUS_W-1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
+  output wire [1:0] counter_event_valid;
+  output wire [2*CEV_W-1:0] counter_event_data;
+  output wire [CEV_LOST_W-1:0] counter_event_lost;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire init_done;
   input wire cfg_sync_en;
-  output wire pcf_cap_valid;
-  output wire [PCFC_W-1:0] pcf_cap_data;
-  output wire hpcf_push_valid;
-  output wire [TIME_W-1:0] hpcf_push_time;
-  input wire hpcf_room;
+  output wire pcf_capture_valid;
+  output wire [PCFC_W-1:0] pcf_capture_data;
+  output wire host_pcf_push_valid;
+  output wire [TIME_W-1:0] host_pcf_push_time;
+  input wire host_pcf_room;
 
   // stage 0
   wire table_error_done;
@@ -239,12 +239,12 @@ module als_rfilt (
       .sev_valid          (sev_valid),
       .sev_ready          (sev_ready),
       .sev_data           (sev_data),
-      .tbl_req_valid      (tbl_req_valid),
-      .tbl_req_target     (tbl_req_target),
-      .tbl_req_op         (tbl_req_op),
-      .tbl_req_addr       (tbl_req_addr),
-      .tbl_req_wdata      (tbl_req_wdata),
-      .tbl_done           (tbl_done),
+      .table_req_valid    (table_req_valid),
+      .table_req_target   (table_req_target),
+      .table_req_op       (table_req_op),
+      .table_req_addr     (table_req_addr),
+      .table_req_wdata    (table_req_wdata),
+      .table_done         (table_done),
       .table_error_done   (table_error_done),
       .cfg_port_es        (cfg_port_es),
       .cfg_port_hold      (cfg_port_hold),
@@ -269,7 +269,7 @@ module als_rfilt (
       .rel_taken          (rel_taken),
       .event_queue_count  (event_queue_count),
       .event_queue_push_s3(event_queue_push_s3),
-      .ev_done_valid      (ev_done_valid),
+      .event_done_valid   (event_done_valid),
       .admission_room     (admission_room),
       .valid_s1           (valid_s1),
       .op_s1              (op_s1),
@@ -342,8 +342,8 @@ module als_rfilt (
       .word_s3               (word_s3),
       .cfg_seq_resync        (cfg_seq_resync),
       .cfg_sync_en           (cfg_sync_en),
-      .pcf_cap_valid         (pcf_cap_valid),
-      .pcf_cap_data          (pcf_cap_data),
+      .pcf_capture_valid     (pcf_capture_valid),
+      .pcf_capture_data      (pcf_capture_data),
       .valid_s2              (valid_s2),
       .op_s2                 (op_s2),
       .flow_state_s2         (flow_state_s2),
@@ -423,7 +423,7 @@ module als_rfilt (
       .admission_data     (admission_data),
       .admission_grant    (admission_grant),
       .race_empty         (race_empty),
-      .hpcf_room          (hpcf_room),
+      .host_pcf_room      (host_pcf_room),
       .commit_s2          (commit_s2),
       .event_s2           (event_s2),
       .write_enable_s2    (write_enable_s2),
@@ -451,11 +451,11 @@ module als_rfilt (
       .overdue_s3         (overdue_s3),
       .eev_valid          (eev_valid),
       .eev_data           (eev_data),
-      .hpcf_push_valid    (hpcf_push_valid),
-      .hpcf_push_time     (hpcf_push_time),
-      .tbl_done           (tbl_done),
-      .tbl_status         (tbl_status),
-      .tbl_rdata          (tbl_rdata)
+      .host_pcf_push_valid(host_pcf_push_valid),
+      .host_pcf_push_time (host_pcf_push_time),
+      .table_done         (table_done),
+      .table_status       (table_status),
+      .table_rdata        (table_rdata)
   );
 
   als_rfilt_out u_out (
@@ -487,13 +487,13 @@ module als_rfilt (
       .ttq_valid          (ttq_valid),
       .ttq_ready          (ttq_ready),
       .ttq_data           (ttq_data),
-      .ev_done_valid      (ev_done_valid),
-      .ev_done_port       (ev_done_port),
+      .event_done_valid   (event_done_valid),
+      .event_done_port    (event_done_port),
       .enqueue_go_valid   (enqueue_go_valid),
       .enqueue_go_high    (enqueue_go_high),
-      .cev_valid          (cev_valid),
-      .cev_data           (cev_data),
-      .cev_lost           (cev_lost),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data),
+      .counter_event_lost (counter_event_lost),
       .ref_count          (ref_count),
       .ref_taken          (ref_taken),
       .rel_count          (rel_count),

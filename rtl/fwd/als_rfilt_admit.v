@@ -42,7 +42,7 @@ module als_rfilt_admit (
     admission_data,
     admission_grant,
     race_empty,
-    hpcf_room,
+    host_pcf_room,
     commit_s2,
     event_s2,
     write_enable_s2,
@@ -70,11 +70,11 @@ module als_rfilt_admit (
     overdue_s3,
     eev_valid,
     eev_data,
-    hpcf_push_valid,
-    hpcf_push_time,
-    tbl_done,
-    tbl_status,
-    tbl_rdata
+    host_pcf_push_valid,
+    host_pcf_push_time,
+    table_done,
+    table_status,
+    table_rdata
 );
 
   `include "als_params.vh"
@@ -124,7 +124,7 @@ module als_rfilt_admit (
   output wire [ADMISSION_W-1:0] admission_data;
   input wire [PORT_MASK_W-1:0] admission_grant;
   input wire [PORT_MASK_W-1:0] race_empty;
-  input wire hpcf_room;
+  input wire host_pcf_room;
   output wire commit_s2;
   output wire event_s2;
   output wire write_enable_s2;
@@ -152,11 +152,11 @@ module als_rfilt_admit (
   output reg [CEV_W-1:0] overdue_s3;
   output reg eev_valid;
   output reg [EEV_W-1:0] eev_data;
-  output reg hpcf_push_valid;
-  output reg [TIME_W-1:0] hpcf_push_time;
-  output reg tbl_done;
-  output reg [TBL_STATUS_W-1:0] tbl_status;
-  output reg [TBL_DATA_W-1:0] tbl_rdata;
+  output reg host_pcf_push_valid;
+  output reg [TIME_W-1:0] host_pcf_push_time;
+  output reg table_done;
+  output reg [TBL_STATUS_W-1:0] table_status;
+  output reg [TBL_DATA_W-1:0] table_rdata;
 
   localparam HOST_BIT = {1'b1, {(PORT_MASK_W - 1) {1'b0}}};
   localparam PENDING0_LSB = FS_SLOT0_LSB + HS_PEND_LSB;
@@ -200,7 +200,7 @@ module als_rfilt_admit (
   // A host copy of reason PCF needs room for its receive time in the host
   // port; without it the copy is refused like one to a full queue
   wire host_pcf = entry_s2[QE_REASON_LSB+:2] == HOST_REASON_PCF;
-  wire [PORT_MASK_W-1:0] room_keep = (host_pcf && !hpcf_room) ? ~HOST_BIT : {PORT_MASK_W{1'b1}};
+  wire [PORT_MASK_W-1:0] room_keep = (host_pcf && !host_pcf_room) ? ~HOST_BIT : {PORT_MASK_W{1'b1}};
   wire [PORT_MASK_W-1:0] want = (want_s2 | end_system_want) & room_keep;
 
   assign admission_valid = commit_s2 & !no_copies_s2;
@@ -329,8 +329,8 @@ module als_rfilt_admit (
       overdue_valid_s3    <= 1'b0;
       refused_s3          <= {PORT_MASK_W{1'b0}};
       eev_valid           <= 1'b0;
-      hpcf_push_valid     <= 1'b0;
-      tbl_done            <= 1'b0;
+      host_pcf_push_valid <= 1'b0;
+      table_done          <= 1'b0;
     end else begin
       valid_s3            <= valid_s2;
       commit_s3           <= commit_s2;
@@ -342,14 +342,14 @@ module als_rfilt_admit (
       overdue_valid_s3    <= overdue_s2;
       refused_s3          <= refused;
       eev_valid           <= (commit_s2 & late_s2) | miss_s2 | overdue_s2;
-      hpcf_push_valid     <= grant_s2[HOST_PORT] & host_pcf;
-      tbl_done            <= (valid_s2 & (op_s2 == RF_OP_TABLE)) | table_error_done;
+      host_pcf_push_valid <= grant_s2[HOST_PORT] & host_pcf;
+      table_done          <= (valid_s2 & (op_s2 == RF_OP_TABLE)) | table_error_done;
     end
   end
 
   always @(posedge clk) begin
     word_s3 <= word_final;
-    hpcf_push_time <= rx_time_s2;
+    host_pcf_push_time <= rx_time_s2;
     ref_fields_s3 <= ref_fields_s2;
     grant_s3 <= grant_s2;
     alloc_pending_s3 <= alloc_enable_s2 ? alloc_pending : {PORT_MASK_W{1'b0}};
@@ -371,8 +371,8 @@ module als_rfilt_admit (
     eev_data[EEV_PORT_LSB+:PORT_W] <= event_s2 ? event_port_s2 :
         overdue_s2 ? {PORT_W{1'b0}} : port_s2;
     eev_data[EEV_FLOW_LSB+:FLOW_W] <= flow_index_s2[FLOW_W-1:0];
-    tbl_status <= table_error_done ? TBL_ERROR : TBL_OK;
-    tbl_rdata <= table_error_done ? {TBL_DATA_W{1'b0}} : word_final[TBL_DATA_W-1:0];
+    table_status <= table_error_done ? TBL_ERROR : TBL_OK;
+    table_rdata <= table_error_done ? {TBL_DATA_W{1'b0}} : word_final[TBL_DATA_W-1:0];
   end
 
 endmodule

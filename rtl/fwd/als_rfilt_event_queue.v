@@ -13,8 +13,8 @@ module als_rfilt_event_queue (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     count
 );
 
@@ -33,8 +33,8 @@ module als_rfilt_event_queue (
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
-  output wire ev_done_valid;
-  output wire [PORT_W-1:0] ev_done_port;
+  output wire event_done_valid;
+  output wire [PORT_W-1:0] event_done_port;
   output reg [RF_FIFO_COUNT_W-1:0] count;
 
   localparam POINTER_W = RF_FIFO_COUNT_W - 1;
@@ -52,8 +52,8 @@ module als_rfilt_event_queue (
 
   assign ttq_valid = head_valid & head_launch & head_clear;
   assign ttq_data = queue_request[read_pointer];
-  assign ev_done_valid = head_valid & (!head_launch | (head_clear & ttq_ready));
-  assign ev_done_port = queue_request[read_pointer][TTQ_PORT_LSB+:PORT_W];
+  assign event_done_valid = head_valid & (!head_launch | (head_clear & ttq_ready));
+  assign event_done_port = queue_request[read_pointer][TTQ_PORT_LSB+:PORT_W];
 
   always @(posedge clk) begin
     if (push) begin
@@ -82,11 +82,11 @@ module als_rfilt_event_queue (
       if (push) begin
         write_pointer <= write_pointer + 1'b1;
       end
-      if (ev_done_valid) begin
+      if (event_done_valid) begin
         read_pointer <= read_pointer + 1'b1;
       end
       count <= count + {{(RF_FIFO_COUNT_W - 1) {1'b0}}, push} -
-          {{(RF_FIFO_COUNT_W - 1) {1'b0}}, ev_done_valid};
+          {{(RF_FIFO_COUNT_W - 1) {1'b0}}, event_done_valid};
     end
   end
 

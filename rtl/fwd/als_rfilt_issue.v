@@ -12,12 +12,12 @@ module als_rfilt_issue (
     sev_valid,
     sev_ready,
     sev_data,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
     table_error_done,
     cfg_port_es,
     cfg_port_hold,
@@ -42,7 +42,7 @@ module als_rfilt_issue (
     rel_taken,
     event_queue_count,
     event_queue_push_s3,
-    ev_done_valid,
+    event_done_valid,
     admission_room,
     valid_s1,
     op_s1,
@@ -82,12 +82,12 @@ module als_rfilt_issue (
   input wire sev_valid;
   output wire sev_ready;
   input wire [SEV_W-1:0] sev_data;
-  input wire tbl_req_valid;
-  input wire [TBL_TARGET_W-1:0] tbl_req_target;
-  input wire [TBL_OP_W-1:0] tbl_req_op;
-  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  input wire tbl_done;
+  input wire table_req_valid;
+  input wire [TBL_TARGET_W-1:0] table_req_target;
+  input wire [TBL_OP_W-1:0] table_req_op;
+  input wire [TBL_ADDR_W-1:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  input wire table_done;
   output reg table_error_done;
   input wire [PORT_MASK_W-1:0] cfg_port_es;
   input wire [PORT_MASK_W-1:0] cfg_port_hold;
@@ -112,7 +112,7 @@ module als_rfilt_issue (
   input wire rel_taken;
   input wire [RF_FIFO_COUNT_W-1:0] event_queue_count;
   input wire event_queue_push_s3;
-  input wire ev_done_valid;
+  input wire event_done_valid;
   input wire [QM_COMMAND_COUNT_W-1:0] admission_room;
   output reg valid_s1;
   output reg [RF_OP_W-1:0] op_s1;
@@ -139,7 +139,7 @@ module als_rfilt_issue (
   // Periods are kept modulo 2^PERIOD_W, and a table write replaces only the
   // sequence part of a flow word, so the remaining input bits are not read
   wire unused_ok = &{
-    1'b0, tb_cycle_num[ICYCLE_W-1:PERIOD_W], tbl_req_wdata[TBL_DATA_W-1:FS_SEQ_PART_W]
+    1'b0, tb_cycle_num[ICYCLE_W-1:PERIOD_W], table_req_wdata[TBL_DATA_W-1:FS_SEQ_PART_W]
   };
 
   // Post-reset clear of the flow state RAM
@@ -177,9 +177,9 @@ module als_rfilt_issue (
   reg [FLOW_W_P-1:0] table_flow;
   reg [FS_SEQ_PART_W-1:0] table_data;
 
-  wire table_take = tbl_req_valid & (tbl_req_target == TBL_SEQ) & !table_busy & init_done;
-  wire table_op_ok = ((tbl_req_op == TBL_OP_READ) | (tbl_req_op == TBL_OP_WRITE)) &
-      (tbl_req_addr[TBL_ADDR_W-1:FLOW_W_P] == {(TBL_ADDR_W - FLOW_W_P) {1'b0}});
+  wire table_take = table_req_valid & (table_req_target == TBL_SEQ) & !table_busy & init_done;
+  wire table_op_ok = ((table_req_op == TBL_OP_READ) | (table_req_op == TBL_OP_WRITE)) &
+      (table_req_addr[TBL_ADDR_W-1:FLOW_W_P] == {(TBL_ADDR_W - FLOW_W_P) {1'b0}});
 
   // Sweep passes, one started by each integration cycle
   reg sweep_active;
@@ -222,7 +222,7 @@ module als_rfilt_issue (
   wire [RF_FIFO_COUNT_W:0] ref_fill_next = {1'b0, ref_count} + {2'd0, inflight_commit} +
       {{RF_FIFO_COUNT_W{1'b0}}, pick_valid} - {{RF_FIFO_COUNT_W{1'b0}}, ref_taken};
   wire [RF_FIFO_COUNT_W:0] event_fill_next = {1'b0, event_queue_count} + {2'd0, inflight_event} -
-      {{RF_FIFO_COUNT_W{1'b0}}, ev_done_valid};
+      {{RF_FIFO_COUNT_W{1'b0}}, event_done_valid};
   wire [RF_FIFO_COUNT_W:0] admission_need_next = {2'd0, inflight_admission} +
       {{RF_FIFO_COUNT_W{1'b0}}, pick_valid};
   wire room_release_next = release_fill_next < (RF_REL_DEPTH - 1);
@@ -326,7 +326,7 @@ module als_rfilt_issue (
   end
 
   wire table_wait_next = table_take ? table_op_ok : (table_wait & !issue_table);
-  wire [FLOW_W_P-1:0] table_flow_next = table_take ? tbl_req_addr[FLOW_W_P-1:0] : table_flow;
+  wire [FLOW_W_P-1:0] table_flow_next = table_take ? table_req_addr[FLOW_W_P-1:0] : table_flow;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,10 +342,10 @@ module als_rfilt_issue (
       table_flow       <= table_flow_next;
       if (table_take) begin
         table_busy  <= 1'b1;
-        table_write <= (tbl_req_op == TBL_OP_WRITE);
-        table_data  <= tbl_req_wdata[FS_SEQ_PART_W-1:0];
+        table_write <= (table_req_op == TBL_OP_WRITE);
+        table_data  <= table_req_wdata[FS_SEQ_PART_W-1:0];
       end else begin
-        if (tbl_done) begin
+        if (table_done) begin
           table_busy <= 1'b0;
         end
       end
@@ -425,7 +425,7 @@ module als_rfilt_issue (
       {{RF_FIFO_COUNT_W{1'b0}}, issue_any} + {{RF_FIFO_COUNT_W{1'b0}}, valid_s1} +
       {{RF_FIFO_COUNT_W{1'b0}}, valid_s2};
   wire [RF_FIFO_COUNT_W:0] event_fill_later = {1'b0, event_queue_count} +
-      {{RF_FIFO_COUNT_W{1'b0}}, event_queue_push_s3} - {{RF_FIFO_COUNT_W{1'b0}}, ev_done_valid} +
+      {{RF_FIFO_COUNT_W{1'b0}}, event_queue_push_s3} - {{RF_FIFO_COUNT_W{1'b0}}, event_done_valid} +
       {{RF_FIFO_COUNT_W{1'b0}}, issue_event} + {{RF_FIFO_COUNT_W{1'b0}}, event_s1} +
       {{RF_FIFO_COUNT_W{1'b0}}, event_s2};
 

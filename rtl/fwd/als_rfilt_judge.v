@@ -29,8 +29,8 @@ module als_rfilt_judge (
     word_s3,
     cfg_seq_resync,
     cfg_sync_en,
-    pcf_cap_valid,
-    pcf_cap_data,
+    pcf_capture_valid,
+    pcf_capture_data,
     valid_s2,
     op_s2,
     flow_state_s2,
@@ -102,8 +102,8 @@ module als_rfilt_judge (
   input wire [FS_W-1:0] word_s3;
   input wire [7:0] cfg_seq_resync;
   input wire cfg_sync_en;
-  output reg pcf_cap_valid;
-  output reg [PCFC_W-1:0] pcf_cap_data;
+  output reg pcf_capture_valid;
+  output reg [PCFC_W-1:0] pcf_capture_data;
   output reg valid_s2;
   output reg [RF_OP_W-1:0] op_s2;
   output reg flow_state_s2;
@@ -216,27 +216,27 @@ module als_rfilt_judge (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pcf_cap_valid <= 1'b0;
+      pcf_capture_valid <= 1'b0;
     end else begin
-      pcf_cap_valid <= capture_s1;
+      pcf_capture_valid <= capture_s1;
     end
   end
 
   always @(posedge clk) begin
     if (capture_s1) begin
-      pcf_cap_data[PCFC_PORT_LSB+:PORT_W] <= port_s1;
-      pcf_cap_data[PCFC_TS_LSB+:TIME_W] <= request_s1[CMQ_TS_LSB+:TIME_W];
-      pcf_cap_data[PCFC_TYPE_LSB+:PCF_TYPE_W] <= request_s1[CMQ_PCF_TYPE_LSB+:PCF_TYPE_W];
-      pcf_cap_data[PCFC_SENDER_LSB+:PCF_SENDER_W] <= request_s1[CMQ_PCF_SENDER_LSB+:PCF_SENDER_W];
-      pcf_cap_data[PCFC_ICYCLE_LSB+:ICYCLE_W] <= request_s1[CMQ_PCF_ICYCLE_LSB+:ICYCLE_W];
-      pcf_cap_data[PCFC_MEMBERSHIP_LSB+:PCF_MEMBERSHIP_W] <=
+      pcf_capture_data[PCFC_PORT_LSB+:PORT_W] <= port_s1;
+      pcf_capture_data[PCFC_TS_LSB+:TIME_W] <= request_s1[CMQ_TS_LSB+:TIME_W];
+      pcf_capture_data[PCFC_TYPE_LSB+:PCF_TYPE_W] <= request_s1[CMQ_PCF_TYPE_LSB+:PCF_TYPE_W];
+      pcf_capture_data[PCFC_SENDER_LSB+:PCF_SENDER_W] <= request_s1[CMQ_PCF_SENDER_LSB+:PCF_SENDER_W];
+      pcf_capture_data[PCFC_ICYCLE_LSB+:ICYCLE_W] <= request_s1[CMQ_PCF_ICYCLE_LSB+:ICYCLE_W];
+      pcf_capture_data[PCFC_MEMBERSHIP_LSB+:PCF_MEMBERSHIP_W] <=
           request_s1[CMQ_PCF_MEMBERSHIP_LSB+:PCF_MEMBERSHIP_W];
-      pcf_cap_data[PCFC_PRIORITY_LSB+:PCF_PRIORITY_W] <=
+      pcf_capture_data[PCFC_PRIORITY_LSB+:PCF_PRIORITY_W] <=
           request_s1[CMQ_PCF_PRIORITY_LSB+:PCF_PRIORITY_W];
-      pcf_cap_data[PCFC_DOMAIN_LSB+:PCF_DOMAIN_W] <= request_s1[CMQ_PCF_DOMAIN_LSB+:PCF_DOMAIN_W];
-      pcf_cap_data[PCFC_TC_LSB+:TIME_W] <= request_s1[CMQ_PCF_TC_LSB+:TIME_W];
-      pcf_cap_data[PCFC_LEN_LSB+:LEN_W] <= request_s1[CMQ_LEN_LSB+:LEN_W];
-      pcf_cap_data[PCFC_VLAN_BIT] <= request_s1[CMQ_VLAN_BIT];
+      pcf_capture_data[PCFC_DOMAIN_LSB+:PCF_DOMAIN_W] <= request_s1[CMQ_PCF_DOMAIN_LSB+:PCF_DOMAIN_W];
+      pcf_capture_data[PCFC_TC_LSB+:TIME_W] <= request_s1[CMQ_PCF_TC_LSB+:TIME_W];
+      pcf_capture_data[PCFC_LEN_LSB+:LEN_W] <= request_s1[CMQ_LEN_LSB+:LEN_W];
+      pcf_capture_data[PCFC_VLAN_BIT] <= request_s1[CMQ_VLAN_BIT];
     end
   end
 

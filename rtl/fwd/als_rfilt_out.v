@@ -30,13 +30,13 @@ module als_rfilt_out (
     ttq_valid,
     ttq_ready,
     ttq_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     enqueue_go_valid,
     enqueue_go_high,
-    cev_valid,
-    cev_data,
-    cev_lost,
+    counter_event_valid,
+    counter_event_data,
+    counter_event_lost,
     ref_count,
     ref_taken,
     rel_count,
@@ -78,13 +78,13 @@ module als_rfilt_out (
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
-  output wire ev_done_valid;
-  output wire [PORT_W-1:0] ev_done_port;
+  output wire event_done_valid;
+  output wire [PORT_W-1:0] event_done_port;
   output wire enqueue_go_valid;
   output wire enqueue_go_high;
-  output wire [1:0] cev_valid;
-  output wire [2*CEV_W-1:0] cev_data;
-  output wire [CEV_LOST_W-1:0] cev_lost;
+  output wire [1:0] counter_event_valid;
+  output wire [2*CEV_W-1:0] counter_event_data;
+  output wire [CEV_LOST_W-1:0] counter_event_lost;
   output wire [RF_FIFO_COUNT_W-1:0] ref_count;
   output wire ref_taken;
   output wire [RF_FIFO_COUNT_W-1:0] rel_count;
@@ -150,19 +150,19 @@ module als_rfilt_out (
   wire [RF_FIFO_COUNT_W-1:0] refs_ahead = ref_count - {{(RF_FIFO_COUNT_W - 1) {1'b0}}, ref_taken};
 
   als_rfilt_event_queue u_event_queue (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .push         (event_queue_push_s3),
-      .push_launch  (launch_s3),
-      .push_request (ttq_s3),
-      .refs_ahead   (refs_ahead),
-      .ref_taken    (ref_taken),
-      .ttq_valid    (ttq_valid),
-      .ttq_ready    (ttq_ready),
-      .ttq_data     (ttq_data),
-      .ev_done_valid(ev_done_valid),
-      .ev_done_port (ev_done_port),
-      .count        (event_queue_count)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (event_queue_push_s3),
+      .push_launch     (launch_s3),
+      .push_request    (ttq_s3),
+      .refs_ahead      (refs_ahead),
+      .ref_taken       (ref_taken),
+      .ttq_valid       (ttq_valid),
+      .ttq_ready       (ttq_ready),
+      .ttq_data        (ttq_data),
+      .event_done_valid(event_done_valid),
+      .event_done_port (event_done_port),
+      .count           (event_queue_count)
   );
 
   // counter streams
@@ -177,10 +177,10 @@ module als_rfilt_out (
       .take       (!overdue_valid_s3),
       .event_valid(queue_full_valid),
       .event_data (queue_full_event),
-      .lost_count (cev_lost)
+      .lost_count (counter_event_lost)
   );
 
-  assign cev_valid = {overdue_valid_s3 | queue_full_valid, verdict_valid_s3};
-  assign cev_data  = {overdue_valid_s3 ? overdue_s3 : queue_full_event, verdict_s3};
+  assign counter_event_valid = {overdue_valid_s3 | queue_full_valid, verdict_valid_s3};
+  assign counter_event_data  = {overdue_valid_s3 ? overdue_s3 : queue_full_event, verdict_s3};
 
 endmodule

@@ -166,18 +166,18 @@ localparam CNT_FIELD_HIGH = 2'd2;
 // is the sum of every bank that holds it.
 localparam CNT_BANKS = 12;
 localparam CNT_BANK_W = 4;
-localparam CBANK_RX_LO = 4'd0;         // ingress streams 0 to 5, codes 0 to 7
-localparam CBANK_RX_HI = 4'd1;         // ingress streams 6 to 10
-localparam CBANK_TX_LO = 4'd2;         // egress streams 0 to 5, codes 16 to 19
-localparam CBANK_TX_HI = 4'd3;         // egress streams 6 to 10
-localparam CBANK_PULSE = 4'd4;         // tx_late_pulse, tx_abort_pulse, rx_drop_pulse
-localparam CBANK_MAXLEN_LO = 4'd5;     // FLOW_MAXLEN of ingress streams 0 to 5
-localparam CBANK_MAXLEN_HI = 4'd6;     // FLOW_MAXLEN of ingress streams 6 to 10
-localparam CBANK_LOOKUP = 4'd7;        // lookup stream
-localparam CBANK_COMMIT0 = 4'd8;       // commit stream 0
-localparam CBANK_COMMIT1 = 4'd9;       // commit stream 1
-localparam CBANK_SYNC_FRAME = 4'd10;   // synchronization stream 0
-localparam CBANK_SYNC_STATE = 4'd11;   // synchronization stream 1
+localparam CBANK_RX_LO = 4'd0;  // ingress streams 0 to 5, codes 0 to 7
+localparam CBANK_RX_HI = 4'd1;  // ingress streams 6 to 10
+localparam CBANK_TX_LO = 4'd2;  // egress streams 0 to 5, codes 16 to 19
+localparam CBANK_TX_HI = 4'd3;  // egress streams 6 to 10
+localparam CBANK_PULSE = 4'd4;  // tx_late_pulse, tx_abort_pulse, rx_drop_pulse
+localparam CBANK_MAXLEN_LO = 4'd5;  // FLOW_MAXLEN of ingress streams 0 to 5
+localparam CBANK_MAXLEN_HI = 4'd6;  // FLOW_MAXLEN of ingress streams 6 to 10
+localparam CBANK_LOOKUP = 4'd7;  // lookup stream
+localparam CBANK_COMMIT0 = 4'd8;  // commit stream 0
+localparam CBANK_COMMIT1 = 4'd9;  // commit stream 1
+localparam CBANK_SYNC_FRAME = 4'd10;  // synchronization stream 0
+localparam CBANK_SYNC_STATE = 4'd11;  // synchronization stream 1
 localparam LANE_BANKS = 7;
 
 // Lane layouts: receive lanes hold codes 0 to 7, transmit lanes 16 to 19,
@@ -202,11 +202,11 @@ localparam MAXLEN_LANE_DEPTH = 512;
 localparam MAXLEN_LANE_ADDR_W = 9;
 
 // Stream banks: flow codes in slots of FLOW_WORDS, then the wide counters
-localparam LOOKUP_BANK_DEPTH = 1040;     // WINDOW, POLICED, 16 LOOKUP_MISS
+localparam LOOKUP_BANK_DEPTH = 1040;  // WINDOW, POLICED, 16 LOOKUP_MISS
 localparam LOOKUP_BANK_ADDR_W = 11;
-localparam COMMIT0_BANK_DEPTH = 2576;    // MAXLEN, ACCEPT, DUP, STALE, LATE, 16 TT_MISS
+localparam COMMIT0_BANK_DEPTH = 2576;  // MAXLEN, ACCEPT, DUP, STALE, LATE, 16 TT_MISS
 localparam COMMIT0_BANK_ADDR_W = 12;
-localparam COMMIT1_BANK_DEPTH = 576;     // OVERDUE, 64 QUEUE_FULL
+localparam COMMIT1_BANK_DEPTH = 576;  // OVERDUE, 64 QUEUE_FULL
 localparam COMMIT1_BANK_ADDR_W = 10;
 localparam QUEUE_INDEXES = 64;
 localparam SYNC_BANK_DEPTH = 128;
@@ -268,12 +268,12 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
   reg [1:0] flow_field;
   reg [CNT_PLACE_ADDR_W-1:0] flow_word;
   begin
-    place_held = 1'b0;
+    place_held  = 1'b0;
     place_field = CNT_FIELD_WIDE;
-    place_addr = {CNT_PLACE_ADDR_W{1'b0}};
-    index_port = (index < PORT_BANK_DEPTH);
-    flow_field = index[0] ? CNT_FIELD_HIGH : CNT_FIELD_LOW;
-    flow_word = {{(CNT_PLACE_ADDR_W - FLOW_WORD_W) {1'b0}}, index[9:1]};
+    place_addr  = {CNT_PLACE_ADDR_W{1'b0}};
+    index_port  = (index < PORT_BANK_DEPTH);
+    flow_field  = index[0] ? CNT_FIELD_HIGH : CNT_FIELD_LOW;
+    flow_word   = {{(CNT_PLACE_ADDR_W - FLOW_WORD_W) {1'b0}}, index[9:1]};
     case (bank)
       CBANK_RX_LO, CBANK_RX_HI: begin
         place_held = (code <= CEV_RX_DISABLED) && index_port;
@@ -360,9 +360,7 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
       CBANK_SYNC_FRAME: begin
         place_held = ((code == CEV_SYNC_REJECT) && (index < SYNC_REJECT_INDEXES)) ||
             ((code == CEV_SYNC_ACCEPT) && (index < SYNC_SLOT_INDEXES));
-        place_addr[SYNC_BANK_ADDR_W-1:0] = {
-          1'b0, code == CEV_SYNC_ACCEPT, index[SYNC_INDEX_W-1:0]
-        };
+        place_addr[SYNC_BANK_ADDR_W-1:0] = {1'b0, code == CEV_SYNC_ACCEPT, index[SYNC_INDEX_W-1:0]};
       end
       CBANK_SYNC_STATE: begin
         case (code)

@@ -217,11 +217,17 @@ function [SYNC_RELATIVE_W-1:0] sync_sum4;
   reg carry2;
   begin
     s1 = a ^ b ^ c;
-    k1 = {(a[SYNC_RELATIVE_W-2:0] & b[SYNC_RELATIVE_W-2:0]) | (a[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]) |
-          (b[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]), ones[0]};
+    k1 = {
+      (a[SYNC_RELATIVE_W-2:0] & b[SYNC_RELATIVE_W-2:0]) | (a[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]) |
+          (b[SYNC_RELATIVE_W-2:0] & c[SYNC_RELATIVE_W-2:0]),
+      ones[0]
+    };
     s2 = s1 ^ k1 ^ d;
-    k2 = {(s1[SYNC_RELATIVE_W-2:0] & k1[SYNC_RELATIVE_W-2:0]) | (s1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]) |
-          (k1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]), ones[1]};
+    k2 = {
+      (s1[SYNC_RELATIVE_W-2:0] & k1[SYNC_RELATIVE_W-2:0]) | (s1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]) |
+          (k1[SYNC_RELATIVE_W-2:0] & d[SYNC_RELATIVE_W-2:0]),
+      ones[1]
+    };
     seg0 = {1'b0, s2[SYNC_SUM_SEGMENT-1:0]} + {1'b0, k2[SYNC_SUM_SEGMENT-1:0]};
     seg1_0 = {1'b0, s2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]} +
         {1'b0, k2[2*SYNC_SUM_SEGMENT-1:SYNC_SUM_SEGMENT]};
@@ -235,9 +241,11 @@ function [SYNC_RELATIVE_W-1:0] sync_sum4;
     seg3_1 = s2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT] + k2[SYNC_RELATIVE_W-1:3*SYNC_SUM_SEGMENT] + 1'b1;
     carry1 = seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT] : seg1_0[SYNC_SUM_SEGMENT];
     carry2 = carry1 ? seg2_1[SYNC_SUM_SEGMENT] : seg2_0[SYNC_SUM_SEGMENT];
-    sync_sum4 = {carry2 ? seg3_1 : seg3_0,
-                 carry1 ? seg2_1[SYNC_SUM_SEGMENT-1:0] : seg2_0[SYNC_SUM_SEGMENT-1:0],
-                 seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT-1:0] : seg1_0[SYNC_SUM_SEGMENT-1:0],
-                 seg0[SYNC_SUM_SEGMENT-1:0]};
+    sync_sum4 = {
+      carry2 ? seg3_1 : seg3_0,
+      carry1 ? seg2_1[SYNC_SUM_SEGMENT-1:0] : seg2_0[SYNC_SUM_SEGMENT-1:0],
+      seg0[SYNC_SUM_SEGMENT] ? seg1_1[SYNC_SUM_SEGMENT-1:0] : seg1_0[SYNC_SUM_SEGMENT-1:0],
+      seg0[SYNC_SUM_SEGMENT-1:0]
+    };
   end
 endfunction

@@ -150,7 +150,7 @@ module als_afifo #(
       .q    (rd_peer_phase)
   );
 
-  als_afifo_ctl u_wr_control (
+  als_afifo_control u_wr_control (
       .clk               (wr_clk),
       .pair_rst_n        (wr_pair_rst_n),
       .own_reset_request (wr_own_reset_request),
@@ -162,7 +162,7 @@ module als_afifo #(
       .flush             (wr_flush)
   );
 
-  als_afifo_ctl u_rd_control (
+  als_afifo_control u_rd_control (
       .clk               (rd_clk),
       .pair_rst_n        (rd_pair_rst_n),
       .own_reset_request (rd_own_reset_request),
@@ -177,7 +177,7 @@ module als_afifo #(
   // Pointer synchronizers
   als_sync_bit #(
       .WIDTH(POINTER_W)
-  ) u_wr_ptr_sync (
+  ) u_write_pointer_sync (
       .clk  (wr_clk),
       .rst_n(wr_pair_rst_n),
       .d    (rd_pointer_gray),
@@ -186,7 +186,7 @@ module als_afifo #(
 
   als_sync_bit #(
       .WIDTH(POINTER_W)
-  ) u_rd_ptr_sync (
+  ) u_read_pointer_sync (
       .clk  (rd_clk),
       .rst_n(rd_pair_rst_n),
       .d    (wr_pointer_gray),

@@ -123,18 +123,18 @@ module als_mac_rx_pack #(
     end
   end
 
-  assign head_beat  = {RXERR_NONE, 1'b0, 1'b1, 3'd0, sof_time};
+  assign head_beat = {RXERR_NONE, 1'b0, 1'b1, 3'd0, sof_time};
   assign late_head_beat = {RXERR_NONE, 1'b0, 1'b1, 3'd0, head_time};
-  assign pop_beat   = {RXERR_NONE, 1'b0, 1'b0, 3'd0, insert_hold[63:0]};
-  assign tail_beat  = {tail_error, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
+  assign pop_beat = {RXERR_NONE, 1'b0, 1'b0, 3'd0, insert_hold[63:0]};
+  assign tail_beat = {tail_error, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
   assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
   assign abort_beat = {RXERR_ABORT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
 
   // A frame starts only after the start delay, with a stamp, an idle
   // packer and room for its header beat
-  assign pack_open  = (pack_open_count == RX_START_DELAY);
-  assign sof_ready  = time_valid & pack_open;
-  assign sof_taken  = sof & sof_ready & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
+  assign pack_open = (pack_open_count == RX_START_DELAY);
+  assign sof_ready = time_valid & pack_open;
+  assign sof_taken = sof & sof_ready & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
 
   // A 10G start in lane 4 of the word that ended the frame before comes
   // while the end beat goes out. We take it and write its header in the

@@ -138,7 +138,7 @@ module als_mac_tx_10g #(
 
   // Idle words after the terminate so that the gap is at least 12 bytes
   assign terminate_lane = last_bytes + FCS_BYTES;
-  assign end_gap   = (terminate_lane[2:0] <= 3'd4) ? 2'd1 : 2'd2;
+  assign end_gap = (terminate_lane[2:0] <= 3'd4) ? 2'd1 : 2'd2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -227,7 +227,7 @@ module als_mac_tx_10g #(
         end_ctrl[lane]      = 1'b0;
       end else if (lane < last_count + FCS_BYTES) begin
         // the two low bits of the difference are the FCS byte, 0 to 3
-        fcs_byte = lane[1:0] - last_count[1:0];
+        fcs_byte            = lane[1:0] - last_count[1:0];
         end_data[lane*8+:8] = line_fcs[fcs_byte*8+:8];
         end_ctrl[lane]      = 1'b0;
       end else if (lane == last_count + FCS_BYTES) begin

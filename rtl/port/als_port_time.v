@@ -66,8 +66,8 @@ module als_port_time #(
 
   // Copies of the two selects that reach every bit of the copy's sums, so
   // that no select drives more than about twenty pins; keep holds them apart
-  (* keep *) reg [LOAD_COPIES-1:0] load_s1;
-  (* keep *) reg [REACHED_COPIES-1:0] offset_reached;
+  (* keep *)reg  [     LOAD_COPIES-1:0] load_s1;
+  (* keep *)reg  [  REACHED_COPIES-1:0] offset_reached;
 
   wire [          TIME_W-1:0] sample_error;
   wire [          TIME_W-1:0] sample_error_magnitude;
@@ -194,7 +194,7 @@ module als_port_time #(
       if (sample_error_valid) begin
         locked <= 1'b1;
       end
-      cycle_step <= cycle_step_next;
+      cycle_step     <= cycle_step_next;
 
       local_extended <= local_extended_next;
       offset_reached <= {REACHED_COPIES{~effective_difference[TIME_W-1]}};

@@ -2,7 +2,7 @@
 ../common/als_rst_sync.v
 ../common/als_sync_bit.v
 ../common/als_sync_pulse.v
-als_afifo_ctl.v
+als_afifo_control.v
 als_afifo.v
 als_mac_crc.v
 als_mac_rx_pack.v

@@ -34,9 +34,9 @@ module als_host (
     pcfb_valid,
     pcfb_ready,
     pcfb_data,
-    hpcf_push_valid,
-    hpcf_push_time,
-    hpcf_room
+    host_pcf_push_valid,
+    host_pcf_push_time,
+    host_pcf_room
 );
 
   `include "als_params.vh"
@@ -68,9 +68,9 @@ module als_host (
   input wire pcfb_valid;
   output wire pcfb_ready;
   input wire [RXB_W-1:0] pcfb_data;
-  input wire hpcf_push_valid;
-  input wire [TIME_W-1:0] hpcf_push_time;
-  output reg hpcf_room;
+  input wire host_pcf_push_valid;
+  input wire [TIME_W-1:0] host_pcf_push_time;
+  output reg host_pcf_room;
 
   localparam LENGTH_COUNT_W = LEN_W + 1;
   localparam HOST_MIN_FRAME = OFS_ETYPE + 2;
@@ -289,7 +289,7 @@ module als_host (
   wire time_head_pop = time_pop && time_head_valid;
   wire [TIME_COUNT_W-1:0] time_count = time_ram_count + {{TIME_ADDRESS_W{1'b0}}, time_head_valid} +
       {{TIME_ADDRESS_W{1'b0}}, time_read_pending};
-  wire time_push = hpcf_push_valid && (time_count != TIME_DEPTH[TIME_COUNT_W-1:0]);
+  wire time_push = host_pcf_push_valid && (time_count != TIME_DEPTH[TIME_COUNT_W-1:0]);
   wire time_read_issue = (time_ram_count != {TIME_COUNT_W{1'b0}}) && !time_read_pending &&
       (!time_head_valid || time_head_pop);
   wire [TIME_COUNT_W-1:0] time_count_next = time_count + {{TIME_ADDRESS_W{1'b0}}, time_push} -
@@ -306,7 +306,7 @@ module als_host (
       .rd_data(time_read_data),
       .wr_en  (time_push),
       .wr_addr(time_write_pointer),
-      .wr_data(hpcf_push_time)
+      .wr_data(host_pcf_push_time)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -316,7 +316,7 @@ module als_host (
       time_read_pointer  <= {TIME_ADDRESS_W{1'b0}};
       time_read_pending  <= 1'b0;
       time_head_valid    <= 1'b0;
-      hpcf_room          <= 1'b0;
+      host_pcf_room      <= 1'b0;
     end else begin
       if (time_push) begin
         time_write_pointer <= time_write_pointer + 1'b1;
@@ -335,7 +335,7 @@ module als_host (
       end else if (time_head_pop) begin
         time_head_valid <= 1'b0;
       end
-      hpcf_room <= (time_count_next <= TIME_ROOM_LIMIT);
+      host_pcf_room <= (time_count_next <= TIME_ROOM_LIMIT);
     end
   end
 

@@ -29,26 +29,26 @@ module als_regs (
     s_axil_rready,
     irq,
     sys_ready,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_cls_done,
-    tbl_cls_status,
-    tbl_cls_rdata,
-    tbl_fwd_done,
-    tbl_fwd_status,
-    tbl_fwd_rdata,
-    tbl_tim_done,
-    tbl_tim_status,
-    tbl_tim_rdata,
-    tbl_sync_done,
-    tbl_sync_status,
-    tbl_sync_rdata,
-    cev_valid,
-    cev_data,
-    fwd_cev_lost,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_cls_done,
+    table_cls_status,
+    table_cls_rdata,
+    table_fwd_done,
+    table_fwd_status,
+    table_fwd_rdata,
+    table_timing_done,
+    table_timing_status,
+    table_timing_rdata,
+    table_sync_done,
+    table_sync_status,
+    table_sync_rdata,
+    counter_event_valid,
+    counter_event_data,
+    fwd_counter_event_lost,
     eev_valid,
     eev_data,
     tx_late_pulse,
@@ -132,27 +132,27 @@ module als_regs (
   output reg irq;
   output reg sys_ready;
 
-  output wire tbl_req_valid;
-  output wire [TBL_TARGET_W-1:0] tbl_req_target;
-  output wire [TBL_OP_W-1:0] tbl_req_op;
-  output wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  output wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  input wire tbl_cls_done;
-  input wire [TBL_STATUS_W-1:0] tbl_cls_status;
-  input wire [TBL_DATA_W-1:0] tbl_cls_rdata;
-  input wire tbl_fwd_done;
-  input wire [TBL_STATUS_W-1:0] tbl_fwd_status;
-  input wire [TBL_DATA_W-1:0] tbl_fwd_rdata;
-  input wire tbl_tim_done;
-  input wire [TBL_STATUS_W-1:0] tbl_tim_status;
-  input wire [TBL_DATA_W-1:0] tbl_tim_rdata;
-  input wire tbl_sync_done;
-  input wire [TBL_STATUS_W-1:0] tbl_sync_status;
-  input wire [TBL_DATA_W-1:0] tbl_sync_rdata;
+  output wire table_req_valid;
+  output wire [TBL_TARGET_W-1:0] table_req_target;
+  output wire [TBL_OP_W-1:0] table_req_op;
+  output wire [TBL_ADDR_W-1:0] table_req_addr;
+  output wire [TBL_DATA_W-1:0] table_req_wdata;
+  input wire table_cls_done;
+  input wire [TBL_STATUS_W-1:0] table_cls_status;
+  input wire [TBL_DATA_W-1:0] table_cls_rdata;
+  input wire table_fwd_done;
+  input wire [TBL_STATUS_W-1:0] table_fwd_status;
+  input wire [TBL_DATA_W-1:0] table_fwd_rdata;
+  input wire table_timing_done;
+  input wire [TBL_STATUS_W-1:0] table_timing_status;
+  input wire [TBL_DATA_W-1:0] table_timing_rdata;
+  input wire table_sync_done;
+  input wire [TBL_STATUS_W-1:0] table_sync_status;
+  input wire [TBL_DATA_W-1:0] table_sync_rdata;
 
-  input wire [CEV_STREAMS-1:0] cev_valid;
-  input wire [CEV_STREAMS*CEV_W-1:0] cev_data;
-  input wire [CEV_LOST_W-1:0] fwd_cev_lost;
+  input wire [CEV_STREAMS-1:0] counter_event_valid;
+  input wire [CEV_STREAMS*CEV_W-1:0] counter_event_data;
+  input wire [CEV_LOST_W-1:0] fwd_counter_event_lost;
   input wire [EEV_STREAMS-1:0] eev_valid;
   input wire [EEV_STREAMS*EEV_W-1:0] eev_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
@@ -270,11 +270,11 @@ module als_regs (
   wire unused_ok = &{1'b0, s_axil_awprot, s_axil_awaddr[1:0], s_axil_arprot, s_axil_araddr[1:0]};
 
   // Table command state
-  wire tbl_busy;
-  wire tbl_done_flag;
-  wire tbl_timeout;
-  wire [TBL_STATUS_W-1:0] tbl_result;
-  wire tbl_end;
+  wire table_busy;
+  wire table_done_flag;
+  wire table_timeout;
+  wire [TBL_STATUS_W-1:0] table_result;
+  wire table_end;
   wire counter_command_valid;
   wire counter_command_done;
   wire [TBL_STATUS_W-1:0] counter_command_status;
@@ -326,17 +326,17 @@ module als_regs (
         REG_CLUSTER_NS_LO: rd_value = tb_cluster_ns[31:0];
         REG_CLUSTER_NS_HI: rd_value = cluster_ns_hi;
         REG_ICYCLE_NUM: rd_value = tb_cycle_num;
-        REG_TBL_ADDR: rd_value[TBL_ADDR_W-1:0] = tbl_req_addr;
+        REG_TBL_ADDR: rd_value[TBL_ADDR_W-1:0] = table_req_addr;
         REG_TBL_CMD: begin
-          rd_value[TBL_CMD_TARGET_LSB+:TBL_TARGET_W] = tbl_req_target;
-          rd_value[TBL_CMD_OP_LSB+:TBL_OP_W] = tbl_req_op;
-          rd_value[TBL_CMD_GO_BIT] = tbl_busy;
+          rd_value[TBL_CMD_TARGET_LSB+:TBL_TARGET_W] = table_req_target;
+          rd_value[TBL_CMD_OP_LSB+:TBL_OP_W] = table_req_op;
+          rd_value[TBL_CMD_GO_BIT] = table_busy;
         end
         REG_TBL_STATUS: begin
-          rd_value[TBL_STATUS_BUSY_BIT] = tbl_busy;
-          rd_value[TBL_STATUS_DONE_BIT] = tbl_done_flag;
-          rd_value[TBL_STATUS_RESULT_LSB+:TBL_STATUS_W] = tbl_result;
-          rd_value[TBL_STATUS_TIMEOUT_BIT] = tbl_timeout;
+          rd_value[TBL_STATUS_BUSY_BIT] = table_busy;
+          rd_value[TBL_STATUS_DONE_BIT] = table_done_flag;
+          rd_value[TBL_STATUS_RESULT_LSB+:TBL_STATUS_W] = table_result;
+          rd_value[TBL_STATUS_TIMEOUT_BIT] = table_timeout;
         end
         REG_ELOG_STATUS: rd_value[ELOG_COUNT_W-1:0] = elog_count;
         REG_ELOG_TIME_LO: rd_value = elog_head_valid ? elog_head_time[31:0] : 32'd0;
@@ -362,7 +362,7 @@ module als_regs (
           end
           for (n = 0; n < TBL_WORDS; n = n + 1) begin
             if (rd_addr_q == slot_addr(REG_TBL_DATA_BASE, n[AXIL_ADDR_W-3:0])) begin
-              rd_value  = tbl_req_wdata[n*32+:32];
+              rd_value  = table_req_wdata[n*32+:32];
               rd_mapped = 1'b1;
             end
           end
@@ -393,10 +393,10 @@ module als_regs (
   // Table shadow writes are refused while a command runs
   wire wr_tbl_shadow = wr_is_tbl_data || (wr_addr == REG_TBL_ADDR) || (wr_addr == REG_TBL_CMD);
   wire wr_go = (wr_addr == REG_TBL_CMD) && wr_strb[3] && wr_data[TBL_CMD_GO_BIT];
-  wire wr_refused = !wr_mapped || (wr_tbl_shadow && tbl_busy) || (wr_go && !sys_ready) ||
+  wire wr_refused = !wr_mapped || (wr_tbl_shadow && table_busy) || (wr_go && !sys_ready) ||
       (wr_is_sync && sync_reg_wr_error);
   wire wr_apply = wr_fire && !wr_refused;
-  wire tbl_start = wr_apply && wr_go;
+  wire table_start = wr_apply && wr_go;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -455,59 +455,59 @@ module als_regs (
 
   // Table command
   als_regs_table u_table (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_apply       (wr_apply),
-      .wr_addr        (wr_addr),
-      .wr_data        (wr_data),
-      .wr_strb        (wr_strb),
-      .tbl_start      (tbl_start),
-      .tbl_req_valid  (tbl_req_valid),
-      .tbl_req_target (tbl_req_target),
-      .tbl_req_op     (tbl_req_op),
-      .tbl_req_addr   (tbl_req_addr),
-      .tbl_req_wdata  (tbl_req_wdata),
-      .tbl_cls_done   (tbl_cls_done),
-      .tbl_cls_status (tbl_cls_status),
-      .tbl_cls_rdata  (tbl_cls_rdata),
-      .tbl_fwd_done   (tbl_fwd_done),
-      .tbl_fwd_status (tbl_fwd_status),
-      .tbl_fwd_rdata  (tbl_fwd_rdata),
-      .tbl_tim_done   (tbl_tim_done),
-      .tbl_tim_status (tbl_tim_status),
-      .tbl_tim_rdata  (tbl_tim_rdata),
-      .tbl_sync_done  (tbl_sync_done),
-      .tbl_sync_status(tbl_sync_status),
-      .tbl_sync_rdata (tbl_sync_rdata),
-      .counter_valid  (counter_command_valid),
-      .counter_done   (counter_command_done),
-      .counter_status (counter_command_status),
-      .counter_rdata  (counter_command_rdata),
-      .tbl_busy       (tbl_busy),
-      .tbl_done_flag  (tbl_done_flag),
-      .tbl_timeout    (tbl_timeout),
-      .tbl_result     (tbl_result),
-      .tbl_end        (tbl_end)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .wr_apply           (wr_apply),
+      .wr_addr            (wr_addr),
+      .wr_data            (wr_data),
+      .wr_strb            (wr_strb),
+      .table_start        (table_start),
+      .table_req_valid    (table_req_valid),
+      .table_req_target   (table_req_target),
+      .table_req_op       (table_req_op),
+      .table_req_addr     (table_req_addr),
+      .table_req_wdata    (table_req_wdata),
+      .table_cls_done     (table_cls_done),
+      .table_cls_status   (table_cls_status),
+      .table_cls_rdata    (table_cls_rdata),
+      .table_fwd_done     (table_fwd_done),
+      .table_fwd_status   (table_fwd_status),
+      .table_fwd_rdata    (table_fwd_rdata),
+      .table_timing_done  (table_timing_done),
+      .table_timing_status(table_timing_status),
+      .table_timing_rdata (table_timing_rdata),
+      .table_sync_done    (table_sync_done),
+      .table_sync_status  (table_sync_status),
+      .table_sync_rdata   (table_sync_rdata),
+      .counter_valid      (counter_command_valid),
+      .counter_done       (counter_command_done),
+      .counter_status     (counter_command_status),
+      .counter_rdata      (counter_command_rdata),
+      .table_busy         (table_busy),
+      .table_done_flag    (table_done_flag),
+      .table_timeout      (table_timeout),
+      .table_result       (table_result),
+      .table_end          (table_end)
   );
 
   // Counter engine
   als_regs_counters u_counters (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .cev_valid     (cev_valid),
-      .cev_data      (cev_data),
-      .tx_late_pulse (tx_late_pulse),
-      .tx_abort_pulse(tx_abort_pulse),
-      .rx_drop_pulse (rx_drop_pulse),
-      .command_valid (counter_command_valid),
-      .command_write (tbl_req_op == TBL_OP_WRITE),
-      .command_number(tbl_req_addr),
-      .command_wdata (tbl_req_wdata),
-      .command_done  (counter_command_done),
-      .command_status(counter_command_status),
-      .command_rdata (counter_command_rdata),
-      .clear_done    (counter_clear_done),
-      .lost_count    (counter_lost_count)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data),
+      .tx_late_pulse      (tx_late_pulse),
+      .tx_abort_pulse     (tx_abort_pulse),
+      .rx_drop_pulse      (rx_drop_pulse),
+      .command_valid      (counter_command_valid),
+      .command_write      (table_req_op == TBL_OP_WRITE),
+      .command_number     (table_req_addr),
+      .command_wdata      (table_req_wdata),
+      .command_done       (counter_command_done),
+      .command_status     (counter_command_status),
+      .command_rdata      (counter_command_rdata),
+      .clear_done         (counter_clear_done),
+      .lost_count         (counter_lost_count)
   );
 
   // Error log; the pop is registered to keep the address decode away from
@@ -551,7 +551,7 @@ module als_regs (
   wire [IRQ_W-1:0] irq_set;
   assign irq_set[IRQ_ELOG_BIT] = elog_write_pulse;
   assign irq_set[IRQ_ELOG_OVF_BIT] = elog_overflow_pulse;
-  assign irq_set[IRQ_TBL_DONE_BIT] = tbl_end;
+  assign irq_set[IRQ_TBL_DONE_BIT] = table_end;
   assign irq_set[IRQ_CNT_LOST_BIT] = (lost_events != 7'd0);
   assign irq_set[IRQ_SYNC_STATE_BIT] = sync_state_pulse;
   assign irq_set[IRQ_CORR_REFUSED_BIT] = tb_corr_refused_valid;
@@ -565,7 +565,7 @@ module als_regs (
       cnt_lost    <= 32'd0;
       lost_events <= 7'd0;
     end else begin
-      lost_events <= {1'b0, counter_lost_count} + {{(7 - CEV_LOST_W) {1'b0}}, fwd_cev_lost};
+      lost_events <= {1'b0, counter_lost_count} + {{(7 - CEV_LOST_W) {1'b0}}, fwd_counter_event_lost};
       sys_ready <= (&init_done) & counter_clear_done;
       irq <= |(irq_status & irq_enable);
       if (wr_apply && (wr_addr == REG_IRQ_STATUS) && wr_strb[0]) begin

@@ -6,8 +6,8 @@ module als_regs_counter_lanes (
     clk,
     rst_n,
     counting,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
@@ -54,8 +54,8 @@ module als_regs_counter_lanes (
   input wire clk;
   input wire rst_n;
   input wire counting;
-  input wire [CEV_STREAMS-1:0] cev_valid;
-  input wire [CEV_STREAMS*CEV_W-1:0] cev_data;
+  input wire [CEV_STREAMS-1:0] counter_event_valid;
+  input wire [CEV_STREAMS*CEV_W-1:0] counter_event_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
   input wire [NET_PORTS-1:0] tx_abort_pulse;
   input wire [NET_PORTS-1:0] rx_drop_pulse;
@@ -101,10 +101,10 @@ module als_regs_counter_lanes (
   // The lookup, commit and synchronization streams go to their own banks
   wire unused_streams = &{
     1'b0,
-    cev_valid[CEV_EGRESS_FIRST-1:CEV_LOOKUP],
-    cev_valid[CEV_STREAMS-1:CEV_SYNC_FIRST],
-    cev_data[CEV_EGRESS_FIRST*CEV_W-1:CEV_LOOKUP*CEV_W],
-    cev_data[CEV_STREAMS*CEV_W-1:CEV_SYNC_FIRST*CEV_W]
+    counter_event_valid[CEV_EGRESS_FIRST-1:CEV_LOOKUP],
+    counter_event_valid[CEV_STREAMS-1:CEV_SYNC_FIRST],
+    counter_event_data[CEV_EGRESS_FIRST*CEV_W-1:CEV_LOOKUP*CEV_W],
+    counter_event_data[CEV_STREAMS*CEV_W-1:CEV_SYNC_FIRST*CEV_W]
   };
 
   // Receive streams
@@ -120,12 +120,12 @@ module als_regs_counter_lanes (
 
   generate
     for (s = 0; s < ALL_PORTS; s = s + 1) begin : g_rx
-      wire [CEV_W-1:0] event_data = cev_data[(CEV_INGRESS_FIRST+s)*CEV_W+:CEV_W];
+      wire [CEV_W-1:0] event_data = counter_event_data[(CEV_INGRESS_FIRST+s)*CEV_W+:CEV_W];
       wire [CEV_CODE_W-1:0] event_code = event_data[CEV_CODE_LSB+:CEV_CODE_W];
       wire [CEV_INDEX_W-1:0] event_index = event_data[CEV_INDEX_LSB+:CEV_INDEX_W];
       wire event_lane = (event_code <= CEV_RX_DISABLED) && (event_index < PORT_BANK_DEPTH);
       wire event_maxlen = (event_code == CEV_FLOW_MAXLEN);
-      wire event_valid = cev_valid[CEV_INGRESS_FIRST+s] & counting;
+      wire event_valid = counter_event_valid[CEV_INGRESS_FIRST+s] & counting;
       wire fifo_full;
       wire [RX_ENTRY_W-1:0] head = rx_head_data[s*RX_ENTRY_W+:RX_ENTRY_W];
       wire [CEV_INDEX_W-1:0] head_index = head[CEV_VALUE_W+3+:CEV_INDEX_W];
@@ -182,12 +182,12 @@ module als_regs_counter_lanes (
 
   generate
     for (s = 0; s < ALL_PORTS; s = s + 1) begin : g_tx
-      wire [CEV_W-1:0] event_data = cev_data[(CEV_EGRESS_FIRST+s)*CEV_W+:CEV_W];
+      wire [CEV_W-1:0] event_data = counter_event_data[(CEV_EGRESS_FIRST+s)*CEV_W+:CEV_W];
       wire [CEV_CODE_W-1:0] event_code = event_data[CEV_CODE_LSB+:CEV_CODE_W];
       wire [CEV_INDEX_W-1:0] event_index = event_data[CEV_INDEX_LSB+:CEV_INDEX_W];
       wire event_mapped = (event_code >= CEV_TT_MISS) && (event_code <= CEV_TX_ABORT) &&
           (event_index < PORT_BANK_DEPTH);
-      wire event_valid = cev_valid[CEV_EGRESS_FIRST+s] & counting;
+      wire event_valid = counter_event_valid[CEV_EGRESS_FIRST+s] & counting;
       wire fifo_full;
 
       als_regs_event_fifo #(

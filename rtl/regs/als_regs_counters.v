@@ -6,8 +6,8 @@
 module als_regs_counters (
     clk,
     rst_n,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
@@ -30,8 +30,8 @@ module als_regs_counters (
 
   input wire clk;
   input wire rst_n;
-  input wire [CEV_STREAMS-1:0] cev_valid;
-  input wire [CEV_STREAMS*CEV_W-1:0] cev_data;
+  input wire [CEV_STREAMS-1:0] counter_event_valid;
+  input wire [CEV_STREAMS*CEV_W-1:0] counter_event_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
   input wire [NET_PORTS-1:0] tx_abort_pulse;
   input wire [NET_PORTS-1:0] rx_drop_pulse;
@@ -98,44 +98,44 @@ module als_regs_counters (
   wire [PULSES-1:0] pulse_grant;
 
   als_regs_counter_lanes u_lanes (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .counting         (counting),
-      .cev_valid        (cev_valid),
-      .cev_data         (cev_data),
-      .tx_late_pulse    (tx_late_pulse),
-      .tx_abort_pulse   (tx_abort_pulse),
-      .rx_drop_pulse    (rx_drop_pulse),
-      .rx_low_valid     (rx_low_valid),
-      .rx_low_addr      (rx_low_addr),
-      .rx_low_value     (rx_low_value),
-      .rx_low_grant     (rx_low_grant),
-      .rx_high_valid    (rx_high_valid),
-      .rx_high_addr     (rx_high_addr),
-      .rx_high_value    (rx_high_value),
-      .rx_high_grant    (rx_high_grant),
-      .maxlen_low_valid (maxlen_low_valid),
-      .maxlen_low_addr  (maxlen_low_addr),
-      .maxlen_low_field (maxlen_low_field),
-      .maxlen_low_grant (maxlen_low_grant),
-      .maxlen_high_valid(maxlen_high_valid),
-      .maxlen_high_addr (maxlen_high_addr),
-      .maxlen_high_field(maxlen_high_field),
-      .maxlen_high_grant(maxlen_high_grant),
-      .tx_low_valid     (tx_low_valid),
-      .tx_low_addr      (tx_low_addr),
-      .tx_low_value     (tx_low_value),
-      .tx_low_grant     (tx_low_grant),
-      .tx_high_valid    (tx_high_valid),
-      .tx_high_addr     (tx_high_addr),
-      .tx_high_value    (tx_high_value),
-      .tx_high_grant    (tx_high_grant),
-      .pulse_valid      (pulse_valid),
-      .pulse_addr       (pulse_addr),
-      .pulse_grant      (pulse_grant),
-      .rx_lost          (rx_lost),
-      .tx_lost          (tx_lost),
-      .pulse_lost       (pulse_lost)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .counting           (counting),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data),
+      .tx_late_pulse      (tx_late_pulse),
+      .tx_abort_pulse     (tx_abort_pulse),
+      .rx_drop_pulse      (rx_drop_pulse),
+      .rx_low_valid       (rx_low_valid),
+      .rx_low_addr        (rx_low_addr),
+      .rx_low_value       (rx_low_value),
+      .rx_low_grant       (rx_low_grant),
+      .rx_high_valid      (rx_high_valid),
+      .rx_high_addr       (rx_high_addr),
+      .rx_high_value      (rx_high_value),
+      .rx_high_grant      (rx_high_grant),
+      .maxlen_low_valid   (maxlen_low_valid),
+      .maxlen_low_addr    (maxlen_low_addr),
+      .maxlen_low_field   (maxlen_low_field),
+      .maxlen_low_grant   (maxlen_low_grant),
+      .maxlen_high_valid  (maxlen_high_valid),
+      .maxlen_high_addr   (maxlen_high_addr),
+      .maxlen_high_field  (maxlen_high_field),
+      .maxlen_high_grant  (maxlen_high_grant),
+      .tx_low_valid       (tx_low_valid),
+      .tx_low_addr        (tx_low_addr),
+      .tx_low_value       (tx_low_value),
+      .tx_low_grant       (tx_low_grant),
+      .tx_high_valid      (tx_high_valid),
+      .tx_high_addr       (tx_high_addr),
+      .tx_high_value      (tx_high_value),
+      .tx_high_grant      (tx_high_grant),
+      .pulse_valid        (pulse_valid),
+      .pulse_addr         (pulse_addr),
+      .pulse_grant        (pulse_grant),
+      .rx_lost            (rx_lost),
+      .tx_lost            (tx_lost),
+      .pulse_lost         (pulse_lost)
   );
 
   // Streams that may report in every cycle: the event is registered, then
@@ -167,16 +167,16 @@ module als_regs_counters (
           place_valid <= 1'b0;
           place_lost  <= 1'b0;
         end else begin
-          input_valid <= cev_valid[STREAM] && counting;
+          input_valid <= counter_event_valid[STREAM] && counting;
           place_valid <= input_valid && place[PLACE_W-1];
           place_lost  <= input_valid && !place[PLACE_W-1];
         end
       end
 
       always @(posedge clk) begin
-        input_code  <= cev_data[STREAM*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
-        input_index <= cev_data[STREAM*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W];
-        input_value <= cev_data[STREAM*CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W];
+        input_code  <= counter_event_data[STREAM*CEV_W+CEV_CODE_LSB+:CEV_CODE_W];
+        input_index <= counter_event_data[STREAM*CEV_W+CEV_INDEX_LSB+:CEV_INDEX_W];
+        input_value <= counter_event_data[STREAM*CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W];
         place_addr  <= place[CNT_PLACE_ADDR_W-1:0];
         place_field <= place[CNT_PLACE_ADDR_W+:2];
         place_value <= input_value;

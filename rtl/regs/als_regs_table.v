@@ -8,33 +8,33 @@ module als_regs_table (
     wr_addr,
     wr_data,
     wr_strb,
-    tbl_start,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_cls_done,
-    tbl_cls_status,
-    tbl_cls_rdata,
-    tbl_fwd_done,
-    tbl_fwd_status,
-    tbl_fwd_rdata,
-    tbl_tim_done,
-    tbl_tim_status,
-    tbl_tim_rdata,
-    tbl_sync_done,
-    tbl_sync_status,
-    tbl_sync_rdata,
+    table_start,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_cls_done,
+    table_cls_status,
+    table_cls_rdata,
+    table_fwd_done,
+    table_fwd_status,
+    table_fwd_rdata,
+    table_timing_done,
+    table_timing_status,
+    table_timing_rdata,
+    table_sync_done,
+    table_sync_status,
+    table_sync_rdata,
     counter_valid,
     counter_done,
     counter_status,
     counter_rdata,
-    tbl_busy,
-    tbl_done_flag,
-    tbl_timeout,
-    tbl_result,
-    tbl_end
+    table_busy,
+    table_done_flag,
+    table_timeout,
+    table_result,
+    table_end
 );
 
   `include "als_params.vh"
@@ -49,33 +49,33 @@ module als_regs_table (
   input wire [AXIL_ADDR_W-1:0] wr_addr;
   input wire [AXIL_DATA_W-1:0] wr_data;
   input wire [3:0] wr_strb;
-  input wire tbl_start;
-  output reg tbl_req_valid;
-  output reg [TBL_TARGET_W-1:0] tbl_req_target;
-  output reg [TBL_OP_W-1:0] tbl_req_op;
-  output reg [TBL_ADDR_W-1:0] tbl_req_addr;
-  output reg [TBL_DATA_W-1:0] tbl_req_wdata;
-  input wire tbl_cls_done;
-  input wire [TBL_STATUS_W-1:0] tbl_cls_status;
-  input wire [TBL_DATA_W-1:0] tbl_cls_rdata;
-  input wire tbl_fwd_done;
-  input wire [TBL_STATUS_W-1:0] tbl_fwd_status;
-  input wire [TBL_DATA_W-1:0] tbl_fwd_rdata;
-  input wire tbl_tim_done;
-  input wire [TBL_STATUS_W-1:0] tbl_tim_status;
-  input wire [TBL_DATA_W-1:0] tbl_tim_rdata;
-  input wire tbl_sync_done;
-  input wire [TBL_STATUS_W-1:0] tbl_sync_status;
-  input wire [TBL_DATA_W-1:0] tbl_sync_rdata;
+  input wire table_start;
+  output reg table_req_valid;
+  output reg [TBL_TARGET_W-1:0] table_req_target;
+  output reg [TBL_OP_W-1:0] table_req_op;
+  output reg [TBL_ADDR_W-1:0] table_req_addr;
+  output reg [TBL_DATA_W-1:0] table_req_wdata;
+  input wire table_cls_done;
+  input wire [TBL_STATUS_W-1:0] table_cls_status;
+  input wire [TBL_DATA_W-1:0] table_cls_rdata;
+  input wire table_fwd_done;
+  input wire [TBL_STATUS_W-1:0] table_fwd_status;
+  input wire [TBL_DATA_W-1:0] table_fwd_rdata;
+  input wire table_timing_done;
+  input wire [TBL_STATUS_W-1:0] table_timing_status;
+  input wire [TBL_DATA_W-1:0] table_timing_rdata;
+  input wire table_sync_done;
+  input wire [TBL_STATUS_W-1:0] table_sync_status;
+  input wire [TBL_DATA_W-1:0] table_sync_rdata;
   output reg counter_valid;
   input wire counter_done;
   input wire [TBL_STATUS_W-1:0] counter_status;
   input wire [TBL_DATA_W-1:0] counter_rdata;
-  output reg tbl_busy;
-  output reg tbl_done_flag;
-  output reg tbl_timeout;
-  output reg [TBL_STATUS_W-1:0] tbl_result;
-  output wire tbl_end;
+  output reg table_busy;
+  output reg table_done_flag;
+  output reg table_timeout;
+  output reg [TBL_STATUS_W-1:0] table_result;
+  output wire table_end;
 
   localparam TBL_WORDS = TBL_DATA_W / AXIL_DATA_W;
 
@@ -90,89 +90,89 @@ module als_regs_table (
   endfunction
 
   wire [31:0] wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
-  reg tbl_wait_bus;
-  reg [TBL_TIMEOUT_W-1:0] tbl_timer;
+  reg table_wait_bus;
+  reg [TBL_TIMEOUT_W-1:0] table_timer;
 
   // Table command
-  wire bus_done = tbl_cls_done | tbl_fwd_done | tbl_tim_done | tbl_sync_done;
+  wire bus_done = table_cls_done | table_fwd_done | table_timing_done | table_sync_done;
   reg [TBL_STATUS_W-1:0] bus_status;
   reg [TBL_DATA_W-1:0] bus_rdata;
 
   always @(*) begin
-    if (tbl_cls_done) begin
-      bus_status = tbl_cls_status;
-      bus_rdata  = tbl_cls_rdata;
-    end else if (tbl_fwd_done) begin
-      bus_status = tbl_fwd_status;
-      bus_rdata  = tbl_fwd_rdata;
-    end else if (tbl_sync_done) begin
-      bus_status = tbl_sync_status;
-      bus_rdata  = tbl_sync_rdata;
+    if (table_cls_done) begin
+      bus_status = table_cls_status;
+      bus_rdata  = table_cls_rdata;
+    end else if (table_fwd_done) begin
+      bus_status = table_fwd_status;
+      bus_rdata  = table_fwd_rdata;
+    end else if (table_sync_done) begin
+      bus_status = table_sync_status;
+      bus_rdata  = table_sync_rdata;
     end else begin
-      bus_status = tbl_tim_status;
-      bus_rdata  = tbl_tim_rdata;
+      bus_status = table_timing_status;
+      bus_rdata  = table_timing_rdata;
     end
   end
 
-  wire tbl_bus_end = tbl_wait_bus && (bus_done || (tbl_timer == TBL_TIMEOUT_CYCLES - 1));
-  wire tbl_cnt_end = tbl_busy && !tbl_wait_bus && counter_done;
-  assign tbl_end = tbl_bus_end || tbl_cnt_end;
-  wire [TBL_STATUS_W-1:0] tbl_end_status = tbl_cnt_end ? counter_status :
+  wire table_bus_end = table_wait_bus && (bus_done || (table_timer == TBL_TIMEOUT_CYCLES - 1));
+  wire table_cnt_end = table_busy && !table_wait_bus && counter_done;
+  assign table_end = table_bus_end || table_cnt_end;
+  wire [TBL_STATUS_W-1:0] table_end_status = table_cnt_end ? counter_status :
       bus_done ? bus_status : TBL_ERROR;
-  wire [TBL_DATA_W-1:0] tbl_end_rdata = tbl_cnt_end ? counter_rdata : bus_rdata;
-  wire tbl_end_loads = ((tbl_req_op == TBL_OP_READ) || (tbl_req_op == TBL_OP_SEARCH)) &&
-      (tbl_cnt_end || bus_done);
+  wire [TBL_DATA_W-1:0] table_end_rdata = table_cnt_end ? counter_rdata : bus_rdata;
+  wire table_end_loads = ((table_req_op == TBL_OP_READ) || (table_req_op == TBL_OP_SEARCH)) &&
+      (table_cnt_end || bus_done);
   wire [TBL_TARGET_W-1:0] go_target = wr_strb[0] ? wr_data[TBL_CMD_TARGET_LSB+:TBL_TARGET_W] :
-      tbl_req_target;
+      table_req_target;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tbl_req_valid  <= 1'b0;
-      tbl_req_target <= {TBL_TARGET_W{1'b0}};
-      tbl_req_op     <= {TBL_OP_W{1'b0}};
-      tbl_req_addr   <= {TBL_ADDR_W{1'b0}};
-      tbl_req_wdata  <= {TBL_DATA_W{1'b0}};
-      tbl_busy       <= 1'b0;
-      tbl_done_flag  <= 1'b0;
-      tbl_timeout    <= 1'b0;
-      tbl_result     <= TBL_OK;
-      tbl_wait_bus   <= 1'b0;
-      tbl_timer      <= {TBL_TIMEOUT_W{1'b0}};
-      counter_valid  <= 1'b0;
+      table_req_valid  <= 1'b0;
+      table_req_target <= {TBL_TARGET_W{1'b0}};
+      table_req_op     <= {TBL_OP_W{1'b0}};
+      table_req_addr   <= {TBL_ADDR_W{1'b0}};
+      table_req_wdata  <= {TBL_DATA_W{1'b0}};
+      table_busy       <= 1'b0;
+      table_done_flag  <= 1'b0;
+      table_timeout    <= 1'b0;
+      table_result     <= TBL_OK;
+      table_wait_bus   <= 1'b0;
+      table_timer      <= {TBL_TIMEOUT_W{1'b0}};
+      counter_valid    <= 1'b0;
     end else begin
-      tbl_req_valid <= tbl_start && (go_target != TBL_COUNTER);
-      counter_valid <= tbl_start && (go_target == TBL_COUNTER);
+      table_req_valid <= table_start && (go_target != TBL_COUNTER);
+      counter_valid   <= table_start && (go_target == TBL_COUNTER);
       if (wr_apply) begin
         for (i = 0; i < TBL_WORDS; i = i + 1) begin
           if (wr_addr == slot_addr(REG_TBL_DATA_BASE, i[AXIL_ADDR_W-3:0])) begin
-            tbl_req_wdata[i*32+:32] <= (tbl_req_wdata[i*32+:32] & ~wr_mask[31:0]) | (wr_data[31:0] & wr_mask[31:0]);
+            table_req_wdata[i*32+:32] <= (table_req_wdata[i*32+:32] & ~wr_mask[31:0]) | (wr_data[31:0] & wr_mask[31:0]);
           end
         end
         if (wr_addr == REG_TBL_ADDR) begin
-          tbl_req_addr <= (tbl_req_addr & ~wr_mask[TBL_ADDR_W-1:0]) | (wr_data[TBL_ADDR_W-1:0] & wr_mask[TBL_ADDR_W-1:0]);
+          table_req_addr <= (table_req_addr & ~wr_mask[TBL_ADDR_W-1:0]) | (wr_data[TBL_ADDR_W-1:0] & wr_mask[TBL_ADDR_W-1:0]);
         end
         if ((wr_addr == REG_TBL_CMD) && wr_strb[0]) begin
-          tbl_req_target <= wr_data[TBL_CMD_TARGET_LSB+:TBL_TARGET_W];
-          tbl_req_op     <= wr_data[TBL_CMD_OP_LSB+:TBL_OP_W];
+          table_req_target <= wr_data[TBL_CMD_TARGET_LSB+:TBL_TARGET_W];
+          table_req_op     <= wr_data[TBL_CMD_OP_LSB+:TBL_OP_W];
         end
       end
-      if (tbl_start) begin
-        tbl_busy      <= 1'b1;
-        tbl_done_flag <= 1'b0;
-        tbl_timeout   <= 1'b0;
-        tbl_wait_bus  <= (go_target != TBL_COUNTER);
-        tbl_timer     <= {TBL_TIMEOUT_W{1'b0}};
-      end else if (tbl_end) begin
-        tbl_busy      <= 1'b0;
-        tbl_done_flag <= 1'b1;
-        tbl_wait_bus  <= 1'b0;
-        tbl_result    <= tbl_end_status;
-        tbl_timeout   <= tbl_bus_end && !bus_done;
-        if (tbl_end_loads) begin
-          tbl_req_wdata <= tbl_end_rdata;
+      if (table_start) begin
+        table_busy      <= 1'b1;
+        table_done_flag <= 1'b0;
+        table_timeout   <= 1'b0;
+        table_wait_bus  <= (go_target != TBL_COUNTER);
+        table_timer     <= {TBL_TIMEOUT_W{1'b0}};
+      end else if (table_end) begin
+        table_busy      <= 1'b0;
+        table_done_flag <= 1'b1;
+        table_wait_bus  <= 1'b0;
+        table_result    <= table_end_status;
+        table_timeout   <= table_bus_end && !bus_done;
+        if (table_end_loads) begin
+          table_req_wdata <= table_end_rdata;
         end
-      end else if (tbl_wait_bus) begin
-        tbl_timer <= tbl_timer + 1'b1;
+      end else if (table_wait_bus) begin
+        table_timer <= table_timer + 1'b1;
       end
     end
   end

@@ -8,8 +8,8 @@ module als_sync (
     clk,
     rst_n,
     sys_ready,
-    pcf_cap_valid,
-    pcf_cap_data,
+    pcf_capture_valid,
+    pcf_capture_data,
     sync_en,
     pcfb_valid,
     pcfb_ready,
@@ -46,16 +46,16 @@ module als_sync (
     reg_rd_addr,
     reg_rd_data,
     reg_rd_error,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
-    cev_valid,
-    cev_data,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data,
     state_pulse
@@ -70,8 +70,8 @@ module als_sync (
   input wire clk;
   input wire rst_n;
   input wire sys_ready;
-  input wire pcf_cap_valid;
-  input wire [PCFC_W-1:0] pcf_cap_data;
+  input wire pcf_capture_valid;
+  input wire [PCFC_W-1:0] pcf_capture_data;
   output wire sync_en;
   output wire pcfb_valid;
   input wire pcfb_ready;
@@ -108,16 +108,16 @@ module als_sync (
   input wire [7:0] reg_rd_addr;
   output wire [31:0] reg_rd_data;
   output wire reg_rd_error;
-  input wire tbl_req_valid;
-  input wire [TBL_TARGET_W-1:0] tbl_req_target;
-  input wire [TBL_OP_W-1:0] tbl_req_op;
-  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [TBL_STATUS_W-1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
-  output wire [1:0] cev_valid;
-  output wire [2*CEV_W-1:0] cev_data;
+  input wire table_req_valid;
+  input wire [TBL_TARGET_W-1:0] table_req_target;
+  input wire [TBL_OP_W-1:0] table_req_op;
+  input wire [TBL_ADDR_W-1:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [TBL_STATUS_W-1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
+  output wire [1:0] counter_event_valid;
+  output wire [2*CEV_W-1:0] counter_event_data;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire state_pulse;
@@ -271,8 +271,8 @@ module als_sync (
   als_sync_filter u_filter (
       .clk             (clk),
       .rst_n           (rst_n),
-      .capture_valid   (pcf_cap_valid && unit_on),
-      .capture_data    (pcf_cap_data),
+      .capture_valid   (pcf_capture_valid && unit_on),
+      .capture_data    (pcf_capture_data),
       .cfg_en          (unit_on),
       .cfg_cm          (cfg_cm),
       .cfg_domain      (cfg_domain),
@@ -350,13 +350,13 @@ module als_sync (
       .diagnostic_slot     (diagnostic_slot),
       .diagnostic_deviation(diagnostic_deviation),
       .diagnostic_in_window(diagnostic_in_window),
-      .tbl_req_valid       (tbl_req_valid),
-      .tbl_req_target      (tbl_req_target),
-      .tbl_req_op          (tbl_req_op),
-      .tbl_req_addr        (tbl_req_addr),
-      .tbl_done            (tbl_done),
-      .tbl_status          (tbl_status),
-      .tbl_rdata           (tbl_rdata),
+      .table_req_valid     (table_req_valid),
+      .table_req_target    (table_req_target),
+      .table_req_op        (table_req_op),
+      .table_req_addr      (table_req_addr),
+      .table_done          (table_done),
+      .table_status        (table_status),
+      .table_rdata         (table_rdata),
       .init_done           (init_done)
   );
 
@@ -472,8 +472,8 @@ module als_sync (
       .diagnostic_valid      (diagnostic_valid),
       .diagnostic_slot       (diagnostic_slot),
       .diagnostic_deviation  (diagnostic_deviation),
-      .cev_valid             (cev_valid[1]),
-      .cev_data              (cev_data[CEV_W+:CEV_W]),
+      .counter_event_valid   (counter_event_valid[1]),
+      .counter_event_data    (counter_event_data[CEV_W+:CEV_W]),
       .eev_valid             (control_eev_valid),
       .eev_data              (control_eev_data),
       .state_pulse           (state_pulse)
@@ -622,13 +622,13 @@ module als_sync (
   wire [LOST_W-1:0] lost_count = lost_full_pop ? lost_full : lost_late_pop ? lost_late :
       lost_duplicate_pop ? lost_duplicate : lost_log;
 
-  assign cev_valid[0] = event_valid || loss_pop || lost_pop;
-  assign cev_data[CEV_CODE_LSB+:CEV_CODE_W] = (frame_reject || lost_pop) ? CEV_SYNC_REJECT : CEV_SYNC_ACCEPT;
-  assign cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] = lost_pop ?
+  assign counter_event_valid[0] = event_valid || loss_pop || lost_pop;
+  assign counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] = (frame_reject || lost_pop) ? CEV_SYNC_REJECT : CEV_SYNC_ACCEPT;
+  assign counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = lost_pop ?
       {{(CEV_INDEX_W - SYNC_REASON_W) {1'b0}}, lost_reason} :
       frame_reject ? {{(CEV_INDEX_W - SYNC_REASON_W) {1'b0}}, frame_reason} :
       {{(CEV_INDEX_W - SYNC_SLOT_W) {1'b0}}, frame_slot};
-  assign cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] = lost_pop ?
+  assign counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] = lost_pop ?
       {{(CEV_VALUE_W - LOST_W) {1'b0}}, lost_count} : {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
 
   // Log merge: a second entry of one cycle waits in the hold register

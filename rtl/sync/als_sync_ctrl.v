@@ -67,8 +67,8 @@ module als_sync_ctrl (
     diagnostic_valid,
     diagnostic_slot,
     diagnostic_deviation,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data,
     state_pulse
@@ -178,8 +178,8 @@ module als_sync_ctrl (
   output reg diagnostic_valid;
   output reg [SYNC_SLOT_W-1:0] diagnostic_slot;
   output reg [SYNC_DEV_W-1:0] diagnostic_deviation;
-  output wire cev_valid;
-  output wire [CEV_W-1:0] cev_data;
+  output wire counter_event_valid;
+  output wire [CEV_W-1:0] counter_event_data;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire state_pulse;
@@ -1050,18 +1050,18 @@ module als_sync_ctrl (
 
   // Counter and log events
   als_sync_events u_events (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .window_event (window_event),
-      .window_slot  (frame_slot_s2),
-      .state_changed(state_changed),
-      .state        (fsm_state),
-      .clique_valid (clique_valid),
-      .clique_kind  (clique_kind),
-      .cev_valid    (cev_valid),
-      .cev_data     (cev_data),
-      .eev_valid    (eev_valid),
-      .eev_data     (eev_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .window_event       (window_event),
+      .window_slot        (frame_slot_s2),
+      .state_changed      (state_changed),
+      .state              (fsm_state),
+      .clique_valid       (clique_valid),
+      .clique_kind        (clique_kind),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data),
+      .eev_valid          (eev_valid),
+      .eev_data           (eev_data)
   );
 
 endmodule

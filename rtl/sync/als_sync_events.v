@@ -10,8 +10,8 @@ module als_sync_events (
     state,
     clique_valid,
     clique_kind,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     eev_valid,
     eev_data
 );
@@ -30,8 +30,8 @@ module als_sync_events (
   input wire [SYNC_STATE_W-1:0] state;
   input wire clique_valid;
   input wire clique_kind;
-  output reg cev_valid;
-  output reg [CEV_W-1:0] cev_data;
+  output reg counter_event_valid;
+  output reg [CEV_W-1:0] counter_event_data;
   output reg eev_valid;
   output reg [EEV_W-1:0] eev_data;
 
@@ -52,32 +52,36 @@ module als_sync_events (
       clique_count_pending <= 1'b0;
       clique_log_pending   <= 1'b0;
       clique_pending_kind  <= 1'b0;
-      cev_valid            <= 1'b0;
-      cev_data             <= {CEV_W{1'b0}};
+      counter_event_valid  <= 1'b0;
+      counter_event_data   <= {CEV_W{1'b0}};
       eev_valid            <= 1'b0;
       eev_data             <= {EEV_W{1'b0}};
     end else begin
-      cev_valid <= 1'b0;
+      counter_event_valid <= 1'b0;
       eev_valid <= 1'b0;
-      cev_data <= {CEV_W{1'b0}};
+      counter_event_data <= {CEV_W{1'b0}};
       eev_data <= {EEV_W{1'b0}};
-      cev_data[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
+      counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
 
       // Counter stream
       if (window_event) begin
-        cev_valid <= 1'b1;
-        cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_WINDOW;
-        cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {{(CEV_INDEX_W - SYNC_SLOT_W) {1'b0}}, window_slot};
+        counter_event_valid <= 1'b1;
+        counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_WINDOW;
+        counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
+          {(CEV_INDEX_W - SYNC_SLOT_W) {1'b0}}, window_slot
+        };
       end else if (take_state) begin
-        cev_valid <= 1'b1;
-        cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_STATE;
-        cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
+        counter_event_valid <= 1'b1;
+        counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_STATE;
+        counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
           {(CEV_INDEX_W - SYNC_STATE_W) {1'b0}}, state_queue[0]
         };
       end else if (take_clique_count) begin
-        cev_valid <= 1'b1;
-        cev_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_CLIQUE;
-        cev_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {{(CEV_INDEX_W - 1) {1'b0}}, clique_pending_kind};
+        counter_event_valid <= 1'b1;
+        counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_SYNC_CLIQUE;
+        counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] <= {
+          {(CEV_INDEX_W - 1) {1'b0}}, clique_pending_kind
+        };
       end
 
       // State queue: the head leaves, a new state is added behind

@@ -43,13 +43,13 @@ module als_sync_perm (
     diagnostic_slot,
     diagnostic_deviation,
     diagnostic_in_window,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_done,
+    table_status,
+    table_rdata,
     init_done
 );
 
@@ -97,13 +97,13 @@ module als_sync_perm (
   input wire [SYNC_SLOT_W-1:0] diagnostic_slot;
   input wire [SYNC_DEV_W-1:0] diagnostic_deviation;
   input wire diagnostic_in_window;
-  input wire tbl_req_valid;
-  input wire [TBL_TARGET_W-1:0] tbl_req_target;
-  input wire [TBL_OP_W-1:0] tbl_req_op;
-  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  output wire tbl_done;
-  output wire [TBL_STATUS_W-1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  input wire table_req_valid;
+  input wire [TBL_TARGET_W-1:0] table_req_target;
+  input wire [TBL_OP_W-1:0] table_req_op;
+  input wire [TBL_ADDR_W-1:0] table_req_addr;
+  output wire table_done;
+  output wire [TBL_STATUS_W-1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
   output wire init_done;
 
 
@@ -333,14 +333,14 @@ module als_sync_perm (
       .wr_data(init_done ? {diagnostic_in_window, diagnostic_deviation} : {DEVIATION_ROW_W{1'b0}})
   );
 
-  wire table_mine = tbl_req_valid && tbl_req_target == TBL_SYNC;
-  wire table_good = tbl_req_op == TBL_OP_READ && tbl_req_addr < SYNC_SLOTS;
+  wire table_mine = table_req_valid && table_req_target == TBL_SYNC;
+  wire table_good = table_req_op == TBL_OP_READ && table_req_addr < SYNC_SLOTS;
   wire table_read = table_state == TABLE_READ && !release_go && !relay_read_valid;
 
   // The answer leaves in the cycle after the reads, while both RAM outputs
   // still hold them
-  assign tbl_done = table_error || table_state == TABLE_ANSWER;
-  assign tbl_status = table_error ? TBL_ERROR : TBL_OK;
+  assign table_done = table_error || table_state == TABLE_ANSWER;
+  assign table_status = table_error ? TBL_ERROR : TBL_OK;
 
   assign relay_read_grant = relay_read_valid && !release_go;
 
@@ -373,7 +373,7 @@ module als_sync_perm (
         TABLE_IDLE: begin
           if (table_mine && table_good) begin
             table_state <= TABLE_READ;
-            table_slot  <= tbl_req_addr[SYNC_SLOT_W-1:0];
+            table_slot  <= table_req_addr[SYNC_SLOT_W-1:0];
           end else if (table_mine) begin
             table_error <= 1'b1;
           end
@@ -395,15 +395,15 @@ module als_sync_perm (
     {((1 << SYNC_SLOT_W) - SYNC_SLOTS) {1'b0}}, deviation_read_data[SYNC_DEV_W], seen_in
   };
 
-  assign tbl_rdata[31:0] = deviation_read_data[SYNC_DEV_W-1:0];
-  assign tbl_rdata[63:32] = ram_read_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
-  assign tbl_rdata[67:64] = {2'b00, ram_read_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]};
-  assign tbl_rdata[71:68] = ram_read_data[SYNC_ROW_PORT_LSB+:PORT_W];
-  assign tbl_rdata[72] = schedule_any[table_slot];
-  assign tbl_rdata[73] = held_any[table_slot];
-  assign tbl_rdata[95:74] = 22'd0;
-  assign tbl_rdata[111:96] = ram_read_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
-  assign tbl_rdata[127:112] = 16'd0;
+  assign table_rdata[31:0] = deviation_read_data[SYNC_DEV_W-1:0];
+  assign table_rdata[63:32] = ram_read_data[SYNC_ROW_ICYCLE_LSB+:ICYCLE_W];
+  assign table_rdata[67:64] = {2'b00, ram_read_data[SYNC_ROW_TYPE_LSB+:SYNC_ROW_TYPE_W]};
+  assign table_rdata[71:68] = ram_read_data[SYNC_ROW_PORT_LSB+:PORT_W];
+  assign table_rdata[72] = schedule_any[table_slot];
+  assign table_rdata[73] = held_any[table_slot];
+  assign table_rdata[95:74] = 22'd0;
+  assign table_rdata[111:96] = ram_read_data[SYNC_ROW_MEMBERSHIP_LSB+:SYNC_MASTERS];
+  assign table_rdata[127:112] = 16'd0;
 
   reg [SYNC_SLOT_W-1:0] relay_slot_q;
   always @(posedge clk) begin

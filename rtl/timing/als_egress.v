@@ -12,9 +12,9 @@ module als_egress (
     ttq_ready,
     ttq_data,
     queue_nonempty,
-    q_head,
-    q_pop_valid,
-    q_pop_queue,
+    queue_head,
+    queue_pop_valid,
+    queue_pop_index,
     rd_req,
     rd_cell,
     rd_half,
@@ -38,8 +38,8 @@ module als_egress (
     pcf_win_start,
     pcf_win_end,
     pcf_win_ports,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   `include "als_params.vh"
@@ -56,9 +56,9 @@ module als_egress (
   output wire ttq_ready;
   input wire [TTQ_W-1:0] ttq_data;
   input wire [QUEUES-1:0] queue_nonempty;
-  input wire [QUEUES*QE_W-1:0] q_head;
-  output reg q_pop_valid;
-  output reg [QUEUE_W-1:0] q_pop_queue;
+  input wire [QUEUES*QE_W-1:0] queue_head;
+  output reg queue_pop_valid;
+  output reg [QUEUE_W-1:0] queue_pop_index;
   output wire [ALL_PORTS-1:0] rd_req;
   output wire [ALL_PORTS*CELL_W-1:0] rd_cell;
   output wire [ALL_PORTS-1:0] rd_half;
@@ -82,8 +82,8 @@ module als_egress (
   input wire [TIME_W-1:0] pcf_win_start;
   input wire [TIME_W-1:0] pcf_win_end;
   input wire [ALL_PORTS-1:0] pcf_win_ports;
-  output wire [ALL_PORTS-1:0] cev_valid;
-  output wire [ALL_PORTS*CEV_W-1:0] cev_data;
+  output wire [ALL_PORTS-1:0] counter_event_valid;
+  output wire [ALL_PORTS*CEV_W-1:0] counter_event_data;
 
   localparam NP = ALL_PORTS;
 
@@ -127,11 +127,11 @@ module als_egress (
       pop_seen_all[i]   = pop_seen_all[i-1] || pop_req[i-1];
     end
     pop_gnt = pop_any_after ? pop_req_after & ~pop_seen_after : pop_req & ~pop_seen_all;
-    q_pop_valid = |pop_req;
-    q_pop_queue = {QUEUE_W{1'b0}};
+    queue_pop_valid = |pop_req;
+    queue_pop_index = {QUEUE_W{1'b0}};
     for (i = 0; i < NP; i = i + 1) begin
       if (pop_gnt[i]) begin
-        q_pop_queue = q_pop_queue | {i[PORT_W-1:0], pop_qtype[i*QTYPE_W+:QTYPE_W]};
+        queue_pop_index = queue_pop_index | {i[PORT_W-1:0], pop_qtype[i*QTYPE_W+:QTYPE_W]};
       end
     end
     pop_next_after = {NP{1'b0}};
@@ -143,7 +143,7 @@ module als_egress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       pop_after <= {NP{1'b1}};
-    end else if (q_pop_valid) begin
+    end else if (queue_pop_valid) begin
       pop_after <= pop_next_after;
     end
   end
@@ -221,44 +221,44 @@ module als_egress (
       als_egress_port #(
           .PORT(p)
       ) u_port (
-          .clk            (clk),
-          .rst_n          (rst_n),
-          .now            (now_q),
-          .now_start      (now_start_q),
-          .protected_valid(protected_valid[p]),
-          .protected_time (protected_time[p*LAUNCH_W+:LAUNCH_W]),
-          .cfg_shuffle    (cfg_port_shuffle[p]),
-          .win_valid      (pcf_win_valid && pcf_win_ports[p]),
-          .win_start      (pcf_win_start[FRAC_W+:LAUNCH_W]),
-          .win_end        (pcf_win_end[FRAC_W+:LAUNCH_W]),
-          .queue_nonempty (queue_nonempty[p*QTYPES+:QTYPES]),
-          .q_head         (q_head[p*QTYPES*QE_W+:QTYPES*QE_W]),
-          .pop_req        (pop_req[p]),
-          .pop_qtype      (pop_qtype[p*QTYPE_W+:QTYPE_W]),
-          .pop_gnt        (pop_gnt[p]),
-          .tt_push        (ttq_valid && tt_port == p && !tt_full[p]),
-          .tt_entry       (ttq_data[TTQ_ENTRY_LSB+:QE_W]),
-          .tt_launch      (ttq_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
-          .tt_full        (tt_full[p]),
-          .txq_valid      (txq_valid[p]),
-          .txq_ready      (txq_ready[p]),
-          .txq_data       (txq_data[p*TXB_W+:TXB_W]),
-          .txq_flush      (txq_flush[p]),
-          .rd_req         (rd_req[p]),
-          .rd_cell        (rd_cell[p*CELL_W+:CELL_W]),
-          .rd_half        (rd_half[p]),
-          .rd_first       (rd_first[p]),
-          .rd_race        (rd_race[p]),
-          .rd_gnt         (rd_gnt[p]),
-          .resp_valid     (rd_valid && rd_port == p),
-          .resp_data      (rd_data),
-          .resp_half      (rd_resp_half),
-          .resp_next      (rd_next),
-          .release_valid  (release_valid[p]),
-          .release_data   (release_data[p*REL_W+:REL_W]),
-          .release_ack    (release_ack[p]),
-          .cev_valid      (cev_valid[p]),
-          .cev_data       (cev_data[p*CEV_W+:CEV_W])
+          .clk                (clk),
+          .rst_n              (rst_n),
+          .now                (now_q),
+          .now_start          (now_start_q),
+          .protected_valid    (protected_valid[p]),
+          .protected_time     (protected_time[p*LAUNCH_W+:LAUNCH_W]),
+          .cfg_shuffle        (cfg_port_shuffle[p]),
+          .win_valid          (pcf_win_valid && pcf_win_ports[p]),
+          .win_start          (pcf_win_start[FRAC_W+:LAUNCH_W]),
+          .win_end            (pcf_win_end[FRAC_W+:LAUNCH_W]),
+          .queue_nonempty     (queue_nonempty[p*QTYPES+:QTYPES]),
+          .queue_head         (queue_head[p*QTYPES*QE_W+:QTYPES*QE_W]),
+          .pop_req            (pop_req[p]),
+          .pop_qtype          (pop_qtype[p*QTYPE_W+:QTYPE_W]),
+          .pop_gnt            (pop_gnt[p]),
+          .tt_push            (ttq_valid && tt_port == p && !tt_full[p]),
+          .tt_entry           (ttq_data[TTQ_ENTRY_LSB+:QE_W]),
+          .tt_launch          (ttq_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
+          .tt_full            (tt_full[p]),
+          .txq_valid          (txq_valid[p]),
+          .txq_ready          (txq_ready[p]),
+          .txq_data           (txq_data[p*TXB_W+:TXB_W]),
+          .txq_flush          (txq_flush[p]),
+          .rd_req             (rd_req[p]),
+          .rd_cell            (rd_cell[p*CELL_W+:CELL_W]),
+          .rd_half            (rd_half[p]),
+          .rd_first           (rd_first[p]),
+          .rd_race            (rd_race[p]),
+          .rd_gnt             (rd_gnt[p]),
+          .resp_valid         (rd_valid && rd_port == p),
+          .resp_data          (rd_data),
+          .resp_half          (rd_resp_half),
+          .resp_next          (rd_next),
+          .release_valid      (release_valid[p]),
+          .release_data       (release_data[p*REL_W+:REL_W]),
+          .release_ack        (release_ack[p]),
+          .counter_event_valid(counter_event_valid[p]),
+          .counter_event_data (counter_event_data[p*CEV_W+:CEV_W])
       );
     end
   endgenerate

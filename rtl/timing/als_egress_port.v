@@ -17,7 +17,7 @@ module als_egress_port #(
     win_start,
     win_end,
     queue_nonempty,
-    q_head,
+    queue_head,
     pop_req,
     pop_qtype,
     pop_gnt,
@@ -42,8 +42,8 @@ module als_egress_port #(
     release_valid,
     release_data,
     release_ack,
-    cev_valid,
-    cev_data
+    counter_event_valid,
+    counter_event_data
 );
 
   `include "als_params.vh"
@@ -64,7 +64,7 @@ module als_egress_port #(
   input wire [LAUNCH_W-1:0] win_start;
   input wire [LAUNCH_W-1:0] win_end;
   input wire [QTYPES-1:0] queue_nonempty;
-  input wire [QTYPES*QE_W-1:0] q_head;
+  input wire [QTYPES*QE_W-1:0] queue_head;
   output reg pop_req;
   output reg [QTYPE_W-1:0] pop_qtype;
   input wire pop_gnt;
@@ -89,8 +89,8 @@ module als_egress_port #(
   output reg release_valid;
   output reg [REL_W-1:0] release_data;
   input wire release_ack;
-  output reg cev_valid;
-  output reg [CEV_W-1:0] cev_data;
+  output reg counter_event_valid;
+  output reg [CEV_W-1:0] counter_event_data;
 
   localparam IS_HOST = (PORT == HOST_PORT);
   localparam IS_10G = (PORT >= FIRST_XGMII_PORT) && !IS_HOST;
@@ -168,7 +168,7 @@ module als_egress_port #(
     end
   end
 
-  wire [QE_W-1:0] candidate_entry = q_head[candidate_queue_type*QE_W+:QE_W];
+  wire [QE_W-1:0] candidate_entry = queue_head[candidate_queue_type*QE_W+:QE_W];
 
   // The guard charges the padded length, because the transmit MAC pads
   // short frames to 60 bytes and the wire stays busy for the padding.
@@ -519,13 +519,13 @@ module als_egress_port #(
       push_left   <= {LEN_W{1'b0}};
       push_length    <= {LEN_W{1'b0}};
       push_cut    <= 1'b0;
-      cev_valid <= 1'b0;
-      cev_data  <= {CEV_W{1'b0}};
+      counter_event_valid <= 1'b0;
+      counter_event_data  <= {CEV_W{1'b0}};
     end else begin
-      cev_valid <= 1'b0;
+      counter_event_valid <= 1'b0;
       if (flush_drop) begin
-        cev_valid <= 1'b1;
-        cev_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
+        counter_event_valid <= 1'b1;
+        counter_event_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
       end
       if (word_fifo_nonempty && (push_now || push_discard)) begin
         if (push_header) begin
@@ -534,8 +534,8 @@ module als_egress_port #(
           push_beat <= 2'd0;
           push_cut <= push_discard;
           if (push_discard) begin
-            cev_valid <= 1'b1;
-            cev_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
+            counter_event_valid <= 1'b1;
+            counter_event_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
           end
         end else begin
           push_left <= push_left - BEAT_BYTES;
@@ -544,8 +544,10 @@ module als_egress_port #(
             push_cut <= 1'b1;
           end
           if (push_last && !push_discard && !push_cut) begin
-            cev_valid <= 1'b1;
-            cev_data  <= {5'd0, (IS_HOST ? push_length : wire_length), PORT_INDEX, CEV_TX_OK};
+            counter_event_valid <= 1'b1;
+            counter_event_data <= {
+              5'd0, (IS_HOST ? push_length : wire_length), PORT_INDEX, CEV_TX_OK
+            };
           end
         end
       end

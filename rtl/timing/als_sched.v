@@ -20,19 +20,19 @@ module als_sched (
     sc_bank_active,
     sc_switch_pending,
     sc_bank_switch_cycle,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
     sev_valid,
     sev_ready,
     sev_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     protected_valid,
     protected_time,
     init_done
@@ -58,19 +58,19 @@ module als_sched (
   output reg sc_bank_active;
   output reg sc_switch_pending;
   output reg [ICYCLE_W-1:0] sc_bank_switch_cycle;
-  input wire tbl_req_valid;
-  input wire [2:0] tbl_req_target;
-  input wire [2:0] tbl_req_op;
-  input wire [15:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  input wire table_req_valid;
+  input wire [2:0] table_req_target;
+  input wire [2:0] table_req_op;
+  input wire [15:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
   output reg sev_valid;
   input wire sev_ready;
   output reg [SEV_W-1:0] sev_data;
-  input wire ev_done_valid;
-  input wire [PORT_W-1:0] ev_done_port;
+  input wire event_done_valid;
+  input wire [PORT_W-1:0] event_done_port;
   output wire [ALL_PORTS-1:0] protected_valid;
   output wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
   output wire init_done;
@@ -311,14 +311,14 @@ module als_sched (
   als_sched_table u_table (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .tbl_req_valid         (tbl_req_valid),
-      .tbl_req_target        (tbl_req_target),
-      .tbl_req_op            (tbl_req_op),
-      .tbl_req_addr          (tbl_req_addr),
-      .tbl_req_wdata         (tbl_req_wdata),
-      .tbl_done              (tbl_done),
-      .tbl_status            (tbl_status),
-      .tbl_rdata             (tbl_rdata),
+      .table_req_valid       (table_req_valid),
+      .table_req_target      (table_req_target),
+      .table_req_op          (table_req_op),
+      .table_req_addr        (table_req_addr),
+      .table_req_wdata       (table_req_wdata),
+      .table_done            (table_done),
+      .table_status          (table_status),
+      .table_rdata           (table_rdata),
       .sc_bank_active        (sc_bank_active),
       .sc_switch_pending     (sc_switch_pending),
       .bank_used             (bank_used),
@@ -386,7 +386,7 @@ module als_sched (
       reg [LW-1:0] port_protected_time;
 
       wire issue_here = pending_issue && pending_port == PN;
-      wire done_here = ev_done_valid && ev_done_port == PN && pending_count != 3'd0;
+      wire done_here = event_done_valid && event_done_port == PN && pending_count != 3'd0;
       wire [LW-1:0] issue_diff = pending_launch - pending_time;
       wire issue_first = pending_count == 3'd0 || (done_here && pending_count == 3'd1);
       wire issue_earlier = issue_diff >= {1'b1, {(LW - 1) {1'b0}}};

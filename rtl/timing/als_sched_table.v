@@ -5,14 +5,14 @@
 module als_sched_table (
     clk,
     rst_n,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
     sc_bank_active,
     sc_switch_pending,
     bank_used,
@@ -45,14 +45,14 @@ module als_sched_table (
 
   input wire clk;
   input wire rst_n;
-  input wire tbl_req_valid;
-  input wire [2:0] tbl_req_target;
-  input wire [2:0] tbl_req_op;
-  input wire [15:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output reg tbl_done;
-  output reg [1:0] tbl_status;
-  output reg [TBL_DATA_W-1:0] tbl_rdata;
+  input wire table_req_valid;
+  input wire [2:0] table_req_target;
+  input wire [2:0] table_req_op;
+  input wire [15:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output reg table_done;
+  output reg [1:0] table_status;
+  output reg [TBL_DATA_W-1:0] table_rdata;
   input wire sc_bank_active;
   input wire sc_switch_pending;
   input wire [1:0] bank_used;
@@ -122,15 +122,15 @@ module als_sched_table (
   // the RAM enable.
   reg table_range;
   reg table_descriptor_fits;
-  wire [1:0] req_kind = tbl_req_addr[SCH_ADDR_KIND_LSB+:SCH_ADDR_KIND_W];
-  wire [11:0] req_index = tbl_req_addr[SCH_ADDR_INDEX_LSB+:SCH_ADDR_INDEX_W];
+  wire [1:0] req_kind = table_req_addr[SCH_ADDR_KIND_LSB+:SCH_ADDR_KIND_W];
+  wire [11:0] req_index = table_req_addr[SCH_ADDR_INDEX_LSB+:SCH_ADDR_INDEX_W];
   wire [PORT_W-1:0] req_list_port = req_index[SCH_LIST_PORT_LSB+:PORT_W];
-  wire req_range = !tbl_req_addr[SCH_ADDR_ZERO_BIT] && (
+  wire req_range = !table_req_addr[SCH_ADDR_ZERO_BIT] && (
       (req_kind == SCH_KIND_DISPATCH && {1'b0, req_index} < DISPATCH_SIZE) ||
       (req_kind == SCH_KIND_RELEASE && {1'b0, req_index} < RELEASE_SIZE) ||
       (req_kind == SCH_KIND_LIST && req_index[11:5] == 7'd0 && req_list_port < NP));
-  wire [DW:0] req_dsum = {1'b0, tbl_req_wdata[SCH_D_BASE_LSB+:DW]} +
-      {1'b0, tbl_req_wdata[SCH_D_COUNT_LSB+:DW]};
+  wire [DW:0] req_dsum = {1'b0, table_req_wdata[SCH_D_BASE_LSB+:DW]} +
+      {1'b0, table_req_wdata[SCH_D_COUNT_LSB+:DW]};
   wire req_dfit = req_index[SCH_LIST_KIND_BIT] ? req_dsum <= RELEASE_SIZE :
       req_dsum <= DISPATCH_SIZE;
   wire                 table_ok = (table_is_read || table_is_write) && table_range &&
@@ -191,20 +191,20 @@ module als_sched_table (
       table_descriptor_fits <= 1'b0;
       table_read_wait       <= 1'b0;
       table_read_kind       <= 1'b0;
-      tbl_done              <= 1'b0;
-      tbl_status            <= TBL_OK;
-      tbl_rdata             <= {TBL_DATA_W{1'b0}};
+      table_done            <= 1'b0;
+      table_status          <= TBL_OK;
+      table_rdata           <= {TBL_DATA_W{1'b0}};
       for (i = 0; i < ND; i = i + 1) begin
         descriptor_base_bus[i]  <= {DW{1'b0}};
         descriptor_count_bus[i] <= {DW{1'b0}};
       end
     end else begin
-      tbl_done <= 1'b0;
-      if (tbl_req_valid && tbl_req_target == TBL_SCHED && !table_valid) begin
+      table_done <= 1'b0;
+      if (table_req_valid && table_req_target == TBL_SCHED && !table_valid) begin
         table_valid <= 1'b1;
-        table_op    <= tbl_req_op;
-        table_address  <= tbl_req_addr;
-        table_write_data <= tbl_req_wdata[EW-1:0];
+        table_op    <= table_req_op;
+        table_address  <= table_req_addr;
+        table_write_data <= table_req_wdata[EW-1:0];
         table_range <= req_range;
         table_descriptor_fits  <= req_dfit;
       end
@@ -212,36 +212,36 @@ module als_sched_table (
         if (table_read_wait) begin
           table_read_wait <= 1'b0;
           table_valid <= 1'b0;
-          tbl_done <= 1'b1;
-          tbl_status <= TBL_OK;
-          tbl_rdata <= {
+          table_done <= 1'b1;
+          table_status <= TBL_OK;
+          table_rdata <= {
             {(TBL_DATA_W - EW) {1'b0}},
             table_read_kind ? ram_release_read_data : ram_dispatch_read_data
           };
         end else if (!table_ok) begin
-          table_valid <= 1'b0;
-          tbl_done <= 1'b1;
-          tbl_status <= TBL_ERROR;
-          tbl_rdata <= {TBL_DATA_W{1'b0}};
+          table_valid  <= 1'b0;
+          table_done   <= 1'b1;
+          table_status <= TBL_ERROR;
+          table_rdata  <= {TBL_DATA_W{1'b0}};
         end else if (table_kind == SCH_KIND_LIST) begin
-          table_valid <= 1'b0;
-          tbl_done <= 1'b1;
-          tbl_status <= TBL_OK;
-          tbl_rdata <= {TBL_DATA_W{1'b0}};
+          table_valid  <= 1'b0;
+          table_done   <= 1'b1;
+          table_status <= TBL_OK;
+          table_rdata  <= {TBL_DATA_W{1'b0}};
           if (table_is_write) begin
             descriptor_base_bus[table_descriptor]  <= table_new_base;
             descriptor_count_bus[table_descriptor] <= table_new_count;
           end else begin
             // table_ok holds the port below 11, so table_descriptor stays below ND
-            tbl_rdata[SCH_D_BASE_LSB+:DW]  <= (table_descriptor < ND) ? descriptor_base_bus[table_descriptor] : {DW{1'b0}};
-            tbl_rdata[SCH_D_COUNT_LSB+:DW] <= (table_descriptor < ND) ? descriptor_count_bus[table_descriptor] : {DW{1'b0}};
+            table_rdata[SCH_D_BASE_LSB+:DW]  <= (table_descriptor < ND) ? descriptor_base_bus[table_descriptor] : {DW{1'b0}};
+            table_rdata[SCH_D_COUNT_LSB+:DW] <= (table_descriptor < ND) ? descriptor_count_bus[table_descriptor] : {DW{1'b0}};
           end
         end else if (table_dispatch_go || table_release_go) begin
           if (table_is_write) begin
-            table_valid <= 1'b0;
-            tbl_done <= 1'b1;
-            tbl_status <= TBL_OK;
-            tbl_rdata <= {TBL_DATA_W{1'b0}};
+            table_valid  <= 1'b0;
+            table_done   <= 1'b1;
+            table_status <= TBL_OK;
+            table_rdata  <= {TBL_DATA_W{1'b0}};
           end else begin
             table_read_wait <= 1'b1;
             table_read_kind <= table_release_go;

@@ -776,13 +776,13 @@ module als_tbase (
 
       // the sum, and the copy of what it replaces; a sum for the pending
       // step written in the arm cycle lands in the current one
-      add_refused  <= add_valid && cfg_sc_tt_en && add_over;
+      add_refused <= add_valid && cfg_sc_tt_en && add_over;
       undo_pending_select <= {UNDO_COPIES{add_valid && cfg_sc_tt_en && add_over && !(add_to_current || arm_moves)}};
       undo_current_select <= {UNDO_COPIES{add_valid && cfg_sc_tt_en && add_over && (add_to_current || arm_moves)}};
       refused_sync <= add_sync;
-      undo_to_current  <= add_to_current || arm_moves;
-      undo_valid   <= add_to_current ? current_valid_now : pending_valid_now;
-      undo_step    <= add_to_current ? current_step_now : pending_step_now;
+      undo_to_current <= add_to_current || arm_moves;
+      undo_valid <= add_to_current ? current_valid_now : pending_valid_now;
+      undo_step <= add_to_current ? current_step_now : pending_step_now;
       if (commit_pending) begin
         pending_step  <= add_sum;
         pending_valid <= 1'b1;

@@ -26,26 +26,26 @@ module als_timing (
     sc_bank_active,
     sc_switch_pending,
     sc_bank_switch_cycle,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
     sev_valid,
     sev_ready,
     sev_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     ttq_valid,
     ttq_ready,
     ttq_data,
     queue_nonempty,
-    q_head,
-    q_pop_valid,
-    q_pop_queue,
+    queue_head,
+    queue_pop_valid,
+    queue_pop_index,
     rd_req,
     rd_cell,
     rd_half,
@@ -78,8 +78,8 @@ module als_timing (
     sync_rate_adj,
     tb_corr_refused_valid,
     tb_corr_refused_source,
-    cev_valid,
-    cev_data,
+    counter_event_valid,
+    counter_event_data,
     init_done
 );
 
@@ -113,26 +113,26 @@ module als_timing (
   output wire sc_bank_active;
   output wire sc_switch_pending;
   output wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
-  input wire tbl_req_valid;
-  input wire [2:0] tbl_req_target;
-  input wire [2:0] tbl_req_op;
-  input wire [15:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
+  input wire table_req_valid;
+  input wire [2:0] table_req_target;
+  input wire [2:0] table_req_op;
+  input wire [15:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
   output wire sev_valid;
   input wire sev_ready;
   output wire [SEV_W-1:0] sev_data;
-  input wire ev_done_valid;
-  input wire [PORT_W-1:0] ev_done_port;
+  input wire event_done_valid;
+  input wire [PORT_W-1:0] event_done_port;
   input wire ttq_valid;
   output wire ttq_ready;
   input wire [TTQ_W-1:0] ttq_data;
   input wire [QUEUES-1:0] queue_nonempty;
-  input wire [QUEUES*QE_W-1:0] q_head;
-  output wire q_pop_valid;
-  output wire [QUEUE_W-1:0] q_pop_queue;
+  input wire [QUEUES*QE_W-1:0] queue_head;
+  output wire queue_pop_valid;
+  output wire [QUEUE_W-1:0] queue_pop_index;
   output wire [10:0] rd_req;
   output wire [11*CELL_W-1:0] rd_cell;
   output wire [10:0] rd_half;
@@ -165,8 +165,8 @@ module als_timing (
   input wire [RATE_W-1:0] sync_rate_adj;
   output wire tb_corr_refused_valid;
   output wire tb_corr_refused_source;
-  output wire [10:0] cev_valid;
-  output wire [11*CEV_W-1:0] cev_data;
+  output wire [10:0] counter_event_valid;
+  output wire [11*CEV_W-1:0] counter_event_data;
   output wire init_done;
 
   wire [ICYCLE_W-1:0] position_number;
@@ -281,62 +281,62 @@ module als_timing (
       .sc_bank_active      (sc_bank_active),
       .sc_switch_pending   (sc_switch_pending),
       .sc_bank_switch_cycle(sc_bank_switch_cycle),
-      .tbl_req_valid       (tbl_req_valid),
-      .tbl_req_target      (tbl_req_target),
-      .tbl_req_op          (tbl_req_op),
-      .tbl_req_addr        (tbl_req_addr),
-      .tbl_req_wdata       (tbl_req_wdata),
-      .tbl_done            (tbl_done),
-      .tbl_status          (tbl_status),
-      .tbl_rdata           (tbl_rdata),
+      .table_req_valid     (table_req_valid),
+      .table_req_target    (table_req_target),
+      .table_req_op        (table_req_op),
+      .table_req_addr      (table_req_addr),
+      .table_req_wdata     (table_req_wdata),
+      .table_done          (table_done),
+      .table_status        (table_status),
+      .table_rdata         (table_rdata),
       .sev_valid           (sev_valid),
       .sev_ready           (sev_ready),
       .sev_data            (sev_data),
-      .ev_done_valid       (ev_done_valid),
-      .ev_done_port        (ev_done_port),
+      .event_done_valid    (event_done_valid),
+      .event_done_port     (event_done_port),
       .protected_valid     (protected_valid),
       .protected_time      (protected_time),
       .init_done           (init_done)
   );
 
   als_egress u_egress (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .now             (position_now),
-      .protected_valid (protected_valid),
-      .protected_time  (protected_time),
-      .ttq_valid       (ttq_valid),
-      .ttq_ready       (ttq_ready),
-      .ttq_data        (ttq_data),
-      .queue_nonempty  (queue_nonempty),
-      .q_head          (q_head),
-      .q_pop_valid     (q_pop_valid),
-      .q_pop_queue     (q_pop_queue),
-      .rd_req          (rd_req),
-      .rd_cell         (rd_cell),
-      .rd_half         (rd_half),
-      .rd_first        (rd_first),
-      .rd_race         (rd_race),
-      .rd_gnt          (rd_gnt),
-      .rd_valid        (rd_valid),
-      .rd_port         (rd_port),
-      .rd_resp_half    (rd_resp_half),
-      .rd_data         (rd_data),
-      .rd_next         (rd_next),
-      .eg_rel_valid    (eg_rel_valid),
-      .eg_rel_ready    (eg_rel_ready),
-      .eg_rel_data     (eg_rel_data),
-      .txq_valid       (txq_valid),
-      .txq_ready       (txq_ready),
-      .txq_data        (txq_data),
-      .txq_flush       (txq_flush),
-      .cfg_port_shuffle(cfg_port_shuffle),
-      .pcf_win_valid   (pcf_win_valid),
-      .pcf_win_start   (pcf_win_start),
-      .pcf_win_end     (pcf_win_end),
-      .pcf_win_ports   ({1'b0, pcf_win_ports}),
-      .cev_valid       (cev_valid),
-      .cev_data        (cev_data)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .now                (position_now),
+      .protected_valid    (protected_valid),
+      .protected_time     (protected_time),
+      .ttq_valid          (ttq_valid),
+      .ttq_ready          (ttq_ready),
+      .ttq_data           (ttq_data),
+      .queue_nonempty     (queue_nonempty),
+      .queue_head         (queue_head),
+      .queue_pop_valid    (queue_pop_valid),
+      .queue_pop_index    (queue_pop_index),
+      .rd_req             (rd_req),
+      .rd_cell            (rd_cell),
+      .rd_half            (rd_half),
+      .rd_first           (rd_first),
+      .rd_race            (rd_race),
+      .rd_gnt             (rd_gnt),
+      .rd_valid           (rd_valid),
+      .rd_port            (rd_port),
+      .rd_resp_half       (rd_resp_half),
+      .rd_data            (rd_data),
+      .rd_next            (rd_next),
+      .eg_rel_valid       (eg_rel_valid),
+      .eg_rel_ready       (eg_rel_ready),
+      .eg_rel_data        (eg_rel_data),
+      .txq_valid          (txq_valid),
+      .txq_ready          (txq_ready),
+      .txq_data           (txq_data),
+      .txq_flush          (txq_flush),
+      .cfg_port_shuffle   (cfg_port_shuffle),
+      .pcf_win_valid      (pcf_win_valid),
+      .pcf_win_start      (pcf_win_start),
+      .pcf_win_end        (pcf_win_end),
+      .pcf_win_ports      ({1'b0, pcf_win_ports}),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data (counter_event_data)
   );
 
 endmodule

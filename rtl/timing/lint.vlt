@@ -5,7 +5,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'ttq_data'?
 lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'pcf_win_start'?63:56,15:0?"
 lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'pcf_win_end'?63:56,15:0?"
 // Table data bits above the schedule entry are defined as zero and ignored on write
-lint_off -rule UNUSEDSIGNAL -file "*/timing/als_sched_table.v" -match "*: 'tbl_req_wdata'?127:56?"
+lint_off -rule UNUSEDSIGNAL -file "*/timing/als_sched_table.v" -match "*: 'table_req_wdata'?127:56?"
 // Warnings inside an include file are matched against the including file, so the
 // shared include files' unused constants are waived here for the timing files
 lint_off -rule UNUSEDPARAM -file "*/timing/als_*.v" -match "Parameter is not used: '*'"

@@ -324,7 +324,7 @@ def lkr_unpack(word):
         cycle=get("LKR_CYCLE_LSB", 16), reason=get("LKR_HOST_REASON_LSB", 2))
 
 
-def cev_unpack(word):
+def counter_event_unpack(word):
     return ((word >> P["CEV_CODE_LSB"]) & 0x1F, (word >> P["CEV_INDEX_LSB"]) & 0x3FF,
             (word >> P["CEV_VALUE_LSB"]) & 0xFFFF)
 

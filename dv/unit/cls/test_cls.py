@@ -69,11 +69,11 @@ class Env:
         d.rst_n.value = 0
         d.lkq_valid.value = 0
         d.lkq_data.value = 0
-        d.tbl_req_valid.value = 0
-        d.tbl_req_target.value = 0
-        d.tbl_req_op.value = 0
-        d.tbl_req_addr.value = 0
-        d.tbl_req_wdata.value = 0
+        d.table_req_valid.value = 0
+        d.table_req_target.value = 0
+        d.table_req_op.value = 0
+        d.table_req_addr.value = 0
+        d.table_req_wdata.value = 0
         self.apply()
         await ClockCycles(d.clk, 3)
         d.rst_n.value = 1
@@ -109,13 +109,13 @@ class Env:
             if self.cmds and self.cmd_inflight is None:
                 self.cmd_inflight = self.cmds.popleft()
                 target, op, addr, wdata = self.cmd_inflight
-                d.tbl_req_valid.value = 1
-                d.tbl_req_target.value = target
-                d.tbl_req_op.value = op
-                d.tbl_req_addr.value = addr
-                d.tbl_req_wdata.value = wdata
+                d.table_req_valid.value = 1
+                d.table_req_target.value = target
+                d.table_req_op.value = op
+                d.table_req_addr.value = addr
+                d.table_req_wdata.value = wdata
             else:
-                d.tbl_req_valid.value = 0
+                d.table_req_valid.value = 0
 
             await ReadOnly()
             ready = int(d.lkq_ready.value)
@@ -131,18 +131,18 @@ class Env:
                                  valid, ended, self.last_grant))
                 self.last_grant = port
                 self.next_ask[port] = self.cycle + REQUEST_GAP
-            if int(d.tbl_done.value):
+            if int(d.table_done.value):
                 if self.cmd_inflight is None:
-                    self.errors.append(f"cycle {self.cycle}: tbl_done without command")
+                    self.errors.append(f"cycle {self.cycle}: table_done without command")
                 else:
-                    status = int(d.tbl_status.value)
-                    rdata = int(d.tbl_rdata.value)
+                    status = int(d.table_status.value)
+                    rdata = int(d.table_rdata.value)
                     self.log.append((self.cycle - 4, "cmd", self.cmd_inflight, status, rdata))
                     self.cmd_inflight = None
             if int(d.lkr_valid.value):
                 self.lkr[self.cycle] = int(d.lkr_data.value)
-            if int(d.cev_valid.value):
-                self.cev[self.cycle] = int(d.cev_data.value)
+            if int(d.counter_event_valid.value):
+                self.cev[self.cycle] = int(d.counter_event_data.value)
             if int(d.eev_valid.value):
                 self.eev[self.cycle] = int(d.eev_data.value)
 
@@ -198,8 +198,8 @@ class Env:
             if cev is not None:
                 seen_cev.add(at)
                 g = self.cev.get(at)
-                if g is None or m.cev_unpack(g) != cev + (0,):
-                    errors.append(f"slot {slot}: counter {g and m.cev_unpack(g)} != {cev}")
+                if g is None or m.counter_event_unpack(g) != cev + (0,):
+                    errors.append(f"slot {slot}: counter {g and m.counter_event_unpack(g)} != {cev}")
             if eev is not None:
                 seen_eev.add(at)
                 g = self.eev.get(at)
@@ -323,7 +323,7 @@ async def test_bank1_first_way(dut):
 
 @cocotb.test()
 async def test_ignored_target(dut):
-    """A command for another target gets no tbl_done."""
+    """A command for another target gets no table_done."""
     env = Env(dut)
     await env.start()
     env.cmds.append((m.P["TBL_SEQ"], m.READ, 0, 0))

@@ -63,10 +63,10 @@ class EgressTb:
 
     async def start(self, k=0):
         dut = self.dut
-        for name in ["cfg_tb_corr_valid", "cfg_tb_corr_offset", "cfg_sc_switch_req", "tbl_req_valid",
-                     "tbl_req_target", "tbl_req_op", "tbl_req_addr", "tbl_req_wdata", "sev_ready",
-                     "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data", "queue_nonempty",
-                     "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half", "rd_data", "rd_next",
+        for name in ["cfg_tb_corr_valid", "cfg_tb_corr_offset", "cfg_sc_switch_req", "table_req_valid",
+                     "table_req_target", "table_req_op", "table_req_addr", "table_req_wdata", "sev_ready",
+                     "event_done_valid", "event_done_port", "ttq_valid", "ttq_data", "queue_nonempty",
+                     "queue_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half", "rd_data", "rd_next",
                      "txq_flush", "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start",
                      "pcf_win_end", "txq_ready", "pcf_win_ports", "sync_corr_valid",
                      "sync_corr_offset", "sync_rate_adj", "sync_load_valid", "sync_load_offset",
@@ -99,7 +99,7 @@ class EgressTb:
                 nonempty |= 1 << index
                 heads |= q[0][0] << (index * QE_W)
         self.dut.queue_nonempty.value = nonempty
-        self.dut.q_head.value = heads
+        self.dut.queue_head.value = heads
 
     async def run(self):
         dut = self.dut
@@ -152,7 +152,7 @@ class EgressTb:
                 self.events.append((self.cycle, ev))
                 qe = self.rfilt_frames[(ev["port"], ev["flow"])]
                 self.tt_waiting.append((self.cycle + 5, ev, qe))
-            dut.ev_done_valid.value = 0
+            dut.event_done_valid.value = 0
             dut.ttq_valid.value = 0
             if self.tt_waiting and self.tt_waiting[0][0] <= self.cycle:
                 _, ev, qe = self.tt_waiting[0]
@@ -161,12 +161,12 @@ class EgressTb:
             dut.txq_ready.value = sum(1 << p for p in range(11) if self.ready(p))
 
             await Timer(1, unit="ps")
-            if int(dut.q_pop_valid.value):
-                self.pending_pop = int(dut.q_pop_queue.value)
+            if int(dut.queue_pop_valid.value):
+                self.pending_pop = int(dut.queue_pop_index.value)
             if int(dut.ttq_valid.value) and int(dut.ttq_ready.value):
                 _, ev, _ = self.tt_waiting.popleft()
-                dut.ev_done_valid.value = 1
-                dut.ev_done_port.value = ev["port"]
+                dut.event_done_valid.value = 1
+                dut.event_done_port.value = ev["port"]
             valid = int(dut.txq_valid.value)
             data = int(dut.txq_data.value)
             for port in range(11):
@@ -209,16 +209,16 @@ class EgressTb:
             base[kind] += len(entries)
         for addr, word in writes:
             await FallingEdge(dut.clk)
-            dut.tbl_req_valid.value = 1
-            dut.tbl_req_target.value = tm.TBL_SCHED
-            dut.tbl_req_op.value = tm.OP_WRITE
-            dut.tbl_req_addr.value = addr
-            dut.tbl_req_wdata.value = word
+            dut.table_req_valid.value = 1
+            dut.table_req_target.value = tm.TBL_SCHED
+            dut.table_req_op.value = tm.OP_WRITE
+            dut.table_req_addr.value = addr
+            dut.table_req_wdata.value = word
             await FallingEdge(dut.clk)
-            dut.tbl_req_valid.value = 0
-            while not int(dut.tbl_done.value):
+            dut.table_req_valid.value = 0
+            while not int(dut.table_done.value):
                 await FallingEdge(dut.clk)
-            assert int(dut.tbl_status.value) == tm.TBL_OK
+            assert int(dut.table_status.value) == tm.TBL_OK
         await FallingEdge(dut.clk)
         dut.cfg_sc_switch_req.value = 1
         await FallingEdge(dut.clk)

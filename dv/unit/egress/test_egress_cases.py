@@ -34,12 +34,12 @@ class CaseTb(EgressTb):
         dut = self.dut
         while True:
             await FallingEdge(dut.clk)
-            valid = int(dut.cev_valid.value)
+            valid = int(dut.counter_event_valid.value)
             if valid:
-                data = int(dut.cev_data.value)
+                data = int(dut.counter_event_data.value)
                 for port in range(11):
                     if valid >> port & 1:
-                        ev = tm.cev_fields(data >> (CEV_W * port))
+                        ev = tm.counter_event_fields(data >> (CEV_W * port))
                         self.counters.append((self.cycle, port, ev))
 
     def counted(self, port, code):

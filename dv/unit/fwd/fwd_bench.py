@@ -113,8 +113,8 @@ class Bench:
         self.pushes = []
         self.out = {}               # head -> references still out
         self.errors = []
-        self.tbl_req = None
-        self.tbl_resp = None
+        self.table_req = None
+        self.table_resp = None
         self.last_pop = 0
         self.pops = []              # (cycle, queue, head)
         self.ttq_times = []         # cycle of each launch request taken
@@ -147,15 +147,15 @@ class Bench:
         d.ref_ready.value = 1
         d.rel_ready.value = 1
         d.ttq_ready.value = 1
-        d.q_pop_valid.value = 0
-        d.q_pop_queue.value = 0
+        d.queue_pop_valid.value = 0
+        d.queue_pop_index.value = 0
         d.tb_cycle_num.value = 0
         d.tb_cycle_pulse.value = 0
-        d.tbl_req_valid.value = 0
-        d.tbl_req_target.value = 0
-        d.tbl_req_op.value = 0
-        d.tbl_req_addr.value = 0
-        d.tbl_req_wdata.value = 0
+        d.table_req_valid.value = 0
+        d.table_req_target.value = 0
+        d.table_req_op.value = 0
+        d.table_req_addr.value = 0
+        d.table_req_wdata.value = 0
 
     def _drive_cfg(self):
         d, c = self.dut, self.cfg
@@ -166,7 +166,7 @@ class Bench:
         d.cfg_pool_rsv_pcf.value = c.rsv_pcf
         d.cfg_pool_rsv_race.value = c.rsv_race
         d.cfg_sync_en.value = int(c.sync_en)
-        d.hpcf_room.value = int(c.hpcf_room)
+        d.host_pcf_room.value = int(c.host_pcf_room)
         lim = 0
         for q, v in enumerate(c.qlim):
             lim |= v << (12 * q)
@@ -194,7 +194,7 @@ class Bench:
         quiet = 0
         for _ in range(200000):
             await RisingEdge(self.dut.clk)
-            busy = (any(self.cmq) or self.sev or self.scheduled or self.tbl_req
+            busy = (any(self.cmq) or self.sev or self.scheduled or self.table_req
                     or self.now - self.last_pop < 3)
             quiet = 0 if busy else quiet + 1
             if quiet >= cycles:
@@ -213,16 +213,16 @@ class Bench:
         await self.idle()
 
     async def table(self, op, addr, wdata=0):
-        self.tbl_req = (op, addr, wdata)
-        self.tbl_resp = None
-        while self.tbl_resp is None:
+        self.table_req = (op, addr, wdata)
+        self.table_resp = None
+        while self.table_resp is None:
             await RisingEdge(self.dut.clk)
-        return self.tbl_resp
+        return self.table_resp
 
     # per-cycle loop
     async def _loop(self):
         d = self.dut
-        tbl_sent = False
+        table_sent = False
         while True:
             await FallingEdge(d.clk)
             self.now += 1
@@ -253,15 +253,15 @@ class Bench:
             d.tb_cycle_num.value = self.cycle_num
             d.tb_cycle_pulse.value = int(self.pulse)
             self.pulse = False
-            if self.tbl_req and not tbl_sent:
-                d.tbl_req_valid.value = 1
-                d.tbl_req_target.value = P["TBL_SEQ"]
-                d.tbl_req_op.value = self.tbl_req[0]
-                d.tbl_req_addr.value = self.tbl_req[1]
-                d.tbl_req_wdata.value = self.tbl_req[2]
-                tbl_sent = True
+            if self.table_req and not table_sent:
+                d.table_req_valid.value = 1
+                d.table_req_target.value = P["TBL_SEQ"]
+                d.table_req_op.value = self.table_req[0]
+                d.table_req_addr.value = self.table_req[1]
+                d.table_req_wdata.value = self.table_req[2]
+                table_sent = True
             else:
-                d.tbl_req_valid.value = 0
+                d.table_req_valid.value = 0
             # egress pops the lowest non-empty queue of a port that runs
             nonempty = int(d.queue_nonempty.value)
             pop = None
@@ -269,8 +269,8 @@ class Bench:
                 if nonempty >> q & 1 and q // 4 not in self.stalled:
                     pop = q
                     break
-            d.q_pop_valid.value = int(pop is not None)
-            d.q_pop_queue.value = pop or 0
+            d.queue_pop_valid.value = int(pop is not None)
+            d.queue_pop_index.value = pop or 0
 
             await ReadOnly()
             ready = int(d.cmq_ready.value)
@@ -286,7 +286,7 @@ class Bench:
                 self.scheduled.append((self.now + 2, "event", self.sev.popleft()))
             self.scheduled = deque(sorted(self.scheduled, key=lambda s: s[0]))
             if pop is not None:
-                got = decode_entry(field_of(d.q_head.value, pop * QE_W, QE_W))
+                got = decode_entry(field_of(d.queue_head.value, pop * QE_W, QE_W))
                 want = self.model.pop(pop) if self.model.queues[pop] else None
                 if got != want:
                     self.errors.append(f"queue {pop}: popped {got}, expected {want}")
@@ -295,7 +295,7 @@ class Bench:
                 self.pops.append((self.now, pop, got["head"]))
             for q in self.watch:
                 if nonempty >> q & 1:
-                    head = get(field_of(d.q_head.value, q * QE_W, QE_W), P["QE_HEAD_LSB"], P["CELL_W"])
+                    head = get(field_of(d.queue_head.value, q * QE_W, QE_W), P["QE_HEAD_LSB"], P["CELL_W"])
                     self.head_seen.setdefault((q, head), self.now)
             if d.ref_valid.value == 1 and self.ref_ready:
                 v = int(d.ref_data.value)
@@ -318,12 +318,12 @@ class Bench:
                                   get(v, P["TTQ_RELEASE_BIT"], 1)))
                 self.ttq_times.append(self.now)
                 self._take(entry["head"], 1)
-            if d.ev_done_valid.value == 1:
-                self.ev_done.append(int(d.ev_done_port.value))
-            cv = int(d.cev_valid.value)
+            if d.event_done_valid.value == 1:
+                self.ev_done.append(int(d.event_done_port.value))
+            cv = int(d.counter_event_valid.value)
             for s in range(2):
                 if cv >> s & 1:
-                    word = field_of(d.cev_data.value, s * P["CEV_W"], P["CEV_W"])
+                    word = field_of(d.counter_event_data.value, s * P["CEV_W"], P["CEV_W"])
                     value = get(word, P["CEV_VALUE_LSB"], P["CEV_VALUE_W"])
                     event = decode_cev(word)
                     # A QUEUE_FULL event counts its value in refused copies
@@ -338,14 +338,14 @@ class Bench:
                         self.cev.append(event)
             if d.eev_valid.value == 1:
                 self.eev.append(decode_eev(int(d.eev_data.value)))
-            if d.pcf_cap_valid.value == 1:
-                self.caps.append(int(d.pcf_cap_data.value))
-            if d.hpcf_push_valid.value == 1:
-                self.pushes.append(int(d.hpcf_push_time.value))
-            if d.tbl_done.value == 1:
-                self.tbl_resp = (int(d.tbl_status.value), int(d.tbl_rdata.value))
-                self.tbl_req = None
-                tbl_sent = False
+            if d.pcf_capture_valid.value == 1:
+                self.caps.append(int(d.pcf_capture_data.value))
+            if d.host_pcf_push_valid.value == 1:
+                self.pushes.append(int(d.host_pcf_push_time.value))
+            if d.table_done.value == 1:
+                self.table_resp = (int(d.table_status.value), int(d.table_rdata.value))
+                self.table_req = None
+                table_sent = False
 
     def _take(self, head, count):
         if head not in self.out:

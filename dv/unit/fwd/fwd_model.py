@@ -96,7 +96,7 @@ class Config:
     rsv_pcf: int = 0
     rsv_race: int = 0
     sync_en: bool = False
-    hpcf_room: bool = True
+    host_pcf_room: bool = True
     qlim: list = field(default_factory=lambda: [4095] * (PORTS * 4))
 
 
@@ -165,7 +165,7 @@ class FwdModel:
         host_pcf = entry["reason"] == P["HOST_REASON_PCF"]
         for p in bits(want):
             q = p * 4 + qtype
-            if p == HOST and host_pcf and not self.cfg.hpcf_room:
+            if p == HOST and host_pcf and not self.cfg.host_pcf_room:
                 continue
             if self.held[q] + c <= self.cfg.qlim[q] and room > 0:
                 granted |= 1 << p

@@ -14,15 +14,15 @@ module tb_fwd (
     sev_valid,
     sev_ready,
     sev_data,
-    ev_done_valid,
-    ev_done_port,
+    event_done_valid,
+    event_done_port,
     ttq_valid,
     ttq_ready,
     ttq_data,
     queue_nonempty,
-    q_head,
-    q_pop_valid,
-    q_pop_queue,
+    queue_head,
+    queue_pop_valid,
+    queue_pop_index,
     cfg_port_es,
     cfg_port_hold,
     cfg_seq_window,
@@ -32,27 +32,27 @@ module tb_fwd (
     cfg_qlim_cells,
     tb_cycle_num,
     tb_cycle_pulse,
-    tbl_req_valid,
-    tbl_req_target,
-    tbl_req_op,
-    tbl_req_addr,
-    tbl_req_wdata,
-    tbl_done,
-    tbl_status,
-    tbl_rdata,
-    cev_valid,
-    cev_data,
-    cev_lost,
+    table_req_valid,
+    table_req_target,
+    table_req_op,
+    table_req_addr,
+    table_req_wdata,
+    table_done,
+    table_status,
+    table_rdata,
+    counter_event_valid,
+    counter_event_data,
+    counter_event_lost,
     eev_valid,
     eev_data,
     sts_pool_free,
     init_done,
     cfg_sync_en,
-    pcf_cap_valid,
-    pcf_cap_data,
-    hpcf_push_valid,
-    hpcf_push_time,
-    hpcf_room
+    pcf_capture_valid,
+    pcf_capture_data,
+    host_pcf_push_valid,
+    host_pcf_push_time,
+    host_pcf_room
 );
 
   `include "als_params.vh"
@@ -73,15 +73,15 @@ module tb_fwd (
   input wire sev_valid;
   output wire sev_ready;
   input wire [SEV_W-1:0] sev_data;
-  output wire ev_done_valid;
-  output wire [PORT_W-1:0] ev_done_port;
+  output wire event_done_valid;
+  output wire [PORT_W-1:0] event_done_port;
   output wire ttq_valid;
   input wire ttq_ready;
   output wire [TTQ_W-1:0] ttq_data;
   output wire [QUEUES-1:0] queue_nonempty;
-  output wire [QUEUES*QE_W-1:0] q_head;
-  input wire q_pop_valid;
-  input wire [QUEUE_W-1:0] q_pop_queue;
+  output wire [QUEUES*QE_W-1:0] queue_head;
+  input wire queue_pop_valid;
+  input wire [QUEUE_W-1:0] queue_pop_index;
   input wire [PORT_MASK_W-1:0] cfg_port_es;
   input wire [PORT_MASK_W-1:0] cfg_port_hold;
   input wire [15:0] cfg_seq_window;
@@ -91,27 +91,27 @@ module tb_fwd (
   input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire tb_cycle_pulse;
-  input wire tbl_req_valid;
-  input wire [TBL_TARGET_W-1:0] tbl_req_target;
-  input wire [TBL_OP_W-1:0] tbl_req_op;
-  input wire [TBL_ADDR_W-1:0] tbl_req_addr;
-  input wire [TBL_DATA_W-1:0] tbl_req_wdata;
-  output wire tbl_done;
-  output wire [TBL_STATUS_W-1:0] tbl_status;
-  output wire [TBL_DATA_W-1:0] tbl_rdata;
-  output wire [1:0] cev_valid;
-  output wire [2*CEV_W-1:0] cev_data;
-  output wire [CEV_LOST_W-1:0] cev_lost;
+  input wire table_req_valid;
+  input wire [TBL_TARGET_W-1:0] table_req_target;
+  input wire [TBL_OP_W-1:0] table_req_op;
+  input wire [TBL_ADDR_W-1:0] table_req_addr;
+  input wire [TBL_DATA_W-1:0] table_req_wdata;
+  output wire table_done;
+  output wire [TBL_STATUS_W-1:0] table_status;
+  output wire [TBL_DATA_W-1:0] table_rdata;
+  output wire [1:0] counter_event_valid;
+  output wire [2*CEV_W-1:0] counter_event_data;
+  output wire [CEV_LOST_W-1:0] counter_event_lost;
   output wire eev_valid;
   output wire [EEV_W-1:0] eev_data;
   output wire [QPOOL_W:0] sts_pool_free;
   output wire init_done;
   input wire cfg_sync_en;
-  output wire pcf_cap_valid;
-  output wire [PCFC_W-1:0] pcf_cap_data;
-  output wire hpcf_push_valid;
-  output wire [TIME_W-1:0] hpcf_push_time;
-  input wire hpcf_room;
+  output wire pcf_capture_valid;
+  output wire [PCFC_W-1:0] pcf_capture_data;
+  output wire host_pcf_push_valid;
+  output wire [TIME_W-1:0] host_pcf_push_time;
+  input wire host_pcf_room;
 
   als_fwd u_fwd (
       .clk(clk),
@@ -128,15 +128,15 @@ module tb_fwd (
       .sev_valid(sev_valid),
       .sev_ready(sev_ready),
       .sev_data(sev_data),
-      .ev_done_valid(ev_done_valid),
-      .ev_done_port(ev_done_port),
+      .event_done_valid(event_done_valid),
+      .event_done_port(event_done_port),
       .ttq_valid(ttq_valid),
       .ttq_ready(ttq_ready),
       .ttq_data(ttq_data),
       .queue_nonempty(queue_nonempty),
-      .q_head(q_head),
-      .q_pop_valid(q_pop_valid),
-      .q_pop_queue(q_pop_queue),
+      .queue_head(queue_head),
+      .queue_pop_valid(queue_pop_valid),
+      .queue_pop_index(queue_pop_index),
       .cfg_port_es(cfg_port_es),
       .cfg_port_hold(cfg_port_hold),
       .cfg_seq_window(cfg_seq_window),
@@ -146,27 +146,27 @@ module tb_fwd (
       .cfg_qlim_cells(cfg_qlim_cells),
       .tb_cycle_num(tb_cycle_num),
       .tb_cycle_pulse(tb_cycle_pulse),
-      .tbl_req_valid(tbl_req_valid),
-      .tbl_req_target(tbl_req_target),
-      .tbl_req_op(tbl_req_op),
-      .tbl_req_addr(tbl_req_addr),
-      .tbl_req_wdata(tbl_req_wdata),
-      .tbl_done(tbl_done),
-      .tbl_status(tbl_status),
-      .tbl_rdata(tbl_rdata),
-      .cev_valid(cev_valid),
-      .cev_data(cev_data),
-      .cev_lost(cev_lost),
+      .table_req_valid(table_req_valid),
+      .table_req_target(table_req_target),
+      .table_req_op(table_req_op),
+      .table_req_addr(table_req_addr),
+      .table_req_wdata(table_req_wdata),
+      .table_done(table_done),
+      .table_status(table_status),
+      .table_rdata(table_rdata),
+      .counter_event_valid(counter_event_valid),
+      .counter_event_data(counter_event_data),
+      .counter_event_lost(counter_event_lost),
       .eev_valid(eev_valid),
       .eev_data(eev_data),
       .sts_pool_free(sts_pool_free),
       .init_done(init_done),
       .cfg_sync_en(cfg_sync_en),
-      .pcf_cap_valid(pcf_cap_valid),
-      .pcf_cap_data(pcf_cap_data),
-      .hpcf_push_valid(hpcf_push_valid),
-      .hpcf_push_time(hpcf_push_time),
-      .hpcf_room(hpcf_room)
+      .pcf_capture_valid(pcf_capture_valid),
+      .pcf_capture_data(pcf_capture_data),
+      .host_pcf_push_valid(host_pcf_push_valid),
+      .host_pcf_push_time(host_pcf_push_time),
+      .host_pcf_room(host_pcf_room)
   );
 
 endmodule

@@ -822,7 +822,7 @@ async def test_sync_capture_and_host_room(dut):
     b.check()
 
     # no room in the host port: the host copy is refused and counted
-    cfg.hpcf_room = False
+    cfg.host_pcf_room = False
     b._drive_cfg()
     await b.idle(4)
     b.commit_batch([pcf(4, 17, allnet | HOSTBIT, 7)])
@@ -832,7 +832,7 @@ async def test_sync_capture_and_host_room(dut):
 
     # disabled: the PCF goes to its whole mask and nothing is captured
     cfg.sync_en = False
-    cfg.hpcf_room = True
+    cfg.host_pcf_room = True
     b._drive_cfg()
     await b.idle(4)
     b.commit_batch([pcf(5, 18, 0x0F | HOSTBIT, 8)])
@@ -992,7 +992,7 @@ async def test_queue_full_burst(dut):
     its minimum frame time (one frame every 24 cycles on a 10G port, every
     242 on a 1G port, 1.27 refusals a cycle), then all eleven ports commit
     back to back (11 refusals a cycle). Every refused copy must be counted
-    in QUEUE_FULL of its own queue, and nothing may go to cev_lost."""
+    in QUEUE_FULL of its own queue, and nothing may go to counter_event_lost."""
     cfg = Config()
     for queue in range(11 * 4):
         if queue % 4 != P["QTYPE_RACE"]:
@@ -1006,7 +1006,7 @@ async def test_queue_full_burst(dut):
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            lost += int(dut.cev_lost.value)
+            lost += int(dut.counter_event_lost.value)
 
     cocotb.start_soon(count_lost())
     classes = (CLASS_BE, P["CLASS_RC"], CLASS_PCF)
@@ -1041,7 +1041,7 @@ async def test_queue_full_burst(dut):
                   "all, %d QUEUE_FULL events, %d reported lost", storm_frames, cycles,
                   storm_frames * 11 / cycles, sum(wanted.values()), b.queue_full_events, lost)
     assert sum(wanted.values()) == frames * 11
-    assert lost == 0, f"{lost} refusals reported on cev_lost"
+    assert lost == 0, f"{lost} refusals reported on counter_event_lost"
     assert seen == wanted, (f"QUEUE_FULL by queue differs: extra {seen - wanted}, "
                             f"missing {wanted - seen}")
     b.check(drained=True)

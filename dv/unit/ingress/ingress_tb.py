@@ -161,9 +161,9 @@ class BufsysTb:
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            valid = int(dut.cev_valid.value)
+            valid = int(dut.counter_event_valid.value)
             if valid:
-                data = int(dut.cev_data.value)
+                data = int(dut.counter_event_data.value)
                 for p in range(PORTS):
                     if (valid >> p) & 1:
                         ev = im.unpack(data >> (im.CEV_W * p), im.CEV)

@@ -75,7 +75,7 @@ def registers():
         Reg("POOL_FREE", C["REG_POOL_FREE"], _mask(13), "RO", 0),
         Reg("CLUSTER_NS_HI", C["REG_CLUSTER_NS_HI"], 0xFFFFFFFF, "RO", 0),
         Reg("ICYCLE_NUM", C["REG_ICYCLE_NUM"], 0xFFFFFFFF, "RO", 0),
-        Reg("TBL_ADDR", C["REG_TBL_ADDR"], 0xFFFF, "RW", 0, "tbl_req_addr"),
+        Reg("TBL_ADDR", C["REG_TBL_ADDR"], 0xFFFF, "RW", 0, "table_req_addr"),
         Reg("TBL_STATUS", C["REG_TBL_STATUS"], 0x73, "RO", 0),
         Reg("ELOG_STATUS", C["REG_ELOG_STATUS"], 0x3F, "RO", 0),
         Reg("ELOG_TIME_LO", C["REG_ELOG_TIME_LO"], 0xFFFFFFFF, "RO", 0),
@@ -99,7 +99,7 @@ def registers():
                         "cfg_qlim_cells", 12 * q))
     for i in range(4):
         regs.append(Reg(f"TBL_DATA{i}", C["REG_TBL_DATA_BASE"] + 4 * i, 0xFFFFFFFF, "RW", 0,
-                        "tbl_req_wdata", 32 * i))
+                        "table_req_wdata", 32 * i))
     return regs
 
 

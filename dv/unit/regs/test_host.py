@@ -51,8 +51,8 @@ class HostTb:
         dut.txq_data.value = 0
         dut.pcfb_valid.value = 0
         dut.pcfb_data.value = 0
-        dut.hpcf_push_valid.value = 0
-        dut.hpcf_push_time.value = 0
+        dut.host_pcf_push_valid.value = 0
+        dut.host_pcf_push_time.value = 0
         if with_source:
             self.source = AxiStreamSource(AxiStreamBus.from_prefix(dut, "s_axis"), dut.clk,
                                           dut.rst_n, reset_active_level=False)
@@ -358,10 +358,10 @@ async def test_sync_frame_merge(dut):
 
 async def push_times(dut, times):
     for t in times:
-        dut.hpcf_push_valid.value = 1
-        dut.hpcf_push_time.value = t
+        dut.host_pcf_push_valid.value = 1
+        dut.host_pcf_push_time.value = t
         await RisingEdge(dut.clk)
-        dut.hpcf_push_valid.value = 0
+        dut.host_pcf_push_valid.value = 0
         if random.random() < 0.5:
             await RisingEdge(dut.clk)
 
@@ -409,22 +409,22 @@ async def test_pcf_receive_time(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_pcf_time_room(dut):
-    """hpcf_room is high while at least four time entries are free."""
+    """host_pcf_room is high while at least four time entries are free."""
     tb = HostTb(dut)
     await tb.start()
     dut.sys_ready.value = 1
     await ClockCycles(dut.clk, 3)
-    assert int(dut.hpcf_room.value)
+    assert int(dut.host_pcf_room.value)
     times = [random.getrandbits(64) for _ in range(TIME_DEPTH)]
     for k, t in enumerate(times):
-        dut.hpcf_push_valid.value = 1
-        dut.hpcf_push_time.value = t
+        dut.host_pcf_push_valid.value = 1
+        dut.host_pcf_push_time.value = t
         await RisingEdge(dut.clk)
         await ReadOnly()
         held = k + 1
-        assert int(dut.hpcf_room.value) == (TIME_DEPTH - held >= TIME_ROOM), (held, dut.hpcf_room.value)
+        assert int(dut.host_pcf_room.value) == (TIME_DEPTH - held >= TIME_ROOM), (held, dut.host_pcf_room.value)
         await FallingEdge(dut.clk)
-    dut.hpcf_push_valid.value = 0
+    dut.host_pcf_push_valid.value = 0
     await RisingEdge(dut.clk)
     # Drain through PCF frames; room returns once four entries are free
     frames = [(1, C["HOST_REASON_PCF"], random_payload(60)) for _ in range(TIME_DEPTH)]
@@ -435,7 +435,7 @@ async def test_pcf_time_room(dut):
         assert users[0] >> C["HOST_TUSER_TIME_LSB"] == times[k], k
     await sender
     await ClockCycles(dut.clk, 3)
-    assert int(dut.hpcf_room.value)
+    assert int(dut.host_pcf_room.value)
 
 
 async def drive_host_frame(dut, payload, tuser, gaps):

@@ -22,14 +22,14 @@ CLEAR_CYCLES = 2576
 READ_BOUND = 12
 TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "tim",
              C["TBL_SYNC"]: "sync"}
-ZERO_INPUTS = ("cev_valid", "cev_data", "eev_valid", "eev_data", "tx_late_pulse", "tx_abort_pulse",
+ZERO_INPUTS = ("counter_event_valid", "counter_event_data", "eev_valid", "eev_data", "tx_late_pulse", "tx_abort_pulse",
                "rx_drop_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free", "tb_cluster_ns",
-               "tb_cycle_num", "sc_bank_active", "sc_switch_pending", "tbl_cls_done",
-               "tbl_cls_status", "tbl_cls_rdata", "tbl_fwd_done", "tbl_fwd_status", "tbl_fwd_rdata",
-               "tbl_tim_done", "tbl_tim_status", "tbl_tim_rdata", "tbl_sync_done", "tbl_sync_status",
-               "tbl_sync_rdata", "sync_reg_wr_error", "sync_reg_rd_data", "sync_reg_rd_error",
+               "tb_cycle_num", "sc_bank_active", "sc_switch_pending", "table_cls_done",
+               "table_cls_status", "table_cls_rdata", "table_fwd_done", "table_fwd_status", "table_fwd_rdata",
+               "table_timing_done", "table_timing_status", "table_timing_rdata", "table_sync_done", "table_sync_status",
+               "table_sync_rdata", "sync_reg_wr_error", "sync_reg_rd_data", "sync_reg_rd_error",
                "sync_state_pulse", "tb_corr_refused_valid", "tb_corr_refused_source",
-               "fwd_cev_lost")
+               "fwd_counter_event_lost")
 
 
 class SyncRegs:
@@ -139,11 +139,11 @@ class Tb:
         dut = self.dut
         while True:
             await RisingEdge(dut.clk)
-            if not int(dut.rst_n.value) or not int(dut.tbl_req_valid.value):
+            if not int(dut.rst_n.value) or not int(dut.table_req_valid.value):
                 continue
-            target = int(dut.tbl_req_target.value)
-            req = (target, int(dut.tbl_req_op.value), int(dut.tbl_req_addr.value),
-                   int(dut.tbl_req_wdata.value))
+            target = int(dut.table_req_target.value)
+            req = (target, int(dut.table_req_op.value), int(dut.table_req_addr.value),
+                   int(dut.table_req_wdata.value))
             self.owner_requests.append(req)
             if target in TBL_OWNER and target not in self.owner_silent:
                 cocotb.start_soon(self._answer(TBL_OWNER[target], req))
@@ -177,12 +177,12 @@ class Tb:
             else:
                 status = C["TBL_NOT_FOUND"]
         await ClockCycles(dut.clk, random.randint(1, 30))
-        getattr(dut, f"tbl_{owner}_status").value = status
-        getattr(dut, f"tbl_{owner}_rdata").value = rdata
-        getattr(dut, f"tbl_{owner}_done").value = 1
+        getattr(dut, f"table_{owner}_status").value = status
+        getattr(dut, f"table_{owner}_rdata").value = rdata
+        getattr(dut, f"table_{owner}_done").value = 1
         await RisingEdge(dut.clk)
-        getattr(dut, f"tbl_{owner}_done").value = 0
-        getattr(dut, f"tbl_{owner}_rdata").value = random.getrandbits(128)
+        getattr(dut, f"table_{owner}_done").value = 0
+        getattr(dut, f"table_{owner}_rdata").value = random.getrandbits(128)
 
     async def table(self, target, op, addr=0, data=0, poll=True):
         for i in range(4):
@@ -218,8 +218,8 @@ def cfg_value(dut, reg):
              "cfg_pool_rsv_pcf": 12, "cfg_pool_rsv_race": 12, "cfg_quota": 12,
              "cfg_qlim_cells": 12, "cfg_tb_rate": 32, "cfg_icycle_len": 32, "cfg_cluster_k": 3,
              "cfg_tb_corr_offset": 32, "cfg_seq_window": 16, "cfg_seq_resync": 8,
-             "cfg_pcf_to_host": 1, "cfg_sc_tt_en": 1, "tbl_req_addr": 16,
-             "tbl_req_wdata": 32, "cfg_switch_mac": 32}.get(reg.port, width)
+             "cfg_pcf_to_host": 1, "cfg_sc_tt_en": 1, "table_req_addr": 16,
+             "table_req_wdata": 32, "cfg_switch_mac": 32}.get(reg.port, width)
     return (int(getattr(dut, reg.port).value) >> reg.lsb) & ((1 << width) - 1)
 
 
@@ -444,10 +444,10 @@ async def test_table_commands(dut):
     assert status == (2 | C["TBL_ERROR"] << 4 | 1 << C["TBL_STATUS_TIMEOUT_BIT"]), hex(status)
     assert C["TBL_TIMEOUT_CYCLES"] <= waited < C["TBL_TIMEOUT_CYCLES"] + 400, waited
     # A late answer is ignored
-    dut.tbl_fwd_done.value = 1
-    dut.tbl_fwd_status.value = 0
+    dut.table_fwd_done.value = 1
+    dut.table_fwd_status.value = 0
     await RisingEdge(dut.clk)
-    dut.tbl_fwd_done.value = 0
+    dut.table_fwd_done.value = 0
     await ClockCycles(dut.clk, 2)
     assert (await tb.read(C["REG_TBL_STATUS"]))[0] == status
 
@@ -511,13 +511,13 @@ async def drive_streams(tb, model, cycles, hot=None):
                     last_pulse[kind][p] = cycle
                     pulses[kind] |= 1 << p
                     model.event(C["CEV_" + code], p, 0, True)
-        dut.cev_valid.value = valid
-        dut.cev_data.value = data
+        dut.counter_event_valid.value = valid
+        dut.counter_event_data.value = data
         dut.tx_late_pulse.value = pulses[0]
         dut.tx_abort_pulse.value = pulses[1]
         dut.rx_drop_pulse.value = pulses[2]
         await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     dut.tx_late_pulse.value = 0
     dut.tx_abort_pulse.value = 0
     dut.rx_drop_pulse.value = 0
@@ -563,10 +563,10 @@ async def test_counters_full_rate(dut):
     result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, 5 | (1000 << 64))
     assert result == C["TBL_OK"]
     assert await tb.counter(n) == (5, 1000)
-    dut.cev_valid.value = 1 << 7
-    dut.cev_data.value = cev(C["CEV_RX_OK"], 7, 64) << (CEV_W * 7)
+    dut.counter_event_valid.value = 1 << 7
+    dut.counter_event_data.value = cev(C["CEV_RX_OK"], 7, 64) << (CEV_W * 7)
     await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 8)
     assert await tb.counter(n) == (6, 1064)
 
@@ -582,21 +582,21 @@ async def test_counters_full_rate(dut):
     # A code from a stream that does not report it is lost and counted
     for stream, code in ((LOOKUP, C["CEV_FLOW_ACCEPT"]), (COMMIT1, C["CEV_TT_MISS"]),
                          (SYNC0, C["CEV_SYNC_STATE"]), (SYNC1, C["CEV_SYNC_ACCEPT"])):
-        dut.cev_valid.value = 1 << stream
-        dut.cev_data.value = cev(code, 1, 0) << (CEV_W * stream)
+        dut.counter_event_valid.value = 1 << stream
+        dut.counter_event_data.value = cev(code, 1, 0) << (CEV_W * stream)
         await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 4
     await tb.write(C["REG_CNT_LOST"], 0)
 
     # An event outside the counter table is lost and counted
     await tb.write(C["REG_IRQ_ENABLE"], 1 << C["IRQ_CNT_LOST_BIT"])
-    dut.cev_valid.value = (1 << 2) | (1 << LOOKUP)
-    dut.cev_data.value = (cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * 2)) | \
+    dut.counter_event_valid.value = (1 << 2) | (1 << LOOKUP)
+    dut.counter_event_data.value = (cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * 2)) | \
         (cev(C["CEV_RX_OK"], 1, 0) << (CEV_W * LOOKUP))
     await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 2
     assert int(dut.irq.value)
@@ -758,8 +758,8 @@ async def test_sync_events_and_irq(dut):
             continue
         stream = SYNC0 if code in (C["CEV_SYNC_REJECT"], C["CEV_SYNC_ACCEPT"]) else SYNC1
         for _ in range(random.randrange(1, 4)):
-            dut.cev_valid.value = 1 << stream
-            dut.cev_data.value = cev(code, index, 7) << (CEV_W * stream)
+            dut.counter_event_valid.value = 1 << stream
+            dut.counter_event_data.value = cev(code, index, 7) << (CEV_W * stream)
             if index in indexes_of(code):
                 model.event(code, index, 0, False)
             else:
@@ -767,13 +767,13 @@ async def test_sync_events_and_irq(dut):
             await RisingEdge(dut.clk)
     for p in range(10):
         for _ in range(p % 3 + 1):
-            dut.cev_valid.value = 0
+            dut.counter_event_valid.value = 0
             dut.rx_drop_pulse.value = 1 << p
             model.event(C["CEV_RX_DROP"], p, 0, True)
             await RisingEdge(dut.clk)
             dut.rx_drop_pulse.value = 0
             await ClockCycles(dut.clk, 3)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 10)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == expect_lost
     for code, indexes in list(SYNC_INDEXES.items()) + [(C["CEV_RX_DROP"], range(10))]:
@@ -909,13 +909,13 @@ async def drive_worst_case(tb, model, cycles):
             for p in range(10):
                 if pulses >> p & 1:
                     model.event(C["CEV_" + code], p, 0, True)
-        dut.cev_valid.value = valid
-        dut.cev_data.value = data
+        dut.counter_event_valid.value = valid
+        dut.counter_event_data.value = data
         dut.tx_late_pulse.value = pulses
         dut.tx_abort_pulse.value = pulses
         dut.rx_drop_pulse.value = pulses
         await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     dut.tx_late_pulse.value = 0
     dut.tx_abort_pulse.value = 0
     dut.rx_drop_pulse.value = 0
@@ -992,10 +992,10 @@ async def test_pulse_overrun_and_stream_write(dut):
         for cycle in range(busy_cycles):
             flow = cycle % 5
             sent[flow] = sent.get(flow, 0) + 1
-            dut.cev_valid.value = 1 << COMMIT0
-            dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], flow, 0) << (CEV_W * COMMIT0)
+            dut.counter_event_valid.value = 1 << COMMIT0
+            dut.counter_event_data.value = cev(C["CEV_FLOW_ACCEPT"], flow, 0) << (CEV_W * COMMIT0)
             await RisingEdge(dut.clk)
-        dut.cev_valid.value = 0
+        dut.counter_event_valid.value = 0
 
     stream = cocotb.start_soon(commit_stream())
     await ClockCycles(dut.clk, 20)
@@ -1027,10 +1027,10 @@ async def test_lost_counts_saturate_and_readback(dut):
     dut.cnt_lost.value = 0xFFFF_FFFE
     await RisingEdge(dut.clk)
     for _ in range(3):
-        dut.cev_valid.value = 1 << LOOKUP
-        dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
+        dut.counter_event_valid.value = 1 << LOOKUP
+        dut.counter_event_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
         await RisingEdge(dut.clk)
-    dut.cev_valid.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0xFFFF_FFFF
     await tb.write(C["REG_CNT_LOST"], 0)
@@ -1059,10 +1059,10 @@ async def test_lost_counts_saturate_and_readback(dut):
     cmd = C["TBL_SEQ"] | (C["TBL_OP_READ"] << C["TBL_CMD_OP_LSB"])
     assert await tb.write(C["REG_TBL_CMD"], cmd | 1 << C["TBL_CMD_GO_BIT"]) == AxiResp.OKAY
     assert (await tb.read(C["REG_TBL_CMD"]))[0] == cmd | 1 << C["TBL_CMD_GO_BIT"]
-    dut.tbl_fwd_status.value = C["TBL_OK"]
-    dut.tbl_fwd_done.value = 1
+    dut.table_fwd_status.value = C["TBL_OK"]
+    dut.table_fwd_done.value = 1
     await RisingEdge(dut.clk)
-    dut.tbl_fwd_done.value = 0
+    dut.table_fwd_done.value = 0
     await ClockCycles(dut.clk, 2)
     assert (await tb.read(C["REG_TBL_CMD"]))[0] == cmd
 
@@ -1078,7 +1078,7 @@ async def test_lost_counts_saturate_and_readback(dut):
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_commit_stage_losses(dut):
     """Refused copies that the commit stage could not hold arrive as a count
-    on fwd_cev_lost, up to 11 in a cycle. Each count adds to CNT_LOST, also
+    on fwd_counter_event_lost, up to 11 in a cycle. Each count adds to CNT_LOST, also
     in the cycle the engine loses an event of its own, and sets the
     interrupt bit."""
     tb = Tb(dut)
@@ -1091,10 +1091,10 @@ async def test_commit_stage_losses(dut):
     sent = 0
     for count in (1, 11, 0, 5):
         await FallingEdge(dut.clk)
-        dut.fwd_cev_lost.value = count
+        dut.fwd_counter_event_lost.value = count
         sent += count
     await FallingEdge(dut.clk)
-    dut.fwd_cev_lost.value = 0
+    dut.fwd_counter_event_lost.value = 0
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == sent
     assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"])
@@ -1105,12 +1105,12 @@ async def test_commit_stage_losses(dut):
     # Together with an event the engine loses (a code the lookup stream does
     # not report)
     await FallingEdge(dut.clk)
-    dut.fwd_cev_lost.value = 7
-    dut.cev_valid.value = 1 << LOOKUP
-    dut.cev_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
+    dut.fwd_counter_event_lost.value = 7
+    dut.counter_event_valid.value = 1 << LOOKUP
+    dut.counter_event_data.value = cev(C["CEV_FLOW_ACCEPT"], 1, 0) << (CEV_W * LOOKUP)
     await FallingEdge(dut.clk)
-    dut.fwd_cev_lost.value = 0
-    dut.cev_valid.value = 0
+    dut.fwd_counter_event_lost.value = 0
+    dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 8
     assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"])

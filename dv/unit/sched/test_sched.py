@@ -30,10 +30,10 @@ class SchedTb:
 
     async def start(self, wait_init=True):
         dut = self.dut
-        for name in ["cfg_tb_corr_valid", "cfg_sc_switch_req", "cfg_sc_tt_en", "tbl_req_valid",
-                     "tbl_req_target", "tbl_req_op", "tbl_req_addr", "tbl_req_wdata",
-                     "sev_ready", "ev_done_valid", "ev_done_port", "ttq_valid", "ttq_data",
-                     "queue_nonempty", "q_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
+        for name in ["cfg_tb_corr_valid", "cfg_sc_switch_req", "cfg_sc_tt_en", "table_req_valid",
+                     "table_req_target", "table_req_op", "table_req_addr", "table_req_wdata",
+                     "sev_ready", "event_done_valid", "event_done_port", "ttq_valid", "ttq_data",
+                     "queue_nonempty", "queue_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
                      "rd_data", "rd_next", "eg_rel_ready", "txq_ready", "txq_flush",
                      "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start", "pcf_win_end",
                      "cfg_tb_corr_offset", "pcf_win_ports", "sync_corr_valid",
@@ -76,26 +76,26 @@ class SchedTb:
             done_port = None
             if self.done_queue and self.done_queue[0][0] <= self.cycle:
                 done_port = self.done_queue.pop(0)[1]
-            dut.ev_done_valid.value = 1 if done_port is not None else 0
-            dut.ev_done_port.value = done_port or 0
+            dut.event_done_valid.value = 1 if done_port is not None else 0
+            dut.event_done_port.value = done_port or 0
 
     async def table(self, op, addr, wdata=0, expect=tm.TBL_OK):
         dut = self.dut
         await FallingEdge(dut.clk)
-        dut.tbl_req_valid.value = 1
-        dut.tbl_req_target.value = tm.TBL_SCHED
-        dut.tbl_req_op.value = op
-        dut.tbl_req_addr.value = addr
-        dut.tbl_req_wdata.value = wdata
+        dut.table_req_valid.value = 1
+        dut.table_req_target.value = tm.TBL_SCHED
+        dut.table_req_op.value = op
+        dut.table_req_addr.value = addr
+        dut.table_req_wdata.value = wdata
         await FallingEdge(dut.clk)
-        dut.tbl_req_valid.value = 0
+        dut.table_req_valid.value = 0
         for _ in range(40):
-            if int(dut.tbl_done.value):
-                status = int(dut.tbl_status.value)
+            if int(dut.table_done.value):
+                status = int(dut.table_status.value)
                 assert status == expect, f"table op {op} addr {addr:#x}: status {status}"
-                return int(dut.tbl_rdata.value)
+                return int(dut.table_rdata.value)
             await FallingEdge(dut.clk)
-        raise AssertionError("tbl_done missing")
+        raise AssertionError("table_done missing")
 
     async def wait_for(self, signal, value, cycles, what):
         """Cycle watchdog: wait at most `cycles` core cycles for a signal value."""

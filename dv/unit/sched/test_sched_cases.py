@@ -35,19 +35,19 @@ async def wait_cluster(tb, t):
 
 
 async def request(tb, op, addr, wdata=0, target=tm.TBL_SCHED, wait=40):
-    """One table command; returns (status, rdata, cycles to tbl_done) or None."""
+    """One table command; returns (status, rdata, cycles to table_done) or None."""
     dut = tb.dut
     await FallingEdge(dut.clk)
-    dut.tbl_req_valid.value = 1
-    dut.tbl_req_target.value = target
-    dut.tbl_req_op.value = op
-    dut.tbl_req_addr.value = addr
-    dut.tbl_req_wdata.value = wdata
+    dut.table_req_valid.value = 1
+    dut.table_req_target.value = target
+    dut.table_req_op.value = op
+    dut.table_req_addr.value = addr
+    dut.table_req_wdata.value = wdata
     await FallingEdge(dut.clk)
-    dut.tbl_req_valid.value = 0
+    dut.table_req_valid.value = 0
     for n in range(1, wait + 1):
-        if int(dut.tbl_done.value):
-            return int(dut.tbl_status.value), int(dut.tbl_rdata.value), n
+        if int(dut.table_done.value):
+            return int(dut.table_status.value), int(dut.table_rdata.value), n
         await FallingEdge(dut.clk)
     return None
 
@@ -213,7 +213,7 @@ async def test_table_answers(dut):
     await ClockCycles(dut.clk, 200)
     await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 9), entry, active=1)
     await expect(tm.OP_WRITE, tm.sched_addr(0, tm.KIND_DISPATCH, 9), entry, active=1)
-    assert worst <= 16, f"tbl_done after {worst} cycles"
+    assert worst <= 16, f"table_done after {worst} cycles"
     dut._log.info("slowest answer %d cycles", worst)
 
 

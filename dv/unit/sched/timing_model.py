@@ -126,7 +126,7 @@ def tx_ok_value(length, port):
     return length if port == HOST_PORT else max(length, MIN_STORED) + 4
 
 
-def cev_fields(word):
+def counter_event_fields(word):
     return {"code": word & 0x1F, "index": word >> 5 & 0x3FF, "value": word >> 15 & 0xFFFF}
 
 

@@ -205,8 +205,8 @@ class SyncCtrlTb:
                                  ref_local=ref_local / FRAC,
                                  ref_cluster=signed64(ref_local + self.offset) / FRAC,
                                  now_cluster=signed64(self.cluster()) / FRAC))
-        if int(dut.cev_valid.value):
-            data = int(dut.cev_data.value)
+        if int(dut.counter_event_valid.value):
+            data = int(dut.counter_event_data.value)
             self.cev.append((self.cycle, data & 31, (data >> 5) & 1023, data >> 15))
         if int(dut.eev_valid.value):
             data = int(dut.eev_data.value)

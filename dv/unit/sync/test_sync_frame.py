@@ -70,7 +70,7 @@ class Tb:
         self.dut = dut
         self.acc = start_ns << 32    # local time, 32 fraction bits of ns
         self.cev = []
-        self.cev_values = []
+        self.counter_event_values = []
         self.cap_burst = []
         self.eev = []
         self.perm = []
@@ -83,8 +83,8 @@ class Tb:
         self.rd = None
         self.rd_result = None
         self.tbl = None
-        self.tbl_result = None
-        self.tbl_sent = False
+        self.table_result = None
+        self.table_sent = False
         self.now = 0
 
     def local(self):
@@ -95,8 +95,8 @@ class Tb:
         cocotb.start_soon(Clock(d.clk, 2, unit="ns").start())
         d.rst_n.value = 0
         d.sys_ready.value = 1
-        d.pcf_cap_valid.value = 0
-        d.pcf_cap_data.value = 0
+        d.pcf_capture_valid.value = 0
+        d.pcf_capture_data.value = 0
         d.pcfb_ready.value = 1
         for name in ["tb_local", "tb_cluster", "tb_offset", "tb_cycle_start", "tb_cycle_num"]:
             getattr(d, name).value = 0
@@ -111,11 +111,11 @@ class Tb:
         d.reg_wr_strb.value = 0
         d.reg_rd_valid.value = 0
         d.reg_rd_addr.value = 0
-        d.tbl_req_valid.value = 0
-        d.tbl_req_target.value = 0
-        d.tbl_req_op.value = 0
-        d.tbl_req_addr.value = 0
-        d.tbl_req_wdata.value = 0
+        d.table_req_valid.value = 0
+        d.table_req_target.value = 0
+        d.table_req_op.value = 0
+        d.table_req_addr.value = 0
+        d.table_req_wdata.value = 0
         for _ in range(3):
             await RisingEdge(d.clk)
         d.rst_n.value = 1
@@ -138,8 +138,8 @@ class Tb:
             d.pcfb_ready.value = self.pcfb_ready
             if self.cap is None and self.cap_burst:
                 self.cap = self.cap_burst.pop(0)
-            d.pcf_cap_valid.value = int(self.cap is not None)
-            d.pcf_cap_data.value = self.cap.word() if self.cap else self.idle_data
+            d.pcf_capture_valid.value = int(self.cap is not None)
+            d.pcf_capture_data.value = self.cap.word() if self.cap else self.idle_data
             self.cap = None
             d.reg_wr_valid.value = int(self.wr is not None)
             if self.wr:
@@ -147,11 +147,11 @@ class Tb:
             d.reg_rd_valid.value = int(self.rd is not None and not rd_wait)
             if self.rd is not None and not rd_wait:
                 d.reg_rd_addr.value = self.rd
-            tbl_go = self.tbl is not None and self.tbl_result is None and not self.tbl_sent
-            d.tbl_req_valid.value = int(tbl_go)
-            if tbl_go:
-                d.tbl_req_target.value, d.tbl_req_op.value, d.tbl_req_addr.value = self.tbl
-                self.tbl_sent = True
+            table_go = self.tbl is not None and self.table_result is None and not self.table_sent
+            d.table_req_valid.value = int(table_go)
+            if table_go:
+                d.table_req_target.value, d.table_req_op.value, d.table_req_addr.value = self.tbl
+                self.table_sent = True
             await ReadOnly()
             if self.wr:
                 self.wr_error = int(d.reg_wr_error.value)
@@ -162,13 +162,13 @@ class Tb:
                 rd_wait = False
             elif self.rd is not None:
                 rd_wait = True
-            assert d.cev_valid.value.is_resolvable, f"cev_valid unknown at cycle {self.now}"
-            cv = int(d.cev_valid.value)
+            assert d.counter_event_valid.value.is_resolvable, f"counter_event_valid unknown at cycle {self.now}"
+            cv = int(d.counter_event_valid.value)
             if cv & 1:
-                v = int(d.cev_data.value) & ((1 << P["CEV_W"]) - 1)
+                v = int(d.counter_event_data.value) & ((1 << P["CEV_W"]) - 1)
                 self.cev.append((field(v, P["CEV_CODE_LSB"], P["CEV_CODE_W"]),
                                  field(v, P["CEV_INDEX_LSB"], P["CEV_INDEX_W"])))
-                self.cev_values.append(self.cev[-1] + (field(v, P["CEV_VALUE_LSB"], P["CEV_VALUE_W"]),))
+                self.counter_event_values.append(self.cev[-1] + (field(v, P["CEV_VALUE_LSB"], P["CEV_VALUE_W"]),))
             if d.eev_valid.value == 1:
                 v = int(d.eev_data.value)
                 self.eev.append((field(v, P["EEV_CODE_LSB"], 4), field(v, P["EEV_PORT_LSB"], 4),
@@ -182,9 +182,9 @@ class Tb:
                 if field(beat, P["RXB_EOF_BIT"], 1):
                     self.frames.append((self.now, self.beats))
                     self.beats = []
-            if d.tbl_done.value == 1:
-                self.tbl_result = (int(d.tbl_status.value), int(d.tbl_rdata.value))
-                self.tbl_sent = False
+            if d.table_done.value == 1:
+                self.table_result = (int(d.table_status.value), int(d.table_rdata.value))
+                self.table_sent = False
 
     async def write(self, offset, data, strb=0xF):
         # Requests are posted after a rising edge, never in a read-only phase
@@ -206,12 +206,12 @@ class Tb:
     async def table(self, address, op=0, target=None):
         await RisingEdge(self.dut.clk)
         self.tbl = (P["TBL_SYNC"] if target is None else target, op, address)
-        self.tbl_result = None
+        self.table_result = None
         for _ in range(200):
             await RisingEdge(self.dut.clk)
-            if self.tbl_result is not None:
+            if self.table_result is not None:
                 break
-        result, self.tbl = self.tbl_result, None
+        result, self.tbl = self.table_result, None
         return result
 
     async def send(self, pcf):
@@ -477,14 +477,14 @@ async def test_relay_loss_burst(dut):
                     for sender in range(3, 8)]
     await tb.cycles(40)
     reject, accept = P["CEV_SYNC_REJECT"], P["CEV_SYNC_ACCEPT"]
-    full = sum(v for c, i, v in tb.cev_values if (c, i) == (reject, 11))
-    tail = tb.cev_values[-12:]
+    full = sum(v for c, i, v in tb.counter_event_values if (c, i) == (reject, 11))
+    tail = tb.counter_event_values[-12:]
     assert full == 5, f"{tail} {tb.eev[-6:]}"
-    assert sum(v for c, i, v in tb.cev_values if c == accept and 3 <= i <= 7) == 5, tail
+    assert sum(v for c, i, v in tb.counter_event_values if c == accept and 3 <= i <= 7) == 5, tail
     logged = [e for e in tb.eev if e[2] & 0xF == 11]
     assert 2 <= len(logged) <= 5, tb.eev
     # every loss is either logged or counted as a lost log entry
-    lost = sum(v for c, i, v in tb.cev_values if (c, i) == (reject, P["SYNC_REJ_LOG_LOST"]))
+    lost = sum(v for c, i, v in tb.counter_event_values if (c, i) == (reject, P["SYNC_REJ_LOG_LOST"]))
     assert len(logged) + lost == 5, (logged, lost)
 
 

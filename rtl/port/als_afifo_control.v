@@ -2,7 +2,7 @@
 // run, isolate, cleared and ready, and a half moves on only once the
 // other half has reached its phase, so a pointer is cleared only while
 // the other side ignores it and traffic resumes only once both are clear.
-module als_afifo_ctl (
+module als_afifo_control (
     clk,
     pair_rst_n,
     own_reset_request,

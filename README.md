@@ -113,7 +113,7 @@ every figure that is missed.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the whole design |
+| `make lint` | Verilator `-Wall` and slang on the whole design, and Verible's formatter, which must leave every RTL file unchanged |
 | `make test` | every unit and top-level cocotb test on the simulator |
 | `make elab` | synthesis lint: no latch, loop, undriven or multiply driven net |
 | `make mutants` | deliberate test bugs from `dv/mutants/mutants.tsv`, each against its test |
