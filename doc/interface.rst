@@ -96,37 +96,78 @@ XGMII ports 8 and 9
      - 64, 8
      - the same for transmit on ``xgmii<p>_tx_clk``
 
-A received frame starts with the start character in lane 0 or lane 4. A
-transmitted frame always starts in lane 0. Idle is 0x07 with its control
-flag, start 0xFB, terminate 0xFD and error 0xFE.
+Idle is 0x07 with its control flag, start 0xFB, terminate 0xFD and error
+0xFE. Frames start with the start character in lane 0 or lane 4 in both
+directions. The gap between two frames is counted in bytes from the
+character that ended the frame before (terminate or error, included) up
+to the next start character (excluded). With the end character in lane
+``t`` of word ``w`` and the next start in lane ``s`` of word ``w'``, the
+gap is ``8 * (w' - w) + s - t``.
+
+Transmit
+^^^^^^^^
+
+The MAC keeps the average gap at 12 bytes with a deficit count ``dic``
+from 0 to 3, as 10G MACs do. Let ``k`` be the padded frame length
+(stored length, at least 60, without FCS) modulo 4, the number of bytes
+by which a 12-byte gap would pass the last start lane before it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Gap after the frame
+     - New ``dic``
+   * - ``k = 0``
+     - 12
+     - ``dic``
+   * - ``k > 0`` and ``dic + k <= 3``
+     - ``12 - k``
+     - ``dic + k``
+   * - ``k > 0`` and ``dic + k > 3``
+     - ``16 - k``
+     - ``dic + k - 4``
+
+Every gap is therefore 9 to 15 bytes, and the average over any run of
+back-to-back frames is within 3 bytes of 12 times their number. A frame
+that is not ready to start when the gap ends (the transmit FIFO does not
+hold its first beat, or its launch time has not come) starts in the first
+lane 0 or lane 4 at which it is, and ``dic`` returns to 0. ``dic`` is 0
+after a transmit reset. A TT frame starts in the lane 0 or lane 4 nearest
+its launch time, so it may start in either half of a word.
+
+Receive
+^^^^^^^
 
 A received frame ends at its terminate character. Any other control
 character inside a frame ends it too, with a symbol error, and the port
 then ignores the lanes up to the next terminate or idle character or the
-next start. The next frame may follow the end of a frame at once, and the
-place of its start decides what happens to it, whichever character ended
-the frame before:
+next start. A start character in lane 0 or lane 4 inside a frame ends
+that frame with a symbol error (counted RX_SYMBOL) and begins a new frame,
+which is received. Whichever character ended the frame before, the gap
+decides what happens to the next frame:
 
 .. list-table::
    :header-rows: 1
 
    * - Start of the next frame
      - Outcome
+   * - a gap of 5 bytes or more, start in lane 0 or lane 4
+     - received
    * - lane 4 of the word that ended the frame, after a terminate or idle
-       character in lanes 0 to 3
+       character in lanes 0 to 3 (a gap of 1 to 4 bytes)
      - received
-   * - lane 0 of the word after the one that ended the frame
-     - dropped whole, counted RX_DROP
-   * - any later lane 0 or lane 4
-     - received
+   * - lane 0 of the word after a terminate in lanes 4 to 7 (a gap of 1
+       to 4 bytes)
+     - received, or dropped whole and counted RX_DROP; either outcome
+       is correct
 
 A frame whose terminate a PHY has replaced by an error character in lane
 0 and idles in lanes 1 to 3, with the next start in lane 4 of that word,
 is counted RX_SYMBOL, and the next frame is received. The rules under
-Errors still apply to a frame of any row. A lane-4 start in the word that
-ended the frame is also dropped whole and counted RX_DROP when the receive
-FIFO has no room for its header in the cycle after the previous frame's
-end, or when the frame ends in its own delimiter word.
+Errors still apply to a frame of any row. A frame of the table's first
+two rows is also dropped whole and counted RX_DROP when the receive FIFO
+is full for its first beat, as every frame is.
 
 Host AXI4-Stream
 ~~~~~~~~~~~~~~~~
@@ -1374,7 +1415,7 @@ When requests meet
      - Outcome
    * - table write and a lookup of the same hash or flow entry
      - ordered by the lookup engine's slots: a lookup taken in or after the
-       cycle of ``tbl_done`` sees the new entry, one taken eight or more
+       cycle of ``table_done`` sees the new entry, one taken eight or more
        cycles before sees the old one, and none is taken in between
    * - bank switch and pending dispatches
      - events of cluster cycles before the switch are issued from the old

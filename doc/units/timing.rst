@@ -248,7 +248,7 @@ Pending launch and protected launch
 When an event is issued, the engine latches its launch time as the port's
 pending launch one core cycle later, together with a count of outstanding
 events. Every
-``ev_done_valid`` for the port lowers the count, and the pending launch
+``event_done_valid`` for the port lowers the count, and the pending launch
 clears when the count reaches zero. While more than one event is
 outstanding the latch keeps the earliest launch of them.
 
@@ -297,7 +297,7 @@ Table access
 ~~~~~~~~~~~~
 
 The engine serves ``TBL_SCHED`` with the one-cycle request pulse of the
-table bus and answers with ``tbl_done`` within 16 cycles. A request that
+table bus and answers with ``table_done`` within 16 cycles. A request that
 arrives during the RAM sweep waits for its end.
 
 .. list-table::
@@ -379,13 +379,20 @@ With the stored length ``len``, the frame's wire time is
 
 .. code-block:: python
 
-   wire_ns(len) = (max(len, 60) + overhead) * byte_ns   # 1G: 24 bytes, 8 ns; 10G: 32 bytes, 0.8 ns
+   wire_ns(len) = (max(len, 60) + overhead) * byte_ns
+   # 1G:  overhead = 24 bytes (preamble 8, FCS 4, gap 12), byte_ns = 8
+   # 10G: overhead = 12 + gap, byte_ns = 0.8
 
-where the overhead covers preamble, FCS and interframe gap (and lane
-alignment on 10G), and ``byte_ns`` is held with a 16-bit fraction
-(``EG_BYTE_Q16_*``). The transmit MAC pads a shorter frame to 60 bytes,
-so the guard charges the padded length for every frame, TT or not. A
-14-byte host frame on a 1G port, for example, takes (60 + 24) * 8 = 672
+where the 10G gap is the longest that the transmit MAC's deficit rule on
+the interface page can give after a frame of that length: 12 bytes when
+the padded length is a multiple of 4, otherwise ``16 - k`` with ``k`` the
+padded length modulo 4. Egress can't know the MAC's deficit count, so it
+charges that bound, which is never shorter than the wire and at most 3
+bytes longer. ``byte_ns`` is held with a
+16-bit fraction (``EG_BYTE_Q16_*``). The transmit MAC pads a shorter frame
+to 60 bytes, so the guard charges the padded length for every frame, TT
+or not. A 14-byte host frame on a 1G port, for example, takes (60 + 24) *
+8 = 672
 ns and not 304 ns. A frame other than TT passes the guard when
 
 .. code-block:: python
@@ -485,7 +492,7 @@ with ``TXH_LAUNCH_EN`` clear. ``TXH_SRC_PORT`` and ``TXH_REASON`` give
 Counters
 ~~~~~~~~
 
-Egress has one counter stream per port (``cev_*`` slice ``p``). It sends
+Egress has one counter stream per port (``counter_event_*`` slice ``p``). It sends
 ``CEV_TX_OK`` (index ``p``, value the frame's bytes as they leave: the
 stored length padded to 60, plus 4, on network ports and the stored length
 on the host port) in the
