@@ -20,7 +20,7 @@ EEV_STREAMS = 3
 # The largest counter bank (commit stream 0) is cleared one word a cycle
 CLEAR_CYCLES = 2576
 READ_BOUND = 12
-TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "tim",
+TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "timing",
              C["TBL_SYNC"]: "sync"}
 ZERO_INPUTS = ("counter_event_valid", "counter_event_data", "eev_valid", "eev_data", "tx_late_pulse", "tx_abort_pulse",
                "rx_drop_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free", "tb_cluster_ns",
