@@ -4,7 +4,26 @@ set xgmii_period 6400
 create_clock -name core -period $core_period [get_ports clk]
 create_clock -name xgmii_rx -period $xgmii_period [get_ports xgmii_rx_clk]
 create_clock -name xgmii_tx -period $xgmii_period [get_ports xgmii_tx_clk]
-set_clock_groups -asynchronous -group {core} -group {xgmii_rx} -group {xgmii_tx}
+
+# Clock-domain crossings. The clocks are unrelated, so every path from one
+# to another ends in a synchronizer's first flop or in the read side of an
+# asynchronous FIFO. Each such path gets at most one period of the faster
+# of its two clocks as pure wire and cell delay: the bits of a gray-code
+# pointer then reach their synchronizer within one period of each other,
+# and FIFO data is stable before the pointer that announces it. Hold is
+# not checked across a crossing, because the two edges have no fixed
+# distance to check against.
+foreach {launch capture} {core xgmii_rx xgmii_rx core core xgmii_tx xgmii_tx core xgmii_rx xgmii_tx xgmii_tx xgmii_rx} {
+  set limit [expr {min([get_property [get_clocks $launch] period], [get_property [get_clocks $capture] period])}]
+  set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] $limit
+  set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+}
+
+# The time samples change only with their toggle, and the port takes them
+# two port edges after the toggle at the earliest, so one port period is
+# half the time they have
+set_max_delay -ignore_clock_latency -from [get_ports {tb_smp_local* tb_smp_offset* tb_smp_rate*}] \
+  -to [get_clocks {xgmii_rx xgmii_tx}] $xgmii_period
 
 # Placement, routing and clock skew will take time that synthesis does not
 # see, so every clock keeps a tenth of its period in hand: the reported

@@ -1,6 +1,5 @@
 # Clocks of every domain of the whole switch, in ps (the unit of the
-# ASAP7 libraries). The domains are unrelated and meet only in the synchronizers and
-# asynchronous FIFOs.
+# ASAP7 libraries).
 create_clock -name core -period 2778 [get_ports clk]
 foreach p {0 1 2 3 4 5 6 7} {
   create_clock -name gmii${p}_rx -period 8000 [get_ports gmii${p}_rx_clk]
@@ -10,13 +9,41 @@ foreach p {8 9} {
   create_clock -name xgmii${p}_rx -period 6400 [get_ports xgmii${p}_rx_clk]
   create_clock -name xgmii${p}_tx -period 6400 [get_ports xgmii${p}_tx_clk]
 }
-set_clock_groups -asynchronous \
-  -group {core} \
-  -group {gmii0_rx} -group {gmii0_tx} -group {gmii1_rx} -group {gmii1_tx} \
-  -group {gmii2_rx} -group {gmii2_tx} -group {gmii3_rx} -group {gmii3_tx} \
-  -group {gmii4_rx} -group {gmii4_tx} -group {gmii5_rx} -group {gmii5_tx} \
-  -group {gmii6_rx} -group {gmii6_tx} -group {gmii7_rx} -group {gmii7_tx} \
-  -group {xgmii8_rx} -group {xgmii8_tx} -group {xgmii9_rx} -group {xgmii9_tx}
+
+# Clock-domain crossings. The clocks are unrelated, so every path from one
+# to another ends in a synchronizer's first flop or in the read side of an
+# asynchronous FIFO. Each such path gets at most one period of the faster
+# of its two clocks as pure wire and cell delay: the bits of a gray-code
+# pointer then reach their synchronizer within one period of each other,
+# and FIFO data is stable before the pointer that announces it. Hold is
+# not checked across a crossing, because the two edges have no fixed
+# distance to check against.
+set port_clocks {}
+foreach p {0 1 2 3 4 5 6 7} {
+  lappend port_clocks [list gmii${p}_rx gmii${p}_tx]
+}
+foreach p {8 9} {
+  lappend port_clocks [list xgmii${p}_rx xgmii${p}_tx]
+}
+foreach pair $port_clocks {
+  lassign $pair rx tx
+  foreach {launch capture} [list core $rx $rx core core $tx $tx core $rx $tx $tx $rx] {
+    set limit [expr {min([get_property [get_clocks $launch] period], [get_property [get_clocks $capture] period])}]
+    set_max_delay -ignore_clock_latency -from [get_clocks $launch] -to [get_clocks $capture] $limit
+    set_false_path -hold -from [get_clocks $launch] -to [get_clocks $capture]
+  }
+}
+
+# The time samples change only with their toggle, and each port takes them
+# two port edges after the toggle at the earliest, so one port period is
+# half the time they have
+set sample_registers [get_cells {*tb_smp_local* *tb_smp_offset* *tb_smp_rate*}]
+foreach p {0 1 2 3 4 5 6 7} {
+  set_max_delay -ignore_clock_latency -from $sample_registers -to [get_clocks [list gmii${p}_rx gmii${p}_tx]] 8000
+}
+foreach p {8 9} {
+  set_max_delay -ignore_clock_latency -from $sample_registers -to [get_clocks [list xgmii${p}_rx xgmii${p}_tx]] 6400
+}
 
 # Placement, routing and clock skew will take time that synthesis does not
 # see, so every clock keeps a tenth of its period in hand: the reported

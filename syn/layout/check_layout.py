@@ -47,6 +47,30 @@ def main():
             if slack < 0:
                 faults.append(f"{corner} {name} slack {slack:.1f} ps")
 
+    # Clock-domain crossings, each against its maximum delay; a pair with
+    # no path between its clocks has an empty report
+    path = args.reports / "6_crossings.txt"
+    if not path.is_file():
+        faults.append(f"missing report {path.name}")
+    else:
+        for line in path.read_text().splitlines():
+            words = line.split()
+            if len(words) != 2:
+                faults.append(f"unparsed line in {path.name}: {line}")
+                continue
+            launch, capture = words
+            for corner in CORNERS:
+                report = args.reports / f"6_{corner}_crossing_{launch}_{capture}.rpt"
+                if not report.is_file():
+                    faults.append(f"missing report {report.name}")
+                    continue
+                slack = worst_slack(report)
+                if slack is None:
+                    continue
+                figures[f"{corner}_crossing_{launch}_{capture}"] = slack
+                if slack < 0:
+                    faults.append(f"{corner} crossing {launch} to {capture} slack {slack:.1f} ps")
+
     # Cells, area and wiring
     path = args.reports / "6_layout.rpt"
     layout = {}

@@ -7,6 +7,26 @@ foreach corner $::env(CORNERS) {
   }
 }
 
+# Worst late path of each clock-domain crossing at each corner; a unit
+# with one clock writes an empty list
+set clocks [all_clocks]
+set pairs [open $::env(REPORTS_DIR)/6_crossings.txt w]
+foreach launch $clocks {
+  foreach capture $clocks {
+    set from [get_name $launch]
+    set to [get_name $capture]
+    if {$from eq $to} {
+      continue
+    }
+    puts $pairs "$from $to"
+    foreach corner $::env(CORNERS) {
+      report_checks -corner $corner -path_delay max -from $launch -to $capture \
+        -format full_clock_expanded > $::env(REPORTS_DIR)/6_${corner}_crossing_${from}_${to}.rpt
+    }
+  }
+}
+close $pairs
+
 # Cells, area and wiring of the routed block
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
