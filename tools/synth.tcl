@@ -71,4 +71,25 @@ close $fh
 foreach clock [all_clocks] {
   report_checks -to $clock > $out_dir/clock_[get_name $clock].txt
 }
+
+# Worst path of each clock-domain crossing: core to and from every port
+# clock, and between the two clocks of one port
+proc port_of {name} {
+  if {[regexp {^(x?gmii[0-9]*)_} $name -> port]} {
+    return $port
+  }
+  return ""
+}
+foreach launch [all_clocks] {
+  foreach capture [all_clocks] {
+    set from [get_name $launch]
+    set to [get_name $capture]
+    if {$from eq $to} {
+      continue
+    }
+    if {$from eq "core" || $to eq "core" || [port_of $from] eq [port_of $to]} {
+      report_checks -from $launch -to $capture > $out_dir/crossing_${from}_${to}.txt
+    }
+  }
+}
 write_netlist $out_dir/netlist.v

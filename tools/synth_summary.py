@@ -87,6 +87,16 @@ def clock_slack(text):
     return float(match.group(2)), match.group(1)
 
 
+def crossing_clocks(stem):
+    """Clock names of a crossing report, whose names hold underscores."""
+    names = stem[len("crossing_"):].split("_")
+    for cut in range(1, len(names)):
+        launch, capture = "_".join(names[:cut]), "_".join(names[cut:])
+        if launch == "core" or capture == "core" or launch.split("_")[0] == capture.split("_")[0]:
+            return launch, capture
+    raise ReportError(f"crossing report {stem} names no clock pair")
+
+
 def unit_summary(build, unit):
     out = build / unit
     lines = [f"== {unit}"]
@@ -110,6 +120,17 @@ def unit_summary(build, unit):
         else:
             verdict = "met" if slack[0] >= 0 else "MISSED"
             lines.append(f"clock {name} {period} ps: worst slack {slack[0]:.1f} ps ({verdict}) at {register(slack[1])}")
+    for report in sorted(out.glob("crossing_*.txt")):
+        launch, capture = crossing_clocks(report.stem)
+        text = read(report)
+        slack = clock_slack(text)
+        if slack is None:
+            lines.append(f"crossing {launch} -> {capture}: no timed path")
+            continue
+        start = re.search(r"^Startpoint (\S+)", text, re.M)
+        verdict = "met" if slack[0] >= 0 else "MISSED"
+        lines.append(f"crossing {launch} -> {capture}: worst slack {slack[0]:.1f} ps ({verdict}) "
+                     f"from {register(start.group(1)) if start else '?'} to {register(slack[1])}")
     if unit == "als_sync":
         # The specification's limit for the synchronization unit of sixteen masters
         verdict = "met" if usage["flops"] <= SYNC_FLOP_LIMIT else "MISSED"
