@@ -276,7 +276,7 @@ cycles 33 and 37 of the round.
      - one per 8.54 cycles
      - 0
      - none
-     - 8 cycles
+     - 8 cycles, 15 for a read asked while the port owes a slot
      - 32 beats, one beat per 2.30 cycles
      - 10.4 cycles at the third word, growing 1.2 a word
    * - 1G receive
@@ -292,7 +292,7 @@ cycles 33 and 37 of the round.
      - one per 85.4 cycles
      - 1
      - 39 cycles
-     - 79 cycles
+     - 79 cycles, 118 for a read asked while the port owes a slot
      - 16 beats, one beat per 23.0 cycles
      - 101 cycles at the third word
    * - host, each direction
@@ -300,7 +300,7 @@ cycles 33 and 37 of the round.
      - no line rate
      - 2
      - 39 cycles
-     - 75 cycles
+     - 75 cycles, 77 for a request asked while the host owes a slot
      - no FIFO
      -
 
@@ -308,8 +308,9 @@ The rows are worked out as follows.
 
 10G receive. The ingress queues one word for its write while it
 assembles the next, and reads no beat while both are full. A queued word
-is written within 8 cycles, because its slot is never taken (or earlier,
-when the port owes a slot). Inside a
+is written within 8 cycles, because its slot is never taken and the
+port never starts a write while it owes a slot (see the wait of a
+request below). Inside a
 frame a word takes 9.22 cycles to assemble, so the assembler never waits.
 At the end of a frame a short last word can follow the one before at
 once and wait up to 8 cycles for the queue, a stall of 4 beats. The cell
@@ -353,10 +354,82 @@ cycle 16, port 8's next write slot, port 3 writes three cycles late.
 Had port 0 taken the slot, port 3 would have waited for port 0's write
 slot in cycle 1 of the next round, 28 cycles.
 
-Two cases are outside these bounds. A write that carries a cell link
-waits while the free list's splice queue is nearly full
-(``link_block``), and the cell supply and the pre-class reserve, not the
-calendar, decide when an ingress gets a cell.
+The cell supply and the pre-class reserve, not the calendar, decide when
+an ingress gets a cell.
+
+Wait of a request
+~~~~~~~~~~~~~~~~~
+
+A request's wait runs from the cycle it is raised to the cycle of its
+grant, both counted. ``make formal`` proves the bounds below on the
+full-size arbiter for every requester, whatever the others ask, as long
+as each request is held until its grant and keeps its place in or out of
+the tier and ``link_block`` is low. A requester that took a slot owes it until its own next slot,
+and a request raised in that time loses that slot to the repay, so it
+waits up to one more round of its own slots.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Requester
+     - Raised while owing no slot
+     - Raised while owing a slot
+   * - 10G write or read
+     - 8 cycles
+     - 15 cycles
+   * - 1G write or read
+     - 79 cycles
+     - 118 cycles
+   * - host write or read
+     - 75 cycles
+     - 77 cycles
+
+The egress asks for a frame's second word in the cycle after the grant
+of its first read, so a first read that takes a slot makes the second
+read wait longer. For example, port 0 asks to write in cycle 1 of the
+round and the race first read of port 8 takes that slot. Port 8 asks for
+the second word in cycle 2, which is its own read slot and goes to
+port 0, so the read is granted in cycle 10 and waits 9 cycles. When the taken slot is the read slot of port 0 in cycle 3, the
+second read is raised in cycle 4 and waits for cycle 18, 15 cycles. The
+frame is not late, though, because each later word is granted in the
+same own slot as if the first read had waited for its own, so the
+margins above stand.
+
+A network port's writes start owing nothing. The first word of the next
+frame is complete at least 56 byte times after the last word of a frame
+(FCS, gap, preamble and 32 bytes), 16 cycles at 10G and 161 at 1G, and
+the proof shows that no write starts owing when a 10G port raises it at
+least 8 cycles, and a 1G port at least 118 cycles, after the last write
+of the frame before. At 10G the last write is raised at most 7 cycles
+after its word is complete, which leaves 9 cycles. At 1G the gap holds
+unless the ingress stalled for more than 43 cycles before it raised the
+last write, and a write raised after such a stall has the 118-cycle
+bound. A host frame can be a single word, so a host write can start
+owing a slot.
+
+A write that carries a cell link is not eligible while the free list's
+splice queue holds 6 or more of its 8 chains (``link_block``). While it
+is high the frame table takes no release or reference that would free a
+frame, because it needs 5 or fewer, and no link write is granted, so the
+queue drains one chain a cycle and only an ingress free refills it. The
+queue holds at most 7 chains. ``make formal`` proves that a run of
+``link_block`` lasts
+
+``n <= 2 + F`` cycles, with ``F`` the ingress frees answered during the
+run,
+
+and reaches 2 cycles with no free. A write that carries a link waits for
+the run and then its bound from the table above. Every ingress free drops
+a whole frame, and each ingress has one accounting operation at a time,
+which takes at least 3 cycles from pick to answer. With frames of at
+least 64 bytes on the wire, a 10G port ends a frame at most every 24
+cycles and a 1G port every 241, and the host has at most one operation
+every 3 cycles, so all ports together answer at most
+1/3 + 2/24 + 8/241 = 0.45 frees a cycle. If each ingress holds two ended
+frames to free when a run starts (one in the commit stage and one in the
+receive stage), ``F <= 22 + 0.45n`` and the run ends within
+``(2 + 22) / 0.55`` = 43 cycles. Runts shorter than 64 bytes on the wire
+raise the rate and so the bound.
 
 Wait of the tier
 ~~~~~~~~~~~~~~~~

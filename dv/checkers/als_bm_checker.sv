@@ -279,7 +279,13 @@ module als_bm_arbiter_checker (
     input logic [21:0] request_top,
     input logic [21:0] request_tier,
     input logic [10:0] wr_gnt,
-    input logic [10:0] rd_gnt
+    input logic [10:0] rd_gnt,
+    input logic [10:0] wr_req,
+    input logic [10:0] rd_req,
+    input logic [21:0] wr_tier,
+    input logic [10:0] rd_first,
+    input logic [10:0] wr_link_en,
+    input logic link_block
 );
   `ALS_ARM(clk, rst_n)
 
@@ -352,6 +358,73 @@ module als_bm_arbiter_checker (
     a_repay_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lost_age[r] <= REPAY_BOUND);
   end
+
+  // Wait of each request from the cycle it is raised to its grant, as in
+  // the formal proof of the arbiter. A request raised while its requester
+  // owes a slot can lose the next own slot to the repay, so it has a
+  // longer bound. A write held back by link_block has a bound of its own,
+  // and a request that moves into or out of the tier while it waits, which
+  // the unit testbench does on purpose, is not judged.
+  function automatic int wait_bound(int requester, logic owed);
+    int port = requester % 11;
+    if (port == 8 || port == 9) return owed ? 15 : 8;
+    if (port == 10) return owed ? 77 : 75;
+    return owed ? 118 : 79;
+  endfunction
+
+  logic [REQUESTERS-1:0] request_raw;
+  logic [REQUESTERS-1:0] request_in_tier;
+  logic [REQUESTERS-1:0] granted_mask;
+  logic [REQUESTERS-1:0] wait_pending;
+  logic [REQUESTERS-1:0] wait_pending_tier;
+  logic [REQUESTERS-1:0] wait_raised;
+  logic [REQUESTERS-1:0] wait_owing;
+  logic [REQUESTERS-1:0] wait_blocked;
+  logic [REQUESTERS-1:0] link_held;
+  int wait_age[REQUESTERS];
+
+  always_comb begin
+    for (int p = 0; p < 11; p++) begin
+      request_in_tier[p] = wr_tier[2*p+:2] != 2'd0;
+      request_in_tier[11+p] = rd_first[p];
+    end
+    request_raw  = {rd_req, wr_req};
+    granted_mask = {rd_gnt, wr_gnt};
+    wait_raised  = request_raw & ~wait_pending;
+    link_held    = {11'd0, wr_link_en & {11{link_block}}};
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wait_pending <= '0;
+      wait_owing <= '0;
+      wait_blocked <= '0;
+      for (int r = 0; r < REQUESTERS; r++) wait_age[r] <= 0;
+    end else begin
+      wait_pending <= request_raw & ~granted_mask;
+      wait_pending_tier <= request_in_tier;
+      for (int r = 0; r < REQUESTERS; r++) begin
+        if (!request_raw[r] || granted_mask[r]) wait_age[r] <= 0;
+        else wait_age[r] <= wait_age[r] + 1;
+        if (wait_raised[r]) begin
+          wait_owing[r] <= debt[r];
+          wait_blocked[r] <= link_held[r];
+        end else if (link_held[r] ||
+                     (wait_pending[r] && request_in_tier[r] != wait_pending_tier[r])) begin
+          wait_blocked[r] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar r = 0; r < REQUESTERS; r++) begin : g_wait
+    wire owed_now = wait_raised[r] ? debt[r] : wait_owing[r];
+    wire tier_moved = wait_pending[r] && request_in_tier[r] != wait_pending_tier[r];
+    wire blocked_now = (!wait_raised[r] && wait_blocked[r]) || link_held[r] || tier_moved;
+    a_wait_bound :
+    assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+        request_raw[r] && !blocked_now |-> wait_age[r] < wait_bound(r, owed_now));
+  end
 endmodule
 
 bind als_bm_arbiter als_bm_arbiter_checker u_arbiter_checker (
@@ -363,7 +436,116 @@ bind als_bm_arbiter als_bm_arbiter_checker u_arbiter_checker (
     .request_top   (request_top),
     .request_tier  (request_tier),
     .wr_gnt        (wr_gnt),
-    .rd_gnt        (rd_gnt)
+    .rd_gnt        (rd_gnt),
+    .wr_req        (wr_req),
+    .rd_req        (rd_req),
+    .wr_tier       (wr_tier),
+    .rd_first      (rd_first),
+    .wr_link_en    (wr_link_en),
+    .link_block    (link_block)
+);
+
+// A request keeps its place in or out of the tier until its grant, which
+// the arbiter proof assumes of the ports
+module als_bm_request_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic request,
+    input logic grant,
+    input logic in_tier
+);
+  `ALS_ARM(clk, rst_n)
+
+  logic pending;
+  logic pending_tier;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pending <= 1'b0;
+      pending_tier <= 1'b0;
+    end else begin
+      pending <= request && !grant;
+      pending_tier <= in_tier;
+    end
+  end
+
+  a_tier_kept :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) pending |-> in_tier == pending_tier);
+endmodule
+
+bind als_ingress_receive als_bm_request_checker u_write_request_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(wr_req),
+    .grant  (wr_gnt),
+    .in_tier(wr_tier != 2'd0)
+);
+
+bind als_egress_port als_bm_request_checker u_read_request_checker (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .request(rd_req),
+    .grant  (rd_gnt),
+    .in_tier(rd_first)
+);
+
+// How long link_block holds back a write that carries a link, as in the
+// formal proof of the splice queue: at most two cycles plus one for
+// every ingress free answered while it is high
+module als_bm_link_block_checker (
+    input logic clk,
+    input logic rst_n,
+    input logic link_block,
+    input logic [3:0] splice_count,
+    input logic [10:0] acc_done,
+    input logic [1:0] acc_result,
+    input logic [21:0] acc_op
+);
+  `ALS_ARM(clk, rst_n)
+
+  logic block_before;
+  int block_cycles;
+  int block_frees;
+  int cycles_now;
+  int frees_now;
+  logic answered_free;
+
+  always_comb begin
+    answered_free = 1'b0;
+    for (int p = 0; p < 11; p++) begin
+      if (acc_done[p] && acc_result == 2'd0 && acc_op[2*p+:2] == 2'd2) answered_free = 1'b1;
+    end
+    cycles_now = block_before ? block_cycles + 1 : 1;
+    frees_now  = (block_before ? block_frees : 0) + int'(answered_free);
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      block_before <= 1'b0;
+      block_cycles <= 0;
+      block_frees <= 0;
+    end else begin
+      block_before <= link_block;
+      block_cycles <= link_block ? cycles_now : 0;
+      block_frees <= link_block ? frees_now : 0;
+    end
+  end
+
+  a_splice_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) splice_count <= 4'd7);
+  a_link_block_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      link_block |-> cycles_now <= frees_now + 2);
+endmodule
+
+bind als_bm_alloc als_bm_link_block_checker u_link_block_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .link_block  (link_block),
+    .splice_count(splice_count),
+    .acc_done    (acc_done),
+    .acc_result  (acc_result),
+    .acc_op      (acc_op)
 );
 
 // Line-rate bounds of the port FIFOs: no transmit FIFO runs dry inside a
@@ -503,4 +685,105 @@ bind als_bm_ftab als_bm_ftab_reference_checker #(
     .CELL_ADDR_W(CELL_ADDR_W)
 ) u_ftab_reference_checker (
     .*
+);
+
+// Load of the latency tier for the tier load tests. It counts the cycles
+// in which the top of the tier asks, its grants and the cycles of
+// link_block. Each reset prints the counts since the one before, and so
+// does the end of the run, so a line gives one test's figures.
+module als_bm_tier_count (
+    input logic clk,
+    input logic rst_n,
+    input logic [21:0] request_all,
+    input logic [21:0] request_top,
+    input logic [10:0] wr_gnt,
+    input logic [10:0] rd_gnt,
+    input logic link_block
+);
+  int   cycles = 0;
+  int   busy = 0;
+  int   top_asked = 0;
+  int   top_granted = 0;
+  int   blocked = 0;
+  int   block_runs = 0;
+  logic blocked_before = 1'b0;
+
+  function automatic void report(string when);
+    $display(
+        "BUFFER TIER %s at %0t: %0d cycles, %0d with a request, top asked in %0d, %0d top grants, link_block in %0d cycles (%0d runs)",
+        when, $time, cycles, busy, top_asked, top_granted, blocked, block_runs);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (cycles != 0) report("before reset");
+      cycles <= 0;
+      busy <= 0;
+      top_asked <= 0;
+      top_granted <= 0;
+      blocked <= 0;
+      block_runs <= 0;
+    end else begin
+      cycles <= cycles + 1;
+      if (request_all != 0) busy <= busy + 1;
+      if (request_top != 0) top_asked <= top_asked + 1;
+      if ((request_top & {rd_gnt, wr_gnt}) != 0) top_granted <= top_granted + 1;
+      if (link_block) blocked <= blocked + 1;
+      if (link_block && !blocked_before) block_runs <= block_runs + 1;
+    end
+    blocked_before <= link_block;
+  end
+
+  final report("at the end");
+endmodule
+
+bind als_bm_arbiter als_bm_tier_count u_tier_count (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .request_all(request_all),
+    .request_top(request_top),
+    .wr_gnt     (wr_gnt),
+    .rd_gnt     (rd_gnt),
+    .link_block (link_block)
+);
+
+// Splice queue occupancy for the tier load tests, the highest count and
+// the cycles at the depth or one below, printed like the tier counts
+module als_bm_splice_count #(
+    parameter int DEPTH = 8
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] splice_count
+);
+  int cycles = 0;
+  int highest = 0;
+  int near_full = 0;
+
+  function automatic void report(string when);
+    $display(
+        "SPLICE QUEUE %s at %0t: %0d cycles, highest count %0d of %0d, %0d cycles at %0d or more",
+        when, $time, cycles, highest, DEPTH, near_full, DEPTH - 1);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (cycles != 0) report("before reset");
+      cycles <= 0;
+      highest <= 0;
+      near_full <= 0;
+    end else begin
+      cycles <= cycles + 1;
+      if (int'(splice_count) > highest) highest <= int'(splice_count);
+      if (int'(splice_count) >= DEPTH - 1) near_full <= near_full + 1;
+    end
+  end
+
+  final report("at the end");
+endmodule
+
+bind als_bm_ftab als_bm_splice_count u_splice_count (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .splice_count(splice_count)
 );
