@@ -232,6 +232,10 @@ TEST_SUITES += test-top-tier-load
 test-top-tier-load:
 	$(TOP_RUN) --module test_top_tier_load --build $(BUILD)/$(SIM)/top_tier_load
 
+TEST_SUITES += test-top-tier-load
+test-top-tier-load:
+	$(TOP_RUN) --module test_top_tier_load --build $(BUILD)/$(SIM)/top_tier_load
+
 # Directed cases for cover points that no other test reaches
 TEST_SUITES += test-top-cover
 test-top-cover:
