@@ -85,7 +85,7 @@ test-sync-median:
 	$(RUN) --top als_sync_median --module test_sync_median --pythonpath dv/unit/sync \
 	  --source $(RTL)/sync/als_sync_median.v --build $(BUILD)/$(SIM)/sync_median
 
-SYNC_CTRL_SOURCES = $(foreach m,median fsm corr point deviation events ctrl,--source $(RTL)/sync/als_sync_$(m).v)
+SYNC_CTRL_SOURCES = $(foreach m,median fsm corr point deviation events judge sequencer ctrl,--source $(RTL)/sync/als_sync_$(m).v)
 
 TEST_SUITES += test-sync-ctrl
 test-sync-ctrl:

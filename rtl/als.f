@@ -61,6 +61,8 @@ sync/als_sync_corr.v
 sync/als_sync_point.v
 sync/als_sync_deviation.v
 sync/als_sync_events.v
+sync/als_sync_judge.v
+sync/als_sync_sequencer.v
 sync/als_sync_ctrl.v
 sync/als_sync_regs.v
 sync/als_sync_filter.v

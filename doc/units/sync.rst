@@ -291,8 +291,8 @@ whole unit.
 =====================================  =========
 Part                                   Flops
 =====================================  =========
-whole unit                             2,992
-control side (``u_ctrl``)              1,494
+whole unit                             2,994
+control side (``u_ctrl``)              1,496
 frame side                             1,498
 =====================================  =========
 
@@ -300,9 +300,9 @@ On the frame side the slot keys take 425, the near flags of the relay lead
 17, the two RAM wrappers' write and read registers about 230, the
 registers 394 (of which 160 are ``SYNC_SENDER_PORTS``), the filter's second
 stage 42, the builder 132 and the relay queue 118. The same run met the
-core clock with 13.4 ps to spare beyond the tenth. Its worst paths run from
-the deviation of stage 3 through the acknowledge decision into
-``line_offset``, and from ``line_offset`` into the relative time.
+core clock with 69.4 ps to spare beyond the tenth. Its worst paths run from
+cluster and local time into the first stage of the relative time and into
+the frame's age, both in ``als_sync_deviation``.
 
 Several paths were shortened to get there without new pipeline registers.
 The saturation flags of the relative time no longer take a whole 32-bit
@@ -353,11 +353,22 @@ Control side
 core cycle in permanence order, and decides what they mean: which
 integration frames are in schedule, what the median is, when the state
 changes, which step, load and rate go to the time base, and which frames
-of its own the unit sends. It holds the median (``als_sync_median``), the
-state machine (``als_sync_fsm``), the correction, load and rate logic
-(``als_sync_corr``), the 64-bit time points (``als_sync_point``), the
-frame stages 0 to 2 with the relative time (``als_sync_deviation``) and its
-counter and log events (``als_sync_events``).
+of its own the unit sends. ``als_sync_ctrl`` itself keeps the time line,
+makes the decisions of stage 1 and runs the window close. The rest is in
+these modules.
+
+==========================  ====================================================
+Module                      Job
+==========================  ====================================================
+``als_sync_deviation``      frame stages 0 to 2 and the relative time
+``als_sync_judge``          stage 3: window check, in and out sets, the median
+                            (``als_sync_median``) and the slot diagnostics
+``als_sync_fsm``            the state machine
+``als_sync_sequencer``      time line loads, steps and rate (``als_sync_corr``),
+                            own frames, dispatch window and reference fold on
+                            the 64-bit point unit (``als_sync_point``)
+``als_sync_events``         counter and log events
+==========================  ====================================================
 
 Time line
 ~~~~~~~~~
@@ -395,8 +406,8 @@ Frame pipeline
 ~~~~~~~~~~~~~~
 
 A frame goes through four stages. Stages 0 to 2 are in
-``als_sync_deviation``; the decisions of stage 1 and all of stage 3 are in
-``als_sync_ctrl``.
+``als_sync_deviation``, the decisions of stage 1 are made in
+``als_sync_ctrl``, and stage 3 is ``als_sync_judge``.
 
 .. list-table::
    :header-rows: 1
@@ -504,8 +515,12 @@ ns per core cycle (``(-m << 24) >>> SHIFT``), saturated, added to the
 adjustment and clipped to plus or minus ``TB_RATE >> 12``. A refused step
 changes neither.
 
-Taking a time line is a load. ``als_sync_point`` gives the line point in
-local time (``line_reference + line_offset - tb_offset``), and ``als_sync_corr``
+Taking a time line is a load, which ``als_sync_sequencer`` runs. It also
+grants the point unit's other operations one at a time, in this order:
+the load's line point, the own acknowledge, the own coldstart, the
+compressed frame's dispatch point, the two ends of the dispatch window and
+the fold of the offset into the reference. ``als_sync_point`` gives the
+line point in local time (``line_reference + line_offset - tb_offset``), and ``als_sync_corr``
 works out the new offset ``c*L + Sched - point`` and the cycle start
 ``c*L``, with a shift-and-add multiplier of 32 cycles on the same 33-bit
 adder. ``sync_load_valid`` carries the offset, the cycle ``c`` and its
@@ -658,13 +673,16 @@ Decisions where the specification is silent
 Size and checks
 ~~~~~~~~~~~~~~~
 
-The control side has 1,494 flip-flops in the synthesis of ``als_sync``
-(``make synth``: 2,992 for the whole unit against the limit of 3,000;
-worst setup slack at the slow corner 13.4 ps beyond the tenth in the
-unit). Of these, 192
-hold the smallest and largest deviations, about 400 the 64-bit time points
-(line reference, own frame, dispatch window, load and step), and 329 are
-in ``als_sync_deviation`` (stage registers and relative time).
+The control side has 1,496 flip-flops in the synthesis of ``als_sync``
+(``make synth SYNTH_UNITS=als_sync``: 2,994 for the whole unit against the
+limit of 3,000; worst setup slack at the slow corner 69.4 ps beyond the
+tenth in the unit). Of these, 192 hold the smallest and largest
+deviations, about 400 the 64-bit time points (line reference, own frame,
+dispatch window, load and step), and 331 are in ``als_sync_deviation``
+(stage registers and relative time). By module, ``als_sync_ctrl`` itself
+holds 212, ``als_sync_judge`` 339 (239 of them in the median) and
+``als_sync_sequencer`` 559 (207 in ``als_sync_corr`` and 57 in
+``als_sync_point``).
 
 .. list-table::
    :header-rows: 1

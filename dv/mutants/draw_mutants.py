@@ -53,7 +53,7 @@ def suite_of(path):
         if name == "als_sync_median.v":
             return "sync-median"
         control_side = ("als_sync_ctrl", "als_sync_fsm", "als_sync_corr", "als_sync_point",
-                        "als_sync_deviation", "als_sync_events")
+                        "als_sync_deviation", "als_sync_events", "als_sync_judge", "als_sync_sequencer")
         return "sync-ctrl" if name.startswith(control_side) else "sync-frame"
     return unit
 

@@ -356,7 +356,7 @@ module als_bm_alloc (
   // PENDING_W bits:
   //   quota_clip[c]   quota - cells of class c
   //   reserve_clip_*  registered reserve - cells of TT, likewise PCF
-  //   shared_clip[b]  free - unused_pre, less the TT reserve room when
+  //   shared_clip[b]  free - pre_unused, less the TT reserve room when
   //                   b[0] and the PCF reserve room when b[1]
   //   free_clip       free
   // shared is the least of the four shared bounds, because an unused

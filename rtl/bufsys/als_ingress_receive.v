@@ -206,8 +206,6 @@ module als_ingress_receive (
   reg receive_event_valid;
 
   // Header fields
-
-  // Header fields
   wire [MAC_W-1:0] header_destination;
   wire header_vlan;
   wire [VID_W-1:0] header_vlan_id;

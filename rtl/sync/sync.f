@@ -6,6 +6,8 @@ als_sync_corr.v
 als_sync_point.v
 als_sync_deviation.v
 als_sync_events.v
+als_sync_judge.v
+als_sync_sequencer.v
 als_sync_ctrl.v
 als_sync_regs.v
 als_sync_filter.v

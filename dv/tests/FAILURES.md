@@ -3,8 +3,7 @@
 Each entry gives the stimulus, the value expected from the specification and
 the model, and what the design did. Runs: `make test-top-<name>` (seed 1).
 
-No top-level test fails at present; the one listed failure of the
-project is a unit test (doc/known_issues.rst).
+No test fails at present.
 
 Earlier entries and how they ended:
 
