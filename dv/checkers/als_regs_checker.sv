@@ -26,6 +26,7 @@ module als_regs_checker (
     input logic         table_busy,
     input logic         counter_command_valid,
     input logic         counter_command_done,
+    input logic         counter_clear_done,
     input logic         sync_reg_rd_valid,
     input logic         sync_reg_wr_valid
 );
@@ -109,7 +110,9 @@ module als_regs_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_req_valid |-> table_busy)
   else $error("table request without a busy command");
 
-  // Counter reads are bounded
+  // Counter reads are bounded. The command starts a cycle after the GO edge
+  // and BUSY falls a cycle after its end, so it must end while the count is
+  // below CNT_READ_BOUND.
   logic [7:0] counter_cycles;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,8 +127,25 @@ module als_regs_checker (
   end
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      (counter_cycles != 8'd0) && (table_req_op == OP_READ) |-> counter_cycles <= COUNTER_READ_BOUND)
+      (counter_cycles != 8'd0) && (table_req_op == OP_READ) |-> counter_cycles < COUNTER_READ_BOUND)
   else $error("counter read not served within its bound");
+
+  // The counter read bound assumes one counter command at a time, only once
+  // the banks are clear. Its number is held from the cycle before the
+  // command, and its operation, written by GO itself, from the command on.
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      counter_command_valid |-> counter_clear_done && counter_cycles == 8'd0 && $stable(
+      table_req_addr
+  ))
+  else $error("counter command while the banks clear, another command runs or its number changes");
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      counter_cycles != 8'd0 |-> $stable(
+      table_req_addr
+  ) && $stable(
+      table_req_op
+  ))
+  else $error("counter number or operation changed while its command runs");
 
   // Synchronization register accesses are one cycle wide and one per access
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)

@@ -57,7 +57,26 @@ module als_rfilt_checker (
     input logic queue_full_event,
     input logic [5:0] queue_full_index,
     input logic [15:0] queue_full_value,
-    input logic [3:0] queue_full_lost
+    input logic [3:0] queue_full_lost,
+    // commit head in stage 0, operations in stage 1 and events in stage 2
+    input logic [10:0] pick_head,
+    input logic [15:0] cfg_seq_window,
+    input logic [7:0] cfg_seq_resync,
+    input logic op_valid,
+    input logic [1:0] op_kind,
+    input logic op_accept,
+    input logic table_write,
+    input logic [37:0] table_data,
+    input logic [7:0] event_period,
+    input logic event_valid,
+    input logic event_release,
+    input logic [9:0] flow_stage2,
+    input logic event_match,
+    input logic event_match_slot,
+    input logic slot_alloc,
+    input logic slot_alloc_index,
+    input logic slot_evict,
+    input logic slot_evict_index
 );
 
   `ALS_ARM(clk, rst_n)
@@ -251,44 +270,115 @@ module als_rfilt_checker (
     end
   end
 
-  // Latency of a lone commit, as in the formal proof: a commit taken with
-  // no other commit or event taken four cycles either side of it gives
-  // ref_valid five cycles later
+  // Commit latency under load, as in the formal proof: every taken commit
+  // gives ref_valid five cycles later with its own head, when the
+  // reference queue was empty at the take and ref_ready stayed high
   logic [9:0] operation_history;
   logic [9:0] commit_history;
+  logic [4:0] ref_ready_history;
+  logic [4:0] ref_valid_history;
+  logic [10:0] pick_head_history[4];
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       operation_history <= '0;
       commit_history <= '0;
+      ref_ready_history <= '0;
+      ref_valid_history <= '0;
     end else begin
       operation_history <= {operation_history[8:0], (|(cmq_valid & cmq_ready)) || (sev_valid && sev_ready)};
       commit_history <= {commit_history[8:0], |(cmq_valid & cmq_ready)};
+      ref_ready_history <= {ref_ready_history[3:0], ref_ready};
+      ref_valid_history <= {ref_valid_history[3:0], ref_valid};
     end
   end
+  always @(posedge clk) begin
+    pick_head_history[0] <= pick_head;
+    for (int s = 1; s < 4; s++) pick_head_history[s] <= pick_head_history[s-1];
+  end
   wire lone_commit_five_ago = commit_history[4] && operation_history[8:0] == 9'b000010000;
+  wire ref_path_clear = !ref_valid_history[4] && ref_ready_history[3:0] == 4'hF;
 
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       lone_commit_five_ago |-> ref_valid);
 
-  // Sequence window as in the formal proof: an accepted copy of a flow in
-  // step lies ahead of the last accepted one, never on it
+  a_commit_reference :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      commit_history[4] && ref_path_clear |-> ref_valid && ref_data[10:0] == pick_head_history[3]);
+
+  // Sequence window as in the formal proof. A reference per flow is moved
+  // by every accept, counted idle by sweep visits, resynchronized after
+  // SEQ_RESYNC idle visits and overwritten by table writes, all in the
+  // order the operations start.
+  localparam logic [1:0] OP_TABLE = 2'd2;
+  localparam logic [1:0] OP_SWEEP = 2'd3;
   logic [1023:0] window_synced;
   logic [15:0] window_last[1024];
+  logic [7:0] window_idle[1024];
+  logic [15:0] window_width_before;
+  wire [7:0] window_idle_next = (window_idle[accept_flow] == 8'hFF) ? 8'hFF : window_idle[accept_flow] + 8'd1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       window_synced <= '0;
-    end else if (accept_valid) begin
-      window_synced[accept_flow] <= 1'b1;
-      window_last[accept_flow] <= accept_seq;
+      for (int f = 0; f < 1024; f++) window_idle[f] <= 8'd0;
+    end else if (op_accept) begin
+      window_idle[accept_flow] <= 8'd0;
+      if (accept_valid) begin
+        window_synced[accept_flow] <= 1'b1;
+        window_last[accept_flow] <= accept_seq;
+      end
+    end else if (op_valid && op_kind == OP_SWEEP) begin
+      window_idle[accept_flow] <= window_idle_next;
+      if (cfg_seq_resync != 8'd0 && window_idle_next >= cfg_seq_resync) window_synced[accept_flow] <= 1'b0;
+    end else if (op_valid && op_kind == OP_TABLE && table_write) begin
+      window_last[accept_flow] <= table_data[15:0];
+      window_synced[accept_flow] <= table_data[16];
+      window_idle[accept_flow] <= table_data[24:17];
     end
   end
+  always @(posedge clk) window_width_before <= cfg_seq_window;
   wire [15:0] window_distance = accept_seq - window_last[accept_flow];
+
+  a_accept_resync :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      accept_valid |-> accept_resync == !window_synced[accept_flow]);
 
   a_accept_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      accept_valid && !accept_resync && window_synced[accept_flow] |->
-      window_distance != 16'd0 && window_distance < 16'h8000);
+      accept_valid && window_synced[accept_flow] |->
+      window_distance != 16'd0 &&
+      (window_distance <= cfg_seq_window || window_distance <= window_width_before));
+
+  // Hold-to-release as in the formal proof: the dispatch of the flow, port
+  // and period of a release that launched a held frame, matching the same
+  // slot, sends nothing while the slot holds that frame
+  logic [7:0] event_period_s2;
+  logic [1023:0] served_valid;
+  logic [1023:0] served_slot;
+  logic [3:0] served_port[1024];
+  logic [7:0] served_period[1024];
+  always @(posedge clk) event_period_s2 <= event_period;
+  wire served_match = served_valid[flow_stage2] && served_port[flow_stage2] == launch_port &&
+      served_period[flow_stage2] == event_period_s2 && event_match &&
+      served_slot[flow_stage2] == event_match_slot;
+  wire served_gone = (slot_alloc && slot_alloc_index == served_slot[flow_stage2]) ||
+      (slot_evict && slot_evict_index == served_slot[flow_stage2]);
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      served_valid <= '0;
+    end else if (event_valid && event_release && launch_valid) begin
+      served_valid[flow_stage2] <= 1'b1;
+      served_slot[flow_stage2] <= event_match_slot;
+      served_port[flow_stage2] <= launch_port;
+      served_period[flow_stage2] <= event_period_s2;
+    end else if (served_gone) begin
+      served_valid[flow_stage2] <= 1'b0;
+    end
+  end
+
+  a_release_then_dispatch :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      event_valid && !event_release && served_match |-> !launch_valid);
 
 endmodule
 
@@ -342,5 +432,23 @@ bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .queue_full_event(counter_event_valid[1] && counter_event_data[CEV_W+CEV_CODE_LSB+:CEV_CODE_W] == CEV_QUEUE_FULL),
     .queue_full_index(counter_event_data[CEV_W+CEV_INDEX_LSB+:6]),
     .queue_full_value(counter_event_data[CEV_W+CEV_VALUE_LSB+:CEV_VALUE_W]),
-    .queue_full_lost(counter_event_lost)
+    .queue_full_lost(counter_event_lost),
+    .pick_head    (u_issue.pick_request[CMQ_HEAD_LSB+:CELL_W]),
+    .cfg_seq_window(cfg_seq_window),
+    .cfg_seq_resync(cfg_seq_resync),
+    .op_valid     (valid_s1),
+    .op_kind      (op_s1),
+    .op_accept    (commit_s1 & u_judge.accept_s1),
+    .table_write  (table_write_s1),
+    .table_data   (table_data_s1),
+    .event_period (event_word_s1[SEV_CYCLE_LSB+:TAG_PERIOD_W]),
+    .event_valid  (valid_s2 && op_s2 == RF_OP_EVENT),
+    .event_release(release_s2),
+    .flow_stage2   (flow_s2),
+    .event_match  (match_enable_s2),
+    .event_match_slot(match_slot_s2),
+    .slot_alloc   (commit_s2 && alloc_enable_s2),
+    .slot_alloc_index(alloc_slot_s2),
+    .slot_evict   (valid_s2 && evict_enable_s2),
+    .slot_evict_index(evict_slot_s2)
 );

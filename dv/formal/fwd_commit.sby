@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 16
+cover: depth 12
 
 [engines]
 prove: abc pdr
@@ -45,4 +45,5 @@ setundef -anyseq
 ../../rtl/fwd/als_rfilt_admit.v
 ../../rtl/fwd/als_rfilt_out.v
 ../../rtl/fwd/als_rfilt.v
+als_rfilt_formal_unit.svh
 als_rfilt_formal.sv

@@ -1,15 +1,14 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 13
+prove: mode prove
 cover: mode cover
-cover: depth 14
+cover: depth 12
 
 [engines]
-bmc: abc bmc3
+prove: abc pdr
 cover: smtbmc yices
 
 [script]
@@ -45,4 +44,5 @@ setundef -anyseq
 ../../rtl/fwd/als_rfilt_admit.v
 ../../rtl/fwd/als_rfilt_out.v
 ../../rtl/fwd/als_rfilt.v
+als_rfilt_formal_unit.svh
 als_rfilt_window_formal.sv
