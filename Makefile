@@ -2,6 +2,7 @@
 PYTHON ?= python3
 BUILD ?= build
 SEED ?= 1
+FORMAL_JOBS ?= 4
 
 include tools/tools.mk
 include dv/suites.mk
@@ -54,7 +55,7 @@ mutants:
 # Proofs of dv/formal/proofs.tsv; a failed, undecided or timed-out proof fails
 .PHONY: formal
 formal:
-	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal
+	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
 
 clean:
 	rm -rf $(BUILD)
