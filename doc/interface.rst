@@ -154,8 +154,8 @@ decides what happens to the next frame:
      - Outcome
    * - a gap of 5 bytes or more, start in lane 0 or lane 4
      - received
-   * - lane 4 of the word that ended the frame, after a terminate or idle
-       character in lanes 0 to 3 (a gap of 1 to 4 bytes)
+   * - lane 4 of the word that ended the frame in lanes 0 to 3 (a gap of 1
+       to 4 bytes)
      - received
    * - lane 0 of the word after a terminate in lanes 4 to 7 (a gap of 1
        to 4 bytes)
@@ -165,9 +165,15 @@ decides what happens to the next frame:
 A frame whose terminate a PHY has replaced by an error character in lane
 0 and idles in lanes 1 to 3, with the next start in lane 4 of that word,
 is counted RX_SYMBOL, and the next frame is received. The rules under
-Errors still apply to a frame of any row. A frame of the table's first
-two rows is also dropped whole and counted RX_DROP when the receive FIFO
-is full for its first beat, as every frame is.
+Errors still apply to a frame of any row. When the frame before holds
+four bytes or fewer after its delimiter, the next frame may also be
+dropped whole and counted RX_DROP. Every frame is dropped whole and
+counted RX_DROP when the receive FIFO is full in the receive cycle of
+its delimiter. A frame that starts in lane 4 of the word that ended the
+frame before or in lane 0 of the next word, or that cuts a frame, has
+its header written one cycle later, as has a frame that starts while the
+end beat of the frame before waits for room. Such a frame is also
+dropped that way when the FIFO is full in that later cycle.
 
 Host AXI4-Stream
 ~~~~~~~~~~~~~~~~

@@ -155,6 +155,18 @@ TEST_SUITES += test-top-regs
 test-top-regs:
 	$(TOP_RUN) --module test_top_regs --build $(BUILD)/$(SIM)/top_regs
 
+TEST_SUITES += test-port-tx10g
+test-port-tx10g:
+	$(RUN) --top tb_port --module test_port_tx10g --pythonpath dv/unit/port \
+	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
+	  --build $(BUILD)/$(SIM)/port_tx10g
+
+TEST_SUITES += test-port-rx10g
+test-port-rx10g:
+	$(RUN) --top tb_port --module test_port_rx10g --pythonpath dv/unit/port \
+	  -f $(RTL)/port/port.f $(PORT_CHECKERS) --source dv/unit/port/tb_port.sv \
+	  --build $(BUILD)/$(SIM)/port_rx10g
+
 TEST_SUITES += test-port-sweep
 test-port-sweep:
 	$(RUN) --top tb_port --module test_port_sweep --pythonpath dv/unit/port \
@@ -228,9 +240,9 @@ TEST_SUITES += test-top-reset-edges
 test-top-reset-edges:
 	$(TOP_RUN) --module test_top_reset_edges --build $(BUILD)/$(SIM)/top_reset_edges
 
-TEST_SUITES += test-top-tier-load
-test-top-tier-load:
-	$(TOP_RUN) --module test_top_tier_load --build $(BUILD)/$(SIM)/top_tier_load
+TEST_SUITES += test-top-xgmii
+test-top-xgmii:
+	$(TOP_RUN) --module test_top_xgmii --build $(BUILD)/$(SIM)/top_xgmii
 
 TEST_SUITES += test-top-tier-load
 test-top-tier-load:

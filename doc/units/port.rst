@@ -98,7 +98,7 @@ FCS. Only the first matching row applies.
      - ``RXERR_GIANT``
      - written as soon as byte 1,537 arrives; the rest of the frame is dropped
    * - ``rx_er`` with ``rx_dv`` (GMII), or a control character other than
-       terminate inside the frame (XGMII)
+       terminate inside the frame, a start included (XGMII)
      - ``RXERR_SYMBOL``
      - at the end of the frame; an XGMII frame ends at that character
    * - fewer than 64 bytes
@@ -115,25 +115,45 @@ The end beat never needs the FIFO at once, because the packer holds it
 until there is room. A frame whose header and data beats all fit therefore
 ends with its own code even when the FIFO is full as it ends.
 
-A frame whose delimiter arrives while the FIFO is full or flushing, while
-the previous frame's end beat is still waiting, within the start delay
-after a receive reset (see Resets), or before the receive time copy has
-taken its first sample, is dropped whole and never reaches the core. An
-XGMII start must be in lane 0 or lane 4. A start in lane 0 of the word
-right after the one that ended the previous frame is dropped too, because
-its delimiter comes in the cycle in which the packer writes that frame's
-end beat.
+A frame whose delimiter arrives while the FIFO is full or flushing,
+within the start delay after a receive reset (see Resets), or before the
+receive time copy has taken its first sample, is dropped whole and never
+reaches the core. An XGMII start must be in lane 0 or lane 4.
 
-A start in lane 4 of the word that ended the previous frame, after a
-terminate or idle in lanes 0 to 3, has its delimiter in that cycle as
-well, but it brings four data bytes and its first data beat is due only
-two cycles later. The packer therefore takes
-the frame, writes the end beat of the frame before, and writes the header
-in the next cycle with the stamp it kept. Such a frame is still dropped
-whole and counted if the end beat has to wait for room, if the FIFO has no
-room left for the header, or if the frame ends in its delimiter word (four
-data bytes or fewer). ``test_rx_lane4_start_in_end_word`` and
-``test_rx_lane4_start_in_end_word_fifo_full`` send these cases.
+On XGMII the delimiter of a frame can arrive in a cycle in which the
+packer has an end beat to write. That happens for a start in lane 4 of
+the word that ended the frame before or in lane 0 of the next word (the
+end beat of the frame before), for a lane-0 start inside a frame (the end
+beat of the frame it cuts, written at once), and after a giant or abort
+beat that the packer held back a cycle. The FIFO takes one beat a cycle,
+so the packer writes the end beat and then, in the next cycle, the new
+frame's header with the stamp it kept. That cycle has no data beat of its
+own, because the new frame holds at most 12 bytes by then and a data beat
+goes out only at 13. Such a frame is dropped whole and counted if the FIFO
+has no room in either cycle. A start whose delimiter arrives in the late
+header's own cycle is dropped and counted as well, which can happen only
+when the frame with the late header holds four bytes or fewer after its
+delimiter. A lane-4 frame that ends in its delimiter word takes the same
+path and is received as a runt. The 1G packer takes no late start, so a
+GMII delimiter in an end beat's cycle is dropped and counted as before.
+
+For example, a 96-byte wire frame that starts in lane 0 fills twelve
+data words and has its terminate in lane 0 of the next word. A frame that
+starts in lane 0 of the word after that (a gap of 8 bytes) has its
+delimiter in the cycle in which the packer writes the end beat of the
+first frame. Its header follows a cycle later and its first data beat a
+cycle after that.
+
+``make test-port-rx10g`` sends frames back to back with the terminate in
+every lane and the next start in lane 0 and in lane 4 at the shortest
+legal gap, starts inside frames (cut frames of 8 to 1,604 bytes, in
+chains and right after an end), lane-0 starts after an end in lanes 4 to
+7, two random streams of 250 frames, short gaps into a full FIFO and
+starts right after a broken lane-4 start. It compares every frame, stamp
+and drop with a model of the receive rules of the interface page
+(``xgmii_rx_outcomes`` in ``port_model.py``). ``make test-port`` adds the
+lane-4 cases (``test_rx_lane4_start_in_end_word`` and
+``test_rx_lane4_start_in_end_word_fifo_full``).
 
 The MAC also drops a frame that it gives up before the delimiter. On GMII
 that is a burst whose preamble holds another byte or ``rx_er``, or that
@@ -149,18 +169,29 @@ port.
 
 The MAC also skips after a frame that a control character other than
 terminate has ended. A skip ends at the next terminate or idle, and also
-at a start in lane 0, or in lane 4 after a terminate or idle in lanes 0
-to 3, which begins the next frame. Such a start in lane 4 of the word
-that ends a frame is taken the same way, whether a terminate or another
-control character ends the frame. A frame whose terminate word a PHY has
-replaced by error characters is therefore followed by the next frame as
-usual (``test_rx_error_block_then_start``).
+at a start in lane 0 or lane 4, which begins the next frame. A frame whose
+terminate word a PHY has replaced by error characters is therefore
+followed by the next frame as usual (``test_rx_error_block_then_start``).
+
+A start in lane 0 or lane 4 inside a frame ends that frame with a symbol
+error and begins the next one. A lane-4 start ends the frame in the word
+of the start character, and the new frame's delimiter follows in the next
+word as after a terminate. A lane-0 start carries its delimiter in the
+same word, so the MAC hands the packer the old frame's eof and the new
+frame's sof in one cycle with ``push`` low. The packer tells this from a
+lane-4 frame that ends in its delimiter word, whose eof and sof come with
+``push`` high. When a lane-4 start's delimiter is missing because the
+next word starts again in lane 0, and that start also lacks its
+delimiter, the MAC gives up both in one cycle and counts two drops.
 
 Every frame dropped whole raises ``rx_drop_pulse`` for one core cycle
-(counted RX_DROP). The pulse crosses through a toggle that only a reset of
-both the core and the receive domain clears, so frames dropped while the
-core alone is in reset still send their pulses, which reach the core while
-it is held in reset.
+(counted RX_DROP). On 10G up to three frames can be dropped in one port
+cycle (a start in a late header's cycle, the header refused, and a start
+given up), so the packer keeps a count of drops owed and raises its pulse
+once a cycle until the count is zero. The pulse crosses through a toggle
+that only a reset of both the core and the receive domain clears, so
+frames dropped while the core alone is in reset still send their pulses,
+which reach the core while it is held in reset.
 The FIFO drains at the core clock, so it fills only while the core stops
 reading (``rxq_ready`` low). A stall of 16 beats at 10G is 100 ns.
 
@@ -180,13 +211,38 @@ is padded with zero bytes to 60, and the FCS covers the padded frame. A
 14-byte frame, for example, leaves as its 14 bytes, 46 zero bytes and
 the FCS of all 60. Bytes of the end beat past ``NB`` are ignored.
 
-The minimum gap is 12 byte times. On XGMII every frame starts in lane 0
-and the gap is rounded up to whole words (12 to 19 bytes).
+On GMII the gap is 12 byte times. On XGMII a frame starts in lane 0 or
+lane 4, and the gap after it follows the deficit idle count of the
+interface page (XGMII ports 8 and 9), so gaps are 9 to 15 bytes and 12 on
+average. A 10G port therefore sends minimum frames back to back at 67.2 ns
+a frame, the line rate.
 
 The XGMII MAC works in two stages. The frame stage takes words from the
 editor and decides starts, ends and gaps, and the line stage one cycle
 later runs the CRC and builds the wire words, so the editor's 64-bit add
-and the CRC never share a cycle.
+and the CRC never share a cycle. The line stage builds every word as if
+the frame had started in lane 0. A frame that starts in lane 4 leaves
+through a four-byte delay, so each word on the pins holds the upper half
+of the word before and the lower half of the current one. The four bytes
+that the delay repeats or drops where the start lane changes between two
+frames are always idles, because no gap is shorter than 9 bytes.
+
+The frame stage keeps the deficit count. With the last word of a frame it
+adds the padded length modulo 4 (the last word's byte count modulo 4) to
+the count. The low two bits are the new count, and the carry lengthens the
+gap by four bytes. A frame stored with 61 bytes after a count of 0, for
+example, is followed by a gap of 11 bytes and leaves a count of 1, and one
+of 63 bytes after it gets a gap of 13 and leaves 0. The earliest next
+start is then two or three words after the last word, in lane 0 or lane 4.
+The editor takes the next header together with the last word of a frame,
+so that a frame whose beats are in the FIFO is ready two words after the
+last word of the frame before.
+
+A frame that starts at the earliest start keeps the new count. A later
+start (the frame was not ready, or its launch time had not come) clears
+it, as does a transmit reset. Readiness is decided once a word, so a frame
+other than TT that was not ready starts in lane 0 of the first word in
+which it is ready.
 
 Edits
 ~~~~~
@@ -205,7 +261,8 @@ Edits
 
 The start-of-frame local time on transmit is the time of the rising edge
 at which the first preamble byte (the start character on XGMII) is driven,
-from the port's transmit copy.
+from the port's transmit copy, plus 3.2 ns for a start in lane 4 as on
+receive.
 
 Launch gate
 ~~~~~~~~~~~
@@ -214,14 +271,23 @@ A frame with ``TXH_LAUNCH_EN`` waits at the head until the gate fires.
 In each cycle the gate compares the cluster time of the port edge at
 which the first preamble byte would be driven (the next edge on GMII, the
 one after it on XGMII, because of the line stage), with the launch time
-(``TXH_LAUNCH``, cluster ns, low 40 bits, compared modulo 2^40). It fires
-at the first edge no earlier than half a port period before the launch
-time, which is the edge nearest to it. If that edge is already more than
-half a period after the launch time, because the launch time had passed
-when the frame reached the head or the gap was not over, the frame is
-sent at once and ``tx_late_pulse`` is raised once. With the copy held
-within a quarter period, a launch is within three quarters of a port
-period of its time.
+(``TXH_LAUNCH``, cluster ns, low 40 bits, compared modulo 2^40). On GMII
+it fires at the first edge no earlier than half a port period before the
+launch time, which is the edge nearest to it.
+
+On XGMII the start character can be driven in lane 0 at that edge or in
+lane 4, 3.2 ns later, so the possible starts are half a period apart. The
+gate takes lane 0 once the edge is no earlier than a quarter period
+before the launch time, and otherwise lane 4 once lane 4 is. That is the
+start nearest to the launch time. Lane 0 is passed over when the gap ends
+in lane 4 of that word.
+
+If the chosen start is already more than half a period after the launch
+time, because the launch time had passed when the frame reached the head
+or the gap was not over, the frame is sent at once and ``tx_late_pulse``
+is raised once. With the copy held within a quarter period, a launch is
+within three quarters of a port period of its time on GMII and within
+half a period on XGMII.
 
 Cut frames
 ~~~~~~~~~~
@@ -232,7 +298,8 @@ ends the frame with the interface's error code, drops what is left of
 the frame, and raises ``tx_abort_pulse`` once. The error code is one byte
 time with ``tx_er`` and ``tx_en`` both high on GMII, and one word of
 error characters (0xFE, every ``txc`` bit set) on XGMII, after which the
-wire is idle.
+wire is idle. For a frame that started in lane 4, that word also takes the
+place of the four bytes that the delay held back.
 
 For a flush or an underrun the pulse is raised when the FIFO runs again,
 so a frame cut by a core reset is reported only after the core reset has
@@ -408,7 +475,7 @@ clock, with samples every 32 core cycles.
      - target
    * - launch error, 72 launches across an offset step of -500 ns
      - 3.93 ns (0.49 cycle)
-     - 3.12 ns (0.49 cycle)
+     - 1.64 ns (0.26 cycle)
      - one port cycle
    * - port copy error over 120 us with a +200 ppm rate step, largest of
        the receive and transmit copies
@@ -423,3 +490,10 @@ clock, with samples every 32 core cycles.
      - 0.20 ns
      - 0.09 ns
      - a quarter port cycle
+
+``make test-port-tx10g`` (``dv/unit/port/test_port_tx10g.py``, seed 1) sends
+every wire length from 64 to 1,518 bytes and six short frames back to back
+through the 10G MAC and compares every gap with the interface page's table.
+The 1,460 gaps between the 1,461 frames measured 9 to 15 bytes with a mean
+of 11.999, and 716 frames started in lane 0 and 745 in lane 4. Over 64 launches, 28 in lane 0
+and 36 in lane 4, the launch error was at most 1.64 ns (0.26 port cycle).

@@ -387,13 +387,16 @@ where the 10G gap is the longest that the transmit MAC's deficit rule on
 the interface page can give after a frame of that length: 12 bytes when
 the padded length is a multiple of 4, otherwise ``16 - k`` with ``k`` the
 padded length modulo 4. Egress can't know the MAC's deficit count, so it
-charges that bound, which is never shorter than the wire and at most 3
-bytes longer. ``byte_ns`` is held with a
-16-bit fraction (``EG_BYTE_Q16_*``). The transmit MAC pads a shorter frame
-to 60 bytes, so the guard charges the padded length for every frame, TT
-or not. A 14-byte host frame on a 1G port, for example, takes (60 + 24) *
-8 = 672
-ns and not 304 ns. A frame other than TT passes the guard when
+charges that bound, which is never shorter than the wire and at most 4
+bytes longer for one frame. The 10G charge is the padded length rounded up
+to a multiple of 4 plus 24 bytes, which is how egress forms it.
+``byte_ns`` is held with a 16-bit fraction (``EG_BYTE_Q16_*``), and
+``wire_ns`` is rounded up to whole ns. A 61-byte frame on a 10G port, for
+example, is charged (61 + 12 + 15) * 0.8 = 70.4 ns, which is 71 ns after
+rounding. The transmit MAC pads a shorter frame to 60 bytes, so the guard
+charges the padded length for every frame, TT or not. A 14-byte host frame
+on a 1G port, for example, takes (60 + 24) * 8 = 672 ns and not 304 ns.
+A frame other than TT passes the guard when
 
 .. code-block:: python
 

@@ -97,15 +97,31 @@ def port_byte_ns(port):
     return CORE_NS / 8.0
 
 
-def wire_ns(port, stored_len):
+def xgmii_gap(stored_len, dic):
+    """Gap after a frame on an XGMII transmit wire and the new deficit
+    count, for a next frame that is ready when the gap ends."""
+    k = max(stored_len, P["MIN_FRAME_STORED"]) % 4
+    if k == 0:
+        return 12, dic
+    if dic + k <= 3:
+        return 12 - k, dic + k
+    return 16 - k, dic + k - 4
+
+
+def xgmii_gap_bound(stored_len):
+    """Longest gap the deficit rule gives after a frame of this length."""
+    k = max(stored_len, P["MIN_FRAME_STORED"]) % 4
+    return 12 if k == 0 else 16 - k
+
+
+def wire_ns(port, stored_len, gap=None):
     """Time a frame holds the port: preamble, padded frame with FCS, gap.
-    On XGMII every frame starts in lane 0, so the gap of 12 bytes is
-    rounded up to whole 8-byte words."""
+    The XGMII gap follows the deficit count of the port, so without one
+    the average of 12 bytes is taken."""
     if port == HOST:
         return -(-stored_len // 8) * CORE_NS
-    wire_bytes = 8 + max(stored_len, P["MIN_FRAME_STORED"]) + P["FCS_BYTES"] + 12
-    if port >= P["FIRST_XGMII_PORT"]:
-        wire_bytes = -(-wire_bytes // 8) * 8
+    wire_bytes = 8 + max(stored_len, P["MIN_FRAME_STORED"]) + P["FCS_BYTES"]
+    wire_bytes += 12 if gap is None else gap
     return wire_bytes * port_byte_ns(port)
 
 
@@ -155,13 +171,97 @@ def frame_ns(port, stored_len):
     return (8 + stored_len + P["FCS_BYTES"]) * port_byte_ns(port)
 
 
+XGMII_IDLE = 0x07
+XGMII_START = 0xFB
+XGMII_TERMINATE = 0xFD
+XGMII_ERROR = 0xFE
+
+
+class XgmiiFrameIn:
+    """One frame found on an XGMII receive wire. Positions count lanes from
+    lane 0 of the first word. data runs from the byte after the start
+    character to the last byte before the character that ended the frame.
+    outcome is "received", or "either" for a start that the port may
+    receive or drop."""
+
+    def __init__(self, start, outcome):
+        self.start = start
+        self.outcome = outcome
+        self.end = None
+        self.data = bytearray()
+        self.err = None
+
+    @property
+    def stored(self):
+        """Frame bytes without preamble and FCS."""
+        return bytes(self.data[7:-P["FCS_BYTES"]])
+
+    def __repr__(self):
+        return (f"XgmiiFrameIn(start={self.start} end={self.end} bytes={len(self.data)} "
+                f"err={self.err} {self.outcome})")
+
+
+def xgmii_receive(words):
+    """Frames of an XGMII receive stream of (data, ctrl) words, with the
+    receive rules of the interface: the end of each frame, its error and
+    whether the gap before it lets the port receive it."""
+    found = []
+    frame = None
+    ignoring = False
+    last_end = None
+    short_before = False
+    for w, (data, ctrl) in enumerate(words):
+        for lane in range(8):
+            pos = 8 * w + lane
+            byte = (data >> (8 * lane)) & 0xFF
+            control = (ctrl >> lane) & 1
+            start = control and byte == XGMII_START and lane in (0, 4)
+            if frame is not None:
+                if not control:
+                    frame.data.append(byte)
+                    continue
+                frame.end = pos
+                last_end = pos
+                # four bytes or fewer after the delimiter
+                short_before = len(frame.data) <= 7 + 4
+                if byte == XGMII_TERMINATE:
+                    body = bytes(frame.data[7:-4])
+                    good = len(body) > 0 and frame.data[-4:] == frames.fcs(body)
+                    frame.err = None if good else "fcs"
+                else:
+                    frame.err = "symbol"
+                    ignoring = not start
+                frame = None
+                if start:
+                    # a start inside a frame cuts it, and the new frame is received
+                    frame = XgmiiFrameIn(pos, "either" if short_before else "received")
+                    found.append(frame)
+                continue
+            if ignoring and control and byte in (XGMII_TERMINATE, XGMII_IDLE):
+                ignoring = False
+            if not start:
+                continue
+            ignoring = False
+            outcome = "received"
+            if last_end is not None and (short_before or (pos - last_end < 5 and lane == 0)):
+                outcome = "either"
+            frame = XgmiiFrameIn(pos, outcome)
+            found.append(frame)
+    return found
+
+
 def guard_wire_ns(port, stored_len):
     """Wire time that egress's guard charges a frame of stored length, which
     is padded to the minimum frame as the MAC sends it."""
     charged = max(stored_len, P["MIN_FRAME_STORED"])
     if port < P["FIRST_XGMII_PORT"]:
-        return (charged + P["EG_OVERHEAD_1G"]) * P["EG_BYTE_Q16_1G"] / 65536.0
-    return (charged + P["EG_OVERHEAD_10G"]) * P["EG_BYTE_Q16_10G"] / 65536.0
+        charged += P["EG_OVERHEAD_1G"]
+        byte_q16 = P["EG_BYTE_Q16_1G"]
+    else:
+        # egress does not know the MAC's deficit count, so it charges the longest gap
+        charged += 8 + P["FCS_BYTES"] + xgmii_gap_bound(stored_len)
+        byte_q16 = P["EG_BYTE_Q16_10G"]
+    return float(-(-charged * byte_q16 // 65536))
 
 
 def in_mask(mask, port):
@@ -405,6 +505,7 @@ class Copy:
         self.tc = tc
         self.release = release
         self.start = None
+        self.wire_end = None
         self.frame = None
         self.oldest = None
 
@@ -519,6 +620,7 @@ class SwitchModel:
         self.queues = {(p, q): deque() for p in range(P["ALL_PORTS"]) for q in range(4)}
         self.ttq = {p: [] for p in range(P["ALL_PORTS"])}
         self.wire_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
+        self.dic = {p: 0 for p in range(P["ALL_PORTS"])}     # XGMII deficit idle count
         self.guard_free = {p: 0.0 for p in range(P["ALL_PORTS"])}    # egress's F
         self.pick_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
         self.fifo_takes = {p: [] for p in range(P["ALL_PORTS"])}
@@ -1555,7 +1657,14 @@ class SwitchModel:
                     start = max(start, c.launch)
                 c.start = start
                 takes = [start - beat_ns] + [start + i * beat_ns for i in range(beats)]
-        self.wire_free[port] = c.start + wire_ns(port, stored)
+        gap = None
+        if not slow:
+            # a frame that was not ready when the gap ended clears the count
+            if c.start > self.wire_free[port] + 1e-6:
+                self.dic[port] = 0
+            gap, self.dic[port] = xgmii_gap(stored, self.dic[port])
+        self.wire_free[port] = c.start + wire_ns(port, stored, gap)
+        c.wire_end = self.wire_free[port]
         self.fifo_takes[port] = (older + takes)[-depth:]
         return pushes[-1], respond[words - 1]
 
@@ -1575,11 +1684,16 @@ class SwitchModel:
             lst += list(self.ttq[port])
             if self.wire_free[port] > self.now:
                 lst += [c for c in self.out[port]
-                        if c.start is not None and c.start + wire_ns(port, len(c.data))
-                        > self.now]
+                        if c.start is not None and self._wire_end(c) > self.now]
             if lst:
                 held[port] = lst
         return held
+
+    @staticmethod
+    def _wire_end(c):
+        if c.wire_end is not None:
+            return c.wire_end
+        return c.start + wire_ns(c.port, len(c.data))
 
     def drain(self, t, horizon, ignore=(), step=1000.0):
         """Run until every frame received so far has been sent on every port
@@ -1610,6 +1724,7 @@ class SwitchModel:
             # the reset empties the transmit FIFO and cuts the frame on the wire
             self.tx_blocked.add(port)
             self.fifo_takes[port] = []
+            self.dic[port] = 0
             self.wire_free[port] = min(self.wire_free[port], self.now)
             self.pick_free[port] = min(self.pick_free[port], self.now)
         else:

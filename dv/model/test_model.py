@@ -215,26 +215,58 @@ def test_counter_keys_cover_every_port_queue_and_flow():
     assert len(keys) == len(set(keys)) == 13 * 11 + 4 + 44 + 8
 
 
-def test_xgmii_gap_rounds_to_whole_words():
-    # preamble, frame, FCS and a 12-byte gap, and on XGMII up to the next lane 0
+def test_wire_time_with_the_average_gap():
     assert am.wire_ns(0, 60) == 84 * 8.0
-    assert am.wire_ns(8, 60) == 11 * 6.4
-    assert am.wire_ns(8, 64) == 11 * 6.4
-    assert abs(am.wire_ns(8, 65) - 12 * 6.4) < 1e-9
+    assert abs(am.wire_ns(8, 60) - 84 * 0.8) < 1e-9
+    assert abs(am.wire_ns(8, 65) - 89 * 0.8) < 1e-9
+    assert abs(am.wire_ns(8, 65, gap=9) - 86 * 0.8) < 1e-9
     # a short host frame holds the wire as the padded frame
     assert am.wire_ns(8, 40) == am.wire_ns(8, 60)
 
 
+def test_xgmii_gap_follows_the_deficit_count():
+    # k = padded length mod 4
+    assert am.xgmii_gap(60, 2) == (12, 2)
+    assert am.xgmii_gap(40, 3) == (12, 3)
+    assert am.xgmii_gap(61, 0) == (11, 1)
+    assert am.xgmii_gap(63, 0) == (9, 3)
+    assert am.xgmii_gap(62, 2) == (14, 0)
+    assert am.xgmii_gap(63, 3) == (13, 2)
+    # every gap 9 to 15, and any run within 3 bytes of 12 a gap
+    dic, total = 0, 0
+    for n, length in enumerate([61, 63, 62, 65, 64, 67, 1513, 66, 61, 63] * 50, 1):
+        gap, dic = am.xgmii_gap(length, dic)
+        total += gap
+        assert 9 <= gap <= 15 and 0 <= dic <= 3
+        assert abs(total - 12 * n) <= 3
+
+
+def test_guard_charges_the_longest_gap():
+    assert am.xgmii_gap_bound(64) == 12 and am.xgmii_gap_bound(65) == 15
+    assert am.xgmii_gap_bound(40) == 12 and am.xgmii_gap_bound(67) == 13
+    # the charge is rounded up to whole ns
+    assert am.guard_wire_ns(9, 61) == 71.0
+    assert am.guard_wire_ns(8, 64) == 71.0
+    assert am.guard_wire_ns(8, 14) == am.guard_wire_ns(8, 60) == 68.0
+    assert am.guard_wire_ns(0, 14) == 672.0
+    # a frame's charge is 0 or 4 bytes past its wire time, before rounding
+    for length in range(60, 200):
+        bound = am.guard_wire_ns(8, length)
+        for dic in range(4):
+            over = bound - am.wire_ns(8, length, am.xgmii_gap(length, dic)[0])
+            assert -1e-6 <= over < 4 * 0.8 + 1
+
+
 def test_guard_counts_projected_free_time():
     # Ten 400-byte frames wait for port 9 to leave transmit reset. The guard
-    # charges each (400 + 32) x 0.8 ns from now + 512 ns, so five fit before
+    # charges each (400 + 24) x 0.8 ns from now + 512 ns, so five fit before
     # the launch, although a sixth would end on the wire before it. The sixth
     # waits until the dispatch misses, which frees the launch.
     cfg = am.Config()
     cfg.tt_en = True
     cfg.hash.insert(am.HashEntry(DST, mask=1 << 9))
     release = 10_000.0
-    launch = release + 512 + 5 * 345.6 + 100
+    launch = release + 512 + 5 * 339.2 + 100
     cfg.sched[0] = [am.SchedEntry(9, 7, 0, int(launch))]
     m = am.SwitchModel(cfg)
     m.block_tx(9, True)
@@ -442,3 +474,79 @@ def test_watched_admission_counts_the_pops_seen():
         m.run_until(second.t_eof + 1_000)
         assert m.counter("CEV_QUEUE_FULL", queue) == int(refused)
         assert m.watch_stats["copies_open"] == 1
+
+
+def test_xgmii_transmit_keeps_the_deficit_count_per_port():
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 9))
+    m = am.SwitchModel(cfg)
+    t = 1000.0
+    for i in range(40):
+        length = 61 + i % 7
+        m.receive(8, frames.build(DST, SRC, payload=frames.filler(i, 40), length=length), t)
+        t += am.frame_ns(8, length) + 0.8
+    m.run_until(20_000)
+    sent = m.out[9]
+    dic = 0
+    late = 0
+    for before, after in zip(sent, sent[1:]):
+        gap, next_dic = am.xgmii_gap(len(before.data), dic)
+        seen = (after.start - before.start) / 0.8 - 12 - len(before.data)
+        if abs(seen - gap) < 1e-6:
+            dic = next_dic
+        else:
+            assert seen > gap
+            late += 1
+            dic = 0
+    # the receive side is faster, so only the first frames can be late
+    assert late <= 2
+
+
+def lanes_to_words(lanes):
+    lanes = lanes + [(1, am.XGMII_IDLE)] * (-len(lanes) % 8)
+    words = []
+    for w in range(0, len(lanes), 8):
+        data = sum(b << (8 * i) for i, (_, b) in enumerate(lanes[w:w + 8]))
+        ctrl = sum(c << i for i, (c, _) in enumerate(lanes[w:w + 8]))
+        words.append((data, ctrl))
+    return words
+
+
+def wire_frame(stored, end=True):
+    body = bytes([0x55] * 6 + [0xD5]) + stored + frames.fcs(stored)
+    lanes = [(1, am.XGMII_START)] + [(0, b) for b in body]
+    return lanes + ([(1, am.XGMII_TERMINATE)] if end else [])
+
+
+def test_xgmii_receive_gaps_and_cut_frames():
+    # from a lane-0 start, 60 bytes end in lane 0, 62 in lane 2 and 64 in lane 4
+    short, mid, long = (frames.build(DST, SRC, length=n) for n in (60, 62, 64))
+    idle = [(1, am.XGMII_IDLE)]
+    found = am.xgmii_receive(lanes_to_words(wire_frame(long) + idle * 3 + wire_frame(mid)))
+    assert [f.outcome for f in found] == ["received", "either"]
+    assert found[0].stored == long and found[1].stored == mid and found[1].err is None
+    assert found[1].start - found[0].end == 4
+    found = am.xgmii_receive(lanes_to_words(wire_frame(long) + idle * 7 + wire_frame(mid)))
+    assert [f.outcome for f in found] == ["received", "received"]
+    found = am.xgmii_receive(lanes_to_words(wire_frame(mid) + idle + wire_frame(short)))
+    assert found[1].start - found[0].end == 2 and found[1].outcome == "received"
+    # a start right after frame data cuts the frame, and the new one is received
+    cut = wire_frame(long, end=False)[:8 + 56]
+    found = am.xgmii_receive(lanes_to_words(cut + wire_frame(short)))
+    assert [(f.err, f.outcome) for f in found] == [("symbol", "received"), (None, "received")]
+    assert found[1].stored == short
+    # an error character in lane 0 with idles after it, the next start in lane 4
+    lanes = wire_frame(short)[:-1] + [(1, am.XGMII_ERROR)] + idle * 3 + wire_frame(mid)
+    found = am.xgmii_receive(lanes_to_words(lanes))
+    assert [(f.err, f.outcome) for f in found] == [("symbol", "received"), (None, "received")]
+    # a bad FCS
+    lanes = wire_frame(short)
+    lanes[20] = (0, lanes[20][1] ^ 1)
+    assert am.xgmii_receive(lanes_to_words(lanes))[0].err == "fcs"
+    # a frame of four bytes after its delimiter leaves the next one to the port
+    lanes = wire_frame(short)[:8 + 4] + [(1, am.XGMII_TERMINATE)] + idle * 11 + wire_frame(mid)
+    found = am.xgmii_receive(lanes_to_words(lanes))
+    assert [f.outcome for f in found] == ["received", "either"]
+    lanes = wire_frame(short)[:8 + 5] + [(1, am.XGMII_TERMINATE)] + idle * 10 + wire_frame(mid)
+    found = am.xgmii_receive(lanes_to_words(lanes))
+    assert [f.outcome for f in found] == ["received", "received"]

@@ -29,6 +29,7 @@ H = {k[4:] if k.startswith("ALS_") else k: v for k, v in load_header().items()}
 CORE_PS = 2778
 GMII_PS = 8000
 XGMII_PS = 6400
+XGMII_LANE_PS = XGMII_PS // 8
 HOST = P["HOST_PORT"]
 GMII_PORTS = range(P["GMII_PORTS"])
 XGMII_PORTS = range(P["FIRST_XGMII_PORT"], P["NET_PORTS"])
@@ -49,16 +50,63 @@ def rate_word(period_ps):
 class Seen:
     """One frame seen on an egress port."""
 
-    def __init__(self, port, data, start_ps, error=False, tuser=None, fcs_ok=True):
+    def __init__(self, port, data, start_ps, error=False, tuser=None, fcs_ok=True, end_ps=None,
+                 start_lane=None):
         self.port = port
         self.data = bytes(data)
         self.start_ps = start_ps
         self.error = error
         self.tuser = tuser
         self.fcs_ok = fcs_ok
+        # XGMII: the time of the character that ended the frame, and the start lane
+        self.end_ps = end_ps
+        self.start_lane = start_lane
 
     def __repr__(self):
         return f"Seen(port={self.port} len={len(self.data)} start={self.start_ps / 1000:.1f}ns)"
+
+
+class XgmiiLanes:
+    """An XGMII receive stream built lane by lane, for exact gaps."""
+
+    PREAMBLE = bytes([0x55] * 6 + [0xD5])
+
+    def __init__(self):
+        self.lanes = []
+
+    @property
+    def position(self):
+        return len(self.lanes)
+
+    def idle(self, count=1):
+        self.lanes += [(1, am.XGMII_IDLE)] * count
+
+    def frame(self, stored, keep=None):
+        """Start character, preamble, frame and FCS, then a terminate. With
+        keep, only that many bytes follow the start character and nothing
+        ends the frame."""
+        assert self.position % 4 == 0, f"start in lane {self.position % 8}"
+        body = self.PREAMBLE + bytes(stored) + frames.fcs(stored)
+        if keep is not None:
+            body = body[:keep]
+        self.lanes.append((1, am.XGMII_START))
+        self.lanes += [(0, byte) for byte in body]
+        if keep is None:
+            self.lanes.append((1, am.XGMII_TERMINATE))
+
+    def gap_to(self, gap):
+        """Idles after the character that ended the last frame, for a gap
+        of that many bytes to the next start."""
+        self.idle(gap - 1)
+
+    def words(self):
+        lanes = self.lanes + [(1, am.XGMII_IDLE)] * (-len(self.lanes) % 8)
+        out = []
+        for w in range(0, len(lanes), 8):
+            group = lanes[w:w + 8]
+            out.append((sum(byte << (8 * i) for i, (_, byte) in enumerate(group)),
+                        sum(ctrl << i for i, (ctrl, _) in enumerate(group))))
+        return out
 
 
 class AlsEnv:
@@ -82,6 +130,7 @@ class AlsEnv:
         self.flows_written = set()
         self.loose_data = set()
         self.watch = None
+        self.word_tasks = []
 
     # Signals
 
@@ -190,8 +239,9 @@ class AlsEnv:
         for p in NET_PORTS:
             cocotb.start_soon(self._collect(p))
 
-    async def _collect(self, port):
-        sink = self.sink[port]
+    async def _collect(self, port, sink=None, seen=None):
+        sink = sink or self.sink[port]
+        seen = self.seen[port] if seen is None else seen
         period = port_period_ps(port)
         while True:
             frame = await sink.recv()
@@ -203,7 +253,17 @@ class AlsEnv:
             ok = len(body) >= 4 and body[-4:] == frames.fcs(body[:-4])
             # The sink stamps the edge after the one that drove the first byte
             start = frame.sim_time_start - period
-            self.seen[port].append(Seen(port, body[:-4], start, error, fcs_ok=ok))
+            if port < P["FIRST_XGMII_PORT"]:
+                seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok))
+                continue
+            # The XGMII sink takes the lane offset of a start from the time
+            # since the clock edge it saw last, which is wrong for the first
+            # word after idle, so the start is taken from the first frame byte.
+            if frame.sim_time_sfd is not None:
+                start = frame.sim_time_sfd - XGMII_LANE_PS * 8 - period
+            end = frame.sim_time_end - period if frame.sim_time_end is not None else None
+            seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok, end_ps=end,
+                             start_lane=frame.start_lane))
 
     async def _collect_host(self):
         while True:
@@ -454,9 +514,67 @@ class AlsEnv:
         self.src[port].send_nowait(frame)
         return rec
 
+    def watch_xgmii_rx(self, port):
+        """Frames on the receive pins of an XGMII port, taken as the egress
+        frames are, so that a test can check its own stimulus."""
+        seen = []
+        sink = XgmiiSink(self.sig(f"xgmii{port}_rxd"), self.sig(f"xgmii{port}_rxc"),
+                         self.sig(f"xgmii{port}_rx_clk"))
+        sink.log.setLevel(logging.WARNING)
+        cocotb.start_soon(self._collect(port, sink, seen))
+        return seen
+
+    def drive_xgmii(self, port, words):
+        """Drive (data, ctrl) words on the receive side of XGMII port from
+        the next clock edge, while its source is idle. The model's receive
+        rules find the frames in them, and the model is told of each frame
+        when its last character has been driven. A frame that the port may
+        receive or drop is sent without telling the model (rec["either"]).
+        Returns the frames with their send records."""
+        found = [(f, {"port": port, "data": f.stored, "err": f.err, "xgmii": f})
+                 for f in am.xgmii_receive(words)]
+        self.word_tasks.append(cocotb.start_soon(self._drive_words(port, list(words), found)))
+        return found
+
+    async def _drive_words(self, port, words, found):
+        clock = self.sig(f"xgmii{port}_rx_clk")
+        data_signal = self.sig(f"xgmii{port}_rxd")
+        ctrl_signal = self.sig(f"xgmii{port}_rxc")
+        ends = {}
+        for item in found:
+            end = item[0].end if item[0].end is not None else 8 * len(words) - 1
+            ends.setdefault(end // 8, []).append(item)
+        times = []
+        for w, (data, ctrl) in enumerate(words):
+            await RisingEdge(clock)
+            times.append(get_sim_time("ps"))
+            data_signal.value = data
+            ctrl_signal.value = ctrl
+            for frame, rec in ends.get(w, ()):
+                self._tell_xgmii(port, frame, rec, times)
+        await RisingEdge(clock)
+        data_signal.value = 0x0707070707070707
+        ctrl_signal.value = 0xFF
+
+    def _tell_xgmii(self, port, frame, rec, times):
+        def at(pos):
+            return self.cluster_ns(times[pos // 8] + (pos % 8) * XGMII_LANE_PS)
+
+        rec["t_sof"] = at(frame.start)
+        rec["t_eof"] = at(frame.end if frame.end is not None else 8 * len(times) - 1)
+        rec["either"] = frame.outcome == "either"
+        rec["model"] = not rec["either"]
+        self.sent.append(rec)
+        if rec["either"]:
+            self.loose_data.add(self._plain(rec["data"]))
+        else:
+            self.model.receive(port, rec["data"], rec["t_sof"], rec["t_eof"], err=frame.err)
+
     async def idle_sources(self, host_cycles=20_000):
         for p in NET_PORTS:
             await self.src[p].wait()
+        for task in self.word_tasks:
+            await task
         for _ in range(host_cycles // 32):
             if not self.src[HOST].count() and self.src[HOST].idle():
                 return

@@ -131,10 +131,9 @@ TERMINATE = [(XGMII_TERMINATE, 1)]
 async def xgmii_error_word_then_next_frame(dut):
     """Port 9's pins are driven word by word. Each case sends a frame whose
     terminate word a PHY has replaced by error characters, then the next
-    frame at once. The cut frame counts RX_SYMBOL. A next frame that starts
-    in lane 4 after idles in lanes 0 to 3 must pass; one that starts in
-    lane 0 of the word after the cut frame's end is dropped whole and
-    counted RX_DROP once."""
+    frame at once. The cut frame counts RX_SYMBOL. The gap counts from the
+    first error character, so every next frame here has a gap of 4 to 12
+    bytes after a frame that ended in lane 0 and must pass."""
     env = await bring_up(dut, seed=142, budget=20_000)
     port, dst = 9, 0
     await add_unicast(env, station(0x200 + dst), 1 << dst)
@@ -159,8 +158,8 @@ async def xgmii_error_word_then_next_frame(dut):
     cases = [
         ("error word, start in lane 4 after idles", ERROR * 8 + IDLE * 4, True),
         ("error and idles, start in lane 4 of the same word", ERROR + IDLE * 3, True),
-        ("error word, start in lane 0 of the next word", ERROR * 8, False),
-        ("error and idles, start in lane 0 of the next word", ERROR + IDLE * 7, False),
+        ("error word, start in lane 0 of the next word", ERROR * 8, True),
+        ("error and idles, start in lane 0 of the next word", ERROR + IDLE * 7, True),
     ]
     loose = []
     for n, (label, cut, must_pass) in enumerate(cases):

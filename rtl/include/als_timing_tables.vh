@@ -57,8 +57,10 @@ localparam TB_ACC_FRAC_W = RATE_FRAC_W;
 // Egress
 localparam EG_TTQ_DEPTH = 4;
 localparam EG_TTQ_PTR_W = 2;
+// Bytes charged beyond the padded length: preamble 8, FCS 4 and a gap of
+// 12. A 10G frame's padded length is rounded up to a multiple of 4 first.
 localparam EG_OVERHEAD_1G = 24;
-localparam EG_OVERHEAD_10G = 32;
+localparam EG_OVERHEAD_10G = 24;
 localparam EG_BYTE_Q16_1G = 24'd524288;
 localparam EG_BYTE_Q16_10G = 24'd52429;
 localparam EG_START_NS = 512;

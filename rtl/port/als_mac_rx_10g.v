@@ -1,7 +1,8 @@
 // XGMII receive MAC. A frame may start in lane 0 or lane 4 and end in any
 // lane. Bytes are moved down to lane 0 before the packer, the CRC runs
 // over up to eight lanes a cycle, and any control character other than
-// terminate inside a frame ends it with a symbol error.
+// terminate inside a frame ends it with a symbol error. A start inside a
+// frame ends that frame and begins the next one.
 module als_mac_rx_10g (
     clk,
     rst_n,
@@ -55,7 +56,9 @@ module als_mac_rx_10g (
   wire                 sfd_lane4_ok;
   wire    [       7:0] lane_end;
   wire                 any_end_character;
-  wire                 start_lane4_after_end;
+  wire                 frame_lane0;
+  wire                 start_cut;
+  wire                 sof_lane4;
   wire                 in_data;
   wire    [      63:0] view_data;
   wire    [       7:0] view_control;
@@ -72,7 +75,7 @@ module als_mac_rx_10g (
   reg     [       7:0] lane_terminate;
   wire                 end_missed;
   wire                 sof;
-  wire                 abandon;
+  wire    [       1:0] abandon;
   wire    [TIME_W-1:0] sof_time;
   wire                 push;
   wire                 eof;
@@ -137,12 +140,6 @@ module als_mac_rx_10g (
   };
   assign any_end_character = |lane_end;
 
-  // A start in lane 4 after a terminate or idle in lanes 0 to 3 begins
-  // a frame, in the word that ends a frame or in a skip. A PHY may have
-  // replaced the terminate with error characters, and the next frame can
-  // follow at once.
-  assign start_lane4_after_end = start_lane4 & (|lane_end[3:0]);
-
   // A word of eight data bytes outside a frame belongs to a frame whose
   // start was not seen, for example one that started while the MAC was
   // in reset
@@ -159,18 +156,24 @@ module als_mac_rx_10g (
 
   assign end_missed = start_lane4 ? |lane_terminate[3:0] : |lane_terminate;
 
-  // Frame events
-  assign sof = (((rx_state == RX_IDLE) | (rx_state == RX_SKIP)) & start_lane0 & sfd_lane0_ok) |
-      ((rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok);
-  assign sof_time = (rx_state == RX_PREAMBLE_LANE4) ? rx_lane4_time : time_local - LANE0_ADJUST;
-  assign push = in_data;
+  // Frame events. A lane-0 start inside a frame ends that frame in the
+  // same cycle. It reaches the packer as eof and sof without push, which
+  // tells it from a lane-4 frame that ends in its delimiter word.
+  assign sof_lane4 = (rx_state == RX_PREAMBLE_LANE4) & sfd_lane4_ok;
+  assign start_cut = (rx_state == RX_DATA) & start_lane0;
+  assign frame_lane0 = start_lane0 & sfd_lane0_ok;
+  assign sof = sof_lane4 | frame_lane0;
+  assign sof_time = sof_lane4 ? rx_lane4_time : time_local - LANE0_ADJUST;
+  assign push = in_data & ~start_cut;
   assign eof = in_data & first_control_found;
   assign eof_symbol = ~first_control_terminate;
 
-  // Frames given up before their delimiter are counted as drops
-  assign abandon = ((rx_state == RX_IDLE) & (start_lane0 ? ~sfd_lane0_ok : (start_missed | end_missed))) |
-      ((rx_state == RX_SKIP) & start_lane0 & ~sfd_lane0_ok) |
-      ((rx_state == RX_PREAMBLE_LANE4) & ~sfd_lane4_ok);
+  // Frames given up before their delimiter are counted as drops. The
+  // word after a lane-4 start can give up two: that start and a lane-0
+  // start in it.
+  assign abandon = {1'b0, (rx_state == RX_PREAMBLE_LANE4) & ~sfd_lane4_ok} +
+      {1'b0, start_lane0 & ~sfd_lane0_ok} +
+      {1'b0, (rx_state == RX_IDLE) & ~start_lane0 & (start_missed | end_missed)};
 
   assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;
 
@@ -192,18 +195,25 @@ module als_mac_rx_10g (
       case (rx_state)
         RX_IDLE: begin
           rx_crc <= CRC_INIT;
-          if (start_lane0) begin
-            rx_state <= sfd_lane0_ok ? RX_DATA : RX_SKIP;
+          if (frame_lane0) begin
+            rx_state <= RX_DATA;
           end else if (start_lane4) begin
             rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
-          end else if (start_missed) begin
+          end else if (start_lane0 | start_missed) begin
             rx_state <= RX_SKIP;
           end
         end
         RX_PREAMBLE_LANE4: begin
-          if (!sfd_lane4_ok) begin
-            rx_state <= any_end_character ? RX_IDLE : RX_SKIP;
+          rx_crc <= CRC_INIT;
+          if (start_lane4) begin
+            rx_lane4_time <= time_local + LANE4_ADJUST;
+          end else if (!sfd_lane4_ok) begin
+            if (frame_lane0) begin
+              rx_state <= RX_DATA;
+            end else begin
+              rx_state <= any_end_character ? RX_IDLE : RX_SKIP;
+            end
           end else if (first_control_found) begin
             rx_state <= first_control_terminate ? RX_IDLE : RX_SKIP;
           end else begin
@@ -213,7 +223,9 @@ module als_mac_rx_10g (
         end
         RX_DATA: begin
           rx_crc <= crc_next;
-          if (start_lane4_after_end) begin
+          if (frame_lane0) begin
+            rx_crc <= CRC_INIT;
+          end else if (start_lane4) begin
             rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
           end else if (first_control_found) begin
@@ -222,12 +234,12 @@ module als_mac_rx_10g (
         end
         default: begin
           rx_crc <= CRC_INIT;
-          if (start_lane0) begin
-            rx_state <= sfd_lane0_ok ? RX_DATA : RX_SKIP;
-          end else if (start_lane4_after_end) begin
+          if (frame_lane0) begin
+            rx_state <= RX_DATA;
+          end else if (start_lane4) begin
             rx_state      <= RX_PREAMBLE_LANE4;
             rx_lane4_time <= time_local + LANE4_ADJUST;
-          end else if (any_end_character) begin
+          end else if (any_end_character & ~start_lane0) begin
             rx_state <= RX_IDLE;
           end
         end

@@ -5,7 +5,9 @@
 // never leaves the packer. A frame that cannot start, or that the MAC gave
 // up before its delimiter, is dropped whole and raises drop_pulse. After
 // reset the packer takes no frame for RX_START_DELAY cycles, so that the
-// frames it drops there do not depend on when the time copy locks.
+// frames it drops there do not depend on when the time copy locks. On
+// 10G a frame may start in the cycle in which the one before ends or
+// writes its end beat, and its header then goes out one cycle late.
 module als_mac_rx_pack #(
     parameter LANES = 8
 ) (
@@ -32,10 +34,13 @@ module als_mac_rx_pack #(
   `include "als_frame.vh"
   `include "als_port.vh"
 
+  // The 10G MAC can give up two starts in one cycle
+  localparam ABANDON_W = (LANES > 1) ? 2 : 1;
+
   input wire clk;
   input wire rst_n;
   input wire sof;
-  input wire abandon;
+  input wire [ABANDON_W-1:0] abandon;
   input wire [TIME_W-1:0] sof_time;
   input wire time_valid;
   input wire push;
@@ -62,6 +67,10 @@ module als_mac_rx_pack #(
   localparam PACK_DROP = 3'd3;
   localparam PACK_HEAD = 3'd4;
 
+  // Up to three frames can be dropped in one cycle on 10G, so drops are
+  // owed and raise drop_pulse one a cycle
+  localparam DROP_OWED_W = 2;
+
   reg     [                 2:0] pack_state;
   reg     [   HOLD_BUFFER_W-1:0] pack_hold;
   reg     [ RX_PACK_COUNT_W-1:0] pack_count;
@@ -72,6 +81,8 @@ module als_mac_rx_pack #(
   reg     [           RXB_W-1:0] end_data;
   reg     [RX_START_COUNT_W-1:0] pack_open_count;
   reg     [          TIME_W-1:0] head_time;
+  reg                            head_short;
+  reg     [     DROP_OWED_W-1:0] drop_owed;
   wire                           pack_open;
   wire                           sof_ready;
 
@@ -89,10 +100,20 @@ module als_mac_rx_pack #(
   wire    [           RXB_W-1:0] pop_beat;
   wire    [           RXB_W-1:0] giant_beat;
   wire    [           RXB_W-1:0] abort_beat;
+  wire    [           RXB_W-1:0] cut_beat;
+  wire                           sof_short;
+  wire                           sof_cut;
+  wire                           frame_eof;
+  wire                           pack_free;
   reg                            beat_wanted;
   wire                           sof_taken;
   wire                           late_taken;
   wire                           head_lost;
+  wire                           head_ends;
+  wire                           sof_refused;
+  wire    [     DROP_OWED_W-1:0] abandon_count;
+  wire    [     DROP_OWED_W-1:0] drop_events;
+  wire    [       DROP_OWED_W:0] drop_total;
   integer                        lane;
 
   // Byte insert and pop
@@ -129,21 +150,44 @@ module als_mac_rx_pack #(
   assign tail_beat = {tail_error, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
   assign giant_beat = {RXERR_GIANT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
   assign abort_beat = {RXERR_ABORT, 1'b1, 1'b0, 3'd0, pack_hold[63:0]};
+  assign cut_beat = {RXERR_SYMBOL, 1'b1, 1'b0, tail_count, pack_hold[63:0]};
+
+  // Frame boundaries. The 10G MAC marks a start inside a frame by eof
+  // and sof without push: the eof then ends the frame before. With push,
+  // the eof belongs to a lane-4 frame that ends in its delimiter word.
+  assign sof_short = sof & eof & push;
+  assign sof_cut = sof & eof & ~push;
+  assign frame_eof = eof & ~sof_short;
 
   // A frame starts only after the start delay, with a stamp, an idle
   // packer and room for its header beat
   assign pack_open = (pack_open_count == RX_START_DELAY);
   assign sof_ready = time_valid & pack_open;
-  assign sof_taken = sof & sof_ready & (pack_state == PACK_IDLE) & ~end_valid & wr_ready;
+  assign pack_free = (pack_state == PACK_IDLE) | (pack_state == PACK_DROP);
+  assign sof_taken = sof & sof_ready & pack_free & ~end_valid & wr_ready;
 
-  // A 10G start in lane 4 of the word that ended the frame before comes
-  // while the end beat goes out. We take it and write its header in the
-  // next cycle, which has no data beat because the frame holds 12 bytes
-  // at most by then. A frame that ends in its delimiter word, or whose
-  // header then finds no room, is dropped whole.
-  assign late_taken = LATE_START & sof & push & ~eof & sof_ready & (pack_state == PACK_END) &
-      ~end_valid & wr_ready;
+  // A 10G start in a cycle that writes an end beat (of the frame before,
+  // one that it cuts, or a giant or abort beat held back) has its header
+  // written in the next cycle. That cycle has no data beat, because the
+  // new frame holds 12 bytes at most by then. A start in the late
+  // header's own cycle is dropped whole.
+  assign late_taken = LATE_START & sof & sof_ready & wr_ready & ((pack_state == PACK_END) |
+      ((pack_state == PACK_FRAME) & sof_cut) | (pack_free & end_valid));
   assign head_lost = (pack_state == PACK_HEAD) & ~wr_ready;
+  assign head_ends = head_short | frame_eof;
+
+  // Drops
+  assign sof_refused = sof & ~sof_taken & ~late_taken;
+  generate
+    if (ABANDON_W == 1) begin : g_abandon_one
+      assign abandon_count = {1'b0, abandon};
+    end else begin : g_abandon_two
+      assign abandon_count = abandon;
+    end
+  endgenerate
+
+  assign drop_events = {1'b0, sof_refused} + abandon_count + {1'b0, head_lost};
+  assign drop_total  = {1'b0, drop_owed} + {1'b0, drop_events};
 
   // Write select: a beat goes out only when the FIFO takes it, because
   // the wire cannot wait.
@@ -154,13 +198,18 @@ module als_mac_rx_pack #(
       beat_wanted = 1'b1;
     end else begin
       case (pack_state)
-        PACK_IDLE: begin
-          beat_wanted    = sof & sof_ready;
-          wr_data = head_beat;
+        PACK_IDLE, PACK_DROP: begin
+          beat_wanted = sof & sof_ready;
+          wr_data     = head_beat;
         end
         PACK_FRAME: begin
-          beat_wanted    = insert_pop & ~insert_giant;
-          wr_data = pop_beat;
+          if (sof_cut) begin
+            beat_wanted = 1'b1;
+            wr_data     = cut_beat;
+          end else begin
+            beat_wanted = insert_pop & ~insert_giant;
+            wr_data     = pop_beat;
+          end
         end
         PACK_END: begin
           beat_wanted    = 1'b1;
@@ -200,15 +249,20 @@ module als_mac_rx_pack #(
       end_valid   <= 1'b0;
       end_data    <= {RXB_W{1'b0}};
       head_time   <= {TIME_W{1'b0}};
+      head_short  <= 1'b0;
       drop_pulse  <= 1'b0;
+      drop_owed   <= {DROP_OWED_W{1'b0}};
     end else begin
-      drop_pulse <= (sof & ~sof_taken & ~late_taken) | abandon | head_lost;
+      drop_pulse <= (drop_total != 0);
+      if (drop_total != 0) begin
+        drop_owed <= drop_total[DROP_OWED_W-1:0] - 1'b1;
+      end
       if (end_valid & (wr_ready | wr_flush)) begin
         end_valid <= 1'b0;
       end
 
       case (pack_state)
-        PACK_IDLE: begin
+        PACK_IDLE, PACK_DROP: begin
           // a 10G start in lane 4 brings its first bytes with it
           if (sof) begin
             pack_hold <= {
@@ -218,17 +272,34 @@ module als_mac_rx_pack #(
             pack_total  <= push ? {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count} : {RX_PACK_TOTAL_W{1'b0}};
             pack_symbol <= eof_symbol;
             pack_fcs_ok <= eof_fcs_ok;
+            head_time <= sof_time;
+            head_short <= sof_short;
             if (sof_taken) begin
-              pack_state <= eof ? PACK_END : PACK_FRAME;
+              pack_state <= sof_short ? PACK_END : PACK_FRAME;
+            end else if (late_taken) begin
+              pack_state <= PACK_HEAD;
             end else begin
-              pack_state <= eof ? PACK_IDLE : PACK_DROP;
+              pack_state <= sof_short ? PACK_IDLE : PACK_DROP;
             end
+          end else if (eof) begin
+            pack_state <= PACK_IDLE;
           end
         end
 
         PACK_FRAME: begin
           if (wr_flush) begin
-            pack_state <= eof ? PACK_IDLE : PACK_DROP;
+            pack_state <= (eof & ~sof) ? PACK_IDLE : PACK_DROP;
+          end else if (sof_cut) begin
+            if (!wr_ready) begin
+              end_valid <= 1'b1;
+              end_data  <= cut_beat;
+            end
+            pack_count <= {RX_PACK_COUNT_W{1'b0}};
+            pack_total <= {RX_PACK_TOTAL_W{1'b0}};
+            pack_hold  <= {HOLD_BUFFER_W{1'b0}};
+            head_time  <= sof_time;
+            head_short <= 1'b0;
+            pack_state <= late_taken ? PACK_HEAD : PACK_DROP;
           end else if (insert_giant) begin
             end_valid  <= 1'b1;
             end_data   <= giant_beat;
@@ -262,37 +333,41 @@ module als_mac_rx_pack #(
             end_data  <= tail_beat;
           end
           if (late_taken) begin
-            pack_hold  <= {{HOLD_BUFFER_W - LANES * 8{1'b0}}, push_masked};
-            pack_count <= {1'b0, push_count};
-            pack_total <= {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count};
-            head_time  <= sof_time;
+            pack_hold <= {
+              {HOLD_BUFFER_W - LANES * 8{1'b0}}, push ? push_masked : {LANES * 8{1'b0}}
+            };
+            pack_count <= push ? {1'b0, push_count} : {RX_PACK_COUNT_W{1'b0}};
+            pack_total  <= push ? {{RX_PACK_TOTAL_W - 4{1'b0}}, push_count} : {RX_PACK_TOTAL_W{1'b0}};
+            pack_symbol <= eof_symbol;
+            pack_fcs_ok <= eof_fcs_ok;
+            head_time <= sof_time;
+            head_short <= sof_short;
             pack_state <= PACK_HEAD;
           end else begin
-            pack_state <= PACK_IDLE;
+            pack_state <= (sof & ~sof_short) ? PACK_DROP : PACK_IDLE;
           end
         end
 
+        // A start in this cycle is dropped, and its bytes are not ours
         PACK_HEAD: begin
           if (head_lost) begin
-            pack_state <= eof ? PACK_IDLE : PACK_DROP;
+            pack_state <= (head_ends | sof) ? PACK_IDLE : PACK_DROP;
           end else begin
-            if (push) begin
+            if (push & ~sof) begin
               pack_hold  <= insert_hold;
               pack_count <= insert_count;
               pack_total <= insert_total;
             end
-            if (eof) begin
+            if (frame_eof & ~head_short) begin
               pack_symbol <= eof_symbol;
               pack_fcs_ok <= eof_fcs_ok;
             end
-            pack_state <= eof ? PACK_END : PACK_FRAME;
+            pack_state <= head_ends ? PACK_END : PACK_FRAME;
           end
         end
 
         default: begin
-          if (eof) begin
-            pack_state <= PACK_IDLE;
-          end
+          pack_state <= PACK_IDLE;
         end
       endcase
     end

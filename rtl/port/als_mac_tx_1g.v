@@ -3,7 +3,7 @@
 // launch gate fires at the port edge nearest its launch time. The MAC
 // sends preamble, the edited bytes and a fresh FCS, then keeps the gap.
 // A frame cut by a FIFO flush, an underrun or a reset request ends with
-// TX_ER. The reset request comes TX_CUT_CYCLES before the reset itself.
+// TX_ER. The reset request comes two cycles before the reset itself.
 module als_mac_tx_1g #(
     parameter LEVEL_W = 7
 ) (

@@ -3,7 +3,9 @@
 // hands out the data words with the copy kind and the transparent-clock
 // field rewritten, padded with zero words up to the minimum frame. The
 // FIFO head serves as a one-word lookahead, so the 64-bit add on a field
-// that straddles two words is done in one pass.
+// that straddles two words is done in one pass. The next header is taken
+// with the last word, so that a 10G frame can start two words after the
+// last word of the frame before.
 module als_mac_tx_edit #(
     parameter LEVEL_W = 7
 ) (
@@ -80,6 +82,7 @@ module als_mac_tx_edit #(
   wire                          head_is_header;
   wire                          consume;
   wire                          load;
+  wire                          next_header;
   wire                          need_lookahead;
   wire    [               63:0] clock_field_window;
   wire    [               63:0] clock_field_split;
@@ -117,7 +120,8 @@ module als_mac_tx_edit #(
   assign consume = word_valid & word_ready;
   assign load = fifo_valid & (((edit_state == EDIT_HELD) & ~current_valid) |
                              ((edit_state == EDIT_STREAM) & (~current_valid | consume) & ~current_last));
-  assign fifo_ready = (edit_state == EDIT_HEADER) | (edit_state == EDIT_DISCARD) | load;
+  assign next_header = (edit_state == EDIT_STREAM) & consume & word_last & fifo_valid & head_is_header;
+  assign fifo_ready = (edit_state == EDIT_HEADER) | (edit_state == EDIT_DISCARD) | load | next_header;
   assign need_lookahead = header_clock_add & ~header_vlan & (current_index == CLOCK_FIELD_WORD) & ~current_last;
 
   // A frame shorter than TX_START_BEATS data beats starts once all of it
@@ -234,6 +238,10 @@ module als_mac_tx_edit #(
           if (drop) begin
             current_valid <= 1'b0;
             edit_state <= (current_valid & current_last) ? EDIT_HEADER : EDIT_DISCARD;
+          end else if (next_header) begin
+            header_word   <= fifo_data[63:0];
+            edit_state    <= EDIT_HELD;
+            current_index <= {TX_WORD_INDEX_W{1'b0}};
           end else if (consume & word_last) begin
             edit_state <= EDIT_HEADER;
           end

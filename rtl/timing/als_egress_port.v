@@ -205,8 +205,15 @@ module als_egress_port #(
   wire [LW-1:0] guard_free_now_diff = projected_free - now_start;
   wire [LW-1:0] guard_free_tt_diff_s1 = projected_free - guard_tt_launch_s1;
   // wire time in ns, rounded up from the 16-bit fraction
-  wire [31:0] guard_duration_q16_s1 = ({21'd0, guard_length_s1} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
-  wire [31:0] guard_tt_duration_q16_s1 = ({21'd0, guard_tt_length_s1} + {26'd0, OVERHEAD}) * {8'd0, BYTE_Q16};
+  // A 10G frame is also charged up to the next start lane, with its padded
+  // length rounded up to a multiple of four. That covers the longest gap of
+  // the deficit count, which egress does not know.
+  wire [1:0] guard_round_s1 = IS_10G ? 2'd0 - guard_length_s1[1:0] : 2'd0;
+  wire [1:0] guard_tt_round_s1 = IS_10G ? 2'd0 - guard_tt_length_s1[1:0] : 2'd0;
+  wire [5:0] guard_overhead_s1 = {OVERHEAD[5:2], guard_round_s1};
+  wire [5:0] guard_tt_overhead_s1 = {OVERHEAD[5:2], guard_tt_round_s1};
+  wire [31:0] guard_duration_q16_s1 = ({21'd0, guard_length_s1} + {26'd0, guard_overhead_s1}) * {8'd0, BYTE_Q16};
+  wire [31:0] guard_tt_duration_q16_s1 = ({21'd0, guard_tt_length_s1} + {26'd0, guard_tt_overhead_s1}) * {8'd0, BYTE_Q16};
   wire [15:0] guard_duration_s1 = guard_duration_q16_s1[31:16] + {15'd0, |guard_duration_q16_s1[15:0]};
   wire [15:0] guard_tt_duration_s1 = guard_tt_duration_q16_s1[31:16] + {15'd0, |guard_tt_duration_q16_s1[15:0]};
   wire [LW-1:0] guard_protected_end_diff_s3 = guard_protected_time_s3 - guard_end_s3;

@@ -17,6 +17,19 @@ RD_LATENCY = 3
 MAC_START_NS = 200
 
 
+def charge_ns(length, ten_g):
+    """Wire time that the guard charges a frame of stored length, from the
+    timing unit page (Pick order and guard): the padded length, preamble and
+    FCS and, on 10G, the longest gap that the deficit count can give after
+    it, at 0.8 ns a byte held with a 16-bit fraction and rounded up."""
+    padded = max(length, tm.MIN_STORED)
+    if not ten_g:
+        return (padded + 24) * 8
+    remainder = padded % 4
+    gap_bound = 12 if remainder == 0 else 16 - remainder
+    return ((padded + 12 + gap_bound) * 52429 + 0xFFFF) >> 16
+
+
 def qe_word(head, length, tag_set=0, kind=0, tc_add=0, vlan=0, src=0, reason=0):
     return (head | length << 11 | tag_set << 22 | kind << 23 | tc_add << 24 | vlan << 25
             | src << 26 | reason << 30)
@@ -187,7 +200,7 @@ class EgressTb:
             payload = b"".join(self.beats[port][1:])
             launch_en = header >> 40 & 1
             launch = header & tm.MASK40
-            wire = tm.wire_ns(len(payload), port in (8, 9))
+            wire = charge_ns(len(payload), port in (8, 9))
             if launch_en:
                 start = max(self.wire_free[port], launch)
             else:

@@ -1,14 +1,14 @@
 """Egress cases through als_timing: a transmit side held in reset, timely block
-against the PCF dispatch window, the guard on a 10G port and with short frames,
-a launch request that reaches an idle port, a waiting request as the only
-protection, and delivery to the host port. Expected values come from the
-timing model."""
+against the PCF dispatch window, the guard on a 10G port, its 10G charge and
+with short frames, a launch request that reaches an idle port, a waiting
+request as the only protection, and delivery to the host port. Expected values
+come from the timing model and, for the 10G charge, the timing unit page."""
 
 import cocotb
 from cocotb.triggers import ClockCycles, FallingEdge
 
 import timing_model as tm
-from test_egress import BE, CEV_W, CLK_PS, PCF, RACE, RC, EgressTb, qe_word
+from test_egress import BE, CEV_W, CLK_PS, PCF, RACE, RC, EgressTb, charge_ns, qe_word
 
 
 class CaseTb(EgressTb):
@@ -210,10 +210,55 @@ async def test_guard_10g(dut):
         before = [f for f in frames if not f["launch_en"] and f["start"] < frame["launch"]]
         if not before:
             continue
-        last_end = max(f["start"] + tm.wire_ns(1532, True) for f in before)
+        last_end = max(f["start"] + charge_ns(1532, True) for f in before)
         gap = frame["launch"] - last_end
-        assert 0 <= gap <= tm.wire_ns(1532, True) + 1000, f"idle gap {gap} ns before launch"
+        assert 0 <= gap <= charge_ns(1532, True) + 1000, f"idle gap {gap} ns before launch"
         dut._log.info("launch %d, idle gap before it %d ns", frame["launch"], gap)
+
+
+@cocotb.test()
+async def test_guard_charge_10g(dut):
+    """The guard's charge of a 10G frame, length by length. A TT frame of 1,500
+    bytes sets the projected wire-free time F to its launch plus its charge, and
+    a PCF queued at that launch is checked from F. The next TT launch follows
+    exactly the charges of both frames later, so the PCF passes and leaves
+    before it, or 1 ns earlier, so the PCF fails and leaves after it. Expected
+    charges come from the timing unit page's formula."""
+    tb = CaseTb(dut, 200000)
+    await tb.start()
+    port, first_length = 8, 1500
+    lengths = [14, 60, 61, 62, 63, 64, 65, 66, 67, 1529, 1530, 1531, 1532]
+    sched = tm.Schedule()
+    plan = []
+    for number, (length, delta) in enumerate((n, d) for n in lengths for d in (0, -1)):
+        # a PCF that failed leaves after the second TT frame, well before the
+        # next pair
+        offset = 2000 + 6000 * number
+        second = offset + charge_ns(first_length, True) + charge_ns(length, True) + delta
+        flow = 40 + 2 * number
+        sched.add(0, port, 0, offset, flow)
+        sched.add(0, port, 0, second, flow + 1)
+        for f, n in ((flow, first_length), (flow + 1, 60)):
+            head, _ = tb.add_frame(n, f)
+            tb.rfilt_frames[(port, f)] = qe_word(head, n, tag_set=1)
+        plan.append((offset, second, length, delta, 100 + number))
+    sched.sorted()
+    await tb.load_schedule(sched)
+    base = (tb.now // tb.len + 1) * tb.len
+    for offset, _, length, _, fill_start in plan:
+        await tb.until(base + offset)
+        tb.queue(port, PCF, length, fill_start)
+    await tb.until(base + tb.len + 1000)
+    wrong = []
+    for offset, second, length, delta, fill_start in plan:
+        frames = tb.sent[port]
+        pcf = next(i for i, f in enumerate(frames) if f["payload"] == fill(length, fill_start))
+        tt = next(i for i, f in enumerate(frames) if f["launch_en"] and f["launch"] == base + second)
+        if (pcf < tt) != (delta == 0):
+            wrong.append(f"length {length}, next launch {delta:+d} ns from the charges: PCF "
+                         f"{'before' if pcf < tt else 'after'} the TT frame")
+    assert not wrong, wrong
+    dut._log.info("10G guard charge matched the page for %d lengths", len(lengths))
 
 
 @cocotb.test()

@@ -50,10 +50,16 @@ def rx_expect(wire, symbol=False):
     return RXERR_NONE, bytes(wire[:-4])
 
 
-def xgmii_tx_gap(end_pos):
-    """Transmit gap in bytes after a terminate character at byte position
-    end_pos: the minimum gap rounded up to the next lane-0 start."""
-    return MIN_GAP + (-(end_pos + MIN_GAP)) % 8
+def xgmii_tx_gap(stored_len, dic):
+    """Transmit gap in bytes after a frame that the next one follows at once,
+    and the deficit idle count after it, from the table of the interface
+    page. The padded length modulo 4 decides."""
+    k = max(stored_len, MIN_WIRE - 4) % 4
+    if k == 0:
+        return MIN_GAP, dic
+    if dic + k <= 3:
+        return MIN_GAP - k, dic + k
+    return MIN_GAP + 4 - k, dic + k - 4
 
 
 def tx_beats(stored, header):
@@ -144,3 +150,88 @@ class TimeBase:
 def to_signed(value, bits=64):
     value &= (1 << bits) - 1
     return value - (1 << bits) if value >> (bits - 1) else value
+
+
+# XGMII receive: control characters and the outcomes of a frame
+XGMII_IDLE = 0x07
+XGMII_START = 0xFB
+XGMII_TERMINATE = 0xFD
+XGMII_ERROR = 0xFE
+RECEIVED = "received"
+DROPPED = "dropped"
+
+
+def xgmii_rx_outcomes(lanes):
+    """Outcomes of the frames in a stream of XGMII receive lanes, from the
+    receive rules of the XGMII ports. lanes holds (byte, control) pairs,
+    lane i of word w at index 8w + i. Every frame starts with a start
+    character in lane 0 or lane 4 and a good preamble. Returns one entry a
+    frame: (start index, wire bytes, error code, stored bytes or None,
+    allowed results), the results being RECEIVED and DROPPED (whole,
+    counted RX_DROP)."""
+    frames = []
+    previous = None
+    pos = 0
+    while pos < len(lanes):
+        byte, control = lanes[pos]
+        if not (control and byte == XGMII_START):
+            pos += 1
+            continue
+        assert pos % 4 == 0, f"start character at {pos} is not in lane 0 or lane 4"
+        assert lanes[pos + 1:pos + 8] == [(0x55, 0)] * 6 + [(0xD5, 0)], f"preamble at {pos}"
+        end = pos + 8
+        while end < len(lanes) and not lanes[end][1]:
+            end += 1
+        data = bytes(b for b, _ in lanes[pos + 8:end])
+        end_byte = lanes[end][0] if end < len(lanes) else None
+        cut = end_byte == XGMII_START and end % 4 == 0
+        err, stored = rx_expect(data, symbol=end_byte != XGMII_TERMINATE)
+        frames.append((pos, data, err, stored, xgmii_rx_allowed(previous, pos)))
+        previous = (end, cut, len(data))
+        pos = end if cut else end + 1
+    return frames
+
+
+def xgmii_rx_allowed(previous, start):
+    """Allowed results of a frame that starts at index start, after the
+    frame before ended at index previous[0] (previous[1]: by a start)
+    holding previous[2] bytes after its delimiter."""
+    if previous is None:
+        return {RECEIVED}
+    end, cut, length = previous
+    either = {RECEIVED, DROPPED}
+    if length <= 4:
+        return either
+    if cut or start - end >= 5:
+        return {RECEIVED}
+    word = start // 8
+    if start % 8 == 4 and end // 8 == word:
+        return {RECEIVED}
+    if start % 8 == 0 and end // 8 == word - 1 and end % 8 >= 4:
+        return either
+    raise ValueError(f"frame at {start}: the receive rules do not cover a gap of {start - end} bytes")
+
+
+def xgmii_lanes(frames, tail_idle=8):
+    """Lanes of frames placed at given start indices: frames holds (start
+    index, wire bytes, end character) with the end character None for a
+    frame cut by the next start. Idle fills the rest."""
+    total = max(start + 8 + len(data) + 1 for start, data, _ in frames) + tail_idle
+    total += -total % 8
+    lanes = [(XGMII_IDLE, 1)] * total
+    for start, data, end in frames:
+        lanes[start:start + 8] = [(XGMII_START, 1)] + [(0x55, 0)] * 6 + [(0xD5, 0)]
+        lanes[start + 8:start + 8 + len(data)] = [(b, 0) for b in data]
+        if end is not None:
+            lanes[start + 8 + len(data)] = (end, 1)
+    return lanes
+
+
+def xgmii_words(lanes):
+    """(rxd, rxc) words of a lane list whose length is a multiple of 8."""
+    words = []
+    for w in range(0, len(lanes), 8):
+        word = lanes[w:w + 8]
+        words.append((sum(b << (8 * k) for k, (b, _) in enumerate(word)),
+                      sum(c << k for k, (_, c) in enumerate(word))))
+    return words

@@ -360,9 +360,17 @@ async def run_tx(env, prefix, sink, period_ps, starts):
             assert pm.fcs(data[:-4]) == data[-4:], "FCS of the edited frame"
         assert body == expected, f"frame of {len(stored)} bytes differs"
         if previous_end is not None:
-            assert frame.sim_time_start - previous_end >= 12 * period_ps / (8 if prefix == "x" else 1) - 1
+            assert frame.sim_time_start - previous_end >= min_gap_ps(prefix, period_ps)
         previous_end = frame.sim_time_end
     return worst
+
+
+def min_gap_ps(prefix, period_ps):
+    """Shortest gap between two frames: 12 byte times on GMII, and 9 bytes on
+    XGMII, where the deficit count shortens a gap by up to 3 bytes."""
+    if prefix == "x":
+        return 9 * period_ps / 8 - 1
+    return 12 * period_ps - 1
 
 
 async def watch_starts(dut, signal, times):
@@ -371,15 +379,28 @@ async def watch_starts(dut, signal, times):
         times.append(get_sim_time("ps"))
 
 
+async def watch_xgmii_starts(dut, times):
+    """Times of the start characters on the XGMII transmit pins: the edge
+    that drives the word, plus 0.8 ns for every lane before lane 4."""
+    while True:
+        await RisingEdge(dut.x_tx_clk)
+        await ReadOnly()
+        data, ctrl = int(dut.xgmii_txd.value), int(dut.xgmii_txc.value)
+        for lane in (0, 4):
+            if ctrl >> lane & 1 and data >> (8 * lane) & 0xFF == 0xFB:
+                times.append(get_sim_time("ps") + lane * X_TX_PS / 8)
+
+
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_tx_frames(dut):
     """Transmit on both ports: lengths, copy-kind rewrite, transparent
-    clock add, fresh FCS and the minimum gap."""
+    clock add from the start character's time, fresh FCS and the minimum
+    gap."""
     env = Env(dut)
     await env.setup()
     g_starts, x_starts = [], []
     cocotb.start_soon(watch_starts(dut, dut.gmii_tx_en, g_starts))
-    cocotb.start_soon(watch_starts(dut, dut.x_tx_start, x_starts))
+    cocotb.start_soon(watch_xgmii_starts(dut, x_starts))
     g_worst = await run_tx(env, "g", env.g_sink, G_TX_PS, g_starts)
     x_worst = await run_tx(env, "x", env.x_sink, X_TX_PS, x_starts)
     dut._log.warning("transparent clock add error max: 1G %.3f ns, 10G %.3f ns", g_worst, x_worst)
@@ -420,7 +441,7 @@ async def test_launch(dut):
     rng = random.Random(3)
     g_starts, x_starts = [], []
     cocotb.start_soon(watch_starts(dut, dut.gmii_tx_en, g_starts))
-    cocotb.start_soon(watch_starts(dut, dut.x_tx_start, x_starts))
+    cocotb.start_soon(watch_xgmii_starts(dut, x_starts))
     results = {}
     for phase in range(2):
         if phase == 1:
@@ -687,7 +708,7 @@ async def test_tx_padding(dut):
             frame = await with_timeout(sink.recv(), 20, "us")
             assert frame_body(frame) == padded_wire(stored), f"{prefix} back-to-back frame of {len(stored)} bytes"
             if previous_end is not None:
-                assert frame.sim_time_start - previous_end >= 12 * period / (8 if prefix == "x" else 1) - 1
+                assert frame.sim_time_start - previous_end >= min_gap_ps(prefix, period)
             previous_end = frame.sim_time_end
         dut._log.warning("%s padding: %d single and %d back-to-back frames checked", prefix, len(lengths), len(items))
 
@@ -1165,10 +1186,9 @@ async def test_rx_broken_starts(dut):
 @cocotb.test(timeout_time=100, timeout_unit="us")
 async def test_rx_error_block_then_start(dut):
     """An XGMII frame whose terminate word is replaced by error characters
-    ends with a symbol error, and the frame that follows at once is not
-    lost: one that starts in lane 4 of a word that begins with idles is
-    received, and one that starts in lane 0 of the next word is dropped
-    and counted, as is any lane-0 start directly after a frame's end."""
+    ends with a symbol error, and the frame that follows at once is
+    received, whether it starts in lane 0 of the next word (a gap of 8
+    bytes) or in lane 4 of it."""
     env = Env(dut)
     await env.setup()
     error_word = (0xFEFEFEFEFEFEFEFE, 0xFF)
@@ -1185,13 +1205,9 @@ async def test_rx_error_block_then_start(dut):
         counted = int(dut.x_drop_count.value) - before
         assert not env.x_mon.violations, env.x_mon.violations
         errors = [f["err"] for f in got]
-        if lane == 4:
-            assert errors == [pm.RXERR_SYMBOL, pm.RXERR_NONE] and counted == 0, (
-                f"start in lane 4: errors {errors}, {counted} drops counted")
-            assert bytes(got[1]["data"]) == good, "start in lane 4: frame after the error differs"
-        else:
-            assert errors == [pm.RXERR_SYMBOL] and counted == 1, (
-                f"start in lane 0: errors {errors}, {counted} drops counted")
+        assert errors == [pm.RXERR_SYMBOL, pm.RXERR_NONE] and counted == 0, (
+            f"start in lane {lane}: errors {errors}, {counted} drops counted")
+        assert bytes(got[1]["data"]) == good, f"start in lane {lane}: frame after the error differs"
 
 
 def xgmii_lane_words(lanes):
@@ -1248,8 +1264,7 @@ async def test_rx_lane4_start_in_end_word(dut):
     character with idles after it, and the next frame starting in lane 4
     of that same word. The next frame is received with its stamp and
     nothing is counted RX_DROP, whichever character ended the one before.
-    A next frame that ends in its delimiter word is dropped whole and
-    counted instead."""
+    A next frame that ends in its delimiter word is received as a runt."""
     env = Env(dut)
     await env.setup()
     mon, drops = env.x_mon, dut.x_drop_count
@@ -1290,7 +1305,7 @@ async def test_rx_lane4_start_in_end_word(dut):
         assert not mon.violations, mon.violations
         errors = [f["err"] for f in got]
         first_error = pm.RXERR_SYMBOL if end == 0xFE else pm.RXERR_NONE
-        expected = ([first_error], 1) if runt else ([first_error, pm.RXERR_NONE], 0)
+        expected = ([first_error, pm.RXERR_RUNT if runt else pm.RXERR_NONE], 0)
         assert (errors, counted) == expected, f"{name}: errors {errors}, {counted} drops counted"
         if first_error == pm.RXERR_NONE:
             assert bytes(got[0]["data"]) == first, f"{name}: first frame differs"

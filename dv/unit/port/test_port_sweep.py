@@ -325,7 +325,7 @@ async def sink_xgmii(dut, count, frames, done):
             start = word * 8 + first
             gap = start - end if end is not None else None
             fault = ""
-            if first != 0 or ctrl != 0x01 or lanes[0] != START:
+            if first not in (0, 4) or ctrl != (0x01 if first == 0 else 0x1F) or lanes[first] != START:
                 fault = f"start word {data:#018x}/{ctrl:#04x}"
             current = bytearray(lanes[first + 1:])
             continue
@@ -361,7 +361,7 @@ def check_tx(stream, items, frames, preamble, gap_ok):
             continue
         if gap is not None:
             gaps.append(gap)
-            problem = gap_ok(gap, start)
+            problem = gap_ok(gap, items[index - 1])
             if problem:
                 stream.fail(f"{case}: {problem}")
     if gaps:
@@ -391,12 +391,14 @@ async def run_tx(env, stream, prefix, lengths):
         if er_count[0]:
             stream.fail(f"TX_ER raised {er_count[0]} times")
 
-        def gap_ok(gap, start):
+        def gap_ok(gap, previous):
             return "" if gap == pm.MIN_GAP else f"gap of {gap} byte times, {pm.MIN_GAP} expected"
     else:
 
-        def gap_ok(gap, start):
-            expected = pm.xgmii_tx_gap(start - gap)
+        deficit = [0]
+
+        def gap_ok(gap, previous):
+            expected, deficit[0] = pm.xgmii_tx_gap(len(previous), deficit[0])
             return "" if gap == expected else f"gap of {gap} bytes, {expected} expected"
 
     preamble = pm.PREAMBLE if prefix == "g" else pm.PREAMBLE[1:]
