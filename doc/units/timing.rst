@@ -406,7 +406,9 @@ A frame other than TT passes the guard when
 
 compared modulo 2^40. On a port in timely-block mode (``cfg_port_shuffle``
 clear), while ``pcf_win_valid`` is high, a race, RC or BE frame must also
-end at or before ``pcf_win_start`` or start at or after ``pcf_win_end``.
+end at or before ``pcf_win_start``, or be picked when ``now`` is at or
+after ``pcf_win_end``. The projected start can't stand for the real one
+here, because a frame reaches the wire well before ``now + EG_START_NS``.
 In shuffling mode a PCF that meets a frame in transmission waits for it,
 and the transparent-clock field records the wait in both modes.
 

@@ -218,7 +218,10 @@ module als_egress_port #(
   wire [15:0] guard_tt_duration_s1 = guard_tt_duration_q16_s1[31:16] + {15'd0, |guard_tt_duration_q16_s1[15:0]};
   wire [LW-1:0] guard_protected_end_diff_s3 = guard_protected_time_s3 - guard_end_s3;
   wire [LW-1:0] guard_window_start_diff_s3 = win_start - guard_end_s3;
-  wire [LW-1:0] guard_window_end_diff_s3 = guard_start_s3 - win_end;
+  // A frame may follow the PCF window only when the window has ended by its
+  // pick. Its projected start is up to EG_START_NS later than the real one,
+  // so it can't stand for the start here.
+  wire [LW-1:0] guard_window_end_diff_s3 = now_start - win_end - EG_START_NS;
   wire guard_window_ok_s3 = cfg_shuffle || !win_valid || guard_queue_type_s3 == QTYPE_PCF || !guard_window_start_diff_s3[LW-1] || !guard_window_end_diff_s3[LW-1];
 
   always @(posedge clk or negedge rst_n) begin
