@@ -13,6 +13,12 @@ E = am.SchedEntry
 LAUNCH_CYCLES = 10
 # four flows race to both idle ports, so 32 clones on each
 RACE_CYCLES = 8
+# stored lengths of the shortest and longest race originals, 64 and 1,522
+# bytes on the wire
+MINIMUM = P["MIN_FRAME_STORED"]
+LONGEST = 1518
+# end of port 8's minimum original after port 0's, one pair each
+RACE_SKEWS_NS = (-900, 0, 12, -40, 150, 900)
 
 
 def be_load(env, port, count, length, load=0.9, dst_port=None):
@@ -218,6 +224,120 @@ async def race_clone_latency(dut):
                         why=f"no race clone was seen on port {port}")
         else:
             target_line(title, f"{worst_by_port[port]:.1f}", "core cycles", "64 core cycles")
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+async def host_loop_load(env, until_ns):
+    """Minimum frames from the host to the switch's own address, keeping
+    the host source full until until_ns."""
+    sent = 0
+    while env.cluster_ns() < until_ns:
+        while env.src[HOST].count() < 8:
+            env.send(HOST, frames.build(env.cfg.switch_mac, station(0x20A), length=MINIMUM,
+                                        payload=frames.filler(60_000 + sent, 40)))
+            sent += 1
+        await env.wait_until(env.cluster_ns() + 100)
+    return sent
+
+
+def receive_ns(port, length):
+    """Preamble to the last FCS byte of a frame on an ingress port."""
+    return am.wire_ns(port, length, gap=0)
+
+
+@cocotb.test()
+async def race_clone_latency_at_minimum_frame_load(dut):
+    env = await bring_up(dut, seed=36, budget=40_000)
+    # ports 0 (1G) and 8 (10G) send originals that race to the idle ports 3
+    # (1G) and 9 (10G); every other network port and the host send minimum
+    # frames at line rate, so lookups and the buffer calendar run full
+    partner = {1: 2, 2: 1, 4: 5, 5: 4, 6: 7, 7: 6, 3: 0, 9: 8}
+    for p in set(partner.values()):
+        await add_unicast(env, station(0x200 + p), 1 << p)
+    sources = (0, 8)
+    for i, src in enumerate(sources):
+        await add_tt_flow(env, 80 + i, station(0x180 + i), hold=0, race=(1 << 3) | (1 << 9))
+
+    # minimum originals in pairs, port 8's ending `skew` ns after port 0's,
+    # then one longest original from port 8 and one from port 0, each
+    # ending once port 3 has sent the clone ahead
+    now = env.cluster_ns()
+    start = now + 1_000
+    plan = []
+    for n, skew in enumerate(RACE_SKEWS_NS):
+        end = start + 1_000 + n * 2_700
+        plan.append((end, 0, MINIMUM))
+        plan.append((end + skew, 8, MINIMUM))
+    end = start + 1_000 + len(RACE_SKEWS_NS) * 2_700
+    plan.append((end, 8, LONGEST))
+    plan.append((end + am.wire_ns(3, LONGEST) + 600, 0, LONGEST))
+    plan.sort(key=lambda item: item[0] - receive_ns(item[1], item[2]))
+    load_end = max(item[0] for item in plan) + 500
+
+    for p, dst in partner.items():
+        count = -(-int(load_end - now) // int(am.wire_ns(p, MINIMUM)))
+        for i in range(count):
+            env.send(p, frames.build(station(0x200 + dst), station(0x300 + p), length=MINIMUM,
+                                     payload=frames.filler(p * 1000 + i, 40)))
+    host = cocotb.start_soon(host_loop_load(env, load_end))
+
+    originals = []
+    seq = {src: 0 for src in sources}
+    for end, src, length in plan:
+        await env.wait_until(end - receive_ns(src, length))
+        i = sources.index(src)
+        rec = env.send(src, tt_frame(station(0x180 + i), seq[src], cycle_now(env) & 0xFF,
+                                     length=length))
+        rec["length"] = length
+        originals.append(rec)
+        seq[src] += 1
+    await host
+    await env.idle_sources()
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+
+    worst = {}
+    for port in (3, 9):
+        clones = 0
+        free_ps = 0
+        for s in env.seen[port]:
+            rec = next((r for r in originals if r["data"][16:18] == s.data[16:18]
+                        and r["data"][:6] == s.data[:6]), None)
+            end_ps = s.start_ps + am.wire_ns(port, len(s.data)) * 1000
+            if rec is None or "t_eof" not in rec:
+                free_ps = end_ps
+                continue
+            ready_ps = max(env.sim_ps(rec["t_eof"]), free_ps)
+            idle = env.sim_ps(rec["t_eof"]) >= free_ps
+            free_ps = end_ps
+            cycles = (s.start_ps - ready_ps) / CORE_PS
+            case = ("1G" if rec["port"] < 8 else "10G", rec["length"], "1G" if port < 8 else "10G")
+            worst[case] = max(worst.get(case, cycles), cycles)
+            clones += 1
+            env.log.info("race clone: %s original of %d bytes from port %d, last byte at %.1f ns, "
+                         "clone on port %d at %.1f ns, %s, %.1f core cycles", case[0],
+                         rec["length"], rec["port"], rec["t_eof"], port,
+                         env.cluster_ns(s.start_ps), "port idle" if idle else "after a clone",
+                         cycles)
+            env.check(cycles <= 64, f"race clone on port {port} of a {rec['length']}-byte "
+                                    f"original from port {rec['port']} started {cycles:.1f} "
+                                    f"core cycles after it could")
+        env.check(clones == len(originals), f"{clones} race clones measured on port {port}, "
+                                            f"expected {len(originals)}")
+    for case in sorted(worst):
+        env.log.info("worst race clone, %s ingress, %d bytes, %s egress: %.1f core cycles",
+                     case[0], case[1], case[2], worst[case])
+    for name in ("1G", "10G"):
+        title = (f"race clone start after the original's last byte, idle {name} port, "
+                 f"minimum-size and 1,518-byte originals from 1G and 10G ports under "
+                 f"minimum-frame load")
+        figures = [v for k, v in worst.items() if k[2] == name]
+        if figures:
+            target_line(title, f"{max(figures):.1f}", "core cycles", "64 core cycles")
+        else:
+            target_line(title, None, "core cycles", "64 core cycles",
+                        why=f"no race clone was seen on a {name} port")
     await env.check_all_counters(env.loose_slack())
     env.finish()
 

@@ -7,7 +7,7 @@ from pathlib import Path
 
 import cocotb
 from cocotb.clock import Clock
-from cocotb.triggers import ReadOnly, RisingEdge, FallingEdge
+from cocotb.triggers import ReadOnly, RisingEdge, FallingEdge, Timer
 
 INCLUDE = Path(__file__).resolve().parents[3] / "rtl" / "include"
 
@@ -628,3 +628,102 @@ async def test_register_fields(dut):
         offset = P["SYNC_REG_SENDER_PORTS"] + 4 * master
         assert await tb.write(offset, 0x155) == 0
         assert await tb.read(offset) == (0x155, 0)
+
+
+class FollowerTime:
+    """Cycle number, cycle start and cycle pulse of a time base whose
+    cluster time is the bench's local time, and a record of the unit's
+    counter events on both streams, loads and steps."""
+
+    def __init__(self, tb, length):
+        self.tb = tb
+        self.length = length
+        self.number = None
+        self.events = []
+        self.loads = []
+        self.steps = []
+
+    async def run(self):
+        d = self.tb.dut
+        width = P["CEV_W"]
+        while True:
+            await FallingEdge(d.clk)
+            await ReadOnly()
+            valid = int(d.counter_event_valid.value)
+            for stream in range(2):
+                if valid >> stream & 1:
+                    # the other stream's half may be unknown while it is idle
+                    v = int(d.counter_event_data.value[stream * width + width - 1:stream * width])
+                    self.events.append((field(v, P["CEV_CODE_LSB"], P["CEV_CODE_W"]),
+                                        field(v, P["CEV_INDEX_LSB"], P["CEV_INDEX_W"])))
+            if int(d.sync_load_valid.value):
+                self.loads.append((int(d.sync_load_offset.value), int(d.sync_load_cycle.value),
+                                   int(d.sync_load_start.value)))
+            if int(d.sync_corr_valid.value):
+                self.steps.append(int(d.sync_corr_offset.value))
+
+            # drive after the bench's own loop has moved local time on
+            await Timer(1, "ps")
+            number = (self.tb.local() >> 16) // self.length
+            d.tb_cycle_pulse.value = int(self.number is not None and number != self.number)
+            d.tb_cycle_num.value = number & 0xFFFFFFFF
+            d.tb_cycle_start.value = (number * self.length) << 16
+            self.number = number
+
+    def codes(self, code):
+        return [index for c, index in self.events if c == code]
+
+
+@cocotb.test()
+async def test_compression_master_out_of_schedule(dut):
+    """A switch that is not a compression master integrates on a compressed
+    frame in schedule and is stable. The compressed frame of the next cycle
+    comes 400 ns early, outside the window of AW = 400 ns, so it counts in
+    SYNC_WINDOW and is logged in slot 16, and with none in schedule the
+    close finds an asynchronous clique and the unit listens again."""
+    length, delay, accept, comp = 16_000, 1_200, 400, 100
+    tb = Tb(dut, start_ns=3 * length - 4_000)
+    await tb.start()
+    dut.cfg_icycle_len.value = length
+    # Tb leaves the refusal inputs undriven, and a load waits on them
+    dut.tb_corr_refused_valid.value = 0
+    dut.tb_corr_refused_source.value = 0
+    follower = FollowerTime(tb, length)
+    cocotb.start_soon(follower.run())
+    await tb.write(P["SYNC_REG_MEMBERS"], 0x000F)
+    await tb.write(P["SYNC_REG_PORTS"], 0x3FF)
+    await tb.write(P["SYNC_REG_ID"], (CM_ID << 24) | 0x10)
+    await tb.write(P["SYNC_REG_MAX_DELAY"], delay)
+    await tb.write(P["SYNC_REG_ACCEPT"], accept)
+    await tb.write(P["SYNC_REG_COMP_DELAY"], comp)
+    # EN and CORR_EN, not a compression master
+    await tb.write(P["SYNC_REG_CTRL"], 0x9)
+
+    # scheduled receive point of cycle n at a switch that follows
+    def scheduled(n):
+        return n * length + 2 * delay + accept // 2 + comp
+
+    for n, shift in ((3, 0), (4, -400)):
+        point = scheduled(n) + shift
+        while (tb.local() >> 16) < point - delay + 50:
+            await RisingEdge(dut.clk)
+        await tb.send(Pcf(sender=CM_ID, port=6, ts=(point - delay) << 16, tc=0, icycle=n,
+                          membership=0x7))
+    while (tb.local() >> 16) < scheduled(4) + accept + 500:
+        await RisingEdge(dut.clk)
+
+    reject, state = P["CEV_SYNC_REJECT"], P["CEV_SYNC_STATE"]
+    slot = P["SYNC_SLOT_CM"]
+    assert follower.codes(P["CEV_SYNC_ACCEPT"]) == [slot, slot], follower.events
+    assert follower.codes(reject) == [], follower.events
+    assert follower.codes(P["CEV_SYNC_WINDOW"]) == [slot], follower.events
+    assert follower.codes(P["CEV_SYNC_CLIQUE"]) == [P["SYNC_CLIQUE_ASYNCHRONOUS"]], \
+        follower.events
+    # listening, stable on the first frame, listening after the clique
+    assert follower.codes(state) == [1, 6, 1], follower.events
+    # the frame's point is its scheduled point in cluster time, so the load
+    # keeps the offset and takes cycle 3
+    assert follower.loads == [(0, 3, (3 * length) << 16)], follower.loads
+    assert all(step == 0 for step in follower.steps), follower.steps
+    assert tb.eev == [(P["EEV_SYNC_WINDOW"], 0, slot),
+                      (P["EEV_SYNC_CLIQUE"], 0, P["SYNC_CLIQUE_ASYNCHRONOUS"])], tb.eev
