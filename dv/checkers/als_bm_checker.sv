@@ -33,13 +33,13 @@ module als_bm_checker (
     input logic rd_valid,
     input logic ref_valid,
     input logic ref_ready,
-    input logic [32:0] ref_data,
+    input logic [33:0] ref_data,
     input logic rf_rel_valid,
     input logic rf_rel_ready,
-    input logic [14:0] rf_rel_data,
+    input logic [15:0] rf_rel_data,
     input logic eg_rel_valid,
     input logic eg_rel_ready,
-    input logic [14:0] eg_rel_data
+    input logic [15:0] eg_rel_data
 );
 
   `ALS_ARM(clk, rst_n)
@@ -141,6 +141,64 @@ module als_bm_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) in_use_answered == CELLS - free_cells);
   a_chain_link_in_use :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) link_write_en |-> in_use[link_write_address]);
+
+  // Cells of committed frames that hold references, as in the formal
+  // proof of the whole unit. A commit takes cells in use that no frame
+  // references, a dropped chain holds no referenced cell, and the frame
+  // table frees the referenced cells of a frame after its last release
+  // or the unreferenced cells of a commit with no copy.
+  logic [CELLS-1:0] referenced;
+  logic [CELLS-1:0] referenced_next;
+  logic commit_bad;
+  logic drop_bad;
+  logic release_bad;
+  wire commit_take = ref_valid && ref_ready;
+  wire commit_unreferenced = commit_take && ref_data[33:29] == 5'd0;
+
+  always_comb begin
+    automatic logic [10:0] walk_cell;
+    referenced_next = referenced;
+    commit_bad = 1'b0;
+    drop_bad = 1'b0;
+    release_bad = 1'b0;
+    for (int p = 0; p < 11; p++) begin
+      if (acc_done[p] && acc_result == ACC_OK && acc_op[p*2+:2] == ACC_FREE) begin
+        walk_cell = acc_head[p*11+:11];
+        for (int k = 0; k < acc_cells[p*5+:5]; k++) begin
+          if (!$isunknown(walk_cell) && referenced[walk_cell]) drop_bad = 1'b1;
+          walk_cell = next_link(walk_cell);
+        end
+      end
+    end
+    if (release_free_valid) begin
+      walk_cell = release_free_head;
+      for (int k = 0; k < release_free_cells; k++) begin
+        if ($isunknown(walk_cell) || referenced[walk_cell] == commit_unreferenced) release_bad = 1'b1;
+        else referenced_next[walk_cell] = 1'b0;
+        walk_cell = next_link(walk_cell);
+      end
+    end
+    if (commit_take && !commit_unreferenced) begin
+      walk_cell = ref_data[10:0];
+      for (int k = 0; k < ref_data[26:22]; k++) begin
+        if ($isunknown(walk_cell) || !in_use[walk_cell] || referenced_next[walk_cell]) commit_bad = 1'b1;
+        else referenced_next[walk_cell] = 1'b1;
+        walk_cell = next_link(walk_cell);
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) referenced <= '0;
+    else referenced <= referenced_next;
+  end
+
+  a_commit_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !commit_bad);
+  a_drop_unreferenced :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !drop_bad);
+  a_free_referenced :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !release_bad);
 
   // Grants
   a_one_grant :

@@ -23,7 +23,9 @@ module als_qm_checker (
     input logic [3:0] high_go_count,
     input logic [3:0] low_go_count,
     input logic [1:0] high_head_qtype,
-    input logic [1:0] low_head_qtype
+    input logic [1:0] low_head_qtype,
+    input logic enqueue_go_valid,
+    input logic enqueue_go_high
 );
 
   `ALS_ARM(clk, rst_n)
@@ -97,6 +99,32 @@ module als_qm_checker (
   a_pop_oldest :
   assert property (pop_oldest);
 
+  // No entry is lost, as in the formal proof: once every command has its
+  // release and nothing has been admitted, released or popped for six
+  // cycles, every queue that holds an entry shows a head
+  int waiting_high;
+  int waiting_low;
+  int still;
+  wire command_pushed = admission_valid && admission_grant != 11'd0;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waiting_high <= 0;
+      waiting_low <= 0;
+      still <= 0;
+    end else begin
+      waiting_high <= waiting_high + int'(command_pushed && admission_high) -
+          int'(enqueue_go_valid && enqueue_go_high);
+      waiting_low <= waiting_low + int'(command_pushed && !admission_high) -
+          int'(enqueue_go_valid && !enqueue_go_high);
+      still <= (admission_valid || enqueue_go_valid || queue_pop_valid) ? 0 : still + 1;
+    end
+  end
+
+  a_no_lost_entry :
+  assert property (still >= 6 && waiting_high == 0 && waiting_low == 0 |->
+                   (queue_has_entry & ~queue_nonempty) == 44'd0);
+
 endmodule
 
 bind als_qm als_qm_checker u_qm_checker (
@@ -118,5 +146,7 @@ bind als_qm als_qm_checker u_qm_checker (
     .high_go_count (high_go_count),
     .low_go_count  (low_go_count),
     .high_head_qtype(high_head[QE_W+:QTYPE_W]),
-    .low_head_qtype(low_head[QE_W+:QTYPE_W])
+    .low_head_qtype(low_head[QE_W+:QTYPE_W]),
+    .enqueue_go_valid(enqueue_go_valid),
+    .enqueue_go_high(enqueue_go_high)
 );

@@ -42,7 +42,7 @@ module als_qm_formal #(
     first_number <= first_number;
     second_number <= second_number;
   end
-  always @(*) assume (first_number < second_number);
+  always @(*) assume (first_number < second_number && second_number != {ID_W{1'b1}});
   wire [1:0] admission_mark = {admission_number == second_number, admission_number == first_number};
   wire [QE_W-1:0] admission_entry = {{(QE_W - 2) {1'b0}}, admission_mark};
   wire [ADMISSION_W-1:0] admission_data = {admission_mask, admission_qtype, admission_entry};
@@ -97,7 +97,9 @@ module als_qm_formal #(
       waiting_high <= 5'd0;
       waiting_low <= 5'd0;
     end else begin
-      admission_number <= admission_number + {{(ID_W - 1) {1'b0}}, admission_valid};
+      if (admission_number != {ID_W{1'b1}}) begin
+        admission_number <= admission_number + {{(ID_W - 1) {1'b0}}, admission_valid};
+      end
       admission_cells_last <= admission_cells;
       waiting_high <= waiting_high + (command_pushed && admission_high) -
           (enqueue_go_valid && enqueue_go_high);
@@ -140,6 +142,20 @@ module als_qm_formal #(
   // command FIFO works
 `ifdef ALS_QM_ONE_TYPE
   always @(*) assume (admission_qtype == tracked_qtype);
+`endif
+
+  // The third run keeps to one queue, the last in refill priority, with
+  // one port and type, to reach two cycles deeper. Its bound of 14 cycles
+  // does not reach the unit's longest sequence at this size: the queue
+  // filling with the whole pool and draining twice, which spends the
+  // never-used entries and wraps the free list, takes 24 cycles (its
+  // cover). Induction (abc pdr) did not close on this harness in 16 min.
+`ifdef ALS_QM_ONE_QUEUE
+  always @(*) begin
+    assume (tracked == QUEUES - 1);
+    assume (admission_qtype == tracked_qtype);
+    assume ((admission_mask & ~({{(PORT_MASK_W - 1) {1'b0}}, 1'b1} << tracked_port)) == {PORT_MASK_W{1'b0}});
+  end
 `endif
 
   // Entries of the tracked queue and where the two marked ones are
@@ -202,8 +218,47 @@ module als_qm_formal #(
     end
   end
 
+  // No entry is lost: once every command is released and nothing has
+  // been admitted, released or popped for six cycles, a queue that holds
+  // an entry shows a head
+  reg [2:0] still;
+  wire busy = admission_valid || enqueue_go_valid || queue_pop_valid;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      still <= 3'd0;
+    end else begin
+      still <= busy ? 3'd0 : (still == 3'd7 ? still : still + 3'd1);
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && still >= 3'd6 && waiting_high == 5'd0 && waiting_low == 5'd0) begin
+      assert (tracked_count == 4'd0 || tracked_nonempty);
+    end
+  end
+
+  // Rounds in which the tracked queue held the whole pool and drained
+  // again. Two rounds spend the never-used entries and wrap the free list.
+  reg [1:0] rounds;
+  reg was_full;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rounds <= 2'd0;
+      was_full <= 1'b0;
+    end else if (tracked_count == (1 << POOL_W)) begin
+      was_full <= 1'b1;
+    end else if (was_full && tracked_count == 4'd1 && tracked_pop && !tracked_push) begin
+      was_full <= 1'b0;
+      if (rounds != 2'd3) begin
+        rounds <= rounds + 2'd1;
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n) begin
+`ifdef ALS_QM_ONE_QUEUE
+      cover (rounds == 2'd1 && was_full && tracked_count == 4'd1 && tracked_pop && !tracked_push);
+`endif
       cover (tracked_pop && tracked_push);
       cover (tracked_count == (1 << POOL_W));
       cover (tracked_pop && tracked_head[1] && first_out);
