@@ -156,10 +156,10 @@ What passes between units
    * - ``table_*``
      - registers, table owners
      - one command at a time, 128-bit data word
-   * - ``counter_event_*``, ``eev_*``
+   * - ``counter_event_*``, ``error_event_*``
      - every unit, registers
      - 27 counter streams and 3 error streams, never back-pressured
-   * - ``tb_smp_*``
+   * - ``tb_sample_*``
      - time base, port copies
      - a time sample every 32 core cycles, announced by a toggle
 

@@ -14,7 +14,7 @@ Handshakes are valid and ready: a transfer happens in a cycle with both
 high, and valid, once raised, stays high with stable data until the
 transfer. The one exception is ``LKQ_ENDED``, which may rise while a
 lookup request waits, so the lookup engine can serve a frame that has
-ended ahead of the others. Event streams (``counter_event_*``, ``eev_*``,
+ended ahead of the others. Event streams (``counter_event_*``, ``error_event_*``,
 ``*_pulse``) have no ready and are one cycle wide.
 
 The table bus is not a valid and ready handshake. ``table_req_valid`` is a
@@ -74,21 +74,21 @@ in place of the GMII pins.
    output [7:0] gmii_txd, output gmii_tx_en, gmii_tx_er,
    // 10G instead: xgmii_rx_clk, xgmii_rx_rst_n, [63:0] xgmii_rxd, [7:0] xgmii_rxc,
    //              xgmii_tx_clk, xgmii_tx_rst_n, [63:0] xgmii_txd, [7:0] xgmii_txc
-   output rxq_valid, input rxq_ready, output [RXB_W-1:0] rxq_data,
-   output rxq_flush,                          // level: FIFO reset from either side
-   input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
-   output txq_flush,
-   input  tb_smp_toggle,
-   input  [TIME_W-1:0] tb_smp_local, tb_smp_offset, tb_smp_offset_next, tb_smp_offset_eff,
-   input  [RATE_W-1:0] tb_smp_rate,
+   output rx_queue_valid, input rx_queue_ready, output [RXB_W-1:0] rx_queue_data,
+   output rx_queue_flush,                          // level: FIFO reset from either side
+   input  tx_queue_valid, output tx_queue_ready, input [TXB_W-1:0] tx_queue_data,
+   output tx_queue_flush,
+   input  tb_sample_toggle,
+   input  [TIME_W-1:0] tb_sample_local, tb_sample_offset, tb_sample_offset_next, tb_sample_offset_eff,
+   input  [RATE_W-1:0] tb_sample_rate,
    output tx_late_pulse,                      // launch gate found its time passed
    output tx_abort_pulse,                     // frame cut by a FIFO reset
    output rx_drop_pulse                       // frame dropped whole by the receive MAC
 
-``rxq_flush`` and ``txq_flush`` are high in the core domain from the
+``rx_queue_flush`` and ``tx_queue_flush`` are high in the core domain from the
 moment either side's reset reaches the FIFO until both halves are empty
-and running again. While ``rxq_flush`` is high the ingress drops the frame
-in progress. While ``txq_flush`` is high egress pushes nothing.
+and running again. While ``rx_queue_flush`` is high the ingress drops the frame
+in progress. While ``tx_queue_flush`` is high egress pushes nothing.
 
 Buffer system
 -------------
@@ -99,32 +99,32 @@ host) and ``als_bm``.
 .. code-block:: verilog
 
    input  clk, rst_n, sys_ready,
-   input  [10:0] rxq_valid, output [10:0] rxq_ready,
-   input  [11*RXB_W-1:0] rxq_data, input [10:0] rxq_flush,
+   input  [10:0] rx_queue_valid, output [10:0] rx_queue_ready,
+   input  [11*RXB_W-1:0] rx_queue_data, input [10:0] rx_queue_flush,
    input  [10:0] cfg_port_en,
    input  [15:0] cfg_rtag_etype, cfg_pcf_etype,
    input  [4*CELL_COUNT_W-1:0] cfg_quota,      // per class, index CLASS_*
    input  [CELL_COUNT_W-1:0] cfg_rsv_tt, cfg_rsv_pcf,
    input  [TIME_W-1:0] tb_local,
-   output [10:0] lkq_valid, input [10:0] lkq_ready, output [11*LKQ_W-1:0] lkq_data,
-   input  lkr_valid, input [LKR_W-1:0] lkr_data,
-   output [10:0] cmq_valid, input [10:0] cmq_ready, output [11*CMQ_W-1:0] cmq_data,
-   input  ref_valid, output ref_ready, input [REF_W-1:0] ref_data,
-   input  rf_rel_valid, output rf_rel_ready, input [REL_W-1:0] rf_rel_data,
+   output [10:0] lookup_request_valid, input [10:0] lookup_request_ready, output [11*LKQ_W-1:0] lookup_request_data,
+   input  lookup_result_valid, input [LKR_W-1:0] lookup_result_data,
+   output [10:0] commit_request_valid, input [10:0] commit_request_ready, output [11*CMQ_W-1:0] commit_request_data,
+   input  reference_valid, output reference_ready, input [REF_W-1:0] reference_data,
+   input  filter_release_valid, output filter_release_ready, input [REL_W-1:0] filter_release_data,
    input  [10:0] rd_req, input [11*CELL_W-1:0] rd_cell, input [10:0] rd_half,
    input  [10:0] rd_first, input [10:0] rd_race, output [10:0] rd_gnt,
    output rd_valid, output [PORT_W-1:0] rd_port, output rd_resp_half,
    output [BUF_WORD_W-1:0] rd_data, output [CELL_W-1:0] rd_next,
-   input  eg_rel_valid, output eg_rel_ready, input [REL_W-1:0] eg_rel_data,
+   input  egress_release_valid, output egress_release_ready, input [REL_W-1:0] egress_release_data,
    output [10:0] counter_event_valid, output [11*CEV_W-1:0] counter_event_data,
-   output [CELL_COUNT_W-1:0] sts_free_cells,
-   output [4*CELL_COUNT_W-1:0] sts_class_cells,
+   output [CELL_COUNT_W-1:0] status_free_cells,
+   output [4*CELL_COUNT_W-1:0] status_class_cells,
    output init_done
 
 A read request names a cell and its half (word 0 or 1). The response
 comes ``RD_LATENCY`` cycles after ``rd_gnt`` (a localparam of
 ``als_bm``, at most 4), carries the port and half, and on half 1 carries
-the cell's link in ``rd_next``. ``ref_data`` writes the frame table entry
+the cell's link in ``rd_next``. ``reference_data`` writes the frame table entry
 of a committed frame with its reference count, and a count of zero frees
 the frame at once. A release returns ``REL_COUNT`` references.
 
@@ -134,8 +134,8 @@ Lookup engine
 .. code-block:: verilog
 
    input  clk, rst_n,
-   input  [10:0] lkq_valid, output [10:0] lkq_ready, input [11*LKQ_W-1:0] lkq_data,
-   output lkr_valid, output [LKR_W-1:0] lkr_data,
+   input  [10:0] lookup_request_valid, output [10:0] lookup_request_ready, input [11*LKQ_W-1:0] lookup_request_data,
+   output lookup_result_valid, output [LKR_W-1:0] lookup_result_data,
    input  [10:0] cfg_port_en, cfg_port_es,
    input  [11*11-1:0] cfg_flood_mask,         // per ingress port
    input  [47:0] cfg_switch_mac,
@@ -144,12 +144,12 @@ Lookup engine
    input  [31:0] cfg_icycle_len,              // ns
    input  [TIME_W-1:0] tb_offset, tb_cycle_start,
    input  [ICYCLE_W-1:0] tb_cycle_num,
-   input  sc_bank_active, input [ICYCLE_W-1:0] sc_bank_switch_cycle,
+   input  schedule_bank_active, input [ICYCLE_W-1:0] schedule_bank_switch_cycle,
    input  table_req_valid, input [2:0] table_req_target, table_req_op,
    input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
    output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
    output counter_event_valid, output [CEV_W-1:0] counter_event_data,
-   output eev_valid, output [EEV_W-1:0] eev_data,
+   output error_event_valid, output [EEV_W-1:0] error_event_data,
    output init_done
 
 The lookup engine serves targets ``TBL_HASH`` and ``TBL_FLOW``; it
@@ -163,12 +163,12 @@ Commit stage and queues
 .. code-block:: verilog
 
    input  clk, rst_n,
-   input  [10:0] cmq_valid, output [10:0] cmq_ready, input [11*CMQ_W-1:0] cmq_data,
-   output ref_valid, input ref_ready, output [REF_W-1:0] ref_data,
+   input  [10:0] commit_request_valid, output [10:0] commit_request_ready, input [11*CMQ_W-1:0] commit_request_data,
+   output reference_valid, input reference_ready, output [REF_W-1:0] reference_data,
    output rel_valid, input rel_ready, output [REL_W-1:0] rel_data,
-   input  sev_valid, output sev_ready, input [SEV_W-1:0] sev_data,
+   input  schedule_event_valid, output schedule_event_ready, input [SEV_W-1:0] schedule_event_data,
    output event_done_valid, output [PORT_W-1:0] event_done_port,
-   output ttq_valid, input ttq_ready, output [TTQ_W-1:0] ttq_data,
+   output launch_request_valid, input launch_request_ready, output [TTQ_W-1:0] launch_request_data,
    output [QUEUES-1:0] queue_nonempty, output [QUEUES*QE_W-1:0] queue_head,
    input  queue_pop_valid, input [QUEUE_W-1:0] queue_pop_index,
    input  [10:0] cfg_port_es, cfg_port_hold,
@@ -181,8 +181,8 @@ Commit stage and queues
    output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
    output [1:0] counter_event_valid, output [2*CEV_W-1:0] counter_event_data,
    output [CEV_LOST_W-1:0] counter_event_lost,        // refusals not counted, to CNT_LOST
-   output eev_valid, output [EEV_W-1:0] eev_data,
-   output [QPOOL_W:0] sts_pool_free,
+   output error_event_valid, output [EEV_W-1:0] error_event_data,
+   output [QPOOL_W:0] status_pool_free,
    output init_done,
    input  cfg_sync_en,
    output pcf_capture_valid, output [PCFC_W-1:0] pcf_capture_data,
@@ -217,27 +217,27 @@ Timing and egress
    output [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
    output [FULL_NS_W-1:0] tb_cluster_ns,      // full width, for status
    output [ICYCLE_W-1:0] tb_cycle_num, output tb_cycle_pulse,
-   output tb_smp_toggle,
-   output [TIME_W-1:0] tb_smp_local, tb_smp_offset, tb_smp_offset_next, tb_smp_offset_eff,
-   output [RATE_W-1:0] tb_smp_rate,
+   output tb_sample_toggle,
+   output [TIME_W-1:0] tb_sample_local, tb_sample_offset, tb_sample_offset_next, tb_sample_offset_eff,
+   output [RATE_W-1:0] tb_sample_rate,
    input  cfg_sc_switch_req, cfg_sc_tt_en,
-   output sc_bank_active, sc_switch_pending,
-   output [ICYCLE_W-1:0] sc_bank_switch_cycle,
+   output schedule_bank_active, schedule_switch_pending,
+   output [ICYCLE_W-1:0] schedule_bank_switch_cycle,
    input  table_req_valid, input [2:0] table_req_target, table_req_op,
    input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
    output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
-   output sev_valid, input sev_ready, output [SEV_W-1:0] sev_data,
+   output schedule_event_valid, input schedule_event_ready, output [SEV_W-1:0] schedule_event_data,
    input  event_done_valid, input [PORT_W-1:0] event_done_port,
-   input  ttq_valid, output ttq_ready, input [TTQ_W-1:0] ttq_data,
+   input  launch_request_valid, output launch_request_ready, input [TTQ_W-1:0] launch_request_data,
    input  [QUEUES-1:0] queue_nonempty, input [QUEUES*QE_W-1:0] queue_head,
    output queue_pop_valid, output [QUEUE_W-1:0] queue_pop_index,
    output [10:0] rd_req, output [11*CELL_W-1:0] rd_cell, output [10:0] rd_half,
    output [10:0] rd_first, output [10:0] rd_race, input [10:0] rd_gnt,
    input  rd_valid, input [PORT_W-1:0] rd_port, input rd_resp_half,
    input  [BUF_WORD_W-1:0] rd_data, input [CELL_W-1:0] rd_next,
-   output eg_rel_valid, input eg_rel_ready, output [REL_W-1:0] eg_rel_data,
-   output [10:0] txq_valid, input [10:0] txq_ready, output [11*TXB_W-1:0] txq_data,
-   input  [10:0] txq_flush,
+   output egress_release_valid, input egress_release_ready, output [REL_W-1:0] egress_release_data,
+   output [10:0] tx_queue_valid, input [10:0] tx_queue_ready, output [11*TXB_W-1:0] tx_queue_data,
+   input  [10:0] tx_queue_flush,
    input  [10:0] cfg_port_shuffle,
    input  pcf_win_valid, input [TIME_W-1:0] pcf_win_start, pcf_win_end,
    input  [9:0] pcf_win_ports,
@@ -249,11 +249,11 @@ Timing and egress
    output [10:0] counter_event_valid, output [11*CEV_W-1:0] counter_event_data,
    output init_done
 
-The time samples follow ``tb_smp_toggle``: every toggle announces a new
+The time samples follow ``tb_sample_toggle``: every toggle announces a new
 sample, which stays stable for at least ``SAMPLE_HOLD_CYCLES`` core
-cycles. ``tb_smp_local`` is local time in the cycle of the toggle. The
-offset in force is ``tb_smp_offset``, and ``tb_smp_offset_next`` takes its
-place when local time reaches ``tb_smp_offset_eff`` (equal offsets when no
+cycles. ``tb_sample_local`` is local time in the cycle of the toggle. The
+offset in force is ``tb_sample_offset``, and ``tb_sample_offset_next`` takes its
+place when local time reaches ``tb_sample_offset_eff`` (equal offsets when no
 step is pending). Local time is never stepped; cluster time is local time
 plus the offset. The PCF dispatch window (cluster time) comes from the
 synchronization unit and applies to the ports in ``pcf_win_ports`` that
@@ -268,7 +268,7 @@ Register block and host port
 ----------------------------
 
 ``als_regs`` holds every ``cfg_*`` register above and reads every
-``sts_*`` output, the time base and the schedule status. It masters the
+``status_*`` output, the time base and the schedule status. It masters the
 table bus and collects the counter and error streams.
 
 .. code-block:: verilog
@@ -283,7 +283,7 @@ table bus and collects the counter and error streams.
    input  table_timing_done, input [1:0] table_timing_status, input [TBL_DATA_W-1:0] table_timing_rdata,
    input  [CEV_STREAMS-1:0] counter_event_valid, input [CEV_STREAMS*CEV_W-1:0] counter_event_data,
    input  [CEV_LOST_W-1:0] fwd_counter_event_lost,    // from als_fwd, added to CNT_LOST
-   input  [EEV_STREAMS-1:0] eev_valid, input [EEV_STREAMS*EEV_W-1:0] eev_data,
+   input  [EEV_STREAMS-1:0] error_event_valid, input [EEV_STREAMS*EEV_W-1:0] error_event_data,
    input  [9:0] tx_late_pulse, tx_abort_pulse, rx_drop_pulse,
    input  table_sync_done, input [1:0] table_sync_status, input [TBL_DATA_W-1:0] table_sync_rdata,
    output sync_reg_wr_valid, output [7:0] sync_reg_wr_addr,
@@ -294,8 +294,8 @@ table bus and collects the counter and error streams.
    input  sync_state_pulse,
    input  tb_corr_refused_valid, tb_corr_refused_source,
    input  [2:0] init_done,                    // lookup, commit, timing
-   // status: sts_free_cells, sts_class_cells, sts_pool_free, tb_cluster_ns,
-   //         tb_cycle_num, sc_bank_active, sc_switch_pending
+   // status: status_free_cells, status_class_cells, status_pool_free, tb_cluster_ns,
+   //         tb_cycle_num, schedule_bank_active, schedule_switch_pending
    // configuration: every cfg_* output listed for the other blocks
 
 The counter streams are, in order, the eleven ingress streams, the lookup
@@ -317,15 +317,15 @@ is clear.
 
    input  clk, rst_n, sys_ready,
    // s_axis_* and m_axis_* as at the top level
-   output rxq_valid, input rxq_ready, output [RXB_W-1:0] rxq_data,
-   input  txq_valid, output txq_ready, input [TXB_W-1:0] txq_data,
+   output rx_queue_valid, input rx_queue_ready, output [RXB_W-1:0] rx_queue_data,
+   input  tx_queue_valid, output tx_queue_ready, input [TXB_W-1:0] tx_queue_data,
    input  cfg_pcf_to_host,
-   input  pcfb_valid, output pcfb_ready, input [RXB_W-1:0] pcfb_data,
+   input  pcf_frame_valid, output pcf_frame_ready, input [RXB_W-1:0] pcf_frame_data,
    input  host_pcf_push_valid, input [TIME_W-1:0] host_pcf_push_time,
    output host_pcf_room
 
 The host ingress stream carries the host's frames and the PCFs that the
-synchronization unit sends (``pcfb_*``, receive FIFO beats with a host
+synchronization unit sends (``pcf_frame_*``, receive FIFO beats with a host
 header beat), taken whole, the unit's first when both wait at a frame
 boundary. ``s_axis_tready`` stays low while a frame of the unit is taken.
 Each ``host_pcf_push_valid`` stores a receive time, and each frame of reason
@@ -345,7 +345,7 @@ its flip-flop count includes them.
    input  clk, rst_n, sys_ready,
    input  pcf_capture_valid, input [PCFC_W-1:0] pcf_capture_data,   // from als_fwd
    output sync_en,                                          // SYNC_CTRL.EN
-   output pcfb_valid, input pcfb_ready, output [RXB_W-1:0] pcfb_data,  // to als_host
+   output pcf_frame_valid, input pcf_frame_ready, output [RXB_W-1:0] pcf_frame_data,  // to als_host
    input  [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
    input  [ICYCLE_W-1:0] tb_cycle_num, input tb_cycle_pulse,
    input  [31:0] cfg_icycle_len, input [RATE_W-1:0] cfg_tb_rate,
@@ -365,10 +365,10 @@ its flip-flop count includes them.
    input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,
    output table_done, output [1:0] table_status, output [TBL_DATA_W-1:0] table_rdata,
    output [1:0] counter_event_valid, output [2*CEV_W-1:0] counter_event_data,
-   output eev_valid, output [EEV_W-1:0] eev_data,
+   output error_event_valid, output [EEV_W-1:0] error_event_data,
    output state_pulse                                       // IRQ_STATUS.SYNC_STATE
 
-The PCFs of ``pcfb_*`` carry ``HRX_TC_READY`` in their header beat, and
+The PCFs of ``pcf_frame_*`` carry ``HRX_TC_READY`` in their header beat, and
 their transparent clock field holds the received value minus the receive
 time (relays) or minus the local time of the dispatch point (the unit's
 own frames), so that the transmit MAC's add gives the residence time. The

@@ -261,14 +261,14 @@ module als_top (
   assign xgmii9_txc = xgmii_txc[15:8];
 
   // Port FIFOs, index 10 is the host
-  wire [ALL_PORTS-1:0] rxq_valid;
-  wire [ALL_PORTS-1:0] rxq_ready;
-  wire [ALL_PORTS*RXB_W-1:0] rxq_data;
-  wire [ALL_PORTS-1:0] rxq_flush;
-  wire [ALL_PORTS-1:0] txq_valid;
-  wire [ALL_PORTS-1:0] txq_ready;
-  wire [ALL_PORTS*TXB_W-1:0] txq_data;
-  wire [ALL_PORTS-1:0] txq_flush;
+  wire [ALL_PORTS-1:0] rx_queue_valid;
+  wire [ALL_PORTS-1:0] rx_queue_ready;
+  wire [ALL_PORTS*RXB_W-1:0] rx_queue_data;
+  wire [ALL_PORTS-1:0] rx_queue_flush;
+  wire [ALL_PORTS-1:0] tx_queue_valid;
+  wire [ALL_PORTS-1:0] tx_queue_ready;
+  wire [ALL_PORTS*TXB_W-1:0] tx_queue_data;
+  wire [ALL_PORTS-1:0] tx_queue_flush;
   wire [NET_PORTS-1:0] tx_late_pulse;
   wire [NET_PORTS-1:0] tx_abort_pulse;
   wire [NET_PORTS-1:0] port_rx_drop_pulse;
@@ -281,12 +281,12 @@ module als_top (
   wire [FULL_NS_W-1:0] tb_cluster_ns;
   wire [ICYCLE_W-1:0] tb_cycle_num;
   wire tb_cycle_pulse;
-  wire tb_smp_toggle;
-  wire [TIME_W-1:0] tb_smp_local;
-  wire [TIME_W-1:0] tb_smp_offset;
-  wire [TIME_W-1:0] tb_smp_offset_next;
-  wire [TIME_W-1:0] tb_smp_offset_eff;
-  wire [RATE_W-1:0] tb_smp_rate;
+  wire tb_sample_toggle;
+  wire [TIME_W-1:0] tb_sample_local;
+  wire [TIME_W-1:0] tb_sample_offset;
+  wire [TIME_W-1:0] tb_sample_offset_next;
+  wire [TIME_W-1:0] tb_sample_offset_eff;
+  wire [RATE_W-1:0] tb_sample_rate;
 
   // Configuration
   wire sys_ready;
@@ -316,16 +316,16 @@ module als_top (
   wire cfg_sc_tt_en;
 
   // Status
-  wire [CELL_COUNT_W-1:0] sts_free_cells;
-  wire [4*CELL_COUNT_W-1:0] sts_class_cells;
-  wire [QPOOL_W:0] sts_pool_free;
-  wire sc_bank_active;
-  wire sc_switch_pending;
-  wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  wire [CELL_COUNT_W-1:0] status_free_cells;
+  wire [4*CELL_COUNT_W-1:0] status_class_cells;
+  wire [QPOOL_W:0] status_pool_free;
+  wire schedule_bank_active;
+  wire schedule_switch_pending;
+  wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   wire bufsys_init_done;
   wire cls_init_done;
   wire fwd_init_done;
-  wire tim_init_done;
+  wire timing_init_done;
 
   // Table bus
   wire table_req_valid;
@@ -344,35 +344,35 @@ module als_top (
   wire [TBL_DATA_W-1:0] table_timing_rdata;
 
   // Lookup
-  wire [ALL_PORTS-1:0] lkq_valid;
-  wire [ALL_PORTS-1:0] lkq_ready;
-  wire [ALL_PORTS*LKQ_W-1:0] lkq_data;
-  wire lkr_valid;
-  wire [LKR_W-1:0] lkr_data;
+  wire [ALL_PORTS-1:0] lookup_request_valid;
+  wire [ALL_PORTS-1:0] lookup_request_ready;
+  wire [ALL_PORTS*LKQ_W-1:0] lookup_request_data;
+  wire lookup_result_valid;
+  wire [LKR_W-1:0] lookup_result_data;
 
   // Commit and buffer references
-  wire [ALL_PORTS-1:0] cmq_valid;
-  wire [ALL_PORTS-1:0] cmq_ready;
-  wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
-  wire ref_valid;
-  wire ref_ready;
-  wire [REF_W-1:0] ref_data;
-  wire rf_rel_valid;
-  wire rf_rel_ready;
-  wire [REL_W-1:0] rf_rel_data;
-  wire eg_rel_valid;
-  wire eg_rel_ready;
-  wire [REL_W-1:0] eg_rel_data;
+  wire [ALL_PORTS-1:0] commit_request_valid;
+  wire [ALL_PORTS-1:0] commit_request_ready;
+  wire [ALL_PORTS*CMQ_W-1:0] commit_request_data;
+  wire reference_valid;
+  wire reference_ready;
+  wire [REF_W-1:0] reference_data;
+  wire filter_release_valid;
+  wire filter_release_ready;
+  wire [REL_W-1:0] filter_release_data;
+  wire egress_release_valid;
+  wire egress_release_ready;
+  wire [REL_W-1:0] egress_release_data;
 
   // Schedule events and launch requests
-  wire sev_valid;
-  wire sev_ready;
-  wire [SEV_W-1:0] sev_data;
+  wire schedule_event_valid;
+  wire schedule_event_ready;
+  wire [SEV_W-1:0] schedule_event_data;
   wire event_done_valid;
   wire [PORT_W-1:0] event_done_port;
-  wire ttq_valid;
-  wire ttq_ready;
-  wire [TTQ_W-1:0] ttq_data;
+  wire launch_request_valid;
+  wire launch_request_ready;
+  wire [TTQ_W-1:0] launch_request_data;
 
   // Queues
   wire [QUEUES-1:0] queue_nonempty;
@@ -394,41 +394,53 @@ module als_top (
   wire [CELL_W-1:0] rd_next;
 
   // Counter and error streams
-  wire [ALL_PORTS-1:0] ing_cev_valid;
-  wire [ALL_PORTS*CEV_W-1:0] ing_cev_data;
-  wire cls_cev_valid;
-  wire [CEV_W-1:0] cls_cev_data;
-  wire [1:0] fwd_cev_valid;
-  wire [2*CEV_W-1:0] fwd_cev_data;
+  wire [ALL_PORTS-1:0] ingress_counter_event_valid;
+  wire [ALL_PORTS*CEV_W-1:0] ingress_counter_event_data;
+  wire cls_counter_event_valid;
+  wire [CEV_W-1:0] cls_counter_event_data;
+  wire [1:0] fwd_counter_event_valid;
+  wire [2*CEV_W-1:0] fwd_counter_event_data;
   wire [CEV_LOST_W-1:0] fwd_counter_event_lost;
-  wire [ALL_PORTS-1:0] eg_cev_valid;
-  wire [ALL_PORTS*CEV_W-1:0] eg_cev_data;
-  wire cls_eev_valid;
-  wire [EEV_W-1:0] cls_eev_data;
-  wire fwd_eev_valid;
-  wire [EEV_W-1:0] fwd_eev_data;
+  wire [ALL_PORTS-1:0] egress_counter_event_valid;
+  wire [ALL_PORTS*CEV_W-1:0] egress_counter_event_data;
+  wire cls_error_event_valid;
+  wire [EEV_W-1:0] cls_error_event_data;
+  wire fwd_error_event_valid;
+  wire [EEV_W-1:0] fwd_error_event_data;
 
-  wire [1:0] sync_cev_valid;
-  wire [2*CEV_W-1:0] sync_cev_data;
-  wire sync_eev_valid;
-  wire [EEV_W-1:0] sync_eev_data;
+  wire [1:0] sync_counter_event_valid;
+  wire [2*CEV_W-1:0] sync_counter_event_data;
+  wire sync_error_event_valid;
+  wire [EEV_W-1:0] sync_error_event_data;
 
   wire [CEV_STREAMS-1:0] counter_event_valid = {
-    sync_cev_valid, eg_cev_valid, fwd_cev_valid, cls_cev_valid, ing_cev_valid
+    sync_counter_event_valid,
+    egress_counter_event_valid,
+    fwd_counter_event_valid,
+    cls_counter_event_valid,
+    ingress_counter_event_valid
   };
   wire [CEV_STREAMS*CEV_W-1:0] counter_event_data = {
-    sync_cev_data, eg_cev_data, fwd_cev_data, cls_cev_data, ing_cev_data
+    sync_counter_event_data,
+    egress_counter_event_data,
+    fwd_counter_event_data,
+    cls_counter_event_data,
+    ingress_counter_event_data
   };
-  wire [EEV_STREAMS-1:0] eev_valid = {sync_eev_valid, fwd_eev_valid, cls_eev_valid};
-  wire [EEV_STREAMS*EEV_W-1:0] eev_data = {sync_eev_data, fwd_eev_data, cls_eev_data};
+  wire [EEV_STREAMS-1:0] error_event_valid = {
+    sync_error_event_valid, fwd_error_event_valid, cls_error_event_valid
+  };
+  wire [EEV_STREAMS*EEV_W-1:0] error_event_data = {
+    sync_error_event_data, fwd_error_event_data, cls_error_event_data
+  };
 
   // Synchronization unit
   wire sync_en;
   wire pcf_capture_valid;
   wire [PCFC_W-1:0] pcf_capture_data;
-  wire pcfb_valid;
-  wire pcfb_ready;
-  wire [RXB_W-1:0] pcfb_data;
+  wire pcf_frame_valid;
+  wire pcf_frame_ready;
+  wire [RXB_W-1:0] pcf_frame_data;
   wire host_pcf_push_valid;
   wire [TIME_W-1:0] host_pcf_push_time;
   wire host_pcf_room;
@@ -458,7 +470,7 @@ module als_top (
   wire [TBL_STATUS_W-1:0] table_sync_status;
   wire [TBL_DATA_W-1:0] table_sync_rdata;
   wire sync_state_pulse;
-  wire [2:0] init_done = {tim_init_done, fwd_init_done, cls_init_done & bufsys_init_done};
+  wire [2:0] init_done = {timing_init_done, fwd_init_done, cls_init_done & bufsys_init_done};
 
   // 1G ports
   genvar port_index;
@@ -467,35 +479,35 @@ module als_top (
       als_port_1g #(
           .PORT(port_index)
       ) u_port (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .gmii_rx_clk       (gmii_rx_clk[port_index]),
-          .gmii_rx_rst_n     (gmii_rx_rst_n[port_index]),
-          .gmii_rxd          (gmii_rxd[port_index*8+:8]),
-          .gmii_rx_dv        (gmii_rx_dv[port_index]),
-          .gmii_rx_er        (gmii_rx_er[port_index]),
-          .gmii_tx_clk       (gmii_tx_clk[port_index]),
-          .gmii_tx_rst_n     (gmii_tx_rst_n[port_index]),
-          .gmii_txd          (gmii_txd[port_index*8+:8]),
-          .gmii_tx_en        (gmii_tx_en[port_index]),
-          .gmii_tx_er        (gmii_tx_er[port_index]),
-          .rxq_valid         (rxq_valid[port_index]),
-          .rxq_ready         (rxq_ready[port_index]),
-          .rxq_data          (rxq_data[port_index*RXB_W+:RXB_W]),
-          .rxq_flush         (rxq_flush[port_index]),
-          .txq_valid         (txq_valid[port_index]),
-          .txq_ready         (txq_ready[port_index]),
-          .txq_data          (txq_data[port_index*TXB_W+:TXB_W]),
-          .txq_flush         (txq_flush[port_index]),
-          .tb_smp_toggle     (tb_smp_toggle),
-          .tb_smp_local      (tb_smp_local),
-          .tb_smp_offset     (tb_smp_offset),
-          .tb_smp_offset_next(tb_smp_offset_next),
-          .tb_smp_offset_eff (tb_smp_offset_eff),
-          .tb_smp_rate       (tb_smp_rate),
-          .tx_late_pulse     (tx_late_pulse[port_index]),
-          .tx_abort_pulse    (tx_abort_pulse[port_index]),
-          .rx_drop_pulse     (port_rx_drop_pulse[port_index])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .gmii_rx_clk          (gmii_rx_clk[port_index]),
+          .gmii_rx_rst_n        (gmii_rx_rst_n[port_index]),
+          .gmii_rxd             (gmii_rxd[port_index*8+:8]),
+          .gmii_rx_dv           (gmii_rx_dv[port_index]),
+          .gmii_rx_er           (gmii_rx_er[port_index]),
+          .gmii_tx_clk          (gmii_tx_clk[port_index]),
+          .gmii_tx_rst_n        (gmii_tx_rst_n[port_index]),
+          .gmii_txd             (gmii_txd[port_index*8+:8]),
+          .gmii_tx_en           (gmii_tx_en[port_index]),
+          .gmii_tx_er           (gmii_tx_er[port_index]),
+          .rx_queue_valid       (rx_queue_valid[port_index]),
+          .rx_queue_ready       (rx_queue_ready[port_index]),
+          .rx_queue_data        (rx_queue_data[port_index*RXB_W+:RXB_W]),
+          .rx_queue_flush       (rx_queue_flush[port_index]),
+          .tx_queue_valid       (tx_queue_valid[port_index]),
+          .tx_queue_ready       (tx_queue_ready[port_index]),
+          .tx_queue_data        (tx_queue_data[port_index*TXB_W+:TXB_W]),
+          .tx_queue_flush       (tx_queue_flush[port_index]),
+          .tb_sample_toggle     (tb_sample_toggle),
+          .tb_sample_local      (tb_sample_local),
+          .tb_sample_offset     (tb_sample_offset),
+          .tb_sample_offset_next(tb_sample_offset_next),
+          .tb_sample_offset_eff (tb_sample_offset_eff),
+          .tb_sample_rate       (tb_sample_rate),
+          .tx_late_pulse        (tx_late_pulse[port_index]),
+          .tx_abort_pulse       (tx_abort_pulse[port_index]),
+          .rx_drop_pulse        (port_rx_drop_pulse[port_index])
       );
     end
 
@@ -504,40 +516,40 @@ module als_top (
       als_port_10g #(
           .PORT(FIRST_XGMII_PORT + port_index)
       ) u_port (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .xgmii_rx_clk      (xgmii_rx_clk[port_index]),
-          .xgmii_rx_rst_n    (xgmii_rx_rst_n[port_index]),
-          .xgmii_rxd         (xgmii_rxd[port_index*64+:64]),
-          .xgmii_rxc         (xgmii_rxc[port_index*8+:8]),
-          .xgmii_tx_clk      (xgmii_tx_clk[port_index]),
-          .xgmii_tx_rst_n    (xgmii_tx_rst_n[port_index]),
-          .xgmii_txd         (xgmii_txd[port_index*64+:64]),
-          .xgmii_txc         (xgmii_txc[port_index*8+:8]),
-          .rxq_valid         (rxq_valid[FIRST_XGMII_PORT+port_index]),
-          .rxq_ready         (rxq_ready[FIRST_XGMII_PORT+port_index]),
-          .rxq_data          (rxq_data[(FIRST_XGMII_PORT+port_index)*RXB_W+:RXB_W]),
-          .rxq_flush         (rxq_flush[FIRST_XGMII_PORT+port_index]),
-          .txq_valid         (txq_valid[FIRST_XGMII_PORT+port_index]),
-          .txq_ready         (txq_ready[FIRST_XGMII_PORT+port_index]),
-          .txq_data          (txq_data[(FIRST_XGMII_PORT+port_index)*TXB_W+:TXB_W]),
-          .txq_flush         (txq_flush[FIRST_XGMII_PORT+port_index]),
-          .tb_smp_toggle     (tb_smp_toggle),
-          .tb_smp_local      (tb_smp_local),
-          .tb_smp_offset     (tb_smp_offset),
-          .tb_smp_offset_next(tb_smp_offset_next),
-          .tb_smp_offset_eff (tb_smp_offset_eff),
-          .tb_smp_rate       (tb_smp_rate),
-          .tx_late_pulse     (tx_late_pulse[FIRST_XGMII_PORT+port_index]),
-          .tx_abort_pulse    (tx_abort_pulse[FIRST_XGMII_PORT+port_index]),
-          .rx_drop_pulse     (port_rx_drop_pulse[FIRST_XGMII_PORT+port_index])
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .xgmii_rx_clk         (xgmii_rx_clk[port_index]),
+          .xgmii_rx_rst_n       (xgmii_rx_rst_n[port_index]),
+          .xgmii_rxd            (xgmii_rxd[port_index*64+:64]),
+          .xgmii_rxc            (xgmii_rxc[port_index*8+:8]),
+          .xgmii_tx_clk         (xgmii_tx_clk[port_index]),
+          .xgmii_tx_rst_n       (xgmii_tx_rst_n[port_index]),
+          .xgmii_txd            (xgmii_txd[port_index*64+:64]),
+          .xgmii_txc            (xgmii_txc[port_index*8+:8]),
+          .rx_queue_valid       (rx_queue_valid[FIRST_XGMII_PORT+port_index]),
+          .rx_queue_ready       (rx_queue_ready[FIRST_XGMII_PORT+port_index]),
+          .rx_queue_data        (rx_queue_data[(FIRST_XGMII_PORT+port_index)*RXB_W+:RXB_W]),
+          .rx_queue_flush       (rx_queue_flush[FIRST_XGMII_PORT+port_index]),
+          .tx_queue_valid       (tx_queue_valid[FIRST_XGMII_PORT+port_index]),
+          .tx_queue_ready       (tx_queue_ready[FIRST_XGMII_PORT+port_index]),
+          .tx_queue_data        (tx_queue_data[(FIRST_XGMII_PORT+port_index)*TXB_W+:TXB_W]),
+          .tx_queue_flush       (tx_queue_flush[FIRST_XGMII_PORT+port_index]),
+          .tb_sample_toggle     (tb_sample_toggle),
+          .tb_sample_local      (tb_sample_local),
+          .tb_sample_offset     (tb_sample_offset),
+          .tb_sample_offset_next(tb_sample_offset_next),
+          .tb_sample_offset_eff (tb_sample_offset_eff),
+          .tb_sample_rate       (tb_sample_rate),
+          .tx_late_pulse        (tx_late_pulse[FIRST_XGMII_PORT+port_index]),
+          .tx_abort_pulse       (tx_abort_pulse[FIRST_XGMII_PORT+port_index]),
+          .rx_drop_pulse        (port_rx_drop_pulse[FIRST_XGMII_PORT+port_index])
       );
     end
   endgenerate
 
   // The host port has no FIFO reset of its own
-  assign rxq_flush[HOST_PORT] = 1'b0;
-  assign txq_flush[HOST_PORT] = 1'b0;
+  assign rx_queue_flush[HOST_PORT] = 1'b0;
+  assign tx_queue_flush[HOST_PORT] = 1'b0;
 
   als_host u_host (
       .clk                (clk),
@@ -555,243 +567,243 @@ module als_top (
       .m_axis_tready      (m_axis_tready),
       .m_axis_tlast       (m_axis_tlast),
       .m_axis_tuser       (m_axis_tuser),
-      .rxq_valid          (rxq_valid[HOST_PORT]),
-      .rxq_ready          (rxq_ready[HOST_PORT]),
-      .rxq_data           (rxq_data[HOST_PORT*RXB_W+:RXB_W]),
-      .txq_valid          (txq_valid[HOST_PORT]),
-      .txq_ready          (txq_ready[HOST_PORT]),
-      .txq_data           (txq_data[HOST_PORT*TXB_W+:TXB_W]),
+      .rx_queue_valid     (rx_queue_valid[HOST_PORT]),
+      .rx_queue_ready     (rx_queue_ready[HOST_PORT]),
+      .rx_queue_data      (rx_queue_data[HOST_PORT*RXB_W+:RXB_W]),
+      .tx_queue_valid     (tx_queue_valid[HOST_PORT]),
+      .tx_queue_ready     (tx_queue_ready[HOST_PORT]),
+      .tx_queue_data      (tx_queue_data[HOST_PORT*TXB_W+:TXB_W]),
       .cfg_pcf_to_host    (cfg_pcf_to_host),
-      .pcfb_valid         (pcfb_valid),
-      .pcfb_ready         (pcfb_ready),
-      .pcfb_data          (pcfb_data),
+      .pcf_frame_valid    (pcf_frame_valid),
+      .pcf_frame_ready    (pcf_frame_ready),
+      .pcf_frame_data     (pcf_frame_data),
       .host_pcf_push_valid(host_pcf_push_valid),
       .host_pcf_push_time (host_pcf_push_time),
       .host_pcf_room      (host_pcf_room)
   );
 
   als_bufsys u_bufsys (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .sys_ready          (sys_ready),
-      .rxq_valid          (rxq_valid),
-      .rxq_ready          (rxq_ready),
-      .rxq_data           (rxq_data),
-      .rxq_flush          (rxq_flush),
-      .cfg_port_en        (cfg_port_en),
-      .cfg_rtag_etype     (cfg_rtag_etype),
-      .cfg_pcf_etype      (cfg_pcf_etype),
-      .cfg_quota          (cfg_quota),
-      .cfg_rsv_tt         (cfg_rsv_tt),
-      .cfg_rsv_pcf        (cfg_rsv_pcf),
-      .tb_local           (tb_local),
-      .lkq_valid          (lkq_valid),
-      .lkq_ready          (lkq_ready),
-      .lkq_data           (lkq_data),
-      .lkr_valid          (lkr_valid),
-      .lkr_data           (lkr_data),
-      .cmq_valid          (cmq_valid),
-      .cmq_ready          (cmq_ready),
-      .cmq_data           (cmq_data),
-      .ref_valid          (ref_valid),
-      .ref_ready          (ref_ready),
-      .ref_data           (ref_data),
-      .rf_rel_valid       (rf_rel_valid),
-      .rf_rel_ready       (rf_rel_ready),
-      .rf_rel_data        (rf_rel_data),
-      .rd_req             (rd_req),
-      .rd_cell            (rd_cell),
-      .rd_half            (rd_half),
-      .rd_first           (rd_first),
-      .rd_race            (rd_race),
-      .rd_gnt             (rd_gnt),
-      .rd_valid           (rd_valid),
-      .rd_port            (rd_port),
-      .rd_resp_half       (rd_resp_half),
-      .rd_data            (rd_data),
-      .rd_next            (rd_next),
-      .eg_rel_valid       (eg_rel_valid),
-      .eg_rel_ready       (eg_rel_ready),
-      .eg_rel_data        (eg_rel_data),
-      .counter_event_valid(ing_cev_valid),
-      .counter_event_data (ing_cev_data),
-      .sts_free_cells     (sts_free_cells),
-      .sts_class_cells    (sts_class_cells),
-      .init_done          (bufsys_init_done)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .sys_ready           (sys_ready),
+      .rx_queue_valid      (rx_queue_valid),
+      .rx_queue_ready      (rx_queue_ready),
+      .rx_queue_data       (rx_queue_data),
+      .rx_queue_flush      (rx_queue_flush),
+      .cfg_port_en         (cfg_port_en),
+      .cfg_rtag_etype      (cfg_rtag_etype),
+      .cfg_pcf_etype       (cfg_pcf_etype),
+      .cfg_quota           (cfg_quota),
+      .cfg_rsv_tt          (cfg_rsv_tt),
+      .cfg_rsv_pcf         (cfg_rsv_pcf),
+      .tb_local            (tb_local),
+      .lookup_request_valid(lookup_request_valid),
+      .lookup_request_ready(lookup_request_ready),
+      .lookup_request_data (lookup_request_data),
+      .lookup_result_valid (lookup_result_valid),
+      .lookup_result_data  (lookup_result_data),
+      .commit_request_valid(commit_request_valid),
+      .commit_request_ready(commit_request_ready),
+      .commit_request_data (commit_request_data),
+      .reference_valid     (reference_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .filter_release_valid(filter_release_valid),
+      .filter_release_ready(filter_release_ready),
+      .filter_release_data (filter_release_data),
+      .rd_req              (rd_req),
+      .rd_cell             (rd_cell),
+      .rd_half             (rd_half),
+      .rd_first            (rd_first),
+      .rd_race             (rd_race),
+      .rd_gnt              (rd_gnt),
+      .rd_valid            (rd_valid),
+      .rd_port             (rd_port),
+      .rd_resp_half        (rd_resp_half),
+      .rd_data             (rd_data),
+      .rd_next             (rd_next),
+      .egress_release_valid(egress_release_valid),
+      .egress_release_ready(egress_release_ready),
+      .egress_release_data (egress_release_data),
+      .counter_event_valid (ingress_counter_event_valid),
+      .counter_event_data  (ingress_counter_event_data),
+      .status_free_cells   (status_free_cells),
+      .status_class_cells  (status_class_cells),
+      .init_done           (bufsys_init_done)
   );
 
   als_cls u_cls (
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lookup_request_valid      (lookup_request_valid),
+      .lookup_request_ready      (lookup_request_ready),
+      .lookup_request_data       (lookup_request_data),
+      .lookup_result_valid       (lookup_result_valid),
+      .lookup_result_data        (lookup_result_data),
+      .cfg_port_en               (cfg_port_en),
+      .cfg_port_es               (cfg_port_es),
+      .cfg_flood_mask            (cfg_flood_mask),
+      .cfg_switch_mac            (cfg_switch_mac),
+      .cfg_pcf_etype             (cfg_pcf_etype),
+      .cfg_pcf_to_host           (cfg_pcf_to_host),
+      .cfg_icycle_len            (cfg_icycle_len),
+      .tb_offset                 (tb_offset),
+      .tb_cycle_start            (tb_cycle_start),
+      .tb_cycle_num              (tb_cycle_num),
+      .schedule_bank_active      (schedule_bank_active),
+      .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
+      .table_req_valid           (table_req_valid),
+      .table_req_target          (table_req_target),
+      .table_req_op              (table_req_op),
+      .table_req_addr            (table_req_addr),
+      .table_req_wdata           (table_req_wdata),
+      .table_done                (table_cls_done),
+      .table_status              (table_cls_status),
+      .table_rdata               (table_cls_rdata),
+      .counter_event_valid       (cls_counter_event_valid),
+      .counter_event_data        (cls_counter_event_data),
+      .error_event_valid         (cls_error_event_valid),
+      .error_event_data          (cls_error_event_data),
+      .init_done                 (cls_init_done)
+  );
+
+  als_fwd u_fwd (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .lkq_valid           (lkq_valid),
-      .lkq_ready           (lkq_ready),
-      .lkq_data            (lkq_data),
-      .lkr_valid           (lkr_valid),
-      .lkr_data            (lkr_data),
-      .cfg_port_en         (cfg_port_en),
+      .commit_request_valid(commit_request_valid),
+      .commit_request_ready(commit_request_ready),
+      .commit_request_data (commit_request_data),
+      .reference_valid     (reference_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .rel_valid           (filter_release_valid),
+      .rel_ready           (filter_release_ready),
+      .rel_data            (filter_release_data),
+      .schedule_event_valid(schedule_event_valid),
+      .schedule_event_ready(schedule_event_ready),
+      .schedule_event_data (schedule_event_data),
+      .event_done_valid    (event_done_valid),
+      .event_done_port     (event_done_port),
+      .launch_request_valid(launch_request_valid),
+      .launch_request_ready(launch_request_ready),
+      .launch_request_data (launch_request_data),
+      .queue_nonempty      (queue_nonempty),
+      .queue_head          (queue_head),
+      .queue_pop_valid     (queue_pop_valid),
+      .queue_pop_index     (queue_pop_index),
       .cfg_port_es         (cfg_port_es),
-      .cfg_flood_mask      (cfg_flood_mask),
-      .cfg_switch_mac      (cfg_switch_mac),
-      .cfg_pcf_etype       (cfg_pcf_etype),
-      .cfg_pcf_to_host     (cfg_pcf_to_host),
-      .cfg_icycle_len      (cfg_icycle_len),
-      .tb_offset           (tb_offset),
-      .tb_cycle_start      (tb_cycle_start),
+      .cfg_port_hold       (cfg_port_hold),
+      .cfg_seq_window      (cfg_seq_window),
+      .cfg_seq_resync      (cfg_seq_resync),
+      .cfg_pool_rsv_pcf    (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race   (cfg_pool_rsv_race),
+      .cfg_qlim_cells      (cfg_qlim_cells),
       .tb_cycle_num        (tb_cycle_num),
-      .sc_bank_active      (sc_bank_active),
-      .sc_bank_switch_cycle(sc_bank_switch_cycle),
+      .tb_cycle_pulse      (tb_cycle_pulse),
       .table_req_valid     (table_req_valid),
       .table_req_target    (table_req_target),
       .table_req_op        (table_req_op),
       .table_req_addr      (table_req_addr),
       .table_req_wdata     (table_req_wdata),
-      .table_done          (table_cls_done),
-      .table_status        (table_cls_status),
-      .table_rdata         (table_cls_rdata),
-      .counter_event_valid (cls_cev_valid),
-      .counter_event_data  (cls_cev_data),
-      .eev_valid           (cls_eev_valid),
-      .eev_data            (cls_eev_data),
-      .init_done           (cls_init_done)
-  );
-
-  als_fwd u_fwd (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cmq_valid          (cmq_valid),
-      .cmq_ready          (cmq_ready),
-      .cmq_data           (cmq_data),
-      .ref_valid          (ref_valid),
-      .ref_ready          (ref_ready),
-      .ref_data           (ref_data),
-      .rel_valid          (rf_rel_valid),
-      .rel_ready          (rf_rel_ready),
-      .rel_data           (rf_rel_data),
-      .sev_valid          (sev_valid),
-      .sev_ready          (sev_ready),
-      .sev_data           (sev_data),
-      .event_done_valid   (event_done_valid),
-      .event_done_port    (event_done_port),
-      .ttq_valid          (ttq_valid),
-      .ttq_ready          (ttq_ready),
-      .ttq_data           (ttq_data),
-      .queue_nonempty     (queue_nonempty),
-      .queue_head         (queue_head),
-      .queue_pop_valid    (queue_pop_valid),
-      .queue_pop_index    (queue_pop_index),
-      .cfg_port_es        (cfg_port_es),
-      .cfg_port_hold      (cfg_port_hold),
-      .cfg_seq_window     (cfg_seq_window),
-      .cfg_seq_resync     (cfg_seq_resync),
-      .cfg_pool_rsv_pcf   (cfg_pool_rsv_pcf),
-      .cfg_pool_rsv_race  (cfg_pool_rsv_race),
-      .cfg_qlim_cells     (cfg_qlim_cells),
-      .tb_cycle_num       (tb_cycle_num),
-      .tb_cycle_pulse     (tb_cycle_pulse),
-      .table_req_valid    (table_req_valid),
-      .table_req_target   (table_req_target),
-      .table_req_op       (table_req_op),
-      .table_req_addr     (table_req_addr),
-      .table_req_wdata    (table_req_wdata),
-      .table_done         (table_fwd_done),
-      .table_status       (table_fwd_status),
-      .table_rdata        (table_fwd_rdata),
-      .counter_event_valid(fwd_cev_valid),
-      .counter_event_data (fwd_cev_data),
-      .counter_event_lost (fwd_counter_event_lost),
-      .eev_valid          (fwd_eev_valid),
-      .eev_data           (fwd_eev_data),
-      .sts_pool_free      (sts_pool_free),
-      .init_done          (fwd_init_done),
-      .cfg_sync_en        (sync_en),
-      .pcf_capture_valid  (pcf_capture_valid),
-      .pcf_capture_data   (pcf_capture_data),
-      .host_pcf_push_valid(host_pcf_push_valid),
-      .host_pcf_push_time (host_pcf_push_time),
-      .host_pcf_room      (host_pcf_room)
+      .table_done          (table_fwd_done),
+      .table_status        (table_fwd_status),
+      .table_rdata         (table_fwd_rdata),
+      .counter_event_valid (fwd_counter_event_valid),
+      .counter_event_data  (fwd_counter_event_data),
+      .counter_event_lost  (fwd_counter_event_lost),
+      .error_event_valid   (fwd_error_event_valid),
+      .error_event_data    (fwd_error_event_data),
+      .status_pool_free    (status_pool_free),
+      .init_done           (fwd_init_done),
+      .cfg_sync_en         (sync_en),
+      .pcf_capture_valid   (pcf_capture_valid),
+      .pcf_capture_data    (pcf_capture_data),
+      .host_pcf_push_valid (host_pcf_push_valid),
+      .host_pcf_push_time  (host_pcf_push_time),
+      .host_pcf_room       (host_pcf_room)
   );
 
   als_timing u_timing (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .cfg_tb_rate           (cfg_tb_rate),
-      .cfg_icycle_len        (cfg_icycle_len),
-      .cfg_cluster_k         (cfg_cluster_k),
-      .cfg_tb_corr_valid     (cfg_tb_corr_valid),
-      .cfg_tb_corr_offset    (cfg_tb_corr_offset),
-      .tb_local              (tb_local),
-      .tb_cluster            (tb_cluster),
-      .tb_offset             (tb_offset),
-      .tb_cycle_start        (tb_cycle_start),
-      .tb_cluster_ns         (tb_cluster_ns),
-      .tb_cycle_num          (tb_cycle_num),
-      .tb_cycle_pulse        (tb_cycle_pulse),
-      .tb_smp_toggle         (tb_smp_toggle),
-      .tb_smp_local          (tb_smp_local),
-      .tb_smp_offset         (tb_smp_offset),
-      .tb_smp_offset_next    (tb_smp_offset_next),
-      .tb_smp_offset_eff     (tb_smp_offset_eff),
-      .tb_smp_rate           (tb_smp_rate),
-      .cfg_sc_switch_req     (cfg_sc_switch_req),
-      .cfg_sc_tt_en          (cfg_sc_tt_en),
-      .sc_bank_active        (sc_bank_active),
-      .sc_switch_pending     (sc_switch_pending),
-      .sc_bank_switch_cycle  (sc_bank_switch_cycle),
-      .table_req_valid       (table_req_valid),
-      .table_req_target      (table_req_target),
-      .table_req_op          (table_req_op),
-      .table_req_addr        (table_req_addr),
-      .table_req_wdata       (table_req_wdata),
-      .table_done            (table_timing_done),
-      .table_status          (table_timing_status),
-      .table_rdata           (table_timing_rdata),
-      .sev_valid             (sev_valid),
-      .sev_ready             (sev_ready),
-      .sev_data              (sev_data),
-      .event_done_valid      (event_done_valid),
-      .event_done_port       (event_done_port),
-      .ttq_valid             (ttq_valid),
-      .ttq_ready             (ttq_ready),
-      .ttq_data              (ttq_data),
-      .queue_nonempty        (queue_nonempty),
-      .queue_head            (queue_head),
-      .queue_pop_valid       (queue_pop_valid),
-      .queue_pop_index       (queue_pop_index),
-      .rd_req                (rd_req),
-      .rd_cell               (rd_cell),
-      .rd_half               (rd_half),
-      .rd_first              (rd_first),
-      .rd_race               (rd_race),
-      .rd_gnt                (rd_gnt),
-      .rd_valid              (rd_valid),
-      .rd_port               (rd_port),
-      .rd_resp_half          (rd_resp_half),
-      .rd_data               (rd_data),
-      .rd_next               (rd_next),
-      .eg_rel_valid          (eg_rel_valid),
-      .eg_rel_ready          (eg_rel_ready),
-      .eg_rel_data           (eg_rel_data),
-      .txq_valid             (txq_valid),
-      .txq_ready             (txq_ready),
-      .txq_data              (txq_data),
-      .txq_flush             (txq_flush),
-      .cfg_port_shuffle      (cfg_port_shuffle),
-      .pcf_win_valid         (pcf_win_valid),
-      .pcf_win_start         (pcf_win_start),
-      .pcf_win_end           (pcf_win_end),
-      .pcf_win_ports         (pcf_win_ports),
-      .sync_corr_valid       (sync_corr_valid),
-      .sync_corr_offset      (sync_corr_offset),
-      .sync_rate_adj         (sync_rate_adj),
-      .sync_load_valid       (sync_load_valid),
-      .sync_load_offset      (sync_load_offset),
-      .sync_load_cycle       (sync_load_cycle),
-      .sync_load_start       (sync_load_start),
-      .tb_corr_refused_valid (tb_corr_refused_valid),
-      .tb_corr_refused_source(tb_corr_refused_source),
-      .counter_event_valid   (eg_cev_valid),
-      .counter_event_data    (eg_cev_data),
-      .init_done             (tim_init_done)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .cfg_tb_rate               (cfg_tb_rate),
+      .cfg_icycle_len            (cfg_icycle_len),
+      .cfg_cluster_k             (cfg_cluster_k),
+      .cfg_tb_corr_valid         (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset        (cfg_tb_corr_offset),
+      .tb_local                  (tb_local),
+      .tb_cluster                (tb_cluster),
+      .tb_offset                 (tb_offset),
+      .tb_cycle_start            (tb_cycle_start),
+      .tb_cluster_ns             (tb_cluster_ns),
+      .tb_cycle_num              (tb_cycle_num),
+      .tb_cycle_pulse            (tb_cycle_pulse),
+      .tb_sample_toggle          (tb_sample_toggle),
+      .tb_sample_local           (tb_sample_local),
+      .tb_sample_offset          (tb_sample_offset),
+      .tb_sample_offset_next     (tb_sample_offset_next),
+      .tb_sample_offset_eff      (tb_sample_offset_eff),
+      .tb_sample_rate            (tb_sample_rate),
+      .cfg_sc_switch_req         (cfg_sc_switch_req),
+      .cfg_sc_tt_en              (cfg_sc_tt_en),
+      .schedule_bank_active      (schedule_bank_active),
+      .schedule_switch_pending   (schedule_switch_pending),
+      .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
+      .table_req_valid           (table_req_valid),
+      .table_req_target          (table_req_target),
+      .table_req_op              (table_req_op),
+      .table_req_addr            (table_req_addr),
+      .table_req_wdata           (table_req_wdata),
+      .table_done                (table_timing_done),
+      .table_status              (table_timing_status),
+      .table_rdata               (table_timing_rdata),
+      .schedule_event_valid      (schedule_event_valid),
+      .schedule_event_ready      (schedule_event_ready),
+      .schedule_event_data       (schedule_event_data),
+      .event_done_valid          (event_done_valid),
+      .event_done_port           (event_done_port),
+      .launch_request_valid      (launch_request_valid),
+      .launch_request_ready      (launch_request_ready),
+      .launch_request_data       (launch_request_data),
+      .queue_nonempty            (queue_nonempty),
+      .queue_head                (queue_head),
+      .queue_pop_valid           (queue_pop_valid),
+      .queue_pop_index           (queue_pop_index),
+      .rd_req                    (rd_req),
+      .rd_cell                   (rd_cell),
+      .rd_half                   (rd_half),
+      .rd_first                  (rd_first),
+      .rd_race                   (rd_race),
+      .rd_gnt                    (rd_gnt),
+      .rd_valid                  (rd_valid),
+      .rd_port                   (rd_port),
+      .rd_resp_half              (rd_resp_half),
+      .rd_data                   (rd_data),
+      .rd_next                   (rd_next),
+      .egress_release_valid      (egress_release_valid),
+      .egress_release_ready      (egress_release_ready),
+      .egress_release_data       (egress_release_data),
+      .tx_queue_valid            (tx_queue_valid),
+      .tx_queue_ready            (tx_queue_ready),
+      .tx_queue_data             (tx_queue_data),
+      .tx_queue_flush            (tx_queue_flush),
+      .cfg_port_shuffle          (cfg_port_shuffle),
+      .pcf_win_valid             (pcf_win_valid),
+      .pcf_win_start             (pcf_win_start),
+      .pcf_win_end               (pcf_win_end),
+      .pcf_win_ports             (pcf_win_ports),
+      .sync_corr_valid           (sync_corr_valid),
+      .sync_corr_offset          (sync_corr_offset),
+      .sync_rate_adj             (sync_rate_adj),
+      .sync_load_valid           (sync_load_valid),
+      .sync_load_offset          (sync_load_offset),
+      .sync_load_cycle           (sync_load_cycle),
+      .sync_load_start           (sync_load_start),
+      .tb_corr_refused_valid     (tb_corr_refused_valid),
+      .tb_corr_refused_source    (tb_corr_refused_source),
+      .counter_event_valid       (egress_counter_event_valid),
+      .counter_event_data        (egress_counter_event_data),
+      .init_done                 (timing_init_done)
   );
 
   als_sync u_sync (
@@ -801,9 +813,9 @@ module als_top (
       .pcf_capture_valid     (pcf_capture_valid),
       .pcf_capture_data      (pcf_capture_data),
       .sync_en               (sync_en),
-      .pcfb_valid            (pcfb_valid),
-      .pcfb_ready            (pcfb_ready),
-      .pcfb_data             (pcfb_data),
+      .pcf_frame_valid       (pcf_frame_valid),
+      .pcf_frame_ready       (pcf_frame_ready),
+      .pcf_frame_data        (pcf_frame_data),
       .tb_local              (tb_local),
       .tb_cluster            (tb_cluster),
       .tb_offset             (tb_offset),
@@ -844,106 +856,106 @@ module als_top (
       .table_done            (table_sync_done),
       .table_status          (table_sync_status),
       .table_rdata           (table_sync_rdata),
-      .counter_event_valid   (sync_cev_valid),
-      .counter_event_data    (sync_cev_data),
-      .eev_valid             (sync_eev_valid),
-      .eev_data              (sync_eev_data),
+      .counter_event_valid   (sync_counter_event_valid),
+      .counter_event_data    (sync_counter_event_data),
+      .error_event_valid     (sync_error_event_valid),
+      .error_event_data      (sync_error_event_data),
       .state_pulse           (sync_state_pulse)
   );
 
   als_regs u_regs (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .s_axil_awaddr         (s_axil_awaddr),
-      .s_axil_awprot         (s_axil_awprot),
-      .s_axil_awvalid        (s_axil_awvalid),
-      .s_axil_awready        (s_axil_awready),
-      .s_axil_wdata          (s_axil_wdata),
-      .s_axil_wstrb          (s_axil_wstrb),
-      .s_axil_wvalid         (s_axil_wvalid),
-      .s_axil_wready         (s_axil_wready),
-      .s_axil_bresp          (s_axil_bresp),
-      .s_axil_bvalid         (s_axil_bvalid),
-      .s_axil_bready         (s_axil_bready),
-      .s_axil_araddr         (s_axil_araddr),
-      .s_axil_arprot         (s_axil_arprot),
-      .s_axil_arvalid        (s_axil_arvalid),
-      .s_axil_arready        (s_axil_arready),
-      .s_axil_rdata          (s_axil_rdata),
-      .s_axil_rresp          (s_axil_rresp),
-      .s_axil_rvalid         (s_axil_rvalid),
-      .s_axil_rready         (s_axil_rready),
-      .irq                   (irq),
-      .sys_ready             (sys_ready),
-      .table_req_valid       (table_req_valid),
-      .table_req_target      (table_req_target),
-      .table_req_op          (table_req_op),
-      .table_req_addr        (table_req_addr),
-      .table_req_wdata       (table_req_wdata),
-      .table_cls_done        (table_cls_done),
-      .table_cls_status      (table_cls_status),
-      .table_cls_rdata       (table_cls_rdata),
-      .table_fwd_done        (table_fwd_done),
-      .table_fwd_status      (table_fwd_status),
-      .table_fwd_rdata       (table_fwd_rdata),
-      .table_timing_done     (table_timing_done),
-      .table_timing_status   (table_timing_status),
-      .table_timing_rdata    (table_timing_rdata),
-      .table_sync_done       (table_sync_done),
-      .table_sync_status     (table_sync_status),
-      .table_sync_rdata      (table_sync_rdata),
-      .sync_reg_wr_valid     (sync_reg_wr_valid),
-      .sync_reg_wr_addr      (sync_reg_wr_addr),
-      .sync_reg_wr_data      (sync_reg_wr_data),
-      .sync_reg_wr_strb      (sync_reg_wr_strb),
-      .sync_reg_wr_error     (sync_reg_wr_error),
-      .sync_reg_rd_valid     (sync_reg_rd_valid),
-      .sync_reg_rd_addr      (sync_reg_rd_addr),
-      .sync_reg_rd_data      (sync_reg_rd_data),
-      .sync_reg_rd_error     (sync_reg_rd_error),
-      .sync_state_pulse      (sync_state_pulse),
-      .counter_event_valid   (counter_event_valid),
-      .counter_event_data    (counter_event_data),
-      .fwd_counter_event_lost(fwd_counter_event_lost),
-      .eev_valid             (eev_valid),
-      .eev_data              (eev_data),
-      .tx_late_pulse         (tx_late_pulse),
-      .tx_abort_pulse        (tx_abort_pulse),
-      .rx_drop_pulse         (port_rx_drop_pulse),
-      .tb_corr_refused_valid (tb_corr_refused_valid),
-      .tb_corr_refused_source(tb_corr_refused_source),
-      .init_done             (init_done),
-      .sts_free_cells        (sts_free_cells),
-      .sts_class_cells       (sts_class_cells),
-      .sts_pool_free         (sts_pool_free),
-      .tb_cluster_ns         (tb_cluster_ns),
-      .tb_cycle_num          (tb_cycle_num),
-      .sc_bank_active        (sc_bank_active),
-      .sc_switch_pending     (sc_switch_pending),
-      .cfg_port_en           (cfg_port_en),
-      .cfg_port_es           (cfg_port_es),
-      .cfg_port_hold         (cfg_port_hold),
-      .cfg_port_shuffle      (cfg_port_shuffle),
-      .cfg_flood_mask        (cfg_flood_mask),
-      .cfg_switch_mac        (cfg_switch_mac),
-      .cfg_rtag_etype        (cfg_rtag_etype),
-      .cfg_pcf_etype         (cfg_pcf_etype),
-      .cfg_pcf_to_host       (cfg_pcf_to_host),
-      .cfg_quota             (cfg_quota),
-      .cfg_rsv_tt            (cfg_rsv_tt),
-      .cfg_rsv_pcf           (cfg_rsv_pcf),
-      .cfg_seq_window        (cfg_seq_window),
-      .cfg_seq_resync        (cfg_seq_resync),
-      .cfg_pool_rsv_pcf      (cfg_pool_rsv_pcf),
-      .cfg_pool_rsv_race     (cfg_pool_rsv_race),
-      .cfg_qlim_cells        (cfg_qlim_cells),
-      .cfg_icycle_len        (cfg_icycle_len),
-      .cfg_cluster_k         (cfg_cluster_k),
-      .cfg_tb_rate           (cfg_tb_rate),
-      .cfg_tb_corr_valid     (cfg_tb_corr_valid),
-      .cfg_tb_corr_offset    (cfg_tb_corr_offset),
-      .cfg_sc_switch_req     (cfg_sc_switch_req),
-      .cfg_sc_tt_en          (cfg_sc_tt_en)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .s_axil_awaddr          (s_axil_awaddr),
+      .s_axil_awprot          (s_axil_awprot),
+      .s_axil_awvalid         (s_axil_awvalid),
+      .s_axil_awready         (s_axil_awready),
+      .s_axil_wdata           (s_axil_wdata),
+      .s_axil_wstrb           (s_axil_wstrb),
+      .s_axil_wvalid          (s_axil_wvalid),
+      .s_axil_wready          (s_axil_wready),
+      .s_axil_bresp           (s_axil_bresp),
+      .s_axil_bvalid          (s_axil_bvalid),
+      .s_axil_bready          (s_axil_bready),
+      .s_axil_araddr          (s_axil_araddr),
+      .s_axil_arprot          (s_axil_arprot),
+      .s_axil_arvalid         (s_axil_arvalid),
+      .s_axil_arready         (s_axil_arready),
+      .s_axil_rdata           (s_axil_rdata),
+      .s_axil_rresp           (s_axil_rresp),
+      .s_axil_rvalid          (s_axil_rvalid),
+      .s_axil_rready          (s_axil_rready),
+      .irq                    (irq),
+      .sys_ready              (sys_ready),
+      .table_req_valid        (table_req_valid),
+      .table_req_target       (table_req_target),
+      .table_req_op           (table_req_op),
+      .table_req_addr         (table_req_addr),
+      .table_req_wdata        (table_req_wdata),
+      .table_cls_done         (table_cls_done),
+      .table_cls_status       (table_cls_status),
+      .table_cls_rdata        (table_cls_rdata),
+      .table_fwd_done         (table_fwd_done),
+      .table_fwd_status       (table_fwd_status),
+      .table_fwd_rdata        (table_fwd_rdata),
+      .table_timing_done      (table_timing_done),
+      .table_timing_status    (table_timing_status),
+      .table_timing_rdata     (table_timing_rdata),
+      .table_sync_done        (table_sync_done),
+      .table_sync_status      (table_sync_status),
+      .table_sync_rdata       (table_sync_rdata),
+      .sync_reg_wr_valid      (sync_reg_wr_valid),
+      .sync_reg_wr_addr       (sync_reg_wr_addr),
+      .sync_reg_wr_data       (sync_reg_wr_data),
+      .sync_reg_wr_strb       (sync_reg_wr_strb),
+      .sync_reg_wr_error      (sync_reg_wr_error),
+      .sync_reg_rd_valid      (sync_reg_rd_valid),
+      .sync_reg_rd_addr       (sync_reg_rd_addr),
+      .sync_reg_rd_data       (sync_reg_rd_data),
+      .sync_reg_rd_error      (sync_reg_rd_error),
+      .sync_state_pulse       (sync_state_pulse),
+      .counter_event_valid    (counter_event_valid),
+      .counter_event_data     (counter_event_data),
+      .fwd_counter_event_lost (fwd_counter_event_lost),
+      .error_event_valid      (error_event_valid),
+      .error_event_data       (error_event_data),
+      .tx_late_pulse          (tx_late_pulse),
+      .tx_abort_pulse         (tx_abort_pulse),
+      .rx_drop_pulse          (port_rx_drop_pulse),
+      .tb_corr_refused_valid  (tb_corr_refused_valid),
+      .tb_corr_refused_source (tb_corr_refused_source),
+      .init_done              (init_done),
+      .status_free_cells      (status_free_cells),
+      .status_class_cells     (status_class_cells),
+      .status_pool_free       (status_pool_free),
+      .tb_cluster_ns          (tb_cluster_ns),
+      .tb_cycle_num           (tb_cycle_num),
+      .schedule_bank_active   (schedule_bank_active),
+      .schedule_switch_pending(schedule_switch_pending),
+      .cfg_port_en            (cfg_port_en),
+      .cfg_port_es            (cfg_port_es),
+      .cfg_port_hold          (cfg_port_hold),
+      .cfg_port_shuffle       (cfg_port_shuffle),
+      .cfg_flood_mask         (cfg_flood_mask),
+      .cfg_switch_mac         (cfg_switch_mac),
+      .cfg_rtag_etype         (cfg_rtag_etype),
+      .cfg_pcf_etype          (cfg_pcf_etype),
+      .cfg_pcf_to_host        (cfg_pcf_to_host),
+      .cfg_quota              (cfg_quota),
+      .cfg_rsv_tt             (cfg_rsv_tt),
+      .cfg_rsv_pcf            (cfg_rsv_pcf),
+      .cfg_seq_window         (cfg_seq_window),
+      .cfg_seq_resync         (cfg_seq_resync),
+      .cfg_pool_rsv_pcf       (cfg_pool_rsv_pcf),
+      .cfg_pool_rsv_race      (cfg_pool_rsv_race),
+      .cfg_qlim_cells         (cfg_qlim_cells),
+      .cfg_icycle_len         (cfg_icycle_len),
+      .cfg_cluster_k          (cfg_cluster_k),
+      .cfg_tb_rate            (cfg_tb_rate),
+      .cfg_tb_corr_valid      (cfg_tb_corr_valid),
+      .cfg_tb_corr_offset     (cfg_tb_corr_offset),
+      .cfg_sc_switch_req      (cfg_sc_switch_req),
+      .cfg_sc_tt_en           (cfg_sc_tt_en)
   );
 
 endmodule

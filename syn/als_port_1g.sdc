@@ -22,7 +22,7 @@ foreach {launch capture} {core gmii_rx gmii_rx core core gmii_tx gmii_tx core gm
 # The time samples change only with their toggle, and the port takes them
 # two port edges after the toggle at the earliest, so one port period is
 # half the time they have
-set_max_delay -ignore_clock_latency -from [get_ports {tb_smp_local* tb_smp_offset* tb_smp_rate*}] \
+set_max_delay -ignore_clock_latency -from [get_ports {tb_sample_local* tb_sample_offset* tb_sample_rate*}] \
   -to [get_clocks {gmii_rx gmii_tx}] $gmii_period
 
 # Placement, routing and clock skew will take time that synthesis does not

@@ -37,7 +37,7 @@ foreach pair $port_clocks {
 # The time samples change only with their toggle, and each port takes them
 # two port edges after the toggle at the earliest, so one port period is
 # half the time they have
-set sample_registers [get_cells {*tb_smp_local* *tb_smp_offset* *tb_smp_rate*}]
+set sample_registers [get_cells {*tb_sample_local* *tb_sample_offset* *tb_sample_rate*}]
 foreach p {0 1 2 3 4 5 6 7} {
   set_max_delay -ignore_clock_latency -from $sample_registers -to [get_clocks [list gmii${p}_rx gmii${p}_tx]] 8000
 }

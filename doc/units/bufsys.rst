@@ -123,8 +123,8 @@ the cells that go back to the pre-class reserve, and the two bounds
 without the TT room cover them alone. The headroom is registered clipped
 to the range -256 to 255. A pending change and an operation term
 together stay within 100 cells, so the clipped tests give the same answer
-as exact ones. The status counts ``sts_free_cells`` and
-``sts_class_cells`` are the base, so they show an operation one cycle
+as exact ones. The status counts ``status_free_cells`` and
+``status_class_cells`` are the base, so they show an operation one cycle
 after its answer.
 
 The pre-class reserve of a 10G port covers the bytes that arrive before
@@ -168,7 +168,7 @@ the first that applies in this order.
    * - frame starts while its port is disabled
      - ``CEV_RX_DISABLED``
      - port
-   * - receive error code on the last beat, or ``rxq_flush`` in mid-frame
+   * - receive error code on the last beat, or ``rx_queue_flush`` in mid-frame
      - ``CEV_RX_FCS``, ``_SYMBOL``, ``_RUNT``, ``_GIANT``, ``_ABORT``
      - port
    * - longer than 1,532 bytes, or shorter than 60 bytes (14 bytes on the
@@ -463,7 +463,7 @@ Latencies
      - 3 (one more per competing port)
    * - lookup result to commit request, frame ended
      - 3 (5 when the frame's cells must first be charged)
-   * - ``ref_data`` with count 0 to cells free
+   * - ``reference_data`` with count 0 to cells free
      - 1
    * - release to cells free
      - 2
@@ -473,6 +473,6 @@ Reset
 
 A core reset loses every stored frame, every count and the free list.
 After reset cells come from a counter, so no RAM is swept and
-``init_done`` rises one cycle after reset. ``rxq_flush`` on a port aborts
+``init_done`` rises one cycle after reset. ``rx_queue_flush`` on a port aborts
 the frame in progress, frees its cells and counts ``CEV_RX_ABORT``. A frame
 already received on that port is still committed.

@@ -13,10 +13,10 @@ Issue slots and timing
 ----------------------
 
 The engine works in issue slots. A slot starts when the arbiter takes a
-lookup request (the ``lkq_valid`` and ``lkq_ready`` handshake), a table
+lookup request (the ``lookup_request_valid`` and ``lookup_request_ready`` handshake), a table
 command or a policer scrub step, and two slot starts are always at least
 four cycles apart. There is no other stall, so the response of a lookup
-taken in cycle ``t`` is on ``lkr_valid`` in cycle ``t + 8`` exactly, and
+taken in cycle ``t`` is on ``lookup_result_valid`` in cycle ``t + 8`` exactly, and
 ``table_done`` of a command whose slot starts in cycle ``t`` is high in
 cycle ``t + 4``.
 
@@ -269,11 +269,11 @@ because a request leaves the ingress at least 24 byte times after the
 frame's start.
 
 The flow fields come from bank ``b``. The schedule engine publishes
-``sc_bank_switch_cycle`` when a switch takes effect, together with the new
-``sc_bank_active``. With ``D = (sc_bank_switch_cycle - c) mod 2^32``, ``b
-= not sc_bank_active`` when ``1 <= D <= 256`` (the frame arrived before the
+``schedule_bank_switch_cycle`` when a switch takes effect, together with the new
+``schedule_bank_active``. With ``D = (schedule_bank_switch_cycle - c) mod 2^32``, ``b
+= not schedule_bank_active`` when ``1 <= D <= 256`` (the frame arrived before the
 switch that has just taken effect, and is looked up after it), and ``b =
-sc_bank_active`` otherwise, which includes every frame looked up while a
+schedule_bank_active`` otherwise, which includes every frame looked up while a
 switch is still pending. ``LKR_BANK`` carries ``b``.
 
 Class and masks
@@ -385,7 +385,7 @@ Events and reset
 ----------------
 
 Counter and error events leave together with the response, in the cycle
-of ``lkr_valid``, and ``EEV_HASH_FULL`` four cycles after ``table_done``.
+of ``lookup_result_valid``, and ``EEV_HASH_FULL`` four cycles after ``table_done``.
 A lookup sends at most one of each. ``CEV_VALUE`` is zero.
 
 After reset the engine clears the hash table, both flow banks and the

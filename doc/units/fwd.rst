@@ -227,7 +227,7 @@ the current period.
 Race entries are sent as clones (``QE_TAG_SET`` = ``CMQ_RTAG``,
 ``QE_TAG_KIND`` = ``KIND_CLONE``), and the host copy travels in the host's
 race queue with the same entry. The reference count written through
-``ref_data`` is the number of admitted queue entries plus the number of
+``reference_data`` is the number of admitted queue entries plus the number of
 pending slot ports. A count of zero frees the frame at once. The count field has 5 bits,
 which holds every copy a frame can have: eleven held ports and eleven
 queued copies.
@@ -262,7 +262,7 @@ To keep the reserve arithmetic out of the admission cycle, the room used
 in cycle c is computed from the counts at the start of cycle c - 1, limited
 to 31, less every copy admitted in cycle c - 1 (floor zero). The pool
 counts take in the copies of an admission one cycle after it, and
-``sts_pool_free`` takes them off until then. Pops in cycle c - 1 therefore
+``status_pool_free`` takes them off until then. Pops in cycle c - 1 therefore
 count one cycle late, and an admission of a reserved class in cycle c - 2
 or c - 1 is subtracted in full, so the room used is never larger than the
 true room.
@@ -300,7 +300,7 @@ release     port pending         launch request, port cleared (served)
 release     otherwise            nothing, and no miss
 ==========  ===================  =================================================
 
-A launch request (``ttq_*``) carries the port, the slot's frame as a queue
+A launch request (``launch_request_*``) carries the port, the slot's frame as a queue
 entry with its source port (``FS_SRC0`` or ``FS_SRC1``) and with the tag
 rewritten to an original when the frame has a tag
 (``QE_TAG_SET`` = ``HS_TAG``, ``QE_TAG_KIND`` = ``KIND_ORIGINAL``), the
@@ -348,14 +348,14 @@ address do not fit in one cycle. The commit stage takes a request only when
 it can start in the next cycle: the release, reference and command queues
 must have room for it with every operation in flight counted, and no event
 may be about to reach its fourth cycle of waiting. A schedule event starts
-no earlier than its second cycle of ``sev_valid``, so an event offered with
+no earlier than its second cycle of ``schedule_event_valid``, so an event offered with
 a commit request waits for that commit, as the order above demands.
 
 The flow state address comes straight from a register, because it drives
 every macro of the RAM and the RAM's bypass compare. In each cycle that
 register takes the flow of the operation that the next cycle's state will
 pick: the commit being taken, the waiting event, the table access or the
-sweep pointer. The event's flow is therefore read from ``sev_data`` in the
+sweep pointer. The event's flow is therefore read from ``schedule_event_data`` in the
 cycle before the event starts, which the handshake keeps stable, and a
 bound assertion checks the address of every operation that starts.
 
@@ -388,13 +388,13 @@ t + 1       due period and copy masks found, flow state word read
 t + 2       sequence window, lateness and slot judged
 t + 3       copies admitted, flow state word written
 t + 4       reference count, release and launch request queued
-t + 5       ``ref_valid`` high, command released to the queue manager
+t + 5       ``reference_valid`` high, command released to the queue manager
 t + 6       entries written into empty queues' head registers
 t + 7       ``queue_nonempty`` high
 ==========  ==================================================================
 
 A schedule event taken in cycle t offers its launch request in cycle t + 4.
-An event is taken one cycle after ``sev_valid`` rises at the earliest.
+An event is taken one cycle after ``schedule_event_valid`` rises at the earliest.
 
 Counter and error streams
 -------------------------
@@ -402,7 +402,7 @@ Counter and error streams
 ``counter_event_valid[0]`` carries the commit verdicts and misses, and
 ``counter_event_valid[1]`` carries overdue frames and, in cycles without one, the
 queue-full counts. The value field is 1 in every event except QUEUE_FULL.
-``eev_*`` carries at most one error per operation.
+``error_event_*`` carries at most one error per operation.
 
 Refused copies are counted per queue in an 8-bit count
 (``RF_QUEUE_FULL_COUNT_W``). In each cycle that stream 1 is free, the
@@ -456,7 +456,7 @@ starts from registers and the pop comes only at its end. A pop clears
 the head register, and the next entry of the list is read from the pool
 into it two cycles later. The pool has three 1R1W RAMs:
 entries, links and a FIFO of free entries, which after reset hands out
-never-used entries from a counter. ``sts_pool_free`` is 4,096 minus the
+never-used entries from a counter. ``status_pool_free`` is 4,096 minus the
 admitted entries.
 
 Interface between als_rfilt and als_qm

@@ -26,19 +26,19 @@ FIFOs
      - depth (beats)
      - width
    * - receive, 1G
-     - port to core (``rxq_*``)
+     - port to core (``rx_queue_*``)
      - 8
      - ``RXB_W`` (72)
    * - receive, 10G
-     - port to core (``rxq_*``)
+     - port to core (``rx_queue_*``)
      - 16
      - ``RXB_W`` (72)
    * - transmit, 1G
-     - core to port (``txq_*``)
+     - core to port (``tx_queue_*``)
      - 16
      - ``TXB_W`` (69)
    * - transmit, 10G
-     - core to port (``txq_*``)
+     - core to port (``tx_queue_*``)
      - 32
      - ``TXB_W`` (69)
 
@@ -193,7 +193,7 @@ that only a reset of both the core and the receive domain clears, so
 frames dropped while the core alone is in reset still send their pulses,
 which reach the core while it is held in reset.
 The FIFO drains at the core clock, so it fills only while the core stops
-reading (``rxq_ready`` low). A stall of 16 beats at 10G is 100 ns.
+reading (``rx_queue_ready`` low). A stall of 16 beats at 10G is 100 ns.
 
 Transmit
 --------
@@ -316,7 +316,7 @@ Port time
 ``als_port_time`` keeps local time and cluster time in a port domain.
 Local time (48.16 ns, with 16 more fraction bits inside) advances every
 cycle by a per-cycle step, nominally 8 ns at 1G and 6.4 ns at 10G. The
-copy takes a sample at every toggle of ``tb_smp_toggle``. The toggle is
+copy takes a sample at every toggle of ``tb_sample_toggle``. The toggle is
 synchronized and the sample bus, stable for at least
 ``SAMPLE_HOLD_CYCLES``, is captured without a synchronizer of its own.
 The toggle reaches the copy between one and two port periods after the
@@ -333,14 +333,14 @@ expected. For each sample:
 
 While the copy is not locked, or ``|e|`` exceeds four port periods, the
 copy is loaded with the sample instead. The first sample after reset
-locks the copy, and ``time_valid`` rises then. ``tb_smp_rate`` is not
+locks the copy, and ``time_valid`` rises then. ``tb_sample_rate`` is not
 used, because rate corrections and clock differences both show up as a
 frequency error that the loop removes. The gains suit the time base's
 sample period of 32 core cycles. Much longer sample periods raise the
 loop gain of the frequency term, and the copy error grows.
 
-Cluster time is local time plus the captured ``tb_smp_offset``, or plus
-``tb_smp_offset_next`` once local time has reached ``tb_smp_offset_eff``.
+Cluster time is local time plus the captured ``tb_sample_offset``, or plus
+``tb_sample_offset_next`` once local time has reached ``tb_sample_offset_eff``.
 The switch happens at most one port cycle after local time reaches that
 value.
 
@@ -355,7 +355,7 @@ using the other half's pointer on entering isolate, clears its own
 pointers only once the other half has isolated, and runs again only once
 both halves are cleared and both resets are released. The resetting
 side's pointers therefore hold until the other side has stopped looking
-at them. ``rxq_flush`` and ``txq_flush`` (and the port-side flush levels)
+at them. ``rx_queue_flush`` and ``tx_queue_flush`` (and the port-side flush levels)
 are high from the moment a reset is seen until the FIFO runs again, and
 no beat moves while they are high. Traffic resumes about 12 cycles of the
 slower clock after the later reset release; this figure comes from the
@@ -368,7 +368,7 @@ handshake steps and was not measured.
      - receive direction
      - transmit direction
    * - receive domain
-     - the frame being received is lost, and the core sees ``rxq_flush``
+     - the frame being received is lost, and the core sees ``rx_queue_flush``
        and drops the frame it had begun. Frames that start after the
        release follow the rule below.
      - unaffected
@@ -376,7 +376,7 @@ handshake steps and was not measured.
      - unaffected
      - the frame on the wire ends with the error code and is reported by
        ``tx_abort_pulse``, and the beats in the transmit FIFO are lost.
-       Egress sees ``txq_flush`` and pushes nothing.
+       Egress sees ``tx_queue_flush`` and pushes nothing.
    * - core
      - the MAC drops the frame in progress and every frame that starts
        before the FIFO runs again

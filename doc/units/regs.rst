@@ -250,7 +250,7 @@ that any write clears the register.
      - 0
    * - 0x424
      - SC_STATUS
-     - 0 BANK (``sc_bank_active``), 1 PENDING (``sc_switch_pending``)
+     - 0 BANK (``schedule_bank_active``), 1 PENDING (``schedule_switch_pending``)
      - RO
      - 0
    * - 0x430
@@ -266,17 +266,17 @@ that any write clears the register.
      - 8
    * - 0x500
      - FREE_CELLS
-     - 11:0 free buffer cells (``sts_free_cells``)
+     - 11:0 free buffer cells (``status_free_cells``)
      - RO
      - 0
    * - 0x504
      - POOL_FREE
-     - 12:0 free queue entries (``sts_pool_free``)
+     - 12:0 free queue entries (``status_pool_free``)
      - RO
      - 0
    * - 0x510 + 4c
      - CLASS_CELLS(c)
-     - 11:0 cells held by class c (``sts_class_cells``)
+     - 11:0 cells held by class c (``status_class_cells``)
      - RO
      - 0
    * - 0x520
@@ -798,14 +798,14 @@ low in reset, until ``sys_ready``, in the cycle that sends a header beat,
 while the host ingress is full and while a frame of the synchronization
 unit is taken.
 
-The synchronization unit sends its PCFs on ``pcfb_*`` as receive beats
+The synchronization unit sends its PCFs on ``pcf_frame_*`` as receive beats
 with their own host header beat (``HRX_TC_READY`` set). A frame of the
 unit starts only at a frame boundary of the host ingress, ahead of a host
 frame that waits there, and is then taken whole before the host goes on.
 So the host ingress always sees whole frames, each behind its header.
 
 The host must send each frame without gaps. We count the cycles in which
-a host frame has begun, ``s_axis_tvalid`` is low and ``pcfb_valid`` is
+a host frame has begun, ``s_axis_tvalid`` is low and ``pcf_frame_valid`` is
 high, and restart the count whenever one of them fails. In the 65th such
 cycle in a row, or the first later one in which the host ingress has
 room, the host frame is cut. ``als_host`` then sends a last beat with
@@ -842,7 +842,7 @@ queue below its reset limit of 16 cells. ``host_pcf_room`` is high while at
 least four entries are free, and the commit stage refuses host PCF copies
 while it is low. The oldest time is read from the RAM into a head
 register, so a time must be pushed at least three cycles before the
-header beat of its frame is taken on ``txq_*``. A frame that comes
+header beat of its frame is taken on ``tx_queue_*``. A frame that comes
 sooner goes out with a time of zero and leaves its time to the next PCF
 frame, and the bound checker flags it.
 

@@ -214,7 +214,7 @@ The builder takes an own frame first. It latches the frame's fields, and
 for a relay it reads the slot row (one cycle). For either kind it then
 computes the transparent clock field in three parts of about 21 bits (three
 cycles), because one 32-bit subtract behind the state decode did not fit
-the core clock. It sends nine beats on ``pcfb_*``.
+the core clock. It sends nine beats on ``pcf_frame_*``.
 
 =========  ==================================================================
 Beat       Contents
@@ -269,7 +269,7 @@ with that count as its value in a cycle with no other event. Returned PCFs
 that found their slot taken are counted the same way as DUPLICATE. Each
 reject, relay losses included, is logged as PCF_REJECT with the ingress
 port and the slot and reason in the FLOW field. The log entries of the
-filter and of the control side share the unit's ``eev_*``. When both come
+filter and of the control side share the unit's ``error_event_*``. When both come
 in one cycle, one waits in a hold register.
 
 Log entries can still be lost in a burst: that of a loss that finds the

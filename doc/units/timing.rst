@@ -111,13 +111,13 @@ written to the waiting step at once and the limit is judged beside it. A
 refused sum is undone in the next cycle from a copy,
 and a request two cycles later adds to the copy. While a waiting step is
 being added to or undone, the samples keep announcing the previous
-``tb_smp_offset_next``.
+``tb_sample_offset_next``.
 
 Samples for the port time copies
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 Every ``TB_SAMPLE_PERIOD`` (32) core cycles the time base toggles
-``tb_smp_toggle`` and, in the same cycle, loads a new sample, which then
+``tb_sample_toggle`` and, in the same cycle, loads a new sample, which then
 stays stable for 32 cycles.
 
 .. list-table::
@@ -125,16 +125,16 @@ stays stable for 32 cycles.
 
    * - output
      - value
-   * - ``tb_smp_local``
+   * - ``tb_sample_local``
      - local time in the cycle of the toggle
-   * - ``tb_smp_offset``
+   * - ``tb_sample_offset``
      - the offset in force in that cycle
-   * - ``tb_smp_offset_next``
-     - the offset after the armed step, or ``tb_smp_offset`` when none is armed
-   * - ``tb_smp_offset_eff``
+   * - ``tb_sample_offset_next``
+     - the offset after the armed step, or ``tb_sample_offset`` when none is armed
+   * - ``tb_sample_offset_eff``
      - the local time ``eff`` of the current cycle's correction point, which
        the time base sets four core cycles after ``tb_cycle_pulse``
-   * - ``tb_smp_rate``
+   * - ``tb_sample_rate``
      - the rate in force in that cycle, ``cfg_tb_rate`` plus ``sync_rate_adj``
 
 A step is armed at the start of its integration cycle, half a cycle (at
@@ -220,15 +220,15 @@ checked every 12 cycles. The heads are not held in the engine: in the
 cycle before a visit, both heads of the port are read from the dispatch
 and release RAMs at the lists' positions, so they reach the visit with
 the list state. A visit issues at most one event, the earlier of the
-port's two heads when both are due, and moves that list on. With ``sev_ready`` high, the event of a head that is
-due in cycle ``t`` is on ``sev_valid`` by cycle ``t + SCH_ISSUE_MAX_CYCLES``
+port's two heads when both are due, and moves that list on. With ``schedule_event_ready`` high, the event of a head that is
+due in cycle ``t`` is on ``schedule_event_valid`` by cycle ``t + SCH_ISSUE_MAX_CYCLES``
 (24), where "due" means that ``tb_cluster`` in whole ns plus ``lead`` has
 reached ``launch_ns``, and never before ``t``. Launches of one port must
 be at least 24 core cycles (one minimum frame on a 10G port) apart, which
 keeps that bound for back-to-back minimum frames. Events of one port
 leave in launch order.
 
-While ``sev_ready`` is low, a due head waits at its list and is offered
+While ``schedule_event_ready`` is low, a due head waits at its list and is offered
 again at the next visit. Events then leave late, but none is lost or sent
 twice, and each port's events still leave in launch order.
 
@@ -269,22 +269,22 @@ the waiting requests count.
 Bank switch
 ~~~~~~~~~~~
 
-``sc_bank_active`` is the bank in force after reset (bank 0) or after the
+``schedule_bank_active`` is the bank in force after reset (bank 0) or after the
 last switch. A rising edge of ``cfg_sc_switch_req`` with no switch pending
-decides a switch and raises ``sc_switch_pending``. It takes effect at the
+decides a switch and raises ``schedule_switch_pending``. It takes effect at the
 first cluster-cycle boundary whose entries no list has reached yet:
 with ``G`` the cluster cycle of cluster time plus ``lead``, that is the
 start of cluster cycle ``G + 1`` when no list with entries has moved to
-``G + 1``, and of ``G + 2`` otherwise. ``sc_bank_switch_cycle`` shows the
+``G + 1``, and of ``G + 2`` otherwise. ``schedule_bank_switch_cycle`` shows the
 integration cycle number of that boundary once the switch has taken
-effect, together with the new ``sc_bank_active``, so the lookup engine
+effect, together with the new ``schedule_bank_active``, so the lookup engine
 gives a frame that arrives while the switch is pending the bank still in
 force. Every
 list that moves into that cluster cycle or later takes its descriptor
 from the new bank, and a list waiting without entries reads its
 descriptor again. In the cycle that ``tb_cycle_num`` reaches the decided
-boundary, ``sc_bank_active`` flips, ``sc_bank_switch_cycle`` takes the
-boundary and ``sc_switch_pending`` falls.
+boundary, ``schedule_bank_active`` flips, ``schedule_bank_switch_cycle`` takes the
+boundary and ``schedule_switch_pending`` falls.
 
 Dispatches pending across the boundary are not affected. Heads and events
 of earlier cluster cycles are still issued from the old bank, even when
@@ -420,7 +420,7 @@ TT launch requests
 ~~~~~~~~~~~~~~~~~~
 
 Each port holds up to ``EG_TTQ_DEPTH`` (4) launch requests in arrival
-order, and ``ttq_ready`` is low when the port of the offered request is
+order, and ``launch_request_ready`` is low when the port of the offered request is
 full. Requests of one port must arrive in launch order, which the
 schedule engine's per-port order gives, so the oldest waiting request has
 the earliest launch and is the one that the guard protects.
@@ -469,14 +469,14 @@ reads outstanding as it has free word buffers (two on ports 8 to 10, one
 on ports 0 to 7). ``rd_first`` marks the first read of a frame and
 ``rd_race`` every read of a race copy. When the response of a frame's last
 word has arrived, the port returns one reference (``REL_COUNT`` 1, head
-cell) on ``eg_rel_*``. The ports share that stream in round-robin order,
+cell) on ``egress_release_*``. The ports share that stream in round-robin order,
 and a port whose previous reference is still waiting does not finish its
 next frame.
 
 Transmit reset
 ~~~~~~~~~~~~~~
 
-While ``txq_flush`` of a port is high, egress pushes nothing to it and
+While ``tx_queue_flush`` of a port is high, egress pushes nothing to it and
 picks nothing from its queues, so queued frames are held. A frame that
 had been picked and has pushed no beat yet is dropped: its reads
 finish, its reference is returned and ``CEV_TX_ABORT`` is counted. A

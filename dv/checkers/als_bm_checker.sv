@@ -31,15 +31,15 @@ module als_bm_checker (
     input logic [120:0] rd_cell,
     input logic [10:0] rd_half,
     input logic rd_valid,
-    input logic ref_valid,
-    input logic ref_ready,
-    input logic [33:0] ref_data,
-    input logic rf_rel_valid,
-    input logic rf_rel_ready,
-    input logic [15:0] rf_rel_data,
-    input logic eg_rel_valid,
-    input logic eg_rel_ready,
-    input logic [15:0] eg_rel_data
+    input logic reference_valid,
+    input logic reference_ready,
+    input logic [33:0] reference_data,
+    input logic filter_release_valid,
+    input logic filter_release_ready,
+    input logic [15:0] filter_release_data,
+    input logic egress_release_valid,
+    input logic egress_release_ready,
+    input logic [15:0] egress_release_data
 );
 
   `ALS_ARM(clk, rst_n)
@@ -152,8 +152,8 @@ module als_bm_checker (
   logic commit_bad;
   logic drop_bad;
   logic release_bad;
-  wire commit_take = ref_valid && ref_ready;
-  wire commit_unreferenced = commit_take && ref_data[33:29] == 5'd0;
+  wire commit_take = reference_valid && reference_ready;
+  wire commit_unreferenced = commit_take && reference_data[33:29] == 5'd0;
 
   always_comb begin
     automatic logic [10:0] walk_cell;
@@ -179,8 +179,8 @@ module als_bm_checker (
       end
     end
     if (commit_take && !commit_unreferenced) begin
-      walk_cell = ref_data[10:0];
-      for (int k = 0; k < ref_data[26:22]; k++) begin
+      walk_cell = reference_data[10:0];
+      for (int k = 0; k < reference_data[26:22]; k++) begin
         if ($isunknown(walk_cell) || !in_use[walk_cell] || referenced_next[walk_cell]) commit_bad = 1'b1;
         else referenced_next[walk_cell] = 1'b1;
         walk_cell = next_link(walk_cell);
@@ -213,18 +213,18 @@ module als_bm_checker (
   // Handshakes
   a_ref_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      ref_valid && !ref_ready |=> ref_valid && $stable(
-      ref_data
+      reference_valid && !reference_ready |=> reference_valid && $stable(
+      reference_data
   ));
   a_rf_release_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      rf_rel_valid && !rf_rel_ready |=> rf_rel_valid && $stable(
-      rf_rel_data
+      filter_release_valid && !filter_release_ready |=> filter_release_valid && $stable(
+      filter_release_data
   ));
   a_eg_release_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
-      eg_rel_data
+      egress_release_valid && !egress_release_ready |=> egress_release_valid && $stable(
+      egress_release_data
   ));
 
   for (genvar p = 0; p < 11; p++) begin : g_port
@@ -298,7 +298,7 @@ bind als_bm als_bm_checker u_bm_checker (
     .link_write_data     (access_address_s1[11:1]),
     .splice_write_en     (splice_write_en),
     .splice_write_address(splice_write_address),
-    .free_cells          (sts_free_cells),
+    .free_cells          (status_free_cells),
     .wr_req              (wr_req),
     .wr_gnt              (wr_gnt),
     .wr_addr             (wr_addr),
@@ -307,15 +307,15 @@ bind als_bm als_bm_checker u_bm_checker (
     .rd_cell             (rd_cell),
     .rd_half             (rd_half),
     .rd_valid            (rd_valid),
-    .ref_valid           (ref_valid),
-    .ref_ready           (ref_ready),
-    .ref_data            (ref_data),
-    .rf_rel_valid        (rf_rel_valid),
-    .rf_rel_ready        (rf_rel_ready),
-    .rf_rel_data         (rf_rel_data),
-    .eg_rel_valid        (eg_rel_valid),
-    .eg_rel_ready        (eg_rel_ready),
-    .eg_rel_data         (eg_rel_data)
+    .reference_valid           (reference_valid),
+    .reference_ready           (reference_ready),
+    .reference_data            (reference_data),
+    .filter_release_valid        (filter_release_valid),
+    .filter_release_ready        (filter_release_ready),
+    .filter_release_data         (filter_release_data),
+    .egress_release_valid        (egress_release_valid),
+    .egress_release_ready        (egress_release_ready),
+    .egress_release_data         (egress_release_data)
 );
 
 bind als_bm_ftab als_bm_ftab_checker u_ftab_checker (
@@ -649,15 +649,15 @@ module als_bm_ftab_reference_checker #(
 ) (
     input logic                   clk,
     input logic                   rst_n,
-    input logic                   ref_valid,
-    input logic                   ref_ready,
-    input logic [           33:0] ref_data,
-    input logic                   rf_rel_valid,
-    input logic                   rf_rel_ready,
-    input logic [           15:0] rf_rel_data,
-    input logic                   eg_rel_valid,
-    input logic                   eg_rel_ready,
-    input logic [           15:0] eg_rel_data,
+    input logic                   reference_valid,
+    input logic                   reference_ready,
+    input logic [           33:0] reference_data,
+    input logic                   filter_release_valid,
+    input logic                   filter_release_ready,
+    input logic [           15:0] filter_release_data,
+    input logic                   egress_release_valid,
+    input logic                   egress_release_ready,
+    input logic [           15:0] egress_release_data,
     input logic                   release_free_valid,
     input logic [CELL_ADDR_W-1:0] release_free_head,
     input logic [CELL_ADDR_W-1:0] release_free_tail,
@@ -669,12 +669,12 @@ module als_bm_ftab_reference_checker #(
 
   localparam int HEADS = 1 << CELL_ADDR_W;
 
-  wire [CELL_ADDR_W-1:0] ref_head = ref_data[CELL_ADDR_W-1:0];
-  wire [4:0] ref_count = ref_data[33:29];
-  wire [CELL_ADDR_W-1:0] rf_head = rf_rel_data[CELL_ADDR_W-1:0];
-  wire [4:0] rf_count = rf_rel_data[15:11];
-  wire [CELL_ADDR_W-1:0] eg_head = eg_rel_data[CELL_ADDR_W-1:0];
-  wire [4:0] eg_count = eg_rel_data[15:11];
+  wire [CELL_ADDR_W-1:0] ref_head = reference_data[CELL_ADDR_W-1:0];
+  wire [4:0] ref_count = reference_data[33:29];
+  wire [CELL_ADDR_W-1:0] rf_head = filter_release_data[CELL_ADDR_W-1:0];
+  wire [4:0] rf_count = filter_release_data[15:11];
+  wire [CELL_ADDR_W-1:0] eg_head = egress_release_data[CELL_ADDR_W-1:0];
+  wire [4:0] eg_count = egress_release_data[15:11];
 
   // References left per head and the fields of each commit
   logic live[HEADS];
@@ -685,9 +685,9 @@ module als_bm_ftab_reference_checker #(
   logic freeing;
   logic [CELL_ADDR_W-1:0] freeing_head;
 
-  wire ref_take = ref_valid && ref_ready;
-  wire rf_take = rf_rel_valid && rf_rel_ready;
-  wire eg_take = eg_rel_valid && eg_rel_ready;
+  wire ref_take = reference_valid && reference_ready;
+  wire rf_take = filter_release_valid && filter_release_ready;
+  wire eg_take = egress_release_valid && egress_release_ready;
   wire [CELL_ADDR_W-1:0] take_head = eg_take ? eg_head : rf_head;
   wire [4:0] take_count = eg_take ? eg_count : rf_count;
   wire take_last = (rf_take || eg_take) && left[take_head] == take_count;
@@ -709,9 +709,9 @@ module als_bm_ftab_reference_checker #(
         left[ref_head] <= ref_count;
       end
       if (ref_take) begin
-        tail[ref_head] <= ref_data[11+:CELL_ADDR_W];
-        cells[ref_head] <= ref_data[26:22];
-        frame_class[ref_head] <= ref_data[28:27];
+        tail[ref_head] <= reference_data[11+:CELL_ADDR_W];
+        cells[ref_head] <= reference_data[26:22];
+        frame_class[ref_head] <= reference_data[28:27];
       end
       if (rf_take || eg_take) begin
         left[take_head] <= left[take_head] - take_count;

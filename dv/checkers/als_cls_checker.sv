@@ -5,14 +5,14 @@
 module als_cls_checker (
     clk,
     rst_n,
-    lkq_valid,
-    lkq_ready,
-    lkq_data,
-    lkr_valid,
-    lkr_data,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
     table_done,
     counter_event_valid,
-    eev_valid,
+    error_event_valid,
     init_done,
     take_lookup,
     take_command,
@@ -30,14 +30,14 @@ module als_cls_checker (
 
   input logic clk;
   input logic rst_n;
-  input logic [10:0] lkq_valid;
-  input logic [10:0] lkq_ready;
-  input logic [11*LKQ_W-1:0] lkq_data;
-  input logic lkr_valid;
-  input logic [LKR_W-1:0] lkr_data;
+  input logic [10:0] lookup_request_valid;
+  input logic [10:0] lookup_request_ready;
+  input logic [11*LKQ_W-1:0] lookup_request_data;
+  input logic lookup_result_valid;
+  input logic [LKR_W-1:0] lookup_result_data;
   input logic table_done;
   input logic counter_event_valid;
-  input logic eev_valid;
+  input logic error_event_valid;
   input logic init_done;
   input logic take_lookup;
   input logic take_command;
@@ -54,15 +54,15 @@ module als_cls_checker (
 
   // Request handshake
   a_ready_onehot :
-  assert property ($onehot0(lkq_ready));
+  assert property ($onehot0(lookup_request_ready));
   a_ready_with_valid :
-  assert property ((lkq_ready & ~lkq_valid) == 11'd0);
+  assert property ((lookup_request_ready & ~lookup_request_valid) == 11'd0);
   a_no_ready_in_sweep :
-  assert property (!init_done |-> lkq_ready == 11'd0);
+  assert property (!init_done |-> lookup_request_ready == 11'd0);
   a_valid_held :
-  assert property ((lkq_valid & ~lkq_ready) != 11'd0 |=> ((($past(
-      lkq_valid & ~lkq_ready
-  )) & ~lkq_valid) == 11'd0));
+  assert property ((lookup_request_valid & ~lookup_request_ready) != 11'd0 |=> ((($past(
+      lookup_request_valid & ~lookup_request_ready
+  )) & ~lookup_request_valid) == 11'd0));
 
   // One slot source at a time, four cycles apart
   a_one_source :
@@ -72,11 +72,11 @@ module als_cls_checker (
 
   // Fixed latencies
   a_lookup_latency :
-  assert property (take_lookup |-> ##CLS_LATENCY lkr_valid);
+  assert property (take_lookup |-> ##CLS_LATENCY lookup_result_valid);
   a_response_has_request :
-  assert property (lkr_valid |-> $past(take_lookup, CLS_LATENCY));
+  assert property (lookup_result_valid |-> $past(take_lookup, CLS_LATENCY));
   a_response_port :
-  assert property (take_lookup |-> ##CLS_LATENCY lkr_data[LKR_PORT_LSB+:PORT_W] == $past(
+  assert property (take_lookup |-> ##CLS_LATENCY lookup_result_data[LKR_PORT_LSB+:PORT_W] == $past(
       arbiter_port, CLS_LATENCY
   ));
   a_table_latency :
@@ -84,15 +84,15 @@ module als_cls_checker (
   a_done_has_command :
   assert property (table_done |-> $past(take_command, CLS_TBL_LATENCY) && command_busy);
   a_counter_with_slot :
-  assert property (counter_event_valid |-> lkr_valid);
+  assert property (counter_event_valid |-> lookup_result_valid);
   a_error_with_slot :
-  assert property (eev_valid |-> $past(take_lookup || take_command, CLS_LATENCY));
+  assert property (error_event_valid |-> $past(take_lookup || take_command, CLS_LATENCY));
 
   // 10G requests wait at most two slots
   a_fast_wait_8 :
-  assert property (init_done && $rose(lkq_valid[8]) |-> ##[0:8] lkq_ready[8]);
+  assert property (init_done && $rose(lookup_request_valid[8]) |-> ##[0:8] lookup_request_ready[8]);
   a_fast_wait_9 :
-  assert property (init_done && $rose(lkq_valid[9]) |-> ##[0:8] lkq_ready[9]);
+  assert property (init_done && $rose(lookup_request_valid[9]) |-> ##[0:8] lookup_request_ready[9]);
 
   // One lookup outstanding a port, and the next request no sooner than
   // CLS_REQUEST_GAP cycles after the grant. The 10G wait and the scrub
@@ -101,7 +101,7 @@ module als_cls_checker (
   generate
     for (p = 0; p < 11; p++) begin : g_port
       a_request_gap :
-      assert property (lkq_valid[p] && lkq_ready[p] |=> !lkq_valid[p] [* (CLS_REQUEST_GAP - 1)]);
+      assert property (lookup_request_valid[p] && lookup_request_ready[p] |=> !lookup_request_valid[p] [* (CLS_REQUEST_GAP - 1)]);
     end
   endgenerate
 

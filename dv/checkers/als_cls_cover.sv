@@ -6,8 +6,8 @@ module als_cls_cover (
     rst_n,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data
+    error_event_valid,
+    error_event_data
 );
 
   `include "als_params.vh"
@@ -19,8 +19,8 @@ module als_cls_cover (
   input logic rst_n;
   input logic counter_event_valid;
   input logic [CEV_W-1:0] counter_event_data;
-  input logic eev_valid;
-  input logic [EEV_W-1:0] eev_data;
+  input logic error_event_valid;
+  input logic [EEV_W-1:0] error_event_data;
 
   `ALS_ARM(clk, rst_n)
 
@@ -29,12 +29,12 @@ module als_cls_cover (
   default disable iff (!rst_n || !armed_rst_n);
 
   wire [CEV_CODE_W-1:0] code = counter_event_data[CEV_CODE_LSB+:CEV_CODE_W];
-  wire [EEV_CODE_W-1:0] log_code = eev_data[EEV_CODE_LSB+:EEV_CODE_W];
+  wire [EEV_CODE_W-1:0] log_code = error_event_data[EEV_CODE_LSB+:EEV_CODE_W];
 
   cover_error_lookup_miss : cover property (counter_event_valid && code == CEV_LOOKUP_MISS);
   cover_error_flow_window : cover property (counter_event_valid && code == CEV_FLOW_WINDOW);
   cover_error_flow_policed : cover property (counter_event_valid && code == CEV_FLOW_POLICED);
-  cover_error_hash_full : cover property (eev_valid && log_code == EEV_HASH_FULL);
+  cover_error_hash_full : cover property (error_event_valid && log_code == EEV_HASH_FULL);
 
 endmodule
 

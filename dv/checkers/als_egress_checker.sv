@@ -4,19 +4,19 @@
 module als_egress_checker (
     clk,
     rst_n,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     queue_nonempty,
     queue_pop_valid,
     queue_pop_index,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
     rd_req,
     rd_gnt
 );
@@ -29,19 +29,19 @@ module als_egress_checker (
 
   input logic clk;
   input logic rst_n;
-  input logic ttq_valid;
-  input logic ttq_ready;
-  input logic [TTQ_W-1:0] ttq_data;
+  input logic launch_request_valid;
+  input logic launch_request_ready;
+  input logic [TTQ_W-1:0] launch_request_data;
   input logic [QUEUES-1:0] queue_nonempty;
   input logic queue_pop_valid;
   input logic [QUEUE_W-1:0] queue_pop_index;
-  input logic eg_rel_valid;
-  input logic eg_rel_ready;
-  input logic [REL_W-1:0] eg_rel_data;
-  input logic [ALL_PORTS-1:0] txq_valid;
-  input logic [ALL_PORTS-1:0] txq_ready;
-  input logic [ALL_PORTS*TXB_W-1:0] txq_data;
-  input logic [ALL_PORTS-1:0] txq_flush;
+  input logic egress_release_valid;
+  input logic egress_release_ready;
+  input logic [REL_W-1:0] egress_release_data;
+  input logic [ALL_PORTS-1:0] tx_queue_valid;
+  input logic [ALL_PORTS-1:0] tx_queue_ready;
+  input logic [ALL_PORTS*TXB_W-1:0] tx_queue_data;
+  input logic [ALL_PORTS-1:0] tx_queue_flush;
   input logic [ALL_PORTS-1:0] rd_req;
   input logic [ALL_PORTS-1:0] rd_gnt;
 
@@ -51,34 +51,34 @@ module als_egress_checker (
   // a port whose transmit side is in reset keeps its queued frames
   a_flush_no_pop :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      queue_pop_valid |-> !txq_flush[queue_pop_index[QUEUE_W-1:QTYPE_W]]);
+      queue_pop_valid |-> !tx_queue_flush[queue_pop_index[QUEUE_W-1:QTYPE_W]]);
 
   a_ttq_port :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      ttq_valid |-> ttq_data[TTQ_PORT_LSB+:PORT_W] < ALL_PORTS);
+      launch_request_valid |-> launch_request_data[TTQ_PORT_LSB+:PORT_W] < ALL_PORTS);
 
   a_rel_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      eg_rel_valid && !eg_rel_ready |=> eg_rel_valid && $stable(
-      eg_rel_data
+      egress_release_valid && !egress_release_ready |=> egress_release_valid && $stable(
+      egress_release_data
   ));
 
   // egress hands back one reference per frame
   a_rel_count :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      eg_rel_valid |-> eg_rel_data[REL_COUNT_LSB+:REF_COUNT_W] == 1);
+      egress_release_valid |-> egress_release_data[REL_COUNT_LSB+:REF_COUNT_W] == 1);
 
   genvar p;
   generate
     for (p = 0; p < ALL_PORTS; p++) begin : g_port
       a_txq_hold :
       assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-          txq_valid[p] && !txq_ready[p] && !txq_flush[p] ##1 !txq_flush[p]
-          |-> txq_valid[p] && $stable(
-          txq_data[p*TXB_W+:TXB_W]
+          tx_queue_valid[p] && !tx_queue_ready[p] && !tx_queue_flush[p] ##1 !tx_queue_flush[p]
+          |-> tx_queue_valid[p] && $stable(
+          tx_queue_data[p*TXB_W+:TXB_W]
       ));
       a_txq_flush :
-      assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) txq_flush[p] |-> !txq_valid[p]);
+      assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tx_queue_flush[p] |-> !tx_queue_valid[p]);
       a_rd_hold :
       assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rd_req[p] && !rd_gnt[p] |=> rd_req[p]);
     end

@@ -4,15 +4,15 @@
 module als_fwd_checker (
     input logic clk,
     input logic rst_n,
-    input logic ref_valid,
-    input logic ref_ready,
-    input logic [32:0] ref_data,
+    input logic reference_valid,
+    input logic reference_ready,
+    input logic [32:0] reference_data,
     input logic rel_valid,
     input logic rel_ready,
     input logic [14:0] rel_data,
-    input logic ttq_valid,
-    input logic ttq_ready,
-    input logic [76:0] ttq_data,
+    input logic launch_request_valid,
+    input logic launch_request_ready,
+    input logic [76:0] launch_request_data,
     input logic queue_pop_valid,
     input logic [5:0] queue_pop_index,
     input logic [44*32-1:0] queue_head
@@ -37,14 +37,14 @@ module als_fwd_checker (
     if (!rst_n) begin
       outstanding.delete();
     end else begin
-      if (ref_valid && ref_ready && ref_data[32:29] != 0) begin
+      if (reference_valid && reference_ready && reference_data[32:29] != 0) begin
         a_ref_fresh :
-        assert (!outstanding.exists(ref_data[10:0]))
-        else $error("frame %0d counted twice", ref_data[10:0]);
-        outstanding[ref_data[10:0]] = ref_data[32:29];
+        assert (!outstanding.exists(reference_data[10:0]))
+        else $error("frame %0d counted twice", reference_data[10:0]);
+        outstanding[reference_data[10:0]] = reference_data[32:29];
       end
       if (queue_pop_valid) take(queue_head[queue_pop_index*32+:11], 1);
-      if (ttq_valid && ttq_ready) take(ttq_data[14:4], 1);
+      if (launch_request_valid && launch_request_ready) take(launch_request_data[14:4], 1);
       if (rel_valid && rel_ready) take(rel_data[10:0], rel_data[14:11]);
     end
     leaked_frames = outstanding.num();
@@ -55,15 +55,15 @@ endmodule
 bind als_fwd als_fwd_checker u_fwd_checker (
     .clk        (clk),
     .rst_n      (rst_n),
-    .ref_valid  (ref_valid),
-    .ref_ready  (ref_ready),
-    .ref_data   (ref_data),
+    .reference_valid  (reference_valid),
+    .reference_ready  (reference_ready),
+    .reference_data   (reference_data),
     .rel_valid  (rel_valid),
     .rel_ready  (rel_ready),
     .rel_data   (rel_data),
-    .ttq_valid  (ttq_valid),
-    .ttq_ready  (ttq_ready),
-    .ttq_data   (ttq_data),
+    .launch_request_valid  (launch_request_valid),
+    .launch_request_ready  (launch_request_ready),
+    .launch_request_data   (launch_request_data),
     .queue_pop_valid(queue_pop_valid),
     .queue_pop_index(queue_pop_index),
     .queue_head     (queue_head)

@@ -15,12 +15,12 @@ module als_host_checker #(
     input logic               m_axis_tlast,
     input logic [TUSER_W-1:0] m_axis_tuser,
     input logic               m_axis_tready,
-    input logic               rxq_valid,
-    input logic               rxq_ready,
-    input logic [       71:0] rxq_data,
-    input logic               txq_ready,
-    input logic               pcfb_valid,
-    input logic               pcfb_ready,
+    input logic               rx_queue_valid,
+    input logic               rx_queue_ready,
+    input logic [       71:0] rx_queue_data,
+    input logic               tx_queue_ready,
+    input logic               pcf_frame_valid,
+    input logic               pcf_frame_ready,
     input logic               rx_sync_frame,
     input logic               s_axis_tlast,
     input logic               host_pcf_push_valid,
@@ -55,7 +55,7 @@ module als_host_checker #(
 
   always @(posedge clk) begin
     if (!rst_n && reset_seen) begin
-      assert (!s_axis_tready && !txq_ready && !rxq_valid && !m_axis_tvalid)
+      assert (!s_axis_tready && !tx_queue_ready && !rx_queue_valid && !m_axis_tvalid)
       else $error("host port active in reset");
     end
   end
@@ -77,23 +77,23 @@ module als_host_checker #(
   else $error("m_axis beat dropped or changed before tready");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      rxq_valid && !rxq_ready |=> rxq_valid && $stable(
-      rxq_data
+      rx_queue_valid && !rx_queue_ready |=> rx_queue_valid && $stable(
+      rx_queue_data
   ))
-  else $error("receive beat dropped or changed before rxq_ready");
+  else $error("receive beat dropped or changed before rx_queue_ready");
 
   // Every frame on the receive side starts with one header beat
-  logic rxq_in_frame;
+  logic rx_queue_in_frame;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxq_in_frame <= 1'b0;
-    end else if (rxq_valid && rxq_ready) begin
-      assert (rxq_data[RXB_HDR_BIT] == !rxq_in_frame)
+      rx_queue_in_frame <= 1'b0;
+    end else if (rx_queue_valid && rx_queue_ready) begin
+      assert (rx_queue_data[RXB_HDR_BIT] == !rx_queue_in_frame)
       else $error("header beat out of place");
-      if (rxq_data[RXB_HDR_BIT]) begin
-        rxq_in_frame <= 1'b1;
-      end else if (rxq_data[RXB_EOF_BIT]) begin
-        rxq_in_frame <= 1'b0;
+      if (rx_queue_data[RXB_HDR_BIT]) begin
+        rx_queue_in_frame <= 1'b1;
+      end else if (rx_queue_data[RXB_EOF_BIT]) begin
+        rx_queue_in_frame <= 1'b0;
       end
     end
   end
@@ -123,7 +123,7 @@ module als_host_checker #(
       if (rx_cut) begin
         host_cut <= 1'b1;
       end
-      if (host_open && !s_axis_tvalid && pcfb_valid) begin
+      if (host_open && !s_axis_tvalid && pcf_frame_valid) begin
         host_gap <= (host_gap == 8'd255) ? host_gap : host_gap + 8'd1;
       end else begin
         host_gap <= 8'd0;
@@ -137,7 +137,7 @@ module als_host_checker #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       unit_wait <= 9'd0;
-    end else if (rx_in_frame && pcfb_valid) begin
+    end else if (rx_in_frame && pcf_frame_valid) begin
       unit_wait <= (unit_wait == 9'd511) ? unit_wait : unit_wait + 9'd1;
     end else begin
       unit_wait <= 9'd0;
@@ -149,7 +149,7 @@ module als_host_checker #(
   else $error("host frame cut before a stall of 65 cycles or a wait of 224 cycles of a unit frame");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      host_enable && rx_in_frame && unit_wait >= 9'd224 && pcfb_valid && rx_count != 2'd2 |-> rx_cut)
+      host_enable && rx_in_frame && unit_wait >= 9'd224 && pcf_frame_valid && rx_count != 2'd2 |-> rx_cut)
   else $error("host frame not cut after a unit frame waited 224 cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
@@ -157,7 +157,7 @@ module als_host_checker #(
   else $error("host beat taken after a unit frame waited 224 cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      host_enable && host_open && !host_cut && host_gap >= 8'd64 && !s_axis_tvalid && pcfb_valid &&
+      host_enable && host_open && !host_cut && host_gap >= 8'd64 && !s_axis_tvalid && pcf_frame_valid &&
       rx_count != 2'd2 |-> rx_cut)
   else $error("host frame not cut after a stall of 65 cycles with a waiting unit frame");
 

@@ -6,14 +6,14 @@ module als_ingress_checker #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic lkq_valid,
-    input logic lkq_ready,
-    input logic [147:0] lkq_data,
-    input logic lkr_valid,
-    input logic [87:0] lkr_data,
-    input logic cmq_valid,
-    input logic cmq_ready,
-    input logic [372:0] cmq_data,
+    input logic lookup_request_valid,
+    input logic lookup_request_ready,
+    input logic [147:0] lookup_request_data,
+    input logic lookup_result_valid,
+    input logic [87:0] lookup_result_data,
+    input logic commit_request_valid,
+    input logic commit_request_ready,
+    input logic [372:0] commit_request_data,
     input logic wr_req,
     input logic wr_gnt,
     input logic [11:0] wr_addr,
@@ -33,26 +33,26 @@ module als_ingress_checker #(
 
   // Lookups outstanding for this port
   int  outstanding;
-  wire lkr_mine = lkr_valid && lkr_data[3:0] == PORT;
+  wire lookup_result_mine = lookup_result_valid && lookup_result_data[3:0] == PORT;
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) outstanding <= 0;
-    else outstanding <= outstanding + (lkq_valid && lkq_ready) - lkr_mine;
+    else outstanding <= outstanding + (lookup_request_valid && lookup_request_ready) - lookup_result_mine;
   end
 
   a_one_lookup :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lkq_valid |-> outstanding == 0);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lookup_request_valid |-> outstanding == 0);
   a_no_stray_result :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lkr_mine |-> outstanding == 1);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) lookup_result_mine |-> outstanding == 1);
   a_lkq_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      lkq_valid && !lkq_ready |=> lkq_valid && $stable(
-      lkq_data
+      lookup_request_valid && !lookup_request_ready |=> lookup_request_valid && $stable(
+      lookup_request_data
   ));
   a_cmq_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      cmq_valid && !cmq_ready |=> cmq_valid && $stable(
-      cmq_data
+      commit_request_valid && !commit_request_ready |=> commit_request_valid && $stable(
+      commit_request_data
   ));
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) wr_req && !wr_gnt |=> wr_req && $stable(
@@ -72,7 +72,7 @@ module als_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) counter_event_valid |-> counter_event_data[4:0] < CEV_CODES);
   a_commit_cells :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      cmq_valid |-> cmq_data[114:110] != 0 && cmq_data[114:110] <= 24);
+      commit_request_valid |-> commit_request_data[114:110] != 0 && commit_request_data[114:110] <= 24);
 
 endmodule
 
@@ -81,14 +81,14 @@ bind als_ingress als_ingress_checker #(
 ) u_ingress_checker (
     .clk      (clk),
     .rst_n    (rst_n),
-    .lkq_valid(lkq_valid),
-    .lkq_ready(lkq_ready),
-    .lkq_data (lkq_data),
-    .lkr_valid(lkr_valid),
-    .lkr_data (lkr_data),
-    .cmq_valid(cmq_valid),
-    .cmq_ready(cmq_ready),
-    .cmq_data (cmq_data),
+    .lookup_request_valid(lookup_request_valid),
+    .lookup_request_ready(lookup_request_ready),
+    .lookup_request_data (lookup_request_data),
+    .lookup_result_valid(lookup_result_valid),
+    .lookup_result_data (lookup_result_data),
+    .commit_request_valid(commit_request_valid),
+    .commit_request_ready(commit_request_ready),
+    .commit_request_data (commit_request_data),
     .wr_req   (wr_req),
     .wr_gnt   (wr_gnt),
     .wr_addr  (wr_addr),

@@ -13,7 +13,7 @@ module als_qm_checker (
     input logic [44*32-1:0] queue_head,
     input logic queue_pop_valid,
     input logic [5:0] queue_pop_index,
-    input logic [12:0] sts_pool_free,
+    input logic [12:0] status_pool_free,
     input logic admission_high,
     input logic [3:0] high_fill,
     input logic [3:0] low_fill,
@@ -35,7 +35,7 @@ module als_qm_checker (
   default disable iff (!rst_n || !armed_rst_n); a_pop_nonempty :
   assert property (queue_pop_valid |-> queue_nonempty[queue_pop_index]);
   a_pool_bound :
-  assert property (sts_pool_free <= 13'd4096);
+  assert property (status_pool_free <= 13'd4096);
   a_grant_wanted :
   assert property ((admission_grant & ~admission_data[44:34]) == 11'd0);
 
@@ -82,7 +82,7 @@ module als_qm_checker (
   end
 
   a_pool_count :
-  assert property (sts_pool_free == 13'(4096 - queued));
+  assert property (status_pool_free == 13'(4096 - queued));
 
   // Queue order as in the formal proof: a head shows only while an entry is
   // queued, and a pop takes the oldest one
@@ -137,7 +137,7 @@ bind als_qm als_qm_checker u_qm_checker (
     .queue_head        (queue_head),
     .queue_pop_valid   (queue_pop_valid),
     .queue_pop_index   (queue_pop_index),
-    .sts_pool_free (sts_pool_free),
+    .status_pool_free (status_pool_free),
     .admission_high(admission_high),
     .high_fill     (high_fill),
     .low_fill      (low_fill),

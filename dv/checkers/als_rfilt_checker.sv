@@ -7,20 +7,20 @@
 module als_rfilt_checker (
     input logic clk,
     input logic rst_n,
-    input logic [10:0] cmq_valid,
-    input logic [10:0] cmq_ready,
-    input logic ref_valid,
-    input logic ref_ready,
-    input logic [32:0] ref_data,
+    input logic [10:0] commit_request_valid,
+    input logic [10:0] commit_request_ready,
+    input logic reference_valid,
+    input logic reference_ready,
+    input logic [32:0] reference_data,
     input logic rel_valid,
     input logic rel_ready,
     input logic [14:0] rel_data,
-    input logic ttq_valid,
-    input logic ttq_ready,
-    input logic [76:0] ttq_data,
-    input logic sev_valid,
-    input logic sev_ready,
-    input logic [70:0] sev_data,
+    input logic launch_request_valid,
+    input logic launch_request_ready,
+    input logic [76:0] launch_request_data,
+    input logic schedule_event_valid,
+    input logic schedule_event_ready,
+    input logic [70:0] schedule_event_data,
     // flow state read
     input logic read_enable,
     input logic [9:0] read_flow,
@@ -87,20 +87,20 @@ module als_rfilt_checker (
 
   // handshakes
   a_ref_stable :
-  assert property (ref_valid && !ref_ready |=> ref_valid && $stable(ref_data));
+  assert property (reference_valid && !reference_ready |=> reference_valid && $stable(reference_data));
   a_rel_stable :
   assert property (rel_valid && !rel_ready |=> rel_valid && $stable(rel_data));
   a_ttq_stable :
-  assert property (ttq_valid && !ttq_ready |=> ttq_valid && $stable(ttq_data));
+  assert property (launch_request_valid && !launch_request_ready |=> launch_request_valid && $stable(launch_request_data));
   a_cmq_ready_valid :
-  assert property ((cmq_ready & ~cmq_valid) == 11'd0);
+  assert property ((commit_request_ready & ~commit_request_valid) == 11'd0);
   a_cmq_one :
-  assert property ($onehot0(cmq_ready));
+  assert property ($onehot0(commit_request_ready));
   a_sev_ready_valid :
-  assert property (sev_ready |-> sev_valid);
+  assert property (schedule_event_ready |-> schedule_event_valid);
   // The flow state read of an event uses the flow of the cycle before
   a_sev_stable :
-  assert property (sev_valid && !sev_ready |=> sev_valid && $stable(sev_data));
+  assert property (schedule_event_valid && !schedule_event_ready |=> schedule_event_valid && $stable(schedule_event_data));
 
   // The registered RAM address names the flow of the operation that starts
   a_read_flow :
@@ -133,14 +133,14 @@ module als_rfilt_checker (
       launch_guarded.delete();
     end else begin
       cycle_count++;
-      if (ttq_valid && ttq_ready && launch_decided.size() != 0) begin
+      if (launch_request_valid && launch_request_ready && launch_decided.size() != 0) begin
         if (launch_guarded[0]) begin
           a_launch_within_guard :
           assert (cycle_count - launch_decided[0] <= LAUNCH_GUARD)
           else
             $error(
                 "launch request to end-system port %0d taken %0d cycles after its decision",
-                ttq_data[3:0],
+                launch_request_data[3:0],
                 cycle_count - launch_decided[0]
             );
         end
@@ -266,13 +266,13 @@ module als_rfilt_checker (
       if (race_tt) begin
         for (int p = 0; p < 11; p++) if (race_grant[p]) deliver(race_head, p, 1'b0);
       end
-      if (ttq_valid && ttq_ready) deliver(ttq_data[14:4], ttq_data[3:0], 1'b1);
+      if (launch_request_valid && launch_request_ready) deliver(launch_request_data[14:4], launch_request_data[3:0], 1'b1);
     end
   end
 
   // Commit latency under load, as in the formal proof: every taken commit
-  // gives ref_valid five cycles later with its own head, when the
-  // reference queue was empty at the take and ref_ready stayed high
+  // gives reference_valid five cycles later with its own head, when the
+  // reference queue was empty at the take and reference_ready stayed high
   logic [9:0] operation_history;
   logic [9:0] commit_history;
   logic [4:0] ref_ready_history;
@@ -285,10 +285,10 @@ module als_rfilt_checker (
       ref_ready_history <= '0;
       ref_valid_history <= '0;
     end else begin
-      operation_history <= {operation_history[8:0], (|(cmq_valid & cmq_ready)) || (sev_valid && sev_ready)};
-      commit_history <= {commit_history[8:0], |(cmq_valid & cmq_ready)};
-      ref_ready_history <= {ref_ready_history[3:0], ref_ready};
-      ref_valid_history <= {ref_valid_history[3:0], ref_valid};
+      operation_history <= {operation_history[8:0], (|(commit_request_valid & commit_request_ready)) || (schedule_event_valid && schedule_event_ready)};
+      commit_history <= {commit_history[8:0], |(commit_request_valid & commit_request_ready)};
+      ref_ready_history <= {ref_ready_history[3:0], reference_ready};
+      ref_valid_history <= {ref_valid_history[3:0], reference_valid};
     end
   end
   always @(posedge clk) begin
@@ -300,11 +300,11 @@ module als_rfilt_checker (
 
   a_commit_latency :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      lone_commit_five_ago |-> ref_valid);
+      lone_commit_five_ago |-> reference_valid);
 
   a_commit_reference :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      commit_history[4] && ref_path_clear |-> ref_valid && ref_data[10:0] == pick_head_history[3]);
+      commit_history[4] && ref_path_clear |-> reference_valid && reference_data[10:0] == pick_head_history[3]);
 
   // Sequence window as in the formal proof. A reference per flow is moved
   // by every accept, counted idle by sweep visits, resynchronized after
@@ -385,29 +385,29 @@ endmodule
 bind als_rfilt als_rfilt_checker u_rfilt_checker (
     .clk          (clk),
     .rst_n        (rst_n),
-    .cmq_valid    (cmq_valid),
-    .cmq_ready    (cmq_ready),
-    .ref_valid    (ref_valid),
-    .ref_ready    (ref_ready),
-    .ref_data     (ref_data),
+    .commit_request_valid    (commit_request_valid),
+    .commit_request_ready    (commit_request_ready),
+    .reference_valid    (reference_valid),
+    .reference_ready    (reference_ready),
+    .reference_data     (reference_data),
     .rel_valid    (rel_valid),
     .rel_ready    (rel_ready),
     .rel_data     (rel_data),
-    .ttq_valid    (ttq_valid),
-    .ttq_ready    (ttq_ready),
-    .ttq_data     (ttq_data),
-    .sev_valid    (sev_valid),
-    .sev_ready    (sev_ready),
-    .sev_data     (sev_data),
+    .launch_request_valid    (launch_request_valid),
+    .launch_request_ready    (launch_request_ready),
+    .launch_request_data     (launch_request_data),
+    .schedule_event_valid    (schedule_event_valid),
+    .schedule_event_ready    (schedule_event_ready),
+    .schedule_event_data     (schedule_event_data),
     .read_enable  (read_enable_s0),
     .read_flow    (read_flow_s0),
     .read_flow_expected(u_issue.issue_commit ?
         u_issue.pick_request[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W] :
-        u_issue.issue_event ? sev_data[SEV_FLOW_LSB+:FLOW_W] :
+        u_issue.issue_event ? schedule_event_data[SEV_FLOW_LSB+:FLOW_W] :
         u_issue.issue_table ? u_issue.table_flow : u_issue.sweep_pointer),
     .cfg_port_es  (cfg_port_es),
     .cfg_port_hold(cfg_port_hold),
-    .commit_taken (|cmq_ready),
+    .commit_taken (|commit_request_ready),
     .pick_valid   (u_issue.pick_valid),
     .start_commit (commit_s1),
     .ref_push     (ref_push_s3),

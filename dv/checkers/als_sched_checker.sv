@@ -4,12 +4,12 @@
 module als_sched_checker (
     input logic        clk,
     input logic        rst_n,
-    input logic        sev_valid,
-    input logic        sev_ready,
-    input logic [70:0] sev_data,
+    input logic        schedule_event_valid,
+    input logic        schedule_event_ready,
+    input logic [70:0] schedule_event_data,
     input logic        table_done,
-    input logic        sc_bank_active,
-    input logic        sc_switch_pending,
+    input logic        schedule_bank_active,
+    input logic        schedule_switch_pending,
     input logic        init_done,
     input logic        cfg_sc_tt_en,
     input logic        visit_issue_s4,
@@ -20,15 +20,15 @@ module als_sched_checker (
 
   a_sev_hold :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      sev_valid && !sev_ready |=> sev_valid && $stable(
-      sev_data
+      schedule_event_valid && !schedule_event_ready |=> schedule_event_valid && $stable(
+      schedule_event_data
   ));
 
   a_sev_port :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) sev_valid |-> sev_data[3:0] < 4'd11);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) schedule_event_valid |-> schedule_event_data[3:0] < 4'd11);
 
   a_issue_free :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) visit_issue_s4 |-> !sev_valid || sev_ready);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) visit_issue_s4 |-> !schedule_event_valid || schedule_event_ready);
 
   // TT dispatch disabled: due heads pass without events
   a_tt_off_silent :
@@ -39,16 +39,16 @@ module als_sched_checker (
 
   a_bank_flip :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) $changed(
-      sc_bank_active
+      schedule_bank_active
   ) |-> $fell(
-      sc_switch_pending
+      schedule_switch_pending
   ));
 
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) init_done |=> init_done);
 
   c_switch :
-  cover property (@(posedge clk) $fell(sc_switch_pending));
+  cover property (@(posedge clk) $fell(schedule_switch_pending));
 
 endmodule
 

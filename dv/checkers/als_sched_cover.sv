@@ -4,17 +4,17 @@
 module als_sched_cover (
     clk,
     rst_n,
-    sc_bank_active,
-    sev_valid,
-    sev_ready,
+    schedule_bank_active,
+    schedule_event_valid,
+    schedule_event_ready,
     event_done_valid
 );
 
   input logic clk;
   input logic rst_n;
-  input logic sc_bank_active;
-  input logic sev_valid;
-  input logic sev_ready;
+  input logic schedule_bank_active;
+  input logic schedule_event_valid;
+  input logic schedule_event_ready;
   input logic event_done_valid;
 
   `ALS_ARM(clk, rst_n)
@@ -29,16 +29,16 @@ module als_sched_cover (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       outstanding <= 16'd0;
-    end else if ((sev_valid && sev_ready) && !event_done_valid) begin
+    end else if ((schedule_event_valid && schedule_event_ready) && !event_done_valid) begin
       outstanding <= outstanding + 16'd1;
-    end else if (!(sev_valid && sev_ready) && event_done_valid && outstanding != 16'd0) begin
+    end else if (!(schedule_event_valid && schedule_event_ready) && event_done_valid && outstanding != 16'd0) begin
       outstanding <= outstanding - 16'd1;
     end
   end
 
   logic bank_before;
-  always @(posedge clk) bank_before <= sc_bank_active;
-  wire bank_switched = sc_bank_active != bank_before;
+  always @(posedge clk) bank_before <= schedule_bank_active;
+  wire bank_switched = schedule_bank_active != bank_before;
 
   cover_corner_bank_switch_with_pending_dispatch : cover property (bank_switched && outstanding != 16'd0);
 

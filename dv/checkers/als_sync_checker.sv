@@ -6,9 +6,9 @@ module als_sync_checker (
     rst_n,
     unit_on,
     cfg_restart_pulse,
-    pcfb_valid,
-    pcfb_ready,
-    pcfb_data,
+    pcf_frame_valid,
+    pcf_frame_ready,
+    pcf_frame_data,
     own_valid,
     own_ready,
     own_type,
@@ -41,9 +41,9 @@ module als_sync_checker (
   input logic rst_n;
   input logic unit_on;
   input logic cfg_restart_pulse;
-  input logic pcfb_valid;
-  input logic pcfb_ready;
-  input logic [RXB_W-1:0] pcfb_data;
+  input logic pcf_frame_valid;
+  input logic pcf_frame_ready;
+  input logic [RXB_W-1:0] pcf_frame_data;
   input logic own_valid;
   input logic own_ready;
   input logic [PCF_TYPE_W-1:0] own_type;
@@ -69,7 +69,7 @@ module als_sync_checker (
   // side withdraws an own frame that has not started when the unit is
   // disabled or restarted.
   a_pcfb_held :
-  assert property (pcfb_valid && !pcfb_ready |=> pcfb_valid && $stable(pcfb_data));
+  assert property (pcf_frame_valid && !pcf_frame_ready |=> pcf_frame_valid && $stable(pcf_frame_data));
   a_own_held :
   assert property (own_valid && !own_ready && unit_on && !cfg_restart_pulse && !$past(
       cfg_restart_pulse
@@ -84,17 +84,17 @@ module als_sync_checker (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       beat_count <= 4'd0;
-    end else if (pcfb_valid && pcfb_ready) begin
-      beat_count <= pcfb_data[RXB_EOF_BIT] ? 4'd0 : beat_count + 4'd1;
+    end else if (pcf_frame_valid && pcf_frame_ready) begin
+      beat_count <= pcf_frame_data[RXB_EOF_BIT] ? 4'd0 : beat_count + 4'd1;
     end
   end
   a_header_first :
-  assert property (pcfb_valid |-> pcfb_data[RXB_HDR_BIT] == (beat_count == 4'd0));
+  assert property (pcf_frame_valid |-> pcf_frame_data[RXB_HDR_BIT] == (beat_count == 4'd0));
   a_end_last :
-  assert property (pcfb_valid |-> pcfb_data[RXB_EOF_BIT] == (beat_count == SYNC_FRAME_BEATS - 1));
+  assert property (pcf_frame_valid |-> pcf_frame_data[RXB_EOF_BIT] == (beat_count == SYNC_FRAME_BEATS - 1));
   a_header_directed :
-  assert property (pcfb_valid && pcfb_data[RXB_HDR_BIT] |->
-      pcfb_data[HRX_DIRECTED_BIT] && pcfb_data[HRX_TC_READY_BIT]);
+  assert property (pcf_frame_valid && pcf_frame_data[RXB_HDR_BIT] |->
+      pcf_frame_data[HRX_DIRECTED_BIT] && pcf_frame_data[HRX_TC_READY_BIT]);
 
   // Permanence: a slot is taken only when free and released only when held,
   // at most one per cycle, and never before its point

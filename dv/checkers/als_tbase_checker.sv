@@ -9,10 +9,10 @@ module als_tbase_checker (
     input logic [63:0] tb_cluster,
     input logic [31:0] tb_cycle_num,
     input logic        tb_cycle_pulse,
-    input logic        tb_smp_toggle,
-    input logic [63:0] tb_smp_local,
-    input logic [63:0] tb_smp_offset_next,
-    input logic [63:0] tb_smp_offset_eff,
+    input logic        tb_sample_toggle,
+    input logic [63:0] tb_sample_local,
+    input logic [63:0] tb_sample_offset_next,
+    input logic [63:0] tb_sample_offset_eff,
     input logic        sync_load_valid
 );
 
@@ -47,13 +47,13 @@ module als_tbase_checker (
   // a sample changes only with its toggle
   a_sample_stable :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !$changed(
-      tb_smp_toggle
+      tb_sample_toggle
   ) |-> $stable(
-      tb_smp_local
+      tb_sample_local
   ) && $stable(
-      tb_smp_offset_next
+      tb_sample_offset_next
   ) && $stable(
-      tb_smp_offset_eff
+      tb_sample_offset_eff
   ));
 
   // the offset changes at most once in any 64 cycles, loads aside

@@ -6,7 +6,7 @@ module als_timing_checker (
     input logic rst_n,
     input logic table_done,
     input logic event_done_valid,
-    input logic sev_valid,
+    input logic schedule_event_valid,
     input logic init_done
 );
 
@@ -16,10 +16,10 @@ module als_timing_checker (
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) table_done |=> !table_done);
 
   a_no_event_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !init_done |-> !sev_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) !init_done |-> !schedule_event_valid);
 
   c_event :
-  cover property (@(posedge clk) sev_valid);
+  cover property (@(posedge clk) schedule_event_valid);
 
 endmodule
 

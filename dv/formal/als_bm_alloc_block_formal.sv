@@ -39,8 +39,8 @@ module als_bm_alloc_block_formal #(
   wire [CELL_ADDR_W-1:0] splice_write_address;
   wire [CELL_ADDR_W-1:0] splice_write_data;
   wire link_block;
-  wire [CELL_COUNT_W-1:0] sts_free_cells;
-  wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  wire [CELL_COUNT_W-1:0] status_free_cells;
+  wire [4*CELL_COUNT_W-1:0] status_class_cells;
 
   als_bm_alloc #(
       .CELL_ADDR_W(CELL_ADDR_W)
@@ -74,8 +74,8 @@ module als_bm_alloc_block_formal #(
       .splice_write_address(splice_write_address),
       .splice_write_data   (splice_write_data),
       .link_block          (link_block),
-      .sts_free_cells      (sts_free_cells),
-      .sts_class_cells     (sts_class_cells)
+      .status_free_cells      (status_free_cells),
+      .status_class_cells     (status_class_cells)
   );
 
   // Neighbours: an ingress holds its request until the answer; the frame

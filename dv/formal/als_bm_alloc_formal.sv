@@ -82,8 +82,8 @@ module als_bm_alloc_formal #(
   wire [CELL_ADDR_W-1:0] splice_write_address;
   wire [CELL_ADDR_W-1:0] splice_write_data;
   wire link_block;
-  wire [CELL_COUNT_W-1:0] sts_free_cells;
-  wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  wire [CELL_COUNT_W-1:0] status_free_cells;
+  wire [4*CELL_COUNT_W-1:0] status_class_cells;
 
   // Chaining links of the ingress ports, written when the allocator does
   // not block them
@@ -125,8 +125,8 @@ module als_bm_alloc_formal #(
       .splice_write_address(splice_write_address),
       .splice_write_data   (splice_write_data),
       .link_block          (link_block),
-      .sts_free_cells      (sts_free_cells),
-      .sts_class_cells     (sts_class_cells)
+      .status_free_cells      (status_free_cells),
+      .status_class_cells     (status_class_cells)
   );
 
   // The link table as in the buffer manager, with egress reads
@@ -269,7 +269,7 @@ module als_bm_alloc_formal #(
   end
   always @(posedge clk) begin
     if (rst_n && quiet >= 3'd3) begin
-      assert (sts_free_cells == ghost_free);
+      assert (status_free_cells == ghost_free);
     end
   end
 

@@ -143,31 +143,31 @@ module als_bm_cells_formal #(
   // Commits of both ports share the reference interface, port 8 first
   wire commit_side = !committing[0];
   wire commit_valid = committing[0] || committing[1];
-  wire [REF_W-1:0] ref_data;
-  assign ref_data[REF_HEAD_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, frame_cell[commit_side][0]};
-  assign ref_data[REF_TAIL_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, frame_tail[commit_side]};
-  assign ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W] = {3'd0, frame_cells[commit_side]};
-  assign ref_data[REF_CLASS_LSB+:CLASS_W] = frame_class[commit_side];
-  assign ref_data[REF_COUNT_LSB+:REF_COUNT_W] = {3'd0, committing_count[commit_side]};
+  wire [REF_W-1:0] reference_data;
+  assign reference_data[REF_HEAD_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, frame_cell[commit_side][0]};
+  assign reference_data[REF_TAIL_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, frame_tail[commit_side]};
+  assign reference_data[REF_NCELLS_LSB+:FRAME_CELLS_W] = {3'd0, frame_cells[commit_side]};
+  assign reference_data[REF_CLASS_LSB+:CLASS_W] = frame_class[commit_side];
+  assign reference_data[REF_COUNT_LSB+:REF_COUNT_W] = {3'd0, committing_count[commit_side]};
 
-  wire [REL_W-1:0] eg_rel_data = {3'd0, eg_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, eg_head};
-  wire [REL_W-1:0] rf_rel_data = {3'd0, rf_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, rf_head};
+  wire [REL_W-1:0] egress_release_data = {3'd0, eg_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, eg_head};
+  wire [REL_W-1:0] filter_release_data = {3'd0, rf_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, rf_head};
 
   wire [ALL_PORTS-1:0] wr_gnt;
   wire [ALL_PORTS-1:0] rd_gnt;
   wire [ALL_PORTS-1:0] acc_done;
   wire [ACC_RESULT_W-1:0] acc_result;
   wire [CELL_ADDR_W-1:0] acc_cell;
-  wire ref_ready;
-  wire rf_rel_ready;
-  wire eg_rel_ready;
+  wire reference_ready;
+  wire filter_release_ready;
+  wire egress_release_ready;
   wire rd_valid;
   wire [PORT_W-1:0] rd_port;
   wire rd_resp_half;
   wire [BUF_WORD_W-1:0] rd_data;
   wire [CELL_ADDR_W-1:0] rd_next;
-  wire [CELL_COUNT_W-1:0] sts_free_cells;
-  wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  wire [CELL_COUNT_W-1:0] status_free_cells;
+  wire [4*CELL_COUNT_W-1:0] status_class_cells;
   wire init_done;
 
   als_bm #(
@@ -194,12 +194,12 @@ module als_bm_cells_formal #(
       .cfg_quota     ({4{12'd4095}}),
       .cfg_rsv_tt    (12'd0),
       .cfg_rsv_pcf   (12'd0),
-      .ref_valid     (commit_valid),
-      .ref_ready     (ref_ready),
-      .ref_data      (ref_data),
-      .rf_rel_valid  (rf_valid),
-      .rf_rel_ready  (rf_rel_ready),
-      .rf_rel_data   (rf_rel_data),
+      .reference_valid     (commit_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .filter_release_valid  (rf_valid),
+      .filter_release_ready  (filter_release_ready),
+      .filter_release_data   (filter_release_data),
       .rd_req        (rd_req),
       .rd_cell       (rd_cell),
       .rd_half       (rd_half),
@@ -211,11 +211,11 @@ module als_bm_cells_formal #(
       .rd_resp_half  (rd_resp_half),
       .rd_data       (rd_data),
       .rd_next       (rd_next),
-      .eg_rel_valid  (eg_valid),
-      .eg_rel_ready  (eg_rel_ready),
-      .eg_rel_data   (eg_rel_data),
-      .sts_free_cells(sts_free_cells),
-      .sts_class_cells(sts_class_cells),
+      .egress_release_valid  (eg_valid),
+      .egress_release_ready  (egress_release_ready),
+      .egress_release_data   (egress_release_data),
+      .status_free_cells(status_free_cells),
+      .status_class_cells(status_class_cells),
       .init_done     (init_done)
   );
 
@@ -239,11 +239,11 @@ module als_bm_cells_formal #(
   wire handed_out = done != 2'b00 && ok && asking_op[done_side] == ACC_STEP;
   wire dropped = done != 2'b00 && ok && asking_op[done_side] == ACC_FREE;
 
-  wire ref_take = commit_valid && ref_ready;
+  wire ref_take = commit_valid && reference_ready;
   wire [CELL_ADDR_W-1:0] ref_head = frame_cell[commit_side][0];
   wire [1:0] ref_count = committing_count[commit_side];
-  wire rf_take = rf_valid && rf_rel_ready;
-  wire eg_take = eg_valid && eg_rel_ready;
+  wire rf_take = rf_valid && filter_release_ready;
+  wire eg_take = eg_valid && egress_release_ready;
   wire [CELL_ADDR_W-1:0] take_head = eg_take ? eg_head : rf_head;
   wire [4:0] take_count = {3'd0, eg_take ? eg_count : rf_count};
   wire take_last = (rf_take || eg_take) && left[take_head] == take_count;
@@ -474,7 +474,7 @@ module als_bm_cells_formal #(
   end
   always @(posedge clk) begin
     if (rst_n && quiet >= 3'd3) begin
-      assert (sts_free_cells == ghost_free);
+      assert (status_free_cells == ghost_free);
     end
   end
 

@@ -3,18 +3,18 @@ module als_bm_ftab_formal #(
     parameter CELL_ADDR_W = 3
 ) (
     input wire clk,
-    input wire ref_valid,
+    input wire reference_valid,
     input wire [CELL_ADDR_W-1:0] ref_head,
     input wire [CELL_ADDR_W-1:0] ref_tail,
     input wire [4:0] ref_cells,
     input wire [1:0] ref_class,
     input wire [4:0] ref_count,
-    input wire rf_rel_valid,
-    input wire [CELL_ADDR_W-1:0] rf_rel_head,
-    input wire [4:0] rf_rel_count,
-    input wire eg_rel_valid,
-    input wire [CELL_ADDR_W-1:0] eg_rel_head,
-    input wire [4:0] eg_rel_count,
+    input wire filter_release_valid,
+    input wire [CELL_ADDR_W-1:0] filter_release_head,
+    input wire [4:0] filter_release_count,
+    input wire egress_release_valid,
+    input wire [CELL_ADDR_W-1:0] egress_release_head,
+    input wire [4:0] egress_release_count,
     input wire [3:0] splice_count
 );
 
@@ -30,18 +30,18 @@ module als_bm_ftab_formal #(
   wire rst_n = started;
 
   // Head and tail fields keep the interface's 11 bits, upper bits zero
-  wire [REF_W-1:0] ref_data;
-  assign ref_data[REF_HEAD_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, ref_head};
-  assign ref_data[REF_TAIL_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, ref_tail};
-  assign ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W] = ref_cells;
-  assign ref_data[REF_CLASS_LSB+:CLASS_W] = ref_class;
-  assign ref_data[REF_COUNT_LSB+:REF_COUNT_W] = ref_count;
-  wire [REL_W-1:0] rf_rel_data = {rf_rel_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, rf_rel_head};
-  wire [REL_W-1:0] eg_rel_data = {eg_rel_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, eg_rel_head};
+  wire [REF_W-1:0] reference_data;
+  assign reference_data[REF_HEAD_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, ref_head};
+  assign reference_data[REF_TAIL_LSB+:CELL_W] = {{(CELL_W - CELL_ADDR_W) {1'b0}}, ref_tail};
+  assign reference_data[REF_NCELLS_LSB+:FRAME_CELLS_W] = ref_cells;
+  assign reference_data[REF_CLASS_LSB+:CLASS_W] = ref_class;
+  assign reference_data[REF_COUNT_LSB+:REF_COUNT_W] = ref_count;
+  wire [REL_W-1:0] filter_release_data = {filter_release_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, filter_release_head};
+  wire [REL_W-1:0] egress_release_data = {egress_release_count, {(CELL_W - CELL_ADDR_W) {1'b0}}, egress_release_head};
 
-  wire ref_ready;
-  wire rf_rel_ready;
-  wire eg_rel_ready;
+  wire reference_ready;
+  wire filter_release_ready;
+  wire egress_release_ready;
   wire release_free_valid;
   wire [CELL_ADDR_W-1:0] release_free_head;
   wire [CELL_ADDR_W-1:0] release_free_tail;
@@ -53,15 +53,15 @@ module als_bm_ftab_formal #(
   ) u_ftab (
       .clk               (clk),
       .rst_n             (rst_n),
-      .ref_valid         (ref_valid),
-      .ref_ready         (ref_ready),
-      .ref_data          (ref_data),
-      .rf_rel_valid      (rf_rel_valid),
-      .rf_rel_ready      (rf_rel_ready),
-      .rf_rel_data       (rf_rel_data),
-      .eg_rel_valid      (eg_rel_valid),
-      .eg_rel_ready      (eg_rel_ready),
-      .eg_rel_data       (eg_rel_data),
+      .reference_valid         (reference_valid),
+      .reference_ready         (reference_ready),
+      .reference_data          (reference_data),
+      .filter_release_valid      (filter_release_valid),
+      .filter_release_ready      (filter_release_ready),
+      .filter_release_data       (filter_release_data),
+      .egress_release_valid      (egress_release_valid),
+      .egress_release_ready      (egress_release_ready),
+      .egress_release_data       (egress_release_data),
       .splice_count      (splice_count),
       .release_free_valid(release_free_valid),
       .release_free_head (release_free_head),
@@ -81,11 +81,11 @@ module als_bm_ftab_formal #(
   reg freeing;
   reg [CELL_ADDR_W-1:0] freeing_head;
 
-  wire ref_take = ref_valid && ref_ready;
-  wire rf_take = rf_rel_valid && rf_rel_ready;
-  wire eg_take = eg_rel_valid && eg_rel_ready;
-  wire [CELL_ADDR_W-1:0] take_head = eg_take ? eg_rel_head : rf_rel_head;
-  wire [4:0] take_count = eg_take ? eg_rel_count : rf_rel_count;
+  wire ref_take = reference_valid && reference_ready;
+  wire rf_take = filter_release_valid && filter_release_ready;
+  wire eg_take = egress_release_valid && egress_release_ready;
+  wire [CELL_ADDR_W-1:0] take_head = eg_take ? egress_release_head : filter_release_head;
+  wire [4:0] take_count = eg_take ? egress_release_count : filter_release_count;
   wire take_last = (rf_take || eg_take) && left[take_head] == take_count;
 
   // Commit stage, egress and allocator: a frame is committed once while
@@ -93,11 +93,11 @@ module als_bm_ftab_formal #(
   // still held, and the splice queue holds at most its depth
   always @(*) begin
     if (rst_n) begin
-      assume (!ref_valid || (!live[ref_head] && !(freeing && freeing_head == ref_head)));
-      assume (!rf_rel_valid || (live[rf_rel_head] && rf_rel_count != 5'd0 &&
-                                rf_rel_count <= left[rf_rel_head]));
-      assume (!eg_rel_valid || (live[eg_rel_head] && eg_rel_count != 5'd0 &&
-                                eg_rel_count <= left[eg_rel_head]));
+      assume (!reference_valid || (!live[ref_head] && !(freeing && freeing_head == ref_head)));
+      assume (!filter_release_valid || (live[filter_release_head] && filter_release_count != 5'd0 &&
+                                filter_release_count <= left[filter_release_head]));
+      assume (!egress_release_valid || (live[egress_release_head] && egress_release_count != 5'd0 &&
+                                egress_release_count <= left[egress_release_head]));
       assume (splice_count <= SPLICE_DEPTH);
     end
   end
@@ -158,7 +158,7 @@ module als_bm_ftab_formal #(
     if (rst_n) begin
       cover (freeing && live != {HEADS{1'b0}});
       cover (ref_take && ref_count == 5'd0);
-      cover (rf_take && left[rf_rel_head] > rf_rel_count);
+      cover (rf_take && left[filter_release_head] > filter_release_count);
     end
   end
 

@@ -1,8 +1,8 @@
 // Formal harness of the lookup engine: fixed answer and the 10G wait
 module als_cls_formal (
     clk,
-    lkq_valid,
-    lkq_data,
+    lookup_request_valid,
+    lookup_request_data,
     cfg_port_en,
     cfg_port_es,
     cfg_flood_mask,
@@ -13,8 +13,8 @@ module als_cls_formal (
     tb_offset,
     tb_cycle_start,
     tb_cycle_num,
-    sc_bank_active,
-    sc_bank_switch_cycle,
+    schedule_bank_active,
+    schedule_bank_switch_cycle,
     table_req_valid,
     table_req_target,
     table_req_op,
@@ -29,8 +29,8 @@ module als_cls_formal (
   `include "als_cls_tables.vh"
 
   input wire clk;
-  input wire [10:0] lkq_valid;
-  input wire [11*LKQ_W-1:0] lkq_data;
+  input wire [10:0] lookup_request_valid;
+  input wire [11*LKQ_W-1:0] lookup_request_data;
   input wire [10:0] cfg_port_en;
   input wire [10:0] cfg_port_es;
   input wire [11*11-1:0] cfg_flood_mask;
@@ -41,8 +41,8 @@ module als_cls_formal (
   input wire [TIME_W-1:0] tb_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
-  input wire sc_bank_active;
-  input wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  input wire schedule_bank_active;
+  input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
   input wire [2:0] table_req_target;
   input wire [2:0] table_req_op;
@@ -56,26 +56,26 @@ module als_cls_formal (
   always @(posedge clk) started <= 1'b1;
   wire rst_n = started;
 
-  wire [10:0] lkq_ready;
-  wire lkr_valid;
-  wire [LKR_W-1:0] lkr_data;
+  wire [10:0] lookup_request_ready;
+  wire lookup_result_valid;
+  wire [LKR_W-1:0] lookup_result_data;
   wire table_done;
   wire [1:0] table_status;
   wire [TBL_DATA_W-1:0] table_rdata;
   wire counter_event_valid;
   wire [CEV_W-1:0] counter_event_data;
-  wire eev_valid;
-  wire [EEV_W-1:0] eev_data;
+  wire error_event_valid;
+  wire [EEV_W-1:0] error_event_data;
   wire init_done;
 
   als_cls u_cls (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .lkq_valid           (lkq_valid),
-      .lkq_ready           (lkq_ready),
-      .lkq_data            (lkq_data),
-      .lkr_valid           (lkr_valid),
-      .lkr_data            (lkr_data),
+      .lookup_request_valid           (lookup_request_valid),
+      .lookup_request_ready           (lookup_request_ready),
+      .lookup_request_data            (lookup_request_data),
+      .lookup_result_valid           (lookup_result_valid),
+      .lookup_result_data            (lookup_result_data),
       .cfg_port_en         (cfg_port_en),
       .cfg_port_es         (cfg_port_es),
       .cfg_flood_mask      (cfg_flood_mask),
@@ -86,8 +86,8 @@ module als_cls_formal (
       .tb_offset           (tb_offset),
       .tb_cycle_start      (tb_cycle_start),
       .tb_cycle_num        (tb_cycle_num),
-      .sc_bank_active      (sc_bank_active),
-      .sc_bank_switch_cycle(sc_bank_switch_cycle),
+      .schedule_bank_active      (schedule_bank_active),
+      .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
       .table_req_valid     (table_req_valid),
       .table_req_target    (table_req_target),
       .table_req_op        (table_req_op),
@@ -98,8 +98,8 @@ module als_cls_formal (
       .table_rdata         (table_rdata),
       .counter_event_valid (counter_event_valid),
       .counter_event_data  (counter_event_data),
-      .eev_valid           (eev_valid),
-      .eev_data            (eev_data),
+      .error_event_valid           (error_event_valid),
+      .error_event_data            (error_event_data),
       .init_done           (init_done)
   );
 
@@ -111,10 +111,10 @@ module als_cls_formal (
   integer p;
 
   always @(posedge clk) begin
-    valid_before <= lkq_valid;
-    ready_before <= lkq_ready;
+    valid_before <= lookup_request_valid;
+    ready_before <= lookup_request_ready;
     for (p = 0; p < 11; p = p + 1) begin
-      if (!rst_n || lkq_ready[p]) begin
+      if (!rst_n || lookup_request_ready[p]) begin
         since_grant[p] <= !rst_n ? CLS_REQUEST_GAP[3:0] : 4'd1;
       end else if (since_grant[p] != CLS_REQUEST_GAP[3:0]) begin
         since_grant[p] <= since_grant[p] + 4'd1;
@@ -132,8 +132,8 @@ module als_cls_formal (
 
   always @(*) begin
     if (rst_n) begin
-      assume ((valid_before & ~ready_before & ~lkq_valid) == 11'd0);
-      assume ((lkq_valid & ~request_allowed) == 11'd0);
+      assume ((valid_before & ~ready_before & ~lookup_request_valid) == 11'd0);
+      assume ((lookup_request_valid & ~request_allowed) == 11'd0);
     end
   end
 
@@ -147,10 +147,10 @@ module als_cls_formal (
     if (!rst_n) begin
       taken <= {CLS_LATENCY{1'b0}};
     end else begin
-      taken <= {taken[CLS_LATENCY-1:1], lkq_ready != 11'd0};
+      taken <= {taken[CLS_LATENCY-1:1], lookup_request_ready != 11'd0};
     end
     for (g = 0; g < 11; g = g + 1) begin
-      if (lkq_ready[g]) begin
+      if (lookup_request_ready[g]) begin
         taken_port[1] <= g;
       end
     end
@@ -168,7 +168,7 @@ module als_cls_formal (
 
   always @(posedge clk) begin
     for (f = 8; f <= 9; f = f + 1) begin
-      if (!rst_n || !lkq_valid[f] || lkq_ready[f]) begin
+      if (!rst_n || !lookup_request_valid[f] || lookup_request_ready[f]) begin
         fast_wait[f] <= 4'd0;
         fast_counted[f] <= 1'b0;
       end else begin
@@ -186,12 +186,12 @@ module als_cls_formal (
   // port, and a 10G request is granted within FAST_WAIT cycles
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (lkr_valid == taken[CLS_LATENCY]);
-      if (lkr_valid) begin
-        assert (lkr_data[LKR_PORT_LSB+:PORT_W] == taken_port[CLS_LATENCY]);
+      assert (lookup_result_valid == taken[CLS_LATENCY]);
+      if (lookup_result_valid) begin
+        assert (lookup_result_data[LKR_PORT_LSB+:PORT_W] == taken_port[CLS_LATENCY]);
       end
       for (w = 8; w <= 9; w = w + 1) begin
-        if (lkq_valid[w] && (fast_wait[w] == 4'd0 ? init_done : fast_counted[w])) begin
+        if (lookup_request_valid[w] && (fast_wait[w] == 4'd0 ? init_done : fast_counted[w])) begin
           assert (fast_wait[w] <= FAST_WAIT);
         end
       end
@@ -200,8 +200,8 @@ module als_cls_formal (
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (lkq_ready[8] && fast_wait[8] == FAST_WAIT && fast_counted[8]);
-      cover (lkr_valid && lkr_data[LKR_PORT_LSB+:PORT_W] == 4'd9);
+      cover (lookup_request_ready[8] && fast_wait[8] == FAST_WAIT && fast_counted[8]);
+      cover (lookup_result_valid && lookup_result_data[LKR_PORT_LSB+:PORT_W] == 4'd9);
     end
   end
 

@@ -54,7 +54,7 @@ module als_qm_formal #(
   wire [QM_COMMAND_COUNT_W-1:0] admission_room;
   wire [QUEUES-1:0] queue_nonempty;
   wire [QUEUES*QE_W-1:0] queue_head;
-  wire [POOL_W:0] sts_pool_free;
+  wire [POOL_W:0] status_pool_free;
   wire [PORT_MASK_W-1:0] race_empty;
   wire init_done;
 
@@ -79,7 +79,7 @@ module als_qm_formal #(
       .cfg_pool_rsv_pcf      (cfg_pool_rsv_pcf),
       .cfg_pool_rsv_race     (cfg_pool_rsv_race),
       .cfg_qlim_cells        (cfg_qlim_cells),
-      .sts_pool_free         (sts_pool_free),
+      .status_pool_free         (status_pool_free),
       .race_empty            (race_empty),
       .init_done             (init_done)
   );

@@ -7,7 +7,7 @@ module als_rfilt_formal #(
     input wire [767:0] commit_fields,
     input wire event_want,
     input wire [127:0] event_fields,
-    input wire ttq_ready,
+    input wire launch_request_ready,
     input wire table_req_valid,
     input wire [2:0] table_req_target,
     input wire [2:0] table_req_op,
@@ -33,20 +33,20 @@ module als_rfilt_formal #(
   `include "als_regmap.vh"
   `include "als_fwd_tables.vh"
 
-  // Cycles from a commit request taken to ref_valid, from the latency table
+  // Cycles from a commit request taken to reference_valid, from the latency table
   localparam COMMIT_LATENCY = 5;
 
   // Every port may ask in any cycle, next to events, table accesses and
   // sweep steps
-  wire [ALL_PORTS-1:0] cmq_valid = commit_want[ALL_PORTS-1:0];
-  wire sev_valid = event_want;
+  wire [ALL_PORTS-1:0] commit_request_valid = commit_want[ALL_PORTS-1:0];
+  wire schedule_event_valid = event_want;
 
   `include "als_rfilt_formal_unit.svh"
 
   // Commits taken in the last cycles with their head cells, newest first
   reg [COMMIT_LATENCY:1] taken;
   reg [CELL_W-1:0] taken_head[1:COMMIT_LATENCY];
-  wire taken_now = (cmq_valid & cmq_ready) != {ALL_PORTS{1'b0}};
+  wire taken_now = (commit_request_valid & commit_request_ready) != {ALL_PORTS{1'b0}};
   integer s;
 
   always @(posedge clk) begin
@@ -65,18 +65,18 @@ module als_rfilt_formal #(
   // COMMIT_LATENCY cycles later, whatever else the stage does
   always @(posedge clk) begin
     if (rst_n) begin
-      assert (ref_valid == taken[COMMIT_LATENCY]);
-      if (ref_valid) begin
-        assert (ref_data[REF_HEAD_LSB+:CELL_W] == taken_head[COMMIT_LATENCY]);
+      assert (reference_valid == taken[COMMIT_LATENCY]);
+      if (reference_valid) begin
+        assert (reference_data[REF_HEAD_LSB+:CELL_W] == taken_head[COMMIT_LATENCY]);
       end
     end
   end
 
   always @(posedge clk) begin
     if (rst_n) begin
-      cover (ref_valid && taken[COMMIT_LATENCY-1] && taken[COMMIT_LATENCY-2]);
-      cover (ref_valid && ttq_valid && rel_valid);
-      cover (ref_valid && table_done && sev_ready);
+      cover (reference_valid && taken[COMMIT_LATENCY-1] && taken[COMMIT_LATENCY-2]);
+      cover (reference_valid && launch_request_valid && rel_valid);
+      cover (reference_valid && table_done && schedule_event_ready);
     end
   end
 

@@ -12,19 +12,19 @@
   wire [SEV_W-1:0] event_flow_unused =
       {{(SEV_W - FLOW_W + FLOW_W_P) {1'b0}}, {(FLOW_W - FLOW_W_P) {1'b1}}, {FLOW_W_P{1'b0}}} <<
       SEV_FLOW_LSB;
-  wire [SEV_W-1:0] sev_data = event_fields[SEV_W-1:0] & ~event_flow_unused;
-  wire [ALL_PORTS*CMQ_W-1:0] cmq_data = {ALL_PORTS{commit_data}};
-  wire [ALL_PORTS-1:0] cmq_ready;
+  wire [SEV_W-1:0] schedule_event_data = event_fields[SEV_W-1:0] & ~event_flow_unused;
+  wire [ALL_PORTS*CMQ_W-1:0] commit_request_data = {ALL_PORTS{commit_data}};
+  wire [ALL_PORTS-1:0] commit_request_ready;
 
-  wire ref_valid;
-  wire [REF_W-1:0] ref_data;
+  wire reference_valid;
+  wire [REF_W-1:0] reference_data;
   wire rel_valid;
   wire [REL_W-1:0] rel_data;
-  wire sev_ready;
+  wire schedule_event_ready;
   wire event_done_valid;
   wire [PORT_W-1:0] event_done_port;
-  wire ttq_valid;
-  wire [TTQ_W-1:0] ttq_data;
+  wire launch_request_valid;
+  wire [TTQ_W-1:0] launch_request_data;
   wire admission_valid;
   wire [ADMISSION_W-1:0] admission_data;
   wire [QTYPES-1:0] admission_qtype_onehot;
@@ -38,8 +38,8 @@
   wire [1:0] counter_event_valid;
   wire [2*CEV_W-1:0] counter_event_data;
   wire [CEV_LOST_W-1:0] counter_event_lost;
-  wire eev_valid;
-  wire [EEV_W-1:0] eev_data;
+  wire error_event_valid;
+  wire [EEV_W-1:0] error_event_data;
   wire init_done;
   wire pcf_capture_valid;
   wire [PCFC_W-1:0] pcf_capture_data;
@@ -55,23 +55,23 @@
   ) u_rfilt (
       .clk                   (clk),
       .rst_n                 (rst_n),
-      .cmq_valid             (cmq_valid),
-      .cmq_ready             (cmq_ready),
-      .cmq_data              (cmq_data),
-      .ref_valid             (ref_valid),
-      .ref_ready             (1'b1),
-      .ref_data              (ref_data),
+      .commit_request_valid             (commit_request_valid),
+      .commit_request_ready             (commit_request_ready),
+      .commit_request_data              (commit_request_data),
+      .reference_valid             (reference_valid),
+      .reference_ready             (1'b1),
+      .reference_data              (reference_data),
       .rel_valid             (rel_valid),
       .rel_ready             (1'b1),
       .rel_data              (rel_data),
-      .sev_valid             (sev_valid),
-      .sev_ready             (sev_ready),
-      .sev_data              (sev_data),
+      .schedule_event_valid             (schedule_event_valid),
+      .schedule_event_ready             (schedule_event_ready),
+      .schedule_event_data              (schedule_event_data),
       .event_done_valid      (event_done_valid),
       .event_done_port       (event_done_port),
-      .ttq_valid             (ttq_valid),
-      .ttq_ready             (ttq_ready),
-      .ttq_data              (ttq_data),
+      .launch_request_valid             (launch_request_valid),
+      .launch_request_ready             (launch_request_ready),
+      .launch_request_data              (launch_request_data),
       .admission_valid       (admission_valid),
       .admission_data        (admission_data),
       .admission_qtype_onehot(admission_qtype_onehot),
@@ -99,8 +99,8 @@
       .counter_event_valid   (counter_event_valid),
       .counter_event_data    (counter_event_data),
       .counter_event_lost    (counter_event_lost),
-      .eev_valid             (eev_valid),
-      .eev_data              (eev_data),
+      .error_event_valid             (error_event_valid),
+      .error_event_data              (error_event_data),
       .init_done             (init_done),
       .cfg_sync_en           (cfg_sync_en),
       .pcf_capture_valid     (pcf_capture_valid),
@@ -114,8 +114,8 @@
   reg event_waiting;
   reg [SEV_W-1:0] event_before;
   always @(posedge clk) begin
-    event_waiting <= rst_n && sev_valid && !sev_ready;
-    event_before  <= sev_data;
+    event_waiting <= rst_n && schedule_event_valid && !schedule_event_ready;
+    event_before  <= schedule_event_data;
   end
 
   // Register block and every unit: commits and events come after init_done,
@@ -136,8 +136,8 @@
 
   always @(*) begin
     if (rst_n) begin
-      assume (init_done || (cmq_valid == {ALL_PORTS{1'b0}} && !sev_valid));
-      assume (!event_waiting || (sev_valid && sev_data == event_before));
+      assume (init_done || (commit_request_valid == {ALL_PORTS{1'b0}} && !schedule_event_valid));
+      assume (!event_waiting || (schedule_event_valid && schedule_event_data == event_before));
       assume (admission_room >= 4'd4);
       assume (cfg_seq_window < 16'h8000);
       assume (cfg_seq_window == window_before && cfg_seq_resync == resync_before &&

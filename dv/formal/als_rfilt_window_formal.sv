@@ -7,7 +7,7 @@ module als_rfilt_window_formal #(
     input wire [767:0] commit_fields,
     input wire event_want,
     input wire [127:0] event_fields,
-    input wire ttq_ready,
+    input wire launch_request_ready,
     input wire table_req_valid,
     input wire [2:0] table_req_target,
     input wire [2:0] table_req_op,
@@ -38,8 +38,8 @@ module als_rfilt_window_formal #(
   // Any ports commit any fields next to events, table accesses and sweeps.
   // Copies that ask in one cycle carry one frame, an original and its
   // clones.
-  wire [ALL_PORTS-1:0] cmq_valid = commit_want[ALL_PORTS-1:0];
-  wire sev_valid = event_want;
+  wire [ALL_PORTS-1:0] commit_request_valid = commit_want[ALL_PORTS-1:0];
+  wire schedule_event_valid = event_want;
 
   `include "als_rfilt_formal_unit.svh"
 

@@ -940,8 +940,8 @@ class BufferWatch:
         while True:
             await RisingEdge(dut.clk)
             now = self.env.cluster_ns()
-            classes = dut.sts_class_cells.value
-            free = dut.sts_free_cells.value
+            classes = dut.status_class_cells.value
+            free = dut.status_free_cells.value
             if classes.is_resolvable and free.is_resolvable:
                 word = int(classes)
                 counts = tuple((word >> (count_w * c)) & ((1 << count_w) - 1)
@@ -950,10 +950,10 @@ class BufferWatch:
                     self.times.append(now)
                     self.counts.append(counts)
                     last = counts
-            valid = dut.ing_cev_valid.value
+            valid = dut.ingress_counter_event_valid.value
             if valid.is_resolvable and int(valid):
                 valid = int(valid)
-                data = int(dut.ing_cev_data.value)
+                data = int(dut.ingress_counter_event_data.value)
                 for port in range(P["ALL_PORTS"]):
                     if (valid >> port) & 1:
                         event = (data >> (port * width)) & ((1 << width) - 1)
@@ -972,10 +972,10 @@ class BufferWatch:
                 length = int(heads[len(heads) - low - P["LEN_W"]:len(heads) - low], 2)
                 self.pop_times[queue].append(now)
                 self.popped[queue].append(self.popped[queue][-1] + frames.cells(length))
-            valid = dut.fwd_cev_valid.value
+            valid = dut.fwd_counter_event_valid.value
             if valid.is_resolvable and int(valid):
                 valid = int(valid)
-                data = int(dut.fwd_cev_data.value)
+                data = int(dut.fwd_counter_event_data.value)
                 for stream in range(2):
                     if (valid >> stream) & 1:
                         event = (data >> (stream * width)) & ((1 << width) - 1)

@@ -25,12 +25,12 @@ module als_bm (
     cfg_quota,
     cfg_rsv_tt,
     cfg_rsv_pcf,
-    ref_valid,
-    ref_ready,
-    ref_data,
-    rf_rel_valid,
-    rf_rel_ready,
-    rf_rel_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
+    filter_release_valid,
+    filter_release_ready,
+    filter_release_data,
     rd_req,
     rd_cell,
     rd_half,
@@ -42,11 +42,11 @@ module als_bm (
     rd_resp_half,
     rd_data,
     rd_next,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
-    sts_free_cells,
-    sts_class_cells,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
+    status_free_cells,
+    status_class_cells,
     init_done
 );
 
@@ -88,12 +88,12 @@ module als_bm (
   input wire [4*CELL_COUNT_W-1:0] cfg_quota;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_pcf;
-  input wire ref_valid;
-  output wire ref_ready;
-  input wire [REF_W-1:0] ref_data;
-  input wire rf_rel_valid;
-  output wire rf_rel_ready;
-  input wire [REL_W-1:0] rf_rel_data;
+  input wire reference_valid;
+  output wire reference_ready;
+  input wire [REF_W-1:0] reference_data;
+  input wire filter_release_valid;
+  output wire filter_release_ready;
+  input wire [REL_W-1:0] filter_release_data;
   input wire [ALL_PORTS-1:0] rd_req;
   input wire [ALL_PORTS*CELL_ADDR_W-1:0] rd_cell;
   input wire [ALL_PORTS-1:0] rd_half;
@@ -105,11 +105,11 @@ module als_bm (
   output reg rd_resp_half;
   output reg [BUF_WORD_W-1:0] rd_data;
   output reg [CELL_ADDR_W-1:0] rd_next;
-  input wire eg_rel_valid;
-  output wire eg_rel_ready;
-  input wire [REL_W-1:0] eg_rel_data;
-  output wire [CELL_COUNT_W-1:0] sts_free_cells;
-  output wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  input wire egress_release_valid;
+  output wire egress_release_ready;
+  input wire [REL_W-1:0] egress_release_data;
+  output wire [CELL_COUNT_W-1:0] status_free_cells;
+  output wire [4*CELL_COUNT_W-1:0] status_class_cells;
   output reg init_done;
 
   genvar gi;
@@ -317,30 +317,30 @@ module als_bm (
       .splice_write_address(splice_write_address),
       .splice_write_data   (splice_write_data),
       .link_block          (link_block),
-      .sts_free_cells      (sts_free_cells),
-      .sts_class_cells     (sts_class_cells)
+      .status_free_cells   (status_free_cells),
+      .status_class_cells  (status_class_cells)
   );
 
   als_bm_ftab #(
       .CELL_ADDR_W(CELL_ADDR_W)
   ) u_ftab (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .ref_valid         (ref_valid),
-      .ref_ready         (ref_ready),
-      .ref_data          (ref_data),
-      .rf_rel_valid      (rf_rel_valid),
-      .rf_rel_ready      (rf_rel_ready),
-      .rf_rel_data       (rf_rel_data),
-      .eg_rel_valid      (eg_rel_valid),
-      .eg_rel_ready      (eg_rel_ready),
-      .eg_rel_data       (eg_rel_data),
-      .splice_count      (splice_count),
-      .release_free_valid(release_free_valid),
-      .release_free_head (release_free_head),
-      .release_free_tail (release_free_tail),
-      .release_free_cells(release_free_cells),
-      .release_free_class(release_free_class)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .reference_valid     (reference_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .filter_release_valid(filter_release_valid),
+      .filter_release_ready(filter_release_ready),
+      .filter_release_data (filter_release_data),
+      .egress_release_valid(egress_release_valid),
+      .egress_release_ready(egress_release_ready),
+      .egress_release_data (egress_release_data),
+      .splice_count        (splice_count),
+      .release_free_valid  (release_free_valid),
+      .release_free_head   (release_free_head),
+      .release_free_tail   (release_free_tail),
+      .release_free_cells  (release_free_cells),
+      .release_free_class  (release_free_class)
   );
 
   // Nothing to sweep: cells come from a counter and the frame table is

@@ -34,8 +34,8 @@ module als_bm_alloc (
     splice_write_address,
     splice_write_data,
     link_block,
-    sts_free_cells,
-    sts_class_cells
+    status_free_cells,
+    status_class_cells
 );
 
   `include "als_params.vh"
@@ -76,8 +76,8 @@ module als_bm_alloc (
   output wire [CELL_ADDR_W-1:0] splice_write_address;
   output wire [CELL_ADDR_W-1:0] splice_write_data;
   output wire link_block;
-  output wire [CELL_COUNT_W-1:0] sts_free_cells;
-  output wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  output wire [CELL_COUNT_W-1:0] status_free_cells;
+  output wire [4*CELL_COUNT_W-1:0] status_class_cells;
 
   localparam COUNT_W = CELL_COUNT_W;
   localparam PRE_UNUSED_RESET = FIRST_XGMII_PORT * PRE_RSV_1G + (ALL_PORTS - FIRST_XGMII_PORT) * PRE_RSV_FAST;
@@ -705,10 +705,10 @@ module als_bm_alloc (
     end
   end
 
-  assign sts_free_cells = free_cells;
+  assign status_free_cells = free_cells;
   generate
     for (gi = 0; gi < 4; gi = gi + 1) begin : g_sts
-      assign sts_class_cells[gi*COUNT_W+:COUNT_W] = class_cells[gi];
+      assign status_class_cells[gi*COUNT_W+:COUNT_W] = class_cells[gi];
     end
   endgenerate
 

@@ -6,15 +6,15 @@
 module als_bm_ftab (
     clk,
     rst_n,
-    ref_valid,
-    ref_ready,
-    ref_data,
-    rf_rel_valid,
-    rf_rel_ready,
-    rf_rel_data,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
+    filter_release_valid,
+    filter_release_ready,
+    filter_release_data,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
     splice_count,
     release_free_valid,
     release_free_head,
@@ -34,15 +34,15 @@ module als_bm_ftab (
 
   input wire clk;
   input wire rst_n;
-  input wire ref_valid;
-  output wire ref_ready;
-  input wire [REF_W-1:0] ref_data;
-  input wire rf_rel_valid;
-  output wire rf_rel_ready;
-  input wire [REL_W-1:0] rf_rel_data;
-  input wire eg_rel_valid;
-  output wire eg_rel_ready;
-  input wire [REL_W-1:0] eg_rel_data;
+  input wire reference_valid;
+  output wire reference_ready;
+  input wire [REF_W-1:0] reference_data;
+  input wire filter_release_valid;
+  output wire filter_release_ready;
+  input wire [REL_W-1:0] filter_release_data;
+  input wire egress_release_valid;
+  output wire egress_release_ready;
+  input wire [REL_W-1:0] egress_release_data;
   input wire [SPLICE_W:0] splice_count;
   output wire release_free_valid;
   output wire [CELL_ADDR_W-1:0] release_free_head;
@@ -50,11 +50,11 @@ module als_bm_ftab (
   output wire [FRAME_CELLS_W-1:0] release_free_cells;
   output wire [CLASS_W-1:0] release_free_class;
 
-  wire [CELL_ADDR_W-1:0] ref_head = ref_data[REF_HEAD_LSB+:CELL_ADDR_W];
-  wire [CELL_ADDR_W-1:0] ref_tail = ref_data[REF_TAIL_LSB+:CELL_ADDR_W];
-  wire [FRAME_CELLS_W-1:0] ref_cells = ref_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
-  wire [CLASS_W-1:0] ref_class = ref_data[REF_CLASS_LSB+:CLASS_W];
-  wire [REF_COUNT_W-1:0] ref_count = ref_data[REF_COUNT_LSB+:REF_COUNT_W];
+  wire [CELL_ADDR_W-1:0] ref_head = reference_data[REF_HEAD_LSB+:CELL_ADDR_W];
+  wire [CELL_ADDR_W-1:0] ref_tail = reference_data[REF_TAIL_LSB+:CELL_ADDR_W];
+  wire [FRAME_CELLS_W-1:0] ref_cells = reference_data[REF_NCELLS_LSB+:FRAME_CELLS_W];
+  wire [CLASS_W-1:0] ref_class = reference_data[REF_CLASS_LSB+:CLASS_W];
+  wire [REF_COUNT_W-1:0] ref_count = reference_data[REF_COUNT_LSB+:REF_COUNT_W];
 
   reg rmw_busy;
   reg [CELL_ADDR_W-1:0] rmw_head;
@@ -65,17 +65,17 @@ module als_bm_ftab (
   wire can_free = splice_count <= SPLICE_DEPTH - 3;
 
   // References go first, so a release never meets an unwritten entry
-  wire ref_now = ref_valid && !rmw_busy && ((ref_count != 0) || can_free);
+  wire ref_now = reference_valid && !rmw_busy && ((ref_count != 0) || can_free);
   wire ref_write = ref_now && (ref_count != 0);
   wire ref_free = ref_now && (ref_count == 0);
-  wire release_slot = !rmw_busy && !ref_valid && can_free;
-  wire take_egress = release_slot && eg_rel_valid && (release_prefer_egress || !rf_rel_valid);
-  wire take_filter = release_slot && rf_rel_valid && !take_egress;
-  wire [REL_W-1:0] release_data = take_egress ? eg_rel_data : rf_rel_data;
+  wire release_slot = !rmw_busy && !reference_valid && can_free;
+  wire take_egress = release_slot && egress_release_valid && (release_prefer_egress || !filter_release_valid);
+  wire take_filter = release_slot && filter_release_valid && !take_egress;
+  wire [REL_W-1:0] release_data = take_egress ? egress_release_data : filter_release_data;
 
-  assign ref_ready = ref_now;
-  assign eg_rel_ready = take_egress;
-  assign rf_rel_ready = take_filter;
+  assign reference_ready = ref_now;
+  assign egress_release_ready = take_egress;
+  assign filter_release_ready = take_filter;
 
   // Entry RAM
   wire [FT_W-1:0] entry_read_data;

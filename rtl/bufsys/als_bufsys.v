@@ -4,10 +4,10 @@ module als_bufsys (
     clk,
     rst_n,
     sys_ready,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    rxq_flush,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    rx_queue_flush,
     cfg_port_en,
     cfg_rtag_etype,
     cfg_pcf_etype,
@@ -15,20 +15,20 @@ module als_bufsys (
     cfg_rsv_tt,
     cfg_rsv_pcf,
     tb_local,
-    lkq_valid,
-    lkq_ready,
-    lkq_data,
-    lkr_valid,
-    lkr_data,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
-    ref_valid,
-    ref_ready,
-    ref_data,
-    rf_rel_valid,
-    rf_rel_ready,
-    rf_rel_data,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
+    filter_release_valid,
+    filter_release_ready,
+    filter_release_data,
     rd_req,
     rd_cell,
     rd_half,
@@ -40,13 +40,13 @@ module als_bufsys (
     rd_resp_half,
     rd_data,
     rd_next,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
     counter_event_valid,
     counter_event_data,
-    sts_free_cells,
-    sts_class_cells,
+    status_free_cells,
+    status_class_cells,
     init_done
 );
 
@@ -58,10 +58,10 @@ module als_bufsys (
   input wire clk;
   input wire rst_n;
   input wire sys_ready;
-  input wire [10:0] rxq_valid;
-  output wire [10:0] rxq_ready;
-  input wire [11*RXB_W-1:0] rxq_data;
-  input wire [10:0] rxq_flush;
+  input wire [10:0] rx_queue_valid;
+  output wire [10:0] rx_queue_ready;
+  input wire [11*RXB_W-1:0] rx_queue_data;
+  input wire [10:0] rx_queue_flush;
   input wire [10:0] cfg_port_en;
   input wire [15:0] cfg_rtag_etype;
   input wire [15:0] cfg_pcf_etype;
@@ -69,20 +69,20 @@ module als_bufsys (
   input wire [CELL_COUNT_W-1:0] cfg_rsv_tt;
   input wire [CELL_COUNT_W-1:0] cfg_rsv_pcf;
   input wire [TIME_W-1:0] tb_local;
-  output wire [10:0] lkq_valid;
-  input wire [10:0] lkq_ready;
-  output wire [11*LKQ_W-1:0] lkq_data;
-  input wire lkr_valid;
-  input wire [LKR_W-1:0] lkr_data;
-  output wire [10:0] cmq_valid;
-  input wire [10:0] cmq_ready;
-  output wire [11*CMQ_W-1:0] cmq_data;
-  input wire ref_valid;
-  output wire ref_ready;
-  input wire [REF_W-1:0] ref_data;
-  input wire rf_rel_valid;
-  output wire rf_rel_ready;
-  input wire [REL_W-1:0] rf_rel_data;
+  output wire [10:0] lookup_request_valid;
+  input wire [10:0] lookup_request_ready;
+  output wire [11*LKQ_W-1:0] lookup_request_data;
+  input wire lookup_result_valid;
+  input wire [LKR_W-1:0] lookup_result_data;
+  output wire [10:0] commit_request_valid;
+  input wire [10:0] commit_request_ready;
+  output wire [11*CMQ_W-1:0] commit_request_data;
+  input wire reference_valid;
+  output wire reference_ready;
+  input wire [REF_W-1:0] reference_data;
+  input wire filter_release_valid;
+  output wire filter_release_ready;
+  input wire [REL_W-1:0] filter_release_data;
   input wire [10:0] rd_req;
   input wire [11*CELL_W-1:0] rd_cell;
   input wire [10:0] rd_half;
@@ -94,13 +94,13 @@ module als_bufsys (
   output wire rd_resp_half;
   output wire [BUF_WORD_W-1:0] rd_data;
   output wire [CELL_W-1:0] rd_next;
-  input wire eg_rel_valid;
-  output wire eg_rel_ready;
-  input wire [REL_W-1:0] eg_rel_data;
+  input wire egress_release_valid;
+  output wire egress_release_ready;
+  input wire [REL_W-1:0] egress_release_data;
   output wire [10:0] counter_event_valid;
   output wire [11*CEV_W-1:0] counter_event_data;
-  output wire [CELL_COUNT_W-1:0] sts_free_cells;
-  output wire [4*CELL_COUNT_W-1:0] sts_class_cells;
+  output wire [CELL_COUNT_W-1:0] status_free_cells;
+  output wire [4*CELL_COUNT_W-1:0] status_class_cells;
   output wire init_done;
 
   // Ingress to buffer manager
@@ -127,92 +127,92 @@ module als_bufsys (
       als_ingress #(
           .PORT(port_index)
       ) u_ingress (
-          .clk                (clk),
-          .rst_n              (rst_n),
-          .sys_ready          (sys_ready),
-          .cfg_port_en        (cfg_port_en),
-          .cfg_rtag_etype     (cfg_rtag_etype),
-          .cfg_pcf_etype      (cfg_pcf_etype),
-          .tb_local           (tb_local),
-          .rxq_valid          (rxq_valid[port_index]),
-          .rxq_ready          (rxq_ready[port_index]),
-          .rxq_data           (rxq_data[port_index*RXB_W+:RXB_W]),
-          .rxq_flush          (rxq_flush[port_index]),
-          .lkq_valid          (lkq_valid[port_index]),
-          .lkq_ready          (lkq_ready[port_index]),
-          .lkq_data           (lkq_data[port_index*LKQ_W+:LKQ_W]),
-          .lkr_valid          (lkr_valid),
-          .lkr_data           (lkr_data),
-          .cmq_valid          (cmq_valid[port_index]),
-          .cmq_ready          (cmq_ready[port_index]),
-          .cmq_data           (cmq_data[port_index*CMQ_W+:CMQ_W]),
-          .wr_req             (wr_req[port_index]),
-          .wr_addr            (wr_addr[port_index*BUF_ADDR_W+:BUF_ADDR_W]),
-          .wr_data            (wr_data[port_index*BUF_WORD_W+:BUF_WORD_W]),
-          .wr_tier            (wr_tier[port_index*WR_TIER_W+:WR_TIER_W]),
-          .wr_link_en         (wr_link_en[port_index]),
-          .wr_link_prev       (wr_link_prev[port_index*CELL_W+:CELL_W]),
-          .wr_gnt             (wr_gnt[port_index]),
-          .acc_req            (acc_req[port_index]),
-          .acc_op             (acc_op[port_index*ACC_OP_W+:ACC_OP_W]),
-          .acc_class          (acc_class[port_index*ACLASS_W+:ACLASS_W]),
-          .acc_cells          (acc_cells[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
-          .acc_head           (acc_head[port_index*CELL_W+:CELL_W]),
-          .acc_tail           (acc_tail[port_index*CELL_W+:CELL_W]),
-          .acc_done           (acc_done[port_index]),
-          .acc_result         (acc_result),
-          .acc_cell           (acc_cell),
-          .counter_event_valid(counter_event_valid[port_index]),
-          .counter_event_data (counter_event_data[port_index*CEV_W+:CEV_W])
+          .clk                 (clk),
+          .rst_n               (rst_n),
+          .sys_ready           (sys_ready),
+          .cfg_port_en         (cfg_port_en),
+          .cfg_rtag_etype      (cfg_rtag_etype),
+          .cfg_pcf_etype       (cfg_pcf_etype),
+          .tb_local            (tb_local),
+          .rx_queue_valid      (rx_queue_valid[port_index]),
+          .rx_queue_ready      (rx_queue_ready[port_index]),
+          .rx_queue_data       (rx_queue_data[port_index*RXB_W+:RXB_W]),
+          .rx_queue_flush      (rx_queue_flush[port_index]),
+          .lookup_request_valid(lookup_request_valid[port_index]),
+          .lookup_request_ready(lookup_request_ready[port_index]),
+          .lookup_request_data (lookup_request_data[port_index*LKQ_W+:LKQ_W]),
+          .lookup_result_valid (lookup_result_valid),
+          .lookup_result_data  (lookup_result_data),
+          .commit_request_valid(commit_request_valid[port_index]),
+          .commit_request_ready(commit_request_ready[port_index]),
+          .commit_request_data (commit_request_data[port_index*CMQ_W+:CMQ_W]),
+          .wr_req              (wr_req[port_index]),
+          .wr_addr             (wr_addr[port_index*BUF_ADDR_W+:BUF_ADDR_W]),
+          .wr_data             (wr_data[port_index*BUF_WORD_W+:BUF_WORD_W]),
+          .wr_tier             (wr_tier[port_index*WR_TIER_W+:WR_TIER_W]),
+          .wr_link_en          (wr_link_en[port_index]),
+          .wr_link_prev        (wr_link_prev[port_index*CELL_W+:CELL_W]),
+          .wr_gnt              (wr_gnt[port_index]),
+          .acc_req             (acc_req[port_index]),
+          .acc_op              (acc_op[port_index*ACC_OP_W+:ACC_OP_W]),
+          .acc_class           (acc_class[port_index*ACLASS_W+:ACLASS_W]),
+          .acc_cells           (acc_cells[port_index*FRAME_CELLS_W+:FRAME_CELLS_W]),
+          .acc_head            (acc_head[port_index*CELL_W+:CELL_W]),
+          .acc_tail            (acc_tail[port_index*CELL_W+:CELL_W]),
+          .acc_done            (acc_done[port_index]),
+          .acc_result          (acc_result),
+          .acc_cell            (acc_cell),
+          .counter_event_valid (counter_event_valid[port_index]),
+          .counter_event_data  (counter_event_data[port_index*CEV_W+:CEV_W])
       );
     end
   endgenerate
 
   als_bm u_bm (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .wr_req         (wr_req),
-      .wr_addr        (wr_addr),
-      .wr_data        (wr_data),
-      .wr_tier        (wr_tier),
-      .wr_link_en     (wr_link_en),
-      .wr_link_prev   (wr_link_prev),
-      .wr_gnt         (wr_gnt),
-      .acc_req        (acc_req),
-      .acc_op         (acc_op),
-      .acc_class      (acc_class),
-      .acc_cells      (acc_cells),
-      .acc_head       (acc_head),
-      .acc_tail       (acc_tail),
-      .acc_done       (acc_done),
-      .acc_result     (acc_result),
-      .acc_cell       (acc_cell),
-      .cfg_quota      (cfg_quota),
-      .cfg_rsv_tt     (cfg_rsv_tt),
-      .cfg_rsv_pcf    (cfg_rsv_pcf),
-      .ref_valid      (ref_valid),
-      .ref_ready      (ref_ready),
-      .ref_data       (ref_data),
-      .rf_rel_valid   (rf_rel_valid),
-      .rf_rel_ready   (rf_rel_ready),
-      .rf_rel_data    (rf_rel_data),
-      .rd_req         (rd_req),
-      .rd_cell        (rd_cell),
-      .rd_half        (rd_half),
-      .rd_first       (rd_first),
-      .rd_race        (rd_race),
-      .rd_gnt         (rd_gnt),
-      .rd_valid       (rd_valid),
-      .rd_port        (rd_port),
-      .rd_resp_half   (rd_resp_half),
-      .rd_data        (rd_data),
-      .rd_next        (rd_next),
-      .eg_rel_valid   (eg_rel_valid),
-      .eg_rel_ready   (eg_rel_ready),
-      .eg_rel_data    (eg_rel_data),
-      .sts_free_cells (sts_free_cells),
-      .sts_class_cells(sts_class_cells),
-      .init_done      (init_done)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .wr_req              (wr_req),
+      .wr_addr             (wr_addr),
+      .wr_data             (wr_data),
+      .wr_tier             (wr_tier),
+      .wr_link_en          (wr_link_en),
+      .wr_link_prev        (wr_link_prev),
+      .wr_gnt              (wr_gnt),
+      .acc_req             (acc_req),
+      .acc_op              (acc_op),
+      .acc_class           (acc_class),
+      .acc_cells           (acc_cells),
+      .acc_head            (acc_head),
+      .acc_tail            (acc_tail),
+      .acc_done            (acc_done),
+      .acc_result          (acc_result),
+      .acc_cell            (acc_cell),
+      .cfg_quota           (cfg_quota),
+      .cfg_rsv_tt          (cfg_rsv_tt),
+      .cfg_rsv_pcf         (cfg_rsv_pcf),
+      .reference_valid     (reference_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .filter_release_valid(filter_release_valid),
+      .filter_release_ready(filter_release_ready),
+      .filter_release_data (filter_release_data),
+      .rd_req              (rd_req),
+      .rd_cell             (rd_cell),
+      .rd_half             (rd_half),
+      .rd_first            (rd_first),
+      .rd_race             (rd_race),
+      .rd_gnt              (rd_gnt),
+      .rd_valid            (rd_valid),
+      .rd_port             (rd_port),
+      .rd_resp_half        (rd_resp_half),
+      .rd_data             (rd_data),
+      .rd_next             (rd_next),
+      .egress_release_valid(egress_release_valid),
+      .egress_release_ready(egress_release_ready),
+      .egress_release_data (egress_release_data),
+      .status_free_cells   (status_free_cells),
+      .status_class_cells  (status_class_cells),
+      .init_done           (init_done)
   );
 
 endmodule

@@ -9,18 +9,18 @@ module als_ingress (
     cfg_rtag_etype,
     cfg_pcf_etype,
     tb_local,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    rxq_flush,
-    lkq_valid,
-    lkq_ready,
-    lkq_data,
-    lkr_valid,
-    lkr_data,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    rx_queue_flush,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
     wr_req,
     wr_addr,
     wr_data,
@@ -56,18 +56,18 @@ module als_ingress (
   input wire [ETYPE_W-1:0] cfg_rtag_etype;
   input wire [ETYPE_W-1:0] cfg_pcf_etype;
   input wire [TIME_W-1:0] tb_local;
-  input wire rxq_valid;
-  output wire rxq_ready;
-  input wire [RXB_W-1:0] rxq_data;
-  input wire rxq_flush;
-  output wire lkq_valid;
-  input wire lkq_ready;
-  output wire [LKQ_W-1:0] lkq_data;
-  input wire lkr_valid;
-  input wire [LKR_W-1:0] lkr_data;
-  output wire cmq_valid;
-  input wire cmq_ready;
-  output wire [CMQ_W-1:0] cmq_data;
+  input wire rx_queue_valid;
+  output wire rx_queue_ready;
+  input wire [RXB_W-1:0] rx_queue_data;
+  input wire rx_queue_flush;
+  output wire lookup_request_valid;
+  input wire lookup_request_ready;
+  output wire [LKQ_W-1:0] lookup_request_data;
+  input wire lookup_result_valid;
+  input wire [LKR_W-1:0] lookup_result_data;
+  output wire commit_request_valid;
+  input wire commit_request_ready;
+  output wire [CMQ_W-1:0] commit_request_data;
   output wire wr_req;
   output wire [BUF_ADDR_W-1:0] wr_addr;
   output wire [BUF_WORD_W-1:0] wr_data;
@@ -125,15 +125,15 @@ module als_ingress (
       .cfg_rtag_etype      (cfg_rtag_etype),
       .cfg_pcf_etype       (cfg_pcf_etype),
       .tb_local            (tb_local),
-      .rxq_valid           (rxq_valid),
-      .rxq_ready           (rxq_ready),
-      .rxq_data            (rxq_data),
-      .rxq_flush           (rxq_flush),
-      .lkq_valid           (lkq_valid),
-      .lkq_ready           (lkq_ready),
-      .lkq_data            (lkq_data),
-      .lkr_valid           (lkr_valid),
-      .lkr_data            (lkr_data),
+      .rx_queue_valid      (rx_queue_valid),
+      .rx_queue_ready      (rx_queue_ready),
+      .rx_queue_data       (rx_queue_data),
+      .rx_queue_flush      (rx_queue_flush),
+      .lookup_request_valid(lookup_request_valid),
+      .lookup_request_ready(lookup_request_ready),
+      .lookup_request_data (lookup_request_data),
+      .lookup_result_valid (lookup_result_valid),
+      .lookup_result_data  (lookup_result_data),
       .wr_req              (wr_req),
       .wr_addr             (wr_addr),
       .wr_data             (wr_data),
@@ -181,11 +181,11 @@ module als_ingress (
   ) u_commit (
       .clk                 (clk),
       .rst_n               (rst_n),
-      .lkr_valid           (lkr_valid),
-      .lkr_data            (lkr_data),
-      .cmq_valid           (cmq_valid),
-      .cmq_ready           (cmq_ready),
-      .cmq_data            (cmq_data),
+      .lookup_result_valid (lookup_result_valid),
+      .lookup_result_data  (lookup_result_data),
+      .commit_request_valid(commit_request_valid),
+      .commit_request_ready(commit_request_ready),
+      .commit_request_data (commit_request_data),
       .take_frame          (take_frame),
       .take_wait           (take_wait),
       .take_lookup         (take_lookup),

@@ -6,11 +6,11 @@
 module als_ingress_commit (
     clk,
     rst_n,
-    lkr_valid,
-    lkr_data,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
+    lookup_result_valid,
+    lookup_result_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
     take_frame,
     take_wait,
     take_lookup,
@@ -49,11 +49,11 @@ module als_ingress_commit (
 
   input wire clk;
   input wire rst_n;
-  input wire lkr_valid;
-  input wire [LKR_W-1:0] lkr_data;
-  output wire cmq_valid;
-  input wire cmq_ready;
-  output wire [CMQ_W-1:0] cmq_data;
+  input wire lookup_result_valid;
+  input wire [LKR_W-1:0] lookup_result_data;
+  output wire commit_request_valid;
+  input wire commit_request_ready;
+  output wire [CMQ_W-1:0] commit_request_data;
   input wire take_frame;
   input wire take_wait;
   input wire [LKR_W-1:0] take_lookup;
@@ -91,11 +91,11 @@ module als_ingress_commit (
   reg [CEV_INDEX_W-1:0] commit_event_index;
   reg [CMQ_W-1:CMQ_VLAN_BIT] commit_header;
 
-  wire lookup_to_commit = lkr_valid && (lkr_data[LKR_PORT_LSB+:PORT_W] == PORT) &&
+  wire lookup_to_commit = lookup_result_valid && (lookup_result_data[LKR_PORT_LSB+:PORT_W] == PORT) &&
       (commit_state == COMMIT_WAIT);
 
   assign commit_class = commit_lookup[LKR_CLASS_LSB+:CLASS_W];
-  assign commit_event_taken = (commit_free_ok && commit_event_valid) || (cmq_valid && cmq_ready);
+  assign commit_event_taken = (commit_free_ok && commit_event_valid) || (commit_request_valid && commit_request_ready);
 
   // Lookup verdict on the commit side
   wire commit_drop = commit_lookup[LKR_DROP_BIT];
@@ -124,7 +124,7 @@ module als_ingress_commit (
       case (commit_state)
         COMMIT_WAIT: begin
           if (lookup_to_commit) begin
-            commit_lookup <= lkr_data;
+            commit_lookup <= lookup_result_data;
             commit_state  <= COMMIT_EVALUATE;
           end
         end
@@ -173,7 +173,7 @@ module als_ingress_commit (
           end
         end
         COMMIT_SEND: begin
-          if (cmq_ready) begin
+          if (commit_request_ready) begin
             commit_state <= COMMIT_IDLE;
           end
         end
@@ -197,19 +197,19 @@ module als_ingress_commit (
     end
   end
 
-  assign cmq_valid = commit_state == COMMIT_SEND;
-  assign cmq_data[CMQ_LKR_LSB+:LKR_W] = commit_lookup;
-  assign cmq_data[CMQ_HEAD_LSB+:CELL_W] = commit_head;
-  assign cmq_data[CMQ_TAIL_LSB+:CELL_W] = commit_tail;
-  assign cmq_data[CMQ_NCELLS_LSB+:FRAME_CELLS_W] = commit_cells;
-  assign cmq_data[CMQ_LEN_LSB+:LEN_W] = commit_length;
-  assign cmq_data[CMQ_W-1:CMQ_VLAN_BIT] = commit_header[CMQ_W-1:CMQ_VLAN_BIT];
+  assign commit_request_valid = commit_state == COMMIT_SEND;
+  assign commit_request_data[CMQ_LKR_LSB+:LKR_W] = commit_lookup;
+  assign commit_request_data[CMQ_HEAD_LSB+:CELL_W] = commit_head;
+  assign commit_request_data[CMQ_TAIL_LSB+:CELL_W] = commit_tail;
+  assign commit_request_data[CMQ_NCELLS_LSB+:FRAME_CELLS_W] = commit_cells;
+  assign commit_request_data[CMQ_LEN_LSB+:LEN_W] = commit_length;
+  assign commit_request_data[CMQ_W-1:CMQ_VLAN_BIT] = commit_header[CMQ_W-1:CMQ_VLAN_BIT];
 
   // Counter events: the commit side first, a start-of-frame event waits
   always @(*) begin
     counter_event_valid = 1'b0;
     counter_event_data  = {CEV_W{1'b0}};
-    if (cmq_valid && cmq_ready) begin
+    if (commit_request_valid && commit_request_ready) begin
       counter_event_valid = 1'b1;
       counter_event_data[CEV_CODE_LSB+:CEV_CODE_W] = CEV_RX_OK;
       counter_event_data[CEV_INDEX_LSB+:CEV_INDEX_W] = PORT;

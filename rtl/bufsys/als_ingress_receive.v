@@ -12,15 +12,15 @@ module als_ingress_receive (
     cfg_rtag_etype,
     cfg_pcf_etype,
     tb_local,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    rxq_flush,
-    lkq_valid,
-    lkq_ready,
-    lkq_data,
-    lkr_valid,
-    lkr_data,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    rx_queue_flush,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
     wr_req,
     wr_addr,
     wr_data,
@@ -87,15 +87,15 @@ module als_ingress_receive (
   input wire [ETYPE_W-1:0] cfg_rtag_etype;
   input wire [ETYPE_W-1:0] cfg_pcf_etype;
   input wire [TIME_W-1:0] tb_local;
-  input wire rxq_valid;
-  output reg rxq_ready;
-  input wire [RXB_W-1:0] rxq_data;
-  input wire rxq_flush;
-  output wire lkq_valid;
-  input wire lkq_ready;
-  output wire [LKQ_W-1:0] lkq_data;
-  input wire lkr_valid;
-  input wire [LKR_W-1:0] lkr_data;
+  input wire rx_queue_valid;
+  output reg rx_queue_ready;
+  input wire [RXB_W-1:0] rx_queue_data;
+  input wire rx_queue_flush;
+  output wire lookup_request_valid;
+  input wire lookup_request_ready;
+  output wire [LKQ_W-1:0] lookup_request_data;
+  input wire lookup_result_valid;
+  input wire [LKR_W-1:0] lookup_result_data;
   output wire wr_req;
   output wire [BUF_ADDR_W-1:0] wr_addr;
   output wire [BUF_WORD_W-1:0] wr_data;
@@ -138,11 +138,11 @@ module als_ingress_receive (
   input wire commit_event_taken;
 
   // Receive beat
-  wire [RXB_DATA_W-1:0] beat_data = rxq_data[RXB_DATA_LSB+:RXB_DATA_W];
-  wire [RXB_NB_W-1:0] beat_byte_code = rxq_data[RXB_NB_LSB+:RXB_NB_W];
-  wire beat_header = rxq_data[RXB_HDR_BIT];
-  wire beat_end = rxq_data[RXB_EOF_BIT];
-  wire [RXB_ERR_W-1:0] beat_error = rxq_data[RXB_ERR_LSB+:RXB_ERR_W];
+  wire [RXB_DATA_W-1:0] beat_data = rx_queue_data[RXB_DATA_LSB+:RXB_DATA_W];
+  wire [RXB_NB_W-1:0] beat_byte_code = rx_queue_data[RXB_NB_LSB+:RXB_NB_W];
+  wire beat_header = rx_queue_data[RXB_HDR_BIT];
+  wire beat_end = rx_queue_data[RXB_EOF_BIT];
+  wire [RXB_ERR_W-1:0] beat_error = rx_queue_data[RXB_ERR_LSB+:RXB_ERR_W];
   wire [3:0] beat_bytes = (beat_byte_code == 0) ? 4'd8 : {1'b0, beat_byte_code};
 
   // Receive side state
@@ -217,7 +217,7 @@ module als_ingress_receive (
   wire [31:0] header_clock_low;
 
   // Lookup result fields
-  wire lookup_mine = lkr_valid && (lkr_data[LKR_PORT_LSB+:PORT_W] == PORT);
+  wire lookup_mine = lookup_result_valid && (lookup_result_data[LKR_PORT_LSB+:PORT_W] == PORT);
   wire lookup_to_commit = lookup_mine && (commit_state == COMMIT_WAIT);
   wire lookup_to_receive = lookup_mine && !lookup_to_commit && (lookup_state == LOOKUP_WAIT);
   wire receive_is_directed = IS_HOST && receive_directed;
@@ -234,7 +234,7 @@ module als_ingress_receive (
   end
 
   wire receive_result = lookup_to_receive || local_result_now;
-  wire [LKR_W-1:0] receive_result_data = lookup_to_receive ? lkr_data : local_result;
+  wire [LKR_W-1:0] receive_result_data = lookup_to_receive ? lookup_result_data : local_result;
   wire [CLASS_W-1:0] receive_class = lookup_result[LKR_CLASS_LSB+:CLASS_W];
   wire receive_urgent = (lookup_state == LOOKUP_DONE) && !lookup_result[LKR_DROP_BIT] &&
       ((receive_class == CLASS_TT) || (receive_class == CLASS_PCF));
@@ -246,16 +246,16 @@ module als_ingress_receive (
       ((receive_length >= KEY_BYTES) || receive_ended) &&
       !(receive_ended && end_bad) && (commit_state != COMMIT_WAIT);
 
-  assign lkq_valid = lookup_state == LOOKUP_REQUEST;
-  assign lkq_data[LKQ_PORT_LSB+:PORT_W] = PORT;
-  assign lkq_data[LKQ_DMAC_LSB+:MAC_W] = header_destination;
-  assign lkq_data[LKQ_VID_LSB+:VID_W] = header_vlan_id;
-  assign lkq_data[LKQ_VLAN_BIT] = header_vlan;
-  assign lkq_data[LKQ_ETYPE_LSB+:ETYPE_W] = header_ethertype;
-  assign lkq_data[LKQ_RTAG_BIT] = header_tagged;
-  assign lkq_data[LKQ_KIND_BIT] = header_kind;
-  assign lkq_data[LKQ_TS_LSB+:TIME_W] = receive_time;
-  assign lkq_data[LKQ_ENDED_BIT] = lookup_ended;
+  assign lookup_request_valid = lookup_state == LOOKUP_REQUEST;
+  assign lookup_request_data[LKQ_PORT_LSB+:PORT_W] = PORT;
+  assign lookup_request_data[LKQ_DMAC_LSB+:MAC_W] = header_destination;
+  assign lookup_request_data[LKQ_VID_LSB+:VID_W] = header_vlan_id;
+  assign lookup_request_data[LKQ_VLAN_BIT] = header_vlan;
+  assign lookup_request_data[LKQ_ETYPE_LSB+:ETYPE_W] = header_ethertype;
+  assign lookup_request_data[LKQ_RTAG_BIT] = header_tagged;
+  assign lookup_request_data[LKQ_KIND_BIT] = header_kind;
+  assign lookup_request_data[LKQ_TS_LSB+:TIME_W] = receive_time;
+  assign lookup_request_data[LKQ_ENDED_BIT] = lookup_ended;
 
   // Accounting request
   assign acc_req = account_valid;
@@ -297,18 +297,19 @@ module als_ingress_receive (
 
   always @(*) begin
     case (receive_state)
-      RECEIVE_IDLE: rxq_ready = rxq_flush || !beat_header || (!receive_event_valid && start_ok);
+      RECEIVE_IDLE:
+      rx_queue_ready = rx_queue_flush || !beat_header || (!receive_event_valid && start_ok);
       RECEIVE_DATA:
-      rxq_ready = rxq_flush || (!beat_header && (receive_no_store || ((!assembly_full || move_now) && park_room)));
-      RECEIVE_DISCARD: rxq_ready = rxq_flush || !beat_header;
-      default: rxq_ready = 1'b0;
+      rx_queue_ready = rx_queue_flush || (!beat_header && (receive_no_store || ((!assembly_full || move_now) && park_room)));
+      RECEIVE_DISCARD: rx_queue_ready = rx_queue_flush || !beat_header;
+      default: rx_queue_ready = 1'b0;
     endcase
   end
 
-  wire take = rxq_valid && rxq_ready;
-  wire take_start = take && (receive_state == RECEIVE_IDLE) && beat_header && !rxq_flush;
-  wire take_data = take && (receive_state == RECEIVE_DATA) && !rxq_flush;
-  wire abort_now = (receive_state == RECEIVE_DATA) && (rxq_flush || (rxq_valid && beat_header));
+  wire take = rx_queue_valid && rx_queue_ready;
+  wire take_start = take && (receive_state == RECEIVE_IDLE) && beat_header && !rx_queue_flush;
+  wire take_data = take && (receive_state == RECEIVE_DATA) && !rx_queue_flush;
+  wire abort_now = (receive_state == RECEIVE_DATA) && (rx_queue_flush || (rx_queue_valid && beat_header));
 
   wire [RECEIVE_LENGTH_W-1:0] length_next = receive_length + {{(RECEIVE_LENGTH_W - 4) {1'b0}}, beat_bytes};
   wire over_length = length_next > MAX_FRAME_STORED;
@@ -467,8 +468,8 @@ module als_ingress_receive (
       end
 
       // discarded frame
-      if ((receive_state == RECEIVE_DISCARD) && ((take && beat_end) || rxq_flush ||
-          (rxq_valid && beat_header))) begin
+      if ((receive_state == RECEIVE_DISCARD) && ((take && beat_end) || rx_queue_flush ||
+          (rx_queue_valid && beat_header))) begin
         receive_state <= RECEIVE_IDLE;
       end
 
@@ -498,7 +499,7 @@ module als_ingress_receive (
         lookup_state <= LOOKUP_REQUEST;
         lookup_ended <= receive_ended;
       end
-      if (lkq_valid && lkq_ready) begin
+      if (lookup_request_valid && lookup_request_ready) begin
         lookup_state <= LOOKUP_WAIT;
       end
       if (receive_result) begin
@@ -735,7 +736,7 @@ module als_ingress_receive (
   // Frame to the commit stage
   assign take_frame = handoff;
   assign take_wait = (lookup_state == LOOKUP_WAIT) && !lookup_to_receive;
-  assign take_lookup = lookup_to_receive ? lkr_data : lookup_result;
+  assign take_lookup = lookup_to_receive ? lookup_result_data : lookup_result;
   assign take_head = receive_head;
   assign take_tail = receive_tail;
   assign take_cells = receive_cells;

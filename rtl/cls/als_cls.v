@@ -6,11 +6,11 @@
 module als_cls (
     clk,
     rst_n,
-    lkq_valid,
-    lkq_ready,
-    lkq_data,
-    lkr_valid,
-    lkr_data,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
     cfg_port_en,
     cfg_port_es,
     cfg_flood_mask,
@@ -21,8 +21,8 @@ module als_cls (
     tb_offset,
     tb_cycle_start,
     tb_cycle_num,
-    sc_bank_active,
-    sc_bank_switch_cycle,
+    schedule_bank_active,
+    schedule_bank_switch_cycle,
     table_req_valid,
     table_req_target,
     table_req_op,
@@ -33,8 +33,8 @@ module als_cls (
     table_rdata,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     init_done
 );
 
@@ -46,11 +46,11 @@ module als_cls (
 
   input wire clk;
   input wire rst_n;
-  input wire [10:0] lkq_valid;
-  output wire [10:0] lkq_ready;
-  input wire [11*LKQ_W-1:0] lkq_data;
-  output wire lkr_valid;
-  output wire [LKR_W-1:0] lkr_data;
+  input wire [10:0] lookup_request_valid;
+  output wire [10:0] lookup_request_ready;
+  input wire [11*LKQ_W-1:0] lookup_request_data;
+  output wire lookup_result_valid;
+  output wire [LKR_W-1:0] lookup_result_data;
   input wire [10:0] cfg_port_en;
   input wire [10:0] cfg_port_es;
   input wire [11*11-1:0] cfg_flood_mask;
@@ -61,8 +61,8 @@ module als_cls (
   input wire [TIME_W-1:0] tb_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
-  input wire sc_bank_active;
-  input wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  input wire schedule_bank_active;
+  input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
   input wire [2:0] table_req_target;
   input wire [2:0] table_req_op;
@@ -73,8 +73,8 @@ module als_cls (
   output wire [TBL_DATA_W-1:0] table_rdata;
   output wire counter_event_valid;
   output wire [CEV_W-1:0] counter_event_data;
-  output wire eev_valid;
-  output wire [EEV_W-1:0] eev_data;
+  output wire error_event_valid;
+  output wire [EEV_W-1:0] error_event_data;
   output reg init_done;
 
   localparam RESULT_CLASS_LSB = HE_CLASS_LSB - HE_RESULT_LSB;
@@ -114,7 +114,7 @@ module als_cls (
   wire take_command;
   wire take_scrub;
   wire take_lookup;
-  wire [LKQ_W-1:0] lkq_pick;
+  wire [LKQ_W-1:0] lookup_request_pick;
 
   // Stage valids by kind
   reg [7:1] stage_lookup;
@@ -282,7 +282,7 @@ module als_cls (
   genvar g;
   generate
     for (g = 0; g < ALL_PORTS; g = g + 1) begin : g_ended
-      assign arbiter_ended[g] = lkq_data[g*LKQ_W+LKQ_ENDED_BIT];
+      assign arbiter_ended[g] = lookup_request_data[g*LKQ_W+LKQ_ENDED_BIT];
     end
   endgenerate
 
@@ -290,7 +290,7 @@ module als_cls (
       .clk                 (clk),
       .rst_n               (rst_n),
       .arbiter_open        (slot_open),
-      .arbiter_valid       (lkq_valid),
+      .arbiter_valid       (lookup_request_valid),
       .arbiter_ended       (arbiter_ended),
       .arbiter_command     (command_pending),
       .arbiter_scrub       (1'b1),
@@ -302,15 +302,17 @@ module als_cls (
   );
 
   // Scrub share: at least one slot in CLS_SCRUB_SHARE
-  assign scrub_due   = scrub_wait == SCRUB_DUE[CLS_SCRUB_WAIT_W-1:0];
+  assign scrub_due = scrub_wait == SCRUB_DUE[CLS_SCRUB_WAIT_W-1:0];
 
-  assign lkq_ready   = arbiter_grant;
+  assign lookup_request_ready = arbiter_grant;
   assign take_lookup = |arbiter_grant;
   // Requests and port enables padded to every value of a port number, so
   // no index can pass their end
-  wire [PORT_SLOTS*LKQ_W-1:0] lkq_data_slots = {{(PAD * LKQ_W) {1'b0}}, lkq_data};
+  wire [PORT_SLOTS*LKQ_W-1:0] lookup_request_data_slots = {
+    {(PAD * LKQ_W) {1'b0}}, lookup_request_data
+  };
   wire [PORT_SLOTS-1:0] port_en_slots = {{PAD{1'b0}}, cfg_port_en};
-  assign lkq_pick = lkq_data_slots[arbiter_port*LKQ_W+:LKQ_W];
+  assign lookup_request_pick = lookup_request_data_slots[arbiter_port*LKQ_W+:LKQ_W];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -351,11 +353,11 @@ module als_cls (
     end else begin
       if (take_lookup) begin
         request_port_s1 <= arbiter_port;
-        request_destination_s1 <= lkq_pick[LKQ_DMAC_LSB+:MAC_W];
-        request_vlan_id_s1 <= lkq_pick[LKQ_VLAN_BIT] ? lkq_pick[LKQ_VID_LSB+:VID_W] : {VID_W{1'b0}};
-        request_ethertype_s1 <= lkq_pick[LKQ_ETYPE_LSB+:ETYPE_W];
-        request_clone_s1 <= lkq_pick[LKQ_KIND_BIT] == KIND_CLONE;
-        request_stamp_s1 <= lkq_pick[LKQ_TS_LSB+:TIME_W];
+        request_destination_s1 <= lookup_request_pick[LKQ_DMAC_LSB+:MAC_W];
+        request_vlan_id_s1 <= lookup_request_pick[LKQ_VLAN_BIT] ? lookup_request_pick[LKQ_VID_LSB+:VID_W] : {VID_W{1'b0}};
+        request_ethertype_s1 <= lookup_request_pick[LKQ_ETYPE_LSB+:ETYPE_W];
+        request_clone_s1 <= lookup_request_pick[LKQ_KIND_BIT] == KIND_CLONE;
+        request_stamp_s1 <= lookup_request_pick[LKQ_TS_LSB+:TIME_W];
       end
       if (take_scrub) begin
         scrub_index_s1 <= scrub_index;
@@ -369,23 +371,23 @@ module als_cls (
   assign hash_key_s1 = stage_lookup[1] ? {request_vlan_id_s1, request_destination_s1} : command_write_data[HE_KEY_W-1:0];
 
   als_cls_time u_time (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .tb_offset           (tb_offset),
-      .tb_cycle_start      (tb_cycle_start),
-      .tb_cycle_num        (tb_cycle_num),
-      .cfg_icycle_len      (cfg_icycle_len),
-      .sc_bank_active      (sc_bank_active),
-      .sc_bank_switch_cycle(sc_bank_switch_cycle),
-      .time_take           (take_lookup),
-      .time_stamp_s1       (request_stamp_s1),
-      .time_now_ns         (time_now_ns),
-      .time_bank_s3        (time_bank_s3),
-      .time_old_s3         (time_old_s3),
-      .time_cycle_s4       (time_cycle_s4),
-      .time_delta_s4       (time_delta_s4),
-      .time_far_s4         (time_far_s4),
-      .time_cycle_length   (time_cycle_length)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .tb_offset                 (tb_offset),
+      .tb_cycle_start            (tb_cycle_start),
+      .tb_cycle_num              (tb_cycle_num),
+      .cfg_icycle_len            (cfg_icycle_len),
+      .schedule_bank_active      (schedule_bank_active),
+      .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
+      .time_take                 (take_lookup),
+      .time_stamp_s1             (request_stamp_s1),
+      .time_now_ns               (time_now_ns),
+      .time_bank_s3              (time_bank_s3),
+      .time_old_s3               (time_old_s3),
+      .time_cycle_s4             (time_cycle_s4),
+      .time_delta_s4             (time_delta_s4),
+      .time_far_s4               (time_far_s4),
+      .time_cycle_length         (time_cycle_length)
   );
 
   als_cls_hash u_hash (
@@ -605,12 +607,12 @@ module als_cls (
       .flow_entry_s7      (flow_entry_s7),
       .flow_inside_s7     (flow_inside_s7),
       .flow_conform_s7    (flow_conform_s7),
-      .lkr_valid          (lkr_valid),
-      .lkr_data           (lkr_data),
+      .lookup_result_valid(lookup_result_valid),
+      .lookup_result_data (lookup_result_data),
       .counter_event_valid(counter_event_valid),
       .counter_event_data (counter_event_data),
-      .eev_valid          (eev_valid),
-      .eev_data           (eev_data)
+      .error_event_valid  (error_event_valid),
+      .error_event_data   (error_event_data)
   );
 
 endmodule

@@ -26,12 +26,12 @@ module als_cls_response (
     flow_entry_s7,
     flow_inside_s7,
     flow_conform_s7,
-    lkr_valid,
-    lkr_data,
+    lookup_result_valid,
+    lookup_result_data,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data
+    error_event_valid,
+    error_event_data
 );
 
   `include "als_params.vh"
@@ -64,12 +64,12 @@ module als_cls_response (
   input wire [FE_W-1:0] flow_entry_s7;
   input wire flow_inside_s7;
   input wire flow_conform_s7;
-  output reg lkr_valid;
-  output reg [LKR_W-1:0] lkr_data;
+  output reg lookup_result_valid;
+  output reg [LKR_W-1:0] lookup_result_data;
   output reg counter_event_valid;
   output reg [CEV_W-1:0] counter_event_data;
-  output reg eev_valid;
-  output reg [EEV_W-1:0] eev_data;
+  output reg error_event_valid;
+  output reg [EEV_W-1:0] error_event_data;
 
   localparam RESULT_CLASS_LSB = HE_CLASS_LSB - HE_RESULT_LSB;
   localparam RESULT_MASK_LSB = HE_MASK_LSB - HE_RESULT_LSB;
@@ -170,37 +170,37 @@ module als_cls_response (
   // Response and events
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lkr_valid <= 1'b0;
-      lkr_data <= {LKR_W{1'b0}};
+      lookup_result_valid <= 1'b0;
+      lookup_result_data <= {LKR_W{1'b0}};
       counter_event_valid <= 1'b0;
       counter_event_data <= {CEV_W{1'b0}};
-      eev_valid <= 1'b0;
-      eev_data <= {EEV_W{1'b0}};
+      error_event_valid <= 1'b0;
+      error_event_data <= {EEV_W{1'b0}};
     end else begin
-      lkr_valid <= response_lookup_s7;
+      lookup_result_valid <= response_lookup_s7;
       counter_event_valid <= 1'b0;
-      eev_valid <= 1'b0;
+      error_event_valid <= 1'b0;
       counter_event_data <= {CEV_W{1'b0}};
-      eev_data <= {EEV_W{1'b0}};
+      error_event_data <= {EEV_W{1'b0}};
       if (response_lookup_s7) begin
-        lkr_data <= {LKR_W{1'b0}};
-        lkr_data[LKR_PORT_LSB+:PORT_W] <= request_port_s7;
-        lkr_data[LKR_CLASS_LSB+:CLASS_W] <= response_class;
-        lkr_data[LKR_HIT_BIT] <= request_hit_s7;
-        lkr_data[LKR_DROP_BIT] <= response_drop;
-        lkr_data[LKR_DROP_WHY_LSB+:LKR_DROP_WHY_W] <= response_why;
-        lkr_data[LKR_MASK_LSB+:PORT_MASK_W] <= response_mask;
-        lkr_data[LKR_RACE_MASK_LSB+:PORT_MASK_W] <= response_race;
-        lkr_data[LKR_HOLD_MASK_LSB+:PORT_MASK_W] <= response_hold;
-        lkr_data[LKR_FLOW_VALID_BIT] <= response_flow_valid;
-        lkr_data[LKR_FLOW_LSB+:FLOW_W] <= response_flow_valid ? entry_s7[RESULT_FLOW_LSB+:FLOW_W] :
+        lookup_result_data <= {LKR_W{1'b0}};
+        lookup_result_data[LKR_PORT_LSB+:PORT_W] <= request_port_s7;
+        lookup_result_data[LKR_CLASS_LSB+:CLASS_W] <= response_class;
+        lookup_result_data[LKR_HIT_BIT] <= request_hit_s7;
+        lookup_result_data[LKR_DROP_BIT] <= response_drop;
+        lookup_result_data[LKR_DROP_WHY_LSB+:LKR_DROP_WHY_W] <= response_why;
+        lookup_result_data[LKR_MASK_LSB+:PORT_MASK_W] <= response_mask;
+        lookup_result_data[LKR_RACE_MASK_LSB+:PORT_MASK_W] <= response_race;
+        lookup_result_data[LKR_HOLD_MASK_LSB+:PORT_MASK_W] <= response_hold;
+        lookup_result_data[LKR_FLOW_VALID_BIT] <= response_flow_valid;
+        lookup_result_data[LKR_FLOW_LSB+:FLOW_W] <= response_flow_valid ? entry_s7[RESULT_FLOW_LSB+:FLOW_W] :
             {FLOW_W{1'b0}};
-        lkr_data[LKR_MAX_LEN_LSB+:LEN_W] <= response_max_length;
-        lkr_data[LKR_BANK_BIT] <= request_bank_s7;
-        lkr_data[LKR_LAG_BIT] <= response_lag;
-        lkr_data[LKR_PERIOD_LOG2_LSB+:LKR_PERIOD_LOG2_W] <= response_log2;
-        lkr_data[LKR_CYCLE_LSB+:CYCLE_TAG_W] <= request_cycle_s7;
-        lkr_data[LKR_HOST_REASON_LSB+:2] <= response_reason;
+        lookup_result_data[LKR_MAX_LEN_LSB+:LEN_W] <= response_max_length;
+        lookup_result_data[LKR_BANK_BIT] <= request_bank_s7;
+        lookup_result_data[LKR_LAG_BIT] <= response_lag;
+        lookup_result_data[LKR_PERIOD_LOG2_LSB+:LKR_PERIOD_LOG2_W] <= response_log2;
+        lookup_result_data[LKR_CYCLE_LSB+:CYCLE_TAG_W] <= request_cycle_s7;
+        lookup_result_data[LKR_HOST_REASON_LSB+:2] <= response_reason;
 
         // Counters
         if (response_miss) begin
@@ -218,15 +218,15 @@ module als_cls_response (
 
         // Error log
         if (response_why == LKR_DROP_WINDOW || response_why == LKR_DROP_POLICED) begin
-          eev_valid <= 1'b1;
-          eev_data[EEV_CODE_LSB+:EEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? EEV_WINDOW :
+          error_event_valid <= 1'b1;
+          error_event_data[EEV_CODE_LSB+:EEV_CODE_W] <= response_why == LKR_DROP_WINDOW ? EEV_WINDOW :
               EEV_POLICED;
-          eev_data[EEV_PORT_LSB+:PORT_W] <= request_port_s7;
-          eev_data[EEV_FLOW_LSB+:FLOW_W] <= entry_s7[RESULT_FLOW_LSB+:FLOW_W];
+          error_event_data[EEV_PORT_LSB+:PORT_W] <= request_port_s7;
+          error_event_data[EEV_FLOW_LSB+:FLOW_W] <= entry_s7[RESULT_FLOW_LSB+:FLOW_W];
         end
       end else if (response_table_s7 && request_full_s7) begin
-        eev_valid <= 1'b1;
-        eev_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_HASH_FULL;
+        error_event_valid <= 1'b1;
+        error_event_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_HASH_FULL;
       end
     end
   end

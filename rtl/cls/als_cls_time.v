@@ -11,8 +11,8 @@ module als_cls_time (
     tb_cycle_start,
     tb_cycle_num,
     cfg_icycle_len,
-    sc_bank_active,
-    sc_bank_switch_cycle,
+    schedule_bank_active,
+    schedule_bank_switch_cycle,
     time_take,
     time_stamp_s1,
     time_now_ns,
@@ -33,8 +33,8 @@ module als_cls_time (
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire [31:0] cfg_icycle_len;
-  input wire sc_bank_active;
-  input wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  input wire schedule_bank_active;
+  input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire time_take;
   input wire [TIME_W-1:0] time_stamp_s1;
   output wire [NS_W-1:0] time_now_ns;
@@ -153,8 +153,8 @@ module als_cls_time (
       snapshot_start_p1 <= tb_cycle_start;
       snapshot_number_p1 <= tb_cycle_num;
       snapshot_length_p1 <= cfg_icycle_len;
-      snapshot_active_p1 <= sc_bank_active;
-      snapshot_switch_p1 <= sc_bank_switch_cycle;
+      snapshot_active_p1 <= schedule_bank_active;
+      snapshot_switch_p1 <= schedule_bank_switch_cycle;
       for (k = 0; k < STARTS; k = k + 1) begin
         snapshot_offset_low_p1[k] <= {
           {1'b0, tb_offset[31:16]} + {1'b0, snapshot_length_back_p1[k][15:0]}, tb_offset[15:0]

@@ -23,7 +23,7 @@ module als_qm (
     cfg_pool_rsv_pcf,
     cfg_pool_rsv_race,
     cfg_qlim_cells,
-    sts_pool_free,
+    status_pool_free,
     race_empty,
     init_done
 );
@@ -55,7 +55,7 @@ module als_qm (
   input wire [POOL_W-1:0] cfg_pool_rsv_pcf;
   input wire [POOL_W-1:0] cfg_pool_rsv_race;
   input wire [QUEUES*CELL_COUNT_W-1:0] cfg_qlim_cells;
-  output wire [POOL_W:0] sts_pool_free;
+  output wire [POOL_W:0] status_pool_free;
   output reg [PORT_MASK_W-1:0] race_empty;
   output reg init_done;
 
@@ -145,7 +145,7 @@ module als_qm (
       {COUNT_W{1'b0}};
   wire [COUNT_W-1:0] shortfall_race = ({1'b0, reserve_race} > used_race) ? {1'b0, reserve_race} - used_race :
       {COUNT_W{1'b0}};
-  wire [COUNT_W+1:0] pool_free = {2'b00, sts_pool_free};
+  wire [COUNT_W+1:0] pool_free = {2'b00, status_pool_free};
   // The pool room is registered from the counts at the start of a cycle
   // and used in the next, less the copies admitted in between; pops of
   // that cycle count one cycle late. The counts take in the copies of an
@@ -164,7 +164,7 @@ module als_qm (
   wire [COUNT_W-1:0] admission_add = admission_count_wide[COUNT_W-1:0];
   wire unused_count_high = &{1'b0, admission_count_wide[COUNT_W+3:COUNT_W]};
 
-  assign sts_pool_free = POOL_ENTRIES[COUNT_W-1:0] - used_total - admission_add;
+  assign status_pool_free = POOL_ENTRIES[COUNT_W-1:0] - used_total - admission_add;
 
   // Each class's room is found before the class is picked, so the queue
   // type of the request only selects at the end

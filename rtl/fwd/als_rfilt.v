@@ -9,23 +9,23 @@
 module als_rfilt (
     clk,
     rst_n,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
-    ref_valid,
-    ref_ready,
-    ref_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
     rel_valid,
     rel_ready,
     rel_data,
-    sev_valid,
-    sev_ready,
-    sev_data,
+    schedule_event_valid,
+    schedule_event_ready,
+    schedule_event_data,
     event_done_valid,
     event_done_port,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     admission_valid,
     admission_data,
     admission_qtype_onehot,
@@ -53,8 +53,8 @@ module als_rfilt (
     counter_event_valid,
     counter_event_data,
     counter_event_lost,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     init_done,
     cfg_sync_en,
     pcf_capture_valid,
@@ -76,23 +76,23 @@ module als_rfilt (
 
   input wire clk;
   input wire rst_n;
-  input wire [ALL_PORTS-1:0] cmq_valid;
-  output wire [ALL_PORTS-1:0] cmq_ready;
-  input wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
-  output wire ref_valid;
-  input wire ref_ready;
-  output wire [REF_W-1:0] ref_data;
+  input wire [ALL_PORTS-1:0] commit_request_valid;
+  output wire [ALL_PORTS-1:0] commit_request_ready;
+  input wire [ALL_PORTS*CMQ_W-1:0] commit_request_data;
+  output wire reference_valid;
+  input wire reference_ready;
+  output wire [REF_W-1:0] reference_data;
   output wire rel_valid;
   input wire rel_ready;
   output wire [REL_W-1:0] rel_data;
-  input wire sev_valid;
-  output wire sev_ready;
-  input wire [SEV_W-1:0] sev_data;
+  input wire schedule_event_valid;
+  output wire schedule_event_ready;
+  input wire [SEV_W-1:0] schedule_event_data;
   output wire event_done_valid;
   output wire [PORT_W-1:0] event_done_port;
-  output wire ttq_valid;
-  input wire ttq_ready;
-  output wire [TTQ_W-1:0] ttq_data;
+  output wire launch_request_valid;
+  input wire launch_request_ready;
+  output wire [TTQ_W-1:0] launch_request_data;
   output wire admission_valid;
   output wire [ADMISSION_W-1:0] admission_data;
   output wire [QTYPES-1:0] admission_qtype_onehot;
@@ -120,8 +120,8 @@ module als_rfilt (
   output wire [1:0] counter_event_valid;
   output wire [2*CEV_W-1:0] counter_event_data;
   output wire [CEV_LOST_W-1:0] counter_event_lost;
-  output wire eev_valid;
-  output wire [EEV_W-1:0] eev_data;
+  output wire error_event_valid;
+  output wire [EEV_W-1:0] error_event_data;
   output wire init_done;
   input wire cfg_sync_en;
   output wire pcf_capture_valid;
@@ -211,7 +211,7 @@ module als_rfilt (
   wire [PORT_MASK_W-1:0] rel_pending_s3;
   wire event_queue_push_s3;
   wire launch_s3;
-  wire [TTQ_W-1:0] ttq_s3;
+  wire [TTQ_W-1:0] launch_request_s3;
   wire [PORT_MASK_W-1:0] refused_s3;
   wire [QTYPE_W-1:0] queue_type_s3;
   wire verdict_valid_s3;
@@ -231,67 +231,67 @@ module als_rfilt (
   als_rfilt_issue #(
       .FLOW_W_P(FLOW_W_P)
   ) u_issue (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .cmq_valid          (cmq_valid),
-      .cmq_ready          (cmq_ready),
-      .cmq_data           (cmq_data),
-      .sev_valid          (sev_valid),
-      .sev_ready          (sev_ready),
-      .sev_data           (sev_data),
-      .table_req_valid    (table_req_valid),
-      .table_req_target   (table_req_target),
-      .table_req_op       (table_req_op),
-      .table_req_addr     (table_req_addr),
-      .table_req_wdata    (table_req_wdata),
-      .table_done         (table_done),
-      .table_error_done   (table_error_done),
-      .cfg_port_es        (cfg_port_es),
-      .cfg_port_hold      (cfg_port_hold),
-      .tb_cycle_num       (tb_cycle_num),
-      .tb_cycle_pulse     (tb_cycle_pulse),
-      .init_busy          (init_busy),
-      .init_pointer       (init_pointer),
-      .read_enable_s0     (read_enable_s0),
-      .read_flow_s0       (read_flow_s0),
-      .valid_s2           (valid_s2),
-      .valid_s3           (valid_s3),
-      .commit_s2          (commit_s2),
-      .commit_s3          (commit_s3),
-      .event_s2           (event_s2),
-      .event_s3           (event_s3),
-      .flow_state_s2      (flow_state_s2),
-      .flow_s2            (flow_s2),
-      .ref_count          (ref_count),
-      .ref_taken          (ref_taken),
-      .rel_count          (rel_count),
-      .rel_push_s3        (rel_push_s3),
-      .rel_taken          (rel_taken),
-      .event_queue_count  (event_queue_count),
-      .event_queue_push_s3(event_queue_push_s3),
-      .event_done_valid   (event_done_valid),
-      .admission_room     (admission_room),
-      .valid_s1           (valid_s1),
-      .op_s1              (op_s1),
-      .commit_s1          (commit_s1),
-      .flow_state_s1      (flow_state_s1),
-      .flow_s1            (flow_s1),
-      .port_s1            (port_s1),
-      .request_s1         (request_s1),
-      .event_word_s1      (event_word_s1),
-      .table_write_s1     (table_write_s1),
-      .table_data_s1      (table_data_s1),
-      .cycle_s1           (cycle_s1),
-      .hit_s2_s1          (hit_s2_s1),
-      .hit_s3_s1          (hit_s3_s1),
-      .due_passed_s1      (due_passed_s1),
-      .due_s1             (due_s1),
-      .hold_s1            (hold_s1),
-      .end_system_race_s1 (end_system_race_s1),
-      .race_s1            (race_s1),
-      .too_long_s1        (too_long_s1),
-      .cfg_seq_window     (cfg_seq_window),
-      .window_low_s1      (window_low_s1)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .commit_request_valid(commit_request_valid),
+      .commit_request_ready(commit_request_ready),
+      .commit_request_data (commit_request_data),
+      .schedule_event_valid(schedule_event_valid),
+      .schedule_event_ready(schedule_event_ready),
+      .schedule_event_data (schedule_event_data),
+      .table_req_valid     (table_req_valid),
+      .table_req_target    (table_req_target),
+      .table_req_op        (table_req_op),
+      .table_req_addr      (table_req_addr),
+      .table_req_wdata     (table_req_wdata),
+      .table_done          (table_done),
+      .table_error_done    (table_error_done),
+      .cfg_port_es         (cfg_port_es),
+      .cfg_port_hold       (cfg_port_hold),
+      .tb_cycle_num        (tb_cycle_num),
+      .tb_cycle_pulse      (tb_cycle_pulse),
+      .init_busy           (init_busy),
+      .init_pointer        (init_pointer),
+      .read_enable_s0      (read_enable_s0),
+      .read_flow_s0        (read_flow_s0),
+      .valid_s2            (valid_s2),
+      .valid_s3            (valid_s3),
+      .commit_s2           (commit_s2),
+      .commit_s3           (commit_s3),
+      .event_s2            (event_s2),
+      .event_s3            (event_s3),
+      .flow_state_s2       (flow_state_s2),
+      .flow_s2             (flow_s2),
+      .ref_count           (ref_count),
+      .ref_taken           (ref_taken),
+      .rel_count           (rel_count),
+      .rel_push_s3         (rel_push_s3),
+      .rel_taken           (rel_taken),
+      .event_queue_count   (event_queue_count),
+      .event_queue_push_s3 (event_queue_push_s3),
+      .event_done_valid    (event_done_valid),
+      .admission_room      (admission_room),
+      .valid_s1            (valid_s1),
+      .op_s1               (op_s1),
+      .commit_s1           (commit_s1),
+      .flow_state_s1       (flow_state_s1),
+      .flow_s1             (flow_s1),
+      .port_s1             (port_s1),
+      .request_s1          (request_s1),
+      .event_word_s1       (event_word_s1),
+      .table_write_s1      (table_write_s1),
+      .table_data_s1       (table_data_s1),
+      .cycle_s1            (cycle_s1),
+      .hit_s2_s1           (hit_s2_s1),
+      .hit_s3_s1           (hit_s3_s1),
+      .due_passed_s1       (due_passed_s1),
+      .due_s1              (due_s1),
+      .hold_s1             (hold_s1),
+      .end_system_race_s1  (end_system_race_s1),
+      .race_s1             (race_s1),
+      .too_long_s1         (too_long_s1),
+      .cfg_seq_window      (cfg_seq_window),
+      .window_low_s1       (window_low_s1)
   );
 
   // Flow state RAM, cleared after reset
@@ -442,15 +442,15 @@ module als_rfilt (
       .rel_pending_s3     (rel_pending_s3),
       .event_queue_push_s3(event_queue_push_s3),
       .launch_s3          (launch_s3),
-      .ttq_s3             (ttq_s3),
+      .launch_request_s3  (launch_request_s3),
       .refused_s3         (refused_s3),
       .queue_type_s3      (queue_type_s3),
       .verdict_valid_s3   (verdict_valid_s3),
       .verdict_s3         (verdict_s3),
       .overdue_valid_s3   (overdue_valid_s3),
       .overdue_s3         (overdue_s3),
-      .eev_valid          (eev_valid),
-      .eev_data           (eev_data),
+      .error_event_valid  (error_event_valid),
+      .error_event_data   (error_event_data),
       .host_pcf_push_valid(host_pcf_push_valid),
       .host_pcf_push_time (host_pcf_push_time),
       .table_done         (table_done),
@@ -459,46 +459,46 @@ module als_rfilt (
   );
 
   als_rfilt_out u_out (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .ref_push_s3        (ref_push_s3),
-      .ref_fields_s3      (ref_fields_s3),
-      .grant_s3           (grant_s3),
-      .alloc_pending_s3   (alloc_pending_s3),
-      .high_s3            (high_s3),
-      .rel_push_s3        (rel_push_s3),
-      .rel_head_s3        (rel_head_s3),
-      .rel_pending_s3     (rel_pending_s3),
-      .event_queue_push_s3(event_queue_push_s3),
-      .launch_s3          (launch_s3),
-      .ttq_s3             (ttq_s3),
-      .refused_s3         (refused_s3),
-      .queue_type_s3      (queue_type_s3),
-      .verdict_valid_s3   (verdict_valid_s3),
-      .verdict_s3         (verdict_s3),
-      .overdue_valid_s3   (overdue_valid_s3),
-      .overdue_s3         (overdue_s3),
-      .ref_valid          (ref_valid),
-      .ref_ready          (ref_ready),
-      .ref_data           (ref_data),
-      .rel_valid          (rel_valid),
-      .rel_ready          (rel_ready),
-      .rel_data           (rel_data),
-      .ttq_valid          (ttq_valid),
-      .ttq_ready          (ttq_ready),
-      .ttq_data           (ttq_data),
-      .event_done_valid   (event_done_valid),
-      .event_done_port    (event_done_port),
-      .enqueue_go_valid   (enqueue_go_valid),
-      .enqueue_go_high    (enqueue_go_high),
-      .counter_event_valid(counter_event_valid),
-      .counter_event_data (counter_event_data),
-      .counter_event_lost (counter_event_lost),
-      .ref_count          (ref_count),
-      .ref_taken          (ref_taken),
-      .rel_count          (rel_count),
-      .rel_taken          (rel_taken),
-      .event_queue_count  (event_queue_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .ref_push_s3         (ref_push_s3),
+      .ref_fields_s3       (ref_fields_s3),
+      .grant_s3            (grant_s3),
+      .alloc_pending_s3    (alloc_pending_s3),
+      .high_s3             (high_s3),
+      .rel_push_s3         (rel_push_s3),
+      .rel_head_s3         (rel_head_s3),
+      .rel_pending_s3      (rel_pending_s3),
+      .event_queue_push_s3 (event_queue_push_s3),
+      .launch_s3           (launch_s3),
+      .launch_request_s3   (launch_request_s3),
+      .refused_s3          (refused_s3),
+      .queue_type_s3       (queue_type_s3),
+      .verdict_valid_s3    (verdict_valid_s3),
+      .verdict_s3          (verdict_s3),
+      .overdue_valid_s3    (overdue_valid_s3),
+      .overdue_s3          (overdue_s3),
+      .reference_valid     (reference_valid),
+      .reference_ready     (reference_ready),
+      .reference_data      (reference_data),
+      .rel_valid           (rel_valid),
+      .rel_ready           (rel_ready),
+      .rel_data            (rel_data),
+      .launch_request_valid(launch_request_valid),
+      .launch_request_ready(launch_request_ready),
+      .launch_request_data (launch_request_data),
+      .event_done_valid    (event_done_valid),
+      .event_done_port     (event_done_port),
+      .enqueue_go_valid    (enqueue_go_valid),
+      .enqueue_go_high     (enqueue_go_high),
+      .counter_event_valid (counter_event_valid),
+      .counter_event_data  (counter_event_data),
+      .counter_event_lost  (counter_event_lost),
+      .ref_count           (ref_count),
+      .ref_taken           (ref_taken),
+      .rel_count           (rel_count),
+      .rel_taken           (rel_taken),
+      .event_queue_count   (event_queue_count)
   );
 
 endmodule

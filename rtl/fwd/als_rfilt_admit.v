@@ -61,15 +61,15 @@ module als_rfilt_admit (
     rel_pending_s3,
     event_queue_push_s3,
     launch_s3,
-    ttq_s3,
+    launch_request_s3,
     refused_s3,
     queue_type_s3,
     verdict_valid_s3,
     verdict_s3,
     overdue_valid_s3,
     overdue_s3,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     host_pcf_push_valid,
     host_pcf_push_time,
     table_done,
@@ -143,15 +143,15 @@ module als_rfilt_admit (
   output reg [PORT_MASK_W-1:0] rel_pending_s3;
   output reg event_queue_push_s3;
   output reg launch_s3;
-  output reg [TTQ_W-1:0] ttq_s3;
+  output reg [TTQ_W-1:0] launch_request_s3;
   output reg [PORT_MASK_W-1:0] refused_s3;
   output reg [QTYPE_W-1:0] queue_type_s3;
   output reg verdict_valid_s3;
   output reg [CEV_W-1:0] verdict_s3;
   output reg overdue_valid_s3;
   output reg [CEV_W-1:0] overdue_s3;
-  output reg eev_valid;
-  output reg [EEV_W-1:0] eev_data;
+  output reg error_event_valid;
+  output reg [EEV_W-1:0] error_event_data;
   output reg host_pcf_push_valid;
   output reg [TIME_W-1:0] host_pcf_push_time;
   output reg table_done;
@@ -328,7 +328,7 @@ module als_rfilt_admit (
       verdict_valid_s3    <= 1'b0;
       overdue_valid_s3    <= 1'b0;
       refused_s3          <= {PORT_MASK_W{1'b0}};
-      eev_valid           <= 1'b0;
+      error_event_valid   <= 1'b0;
       host_pcf_push_valid <= 1'b0;
       table_done          <= 1'b0;
     end else begin
@@ -341,7 +341,7 @@ module als_rfilt_admit (
       verdict_valid_s3    <= (commit_s2 & verdict_valid_s2) | miss_s2;
       overdue_valid_s3    <= overdue_s2;
       refused_s3          <= refused;
-      eev_valid           <= (commit_s2 & late_s2) | miss_s2 | overdue_s2;
+      error_event_valid   <= (commit_s2 & late_s2) | miss_s2 | overdue_s2;
       host_pcf_push_valid <= grant_s2[HOST_PORT] & host_pcf;
       table_done          <= (valid_s2 & (op_s2 == RF_OP_TABLE)) | table_error_done;
     end
@@ -357,7 +357,7 @@ module als_rfilt_admit (
     rel_head_s3 <= blocked_s2 ? match_hold_slot[HS_HEAD_LSB+:CELL_W] : evict_head_s2;
     rel_pending_s3 <= blocked_s2 ? event_bit : evict_pending;
     launch_s3 <= launch_s2;
-    ttq_s3 <= launch_request;
+    launch_request_s3 <= launch_request;
     queue_type_s3 <= event_s2 ? QTYPE_RACE : queue_type_s2;
     verdict_s3[CEV_CODE_LSB+:CEV_CODE_W] <= miss_s2 ? CEV_TT_MISS : verdict_code_s2;
     verdict_s3[CEV_INDEX_LSB+:CEV_INDEX_W] <= miss_s2 ?
@@ -366,11 +366,11 @@ module als_rfilt_admit (
     overdue_s3[CEV_CODE_LSB+:CEV_CODE_W] <= CEV_FLOW_OVERDUE;
     overdue_s3[CEV_INDEX_LSB+:CEV_INDEX_W] <= flow_index_s2;
     overdue_s3[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
-    eev_data[EEV_CODE_LSB+:EEV_CODE_W] <=
+    error_event_data[EEV_CODE_LSB+:EEV_CODE_W] <=
         miss_s2 ? EEV_TT_MISS : overdue_s2 ? EEV_OVERDUE : EEV_FLOW_LATE;
-    eev_data[EEV_PORT_LSB+:PORT_W] <= event_s2 ? event_port_s2 :
+    error_event_data[EEV_PORT_LSB+:PORT_W] <= event_s2 ? event_port_s2 :
         overdue_s2 ? {PORT_W{1'b0}} : port_s2;
-    eev_data[EEV_FLOW_LSB+:FLOW_W] <= flow_index_s2[FLOW_W-1:0];
+    error_event_data[EEV_FLOW_LSB+:FLOW_W] <= flow_index_s2[FLOW_W-1:0];
     table_status <= table_error_done ? TBL_ERROR : TBL_OK;
     table_rdata <= table_error_done ? {TBL_DATA_W{1'b0}} : word_final[TBL_DATA_W-1:0];
   end

@@ -10,9 +10,9 @@ module als_rfilt_event_queue (
     push_request,
     refs_ahead,
     ref_taken,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     event_done_valid,
     event_done_port,
     count
@@ -30,9 +30,9 @@ module als_rfilt_event_queue (
   input wire [TTQ_W-1:0] push_request;
   input wire [RF_FIFO_COUNT_W-1:0] refs_ahead;
   input wire ref_taken;
-  output wire ttq_valid;
-  input wire ttq_ready;
-  output wire [TTQ_W-1:0] ttq_data;
+  output wire launch_request_valid;
+  input wire launch_request_ready;
+  output wire [TTQ_W-1:0] launch_request_data;
   output wire event_done_valid;
   output wire [PORT_W-1:0] event_done_port;
   output reg [RF_FIFO_COUNT_W-1:0] count;
@@ -50,9 +50,9 @@ module als_rfilt_event_queue (
   wire head_launch = queue_launch[read_pointer];
   wire head_clear = queue_refs_ahead[read_pointer] == {RF_FIFO_COUNT_W{1'b0}};
 
-  assign ttq_valid = head_valid & head_launch & head_clear;
-  assign ttq_data = queue_request[read_pointer];
-  assign event_done_valid = head_valid & (!head_launch | (head_clear & ttq_ready));
+  assign launch_request_valid = head_valid & head_launch & head_clear;
+  assign launch_request_data = queue_request[read_pointer];
+  assign event_done_valid = head_valid & (!head_launch | (head_clear & launch_request_ready));
   assign event_done_port = queue_request[read_pointer][TTQ_PORT_LSB+:PORT_W];
 
   always @(posedge clk) begin

@@ -6,12 +6,12 @@
 module als_rfilt_issue (
     clk,
     rst_n,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
-    sev_valid,
-    sev_ready,
-    sev_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
+    schedule_event_valid,
+    schedule_event_ready,
+    schedule_event_data,
     table_req_valid,
     table_req_target,
     table_req_op,
@@ -76,12 +76,12 @@ module als_rfilt_issue (
 
   input wire clk;
   input wire rst_n;
-  input wire [ALL_PORTS-1:0] cmq_valid;
-  output wire [ALL_PORTS-1:0] cmq_ready;
-  input wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
-  input wire sev_valid;
-  output wire sev_ready;
-  input wire [SEV_W-1:0] sev_data;
+  input wire [ALL_PORTS-1:0] commit_request_valid;
+  output wire [ALL_PORTS-1:0] commit_request_ready;
+  input wire [ALL_PORTS*CMQ_W-1:0] commit_request_data;
+  input wire schedule_event_valid;
+  output wire schedule_event_ready;
+  input wire [SEV_W-1:0] schedule_event_data;
   input wire table_req_valid;
   input wire [TBL_TARGET_W-1:0] table_req_target;
   input wire [TBL_OP_W-1:0] table_req_op;
@@ -195,8 +195,8 @@ module als_rfilt_issue (
 
   always @(*) begin
     for (p = 0; p < ALL_PORTS; p = p + 1) begin
-      request_high[p] = (cmq_data[p*CMQ_W+CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W] == CLASS_PCF) |
-          (cmq_data[p*CMQ_W+CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W] == CLASS_TT);
+      request_high[p] = (commit_request_data[p*CMQ_W+CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W] == CLASS_PCF) |
+          (commit_request_data[p*CMQ_W+CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W] == CLASS_TT);
     end
   end
 
@@ -228,10 +228,10 @@ module als_rfilt_issue (
   wire room_release_next = release_fill_next < (RF_REL_DEPTH - 1);
   wire room_ref_next = ref_fill_next < RF_REF_DEPTH;
   wire room_admission_next = {1'b0, admission_room} > admission_need_next;
-  wire urgent_next = sev_valid & !issue_event & (event_wait >= RF_EVENT_WAIT_MAX - 1) &
+  wire urgent_next = schedule_event_valid & !issue_event & (event_wait >= RF_EVENT_WAIT_MAX - 1) &
       (event_fill_next < RF_EVENT_QUEUE_DEPTH);
   wire take_ok = init_done & room_release_next & room_ref_next & room_admission_next & !urgent_next;
-  wire commit_take = take_ok & (|cmq_valid);
+  wire commit_take = take_ok & (|commit_request_valid);
 
   wire issue_table = can_start & table_wait & !pick_valid & !event_ok;
   wire issue_sweep = can_start & sweep_active & !pick_valid & !event_ok & !table_wait;
@@ -239,21 +239,21 @@ module als_rfilt_issue (
   als_rfilt_arbiter u_arbiter (
       .clk         (clk),
       .rst_n       (rst_n),
-      .request     (cmq_valid),
+      .request     (commit_request_valid),
       .request_high(request_high),
       .enable      (take_ok),
       .grant       (arbiter_grant),
       .grant_port  (arbiter_port)
   );
 
-  assign cmq_ready = arbiter_grant;
-  assign sev_ready = issue_event;
+  assign commit_request_ready = arbiter_grant;
+  assign schedule_event_ready = issue_event;
 
   reg [CMQ_W-1:0] request_selected;
   always @(*) begin
     request_selected = {CMQ_W{1'b0}};
     for (p = 0; p < ALL_PORTS; p = p + 1) begin
-      request_selected = request_selected | (cmq_data[p*CMQ_W+:CMQ_W] & {CMQ_W{arbiter_grant[p]}});
+      request_selected = request_selected | (commit_request_data[p*CMQ_W+:CMQ_W] & {CMQ_W{arbiter_grant[p]}});
     end
   end
 
@@ -296,7 +296,7 @@ module als_rfilt_issue (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       event_wait <= 3'd0;
-    end else if (!sev_valid | issue_event) begin
+    end else if (!schedule_event_valid | issue_event) begin
       event_wait <= 3'd0;
     end else if (event_wait != 3'd7) begin
       event_wait <= event_wait + 1'b1;
@@ -402,9 +402,9 @@ module als_rfilt_issue (
   always @(posedge clk) begin
     if (issue_any) begin
       flow_s1            <= read_flow_s0;
-      port_s1            <= issue_event ? sev_data[SEV_PORT_LSB+:PORT_W] : pick_port;
+      port_s1            <= issue_event ? schedule_event_data[SEV_PORT_LSB+:PORT_W] : pick_port;
       request_s1         <= pick_request;
-      event_word_s1      <= sev_data;
+      event_word_s1      <= schedule_event_data;
       table_write_s1     <= table_write;
       table_data_s1      <= table_data;
       cycle_s1           <= tb_cycle_num[PERIOD_W-1:0];
@@ -448,13 +448,13 @@ module als_rfilt_issue (
   // only when an operation starts, so the start conditions are left out of
   // the choice. An event starts from its second cycle of valid, and its data
   // stays the same until it is taken, so its flow is taken a cycle early.
-  wire event_first_next = room_event_next & sev_valid & !issue_event;
+  wire event_first_next = room_event_next & schedule_event_valid & !issue_event;
 
   always @(posedge clk) begin
     if (commit_take) begin
       read_flow_s0 <= request_selected[CMQ_LKR_LSB+LKR_FLOW_LSB+:FLOW_W_P];
     end else if (event_first_next) begin
-      read_flow_s0 <= sev_data[SEV_FLOW_LSB+:FLOW_W_P];
+      read_flow_s0 <= schedule_event_data[SEV_FLOW_LSB+:FLOW_W_P];
     end else if (table_wait_next) begin
       read_flow_s0 <= table_flow_next;
     end else begin

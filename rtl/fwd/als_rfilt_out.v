@@ -14,22 +14,22 @@ module als_rfilt_out (
     rel_pending_s3,
     event_queue_push_s3,
     launch_s3,
-    ttq_s3,
+    launch_request_s3,
     refused_s3,
     queue_type_s3,
     verdict_valid_s3,
     verdict_s3,
     overdue_valid_s3,
     overdue_s3,
-    ref_valid,
-    ref_ready,
-    ref_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
     rel_valid,
     rel_ready,
     rel_data,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     event_done_valid,
     event_done_port,
     enqueue_go_valid,
@@ -62,22 +62,22 @@ module als_rfilt_out (
   input wire [PORT_MASK_W-1:0] rel_pending_s3;
   input wire event_queue_push_s3;
   input wire launch_s3;
-  input wire [TTQ_W-1:0] ttq_s3;
+  input wire [TTQ_W-1:0] launch_request_s3;
   input wire [PORT_MASK_W-1:0] refused_s3;
   input wire [QTYPE_W-1:0] queue_type_s3;
   input wire verdict_valid_s3;
   input wire [CEV_W-1:0] verdict_s3;
   input wire overdue_valid_s3;
   input wire [CEV_W-1:0] overdue_s3;
-  output wire ref_valid;
-  input wire ref_ready;
-  output wire [REF_W-1:0] ref_data;
+  output wire reference_valid;
+  input wire reference_ready;
+  output wire [REF_W-1:0] reference_data;
   output wire rel_valid;
   input wire rel_ready;
   output wire [REL_W-1:0] rel_data;
-  output wire ttq_valid;
-  input wire ttq_ready;
-  output wire [TTQ_W-1:0] ttq_data;
+  output wire launch_request_valid;
+  input wire launch_request_ready;
+  output wire [TTQ_W-1:0] launch_request_data;
   output wire event_done_valid;
   output wire [PORT_W-1:0] event_done_port;
   output wire enqueue_go_valid;
@@ -110,15 +110,15 @@ module als_rfilt_out (
       .rst_n     (rst_n),
       .push      (ref_push_s3),
       .push_data ({high_s3, has_entries, ref_total, ref_fields_s3}),
-      .pop       (ref_ready),
+      .pop       (reference_ready),
       .head_valid(ref_head_valid),
       .head_data (ref_head),
       .count     (ref_count)
   );
 
-  assign ref_valid = ref_head_valid;
-  assign ref_data = ref_head[REF_W-1:0];
-  assign ref_taken = ref_head_valid & ref_ready;
+  assign reference_valid = ref_head_valid;
+  assign reference_data = ref_head[REF_W-1:0];
+  assign ref_taken = ref_head_valid & reference_ready;
   assign enqueue_go_valid = ref_taken & ref_head[REF_W];
   assign enqueue_go_high = ref_head[REF_W+1];
 
@@ -150,19 +150,19 @@ module als_rfilt_out (
   wire [RF_FIFO_COUNT_W-1:0] refs_ahead = ref_count - {{(RF_FIFO_COUNT_W - 1) {1'b0}}, ref_taken};
 
   als_rfilt_event_queue u_event_queue (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .push            (event_queue_push_s3),
-      .push_launch     (launch_s3),
-      .push_request    (ttq_s3),
-      .refs_ahead      (refs_ahead),
-      .ref_taken       (ref_taken),
-      .ttq_valid       (ttq_valid),
-      .ttq_ready       (ttq_ready),
-      .ttq_data        (ttq_data),
-      .event_done_valid(event_done_valid),
-      .event_done_port (event_done_port),
-      .count           (event_queue_count)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .push                (event_queue_push_s3),
+      .push_launch         (launch_s3),
+      .push_request        (launch_request_s3),
+      .refs_ahead          (refs_ahead),
+      .ref_taken           (ref_taken),
+      .launch_request_valid(launch_request_valid),
+      .launch_request_ready(launch_request_ready),
+      .launch_request_data (launch_request_data),
+      .event_done_valid    (event_done_valid),
+      .event_done_port     (event_done_port),
+      .count               (event_queue_count)
   );
 
   // counter streams

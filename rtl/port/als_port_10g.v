@@ -15,20 +15,20 @@ module als_port_10g #(
     xgmii_tx_rst_n,
     xgmii_txd,
     xgmii_txc,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    rxq_flush,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
-    tb_smp_toggle,
-    tb_smp_local,
-    tb_smp_offset,
-    tb_smp_offset_next,
-    tb_smp_offset_eff,
-    tb_smp_rate,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    rx_queue_flush,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
+    tb_sample_toggle,
+    tb_sample_local,
+    tb_sample_offset,
+    tb_sample_offset_next,
+    tb_sample_offset_eff,
+    tb_sample_rate,
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse
@@ -48,20 +48,20 @@ module als_port_10g #(
   input wire xgmii_tx_rst_n;
   output wire [63:0] xgmii_txd;
   output wire [7:0] xgmii_txc;
-  output wire rxq_valid;
-  input wire rxq_ready;
-  output wire [RXB_W-1:0] rxq_data;
-  output wire rxq_flush;
-  input wire txq_valid;
-  output wire txq_ready;
-  input wire [TXB_W-1:0] txq_data;
-  output wire txq_flush;
-  input wire tb_smp_toggle;
-  input wire [TIME_W-1:0] tb_smp_local;
-  input wire [TIME_W-1:0] tb_smp_offset;
-  input wire [TIME_W-1:0] tb_smp_offset_next;
-  input wire [TIME_W-1:0] tb_smp_offset_eff;
-  input wire [RATE_W-1:0] tb_smp_rate;
+  output wire rx_queue_valid;
+  input wire rx_queue_ready;
+  output wire [RXB_W-1:0] rx_queue_data;
+  output wire rx_queue_flush;
+  input wire tx_queue_valid;
+  output wire tx_queue_ready;
+  input wire [TXB_W-1:0] tx_queue_data;
+  output wire tx_queue_flush;
+  input wire tb_sample_toggle;
+  input wire [TIME_W-1:0] tb_sample_local;
+  input wire [TIME_W-1:0] tb_sample_offset;
+  input wire [TIME_W-1:0] tb_sample_offset_next;
+  input wire [TIME_W-1:0] tb_sample_offset_eff;
+  input wire [RATE_W-1:0] tb_sample_rate;
   output wire tx_late_pulse;
   output wire tx_abort_pulse;
   output wire rx_drop_pulse;
@@ -93,56 +93,56 @@ module als_port_10g #(
 
   // The copies follow rate changes through their own frequency loop, so
   // the broadcast rate is not used.
-  wire                  unused_ok = &{1'b0, tb_smp_rate};
+  wire                  unused_ok = &{1'b0, tb_sample_rate};
 
   als_port_core #(
       .PERIOD        (PERIOD_10G),
       .RX_FIFO_ADDR_W(RX_FIFO_ADDR_W_10G),
       .TX_FIFO_ADDR_W(TX_FIFO_ADDR_W_10G)
   ) u_core (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .rx_clk            (xgmii_rx_clk),
-      .rx_rst_n_in       (xgmii_rx_rst_n),
-      .tx_clk            (xgmii_tx_clk),
-      .tx_rst_n_in       (xgmii_tx_rst_n),
-      .rxq_valid         (rxq_valid),
-      .rxq_ready         (rxq_ready),
-      .rxq_data          (rxq_data),
-      .rxq_flush         (rxq_flush),
-      .txq_valid         (txq_valid),
-      .txq_ready         (txq_ready),
-      .txq_data          (txq_data),
-      .txq_flush         (txq_flush),
-      .tb_smp_toggle     (tb_smp_toggle),
-      .tb_smp_local      (tb_smp_local),
-      .tb_smp_offset     (tb_smp_offset),
-      .tb_smp_offset_next(tb_smp_offset_next),
-      .tb_smp_offset_eff (tb_smp_offset_eff),
-      .tx_late_pulse     (tx_late_pulse),
-      .tx_abort_pulse    (tx_abort_pulse),
-      .rx_drop_pulse     (rx_drop_pulse),
-      .rx_rst_n          (rx_rst_n),
-      .rx_time_local     (rx_time_local),
-      .rx_time_valid     (rx_time_valid),
-      .rx_write_valid    (rx_write_valid),
-      .rx_write_ready    (rx_write_ready),
-      .rx_write_data     (rx_write_data),
-      .rx_write_flush    (rx_write_flush),
-      .rx_drop_port      (rx_drop_port),
-      .tx_mac_rst_n      (tx_mac_rst_n),
-      .tx_cut_request    (tx_cut_request),
-      .tx_time_local     (tx_time_local),
-      .tx_time_cluster   (tx_time_cluster),
-      .tx_time_valid     (tx_time_valid),
-      .tx_read_valid     (tx_read_valid),
-      .tx_read_ready     (tx_read_ready),
-      .tx_read_data      (tx_read_data),
-      .tx_read_flush     (tx_read_flush),
-      .tx_read_level     (tx_read_level),
-      .tx_read_mark      (tx_read_mark),
-      .tx_late_port      (tx_late_port),
-      .tx_abort_port     (tx_abort_port)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .rx_clk               (xgmii_rx_clk),
+      .rx_rst_n_in          (xgmii_rx_rst_n),
+      .tx_clk               (xgmii_tx_clk),
+      .tx_rst_n_in          (xgmii_tx_rst_n),
+      .rx_queue_valid       (rx_queue_valid),
+      .rx_queue_ready       (rx_queue_ready),
+      .rx_queue_data        (rx_queue_data),
+      .rx_queue_flush       (rx_queue_flush),
+      .tx_queue_valid       (tx_queue_valid),
+      .tx_queue_ready       (tx_queue_ready),
+      .tx_queue_data        (tx_queue_data),
+      .tx_queue_flush       (tx_queue_flush),
+      .tb_sample_toggle     (tb_sample_toggle),
+      .tb_sample_local      (tb_sample_local),
+      .tb_sample_offset     (tb_sample_offset),
+      .tb_sample_offset_next(tb_sample_offset_next),
+      .tb_sample_offset_eff (tb_sample_offset_eff),
+      .tx_late_pulse        (tx_late_pulse),
+      .tx_abort_pulse       (tx_abort_pulse),
+      .rx_drop_pulse        (rx_drop_pulse),
+      .rx_rst_n             (rx_rst_n),
+      .rx_time_local        (rx_time_local),
+      .rx_time_valid        (rx_time_valid),
+      .rx_write_valid       (rx_write_valid),
+      .rx_write_ready       (rx_write_ready),
+      .rx_write_data        (rx_write_data),
+      .rx_write_flush       (rx_write_flush),
+      .rx_drop_port         (rx_drop_port),
+      .tx_mac_rst_n         (tx_mac_rst_n),
+      .tx_cut_request       (tx_cut_request),
+      .tx_time_local        (tx_time_local),
+      .tx_time_cluster      (tx_time_cluster),
+      .tx_time_valid        (tx_time_valid),
+      .tx_read_valid        (tx_read_valid),
+      .tx_read_ready        (tx_read_ready),
+      .tx_read_data         (tx_read_data),
+      .tx_read_flush        (tx_read_flush),
+      .tx_read_level        (tx_read_level),
+      .tx_read_mark         (tx_read_mark),
+      .tx_late_port         (tx_late_port),
+      .tx_abort_port        (tx_abort_port)
   );
 
   // Receive

@@ -15,19 +15,19 @@ module als_port_core #(
     rx_rst_n_in,
     tx_clk,
     tx_rst_n_in,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    rxq_flush,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
-    tb_smp_toggle,
-    tb_smp_local,
-    tb_smp_offset,
-    tb_smp_offset_next,
-    tb_smp_offset_eff,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    rx_queue_flush,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
+    tb_sample_toggle,
+    tb_sample_local,
+    tb_sample_offset,
+    tb_sample_offset_next,
+    tb_sample_offset_eff,
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
@@ -66,19 +66,19 @@ module als_port_core #(
   input wire rx_rst_n_in;
   input wire tx_clk;
   input wire tx_rst_n_in;
-  output wire rxq_valid;
-  input wire rxq_ready;
-  output wire [RXB_W-1:0] rxq_data;
-  output wire rxq_flush;
-  input wire txq_valid;
-  output wire txq_ready;
-  input wire [TXB_W-1:0] txq_data;
-  output wire txq_flush;
-  input wire tb_smp_toggle;
-  input wire [TIME_W-1:0] tb_smp_local;
-  input wire [TIME_W-1:0] tb_smp_offset;
-  input wire [TIME_W-1:0] tb_smp_offset_next;
-  input wire [TIME_W-1:0] tb_smp_offset_eff;
+  output wire rx_queue_valid;
+  input wire rx_queue_ready;
+  output wire [RXB_W-1:0] rx_queue_data;
+  output wire rx_queue_flush;
+  input wire tx_queue_valid;
+  output wire tx_queue_ready;
+  input wire [TXB_W-1:0] tx_queue_data;
+  output wire tx_queue_flush;
+  input wire tb_sample_toggle;
+  input wire [TIME_W-1:0] tb_sample_local;
+  input wire [TIME_W-1:0] tb_sample_offset;
+  input wire [TIME_W-1:0] tb_sample_offset_next;
+  input wire [TIME_W-1:0] tb_sample_offset_eff;
   output wire tx_late_pulse;
   output wire tx_abort_pulse;
   output wire rx_drop_pulse;
@@ -198,11 +198,11 @@ module als_port_core #(
   ) u_rx_time (
       .clk                    (rx_clk),
       .rst_n                  (rx_rst_n),
-      .sample_toggle          (tb_smp_toggle),
-      .sample_local           (tb_smp_local),
-      .sample_offset          (tb_smp_offset),
-      .sample_offset_next     (tb_smp_offset_next),
-      .sample_offset_effective(tb_smp_offset_eff),
+      .sample_toggle          (tb_sample_toggle),
+      .sample_local           (tb_sample_local),
+      .sample_offset          (tb_sample_offset),
+      .sample_offset_next     (tb_sample_offset_next),
+      .sample_offset_effective(tb_sample_offset_eff),
       .time_local             (rx_time_local),
       .time_cluster           (rx_time_cluster),
       .time_valid             (rx_time_valid)
@@ -220,10 +220,10 @@ module als_port_core #(
       .wr_flush(rx_write_flush),
       .rd_clk  (clk),
       .rd_rst_n(core_rst_n),
-      .rd_valid(rxq_valid),
-      .rd_ready(rxq_ready),
-      .rd_data (rxq_data),
-      .rd_flush(rxq_flush),
+      .rd_valid(rx_queue_valid),
+      .rd_ready(rx_queue_ready),
+      .rd_data (rx_queue_data),
+      .rd_flush(rx_queue_flush),
       // the receive side needs neither the fill level nor the end mark
       .rd_level(),
       .rd_mark (rx_read_mark)
@@ -237,10 +237,10 @@ module als_port_core #(
   ) u_tx_fifo (
       .wr_clk  (clk),
       .wr_rst_n(core_rst_n),
-      .wr_valid(txq_valid),
-      .wr_ready(txq_ready),
-      .wr_data (txq_data),
-      .wr_flush(txq_flush),
+      .wr_valid(tx_queue_valid),
+      .wr_ready(tx_queue_ready),
+      .wr_data (tx_queue_data),
+      .wr_flush(tx_queue_flush),
       .rd_clk  (tx_clk),
       .rd_rst_n(tx_rst_n),
       .rd_valid(tx_read_valid),
@@ -256,11 +256,11 @@ module als_port_core #(
   ) u_tx_time (
       .clk                    (tx_clk),
       .rst_n                  (tx_rst_n),
-      .sample_toggle          (tb_smp_toggle),
-      .sample_local           (tb_smp_local),
-      .sample_offset          (tb_smp_offset),
-      .sample_offset_next     (tb_smp_offset_next),
-      .sample_offset_effective(tb_smp_offset_eff),
+      .sample_toggle          (tb_sample_toggle),
+      .sample_local           (tb_sample_local),
+      .sample_offset          (tb_sample_offset),
+      .sample_offset_next     (tb_sample_offset_next),
+      .sample_offset_effective(tb_sample_offset_eff),
       .time_local             (tx_time_local),
       .time_cluster           (tx_time_cluster),
       .time_valid             (tx_time_valid)

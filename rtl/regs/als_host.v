@@ -24,16 +24,16 @@ module als_host (
     m_axis_tlast,
     m_axis_tuser,
     m_axis_tready,
-    rxq_valid,
-    rxq_ready,
-    rxq_data,
-    txq_valid,
-    txq_ready,
-    txq_data,
+    rx_queue_valid,
+    rx_queue_ready,
+    rx_queue_data,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
     cfg_pcf_to_host,
-    pcfb_valid,
-    pcfb_ready,
-    pcfb_data,
+    pcf_frame_valid,
+    pcf_frame_ready,
+    pcf_frame_data,
     host_pcf_push_valid,
     host_pcf_push_time,
     host_pcf_room
@@ -58,16 +58,16 @@ module als_host (
   output wire m_axis_tlast;
   output wire [HOST_TUSER_OUT_W-1:0] m_axis_tuser;
   input wire m_axis_tready;
-  output wire rxq_valid;
-  input wire rxq_ready;
-  output wire [RXB_W-1:0] rxq_data;
-  input wire txq_valid;
-  output wire txq_ready;
-  input wire [TXB_W-1:0] txq_data;
+  output wire rx_queue_valid;
+  input wire rx_queue_ready;
+  output wire [RXB_W-1:0] rx_queue_data;
+  input wire tx_queue_valid;
+  output wire tx_queue_ready;
+  input wire [TXB_W-1:0] tx_queue_data;
   input wire cfg_pcf_to_host;
-  input wire pcfb_valid;
-  output wire pcfb_ready;
-  input wire [RXB_W-1:0] pcfb_data;
+  input wire pcf_frame_valid;
+  output wire pcf_frame_ready;
+  input wire [RXB_W-1:0] pcf_frame_data;
   input wire host_pcf_push_valid;
   input wire [TIME_W-1:0] host_pcf_push_time;
   output reg host_pcf_room;
@@ -114,9 +114,9 @@ module als_host (
   // host and then holds the buffer until its last beat. The tail of a cut
   // or giant host frame is discarded between the unit's frames and never
   // holds one back.
-  assign pcfb_ready = host_enable && rx_space && (rx_sync_frame || rx_sync_boundary);
-  wire rx_sync_push = pcfb_valid && pcfb_ready;
-  wire rx_sync_last = pcfb_data[RXB_EOF_BIT] && !pcfb_data[RXB_HDR_BIT];
+  assign pcf_frame_ready = host_enable && rx_space && (rx_sync_frame || rx_sync_boundary);
+  wire rx_sync_push = pcf_frame_valid && pcf_frame_ready;
+  wire rx_sync_last = pcf_frame_data[RXB_EOF_BIT] && !pcf_frame_data[RXB_HDR_BIT];
 
   // Host frame cut, once the host has stalled mid-frame for more than
   // GAP_LIMIT cycles in a row while a frame of the unit waits, or once a
@@ -124,17 +124,17 @@ module als_host (
   // in the cycle of a wait cut is not taken.
   wire rx_gap_full = (rx_gap == GAP_LIMIT[GAP_W-1:0]);
   wire rx_wait_full = (rx_wait == WAIT_LIMIT[WAIT_W-1:0]);
-  wire rx_wait_cut = rx_in_frame && pcfb_valid && rx_wait_full;
-  wire rx_cut = host_enable && rx_in_frame && pcfb_valid && rx_space &&
+  wire rx_wait_cut = rx_in_frame && pcf_frame_valid && rx_wait_full;
+  wire rx_cut = host_enable && rx_in_frame && pcf_frame_valid && rx_space &&
       ((!s_axis_tvalid && rx_gap_full) || rx_wait_full);
 
-  wire rx_header_push = host_enable && s_axis_tvalid && rx_boundary && !pcfb_valid && rx_space;
+  wire rx_header_push = host_enable && s_axis_tvalid && rx_boundary && !pcf_frame_valid && rx_space;
   assign s_axis_tready = host_enable && !rx_sync_frame && !rx_wait_cut &&
       (rx_dropping || (rx_in_frame && rx_space));
   wire rx_fire = s_axis_tvalid && s_axis_tready;
   wire rx_data_push = rx_fire && rx_in_frame;
   wire rx_push = rx_header_push || rx_data_push || rx_sync_push || rx_cut;
-  wire rx_pop = rxq_valid && rxq_ready;
+  wire rx_pop = rx_queue_valid && rx_queue_ready;
 
   // Beat byte count; the keep must be packed from byte 0, and full before the last beat
   reg [3:0] rx_beat_bytes;
@@ -181,7 +181,7 @@ module als_host (
   always @(*) begin
     rx_beat = {RXB_W{1'b0}};
     if (rx_sync_push) begin
-      rx_beat = pcfb_data;
+      rx_beat = pcf_frame_data;
     end else if (rx_cut) begin
       rx_beat[RXB_EOF_BIT] = 1'b1;
       rx_beat[RXB_ERR_LSB+:RXB_ERR_W] = RXERR_ABORT;
@@ -233,12 +233,12 @@ module als_host (
         rx_dropping <= 1'b0;
       end
 
-      if (!rx_in_frame || s_axis_tvalid || !pcfb_valid) begin
+      if (!rx_in_frame || s_axis_tvalid || !pcf_frame_valid) begin
         rx_gap <= {GAP_W{1'b0}};
       end else if (!rx_gap_full) begin
         rx_gap <= rx_gap + 1'b1;
       end
-      if (!rx_in_frame || !pcfb_valid) begin
+      if (!rx_in_frame || !pcf_frame_valid) begin
         rx_wait <= {WAIT_W{1'b0}};
       end else if (!rx_wait_full) begin
         rx_wait <= rx_wait + 1'b1;
@@ -264,8 +264,8 @@ module als_host (
     end
   end
 
-  assign rxq_valid = (rx_count != 2'd0);
-  assign rxq_data  = rx_buffer[rx_read_pointer];
+  assign rx_queue_valid = (rx_count != 2'd0);
+  assign rx_queue_data  = rx_buffer[rx_read_pointer];
 
   // PCF receive times, one per admitted host PCF copy, in queue order.
   // The FIFO sits in a RAM wrapper of 128 entries, which maps to one
@@ -355,12 +355,12 @@ module als_host (
   reg tx_read_pointer;
   reg [TX_ENTRY_W-1:0] tx_buffer[0:1];
 
-  assign txq_ready = host_enable && (tx_count != 2'd2);
-  wire tx_fire = txq_valid && txq_ready;
-  wire tx_header = txq_data[TXB_HDR_BIT];
-  wire tx_end = txq_data[TXB_EOF_BIT];
-  wire [RXB_NB_W-1:0] tx_bytes = txq_data[TXB_NB_LSB+:TXB_NB_W];
-  wire [TXH_REASON_W-1:0] tx_header_reason = txq_data[TXB_DATA_LSB+TXH_REASON_LSB+:TXH_REASON_W];
+  assign tx_queue_ready = host_enable && (tx_count != 2'd2);
+  wire tx_fire = tx_queue_valid && tx_queue_ready;
+  wire tx_header = tx_queue_data[TXB_HDR_BIT];
+  wire tx_end = tx_queue_data[TXB_EOF_BIT];
+  wire [RXB_NB_W-1:0] tx_bytes = tx_queue_data[TXB_NB_LSB+:TXB_NB_W];
+  wire [TXH_REASON_W-1:0] tx_header_reason = tx_queue_data[TXB_DATA_LSB+TXH_REASON_LSB+:TXH_REASON_W];
   wire tx_push = tx_fire && !tx_header && !tx_discard;
   wire tx_pop = m_axis_tvalid && m_axis_tready;
   wire [HOST_KEEP_W-1:0] tx_keep = (tx_end && (tx_bytes != 3'd0)) ?
@@ -384,7 +384,7 @@ module als_host (
       tx_read_pointer  <= 1'b0;
     end else begin
       if (tx_fire && tx_header) begin
-        tx_port <= txq_data[TXB_DATA_LSB+TXH_SRC_PORT_LSB+:PORT_W];
+        tx_port <= tx_queue_data[TXB_DATA_LSB+TXH_SRC_PORT_LSB+:PORT_W];
         tx_reason <= tx_header_reason;
         tx_time <= (tx_header_pcf && time_head_valid) ? time_head : {TIME_W{1'b0}};
         tx_discard <= tx_header_pcf && !cfg_pcf_to_host;
@@ -408,7 +408,9 @@ module als_host (
 
   always @(posedge clk) begin
     if (tx_push) begin
-      tx_buffer[tx_write_pointer] <= {tx_user, tx_end, tx_keep, txq_data[TXB_DATA_LSB+:TXB_DATA_W]};
+      tx_buffer[tx_write_pointer] <= {
+        tx_user, tx_end, tx_keep, tx_queue_data[TXB_DATA_LSB+:TXB_DATA_W]
+      };
     end
   end
 

@@ -49,8 +49,8 @@ module als_regs (
     counter_event_valid,
     counter_event_data,
     fwd_counter_event_lost,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     tx_late_pulse,
     tx_abort_pulse,
     rx_drop_pulse,
@@ -67,13 +67,13 @@ module als_regs (
     tb_corr_refused_valid,
     tb_corr_refused_source,
     init_done,
-    sts_free_cells,
-    sts_class_cells,
-    sts_pool_free,
+    status_free_cells,
+    status_class_cells,
+    status_pool_free,
     tb_cluster_ns,
     tb_cycle_num,
-    sc_bank_active,
-    sc_switch_pending,
+    schedule_bank_active,
+    schedule_switch_pending,
     cfg_port_en,
     cfg_port_es,
     cfg_port_hold,
@@ -153,8 +153,8 @@ module als_regs (
   input wire [CEV_STREAMS-1:0] counter_event_valid;
   input wire [CEV_STREAMS*CEV_W-1:0] counter_event_data;
   input wire [CEV_LOST_W-1:0] fwd_counter_event_lost;
-  input wire [EEV_STREAMS-1:0] eev_valid;
-  input wire [EEV_STREAMS*EEV_W-1:0] eev_data;
+  input wire [EEV_STREAMS-1:0] error_event_valid;
+  input wire [EEV_STREAMS*EEV_W-1:0] error_event_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
   input wire [NET_PORTS-1:0] tx_abort_pulse;
   input wire [NET_PORTS-1:0] rx_drop_pulse;
@@ -172,13 +172,13 @@ module als_regs (
   input wire tb_corr_refused_source;
   input wire [2:0] init_done;
 
-  input wire [CELL_COUNT_W-1:0] sts_free_cells;
-  input wire [4*CELL_COUNT_W-1:0] sts_class_cells;
-  input wire [QPOOL_W:0] sts_pool_free;
+  input wire [CELL_COUNT_W-1:0] status_free_cells;
+  input wire [4*CELL_COUNT_W-1:0] status_class_cells;
+  input wire [QPOOL_W:0] status_pool_free;
   input wire [FULL_NS_W-1:0] tb_cluster_ns;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
-  input wire sc_bank_active;
-  input wire sc_switch_pending;
+  input wire schedule_bank_active;
+  input wire schedule_switch_pending;
 
   output wire [PORT_MASK_W-1:0] cfg_port_en;
   output wire [PORT_MASK_W-1:0] cfg_port_es;
@@ -318,11 +318,11 @@ module als_regs (
         REG_IRQ_STATUS: rd_value[IRQ_W-1:0] = irq_status;
         REG_CNT_LOST: rd_value = cnt_lost;
         REG_SC_STATUS: begin
-          rd_value[SC_STATUS_BANK_BIT] = sc_bank_active;
-          rd_value[SC_STATUS_PENDING_BIT] = sc_switch_pending;
+          rd_value[SC_STATUS_BANK_BIT] = schedule_bank_active;
+          rd_value[SC_STATUS_PENDING_BIT] = schedule_switch_pending;
         end
-        REG_FREE_CELLS: rd_value[CELL_COUNT_W-1:0] = sts_free_cells;
-        REG_POOL_FREE: rd_value[QPOOL_W:0] = sts_pool_free;
+        REG_FREE_CELLS: rd_value[CELL_COUNT_W-1:0] = status_free_cells;
+        REG_POOL_FREE: rd_value[QPOOL_W:0] = status_pool_free;
         REG_CLUSTER_NS_LO: rd_value = tb_cluster_ns[31:0];
         REG_CLUSTER_NS_HI: rd_value = cluster_ns_hi;
         REG_ICYCLE_NUM: rd_value = tb_cycle_num;
@@ -356,7 +356,7 @@ module als_regs (
           rd_mapped = config_read_hit;
           for (n = 0; n < CLASSES; n = n + 1) begin
             if (rd_addr_q == slot_addr(REG_CLASS_CELLS_BASE, n[AXIL_ADDR_W-3:0])) begin
-              rd_value[CELL_COUNT_W-1:0] = sts_class_cells[n*CELL_COUNT_W+:CELL_COUNT_W];
+              rd_value[CELL_COUNT_W-1:0] = status_class_cells[n*CELL_COUNT_W+:CELL_COUNT_W];
               rd_mapped = 1'b1;
             end
           end
@@ -526,8 +526,8 @@ module als_regs (
       .clk                (clk),
       .rst_n              (rst_n),
       .enable             (sys_ready),
-      .eev_valid          (eev_valid),
-      .eev_data           (eev_data),
+      .error_event_valid  (error_event_valid),
+      .error_event_data   (error_event_data),
       .tx_late_pulse      (tx_late_pulse),
       .corr_refused_valid (tb_corr_refused_valid),
       .corr_refused_source(tb_corr_refused_source),

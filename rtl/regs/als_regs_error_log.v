@@ -6,8 +6,8 @@ module als_regs_error_log (
     clk,
     rst_n,
     enable,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     tx_late_pulse,
     corr_refused_valid,
     corr_refused_source,
@@ -32,8 +32,8 @@ module als_regs_error_log (
   input wire clk;
   input wire rst_n;
   input wire enable;
-  input wire [EEV_STREAMS-1:0] eev_valid;
-  input wire [EEV_STREAMS*EEV_W-1:0] eev_data;
+  input wire [EEV_STREAMS-1:0] error_event_valid;
+  input wire [EEV_STREAMS*EEV_W-1:0] error_event_data;
   input wire [NET_PORTS-1:0] tx_late_pulse;
   input wire corr_refused_valid;
   input wire corr_refused_source;
@@ -75,14 +75,14 @@ module als_regs_error_log (
       ) u_fifo (
           .clk       (clk),
           .rst_n     (rst_n),
-          .push      (enable & eev_valid[s]),
-          .push_data (eev_data[s*EEV_W+:EEV_W]),
+          .push      (enable & error_event_valid[s]),
+          .push_data (error_event_data[s*EEV_W+:EEV_W]),
           .pop       (stream_pop[s]),
           .head_valid(stream_valid[s]),
           .head_data (stream_data[s*EEV_W+:EEV_W]),
           .full      (stream_full[s])
       );
-      assign stream_lost[s] = enable & eev_valid[s] & stream_full[s];
+      assign stream_lost[s] = enable & error_event_valid[s] & stream_full[s];
     end
   endgenerate
 

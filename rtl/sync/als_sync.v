@@ -11,9 +11,9 @@ module als_sync (
     pcf_capture_valid,
     pcf_capture_data,
     sync_en,
-    pcfb_valid,
-    pcfb_ready,
-    pcfb_data,
+    pcf_frame_valid,
+    pcf_frame_ready,
+    pcf_frame_data,
     tb_local,
     tb_cluster,
     tb_offset,
@@ -56,8 +56,8 @@ module als_sync (
     table_rdata,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     state_pulse
 );
 
@@ -73,9 +73,9 @@ module als_sync (
   input wire pcf_capture_valid;
   input wire [PCFC_W-1:0] pcf_capture_data;
   output wire sync_en;
-  output wire pcfb_valid;
-  input wire pcfb_ready;
-  output wire [RXB_W-1:0] pcfb_data;
+  output wire pcf_frame_valid;
+  input wire pcf_frame_ready;
+  output wire [RXB_W-1:0] pcf_frame_data;
   input wire [TIME_W-1:0] tb_local;
   input wire [TIME_W-1:0] tb_cluster;
   input wire [TIME_W-1:0] tb_offset;
@@ -118,8 +118,8 @@ module als_sync (
   output wire [TBL_DATA_W-1:0] table_rdata;
   output wire [1:0] counter_event_valid;
   output wire [2*CEV_W-1:0] counter_event_data;
-  output wire eev_valid;
-  output wire [EEV_W-1:0] eev_data;
+  output wire error_event_valid;
+  output wire [EEV_W-1:0] error_event_data;
   output wire state_pulse;
 
   // Configuration
@@ -404,9 +404,9 @@ module als_sync (
       .relay_row_valid    (relay_row_valid),
       .relay_row          (relay_row),
       .relay_point        (relay_point),
-      .pcfb_valid         (pcfb_valid),
-      .pcfb_ready         (pcfb_ready),
-      .pcfb_data          (pcfb_data)
+      .pcf_frame_valid    (pcf_frame_valid),
+      .pcf_frame_ready    (pcf_frame_ready),
+      .pcf_frame_data     (pcf_frame_data)
   );
 
   als_sync_ctrl u_ctrl (
@@ -474,8 +474,8 @@ module als_sync (
       .diagnostic_deviation  (diagnostic_deviation),
       .counter_event_valid   (counter_event_valid[1]),
       .counter_event_data    (counter_event_data[CEV_W+:CEV_W]),
-      .eev_valid             (control_eev_valid),
-      .eev_data              (control_eev_data),
+      .error_event_valid     (control_eev_valid),
+      .error_event_data      (control_eev_data),
       .state_pulse           (state_pulse)
   );
 
@@ -644,8 +644,8 @@ module als_sync (
   reg [EEV_W-1:0] hold_data;
   assign log_overrun = hold_valid && frame_eev_valid && control_eev_valid;
 
-  assign eev_valid = hold_valid || frame_eev_valid || control_eev_valid;
-  assign eev_data = hold_valid ? hold_data : (frame_eev_valid ? frame_eev_data : control_eev_data);
+  assign error_event_valid = hold_valid || frame_eev_valid || control_eev_valid;
+  assign error_event_data = hold_valid ? hold_data : (frame_eev_valid ? frame_eev_data : control_eev_data);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -29,9 +29,9 @@ module als_sync_build (
     relay_row_valid,
     relay_row,
     relay_point,
-    pcfb_valid,
-    pcfb_ready,
-    pcfb_data
+    pcf_frame_valid,
+    pcf_frame_ready,
+    pcf_frame_data
 );
 
   `include "als_params.vh"
@@ -61,9 +61,9 @@ module als_sync_build (
   input wire relay_row_valid;
   input wire [SYNC_ROW_W-1:0] relay_row;
   input wire [TIME_W-1:0] relay_point;
-  output wire pcfb_valid;
-  input wire pcfb_ready;
-  output wire [RXB_W-1:0] pcfb_data;
+  output wire pcf_frame_valid;
+  input wire pcf_frame_ready;
+  output wire [RXB_W-1:0] pcf_frame_data;
 
   localparam BEAT_W = 4;
   localparam [BEAT_W-1:0] LAST_BEAT = SYNC_FRAME_BEATS - 1;
@@ -88,10 +88,10 @@ module als_sync_build (
   reg [TIME_W-1:0] frame_clock;
 
   wire idle = state == ST_IDLE;
-  assign own_ready   = idle && own_valid;
+  assign own_ready = idle && own_valid;
   assign relay_ready = idle && !own_valid;
-  assign pcfb_valid  = state == ST_SEND;
-  wire beat_take = pcfb_valid && pcfb_ready;
+  assign pcf_frame_valid = state == ST_SEND;
+  wire beat_take = pcf_frame_valid && pcf_frame_ready;
 
   // Relay row fields; the point comes whole on relay_point
   wire unused_ok = &{1'b0, relay_row[SYNC_ROW_W-1:SYNC_ROW_FRAC_LSB]};
@@ -246,10 +246,10 @@ module als_sync_build (
     endcase
   end
 
-  assign pcfb_data[RXB_DATA_LSB+:RXB_DATA_W] = data;
-  assign pcfb_data[RXB_NB_LSB+:RXB_NB_W] = (beat == LAST_BEAT) ? PCF_LEN[RXB_NB_W-1:0] : {RXB_NB_W{1'b0}};
-  assign pcfb_data[RXB_HDR_BIT] = beat == {BEAT_W{1'b0}};
-  assign pcfb_data[RXB_EOF_BIT] = beat == LAST_BEAT;
-  assign pcfb_data[RXB_ERR_LSB+:RXB_ERR_W] = RXERR_NONE;
+  assign pcf_frame_data[RXB_DATA_LSB+:RXB_DATA_W] = data;
+  assign pcf_frame_data[RXB_NB_LSB+:RXB_NB_W] = (beat == LAST_BEAT) ? PCF_LEN[RXB_NB_W-1:0] : {RXB_NB_W{1'b0}};
+  assign pcf_frame_data[RXB_HDR_BIT] = beat == {BEAT_W{1'b0}};
+  assign pcf_frame_data[RXB_EOF_BIT] = beat == LAST_BEAT;
+  assign pcf_frame_data[RXB_ERR_LSB+:RXB_ERR_W] = RXERR_NONE;
 
 endmodule

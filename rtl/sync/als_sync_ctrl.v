@@ -69,8 +69,8 @@ module als_sync_ctrl (
     diagnostic_deviation,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data,
+    error_event_valid,
+    error_event_data,
     state_pulse
 );
 
@@ -163,8 +163,8 @@ module als_sync_ctrl (
   output wire [SYNC_DEV_W-1:0] diagnostic_deviation;
   output wire counter_event_valid;
   output wire [CEV_W-1:0] counter_event_data;
-  output wire eev_valid;
-  output wire [EEV_W-1:0] eev_data;
+  output wire error_event_valid;
+  output wire [EEV_W-1:0] error_event_data;
   output wire state_pulse;
 
 
@@ -722,8 +722,8 @@ module als_sync_ctrl (
       .clique_kind        (clique_kind),
       .counter_event_valid(counter_event_valid),
       .counter_event_data (counter_event_data),
-      .eev_valid          (eev_valid),
-      .eev_data           (eev_data)
+      .error_event_valid  (error_event_valid),
+      .error_event_data   (error_event_data)
   );
 
 endmodule

@@ -12,8 +12,8 @@ module als_sync_events (
     clique_kind,
     counter_event_valid,
     counter_event_data,
-    eev_valid,
-    eev_data
+    error_event_valid,
+    error_event_data
 );
 
   `include "als_params.vh"
@@ -32,8 +32,8 @@ module als_sync_events (
   input wire clique_kind;
   output reg counter_event_valid;
   output reg [CEV_W-1:0] counter_event_data;
-  output reg eev_valid;
-  output reg [EEV_W-1:0] eev_data;
+  output reg error_event_valid;
+  output reg [EEV_W-1:0] error_event_data;
 
   reg [SYNC_STATE_W-1:0] state_queue[0:1];
   reg [1:0] state_queue_count;
@@ -54,13 +54,13 @@ module als_sync_events (
       clique_pending_kind  <= 1'b0;
       counter_event_valid  <= 1'b0;
       counter_event_data   <= {CEV_W{1'b0}};
-      eev_valid            <= 1'b0;
-      eev_data             <= {EEV_W{1'b0}};
+      error_event_valid    <= 1'b0;
+      error_event_data     <= {EEV_W{1'b0}};
     end else begin
       counter_event_valid <= 1'b0;
-      eev_valid <= 1'b0;
+      error_event_valid <= 1'b0;
       counter_event_data <= {CEV_W{1'b0}};
-      eev_data <= {EEV_W{1'b0}};
+      error_event_data <= {EEV_W{1'b0}};
       counter_event_data[CEV_VALUE_LSB+:CEV_VALUE_W] <= {{(CEV_VALUE_W - 1) {1'b0}}, 1'b1};
 
       // Counter stream
@@ -121,13 +121,13 @@ module als_sync_events (
 
       // Log stream
       if (window_event) begin
-        eev_valid <= 1'b1;
-        eev_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_SYNC_WINDOW;
-        eev_data[EEV_FLOW_LSB+:FLOW_W] <= {{(FLOW_W - SYNC_SLOT_W) {1'b0}}, window_slot};
+        error_event_valid <= 1'b1;
+        error_event_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_SYNC_WINDOW;
+        error_event_data[EEV_FLOW_LSB+:FLOW_W] <= {{(FLOW_W - SYNC_SLOT_W) {1'b0}}, window_slot};
       end else if (clique_log_pending) begin
-        eev_valid <= 1'b1;
-        eev_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_SYNC_CLIQUE;
-        eev_data[EEV_FLOW_LSB+:FLOW_W] <= {{(FLOW_W - 1) {1'b0}}, clique_pending_kind};
+        error_event_valid <= 1'b1;
+        error_event_data[EEV_CODE_LSB+:EEV_CODE_W] <= EEV_SYNC_CLIQUE;
+        error_event_data[EEV_FLOW_LSB+:FLOW_W] <= {{(FLOW_W - 1) {1'b0}}, clique_pending_kind};
         if (!clique_valid) begin
           clique_log_pending <= 1'b0;
         end

@@ -8,9 +8,9 @@ module als_egress (
     now,
     protected_valid,
     protected_time,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     queue_nonempty,
     queue_head,
     queue_pop_valid,
@@ -26,13 +26,13 @@ module als_egress (
     rd_resp_half,
     rd_data,
     rd_next,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
     cfg_port_shuffle,
     pcf_win_valid,
     pcf_win_start,
@@ -52,9 +52,9 @@ module als_egress (
   input wire [LAUNCH_W-1:0] now;
   input wire [ALL_PORTS-1:0] protected_valid;
   input wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
-  input wire ttq_valid;
-  output wire ttq_ready;
-  input wire [TTQ_W-1:0] ttq_data;
+  input wire launch_request_valid;
+  output wire launch_request_ready;
+  input wire [TTQ_W-1:0] launch_request_data;
   input wire [QUEUES-1:0] queue_nonempty;
   input wire [QUEUES*QE_W-1:0] queue_head;
   output reg queue_pop_valid;
@@ -70,13 +70,13 @@ module als_egress (
   input wire rd_resp_half;
   input wire [BUF_WORD_W-1:0] rd_data;
   input wire [CELL_W-1:0] rd_next;
-  output reg eg_rel_valid;
-  input wire eg_rel_ready;
-  output reg [REL_W-1:0] eg_rel_data;
-  output wire [ALL_PORTS-1:0] txq_valid;
-  input wire [ALL_PORTS-1:0] txq_ready;
-  output wire [ALL_PORTS*TXB_W-1:0] txq_data;
-  input wire [ALL_PORTS-1:0] txq_flush;
+  output reg egress_release_valid;
+  input wire egress_release_ready;
+  output reg [REL_W-1:0] egress_release_data;
+  output wire [ALL_PORTS-1:0] tx_queue_valid;
+  input wire [ALL_PORTS-1:0] tx_queue_ready;
+  output wire [ALL_PORTS*TXB_W-1:0] tx_queue_data;
+  input wire [ALL_PORTS-1:0] tx_queue_flush;
   input wire [ALL_PORTS-1:0] cfg_port_shuffle;
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
@@ -90,7 +90,7 @@ module als_egress (
   integer i;
 
   // Launch requests
-  wire [PORT_W-1:0] tt_port = ttq_data[TTQ_PORT_LSB+:PORT_W];
+  wire [PORT_W-1:0] tt_port = launch_request_data[TTQ_PORT_LSB+:PORT_W];
   wire [NP-1:0] tt_full;
   reg tt_port_full;
 
@@ -104,7 +104,7 @@ module als_egress (
     end
   end
 
-  assign ttq_ready = !tt_port_full;
+  assign launch_request_ready = !tt_port_full;
 
   // Pop arbiter, round robin. The ports after the last grant are tried
   // first, through a registered mask, and the one-hot grant is encoded, so
@@ -161,7 +161,7 @@ module als_egress (
   reg  [   REL_W-1:0] release_pick_data;
   wire [      NP-1:0] release_valid_after = release_valid & release_after;
   wire                release_any = |release_valid;
-  wire                release_load = !eg_rel_valid || eg_rel_ready;
+  wire                release_load = !egress_release_valid || egress_release_ready;
 
   always @* begin
     release_seen_after = {NP{1'b0}};
@@ -188,12 +188,12 @@ module als_egress (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       release_after <= {NP{1'b1}};
-      eg_rel_valid  <= 1'b0;
-      eg_rel_data   <= {REL_W{1'b0}};
+      egress_release_valid <= 1'b0;
+      egress_release_data <= {REL_W{1'b0}};
     end else if (release_load) begin
-      eg_rel_valid <= release_any;
+      egress_release_valid <= release_any;
       if (release_any) begin
-        eg_rel_data   <= release_pick_data;
+        egress_release_data <= release_pick_data;
         release_after <= release_next_after;
       end
     end
@@ -236,14 +236,14 @@ module als_egress (
           .pop_req            (pop_req[p]),
           .pop_qtype          (pop_qtype[p*QTYPE_W+:QTYPE_W]),
           .pop_gnt            (pop_gnt[p]),
-          .tt_push            (ttq_valid && tt_port == p && !tt_full[p]),
-          .tt_entry           (ttq_data[TTQ_ENTRY_LSB+:QE_W]),
-          .tt_launch          (ttq_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
+          .tt_push            (launch_request_valid && tt_port == p && !tt_full[p]),
+          .tt_entry           (launch_request_data[TTQ_ENTRY_LSB+:QE_W]),
+          .tt_launch          (launch_request_data[TTQ_LAUNCH_LSB+:LAUNCH_W]),
           .tt_full            (tt_full[p]),
-          .txq_valid          (txq_valid[p]),
-          .txq_ready          (txq_ready[p]),
-          .txq_data           (txq_data[p*TXB_W+:TXB_W]),
-          .txq_flush          (txq_flush[p]),
+          .tx_queue_valid     (tx_queue_valid[p]),
+          .tx_queue_ready     (tx_queue_ready[p]),
+          .tx_queue_data      (tx_queue_data[p*TXB_W+:TXB_W]),
+          .tx_queue_flush     (tx_queue_flush[p]),
           .rd_req             (rd_req[p]),
           .rd_cell            (rd_cell[p*CELL_W+:CELL_W]),
           .rd_half            (rd_half[p]),

@@ -25,10 +25,10 @@ module als_egress_port #(
     tt_entry,
     tt_launch,
     tt_full,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
     rd_req,
     rd_cell,
     rd_half,
@@ -72,10 +72,10 @@ module als_egress_port #(
   input wire [QE_W-1:0] tt_entry;
   input wire [LAUNCH_W-1:0] tt_launch;
   output wire tt_full;
-  output wire txq_valid;
-  input wire txq_ready;
-  output wire [TXB_W-1:0] txq_data;
-  input wire txq_flush;
+  output wire tx_queue_valid;
+  input wire tx_queue_ready;
+  output wire [TXB_W-1:0] tx_queue_data;
+  input wire tx_queue_flush;
   output wire rd_req;
   output wire [CELL_W-1:0] rd_cell;
   output wire rd_half;
@@ -195,7 +195,7 @@ module als_egress_port #(
       guard_protected_valid_s2,
       guard_protected_valid_s3;
   reg [LW-1:0] guard_protected_time_s1, guard_protected_time_s2, guard_protected_time_s3;
-  reg [LW-1:0] guard_start_s2, guard_start_s3;
+  reg [LW-1:0] guard_start_s2;
   reg [LW-1:0] guard_tt_start_s2;
   reg [15:0] guard_duration_s2, guard_tt_duration_s2;
   reg [LW-1:0] guard_end_s3, guard_tt_end_s3, guard_end_s4, guard_tt_end_s4;
@@ -245,7 +245,6 @@ module als_egress_port #(
       guard_protected_time_s2  <= {LW{1'b0}};
       guard_protected_time_s3  <= {LW{1'b0}};
       guard_start_s2           <= {LW{1'b0}};
-      guard_start_s3           <= {LW{1'b0}};
       guard_tt_start_s2        <= {LW{1'b0}};
       guard_duration_s2        <= 16'd0;
       guard_tt_duration_s2     <= 16'd0;
@@ -280,7 +279,6 @@ module als_egress_port #(
       guard_queue_type_s3 <= guard_queue_type_s2;
       guard_protected_valid_s3 <= guard_protected_valid_s2;
       guard_protected_time_s3 <= guard_protected_time_s2;
-      guard_start_s3 <= guard_start_s2;
       guard_end_s3 <= guard_start_s2 + {24'd0, guard_duration_s2};
       guard_tt_end_s3 <= guard_tt_start_s2 + {24'd0, guard_tt_duration_s2};
 
@@ -322,11 +320,11 @@ module als_egress_port #(
   reg push_busy;
   wire match = guard_valid_s4 && guard_queue_type_s4 == candidate_queue_type && candidate_valid && !hold_any;
   wire can_pick = frame_state == FRAME_IDLE && word_fifo_space && !release_valid && !hold_any;
-  wire flush_drop = can_pick && txq_flush && tt_not_empty && !word_fifo_nonempty && !push_busy;
-  wire pick_pcf = can_pick && !txq_flush && match && guard_pass_s4 && candidate_queue_type == QTYPE_PCF;
+  wire flush_drop = can_pick && tx_queue_flush && tt_not_empty && !word_fifo_nonempty && !push_busy;
+  wire pick_pcf = can_pick && !tx_queue_flush && match && guard_pass_s4 && candidate_queue_type == QTYPE_PCF;
   wire pcf_undecided = candidate_valid && candidate_queue_type == QTYPE_PCF && !match;
-  wire pick_tt = can_pick && !txq_flush && !pick_pcf && !pcf_undecided && tt_ready_to_pick;
-  wire want_queue = can_pick && !txq_flush && match && guard_pass_s4 && (candidate_queue_type == QTYPE_PCF || !tt_not_empty);
+  wire pick_tt = can_pick && !tx_queue_flush && !pick_pcf && !pcf_undecided && tt_ready_to_pick;
+  wire want_queue = can_pick && !tx_queue_flush && match && guard_pass_s4 && (candidate_queue_type == QTYPE_PCF || !tt_not_empty);
   wire pick_queue = want_queue && pop_gnt;
 
   always @* begin
@@ -506,14 +504,14 @@ module als_egress_port #(
   assign wire_length = ((push_length < PADDED_LEN) ? PADDED_LEN : push_length) + FCS_LEN;
   reg              push_cut;
   wire             push_last = push_left <= 8;
-  wire             push_discard = txq_flush || (push_cut && !push_header);
+  wire             push_discard = tx_queue_flush || (push_cut && !push_header);
   wire [TXB_W-1:0] beat_header = {1'b0, 1'b1, 3'd0, push_word[63:0]};
   wire [     63:0] beat_word = push_word[push_beat*64+:64];
   wire [TXB_W-1:0] beat_data = {push_last, 1'b0, push_last ? push_left[2:0] : 3'd0, beat_word};
-  wire             push_now = word_fifo_nonempty && !push_discard && txq_ready;
+  wire             push_now = word_fifo_nonempty && !push_discard && tx_queue_ready;
 
-  assign txq_valid = word_fifo_nonempty && !push_discard;
-  assign txq_data  = push_header ? beat_header : beat_data;
+  assign tx_queue_valid = word_fifo_nonempty && !push_discard;
+  assign tx_queue_data  = push_header ? beat_header : beat_data;
 
   always @* begin
     push_busy = push_beat != 2'd0;

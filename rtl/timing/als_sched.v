@@ -17,9 +17,9 @@ module als_sched (
     position_start,
     position_now,
     tb_cycle_num,
-    sc_bank_active,
-    sc_switch_pending,
-    sc_bank_switch_cycle,
+    schedule_bank_active,
+    schedule_switch_pending,
+    schedule_bank_switch_cycle,
     table_req_valid,
     table_req_target,
     table_req_op,
@@ -28,9 +28,9 @@ module als_sched (
     table_done,
     table_status,
     table_rdata,
-    sev_valid,
-    sev_ready,
-    sev_data,
+    schedule_event_valid,
+    schedule_event_ready,
+    schedule_event_data,
     event_done_valid,
     event_done_port,
     protected_valid,
@@ -55,9 +55,9 @@ module als_sched (
   input wire [LAUNCH_W-1:0] position_start;
   input wire [LAUNCH_W-1:0] position_now;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
-  output reg sc_bank_active;
-  output reg sc_switch_pending;
-  output reg [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  output reg schedule_bank_active;
+  output reg schedule_switch_pending;
+  output reg [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
   input wire [2:0] table_req_target;
   input wire [2:0] table_req_op;
@@ -66,9 +66,9 @@ module als_sched (
   output wire table_done;
   output wire [1:0] table_status;
   output wire [TBL_DATA_W-1:0] table_rdata;
-  output reg sev_valid;
-  input wire sev_ready;
-  output reg [SEV_W-1:0] sev_data;
+  output reg schedule_event_valid;
+  input wire schedule_event_ready;
+  output reg [SEV_W-1:0] schedule_event_data;
   input wire event_done_valid;
   input wire [PORT_W-1:0] event_done_port;
   output wire [ALL_PORTS-1:0] protected_valid;
@@ -184,7 +184,7 @@ module als_sched (
   wire [1:0] bank_used;
   reg switch_request_q;
   reg [2:0] switch_cluster_cycle3;
-  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !sc_switch_pending;
+  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !schedule_switch_pending;
   wire [ICYCLE_W-1:0] switch_candidate = lookahead_cluster_cycle + (committed_next ? 32'd2 : 32'd1);
   // The switch cycle is published only when the switch takes effect, so the
   // lookup engine gives a frame that arrives while a switch is pending the
@@ -195,22 +195,22 @@ module als_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      switch_request_q      <= 1'b0;
-      switch_cluster_cycle3 <= 3'd0;
-      sc_switch_pending     <= 1'b0;
-      sc_bank_active        <= 1'b0;
-      sc_bank_switch_cycle  <= {ICYCLE_W{1'b0}};
-      switch_cycle_pending  <= {ICYCLE_W{1'b0}};
+      switch_request_q           <= 1'b0;
+      switch_cluster_cycle3      <= 3'd0;
+      schedule_switch_pending    <= 1'b0;
+      schedule_bank_active       <= 1'b0;
+      schedule_bank_switch_cycle <= {ICYCLE_W{1'b0}};
+      switch_cycle_pending       <= {ICYCLE_W{1'b0}};
     end else begin
       switch_request_q <= cfg_sc_switch_req;
       if (switch_decide) begin
-        sc_switch_pending     <= 1'b1;
-        switch_cluster_cycle3 <= switch_candidate[2:0];
-        switch_cycle_pending  <= switch_candidate << cfg_cluster_k;
-      end else if (sc_switch_pending && switch_reached) begin
-        sc_switch_pending    <= 1'b0;
-        sc_bank_active       <= ~sc_bank_active;
-        sc_bank_switch_cycle <= switch_cycle_pending;
+        schedule_switch_pending <= 1'b1;
+        switch_cluster_cycle3   <= switch_candidate[2:0];
+        switch_cycle_pending    <= switch_candidate << cfg_cluster_k;
+      end else if (schedule_switch_pending && switch_reached) begin
+        schedule_switch_pending    <= 1'b0;
+        schedule_bank_active       <= ~schedule_bank_active;
+        schedule_bank_switch_cycle <= switch_cycle_pending;
       end
     end
   end
@@ -245,7 +245,7 @@ module als_sched (
   wire [SCH_RELEASE_ADDR_W:0] ram_release_address;
   wire [EW-1:0] ram_release_read_data;
   wire visit_busy;
-  wire out_free = !sev_valid || sev_ready;
+  wire out_free = !schedule_event_valid || schedule_event_ready;
   wire visit_issue_s4;
   wire [PORT_W-1:0] visit_port_s4;
   wire issue_kind;
@@ -277,8 +277,8 @@ module als_sched (
       .lookahead_next          (lookahead_next),
       .lookahead_next2         (lookahead_next2),
       .lookahead_now           (lookahead_now),
-      .sc_bank_active          (sc_bank_active),
-      .sc_switch_pending       (sc_switch_pending),
+      .schedule_bank_active    (schedule_bank_active),
+      .schedule_switch_pending (schedule_switch_pending),
       .switch_cluster_cycle3   (switch_cluster_cycle3),
       .switch_decide           (switch_decide),
       .switch_candidate3       (switch_candidate[2:0]),
@@ -309,47 +309,47 @@ module als_sched (
   );
 
   als_sched_table u_table (
-      .clk                   (clk),
-      .rst_n                 (rst_n),
-      .table_req_valid       (table_req_valid),
-      .table_req_target      (table_req_target),
-      .table_req_op          (table_req_op),
-      .table_req_addr        (table_req_addr),
-      .table_req_wdata       (table_req_wdata),
-      .table_done            (table_done),
-      .table_status          (table_status),
-      .table_rdata           (table_rdata),
-      .sc_bank_active        (sc_bank_active),
-      .sc_switch_pending     (sc_switch_pending),
-      .bank_used             (bank_used),
-      .visit_busy            (visit_busy),
-      .ram_dispatch_read     (ram_dispatch_read),
-      .ram_dispatch_address  (ram_dispatch_address),
-      .ram_dispatch_read_data(ram_dispatch_read_data),
-      .ram_release_read      (ram_release_read),
-      .ram_release_address   (ram_release_address),
-      .ram_release_read_data (ram_release_read_data),
-      .descriptor_base       (descriptor_base),
-      .descriptor_count      (descriptor_count),
-      .init_done             (init_done)
+      .clk                    (clk),
+      .rst_n                  (rst_n),
+      .table_req_valid        (table_req_valid),
+      .table_req_target       (table_req_target),
+      .table_req_op           (table_req_op),
+      .table_req_addr         (table_req_addr),
+      .table_req_wdata        (table_req_wdata),
+      .table_done             (table_done),
+      .table_status           (table_status),
+      .table_rdata            (table_rdata),
+      .schedule_bank_active   (schedule_bank_active),
+      .schedule_switch_pending(schedule_switch_pending),
+      .bank_used              (bank_used),
+      .visit_busy             (visit_busy),
+      .ram_dispatch_read      (ram_dispatch_read),
+      .ram_dispatch_address   (ram_dispatch_address),
+      .ram_dispatch_read_data (ram_dispatch_read_data),
+      .ram_release_read       (ram_release_read),
+      .ram_release_address    (ram_release_address),
+      .ram_release_read_data  (ram_release_read_data),
+      .descriptor_base        (descriptor_base),
+      .descriptor_count       (descriptor_count),
+      .init_done              (init_done)
   );
 
   // Event output
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sev_valid <= 1'b0;
-      sev_data  <= {SEV_W{1'b0}};
+      schedule_event_valid <= 1'b0;
+      schedule_event_data  <= {SEV_W{1'b0}};
     end else begin
-      if (sev_valid && sev_ready) begin
-        sev_valid <= 1'b0;
+      if (schedule_event_valid && schedule_event_ready) begin
+        schedule_event_valid <= 1'b0;
       end
       if (visit_issue_s4) begin
-        sev_valid                            <= 1'b1;
-        sev_data[SEV_PORT_LSB+:PORT_W]       <= visit_port_s4;
-        sev_data[SEV_FLOW_LSB+:FLOW_W]       <= issue_flow;
-        sev_data[SEV_KIND_BIT]               <= issue_kind;
-        sev_data[SEV_CYCLE_LSB+:CYCLE_TAG_W] <= issue_cycle;
-        sev_data[SEV_LAUNCH_LSB+:LAUNCH_W]   <= issue_launch;
+        schedule_event_valid                            <= 1'b1;
+        schedule_event_data[SEV_PORT_LSB+:PORT_W]       <= visit_port_s4;
+        schedule_event_data[SEV_FLOW_LSB+:FLOW_W]       <= issue_flow;
+        schedule_event_data[SEV_KIND_BIT]               <= issue_kind;
+        schedule_event_data[SEV_CYCLE_LSB+:CYCLE_TAG_W] <= issue_cycle;
+        schedule_event_data[SEV_LAUNCH_LSB+:LAUNCH_W]   <= issue_launch;
       end
     end
   end

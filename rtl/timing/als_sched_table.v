@@ -13,8 +13,8 @@ module als_sched_table (
     table_done,
     table_status,
     table_rdata,
-    sc_bank_active,
-    sc_switch_pending,
+    schedule_bank_active,
+    schedule_switch_pending,
     bank_used,
     visit_busy,
     ram_dispatch_read,
@@ -53,8 +53,8 @@ module als_sched_table (
   output reg table_done;
   output reg [1:0] table_status;
   output reg [TBL_DATA_W-1:0] table_rdata;
-  input wire sc_bank_active;
-  input wire sc_switch_pending;
+  input wire schedule_bank_active;
+  input wire schedule_switch_pending;
   input wire [1:0] bank_used;
   input wire visit_busy;
   input wire ram_dispatch_read;
@@ -113,7 +113,7 @@ module als_sched_table (
   wire [PORT_W-1:0] table_list_port = table_index[SCH_LIST_PORT_LSB+:PORT_W];
   wire table_is_read = table_op == TBL_OP_READ;
   wire table_is_write = table_op == TBL_OP_WRITE;
-  wire table_bank_free = table_bank != sc_bank_active && !sc_switch_pending && !bank_used[table_bank];
+  wire table_bank_free = table_bank != schedule_bank_active && !schedule_switch_pending && !bank_used[table_bank];
   wire [DW-1:0] table_new_base = table_write_data[SCH_D_BASE_LSB+:DW];
   wire [DW-1:0] table_new_count = table_write_data[SCH_D_COUNT_LSB+:DW];
 

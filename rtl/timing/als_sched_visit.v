@@ -22,8 +22,8 @@ module als_sched_visit (
     lookahead_next,
     lookahead_next2,
     lookahead_now,
-    sc_bank_active,
-    sc_switch_pending,
+    schedule_bank_active,
+    schedule_switch_pending,
     switch_cluster_cycle3,
     switch_decide,
     switch_candidate3,
@@ -84,8 +84,8 @@ module als_sched_visit (
   input wire [LW-1:0] lookahead_next;
   input wire [LW-1:0] lookahead_next2;
   input wire [LW-1:0] lookahead_now;
-  input wire sc_bank_active;
-  input wire sc_switch_pending;
+  input wire schedule_bank_active;
+  input wire schedule_switch_pending;
   input wire [2:0] switch_cluster_cycle3;
   input wire switch_decide;
   input wire [2:0] switch_candidate3;
@@ -490,9 +490,9 @@ module als_sched_visit (
         visit_next_cluster_cycle_s4[i],
         switch_cluster_cycle3,
         switch_candidate3,
-        sc_switch_pending,
+        schedule_switch_pending,
         switch_decide,
-        sc_bank_active
+        schedule_bank_active
       );
       // both banks' descriptors are read, and the bank picks one late
       visit_descriptor_s4[i] = ((i == 1) ? NP6 : 6'd0) + {2'd0, visit_port_s4};
@@ -507,7 +507,7 @@ module als_sched_visit (
   end
 
   // The new base and count are formed for both outcomes of the take and
-  // chosen last, so sev_ready does not run through the descriptor lookup;
+  // chosen last, so schedule_event_ready does not run through the descriptor lookup;
   // their sum, the list end, is taken in stage 5.
   reg [   2:0] visit_cluster_cycle_take_s4[0:1];
   reg [   2:0] visit_cluster_cycle_wait_s4[0:1];
@@ -528,17 +528,17 @@ module als_sched_visit (
         visit_cluster_cycle_take_s4[i],
         switch_cluster_cycle3,
         switch_candidate3,
-        sc_switch_pending,
+        schedule_switch_pending,
         switch_decide,
-        sc_bank_active
+        schedule_bank_active
       );
       visit_bank_wait_s4[i] = bank_of(
         visit_cluster_cycle_wait_s4[i],
         switch_cluster_cycle3,
         switch_candidate3,
-        sc_switch_pending,
+        schedule_switch_pending,
         switch_decide,
-        sc_bank_active
+        schedule_bank_active
       );
       visit_base_take_s4[i] = visit_bank_take_s4[i] ?
           descriptor_field(descriptor_base, visit_descriptor_bank1_s4[i]) :

@@ -27,12 +27,12 @@ module als_tbase (
     tb_cluster_ns,
     tb_cycle_num,
     tb_cycle_pulse,
-    tb_smp_toggle,
-    tb_smp_local,
-    tb_smp_offset,
-    tb_smp_offset_next,
-    tb_smp_offset_eff,
-    tb_smp_rate,
+    tb_sample_toggle,
+    tb_sample_local,
+    tb_sample_offset,
+    tb_sample_offset_next,
+    tb_sample_offset_eff,
+    tb_sample_rate,
     position_number,
     position_offset,
     position_start,
@@ -69,12 +69,12 @@ module als_tbase (
   output wire [FULL_NS_W-1:0] tb_cluster_ns;
   output wire [ICYCLE_W-1:0] tb_cycle_num;
   output wire tb_cycle_pulse;
-  output reg tb_smp_toggle;
-  output reg [TIME_W-1:0] tb_smp_local;
-  output reg [TIME_W-1:0] tb_smp_offset;
-  output reg [TIME_W-1:0] tb_smp_offset_next;
-  output reg [TIME_W-1:0] tb_smp_offset_eff;
-  output reg [RATE_W-1:0] tb_smp_rate;
+  output reg tb_sample_toggle;
+  output reg [TIME_W-1:0] tb_sample_local;
+  output reg [TIME_W-1:0] tb_sample_offset;
+  output reg [TIME_W-1:0] tb_sample_offset_next;
+  output reg [TIME_W-1:0] tb_sample_offset_eff;
+  output reg [RATE_W-1:0] tb_sample_rate;
   // position for the schedule engine and egress
   output reg [ICYCLE_W-1:0] position_number;
   output reg [31:0] position_offset;
@@ -864,26 +864,26 @@ module als_tbase (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      sample_count       <= 5'd0;
-      tb_smp_toggle      <= 1'b0;
-      tb_smp_local       <= {TIME_W{1'b0}};
-      tb_smp_offset      <= {TIME_W{1'b0}};
-      tb_smp_offset_next <= {TIME_W{1'b0}};
-      tb_smp_offset_eff  <= {TIME_W{1'b0}};
-      tb_smp_rate        <= {RATE_W{1'b0}};
+      sample_count          <= 5'd0;
+      tb_sample_toggle      <= 1'b0;
+      tb_sample_local       <= {TIME_W{1'b0}};
+      tb_sample_offset      <= {TIME_W{1'b0}};
+      tb_sample_offset_next <= {TIME_W{1'b0}};
+      tb_sample_offset_eff  <= {TIME_W{1'b0}};
+      tb_sample_rate        <= {RATE_W{1'b0}};
     end else begin
       sample_count <= sample_count + 1'b1;
       if ({1'b0, sample_count} == SMP_PERIOD - 6'd1) begin
-        tb_smp_toggle <= ~tb_smp_toggle;
-        tb_smp_local  <= local_s6;
-        tb_smp_offset <= offset_s6;
+        tb_sample_toggle <= ~tb_sample_toggle;
+        tb_sample_local  <= local_s6;
+        tb_sample_offset <= offset_s6;
         // while a waiting step is still being settled (its sum, its undo or
         // offset_next), the previous announcement stands
         if (!current_valid || armed) begin
-          tb_smp_offset_next <= armed ? offset_next : offset_reg;
+          tb_sample_offset_next <= armed ? offset_next : offset_reg;
         end
-        tb_smp_offset_eff <= effective_reg;
-        tb_smp_rate       <= cfg_tb_rate;
+        tb_sample_offset_eff <= effective_reg;
+        tb_sample_rate       <= cfg_tb_rate;
       end
     end
   end

@@ -15,17 +15,17 @@ module als_timing (
     tb_cluster_ns,
     tb_cycle_num,
     tb_cycle_pulse,
-    tb_smp_toggle,
-    tb_smp_local,
-    tb_smp_offset,
-    tb_smp_offset_next,
-    tb_smp_offset_eff,
-    tb_smp_rate,
+    tb_sample_toggle,
+    tb_sample_local,
+    tb_sample_offset,
+    tb_sample_offset_next,
+    tb_sample_offset_eff,
+    tb_sample_rate,
     cfg_sc_switch_req,
     cfg_sc_tt_en,
-    sc_bank_active,
-    sc_switch_pending,
-    sc_bank_switch_cycle,
+    schedule_bank_active,
+    schedule_switch_pending,
+    schedule_bank_switch_cycle,
     table_req_valid,
     table_req_target,
     table_req_op,
@@ -34,14 +34,14 @@ module als_timing (
     table_done,
     table_status,
     table_rdata,
-    sev_valid,
-    sev_ready,
-    sev_data,
+    schedule_event_valid,
+    schedule_event_ready,
+    schedule_event_data,
     event_done_valid,
     event_done_port,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     queue_nonempty,
     queue_head,
     queue_pop_valid,
@@ -57,13 +57,13 @@ module als_timing (
     rd_resp_half,
     rd_data,
     rd_next,
-    eg_rel_valid,
-    eg_rel_ready,
-    eg_rel_data,
-    txq_valid,
-    txq_ready,
-    txq_data,
-    txq_flush,
+    egress_release_valid,
+    egress_release_ready,
+    egress_release_data,
+    tx_queue_valid,
+    tx_queue_ready,
+    tx_queue_data,
+    tx_queue_flush,
     cfg_port_shuffle,
     pcf_win_valid,
     pcf_win_start,
@@ -102,17 +102,17 @@ module als_timing (
   output wire [FULL_NS_W-1:0] tb_cluster_ns;
   output wire [ICYCLE_W-1:0] tb_cycle_num;
   output wire tb_cycle_pulse;
-  output wire tb_smp_toggle;
-  output wire [TIME_W-1:0] tb_smp_local;
-  output wire [TIME_W-1:0] tb_smp_offset;
-  output wire [TIME_W-1:0] tb_smp_offset_next;
-  output wire [TIME_W-1:0] tb_smp_offset_eff;
-  output wire [RATE_W-1:0] tb_smp_rate;
+  output wire tb_sample_toggle;
+  output wire [TIME_W-1:0] tb_sample_local;
+  output wire [TIME_W-1:0] tb_sample_offset;
+  output wire [TIME_W-1:0] tb_sample_offset_next;
+  output wire [TIME_W-1:0] tb_sample_offset_eff;
+  output wire [RATE_W-1:0] tb_sample_rate;
   input wire cfg_sc_switch_req;
   input wire cfg_sc_tt_en;
-  output wire sc_bank_active;
-  output wire sc_switch_pending;
-  output wire [ICYCLE_W-1:0] sc_bank_switch_cycle;
+  output wire schedule_bank_active;
+  output wire schedule_switch_pending;
+  output wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
   input wire [2:0] table_req_target;
   input wire [2:0] table_req_op;
@@ -121,14 +121,14 @@ module als_timing (
   output wire table_done;
   output wire [1:0] table_status;
   output wire [TBL_DATA_W-1:0] table_rdata;
-  output wire sev_valid;
-  input wire sev_ready;
-  output wire [SEV_W-1:0] sev_data;
+  output wire schedule_event_valid;
+  input wire schedule_event_ready;
+  output wire [SEV_W-1:0] schedule_event_data;
   input wire event_done_valid;
   input wire [PORT_W-1:0] event_done_port;
-  input wire ttq_valid;
-  output wire ttq_ready;
-  input wire [TTQ_W-1:0] ttq_data;
+  input wire launch_request_valid;
+  output wire launch_request_ready;
+  input wire [TTQ_W-1:0] launch_request_data;
   input wire [QUEUES-1:0] queue_nonempty;
   input wire [QUEUES*QE_W-1:0] queue_head;
   output wire queue_pop_valid;
@@ -144,13 +144,13 @@ module als_timing (
   input wire rd_resp_half;
   input wire [BUF_WORD_W-1:0] rd_data;
   input wire [CELL_W-1:0] rd_next;
-  output wire eg_rel_valid;
-  input wire eg_rel_ready;
-  output wire [REL_W-1:0] eg_rel_data;
-  output wire [10:0] txq_valid;
-  input wire [10:0] txq_ready;
-  output wire [11*TXB_W-1:0] txq_data;
-  input wire [10:0] txq_flush;
+  output wire egress_release_valid;
+  input wire egress_release_ready;
+  output wire [REL_W-1:0] egress_release_data;
+  output wire [10:0] tx_queue_valid;
+  input wire [10:0] tx_queue_ready;
+  output wire [11*TXB_W-1:0] tx_queue_data;
+  input wire [10:0] tx_queue_flush;
   input wire [10:0] cfg_port_shuffle;
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
@@ -253,12 +253,12 @@ module als_timing (
       .tb_cluster_ns         (tb_cluster_ns),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),
-      .tb_smp_toggle         (tb_smp_toggle),
-      .tb_smp_local          (tb_smp_local),
-      .tb_smp_offset         (tb_smp_offset),
-      .tb_smp_offset_next    (tb_smp_offset_next),
-      .tb_smp_offset_eff     (tb_smp_offset_eff),
-      .tb_smp_rate           (tb_smp_rate),
+      .tb_sample_toggle      (tb_sample_toggle),
+      .tb_sample_local       (tb_sample_local),
+      .tb_sample_offset      (tb_sample_offset),
+      .tb_sample_offset_next (tb_sample_offset_next),
+      .tb_sample_offset_eff  (tb_sample_offset_eff),
+      .tb_sample_rate        (tb_sample_rate),
       .position_number       (position_number),
       .position_offset       (position_offset),
       .position_start        (position_start),
@@ -266,77 +266,77 @@ module als_timing (
   );
 
   als_sched u_sched (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .lead_ns             (sch_lead_ns),
-      .cfg_icycle_len      (cfg_icycle_len_q),
-      .cfg_cluster_k       (cfg_cluster_k),
-      .cfg_sc_switch_req   (cfg_sc_switch_req),
-      .cfg_sc_tt_en        (cfg_sc_tt_en_q),
-      .position_number     (position_number),
-      .position_offset     (position_offset),
-      .position_start      (position_start),
-      .position_now        (position_now),
-      .tb_cycle_num        (tb_cycle_num),
-      .sc_bank_active      (sc_bank_active),
-      .sc_switch_pending   (sc_switch_pending),
-      .sc_bank_switch_cycle(sc_bank_switch_cycle),
-      .table_req_valid     (table_req_valid),
-      .table_req_target    (table_req_target),
-      .table_req_op        (table_req_op),
-      .table_req_addr      (table_req_addr),
-      .table_req_wdata     (table_req_wdata),
-      .table_done          (table_done),
-      .table_status        (table_status),
-      .table_rdata         (table_rdata),
-      .sev_valid           (sev_valid),
-      .sev_ready           (sev_ready),
-      .sev_data            (sev_data),
-      .event_done_valid    (event_done_valid),
-      .event_done_port     (event_done_port),
-      .protected_valid     (protected_valid),
-      .protected_time      (protected_time),
-      .init_done           (init_done)
+      .clk                       (clk),
+      .rst_n                     (rst_n),
+      .lead_ns                   (sch_lead_ns),
+      .cfg_icycle_len            (cfg_icycle_len_q),
+      .cfg_cluster_k             (cfg_cluster_k),
+      .cfg_sc_switch_req         (cfg_sc_switch_req),
+      .cfg_sc_tt_en              (cfg_sc_tt_en_q),
+      .position_number           (position_number),
+      .position_offset           (position_offset),
+      .position_start            (position_start),
+      .position_now              (position_now),
+      .tb_cycle_num              (tb_cycle_num),
+      .schedule_bank_active      (schedule_bank_active),
+      .schedule_switch_pending   (schedule_switch_pending),
+      .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
+      .table_req_valid           (table_req_valid),
+      .table_req_target          (table_req_target),
+      .table_req_op              (table_req_op),
+      .table_req_addr            (table_req_addr),
+      .table_req_wdata           (table_req_wdata),
+      .table_done                (table_done),
+      .table_status              (table_status),
+      .table_rdata               (table_rdata),
+      .schedule_event_valid      (schedule_event_valid),
+      .schedule_event_ready      (schedule_event_ready),
+      .schedule_event_data       (schedule_event_data),
+      .event_done_valid          (event_done_valid),
+      .event_done_port           (event_done_port),
+      .protected_valid           (protected_valid),
+      .protected_time            (protected_time),
+      .init_done                 (init_done)
   );
 
   als_egress u_egress (
-      .clk                (clk),
-      .rst_n              (rst_n),
-      .now                (position_now),
-      .protected_valid    (protected_valid),
-      .protected_time     (protected_time),
-      .ttq_valid          (ttq_valid),
-      .ttq_ready          (ttq_ready),
-      .ttq_data           (ttq_data),
-      .queue_nonempty     (queue_nonempty),
-      .queue_head         (queue_head),
-      .queue_pop_valid    (queue_pop_valid),
-      .queue_pop_index    (queue_pop_index),
-      .rd_req             (rd_req),
-      .rd_cell            (rd_cell),
-      .rd_half            (rd_half),
-      .rd_first           (rd_first),
-      .rd_race            (rd_race),
-      .rd_gnt             (rd_gnt),
-      .rd_valid           (rd_valid),
-      .rd_port            (rd_port),
-      .rd_resp_half       (rd_resp_half),
-      .rd_data            (rd_data),
-      .rd_next            (rd_next),
-      .eg_rel_valid       (eg_rel_valid),
-      .eg_rel_ready       (eg_rel_ready),
-      .eg_rel_data        (eg_rel_data),
-      .txq_valid          (txq_valid),
-      .txq_ready          (txq_ready),
-      .txq_data           (txq_data),
-      .txq_flush          (txq_flush),
-      .cfg_port_shuffle   (cfg_port_shuffle),
-      .pcf_win_valid      (pcf_win_valid),
-      .pcf_win_start      (pcf_win_start),
-      .pcf_win_end        (pcf_win_end),
-      .pcf_win_ports      ({1'b0, pcf_win_ports}),
-      .counter_event_valid(counter_event_valid),
-      .counter_event_data (counter_event_data)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .now                 (position_now),
+      .protected_valid     (protected_valid),
+      .protected_time      (protected_time),
+      .launch_request_valid(launch_request_valid),
+      .launch_request_ready(launch_request_ready),
+      .launch_request_data (launch_request_data),
+      .queue_nonempty      (queue_nonempty),
+      .queue_head          (queue_head),
+      .queue_pop_valid     (queue_pop_valid),
+      .queue_pop_index     (queue_pop_index),
+      .rd_req              (rd_req),
+      .rd_cell             (rd_cell),
+      .rd_half             (rd_half),
+      .rd_first            (rd_first),
+      .rd_race             (rd_race),
+      .rd_gnt              (rd_gnt),
+      .rd_valid            (rd_valid),
+      .rd_port             (rd_port),
+      .rd_resp_half        (rd_resp_half),
+      .rd_data             (rd_data),
+      .rd_next             (rd_next),
+      .egress_release_valid(egress_release_valid),
+      .egress_release_ready(egress_release_ready),
+      .egress_release_data (egress_release_data),
+      .tx_queue_valid      (tx_queue_valid),
+      .tx_queue_ready      (tx_queue_ready),
+      .tx_queue_data       (tx_queue_data),
+      .tx_queue_flush      (tx_queue_flush),
+      .cfg_port_shuffle    (cfg_port_shuffle),
+      .pcf_win_valid       (pcf_win_valid),
+      .pcf_win_start       (pcf_win_start),
+      .pcf_win_end         (pcf_win_end),
+      .pcf_win_ports       ({1'b0, pcf_win_ports}),
+      .counter_event_valid (counter_event_valid),
+      .counter_event_data  (counter_event_data)
   );
 
 endmodule

@@ -1,6 +1,6 @@
 `verilator_config
 // Launch requests of both kinds are sent alike, so egress ignores the release bit
-lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'ttq_data'?76?"
+lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'launch_request_data'?76?"
 // The PCF window is compared in whole ns modulo 2^40, like every launch time
 lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'pcf_win_start'?63:56,15:0?"
 lint_off -rule UNUSEDSIGNAL -file "*/timing/als_egress.v" -match "*: 'pcf_win_end'?63:56,15:0?"

@@ -53,8 +53,8 @@ class BmTb:
         for name in ("acc_req", "acc_op", "acc_class", "acc_cells", "acc_head", "acc_tail",
                      "wr_req", "wr_addr", "wr_data", "wr_tier", "wr_link_en", "wr_link_prev",
                      "rd_req", "rd_cell", "rd_half", "rd_first", "rd_race",
-                     "ref_valid", "ref_data", "rf_rel_valid", "rf_rel_data",
-                     "eg_rel_valid", "eg_rel_data"):
+                     "reference_valid", "reference_data", "filter_release_valid", "filter_release_data",
+                     "egress_release_valid", "egress_release_data"):
             getattr(dut, name).value = 0
         self.set_config(self.quota, self.rsv_tt, self.rsv_pcf)
         for _ in range(3):
@@ -220,24 +220,24 @@ class BmTb:
     async def ref(self, head, tail, ncells, cls, count):
         data = head | (tail << 11) | (ncells << 22) | (cls << 27) | (count << 29)
         async with self.ref_lock:
-            await self.handshake(self.dut.ref_valid, self.dut.ref_ready, self.dut.ref_data, data)
+            await self.handshake(self.dut.reference_valid, self.dut.reference_ready, self.dut.reference_data, data)
 
     async def release(self, head, count, egress=True):
         data = head | (count << 11)
         if egress:
-            await self.handshake(self.dut.eg_rel_valid, self.dut.eg_rel_ready,
-                                 self.dut.eg_rel_data, data)
+            await self.handshake(self.dut.egress_release_valid, self.dut.egress_release_ready,
+                                 self.dut.egress_release_data, data)
         else:
-            await self.handshake(self.dut.rf_rel_valid, self.dut.rf_rel_ready,
-                                 self.dut.rf_rel_data, data)
+            await self.handshake(self.dut.filter_release_valid, self.dut.filter_release_ready,
+                                 self.dut.filter_release_data, data)
 
     async def settle(self, cycles=20):
         for _ in range(cycles):
             await RisingEdge(self.dut.clk)
 
     def status(self):
-        free = int(self.dut.sts_free_cells.value)
-        cls = int(self.dut.sts_class_cells.value)
+        free = int(self.dut.status_free_cells.value)
+        cls = int(self.dut.status_class_cells.value)
         return free, [(cls >> (12 * i)) & 0xFFF for i in range(4)]
 
     def check_status(self):

@@ -297,7 +297,7 @@ class ClsModel:
         return out, cev, eev
 
 
-def lkq_pack(req):
+def lookup_request_pack(req):
     word = req["port"] << P["LKQ_PORT_LSB"]
     word |= req["dmac"] << P["LKQ_DMAC_LSB"]
     word |= req["vid"] << P["LKQ_VID_LSB"]
@@ -310,7 +310,7 @@ def lkq_pack(req):
     return word
 
 
-def lkr_unpack(word):
+def lookup_result_unpack(word):
     def get(lsb, width):
         return (word >> P[lsb]) & ((1 << width) - 1)
     return dict(
@@ -329,6 +329,6 @@ def counter_event_unpack(word):
             (word >> P["CEV_VALUE_LSB"]) & 0xFFFF)
 
 
-def eev_unpack(word):
+def error_event_unpack(word):
     return ((word >> P["EEV_CODE_LSB"]) & 0xF, (word >> P["EEV_PORT_LSB"]) & 0xF,
             (word >> P["EEV_FLOW_LSB"]) & 0x3FF)

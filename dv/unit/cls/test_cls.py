@@ -60,15 +60,15 @@ class Env:
         d.tb_offset.value = t["offset"] % (1 << 64)
         d.tb_cycle_start.value = t["cycle_start"]
         d.tb_cycle_num.value = t["cycle_num"]
-        d.sc_bank_active.value = t["bank_active"]
-        d.sc_bank_switch_cycle.value = t["switch_cycle"]
+        d.schedule_bank_active.value = t["bank_active"]
+        d.schedule_bank_switch_cycle.value = t["switch_cycle"]
 
     async def start(self):
         d = self.dut
         cocotb.start_soon(Clock(d.clk, 10, unit="ns").start())
         d.rst_n.value = 0
-        d.lkq_valid.value = 0
-        d.lkq_data.value = 0
+        d.lookup_request_valid.value = 0
+        d.lookup_request_data.value = 0
         d.table_req_valid.value = 0
         d.table_req_target.value = 0
         d.table_req_op.value = 0
@@ -82,7 +82,7 @@ class Env:
             if int(d.init_done.value):
                 break
         assert int(d.init_done.value), "sweep did not finish"
-        assert int(d.lkq_ready.value) == 0
+        assert int(d.lookup_request_ready.value) == 0
         cocotb.start_soon(self.loop())
 
     async def loop(self):
@@ -100,11 +100,11 @@ class Env:
                 if queue and self.cycle >= self.next_ask[p]:
                     valid |= 1 << p
                     ended |= queue[0].get("ended", 0) << p
-                    data |= m.lkq_pack(queue[0]) << (p * LKQ_W)
+                    data |= m.lookup_request_pack(queue[0]) << (p * LKQ_W)
                     self.first_valid.setdefault(id(queue[0]), self.cycle)
-            d.lkq_valid.value = valid
+            d.lookup_request_valid.value = valid
             if data != last_data:
-                d.lkq_data.value = data
+                d.lookup_request_data.value = data
                 last_data = data
             if self.cmds and self.cmd_inflight is None:
                 self.cmd_inflight = self.cmds.popleft()
@@ -118,7 +118,7 @@ class Env:
                 d.table_req_valid.value = 0
 
             await ReadOnly()
-            ready = int(d.lkq_ready.value)
+            ready = int(d.lookup_request_ready.value)
             if ready & ~valid:
                 self.errors.append(f"cycle {self.cycle}: ready {ready:x} without valid")
             if bin(ready).count("1") > 1:
@@ -139,12 +139,12 @@ class Env:
                     rdata = int(d.table_rdata.value)
                     self.log.append((self.cycle - 4, "cmd", self.cmd_inflight, status, rdata))
                     self.cmd_inflight = None
-            if int(d.lkr_valid.value):
-                self.lkr[self.cycle] = int(d.lkr_data.value)
+            if int(d.lookup_result_valid.value):
+                self.lkr[self.cycle] = int(d.lookup_result_data.value)
             if int(d.counter_event_valid.value):
                 self.cev[self.cycle] = int(d.counter_event_data.value)
-            if int(d.eev_valid.value):
-                self.eev[self.cycle] = int(d.eev_data.value)
+            if int(d.error_event_valid.value):
+                self.eev[self.cycle] = int(d.error_event_data.value)
 
     def send(self, port, **req):
         base = dict(port=port, dmac=0, vid=0, vlan=0, etype=0x0800, kind=0, ts=0)
@@ -180,7 +180,7 @@ class Env:
                 if full:
                     got = self.eev.get(slot + LATENCY)
                     seen_eev.add(slot + LATENCY)
-                    if got is None or m.eev_unpack(got) != (P["EEV_HASH_FULL"], 0, 0):
+                    if got is None or m.error_event_unpack(got) != (P["EEV_HASH_FULL"], 0, 0):
                         errors.append(f"slot {slot}: EEV_HASH_FULL missing")
                 continue
             req, cfg, tb = entry[2], entry[3], entry[4]
@@ -188,11 +188,11 @@ class Env:
             at = slot + LATENCY
             seen_lkr.add(at)
             got = self.lkr.get(at)
-            results.append((slot, "lookup", req, got and m.lkr_unpack(got)))
+            results.append((slot, "lookup", req, got and m.lookup_result_unpack(got)))
             if got is None:
                 errors.append(f"slot {slot}: no response at {at}")
-            elif m.lkr_unpack(got) != exp:
-                g = m.lkr_unpack(got)
+            elif m.lookup_result_unpack(got) != exp:
+                g = m.lookup_result_unpack(got)
                 diff = {k: (g[k], exp[k]) for k in exp if g[k] != exp[k]}
                 errors.append(f"slot {slot} port {req['port']}: (got, expected) {diff}")
             if cev is not None:
@@ -203,8 +203,8 @@ class Env:
             if eev is not None:
                 seen_eev.add(at)
                 g = self.eev.get(at)
-                if g is None or m.eev_unpack(g) != eev:
-                    errors.append(f"slot {slot}: error event {g and m.eev_unpack(g)} != {eev}")
+                if g is None or m.error_event_unpack(g) != eev:
+                    errors.append(f"slot {slot}: error event {g and m.error_event_unpack(g)} != {eev}")
         for name, got, seen in (("response", self.lkr, seen_lkr), ("counter", self.cev, seen_cev),
                                 ("error", self.eev, seen_eev)):
             extra = sorted(set(got) - seen)
@@ -680,8 +680,8 @@ async def test_arrival_two_cycles_old(dut):
     for slot, got in sorted(env.lkr.items()):
         # cycle 0 starts at time 0 here, so the arrival cycle is A // L
         true_cycle = 8
-        assert m.lkr_unpack(got)["cycle"] == true_cycle, \
-            f"arrival cycle {m.lkr_unpack(got)['cycle']}, frame started in cycle {true_cycle}"
+        assert m.lookup_result_unpack(got)["cycle"] == true_cycle, \
+            f"arrival cycle {m.lookup_result_unpack(got)['cycle']}, frame started in cycle {true_cycle}"
     assert env.lkr, "no response"
 
 

@@ -77,11 +77,11 @@ class EgressTb:
     async def start(self, k=0):
         dut = self.dut
         for name in ["cfg_tb_corr_valid", "cfg_tb_corr_offset", "cfg_sc_switch_req", "table_req_valid",
-                     "table_req_target", "table_req_op", "table_req_addr", "table_req_wdata", "sev_ready",
-                     "event_done_valid", "event_done_port", "ttq_valid", "ttq_data", "queue_nonempty",
+                     "table_req_target", "table_req_op", "table_req_addr", "table_req_wdata", "schedule_event_ready",
+                     "event_done_valid", "event_done_port", "launch_request_valid", "launch_request_data", "queue_nonempty",
                      "queue_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half", "rd_data", "rd_next",
-                     "txq_flush", "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start",
-                     "pcf_win_end", "txq_ready", "pcf_win_ports", "sync_corr_valid",
+                     "tx_queue_flush", "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start",
+                     "pcf_win_end", "tx_queue_ready", "pcf_win_ports", "sync_corr_valid",
                      "sync_corr_offset", "sync_rate_adj", "sync_load_valid", "sync_load_offset",
                      "sync_load_cycle", "sync_load_start"]:
             getattr(dut, name).value = 0
@@ -89,8 +89,8 @@ class EgressTb:
         dut.cfg_icycle_len.value = self.len
         dut.cfg_cluster_k.value = k
         dut.cfg_sc_tt_en.value = 1
-        dut.eg_rel_ready.value = 1
-        dut.sev_ready.value = 1
+        dut.egress_release_ready.value = 1
+        dut.schedule_event_ready.value = 1
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         await ClockCycles(dut.clk, 5)
@@ -160,33 +160,33 @@ class EgressTb:
                 response.append(None)
 
             # commit stage stand-in: events become launch requests five cycles on
-            if int(dut.sev_valid.value):
-                ev = tm.sev_fields(int(dut.sev_data.value))
+            if int(dut.schedule_event_valid.value):
+                ev = tm.schedule_event_fields(int(dut.schedule_event_data.value))
                 self.events.append((self.cycle, ev))
                 qe = self.rfilt_frames[(ev["port"], ev["flow"])]
                 self.tt_waiting.append((self.cycle + 5, ev, qe))
             dut.event_done_valid.value = 0
-            dut.ttq_valid.value = 0
+            dut.launch_request_valid.value = 0
             if self.tt_waiting and self.tt_waiting[0][0] <= self.cycle:
                 _, ev, qe = self.tt_waiting[0]
-                dut.ttq_valid.value = 1
-                dut.ttq_data.value = ev["port"] | qe << 4 | ev["launch"] << 36
-            dut.txq_ready.value = sum(1 << p for p in range(11) if self.ready(p))
+                dut.launch_request_valid.value = 1
+                dut.launch_request_data.value = ev["port"] | qe << 4 | ev["launch"] << 36
+            dut.tx_queue_ready.value = sum(1 << p for p in range(11) if self.ready(p))
 
             await Timer(1, unit="ps")
             if int(dut.queue_pop_valid.value):
                 self.pending_pop = int(dut.queue_pop_index.value)
-            if int(dut.ttq_valid.value) and int(dut.ttq_ready.value):
+            if int(dut.launch_request_valid.value) and int(dut.launch_request_ready.value):
                 _, ev, _ = self.tt_waiting.popleft()
                 dut.event_done_valid.value = 1
                 dut.event_done_port.value = ev["port"]
-            valid = int(dut.txq_valid.value)
-            data = int(dut.txq_data.value)
+            valid = int(dut.tx_queue_valid.value)
+            data = int(dut.tx_queue_data.value)
             for port in range(11):
                 if valid >> port & 1 and self.ready(port):
                     self.take_beat(port, (data >> (TXB_W * port)) & ((1 << TXB_W) - 1))
-            if int(dut.eg_rel_valid.value) and int(dut.eg_rel_ready.value):
-                self.releases.append(int(dut.eg_rel_data.value))
+            if int(dut.egress_release_valid.value) and int(dut.egress_release_ready.value):
+                self.releases.append(int(dut.egress_release_data.value))
 
     def take_beat(self, port, beat):
         data = beat & ((1 << 64) - 1)
@@ -239,7 +239,7 @@ class EgressTb:
         # a switch takes effect at the start of cluster cycle G + 1 or G + 2
         limit = (3 * (self.len << int(dut.cfg_cluster_k.value)) * 1000) // CLK_PS
         for _ in range(limit):
-            if int(dut.sc_bank_active.value):
+            if int(dut.schedule_bank_active.value):
                 break
             await FallingEdge(dut.clk)
         else:

@@ -69,13 +69,13 @@ def next_launch(tb, offset, margin):
 
 @cocotb.test()
 async def test_transmit_reset_holds_frames(dut):
-    """While txq_flush of port 3 is high its queued frames stay queued, launch
+    """While tx_queue_flush of port 3 is high its queued frames stay queued, launch
     requests for it are taken, counted as aborts and their references returned,
     a picked frame that has pushed no beat is dropped the same way, and the held
     frames leave intact once the flush ends; port 4 runs on meanwhile."""
     tb = CaseTb(dut, 100000)
     await tb.start()
-    dut.txq_flush.value = 1 << 3
+    dut.tx_queue_flush.value = 1 << 3
     held = [tb.queue(3, BE, 200, 1), tb.queue(3, RC, 300, 2)]
     other = tb.queue(4, BE, 120, 3)
     await ClockCycles(dut.clk, 300)
@@ -96,7 +96,7 @@ async def test_transmit_reset_holds_frames(dut):
     assert not tb.sent[3]
 
     # end of the reset: the held frames leave in order
-    dut.txq_flush.value = 0
+    dut.tx_queue_flush.value = 0
     await ClockCycles(dut.clk, 1500)
     # class order: RC ahead of BE
     assert [f["payload"] for f in tb.sent[3]] == [fill(300, 2), fill(200, 1)]
@@ -109,11 +109,11 @@ async def test_transmit_reset_holds_frames(dut):
     picked = tb.queue(3, BE, 100, 5)
     await ClockCycles(dut.clk, 60)
     assert any(e[0] & 0x7FF == picked for _, e, _ in tb.popped_on(3)), "frame not picked"
-    dut.txq_flush.value = 1 << 3
+    dut.tx_queue_flush.value = 1 << 3
     later = tb.queue(3, BE, 150, 6)
     await ClockCycles(dut.clk, 80)
     assert not any(e[0] & 0x7FF == later for _, e, _ in tb.popped_on(3))
-    dut.txq_flush.value = 0
+    dut.tx_queue_flush.value = 0
     tb.ready = lambda port: True
     await ClockCycles(dut.clk, 600)
     assert [f["payload"] for f in tb.sent[3][2:]] == [fill(150, 6)], "picked frame not dropped"
@@ -328,7 +328,7 @@ async def test_waiting_request_only_protection(dut):
     launch = next_launch(tb, 10000, 6000)
     await tb.until(launch - 5000)
     mark = len(tb.sent[2])
-    dut.eg_rel_ready.value = 0
+    dut.egress_release_ready.value = 0
     tb.queue(2, BE, 60, 1)
     tb.queue(2, BE, 60, 2)
     await tb.until(launch - 1000)
@@ -342,7 +342,7 @@ async def test_waiting_request_only_protection(dut):
     port_protected_time = int(dut.u_sched.protected_time.value) >> (2 * 40) & tm.MASK40
     assert port_protected_valid and port_protected_time == launch + tb.len, f"engine protects {port_protected_time}, launch {launch}"
     assert tb.now < launch - 150
-    dut.eg_rel_ready.value = 1
+    dut.egress_release_ready.value = 1
     await ClockCycles(dut.clk, 1500)
     frames = tb.sent[2][mark:]
     order = [("tt" if f["launch_en"] else f["payload"][0]) for f in frames]

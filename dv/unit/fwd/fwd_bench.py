@@ -93,9 +93,9 @@ class Bench:
         self.model = FwdModel(self.cfg)
         self.cmq = [deque() for _ in range(PORTS)]
         self.sev = deque()
-        self.ref_ready = 1
+        self.reference_ready = 1
         self.rel_ready = 1
-        self.ttq_ready = 1
+        self.launch_request_ready = 1
         self.stalled = set()        # ports whose queues egress does not pop
         self.cycle_num = 0
         self.pulse = False
@@ -117,7 +117,7 @@ class Bench:
         self.table_resp = None
         self.last_pop = 0
         self.pops = []              # (cycle, queue, head)
-        self.ttq_times = []         # cycle of each launch request taken
+        self.launch_request_times = []         # cycle of each launch request taken
         self.watch = set()          # queues whose head register is recorded
         self.head_seen = {}         # (queue, head) -> first cycle at the head
 
@@ -140,13 +140,13 @@ class Bench:
 
     def _drive_idle(self):
         d = self.dut
-        d.cmq_valid.value = 0
-        d.cmq_data.value = 0
-        d.sev_valid.value = 0
-        d.sev_data.value = 0
-        d.ref_ready.value = 1
+        d.commit_request_valid.value = 0
+        d.commit_request_data.value = 0
+        d.schedule_event_valid.value = 0
+        d.schedule_event_data.value = 0
+        d.reference_ready.value = 1
         d.rel_ready.value = 1
-        d.ttq_ready.value = 1
+        d.launch_request_ready.value = 1
         d.queue_pop_valid.value = 0
         d.queue_pop_index.value = 0
         d.tb_cycle_num.value = 0
@@ -243,13 +243,13 @@ class Bench:
                 if self.cmq[p]:
                     valid |= 1 << p
                     data |= encode_commit(self.cmq[p][0]) << (p * CMQ_W)
-            d.cmq_valid.value = valid
-            d.cmq_data.value = data
-            d.sev_valid.value = int(bool(self.sev))
-            d.sev_data.value = encode_event(self.sev[0]) if self.sev else 0
-            d.ref_ready.value = self.ref_ready
+            d.commit_request_valid.value = valid
+            d.commit_request_data.value = data
+            d.schedule_event_valid.value = int(bool(self.sev))
+            d.schedule_event_data.value = encode_event(self.sev[0]) if self.sev else 0
+            d.reference_ready.value = self.reference_ready
             d.rel_ready.value = self.rel_ready
-            d.ttq_ready.value = self.ttq_ready
+            d.launch_request_ready.value = self.launch_request_ready
             d.tb_cycle_num.value = self.cycle_num
             d.tb_cycle_pulse.value = int(self.pulse)
             self.pulse = False
@@ -273,7 +273,7 @@ class Bench:
             d.queue_pop_index.value = pop or 0
 
             await ReadOnly()
-            ready = int(d.cmq_ready.value)
+            ready = int(d.commit_request_ready.value)
             if ready:
                 heads = [self.cmq[p][0] for p in range(PORTS) if self.cmq[p]]
                 want = self.model.grant(heads)
@@ -282,7 +282,7 @@ class Bench:
                     self.errors.append(f"commit granted to ports {ready:#x}, expected {want}")
                 r = self.cmq[p].popleft()
                 self.scheduled.append((self.now + 3, "commit", r))
-            if self.sev and d.sev_ready.value == 1:
+            if self.sev and d.schedule_event_ready.value == 1:
                 self.scheduled.append((self.now + 2, "event", self.sev.popleft()))
             self.scheduled = deque(sorted(self.scheduled, key=lambda s: s[0]))
             if pop is not None:
@@ -297,8 +297,8 @@ class Bench:
                 if nonempty >> q & 1:
                     head = get(field_of(d.queue_head.value, q * QE_W, QE_W), P["QE_HEAD_LSB"], P["CELL_W"])
                     self.head_seen.setdefault((q, head), self.now)
-            if d.ref_valid.value == 1 and self.ref_ready:
-                v = int(d.ref_data.value)
+            if d.reference_valid.value == 1 and self.reference_ready:
+                v = int(d.reference_data.value)
                 head = get(v, P["REF_HEAD_LSB"], P["CELL_W"])
                 count = get(v, P["REF_COUNT_LSB"], P["REF_COUNT_W"])
                 self.refs.append((head, count))
@@ -310,13 +310,13 @@ class Bench:
                 count = get(v, P["REL_COUNT_LSB"], P["REF_COUNT_W"])
                 self.rels.append((head, count))
                 self._take(head, count)
-            if d.ttq_valid.value == 1 and self.ttq_ready:
-                v = int(d.ttq_data.value)
+            if d.launch_request_valid.value == 1 and self.launch_request_ready:
+                v = int(d.launch_request_data.value)
                 entry = decode_entry(get(v, P["TTQ_ENTRY_LSB"], QE_W))
                 self.ttqs.append((get(v, P["TTQ_PORT_LSB"], P["PORT_W"]), entry,
                                   get(v, P["TTQ_LAUNCH_LSB"], P["LAUNCH_W"]),
                                   get(v, P["TTQ_RELEASE_BIT"], 1)))
-                self.ttq_times.append(self.now)
+                self.launch_request_times.append(self.now)
                 self._take(entry["head"], 1)
             if d.event_done_valid.value == 1:
                 self.ev_done.append(int(d.event_done_port.value))
@@ -336,8 +336,8 @@ class Bench:
                         if value != 1:
                             self.errors.append(f"counter event {event} with value {value}")
                         self.cev.append(event)
-            if d.eev_valid.value == 1:
-                self.eev.append(decode_eev(int(d.eev_data.value)))
+            if d.error_event_valid.value == 1:
+                self.eev.append(decode_eev(int(d.error_event_data.value)))
             if d.pcf_capture_valid.value == 1:
                 self.caps.append(int(d.pcf_capture_data.value))
             if d.host_pcf_push_valid.value == 1:
@@ -379,7 +379,7 @@ class Bench:
                         f"{[hex(c) for c in m.cap]}")
         if self.pushes != m.push:
             errs.append(f"host PCF receive times {self.pushes} != expected {m.push}")
-        free = int(self.dut.sts_pool_free.value)
+        free = int(self.dut.status_pool_free.value)
         if free != m.pool_free():
             errs.append(f"pool free {free} != expected {m.pool_free()}")
         if drained:

@@ -2,23 +2,23 @@
 module tb_fwd (
     clk,
     rst_n,
-    cmq_valid,
-    cmq_ready,
-    cmq_data,
-    ref_valid,
-    ref_ready,
-    ref_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
+    reference_valid,
+    reference_ready,
+    reference_data,
     rel_valid,
     rel_ready,
     rel_data,
-    sev_valid,
-    sev_ready,
-    sev_data,
+    schedule_event_valid,
+    schedule_event_ready,
+    schedule_event_data,
     event_done_valid,
     event_done_port,
-    ttq_valid,
-    ttq_ready,
-    ttq_data,
+    launch_request_valid,
+    launch_request_ready,
+    launch_request_data,
     queue_nonempty,
     queue_head,
     queue_pop_valid,
@@ -43,9 +43,9 @@ module tb_fwd (
     counter_event_valid,
     counter_event_data,
     counter_event_lost,
-    eev_valid,
-    eev_data,
-    sts_pool_free,
+    error_event_valid,
+    error_event_data,
+    status_pool_free,
     init_done,
     cfg_sync_en,
     pcf_capture_valid,
@@ -61,23 +61,23 @@ module tb_fwd (
 
   input wire clk;
   input wire rst_n;
-  input wire [ALL_PORTS-1:0] cmq_valid;
-  output wire [ALL_PORTS-1:0] cmq_ready;
-  input wire [ALL_PORTS*CMQ_W-1:0] cmq_data;
-  output wire ref_valid;
-  input wire ref_ready;
-  output wire [REF_W-1:0] ref_data;
+  input wire [ALL_PORTS-1:0] commit_request_valid;
+  output wire [ALL_PORTS-1:0] commit_request_ready;
+  input wire [ALL_PORTS*CMQ_W-1:0] commit_request_data;
+  output wire reference_valid;
+  input wire reference_ready;
+  output wire [REF_W-1:0] reference_data;
   output wire rel_valid;
   input wire rel_ready;
   output wire [REL_W-1:0] rel_data;
-  input wire sev_valid;
-  output wire sev_ready;
-  input wire [SEV_W-1:0] sev_data;
+  input wire schedule_event_valid;
+  output wire schedule_event_ready;
+  input wire [SEV_W-1:0] schedule_event_data;
   output wire event_done_valid;
   output wire [PORT_W-1:0] event_done_port;
-  output wire ttq_valid;
-  input wire ttq_ready;
-  output wire [TTQ_W-1:0] ttq_data;
+  output wire launch_request_valid;
+  input wire launch_request_ready;
+  output wire [TTQ_W-1:0] launch_request_data;
   output wire [QUEUES-1:0] queue_nonempty;
   output wire [QUEUES*QE_W-1:0] queue_head;
   input wire queue_pop_valid;
@@ -102,9 +102,9 @@ module tb_fwd (
   output wire [1:0] counter_event_valid;
   output wire [2*CEV_W-1:0] counter_event_data;
   output wire [CEV_LOST_W-1:0] counter_event_lost;
-  output wire eev_valid;
-  output wire [EEV_W-1:0] eev_data;
-  output wire [QPOOL_W:0] sts_pool_free;
+  output wire error_event_valid;
+  output wire [EEV_W-1:0] error_event_data;
+  output wire [QPOOL_W:0] status_pool_free;
   output wire init_done;
   input wire cfg_sync_en;
   output wire pcf_capture_valid;
@@ -116,23 +116,23 @@ module tb_fwd (
   als_fwd u_fwd (
       .clk(clk),
       .rst_n(rst_n),
-      .cmq_valid(cmq_valid),
-      .cmq_ready(cmq_ready),
-      .cmq_data(cmq_data),
-      .ref_valid(ref_valid),
-      .ref_ready(ref_ready),
-      .ref_data(ref_data),
+      .commit_request_valid(commit_request_valid),
+      .commit_request_ready(commit_request_ready),
+      .commit_request_data(commit_request_data),
+      .reference_valid(reference_valid),
+      .reference_ready(reference_ready),
+      .reference_data(reference_data),
       .rel_valid(rel_valid),
       .rel_ready(rel_ready),
       .rel_data(rel_data),
-      .sev_valid(sev_valid),
-      .sev_ready(sev_ready),
-      .sev_data(sev_data),
+      .schedule_event_valid(schedule_event_valid),
+      .schedule_event_ready(schedule_event_ready),
+      .schedule_event_data(schedule_event_data),
       .event_done_valid(event_done_valid),
       .event_done_port(event_done_port),
-      .ttq_valid(ttq_valid),
-      .ttq_ready(ttq_ready),
-      .ttq_data(ttq_data),
+      .launch_request_valid(launch_request_valid),
+      .launch_request_ready(launch_request_ready),
+      .launch_request_data(launch_request_data),
       .queue_nonempty(queue_nonempty),
       .queue_head(queue_head),
       .queue_pop_valid(queue_pop_valid),
@@ -157,9 +157,9 @@ module tb_fwd (
       .counter_event_valid(counter_event_valid),
       .counter_event_data(counter_event_data),
       .counter_event_lost(counter_event_lost),
-      .eev_valid(eev_valid),
-      .eev_data(eev_data),
-      .sts_pool_free(sts_pool_free),
+      .error_event_valid(error_event_valid),
+      .error_event_data(error_event_data),
+      .status_pool_free(status_pool_free),
       .init_done(init_done),
       .cfg_sync_en(cfg_sync_en),
       .pcf_capture_valid(pcf_capture_valid),

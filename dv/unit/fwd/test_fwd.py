@@ -107,7 +107,7 @@ async def test_pool_reserves(dut):
     for i in range(370):
         b.commit_batch([plain(0, i, CLASS_BE, allports)])
     await b.idle(40)
-    assert int(dut.sts_pool_free.value) == 50
+    assert int(dut.status_pool_free.value) == 50
     for i in range(3):
         b.commit_batch([plain(8, 400 + i, CLASS_PCF, allports)])
     await b.idle()
@@ -116,7 +116,7 @@ async def test_pool_reserves(dut):
         b.commit_batch([tt(9, 410 + i, 100 + i, 1, 0x40, race=0x3FF & ~(1 << 9))])
     await b.idle(40)
     b.check()
-    assert int(dut.sts_pool_free.value) == 0
+    assert int(dut.status_pool_free.value) == 0
     b.stalled = set()
     for _ in range(4200):
         await RisingEdge(dut.clk)
@@ -238,7 +238,7 @@ async def test_end_system_backlog(dut):
     await b.idle()
     b.check(drained=True)
     left = [(t, h) for t, q, h in b.pops if q == race_queue]
-    left += [(t, e["head"]) for t, (port, e, _, _) in zip(b.ttq_times, b.ttqs) if port == es]
+    left += [(t, e["head"]) for t, (port, e, _, _) in zip(b.launch_request_times, b.ttqs) if port == es]
     left.sort()
     heads = [h for _, h in left if h in (120, 121, 122)]
     assert heads == sorted(heads) and len(set(heads)) == len(heads), left
@@ -400,12 +400,12 @@ async def test_latency(dut):
     await b.idle()
     race_queue = 3 * 4 + Q_RACE
     watch = cocotb.start_soon(_cycles_until(
-        dut, lambda: dut.cmq_ready.value == 1, lambda: int(dut.queue_nonempty.value) >> race_queue & 1))
+        dut, lambda: dut.commit_request_ready.value == 1, lambda: int(dut.queue_nonempty.value) >> race_queue & 1))
     b.commit_batch([tt(0, 5, 20, 1, 0x40, hold=1 << 2, race=1 << 3)])
     race_latency = await watch
     await b.idle()
     watch = cocotb.start_soon(_cycles_until(
-        dut, lambda: dut.sev_ready.value == 1, lambda: dut.ttq_valid.value == 1))
+        dut, lambda: dut.schedule_event_ready.value == 1, lambda: dut.launch_request_valid.value == 1))
     b.event(dispatch(2, 20, 0x40))
     launch_latency = await watch
     await b.idle()
@@ -497,10 +497,10 @@ async def test_table_write_resync(dut):
 async def _toggle_ready(b, rng, cycles_stop):
     while not cycles_stop[0]:
         await RisingEdge(b.dut.clk)
-        b.ref_ready = int(rng.random() < 0.75)
+        b.reference_ready = int(rng.random() < 0.75)
         b.rel_ready = int(rng.random() < 0.75)
-        b.ttq_ready = int(rng.random() < 0.75)
-    b.ref_ready = b.rel_ready = b.ttq_ready = 1
+        b.launch_request_ready = int(rng.random() < 0.75)
+    b.reference_ready = b.rel_ready = b.launch_request_ready = 1
 
 
 @cocotb.test()
@@ -768,7 +768,7 @@ async def test_race_before_next_dispatch(dut):
     for t, q, h in b.pops:
         if q == race_queue and h in commits:
             left.append((t, commits[h][1], "race"))
-    for t, (port, entry, _, _) in zip(b.ttq_times, b.ttqs):
+    for t, (port, entry, _, _) in zip(b.launch_request_times, b.ttqs):
         if port == es and entry["head"] in commits:
             left.append((t, commits[entry["head"]][1], "dispatch"))
     left.sort()
@@ -973,13 +973,13 @@ async def test_event_waits_for_room(dut):
     for n, flow in enumerate(flows):
         b.commit_batch([tt(n % 3, 250 + n, flow, 1, 0x60, hold=1 << 2)])
     await b.idle()
-    b.ttq_ready = 0
+    b.launch_request_ready = 0
     for flow in flows:
         b.event(dispatch(2, flow, 0x60, launch=0x1000 + flow))
     for _ in range(80):
         await RisingEdge(dut.clk)
     assert b.sev, "every event was taken while no launch request could leave"
-    b.ttq_ready = 1
+    b.launch_request_ready = 1
     await b.idle()
     b.check(drained=True)
     assert [launch for _, _, launch, _ in b.ttqs] == [0x1000 + flow for flow in flows]

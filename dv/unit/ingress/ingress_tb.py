@@ -74,10 +74,10 @@ class BufsysTb:
         Clock(dut.clk, 10, unit="ns").start()
         dut.rst_n.value = 0
         dut.sys_ready.value = 0
-        for name in ("rxq_valid", "rxq_data", "rxq_flush", "lkq_ready", "lkr_valid", "lkr_data",
-                     "cmq_ready", "ref_valid", "ref_data", "rf_rel_valid", "rf_rel_data",
-                     "rd_req", "rd_cell", "rd_half", "rd_first", "rd_race", "eg_rel_valid",
-                     "eg_rel_data"):
+        for name in ("rx_queue_valid", "rx_queue_data", "rx_queue_flush", "lookup_request_ready", "lookup_result_valid", "lookup_result_data",
+                     "commit_request_ready", "reference_valid", "reference_data", "filter_release_valid", "filter_release_data",
+                     "rd_req", "rd_cell", "rd_half", "rd_first", "rd_race", "egress_release_valid",
+                     "egress_release_data"):
             getattr(dut, name).value = 0
         dut.cfg_port_en.value = (1 << PORTS) - 1
         dut.cfg_rtag_etype.value = RTAG_ETYPE
@@ -114,26 +114,26 @@ class BufsysTb:
         for index, word in enumerate(frame.beats()):
             if flush_after is not None and index == flush_after:
                 self.rx_flush |= 1 << p
-                dut.rxq_flush.value = self.rx_flush
+                dut.rx_queue_flush.value = self.rx_flush
                 for _ in range(4):
                     await RisingEdge(dut.clk)
                 self.rx_flush &= ~(1 << p)
-                dut.rxq_flush.value = self.rx_flush
+                dut.rx_queue_flush.value = self.rx_flush
                 return
             self.rx_valid |= 1 << p
             self.rx_data[p] = word
-            dut.rxq_valid.value = self.rx_valid
-            dut.rxq_data.value = sum(d << (RXB_W * i) for i, d in enumerate(self.rx_data))
+            dut.rx_queue_valid.value = self.rx_valid
+            dut.rx_queue_data.value = sum(d << (RXB_W * i) for i, d in enumerate(self.rx_data))
             while True:
                 await ReadOnly()
-                if (int(dut.rxq_ready.value) >> p) & 1:
+                if (int(dut.rx_queue_ready.value) >> p) & 1:
                     if index == 0:
                         frame.hdr_time = int(dut.tb_local.value)
                     break
                 await RisingEdge(dut.clk)
             await RisingEdge(dut.clk)
             self.rx_valid &= ~(1 << p)
-            dut.rxq_valid.value = self.rx_valid
+            dut.rx_queue_valid.value = self.rx_valid
             for _ in range(frame.gap - 1):
                 await RisingEdge(dut.clk)
         self.sent[p].append(frame)
@@ -173,7 +173,7 @@ class BufsysTb:
         """Answers every request twelve cycles later, one result a cycle."""
         dut = self.dut
         pending = []
-        dut.lkq_ready.value = (1 << PORTS) - 1
+        dut.lookup_request_ready.value = (1 << PORTS) - 1
         while True:
             await RisingEdge(dut.clk)
             if pending and pending[0][0] <= self.cycle:
@@ -182,34 +182,34 @@ class BufsysTb:
                 lkr.update(self.routes.get(req["dmac"], {}))
                 if req["etype"] == PCF_ETYPE:
                     lkr["cls"] = im.CLASS_PCF
-                dut.lkr_valid.value = 1
-                dut.lkr_data.value = im.pack(lkr, im.LKR)
+                dut.lookup_result_valid.value = 1
+                dut.lookup_result_data.value = im.pack(lkr, im.LKR)
             else:
-                dut.lkr_valid.value = 0
+                dut.lookup_result_valid.value = 0
             await ReadOnly()
-            valid = int(dut.lkq_valid.value)
+            valid = int(dut.lookup_request_valid.value)
             if valid:
                 for p in range(PORTS):
                     if (valid >> p) & 1:
-                        req = im.unpack(port_slice(dut.lkq_data, p, im.LKQ_W), im.LKQ)
+                        req = im.unpack(port_slice(dut.lookup_request_data, p, im.LKQ_W), im.LKQ)
                         self.lkq[p].append(req)
                         pending.append((self.cycle + 12, p, req))
 
     async def commit(self):
-        """Takes every commit request while cmq_ready is high, sets one
+        """Takes every commit request while commit_request_ready is high, sets one
         reference and hands the frame to egress, unless references are
         held."""
         dut = self.dut
-        dut.cmq_ready.value = (1 << PORTS) - 1
+        dut.commit_request_ready.value = (1 << PORTS) - 1
         while True:
             await RisingEdge(dut.clk)
             await ReadOnly()
-            valid = int(dut.cmq_valid.value) & int(dut.cmq_ready.value)
+            valid = int(dut.commit_request_valid.value) & int(dut.commit_request_ready.value)
             if not valid:
                 continue
             for p in range(PORTS):
                 if (valid >> p) & 1:
-                    c = im.unpack(port_slice(dut.cmq_data, p, im.CMQ_W), im.CMQ)
+                    c = im.unpack(port_slice(dut.commit_request_data, p, im.CMQ_W), im.CMQ)
                     c["lkr"] = im.unpack(c["lkr"], im.LKR)
                     self.cmq[p].append(c)
                     self.read_queue.append((p, c))
@@ -236,13 +236,13 @@ class BufsysTb:
             self.egress_busy = True
             ref = c["head"] | (c["tail"] << 11) | (c["ncells"] << 22) | \
                 (c["lkr"]["cls"] << 27) | (1 << 29)
-            await self.handshake(dut.ref_valid, dut.ref_ready, dut.ref_data, ref)
+            await self.handshake(dut.reference_valid, dut.reference_ready, dut.reference_data, ref)
             c["stored"] = await self.read_frame(c)
             if self.hold_refs and c["lkr"]["cls"] != im.CLASS_TT:
                 self.held.append(c)
                 self.egress_busy = False
                 continue
-            await self.handshake(dut.eg_rel_valid, dut.eg_rel_ready, dut.eg_rel_data,
+            await self.handshake(dut.egress_release_valid, dut.egress_release_ready, dut.egress_release_data,
                                  c["head"] | (1 << 11))
             self.egress_busy = False
 
@@ -276,8 +276,8 @@ class BufsysTb:
 
     async def release_held(self):
         for c in self.held:
-            await self.handshake(self.dut.eg_rel_valid, self.dut.eg_rel_ready,
-                                 self.dut.eg_rel_data, c["head"] | (1 << 11))
+            await self.handshake(self.dut.egress_release_valid, self.dut.egress_release_ready,
+                                 self.dut.egress_release_data, c["head"] | (1 << 11))
         self.held = []
 
     async def idle(self, cycles=200):
@@ -289,4 +289,4 @@ class BufsysTb:
             await RisingEdge(self.dut.clk)
 
     def free_cells(self):
-        return int(self.dut.sts_free_cells.value)
+        return int(self.dut.status_free_cells.value)

@@ -111,7 +111,7 @@ async def test_frames_stored(dut):
             check_good(tb, frame, lkq, cmq)
         assert tb.cev[port] == [(im.RX_OK, port, len(f.data)) for f in frames]
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 @cocotb.test(timeout_time=400, timeout_unit="us")
@@ -168,7 +168,7 @@ async def test_bad_frames_counted(dut):
         assert tb.cev[port] == want, f"port {port}: {tb.cev[port]} != {want}"
         assert [c["len"] for c in tb.cmq[port]] == [100, 64, 61]
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -233,7 +233,7 @@ async def test_full_of_best_effort_tt_still_stored(dut):
     await tb.release_held()
     await tb.idle()
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -307,19 +307,19 @@ async def test_class_quota_refuses_charge(dut):
         assert len(tb.cmq[port]) == 1, f"port {port}: {len(tb.cmq[port])} commits"
         check_good(tb, rc, tb.lkq[port][-1], tb.cmq[port][0])
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_commit_waits_for_ready(dut):
-    """While the commit stage holds cmq_ready low, a port's commit request
+    """While the commit stage holds commit_request_ready low, a port's commit request
     stays valid and unchanged and the port goes on receiving its next
     frame; both frames are committed in order once the stage takes them."""
     tb = BufsysTb(dut)
     await tb.start()
     start_free = tb.free_cells()
     for port, gap in ((8, 1), (4, 3)):
-        dut.cmq_ready.value = ((1 << PORTS) - 1) & ~(1 << port)
+        dut.commit_request_ready.value = ((1 << PORTS) - 1) & ~(1 << port)
         frames = [Frame(port, eth(0xE1, 200, seed=10 + k), ts=0x40 + k, gap=gap) for k in range(2)]
         for frame in frames:
             await tb.send(frame)
@@ -327,12 +327,12 @@ async def test_commit_waits_for_ready(dut):
         for _ in range(200):
             await RisingEdge(dut.clk)
             await ReadOnly()
-            assert (int(dut.cmq_valid.value) >> port) & 1, f"port {port}: commit request dropped"
-            data = port_slice(dut.cmq_data, port, im.CMQ_W)
+            assert (int(dut.commit_request_valid.value) >> port) & 1, f"port {port}: commit request dropped"
+            data = port_slice(dut.commit_request_data, port, im.CMQ_W)
             assert held is None or data == held, f"port {port}: commit request changed"
             held = data
         await RisingEdge(dut.clk)
-        dut.cmq_ready.value = (1 << PORTS) - 1
+        dut.commit_request_ready.value = (1 << PORTS) - 1
         await tb.idle()
         assert [c["len"] for c in tb.cmq[port]] == [200, 200], f"port {port}: {tb.cmq[port]}"
         for frame, c, lkq in zip(frames, tb.cmq[port], tb.lkq[port]):
@@ -388,7 +388,7 @@ async def test_stop_meets_cell_step(dut):
             assert cmq["stored"] == im.stored(frame.data, frame_ts(frame), PCF_ETYPE), \
                 f"port {port}: buffer contents"
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 @cocotb.test(timeout_time=200, timeout_unit="us")
@@ -428,7 +428,7 @@ async def test_stop_while_step_waits(dut):
         assert tb.cev[port] == expect[port], f"port {port}: {tb.cev[port]} != {expect[port]}"
         assert not tb.cmq[port], f"port {port}: {len(tb.cmq[port])} commits"
     assert tb.free_cells() == start_free
-    assert int(dut.sts_class_cells.value) == 0
+    assert int(dut.status_class_cells.value) == 0
 
 
 # Core cycles a wire byte takes at 10G and at 1G
@@ -474,14 +474,14 @@ async def line_rate_source(tb, port, frames, worst):
             tb.rx_data[port] = due[taken][1]
         else:
             tb.rx_valid &= ~bit
-        dut.rxq_valid.value = tb.rx_valid
-        dut.rxq_data.value = sum(d << (ingress_tb.RXB_W * i) for i, d in enumerate(tb.rx_data))
+        dut.rx_queue_valid.value = tb.rx_valid
+        dut.rx_queue_data.value = sum(d << (ingress_tb.RXB_W * i) for i, d in enumerate(tb.rx_data))
         await ReadOnly()
-        if waiting and (int(dut.rxq_ready.value) >> port) & 1:
+        if waiting and (int(dut.rx_queue_ready.value) >> port) & 1:
             taken += 1
     await RisingEdge(dut.clk)
     tb.rx_valid &= ~bit
-    dut.rxq_valid.value = tb.rx_valid
+    dut.rx_queue_valid.value = tb.rx_valid
     tb.sent[port] += frames
 
 

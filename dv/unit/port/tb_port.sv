@@ -48,12 +48,12 @@ module tb_port;
   wire x_tx_abort_pulse;
   wire x_rx_drop_pulse;
 
-  logic tb_smp_toggle = 1'b0;
-  logic [63:0] tb_smp_local = '0;
-  logic [63:0] tb_smp_offset = '0;
-  logic [63:0] tb_smp_offset_next = '0;
-  logic [63:0] tb_smp_offset_eff = '0;
-  logic [39:0] tb_smp_rate = '0;
+  logic tb_sample_toggle = 1'b0;
+  logic [63:0] tb_sample_local = '0;
+  logic [63:0] tb_sample_offset = '0;
+  logic [63:0] tb_sample_offset_next = '0;
+  logic [63:0] tb_sample_offset_eff = '0;
+  logic [39:0] tb_sample_rate = '0;
 
   // Receive beats and flush starts, captured for the test
   logic [73:0] g_rx_cap = '0;
@@ -113,20 +113,20 @@ module tb_port;
       .gmii_txd          (gmii_txd),
       .gmii_tx_en        (gmii_tx_en),
       .gmii_tx_er        (gmii_tx_er),
-      .rxq_valid         (g_rxq_valid),
-      .rxq_ready         (g_rxq_ready),
-      .rxq_data          (g_rxq_data),
-      .rxq_flush         (g_rxq_flush),
-      .txq_valid         (g_txq_valid),
-      .txq_ready         (g_txq_ready),
-      .txq_data          (g_txq_data),
-      .txq_flush         (g_txq_flush),
-      .tb_smp_toggle     (tb_smp_toggle),
-      .tb_smp_local      (tb_smp_local),
-      .tb_smp_offset     (tb_smp_offset),
-      .tb_smp_offset_next(tb_smp_offset_next),
-      .tb_smp_offset_eff (tb_smp_offset_eff),
-      .tb_smp_rate       (tb_smp_rate),
+      .rx_queue_valid         (g_rxq_valid),
+      .rx_queue_ready         (g_rxq_ready),
+      .rx_queue_data          (g_rxq_data),
+      .rx_queue_flush         (g_rxq_flush),
+      .tx_queue_valid         (g_txq_valid),
+      .tx_queue_ready         (g_txq_ready),
+      .tx_queue_data          (g_txq_data),
+      .tx_queue_flush         (g_txq_flush),
+      .tb_sample_toggle     (tb_sample_toggle),
+      .tb_sample_local      (tb_sample_local),
+      .tb_sample_offset     (tb_sample_offset),
+      .tb_sample_offset_next(tb_sample_offset_next),
+      .tb_sample_offset_eff (tb_sample_offset_eff),
+      .tb_sample_rate       (tb_sample_rate),
       .tx_late_pulse     (g_tx_late_pulse),
       .tx_abort_pulse    (g_tx_abort_pulse),
       .rx_drop_pulse     (g_rx_drop_pulse)
@@ -145,20 +145,20 @@ module tb_port;
       .xgmii_tx_rst_n    (x_tx_rst_n),
       .xgmii_txd         (xgmii_txd),
       .xgmii_txc         (xgmii_txc),
-      .rxq_valid         (x_rxq_valid),
-      .rxq_ready         (x_rxq_ready),
-      .rxq_data          (x_rxq_data),
-      .rxq_flush         (x_rxq_flush),
-      .txq_valid         (x_txq_valid),
-      .txq_ready         (x_txq_ready),
-      .txq_data          (x_txq_data),
-      .txq_flush         (x_txq_flush),
-      .tb_smp_toggle     (tb_smp_toggle),
-      .tb_smp_local      (tb_smp_local),
-      .tb_smp_offset     (tb_smp_offset),
-      .tb_smp_offset_next(tb_smp_offset_next),
-      .tb_smp_offset_eff (tb_smp_offset_eff),
-      .tb_smp_rate       (tb_smp_rate),
+      .rx_queue_valid         (x_rxq_valid),
+      .rx_queue_ready         (x_rxq_ready),
+      .rx_queue_data          (x_rxq_data),
+      .rx_queue_flush         (x_rxq_flush),
+      .tx_queue_valid         (x_txq_valid),
+      .tx_queue_ready         (x_txq_ready),
+      .tx_queue_data          (x_txq_data),
+      .tx_queue_flush         (x_txq_flush),
+      .tb_sample_toggle     (tb_sample_toggle),
+      .tb_sample_local      (tb_sample_local),
+      .tb_sample_offset     (tb_sample_offset),
+      .tb_sample_offset_next(tb_sample_offset_next),
+      .tb_sample_offset_eff (tb_sample_offset_eff),
+      .tb_sample_rate       (tb_sample_rate),
       .tx_late_pulse     (x_tx_late_pulse),
       .tx_abort_pulse    (x_tx_abort_pulse),
       .rx_drop_pulse     (x_rx_drop_pulse)

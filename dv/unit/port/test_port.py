@@ -162,13 +162,13 @@ class Env:
                 continue
             n = self.tb.edge_index(get_sim_time("ps"))
             local, cur, nxt, eff, rate = self.tb.sample(n)
-            dut.tb_smp_local.value = local & pm.MASK64
-            dut.tb_smp_offset.value = cur
-            dut.tb_smp_offset_next.value = nxt
-            dut.tb_smp_offset_eff.value = eff
-            dut.tb_smp_rate.value = rate
+            dut.tb_sample_local.value = local & pm.MASK64
+            dut.tb_sample_offset.value = cur
+            dut.tb_sample_offset_next.value = nxt
+            dut.tb_sample_offset_eff.value = eff
+            dut.tb_sample_rate.value = rate
             self.toggle ^= 1
-            dut.tb_smp_toggle.value = self.toggle
+            dut.tb_sample_toggle.value = self.toggle
 
     async def reset_all(self):
         dut = self.dut

@@ -38,7 +38,7 @@ class HostTb:
         self.dut = dut
         self.rx_frames = []
         self.rx_ready_prob = 1.0
-        self.txq_ready_low_cycles = 0
+        self.tx_queue_ready_low_cycles = 0
 
     async def start(self, with_source=True):
         dut = self.dut
@@ -46,11 +46,11 @@ class HostTb:
         dut.rst_n.value = 0
         dut.sys_ready.value = 0
         dut.cfg_pcf_to_host.value = 1
-        dut.rxq_ready.value = 0
-        dut.txq_valid.value = 0
-        dut.txq_data.value = 0
-        dut.pcfb_valid.value = 0
-        dut.pcfb_data.value = 0
+        dut.rx_queue_ready.value = 0
+        dut.tx_queue_valid.value = 0
+        dut.tx_queue_data.value = 0
+        dut.pcf_frame_valid.value = 0
+        dut.pcf_frame_data.value = 0
         dut.host_pcf_push_valid.value = 0
         dut.host_pcf_push_time.value = 0
         if with_source:
@@ -70,14 +70,14 @@ class HostTb:
         dut = self.dut
         frame = None
         while True:
-            dut.rxq_ready.value = int(random.random() < self.rx_ready_prob)
+            dut.rx_queue_ready.value = int(random.random() < self.rx_ready_prob)
             await RisingEdge(dut.clk)
             if not int(dut.rst_n.value):
                 frame = None
                 continue
-            if not (int(dut.rxq_valid.value) and int(dut.rxq_ready.value)):
+            if not (int(dut.rx_queue_valid.value) and int(dut.rx_queue_ready.value)):
                 continue
-            beat = int(dut.rxq_data.value)
+            beat = int(dut.rx_queue_data.value)
             data = (beat & ((1 << 64) - 1)).to_bytes(8, "little")
             if beat >> RXB_HDR & 1:
                 assert frame is None, "header beat inside a frame"
@@ -108,17 +108,17 @@ class HostTb:
                 beats.append(beat)
             for beat in beats:
                 while random.random() < gap_prob:
-                    dut.txq_valid.value = 0
+                    dut.tx_queue_valid.value = 0
                     await RisingEdge(dut.clk)
-                dut.txq_valid.value = 1
-                dut.txq_data.value = beat
+                dut.tx_queue_valid.value = 1
+                dut.tx_queue_data.value = beat
                 while True:
                     await RisingEdge(dut.clk)
-                    if not int(dut.txq_ready.value):
-                        self.txq_ready_low_cycles += 1
+                    if not int(dut.tx_queue_ready.value):
+                        self.tx_queue_ready_low_cycles += 1
                     else:
                         break
-        dut.txq_valid.value = 0
+        dut.tx_queue_valid.value = 0
 
 
 def random_payload(length):
@@ -214,7 +214,7 @@ async def test_switch_to_host_stalled(dut):
         assert bytes(got.tdata) == payload
         users = got.tuser if isinstance(got.tuser, list) else [got.tuser]
         assert all(u == port | reason << C["HOST_TUSER_REASON_LSB"] for u in users), users
-    assert tb.txq_ready_low_cycles > 100, "the host never held back egress"
+    assert tb.tx_queue_ready_low_cycles > 100, "the host never held back egress"
 
     # PCF copies are dropped while PCF_TO_HOST is clear
     tb.sink.clear_pause_generator()
@@ -248,7 +248,7 @@ async def test_reset_mid_frame(dut):
     for _ in range(5):
         await RisingEdge(dut.clk)
         await ReadOnly()
-        assert not int(dut.s_axis_tready.value) and not int(dut.txq_ready.value)
+        assert not int(dut.s_axis_tready.value) and not int(dut.tx_queue_ready.value)
     await RisingEdge(dut.clk)
     dut.rst_n.value = 1
     dut.sys_ready.value = 1
@@ -263,7 +263,7 @@ async def test_reset_mid_frame(dut):
     assert len(tb.rx_frames) >= count + 1
 
 
-def pcfb_beats(payload, mask):
+def pcf_frame_beats(payload, mask):
     """Receive beats of a frame of the synchronization unit: a host header beat with
     the transparent-clock flag, then the data beats."""
     beats = [(1 << RXB_HDR) | mask | (1 << HRX_TC_READY)]
@@ -277,26 +277,26 @@ def pcfb_beats(payload, mask):
 
 
 async def send_pcfb(tb, frames, gap_prob=0.2, start_delay=0):
-    """Offer the unit's frames on pcfb_*, checking that s_axis_tready stays low from the
+    """Offer the unit's frames on pcf_frame_*, checking that s_axis_tready stays low from the
     first beat taken to the last."""
     dut = tb.dut
     await ClockCycles(dut.clk, start_delay)
     for payload, mask in frames:
-        beats = pcfb_beats(payload, mask)
+        beats = pcf_frame_beats(payload, mask)
         for i, beat in enumerate(beats):
             while random.random() < gap_prob and i == 0:
-                dut.pcfb_valid.value = 0
+                dut.pcf_frame_valid.value = 0
                 await RisingEdge(dut.clk)
-            dut.pcfb_valid.value = 1
-            dut.pcfb_data.value = beat
+            dut.pcf_frame_valid.value = 1
+            dut.pcf_frame_data.value = beat
             while True:
                 await RisingEdge(dut.clk)
-                if int(dut.pcfb_ready.value):
+                if int(dut.pcf_frame_ready.value):
                     break
                 assert i == 0 or not int(dut.s_axis_tready.value), "host taken inside a unit frame"
             if i > 0:
                 assert not int(dut.s_axis_tready.value), "host taken inside a unit frame"
-        dut.pcfb_valid.value = 0
+        dut.pcf_frame_valid.value = 0
         await ReadOnly()
         await RisingEdge(dut.clk)
 
@@ -476,8 +476,8 @@ async def gap_case(tb, gap, unit_delay=None):
             taken += int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
         await ClockCycles(dut.clk, max(unit_delay, 0))
         # Valid from this edge on, so the stall and the wait overlap exactly
-        dut.pcfb_valid.value = 1
-        dut.pcfb_data.value = pcfb_beats(unit, 0x155)[0]
+        dut.pcf_frame_valid.value = 1
+        dut.pcf_frame_data.value = pcf_frame_beats(unit, 0x155)[0]
         unit_task = cocotb.start_soon(send_pcfb(tb, [(unit, 0x155)], gap_prob=0))
     await host
     if unit_task is not None:
@@ -552,14 +552,14 @@ async def unit_wait(tb, host_payload, gaps, unit_after=1):
     while taken < unit_after:
         await RisingEdge(dut.clk)
         taken += int(dut.s_axis_tvalid.value) & int(dut.s_axis_tready.value)
-    dut.pcfb_valid.value = 1
-    dut.pcfb_data.value = pcfb_beats(unit, 0x155)[0]
+    dut.pcf_frame_valid.value = 1
+    dut.pcf_frame_data.value = pcf_frame_beats(unit, 0x155)[0]
     unit_task = cocotb.start_soon(send_pcfb(tb, [(unit, 0x155)], gap_prob=0))
     waited = 0
     while True:
         await RisingEdge(dut.clk)
         waited += 1
-        if int(dut.pcfb_ready.value):
+        if int(dut.pcf_frame_ready.value):
             break
     await unit_task
     await host

@@ -22,9 +22,9 @@ CLEAR_CYCLES = 2576
 READ_BOUND = 12
 TBL_OWNER = {C["TBL_HASH"]: "cls", C["TBL_FLOW"]: "cls", C["TBL_SEQ"]: "fwd", C["TBL_SCHED"]: "timing",
              C["TBL_SYNC"]: "sync"}
-ZERO_INPUTS = ("counter_event_valid", "counter_event_data", "eev_valid", "eev_data", "tx_late_pulse", "tx_abort_pulse",
-               "rx_drop_pulse", "sts_free_cells", "sts_class_cells", "sts_pool_free", "tb_cluster_ns",
-               "tb_cycle_num", "sc_bank_active", "sc_switch_pending", "table_cls_done",
+ZERO_INPUTS = ("counter_event_valid", "counter_event_data", "error_event_valid", "error_event_data", "tx_late_pulse", "tx_abort_pulse",
+               "rx_drop_pulse", "status_free_cells", "status_class_cells", "status_pool_free", "tb_cluster_ns",
+               "tb_cycle_num", "schedule_bank_active", "schedule_switch_pending", "table_cls_done",
                "table_cls_status", "table_cls_rdata", "table_fwd_done", "table_fwd_status", "table_fwd_rdata",
                "table_timing_done", "table_timing_status", "table_timing_rdata", "table_sync_done", "table_sync_status",
                "table_sync_rdata", "sync_reg_wr_error", "sync_reg_rd_data", "sync_reg_rd_error",
@@ -277,12 +277,12 @@ async def test_reset_values_and_access(dut):
     assert seen == {"cfg_tb_corr_valid": 1, "cfg_sc_switch_req": 1}, seen
 
     # Status inputs
-    dut.sts_free_cells.value = 0x5A5
-    dut.sts_pool_free.value = 0x1234
-    dut.sts_class_cells.value = 0x111 | (0x222 << 12) | (0x333 << 24) | (0x444 << 36)
+    dut.status_free_cells.value = 0x5A5
+    dut.status_pool_free.value = 0x1234
+    dut.status_class_cells.value = 0x111 | (0x222 << 12) | (0x333 << 24) | (0x444 << 36)
     dut.tb_cycle_num.value = 0xCAFEF00D
-    dut.sc_bank_active.value = 1
-    dut.sc_switch_pending.value = 1
+    dut.schedule_bank_active.value = 1
+    dut.schedule_switch_pending.value = 1
     await RisingEdge(dut.clk)
     assert (await tb.read(C["REG_FREE_CELLS"]))[0] == 0x5A5
     assert (await tb.read(C["REG_POOL_FREE"]))[0] == 0x1234
@@ -616,11 +616,11 @@ async def test_error_log(dut):
         stream = i % EEV_STREAMS
         code, port, flow = random.randrange(1, 12), random.randrange(11), random.randrange(1024)
         dut.tb_cluster_ns.value = 1_000_000 + 10 * i
-        dut.eev_valid.value = 1 << stream
-        dut.eev_data.value = (code | port << 4 | flow << 8) << (EEV_W * stream)
+        dut.error_event_valid.value = 1 << stream
+        dut.error_event_data.value = (code | port << 4 | flow << 8) << (EEV_W * stream)
         sent.append((code, port, flow))
         await RisingEdge(dut.clk)
-        dut.eev_valid.value = 0
+        dut.error_event_valid.value = 0
         await RisingEdge(dut.clk)
     dut.tx_late_pulse.value = 1 << 6
     await RisingEdge(dut.clk)
@@ -816,10 +816,10 @@ async def test_sync_events_and_irq(dut):
         await tb.write(C["REG_ELOG_POP"], 0)
 
     # Error stream 2 is the synchronization unit
-    dut.eev_valid.value = 1 << 2
-    dut.eev_data.value = (C["EEV_PCF_REJECT"] | 3 << 4 | (5 | 16 << 4) << 8) << (EEV_W * 2)
+    dut.error_event_valid.value = 1 << 2
+    dut.error_event_data.value = (C["EEV_PCF_REJECT"] | 3 << 4 | (5 | 16 << 4) << 8) << (EEV_W * 2)
     await RisingEdge(dut.clk)
-    dut.eev_valid.value = 0
+    dut.error_event_valid.value = 0
     await ClockCycles(dut.clk, 4)
     info, _ = await tb.read(C["REG_ELOG_INFO"])
     assert info == (1 << 31) | C["EEV_PCF_REJECT"] | 3 << 4 | (5 | 16 << 4) << 8, hex(info)
@@ -1042,10 +1042,10 @@ async def test_lost_counts_saturate_and_readback(dut):
             await FallingEdge(dut.clk)
             dut.u_error_log.overflow_count.value = 0xFFFF_FFFE
             await RisingEdge(dut.clk)
-        dut.eev_valid.value = 1
-        dut.eev_data.value = C["EEV_LATE_LAUNCH"] | (i % 10) << 4
+        dut.error_event_valid.value = 1
+        dut.error_event_data.value = C["EEV_LATE_LAUNCH"] | (i % 10) << 4
         await RisingEdge(dut.clk)
-        dut.eev_valid.value = 0
+        dut.error_event_valid.value = 0
         await RisingEdge(dut.clk)
     await ClockCycles(dut.clk, 4)
     assert (await tb.read(C["REG_ELOG_STATUS"]))[0] == 32

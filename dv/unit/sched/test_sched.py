@@ -26,15 +26,15 @@ class SchedTb:
         self.events = []
         self.done_queue = []
         self.done_delay = lambda ev: 6
-        self.sev_ready_fn = lambda cycle: True
+        self.schedule_event_ready_fn = lambda cycle: True
 
     async def start(self, wait_init=True):
         dut = self.dut
         for name in ["cfg_tb_corr_valid", "cfg_sc_switch_req", "cfg_sc_tt_en", "table_req_valid",
                      "table_req_target", "table_req_op", "table_req_addr", "table_req_wdata",
-                     "sev_ready", "event_done_valid", "event_done_port", "ttq_valid", "ttq_data",
+                     "schedule_event_ready", "event_done_valid", "event_done_port", "launch_request_valid", "launch_request_data",
                      "queue_nonempty", "queue_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
-                     "rd_data", "rd_next", "eg_rel_ready", "txq_ready", "txq_flush",
+                     "rd_data", "rd_next", "egress_release_ready", "tx_queue_ready", "tx_queue_flush",
                      "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start", "pcf_win_end",
                      "cfg_tb_corr_offset", "pcf_win_ports", "sync_corr_valid",
                      "sync_corr_offset", "sync_rate_adj", "sync_load_valid", "sync_load_offset",
@@ -44,7 +44,7 @@ class SchedTb:
         dut.cfg_icycle_len.value = self.len
         dut.cfg_cluster_k.value = self.k
         dut.cfg_sc_tt_en.value = 1
-        dut.eg_rel_ready.value = 1
+        dut.egress_release_ready.value = 1
         dut.rst_n.value = 0
         cocotb.start_soon(Clock(dut.clk, CLK_PS, unit="ps").start())
         await ClockCycles(dut.clk, 5)
@@ -66,10 +66,10 @@ class SchedTb:
             self.cluster.append(int(dut.tb_cluster_ns.value))
             self.local.append(int(dut.tb_local.value))
             self.offset.append(int(dut.tb_offset.value))
-            ready = 1 if self.sev_ready_fn(self.cycle) else 0
-            dut.sev_ready.value = ready
-            if ready and int(dut.sev_valid.value):
-                ev = tm.sev_fields(int(dut.sev_data.value))
+            ready = 1 if self.schedule_event_ready_fn(self.cycle) else 0
+            dut.schedule_event_ready.value = ready
+            if ready and int(dut.schedule_event_valid.value):
+                ev = tm.schedule_event_fields(int(dut.schedule_event_data.value))
                 self.events.append((self.cycle, ev))
                 self.done_queue.append((self.cycle + self.done_delay(ev), ev["port"]))
                 self.done_queue.sort()
@@ -126,8 +126,8 @@ class SchedTb:
         await FallingEdge(dut.clk)
         dut.cfg_sc_switch_req.value = 0
         await FallingEdge(dut.clk)
-        assert int(dut.sc_switch_pending.value) == 1
-        # the decided boundary; sc_bank_switch_cycle shows it once it is reached
+        assert int(dut.schedule_switch_pending.value) == 1
+        # the decided boundary; schedule_bank_switch_cycle shows it once it is reached
         return int(dut.u_sched.switch_cycle_pending.value)
 
     def lookahead_cluster_cycle(self, cycle_index):
@@ -200,8 +200,8 @@ async def bring_up(tb, sched):
     switch_cycle = await tb.switch()
     g = tb.lookahead_cluster_cycle(len(tb.cluster) - 1)
     assert switch_cycle == (g + 1) << tb.k, f"switch at {switch_cycle}, lookahead cycle {g}"
-    await tb.wait_for(tb.dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
-    published = int(tb.dut.sc_bank_switch_cycle.value)
+    await tb.wait_for(tb.dut.schedule_bank_active, 1, tb.switch_limit(), "bank switch")
+    published = int(tb.dut.schedule_bank_switch_cycle.value)
     assert published == switch_cycle, f"published switch cycle {published}, decided {switch_cycle}"
     return switch_cycle >> tb.k
 
@@ -264,7 +264,7 @@ async def test_bank_switch_pending(dut):
     prot3 = (int(dut.u_sched.protected_time.value) >> (3 * 40)) & tm.MASK40
     assert prot3 == boundary - 100, f"protected launch {prot3}, expected {boundary - 100}"
     await ClockCycles(dut.clk, (2 * cc_len * 1000) // CLK_PS)
-    assert int(dut.sc_bank_active.value) == 0
+    assert int(dut.schedule_bank_active.value) == 0
 
     expected = []
     for cc in range(first_cc, s_cc):
@@ -331,8 +331,8 @@ async def test_offset_step(dut):
         eff = tm.correction_point_local(start_ns, tb.len, off_before)
         await ClockCycles(dut.clk, 300)
         await FallingEdge(dut.clk)
-        assert int(dut.tb_smp_offset_eff.value) == eff
-        assert int(dut.tb_smp_offset_next.value) == (off_before + step_q16) & tm.MASK64
+        assert int(dut.tb_sample_offset_eff.value) == eff
+        assert int(dut.tb_sample_offset_next.value) == (off_before + step_q16) & tm.MASK64
         mark = len(tb.offset)
         await ClockCycles(dut.clk, (tb.len * 1000) // CLK_PS)
         changes = [i for i in range(mark, len(tb.offset)) if tb.offset[i] != tb.offset[i - 1]]

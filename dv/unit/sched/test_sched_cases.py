@@ -63,7 +63,7 @@ async def test_tt_disabled(dut):
     dut.cfg_sc_tt_en.value = 0
     await tb.load(1, sched)
     await tb.switch()
-    await tb.wait_for(dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
+    await tb.wait_for(dut.schedule_bank_active, 1, tb.switch_limit(), "bank switch")
     cc_len = tb.len << tb.k
     start_cc = tb.cluster[-1] // cc_len + 1
 
@@ -90,20 +90,20 @@ async def test_tt_disabled(dut):
 
 @cocotb.test()
 async def test_event_backpressure(dut):
-    """sev_ready low half of the time and then for a long stall across port 8's
+    """schedule_event_ready low half of the time and then for a long stall across port 8's
     burst: every event leaves once, never before it is due, each port's events
-    in launch order, and the bound holds again once sev_ready stays high."""
+    in launch order, and the bound holds again once schedule_event_ready stays high."""
     tb = SchedTb(dut, 20000, 1)
     sched = basic_schedule()
     rng = random.Random(11)
     stall = [0, 0]
-    tb.sev_ready_fn = lambda cycle: (rng.random() < 0.5 if cycle < stall[0] else
+    tb.schedule_event_ready_fn = lambda cycle: (rng.random() < 0.5 if cycle < stall[0] else
                                      not (stall[0] <= cycle < stall[1]))
     stall[0] = 1 << 40
     await tb.start()
     await tb.load(1, sched)
     await tb.switch()
-    await tb.wait_for(dut.sc_bank_active, 1, tb.switch_limit(), "bank switch")
+    await tb.wait_for(dut.schedule_bank_active, 1, tb.switch_limit(), "bank switch")
     cc_len = tb.len << tb.k
     first_cc = tb.cluster[-1] // cc_len + 1
     await wait_cluster(tb, first_cc * cc_len)
@@ -209,7 +209,7 @@ async def test_table_answers(dut):
         await expect(tm.OP_WRITE, tm.sched_addr(bank, tm.KIND_LIST, 1), tm.desc_word(0, 1),
                      pending=True)
     await expect(tm.OP_READ, tm.sched_addr(1, tm.KIND_DISPATCH, 9), pending=True)
-    await tb.wait_for(dut.sc_switch_pending, 0, tb.switch_limit(), "bank switch")
+    await tb.wait_for(dut.schedule_switch_pending, 0, tb.switch_limit(), "bank switch")
     await ClockCycles(dut.clk, 200)
     await expect(tm.OP_WRITE, tm.sched_addr(1, tm.KIND_DISPATCH, 9), entry, active=1)
     await expect(tm.OP_WRITE, tm.sched_addr(0, tm.KIND_DISPATCH, 9), entry, active=1)
@@ -229,17 +229,17 @@ async def test_local_time_across_step(dut):
     samples = []
 
     async def watch():
-        last = int(dut.tb_smp_toggle.value)
+        last = int(dut.tb_sample_toggle.value)
         while True:
             await FallingEdge(dut.clk)
             cluster = int(dut.tb_cluster.value)
             local = int(dut.tb_local.value)
             offset = int(dut.tb_offset.value)
             assert cluster == (local + offset) & MASK64, "cluster, local and offset disagree"
-            toggle = int(dut.tb_smp_toggle.value)
+            toggle = int(dut.tb_sample_toggle.value)
             if toggle != last:
-                samples.append((local, int(dut.tb_smp_offset_next.value),
-                                int(dut.tb_smp_offset_eff.value)))
+                samples.append((local, int(dut.tb_sample_offset_next.value),
+                                int(dut.tb_sample_offset_eff.value)))
                 last = toggle
 
     cocotb.start_soon(watch())
@@ -492,13 +492,13 @@ async def test_samples_while_step_settles(dut):
     samples = []
 
     async def watch():
-        last = int(dut.tb_smp_toggle.value)
+        last = int(dut.tb_sample_toggle.value)
         while True:
             await FallingEdge(dut.clk)
-            toggle = int(dut.tb_smp_toggle.value)
+            toggle = int(dut.tb_sample_toggle.value)
             if toggle != last:
-                samples.append((int(dut.tb_local.value), int(dut.tb_smp_offset.value),
-                                int(dut.tb_smp_offset_next.value), int(dut.tb_smp_offset_eff.value)))
+                samples.append((int(dut.tb_local.value), int(dut.tb_sample_offset.value),
+                                int(dut.tb_sample_offset_next.value), int(dut.tb_sample_offset_eff.value)))
                 last = toggle
 
     cocotb.start_soon(watch())
@@ -535,12 +535,12 @@ async def test_rate_adjust(dut):
         await ClockCycles(dut.clk, 10)
         mark = len(tb.local)
         rates = set()
-        last = int(dut.tb_smp_toggle.value)
+        last = int(dut.tb_sample_toggle.value)
         for _ in range(200):
             await FallingEdge(dut.clk)
-            if int(dut.tb_smp_toggle.value) != last:
-                last = int(dut.tb_smp_toggle.value)
-                rates.add(int(dut.tb_smp_rate.value))
+            if int(dut.tb_sample_toggle.value) != last:
+                last = int(dut.tb_sample_toggle.value)
+                rates.add(int(dut.tb_sample_rate.value))
         allowed = tm.local_step_q16(RATE + adjust)
         moves = {b - a for a, b in zip(tb.local[mark:], tb.local[mark + 1:])}
         assert moves <= allowed, f"adjust {adjust}: local time moved by {moves}, not {allowed}"

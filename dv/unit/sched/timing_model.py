@@ -32,7 +32,7 @@ def lead_ns(rate):
     return (rate << 7) >> 32
 
 
-def sev_fields(word):
+def schedule_event_fields(word):
     return {
         "port": word & 0xF,
         "flow": (word >> 4) & 0x3FF,

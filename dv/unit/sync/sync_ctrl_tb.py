@@ -208,8 +208,8 @@ class SyncCtrlTb:
         if int(dut.counter_event_valid.value):
             data = int(dut.counter_event_data.value)
             self.cev.append((self.cycle, data & 31, (data >> 5) & 1023, data >> 15))
-        if int(dut.eev_valid.value):
-            data = int(dut.eev_data.value)
+        if int(dut.error_event_valid.value):
+            data = int(dut.error_event_data.value)
             self.eev.append((self.cycle, data & 15, (data >> 4) & 15, data >> 8))
         if int(dut.state_pulse.value):
             self.states.append((self.cycle, int(dut.state.value)))

@@ -78,7 +78,7 @@ class Tb:
         self.beats = []
         self.cap = None
         self.idle_data = 0
-        self.pcfb_ready = 1
+        self.pcf_frame_ready = 1
         self.wr = None
         self.rd = None
         self.rd_result = None
@@ -97,7 +97,7 @@ class Tb:
         d.sys_ready.value = 1
         d.pcf_capture_valid.value = 0
         d.pcf_capture_data.value = 0
-        d.pcfb_ready.value = 1
+        d.pcf_frame_ready.value = 1
         for name in ["tb_local", "tb_cluster", "tb_offset", "tb_cycle_start", "tb_cycle_num"]:
             getattr(d, name).value = 0
         d.tb_cycle_pulse.value = 0
@@ -135,7 +135,7 @@ class Tb:
             self.acc += RATE
             d.tb_local.value = self.local()
             d.tb_cluster.value = self.local()
-            d.pcfb_ready.value = self.pcfb_ready
+            d.pcf_frame_ready.value = self.pcf_frame_ready
             if self.cap is None and self.cap_burst:
                 self.cap = self.cap_burst.pop(0)
             d.pcf_capture_valid.value = int(self.cap is not None)
@@ -169,15 +169,15 @@ class Tb:
                 self.cev.append((field(v, P["CEV_CODE_LSB"], P["CEV_CODE_W"]),
                                  field(v, P["CEV_INDEX_LSB"], P["CEV_INDEX_W"])))
                 self.counter_event_values.append(self.cev[-1] + (field(v, P["CEV_VALUE_LSB"], P["CEV_VALUE_W"]),))
-            if d.eev_valid.value == 1:
-                v = int(d.eev_data.value)
+            if d.error_event_valid.value == 1:
+                v = int(d.error_event_data.value)
                 self.eev.append((field(v, P["EEV_CODE_LSB"], 4), field(v, P["EEV_PORT_LSB"], 4),
                                  field(v, P["EEV_FLOW_LSB"], P["FLOW_W"])))
             if d.u_perm.permanent_valid.value == 1:
                 self.perm.append((self.now, self.local(), int(d.u_perm.permanent_slot.value),
                                   int(d.u_perm.permanent_point.value), int(d.u_perm.permanent_icycle.value)))
-            if d.pcfb_valid.value == 1 and self.pcfb_ready:
-                beat = int(d.pcfb_data.value)
+            if d.pcf_frame_valid.value == 1 and self.pcf_frame_ready:
+                beat = int(d.pcf_frame_data.value)
                 self.beats.append(beat)
                 if field(beat, P["RXB_EOF_BIT"], 1):
                     self.frames.append((self.now, self.beats))
@@ -324,7 +324,7 @@ async def test_relay_late_and_table(dut):
     tb = Tb(dut)
     await tb.start()
     await tb.enable()
-    tb.pcfb_ready = 0
+    tb.pcf_frame_ready = 0
     await tb.cycles(2)
     r = tb.local()
     await tb.send(Pcf(sender=0, port=2, ts=r, tc=0))
@@ -333,7 +333,7 @@ async def test_relay_late_and_table(dut):
     status, rdata = await tb.table(1)
     assert status == 0 and field(rdata, 73, 1) == 1, hex(rdata)
     await tb.cycles(200)
-    tb.pcfb_ready = 1
+    tb.pcf_frame_ready = 1
     await tb.cycles(40)
     assert len(tb.frames) == 1, "a late relay was sent"
     assert tb.cev == [(P["CEV_SYNC_ACCEPT"], 0), (P["CEV_SYNC_ACCEPT"], 1),
@@ -431,7 +431,7 @@ async def test_relay_queue_order_and_full(dut):
     tb = Tb(dut)
     await tb.start()
     await tb.enable(members=0x0007)
-    tb.pcfb_ready = 0
+    tb.pcf_frame_ready = 0
     await tb.cycles(2)
     far = 100 << 16
     await tb.send(Pcf(sender=0, port=1, ts=tb.local(), tc=far, icycle=10))
@@ -446,7 +446,7 @@ async def test_relay_queue_order_and_full(dut):
     assert tb.cev.count((reject, 11)) == 1, tb.cev
     full_at = tb.cev.index((reject, 11))
     assert tb.cev[:full_at].count((accept, 2)) == 32, "RELAY_FULL before the 33rd relay"
-    tb.pcfb_ready = 1
+    tb.pcf_frame_ready = 1
     await tb.cycles(100)
     cycles = [field(b[3], 0, 64).to_bytes(8, "little")[1] for _, b in tb.frames]
     assert cycles == [10, 11], cycles
@@ -462,7 +462,7 @@ async def test_relay_loss_burst(dut):
     tb = Tb(dut)
     await tb.start()
     await tb.enable(members=0x00FF)
-    tb.pcfb_ready = 0
+    tb.pcf_frame_ready = 0
     await tb.cycles(2)
     far = 100 << 16
     await tb.send(Pcf(sender=0, port=1, ts=tb.local(), tc=far, icycle=10))
@@ -504,14 +504,14 @@ async def test_relay_lead(dut):
         was = 0
         while True:
             await RisingEdge(dut.clk)
-            now = int(dut.pcfb_valid.value)
+            now = int(dut.pcf_frame_valid.value)
             if now and not was:
                 offered.append(tb.local() >> 16)
             was = now
 
     cocotb.start_soon(watch())
     # the builder is held by a first relay while the host does not take it
-    tb.pcfb_ready = 0
+    tb.pcf_frame_ready = 0
     await tb.cycles(2)
     await tb.send(Pcf(sender=0, port=2, ts=tb.local(), tc=0, icycle=1))
     await tb.cycles(4)
@@ -521,16 +521,16 @@ async def test_relay_lead(dut):
     point1 = (r >> 16) + 2_000
     while (tb.local() >> 16) < point1 - lead + 100:
         await RisingEdge(dut.clk)
-    tb.pcfb_ready = 1
+    tb.pcf_frame_ready = 1
     await tb.cycles(40)
-    tb.pcfb_ready = 0
+    tb.pcf_frame_ready = 0
     # 3,000 ns to its point, the builder free 1,500 ns before it
     r = tb.local()
     await tb.send(Pcf(sender=2, port=5, ts=r, tc=(D_NS - 3_000) << 16, icycle=3))
     point2 = (r >> 16) + 3_000
     while (tb.local() >> 16) < point2 - 1_500:
         await RisingEdge(dut.clk)
-    tb.pcfb_ready = 1
+    tb.pcf_frame_ready = 1
     while (tb.local() >> 16) < point2 + 200:
         await RisingEdge(dut.clk)
     await tb.cycles(40)
