@@ -241,7 +241,6 @@ class AlsEnv:
 
     async def _collect(self, port, sink=None, seen=None):
         sink = sink or self.sink[port]
-        seen = self.seen[port] if seen is None else seen
         period = port_period_ps(port)
         while True:
             frame = await sink.recv()
@@ -253,8 +252,10 @@ class AlsEnv:
             ok = len(body) >= 4 and body[-4:] == frames.fcs(body[:-4])
             # The sink stamps the edge after the one that drove the first byte
             start = frame.sim_time_start - period
+            # Tests may replace self.seen[port], so it is looked up for every frame
+            frames_seen = self.seen[port] if seen is None else seen
             if port < P["FIRST_XGMII_PORT"]:
-                seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok))
+                frames_seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok))
                 continue
             # The XGMII sink takes the lane offset of a start from the time
             # since the clock edge it saw last, which is wrong for the first
@@ -262,8 +263,8 @@ class AlsEnv:
             if frame.sim_time_sfd is not None:
                 start = frame.sim_time_sfd - XGMII_LANE_PS * 8 - period
             end = frame.sim_time_end - period if frame.sim_time_end is not None else None
-            seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok, end_ps=end,
-                             start_lane=frame.start_lane))
+            frames_seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok, end_ps=end,
+                                    start_lane=frame.start_lane))
 
     async def _collect_host(self):
         while True:
