@@ -41,7 +41,12 @@ class LinkMonitor:
             frame = await sink.recv()
             body = bytes(frame.data)[8:]
             ok = len(body) >= 4 and body[-4:] == frames.fcs(body[:-4])
-            self.frames[name].append((frame.sim_time_start - LINK_PS, body[:-4], ok))
+            # The sink's own start stamp is wrong for a lane-4 start after
+            # idle, so the start is taken from the first frame byte
+            start = frame.sim_time_start - LINK_PS
+            if frame.sim_time_sfd is not None:
+                start = frame.sim_time_sfd - 8 * (LINK_PS // 8) - LINK_PS
+            self.frames[name].append((start, body[:-4], ok))
 
     def pcfs(self, name):
         return [(t, sm.Pcf.parse(d)) for t, d, ok in self.frames[name]
