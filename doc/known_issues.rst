@@ -10,7 +10,26 @@ it does not fail the target.
 Failing tests
 -------------
 
-No test fails.
+No test of ``make test`` fails. Outside it:
+
+- ``make test-top-random-long-202`` (seed 202 of the long random form)
+  fails on commit 625d712, whose logic is this release's. Two originals of
+  TT flow 103 (sequence numbers 0x23 and 0x24, 393 and 385 bytes, sent
+  near 1,405 us and 1,445 us) were accepted by the switch and launched on
+  ports 5 and 8, where the model judged them late (FLOW_LATE[103] 0
+  against 2, TT_MISS[5] 8 against 10, and TX_OK of ports 5 and 8 two
+  frames over). The model's commit times are estimates, and whether the
+  switch or the model is wrong at that dispatch was not traced.
+- ``make test-top-random-long-303`` fails on the same commit. Port 1, the
+  port whose best-effort queue the test fills to its limit while the port
+  is held in transmit reset, sent 5 frames fewer than the model
+  (TX_OK[1] 1,158 against 1,163) and in another order from about 1,590
+  us on, and QUEUE_FULL[7] read 49 against 44; TT_MISS[5] read 30
+  against 31. The fill is timed from the model's wire times, which follow
+  the new XGMII gap rule, so the refusals at the filled queue may have
+  moved; the first mismatch was not traced. The run before the XGMII
+  changes (commit 0cb7706) passed on all three seeds.
+- ``make test-top-random-long-101`` passes on the same commit.
 
 Features not built
 ------------------
@@ -20,25 +39,22 @@ Features not built
 
    * - Feature
      - Status
-   * - SymbiYosys proofs of the progress bounds (commit answer under
-       load, lookup in 10 cycles, counter read in 12 cycles, buffer
-       request within its calendar bound)
-     - Not written; these properties are checked by bound assertions in
-       simulation only. ``make formal`` proves the commit latency only for
-       a lone commit. A trial harness of the buffer arbiter in which every
-       port asked freely, tier requests included, found port 8's write
-       waiting 9 cycles; the buffer system page derives its 8-cycle bound
-       from the ports' frame timing, which that harness did not model,
-       and the trace was not followed further. The filter's window (at
-       most once) is proved only to 13 cycles from reset, without
-       resynchronization or the hold-to-release path. Of the proofs
-       that ``make formal`` runs, queue order is bounded at 11 and 12
-       cycles from reset and the allocator's free list at 26, and
-       neither depth reaches the unit's longest sequence (the test plan
-       lists what they leave out). The buffer manager's cell accounting
-       is proved for the frame table and the allocator apart, each with
-       its neighbours modelled in its harness, and not for ``als_bm``
-       as a whole.
+   * - SymbiYosys proofs for any length of the queue manager and of the
+       buffer manager as a whole
+     - Bounded only. Queue order and no lost entry are proved to 11 and
+       12 cycles from reset with every queue and to 14 with one queue,
+       and the cell accounting of ``als_bm`` as a whole (four cells,
+       clones and multicast references, a frame table free exactly at
+       the last reference, allocation only of free cells) to 24 cycles
+       (``make formal``). Neither depth reaches the unit's longest
+       sequence at its reduced size: filling and draining the queue pool
+       twice takes 24 cycles, and bringing all four cells through a
+       reference and back to the free list takes more than 30. Induction
+       (abc pdr) did not finish in 16 minutes on either harness. The
+       buffer manager proof leaves the arbiter's pick and the
+       allocator's quota and reserve tests free, because the pre-class
+       reserves of the eleven ports exceed four cells. The allocator's
+       free list alone is bounded at 26 cycles.
    * - Formal harness of the synchronization unit
      - Written for the median and the state machine only (``make
        formal``). The median is proved with the control side's take rule
@@ -56,17 +72,22 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
-   * - Setup slack beyond a tenth of the period, ``als_timing`` alone
-       (``make synth SYNTH_UNITS=als_timing``)
-     - core -30.4 ps from ``cfg_icycle_len_q[2]`` to
-       ``u_sched.lookahead_next[37]`` (36 cells), on commit 0cb7706. The
-       path was not changed; the unit's synthesis built its sum again as a
-       ripple chain after the time base's undo select was changed. The
-       whole top (``make synth SYNTH_UNITS=als_top``) keeps the tenth on
-       every clock on that commit, with 55.1 ps in the core clock. A split
-       of the sum into kept halves met the unit alone (118.9 ps) but left
-       the whole top 60.3 ps short in the synchronization unit, and was
-       not kept.
+   * - Setup slack beyond a tenth of the period, whole top (``make synth
+       SYNTH_UNITS=als_top``)
+     - core -34.4 ps from ``u_cls.u_flow.police_extra_s5[2]`` to
+       ``police_conform_s6`` (38 cells) and xgmii8_tx -29.7 ps on the
+       crossing from the transmit FIFO's storage into the edit stage's
+       transparent-clock sum (``edit_time[63]``), on commit e402b52; every
+       other clock met. A run an hour earlier, before the last egress change,
+       missed by more
+       (core -137.6 ps at the queue manager's entry RAM, xgmii8_rx
+       -276.7 ps at the receive packer's FCS flag, where xgmii9_rx met by
+       563.6 ps). Every unit alone keeps the tenth, ``als_cls`` with
+       213.9 ps, and every laid-out unit meets both corners. Whole-top
+       synthesis leaves high fan-out nets unbuffered and moves its worst
+       paths by a hundred picoseconds or more between runs. The crossing
+       into the edit stage is held to one core period, although the
+       pointer synchronizer gives the FIFO data two port periods.
      - zero or more
 
 Weaknesses
@@ -95,17 +116,24 @@ Ports and FIFOs:
   every 32 core cycles at 360 MHz, which leaves one cycle in hand at 10G.
   With a slower core clock, frames just after the delay are dropped and
   counted instead of received.
-- On XGMII, a frame that starts in lane 0 of the word right after the one
-  that ended the frame before is dropped and counted RX_DROP, because the
-  packer writes the earlier frame's end beat in that cycle. Such a start
-  can leave a gap of five to eight bytes, which an Ethernet receiver is
-  expected to take. A start in lane 4 of the end word is received,
-  because the packer writes its header a cycle late.
-- On XGMII, a frame whose start character follows the data of the frame
-  before with no terminate or idle character between them is lost without
-  a count. The start ends the frame before with a symbol error, and the
-  MAC skips the new frame as the rest of the cut one. Found by reading,
-  not tested.
+- On XGMII, a frame whose delimiter comes in the cycle in which the
+  packer writes the late header of the frame before is dropped and
+  counted RX_DROP, not received. The frame before then holds four bytes
+  or fewer after its delimiter and itself started right after an end or
+  inside a frame. The interface page allows the drop for any frame after
+  one of four bytes or fewer.
+- No port test drops three 10G frames in one receive cycle (a start in
+  a late header's cycle, that header refused by a full FIFO, and a start
+  given up), so the packer's count of owed drops is exercised up to two.
+- The XGMII transmit checker learns from the MAC which starts came at the
+  end of their gap, and checks the 15-byte and deficit bounds only for
+  those. A MAC that wrongly treats a start as late and clears its count
+  is caught only by the unit tests' comparison with the interface page's
+  table (``make test-port-tx10g``).
+- ``test_top_xgmii`` lets egress fall at most four minimum frames behind
+  the ingress pace, a bound of the test's own, because the specification
+  gives none. Its 2,000-frame form runs only with ``ALS_XGMII_LONG=1``;
+  ``make test`` sends 600 minimum and 250 mixed frames a direction.
 - A frame that spans a receive reset shorter than itself is counted twice,
   RX_ABORT for the part the core had begun and RX_DROP for the rest;
   ``receive_reset_inside_a_frame`` checks RX_DROP exactly and RX_ABORT only
@@ -138,23 +166,45 @@ Buffer system and lookup engine:
 - The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
   within 73,728 cycles) rest on each port asking again no sooner than ten
   cycles after its grant. The lookup engine does not enforce this; its
-  bound checker asserts it in every unit and top-level test, in simulation
-  only.
-- The race clone budget counts no lookup time. A minimum-size 10G
-  original whose lookup ends after its last byte was not measured.
+  bound checker asserts it in every unit and top-level test, and ``make
+  formal`` proves the wait and the 8-cycle answer with this rule as an
+  assumption. The lookup proof leaves the hash, flow and time units'
+  outputs free, and no bound is given or proved for 1G ports and the
+  host.
+- The race clone budget counts no lookup time. Minimum-size and
+  1,518-byte originals from a 1G and a 10G port, with every other network
+  port and the host sending minimum frames at line rate, start their
+  clones within 58.3 core cycles on an idle 1G port and 54.8 on an idle
+  10G port (``make test-top-targets``, limit 64). The test sees only the
+  pins, so it does not show whether any of those lookups ended after the
+  original's last byte.
 - Status registers FREE_CELLS and CLASS_CELLS show an operation one
   cycle after its answer.
 - Short host frames whose EtherType announces a VLAN tag, the redundancy
   tag or a PCF make the key fields or the transparent-clock patch read past
   the frame's end; the specification has no rule for them.
-- No top-level test cuts a 10G frame on the buffer arbiter of the start
-  of this release, ``worst_buffer_load`` included.
+- No top-level test cuts a frame or fills a FIFO on the buffer arbiter
+  of commit ed6e913, which let the top of the latency tier take a 10G
+  port's slots and repaid a taken read slot only from an idle one. On
+  that arbiter ``top_tier_at_port_line_rate``, ``worst_buffer_load`` and
+  ``worst_buffer_load_with_ten_g_races`` fail by the arbiter checker
+  alone: ``a_fast_slot_kept`` and ``a_slow_slot_taker`` fire 0.13 to
+  0.23 us into the load, then ``a_repay`` and ``a_wait_bound`` of the
+  10G requesters. Those rules are written from the same page as the
+  current arbiter. The model, the counters and the line-rate assertions
+  find nothing there, because the FIFOs absorb the lost slots.
   ``test_bm::test_arbiter_shares_under_top_tier`` gives the 10G ports no
-  slot at all on that arbiter, and the checker property that keeps a 10G
-  slot for its asking owner fires there. The cut once seen in random seed
-  101 is held only on the arbiter before that one: there the transmit
-  dry assertion fires on port 9 at 54.0 us, run once outside ``make
-  test`` with that RTL and its tests.
+  slot at all on that arbiter. The cut once seen in random seed 101 is
+  held only on the arbiter before that one.
+- The top of the buffer latency tier can't be kept asking in every cycle
+  from the pins, because each request is the last write of a TT or PCF
+  frame or the first read of a race copy. With minimum frames the two
+  10G ports give at most 0.165 requests a cycle, the eight 1G ports
+  0.066, the host's TT frames about 0.077 (they wait for one lookup at a
+  time) and the host's copies at most 0.12. ``top_tier_at_port_line_rate``
+  asks the top of the tier in 18% of the cycles of its load (``make
+  test-top-tier-load``); only the unit tests keep it asking in every
+  cycle.
 - The FIFO margins on the buffer system page (three beats of a 1G receive
   FIFO, for example) are worked out by hand. The bound assertions check in
   every top-level test that no transmit FIFO runs dry inside a frame and
@@ -164,8 +214,24 @@ Buffer system and lookup engine:
   slots on a 1G port, and the transmit side is not measured at the unit
   level.
 - A buffer write that carries a cell link waits while the free list's
-  splice queue is nearly full (``link_block``). The calendar bounds leave
-  this out, and how long it can last was not worked out.
+  splice queue is nearly full (``link_block``). ``make formal`` proves a
+  run lasts at most 2 cycles plus one per ingress free answered during
+  it; the buffer system page's figure of 43 cycles rests on argued frame
+  rates and a backlog of two frames per ingress, not on a proof. No
+  top-level test raises it: ``top_tier_at_port_line_rate`` fills at most
+  4 of the splice queue's 8 entries and ``worst_buffer_load`` 2.
+- The arbiter's wait bounds are proved (``make formal``) for every
+  requester: 8, 79 and 75 cycles (10G, 1G, host) for a request raised
+  while its requester owes no slot, and 15, 118 and 77 when it owes one,
+  as a 10G port does for a frame's second read after a first read that
+  took a slot. That network writes never start owing is proved only under
+  a frame-gap assumption (8 cycles at 10G, 118 at 1G) that simulation does
+  not assert, because the ingress unit tests feed frames faster than line
+  rate. At 1G the gap can fail after an ingress stall of more than 43
+  cycles; such a write can wait up to 118 cycles, and the 1G receive FIFO
+  margin was not worked out again for it. ``a_wait_bound`` does not judge
+  requests held back by ``link_block`` or that change tier while
+  waiting.
 - A top-tier buffer request with ``k`` others ahead of it can wait up to
   ``4k + 1`` cycles, where the earlier arbiter granted within ``k``,
   because a 10G slot whose owner asks is closed to the tier. The race
@@ -182,7 +248,8 @@ Buffer system and lookup engine:
   sees, written from the same rules as the RTL rather than from a model.
 - The ``als_timing`` slack beyond the tenth depends on how the padded
   length compare is written (-56.0, -5.9 and +39.7 ps for three
-  equivalent forms); the form in the RTL gives +39.7 ps.
+  equivalent forms); the form in the RTL gave +39.7 ps when it was
+  chosen.
 
 Commit stage and queues:
 
@@ -190,6 +257,21 @@ Commit stage and queues:
   which needs more than 210 overdue frames reported while one queue waits
   for the counter stream. No test drives overdue frames and refusals
   together at that rate.
+- The commit stage proofs hold the reference and release queues ready,
+  give the command FIFOs room for four and keep the configuration still,
+  so the latency under back-pressure and a window change while frames
+  flow are not proved. The window proof checks that every accept lies in
+  the window, not that every copy in the window is accepted.
+- The hold-to-release proof follows the released slot. With freely
+  jumping cycle numbers a dispatch of the released period matched the
+  flow's other slot, whose due period had the same low 8 bits, and
+  launched that frame. With cycle numbers that advance by one a pulse this
+  can't happen, but that is argued, not proved.
+- The model tells refused copies of one queue apart only when they commit
+  at least 60 core cycles apart, so when a full queue refuses copies
+  closer together it can report two neighbouring frames swapped.
+  ``top_tier_at_port_line_rate`` therefore races only every eighth host
+  frame.
 - The commit stage's checker holds each queue's own QUEUE_FULL total to
   its refusals only until the first loss is reported on ``counter_event_lost``,
   because a loss names no queue. After that it checks the total, and an
@@ -245,9 +327,14 @@ Synchronization unit:
   to the unit. On commit 6a93234 every clock met, the core by 55.1 ps,
   and a change to the schedule engine alone then moved the core to
   -60.3 ps at three paths of the synchronization unit.
-- ``als_sync_ctrl.v`` holds about 1,070 lines, past the house limit of
-  about 600 lines of logic a file, and the synchronization unit keeps only
-  6 of its 3,000 flip-flops in hand (``make synth``).
+- The synchronization unit keeps only 6 of its 3,000 flip-flops in hand
+  (2,994 in ``make synth SYNTH_UNITS=als_sync``).
+- The synthesis of ``als_sync`` alone moves by tens of picoseconds with
+  the way equal logic is written. With the control side split into
+  modules, one form of the clear of the window sets left the frame side's
+  path from ``pcf_capture_data`` to ``lost_log`` 10.8 ps short of the
+  tenth. The form that is kept gives 69.4 ps beyond it (``make synth
+  SYNTH_UNITS=als_sync``).
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles
@@ -315,6 +402,9 @@ Synchronization unit:
 
 Register block and host:
 
+- The counter read proof (``make formal``) leaves the bank RAMs and the
+  count update out, and its cover leaves the clear flag free, because no
+  read starts in the first 2,576 cycles.
 - A counter write to a stream bank waits for a cycle in which that stream
   reports nothing, so it has no time-out under full load; reads are
   bounded to 12 cycles.
@@ -372,8 +462,6 @@ Verification:
   mid-run and matched it at the end. Best-effort frames on an idle port
   start 30 to 70 ns before the model's estimate; the scoreboard logs the
   range per port and checks nothing on it.
-- The egress page does not say whether the guard's wire time is rounded
-  to whole ns; the model leaves it unrounded (under 1 ns a frame).
 - Flow table writes, unlike hash table changes, take effect in the model
   at the time of the write, also for frames whose key bytes came earlier.
 - The random tests time their fill and transmit-reset phases from the
@@ -416,15 +504,15 @@ Verification:
 - A guard point names the cause of a hold from the guard's third stage
   one cycle earlier. A frame held by both a protected launch and the PCF
   window counts for both, and a hit counts every cycle of a hold.
-- Two cover points are never hit in ``make coverage`` and are listed as
-  known misses in ``dv/coverage/known_misses.txt``: an RC frame held by
-  the PCF dispatch window (``cover_guard_rc_meets_pcf_window``), which
-  ``test_timely_block_window`` would reach with an RC frame queued alone,
-  because the guard takes the race copy ahead of it; and a compression
-  master's frame out of schedule at a switch that is not one
-  (``cover_sync_window_compression_master``), which
-  ``client_out_of_schedule`` reaches at ``als_sync_ctrl`` but the cover
-  checker is bound to ``als_sync``, whose benches send no such frame.
+- The last ``make coverage`` run hit 94 of the 96 cover points. The two
+  it missed, an RC frame held by the PCF dispatch window
+  (``cover_guard_rc_meets_pcf_window``) and a compression master's frame
+  out of schedule at a switch that is not one
+  (``cover_sync_window_compression_master``), are hit by
+  ``rc_frame_held_by_pcf_window`` in ``test_top_cover`` and
+  ``test_compression_master_out_of_schedule`` in ``test_sync_frame``.
+  Each suite was run alone on Verilator with coverage, and ``make
+  coverage`` has not been run with them yet.
 - Near a cell limit the random test leaves the decision to the switch
   where the buffer manager's rule gives both answers within 30 core
   cycles of the model's estimate of a charge, or where a queue pop falls
@@ -467,12 +555,9 @@ Verification:
   edges after the write response; the specification gives no figure.
 - Broken XGMII frame starts are checked by the port unit test only; the
   top-level broken preamble test drives GMII.
-- In ``buffer_calendar_at_line_rate`` a 10G egress with minimum frames is
-  slower than its 10G partner (70.4 against 67.2 ns a frame, because every
-  frame starts in lane 0), so it builds a backlog of about 15 frames that
-  drains afterwards. The host is driven at one minimum frame every 17.2
-  core cycles; the specification gives no host frame rate, so none is
-  checked.
+- In ``buffer_calendar_at_line_rate`` the host is driven at one minimum
+  frame every 17.2 core cycles; the specification gives no host frame
+  rate, so none is checked.
 - Run against the deliberate test bugs of the mutant table on the RTL and
   tests at the start of this release, the random and reset-random modules
   alone caught 21 of the 35 rows. Of the 14 that passed them, four are
@@ -490,17 +575,6 @@ Verification:
   stage's unit test only.
 - The transmit reset tests bound TX_OK and TX_ABORT by the frames seen on
   the wire, because the model does not predict which frame a reset cuts.
-- ``worst_buffer_load`` and ``worst_buffer_load_with_ten_g_races`` pass
-  on the RTL as it stood at the start of this release as well, so they
-  have not shown the 10G read-slot weakness of the buffer arbiter. Their
-  host sends one 24-byte TT frame every 12.9 core cycles, so by count of
-  frames the top tier is asked in about one cycle in six (one in three
-  with the 10G races), not in every cycle, and the 1G slots are mostly
-  idle for the repayment of a taken 10G read slot.
 - ``refusal_storm`` fills its queues by holding every port in transmit
   reset, so no queue pops during the storm, and it reaches no storm of
   refusals together with overdue frames.
-- ``xgmii_error_word_then_next_frame`` lets a frame that starts in lane 0
-  right after a frame cut by error characters be either received or
-  dropped and counted RX_DROP, because the interface page does not say
-  which; it fails only on a frame lost without a count.

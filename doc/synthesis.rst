@@ -38,12 +38,23 @@ file                   units
 =====================  ==========================================================
 
 Times are in picoseconds, the unit of the ASAP7 libraries. The clocks of
-one block are asynchronous groups, because they meet only in synchronizers
-and asynchronous FIFOs. Every data port is given at most a fifth of the
-period of its own clock outside the unit and at least a twentieth, as
-maximum and minimum input or output delay, so setup is timed against the
-first and hold against the second. Reset
-ports get no delay and stay untimed, because resets are not buffered
+one block are unrelated and meet only in synchronizers, in the read side
+of the asynchronous FIFOs and in the port time copies. Every path from one
+clock to another is given a maximum delay of one period of the faster of
+the two, counted as cell and wire delay alone, so the bits of a gray-code
+pointer reach their synchronizer within one period of each other and FIFO
+data is settled before the pointer that announces it. The time samples
+that the port time copies take from the time base are held from one
+toggle to the next and read two port edges after their toggle at the
+earliest, so they are given one port period. Hold is not checked across a
+crossing, because the two clocks' edges have no fixed distance. Synthesis
+writes the worst path of each crossing to ``crossing_FROM_TO.txt`` and
+the summary, and the layout checks each one at both corners.
+
+Every data port is given at most a fifth of the period of its own clock
+outside the unit and at least a twentieth, as maximum and minimum input or
+output delay, so setup is timed against the first and hold against the
+second. Reset ports get no delay and stay untimed, because resets are not buffered
 before placement. The GMII and XGMII data pins are timed to their receive
 or transmit clock. Every other port of a port block is timed to the core
 clock.
@@ -52,31 +63,33 @@ Results
 -------
 
 The figures below come from one run of ``make synth`` over every unit and
-the whole top on commit 0cb7706, in a clean clone of that commit, which
-holds the final RTL of this release. The constraint files set a clock
-uncertainty of a tenth of each period, so every slack below is what is
-left beyond that tenth, and a unit that shows zero or more keeps the
-margin that placement, routing and clock skew need.
-``build/synth/UNIT/sources.txt`` lists the blob id of every file that a
-unit read. Cells include the macros, and the area is the Liberty cell
-area in square micrometres, with the share of the macros in parentheses.
+the whole top on commit e402b52, in a clean clone of that commit, whose
+RTL is this release's (later commits change documents only). The
+constraint files set a clock uncertainty of a tenth of each period, so
+every slack below is what is left beyond that tenth, and a unit that
+shows zero or more keeps the margin that placement, routing and clock
+skew need. ``build/synth/UNIT/sources.txt`` lists the blob id of every
+file that a unit read. Cells include the macros, and the area is the
+Liberty cell area in square micrometres, with the share of the macros in
+parentheses.
 
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
 ``als_cls``          20,911       4,942  24,526 (21,069)       core 213.9
 ``als_bufsys``       74,953      19,833  63,473 (51,787)       core 90.4
-``als_port_1g``      13,706       3,305  2,102 (0)             core 1,231.9, gmii_rx 2,326.2,
-                                                               gmii_tx 2,453.3
-``als_port_10g``     23,778       5,448  3,572 (0)             core 1,088.9, xgmii_rx 1,171.4,
-                                                               xgmii_tx 1,336.6
+``als_port_1g``      14,299       3,307  2,129 (0)             core 1,070.4, gmii_rx 2,192.4,
+                                                               gmii_tx 1,598.6
+``als_port_10g``     24,764       5,491  3,659 (0)             core 1,077.3, xgmii_rx 1,105.7,
+                                                               xgmii_tx 1,331.2
 ``als_regs``         49,526      10,468  32,552 (25,501)       core 133.6
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          37,477       8,539  38,793 (33,023)       core 61.5
-``als_timing``       81,465      22,719  30,742 (16,511)       core -30.4
-``als_sync``         18,667       2,994  3,421 (734)           core 69.2
-``als_top``         439,526     106,443  217,791 (148,900)     core 55.1, every port clock met
-                                                               (least 486.6, xgmii8_rx)
+``als_timing``       81,999      22,343  30,629 (16,511)       core 27.1
+``als_sync``         18,508       2,994  3,401 (734)           core 69.4
+``als_top``         437,654     105,792  217,639 (148,900)     core -34.4, xgmii8_tx -29.7, every
+                                                               other port clock met (least 30.6,
+                                                               xgmii9_tx)
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
@@ -84,24 +97,46 @@ flip-flops against the limit of 3,000 for sixteen masters, and ``make
 synth`` prints that count beside the limit. The whole top holds 287
 macros. No unit has a latch, and no synthesis warning was left.
 
-Every clock of the whole top keeps the tenth. To get there, the port
-time copy, the register block's read mux and lost-event sum, the
-synchronization unit and the time base's undo select were changed so
-that no late or widely fanned-out select sits ahead of a wide sum.
-Whole-top synthesis builds such sums as ripple chains where its own
-layout estimate finds time, and leaves the buffers of high fan-out nets
-to layout, so these paths had missed the tenth there while every unit
-met it alone.
+Every unit keeps the tenth alone. The whole top misses it on two clocks
+in this run, and it missed it by more in a run an hour earlier, before
+the last egress change
+(core -137.6 ps at the queue manager's entry RAM, xgmii8_rx -276.7 ps at
+the receive packer's FCS flag, while xgmii9_rx met by 563.6 ps on the
+same logic). Whole-top synthesis leaves the buffering of high fan-out
+nets to layout and draws its cells anew on every run, so its worst paths
+move by a hundred picoseconds or more between runs. In this run the core
+path runs from ``u_cls.u_flow.police_extra_s5[2]`` to
+``police_conform_s6`` (38 cells), which has 213.9 ps in hand in
+``als_cls`` alone, and the xgmii8_tx path is a crossing (below). The miss
+is listed in the known issues.
 
-``als_timing`` alone misses the tenth by 30.4 ps, from
-``cfg_icycle_len_q[2]`` to ``u_sched.lookahead_next[37]`` (36 cells).
-That schedule path was not changed, and the unit's synthesis built it
-again as a ripple chain after the time base's change. Splitting that sum
-into kept halves made ``als_timing`` meet with 118.9 ps, but the whole
-top then missed by 60.3 ps elsewhere (``u_sync.u_regs.accept_q[1]`` to
-``u_sync.u_ctrl.status_members[14]``), so the split was not kept. The
-miss is listed in the known issues. The layout of ``als_timing`` below
-meets both corners.
+Clock-domain crossings
+----------------------
+
+The worst path of each kind of crossing, from the same run. Slack is
+what is left of the crossing's maximum delay after the tenth of the
+capturing clock.
+
+==================  ======================  ==========================================================  ========
+unit                crossing                worst path (start to end)                                   slack ps
+==================  ======================  ==========================================================  ========
+``als_port_1g``     core to gmii_rx         ``tb_sample_toggle`` to the toggle synchronizer             2,192.4
+``als_port_1g``     core to gmii_tx         transmit FIFO storage to ``u_tx_mac.tx_count[0]``           1,598.6
+``als_port_1g``     gmii_rx to core         receive FIFO storage to ``rd_head_data``                    2,479.4
+``als_port_1g``     gmii_tx to core         read pointer to its synchronizer                            2,551.7
+``als_port_10g``    core to xgmii_rx        ``tb_sample_local`` to ``sample_error_small_s1``            1,532.2
+``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``u_tx_time.load_s1``                1,635.0
+``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,488.9
+``als_port_10g``    xgmii_tx to core        read pointer to its synchronizer                            2,565.0
+``als_top``         core to xgmii8_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -29.7
+==================  ======================  ==========================================================  ========
+
+The receive and transmit clocks of one port share no path. The transmit
+FIFO's storage is read through the MAC's edit stage into its 64-bit
+transparent-clock sum, so that crossing carries logic in the port clock.
+It is held to one core period although the pointer synchronizer gives
+the data two port periods, and in the whole top it missed by 29.7 ps on
+port 8.
 
 Worst paths
 -----------
@@ -115,14 +150,14 @@ unit              start                                                         
 ================  ============================================================================  ========================================================  ========  =====
 ``als_cls``       ``u_flow.u_police.g_macros.read_q``                                           ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
 ``als_bufsys``    ``rd_req[9]``                                                                 ``u_bm.access_address_s1[0]``                             90.4      32
-``als_port_1g``   ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[4]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,231.9   15
-``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                                ``u_core.u_tx_fifo.fifo_storage[8][0]``                   1,088.9   15
+``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      1,070.4   7
+``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[10][0]``                  1,077.3   15
 ``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  133.6     35
-``als_host``      ``txq_data[67]``                                                              ``tx_buffer[0][68]``                                      547.7     10
+``als_host``      ``tx_queue_data[67]``                                                         ``tx_buffer[0][68]``                                      547.7     10
 ``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                                                 ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
-``als_timing``    ``cfg_icycle_len_q[2]``                                                       ``u_sched.lookahead_next[37]``                            -30.4     36
-``als_sync``      ``tb_cluster[0]``                                                             ``u_ctrl.u_deviation.relative_low_r1[31]``                69.2      33
-``als_top``       ``u_timing.u_sched.u_visit.visit_offset_s3[1][0]``                            ``u_timing.u_sched.u_visit.visit_launch_low_s4[1][31]``   55.1      62
+``als_timing``    ``cfg_icycle_len_q[1]``                                                       ``u_sched.lookahead_previous[38]``                        27.1      41
+``als_sync``      ``tb_cluster[0]``                                                             ``u_ctrl.u_deviation.relative_low_r1[31]``                69.4      33
+``als_top``       ``u_cls.u_flow.police_extra_s5[2]``                                           ``u_cls.u_flow.police_conform_s6``                        -34.4     38
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -138,11 +173,12 @@ unit's groups need not add up to its count after.
 ==================  ========  ========  =====================================================
 unit                before    after     where they go now, and what changed
 ==================  ========  ========  =====================================================
-``als_port_1g``     4,878     3,305     FIFO storage 1,680 (receive 8 and transmit 16
+``als_port_1g``     4,878     3,307     FIFO storage 1,680 (receive 8 and transmit 16
                                         entries, halved), receive packer 104, each time
                                         copy about 200
-``als_port_10g``    5,169     5,448     FIFO storage 3,360; the transmit line stage adds 103,
-                                        the packer's held stamp and its state 65
+``als_port_10g``    5,169     5,491     FIFO storage 3,360; the transmit line stage adds 103,
+                                        the lane-4 delay and the deficit count 43, the
+                                        packer's held stamp and its state 65
 ``als_bufsys``      21,893    19,833    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192;
@@ -154,7 +190,7 @@ unit                before    after     where they go now, and what changed
 ``als_fwd``         8,402     8,539     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue
                                         limits and the list counts went (1,056)
-``als_timing``      22,604    22,719    egress guard pipelines 5,822, word FIFOs 3,598, TT
+``als_timing``      22,604    22,343    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the 22 list
                                         heads (1,144) now come from the schedule RAMs
 ``als_regs``        18,485    10,468    counter banks moved into RAM macros; the RAM
@@ -164,8 +200,8 @@ unit                before    after     where they go now, and what changed
                                         time in each output beat
 ``als_sync``        (new)     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
-                                        1,494 (median 192, time points about 400)
-``als_top``         120,147   106,443   whole top
+                                        1,496 (median 192, time points about 400)
+``als_top``         120,147   105,792   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
@@ -190,7 +226,7 @@ step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
 Every unit went through whole, at the full sizes of the design. The three
 units past 40,000 cells (``als_bufsys``, ``als_regs`` and ``als_timing``)
-took 2.5 to 10 minutes each on three or four threads, so none had to be
+took 2.5 to 10.3 minutes each on three or four threads, so none had to be
 reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
@@ -236,11 +272,16 @@ under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr``, run from an export of commit
 3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
-``PNR_GATE=no``). The units whose RTL changed after that commit were laid
-out again from exports of later commits. Their rows name the last commit
-that changed the RTL of the unit, and the other rows name 3f59f7d.
+``PNR_GATE=no``), and from later commits for units whose RTL changed
+after it. The port blocks, ``als_timing`` and ``als_sync`` were laid out
+again on commit e402b52 in a clean clone, whose RTL is this release's.
+Since the commits of the other rows, their RTL changed only in signal
+names between units and in comments, and they were not laid out again.
 Every net of every unit is routed and the router left no DRC violation.
 Every setup and hold slack is positive at both corners.
+Every clock-domain crossing meets its maximum delay at both corners; the
+worst, at WC, keeps 2,082.6 ps in ``als_port_1g`` (core to gmii_tx) and
+2,034.2 ps in ``als_port_10g`` (core to xgmii_tx).
 The hold repair added most of the cells beyond those of synthesis: 43,747
 hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
 macros, mostly on the paths into macro pins, which the macros' Liberty
@@ -251,13 +292,13 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 ``als_cls``       3f59f7d   30,663  25,656 (21,397)     41.4     588.2     55.3   1,006.3     17.9  0, 0               2.2
 ``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
-``als_port_1g``   0350f52   14,534  2,152 (0)           52.8   1,312.2     61.6   1,621.9     23.3  0, 0               0.6
-``als_port_10g``  0350f52   25,217  3,694 (0)           52.7   1,188.9     59.6   1,568.0     24.1  0, 0               1.3
+``als_port_1g``   e402b52   14,926  2,170 (0)           52.5   1,316.0     59.2   1,625.2     22.9  0, 0               3.8
+``als_port_10g``  e402b52   26,267  3,787 (0)           52.6   1,234.8     60.9   1,590.8     23.2  0, 0               5.7
 ``als_regs``      a2e7b28   75,051  35,140 (26,030)     42.5     703.2     51.8   1,095.7     12.2  0, 0               2.5
 ``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
 ``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
-``als_timing``    bb2eb0a  108,901  33,352 (16,854)     43.0     445.6     41.5     938.2     15.1  0, 0               2.5
-``als_sync``      6a93234   21,853  3,678 (749)         43.0     354.7     46.5   1,179.0     11.7  0, 0               0.7
+``als_timing``    e402b52  109,844  33,350 (16,854)     43.2     313.9     44.0     866.2     14.9  0, 0              10.3
+``als_sync``      e402b52   21,496  3,649 (749)         42.9     311.5     40.2   1,164.0     12.4  0, 0               2.2
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
 Equivalence
@@ -281,13 +322,13 @@ unit              commit   result  seconds
 ================  =======  ======  =======
 ``als_cls``       3f59f7d  equal        30
 ``als_bufsys``    3f59f7d  equal        72
-``als_port_1g``   0350f52  equal         3
-``als_port_10g``  0350f52  equal        12
+``als_port_1g``   e402b52  equal        33
+``als_port_10g``  e402b52  equal        34
 ``als_regs``      a2e7b28  equal        27
 ``als_host``      3f59f7d  equal         4
 ``als_fwd``       3f59f7d  equal        24
-``als_timing``    bb2eb0a  equal        25
-``als_sync``      6a93234  equal         8
+``als_timing``    e402b52  equal        71
+``als_sync``      e402b52  equal        31
 ================  =======  ======  =======
 
 

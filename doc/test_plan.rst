@@ -180,9 +180,10 @@ It sends traffic for 2.5 ms and then until every stored length from 60
 to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
 ways (2,924 lengths), has been sent, for 3.5 ms at most, and fails if a
 length is missing. The long form is not part of ``make test``. Its last
-run, on commit 0cb7706 (the final RTL of this release) in a clean clone,
-with the three seeds side by side and CI running on the same 8-core
-machine, gave:
+run, on commit 625d712 (whose logic is this release's; later commits
+rename signals between units and mend two test helpers) in a clean
+worktree, with the three seeds side by side on the same 8-core machine
+as a CI run, synthesis and layout, gave:
 
 .. list-table::
    :header-rows: 1
@@ -193,16 +194,22 @@ machine, gave:
      - Frames left to the switch (charges, queue copies)
    * - ``test-top-random-long-101``
      - pass
-     - 32 min
-     - 210 of 4,877, 0 of 8,489
+     - 76 min
+     - 87 of 4,956, 0 of 8,749
    * - ``test-top-random-long-202``
-     - pass
-     - 31 min
-     - 0 of 4,928, 0 of 8,637
+     - fail: two TT originals of flow 103 accepted and launched where the
+       model judged them late (known issues)
+     - 70 min
+     - 38 of 4,996, 0 of 8,614
    * - ``test-top-random-long-303``
-     - pass
-     - 32 min
-     - 659 of 4,862, 3 of 8,432
+     - fail: port 1, whose queue the test fills, sent 5 frames fewer and
+       in another order than the model from about 1,590 us on (known
+       issues)
+     - 79 min
+     - 651 of 4,847, 0 of 8,201
+
+The run before, on commit 0cb7706 (before the XGMII gap changes), passed
+on all three seeds.
 
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
@@ -236,6 +243,31 @@ as the other top-level tests do.
        the other 10G port, so that their last writes and first reads are
        in the top tier too.
      - ``make test-top-load``
+   * - top_tier_at_port_line_rate
+     - Every network port receives and sends at line rate while the host
+       sends 24-byte TT frames back to back, one every 13 core cycles as
+       its lookups are answered. Ports 8 and 9 send TT frames that race to
+       each other and go to the host (60 minimum, 60 of 65 bytes, four
+       maximum, then four pairs of minimum and maximum frames). The 1G
+       ports start together with the same lengths, 65-byte TT frames to
+       the host and minimum PCFs to their neighbour with one maximum PCF,
+       so their last writes come in bursts of eight. Every eighth host
+       frame races to all eight 1G ports and the others go to no port, so
+       the 1G ports send race copies between the PCFs. Then every port
+       sends frames of two to five cells at once, into a flow without
+       ports or with a bad FCS, so that chains are freed together. Every
+       frame and counter is checked against the model, and every 10G
+       frame and every PCF must reach the wire whole. In the 7,085 cycles
+       of the load the top of the tier is asked in 1,291 (0.18), counted
+       by ``als_bm_tier_count`` on the simulator, and by count of frames
+       the traffic makes 0.24 requests a cycle. The splice queue holds at
+       most 4 of its 8 entries and ``link_block`` never rises. On the
+       arbiter of commit ed6e913 the model, the counters and the line-rate
+       assertions find nothing. The run fails only by the arbiter
+       checker, ``a_fast_slot_kept`` and ``a_slow_slot_taker`` at 23.20 us
+       (0.16 us into the load), ``a_repay`` at 23.32 us and ``a_wait_bound``
+       of the 10G writes and reads from 23.47 us.
+     - ``make test-top-tier-load``
    * - refusal_storm
      - Every network port is held in transmit reset and the host is
        stalled, every best-effort queue is filled to a QLIM of 8 cells,
@@ -261,6 +293,107 @@ as the other top-level tests do.
        starts in lane 0 of the next word must be dropped whole and counted
        RX_DROP once, as the XGMII receive rules say.
      - ``make test-top-reset-edges``
+
+Race clone start
+----------------
+
+``test_top_targets`` times each race clone on its port from the last
+byte of its original on the ingress wire, or from the end of the clone
+ahead of it when the port was still sending one. Every clone must start
+within 64 core cycles, and the worst clone of each egress speed is
+printed as a target line.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - What it checks
+     - Make target
+   * - race_clone_latency
+     - Flows from ports 0, 1 and 2 (200-byte originals) and port 8
+       (1,500-byte originals) race to ports 3 and 9, and the four
+       originals end together in eight cycles while ports 5 to 7 carry
+       best effort. 32 clones on each port, worst 59.9 core cycles on
+       port 3 (1G) and 56.5 on port 9 (10G).
+     - ``make test-top-targets``
+   * - race_clone_latency_at_minimum_frame_load
+     - Ports 0 (1G) and 8 (10G) send originals of 60 and 1,518 stored
+       bytes that race to the idle ports 3 (1G) and 9 (10G), while every
+       other network port and the host send minimum frames at line rate,
+       so the lookup engine and the buffer calendar run full. Six pairs
+       of minimum originals end with port 8's 900 or 40 ns before port
+       0's, together, or 12, 150 or 900 ns after it. Then a 1,518-byte
+       original from each port ends while both race ports are idle. 14
+       clones on each port, the worst of each ingress speed, length and
+       egress speed logged, worst 58.3 core cycles on port 3 and 54.8 on
+       port 9, both after originals from port 0.
+     - ``make test-top-targets``
+
+Neither test puts TT or PCF commits other than the originals' ahead of an
+original's commit, or top-tier buffer requests other than the originals'
+and clones'.
+
+XGMII line rate and receive gaps
+--------------------------------
+
+Ports 8 and 9 are driven word by word (``XgmiiLanes`` and ``drive_xgmii``
+in ``dv/tb/als_env.py``), and the model's XGMII receive rules
+(``xgmii_receive``) find the frames, their errors and outcomes in the
+same words. Every frame the two ports send to each other is checked
+against the model, and every counter is compared at the end. Every gap
+between two frames on each transmit wire is checked against the deficit
+rule. A gap longer than the rule gives is taken as a frame that was not
+ready, after which the count starts again from 0. Any other gap fails,
+and so does a start outside lanes 0 and 4 or a run of gaps more than 3
+bytes from 12 a gap. In the line-rate tests a frame must not start late
+once the first frame's wait and four minimum frames have passed since
+its end on the ingress, and the same checks run on the receive pins,
+where the stimulus must pass them with no late start and with the start
+times told to the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - What it checks
+     - Make target
+   * - minimum_frames_at_line_rate
+     - Ports 8 and 9 send minimum frames to each other at line rate, with
+       the transmit rule's gaps and lane-4 starts (600 frames a port, 2,000
+       with ``ALS_XGMII_LONG=1``). No frame may be dropped. Each egress must
+       keep the pace of its ingress: no frame may start more than four
+       minimum frames later than the first frame's wait and the ingress
+       spacing allow, and the backlog (frames ended on the ingress less
+       frames ended on the egress, sampled every 100 ns) may pass the one
+       at that pace by at most four frames.
+     - ``make test-top-xgmii``
+   * - mixed_frames_at_line_rate
+     - The same with lengths of every residue modulo 8 from 60 to 155
+       bytes and every ninth frame of any length to 1,532 (250 frames a
+       port, 2,000 in the long form).
+     - ``make test-top-xgmii``
+   * - shortest_receive_gaps
+     - Both ports receive frames back to back whose terminate falls in
+       each lane 0 to 7, each followed by the next start at the shortest
+       gap into lane 0 and into lane 4, and after a terminate in lanes 4
+       to 7 also into lane 0 one word later (20 cases in shuffled order,
+       four times). A lane-0 start 1 to 4 bytes after the terminate may
+       be received or dropped. Each such frame must then leave the other
+       port once or be counted RX_DROP, and the counters take the
+       outcome seen. Every other frame must pass, and once the backlog
+       holds a frame, no egress frame may start later than the rule.
+     - ``make test-top-xgmii``
+   * - start_inside_a_frame
+     - On both ports, twelve frames are cut by a start character right
+       after their data (from a lane 0 or lane 4 start, into lane 0 or
+       lane 4, after 65 to 95 frame bytes). Each cut frame must be
+       counted RX_SYMBOL, and the frame the start begins must pass.
+     - ``make test-top-xgmii``
+
+In ``make test`` the module runs in its short form. The long form is run
+by hand with ``ALS_XGMII_LONG=1 make test-top-xgmii``.
 
 Synchronization rules at the pins
 ---------------------------------
@@ -331,17 +464,20 @@ Formal proofs
 
 ``make formal`` runs the SymbiYosys proofs listed in
 ``dv/formal/proofs.tsv`` on the real modules, with parameters reduced
-where a size would make a proof intractable, two at a time. Any result but
+where a size would make a proof intractable, four at a time
+(``FORMAL_JOBS``). Any result but
 a pass fails the target, a time-out or an undecided proof included. A
 harness in ``dv/formal`` drives the module's inputs freely within the
 rules of its neighbours, which it states as assumptions, and keeps ghost
 state of its own. Each property is also a concurrent assertion in the
 unit's bound checker, so every simulation checks it, and so are the
-rules that the median, state machine and frame table proofs assume about
-their neighbours. A cover task for each harness shows
+rules that the median, state machine, frame table, lookup engine and
+counter engine proofs assume about their neighbours. A cover task
+for each harness shows
 that the situations named below are reached. The times below are those
 of one ``make formal`` with two proofs at a time on the shared machine,
-4 min 0 s in all.
+4 min 0 s in all. The arbiter and splice queue proofs and their cover
+tasks, run alone the same way, took 245 s of proof time, about 2 min.
 
 .. list-table::
    :header-rows: 1
@@ -380,8 +516,16 @@ of one ``make formal`` with two proofs at a time on the shared machine,
        FIFOs of 8
      - abc bmc3
      - bounded, depth 11 from reset; depth 12 with every admission of
-       the tracked queue's type
-     - pass, 67 s and 129 s
+       the tracked queue's type; depth 14 with one queue
+     - pass, 136 s and 356 s; 73 s with one queue
+   * - No queued entry is lost: once every command has its release and
+       nothing has been admitted, released or popped for six cycles, a
+       tracked queue that holds an entry shows a head. Checked in the
+       three queue order runs above.
+     - as above
+     - abc bmc3
+     - bounded, as above
+     - pass, in the times above
    * - A frame is freed exactly when its last reference is taken, at once
        for a count of zero and in the cycle after its last release
        otherwise, with the tail, cell count and class of its commit. A
@@ -402,24 +546,98 @@ of one ``make formal`` with two proofs at a time on the shared machine,
      - abc bmc3
      - bounded, depth 26 from reset
      - pass, 66 s
-   * - A commit request taken with no other commit or schedule event in
-       the pipeline gives ``ref_valid`` exactly five cycles later, as the
-       commit stage page's latency table states, whatever its verdict,
-       copies and table state.
+   * - Every cell of the buffer manager is free, held by the port that
+       builds a frame in it, or referenced by a committed frame until its
+       last reference is released. A step hands out only a free cell, a
+       dropped chain holds only cells of its port, a commit takes only
+       held cells, and the frame table frees exactly the cells of a frame
+       when its last reference is taken (at once for a count of zero), so
+       a free never meets a count of zero and no cell is freed twice.
+       Three cycles after the last answer or free, the free count equals
+       the ghost count of free cells, so no cell leaks. Ports 8 and 9
+       step, drop, charge and commit frames of up to three cells with up
+       to three references, egress and the filter release them in any
+       split, and port 8 reads any cell.
+     - ``als_bm``, ``CELL_ADDR_W`` = 2 (four cells), with the arbiter's
+       pick and the allocator's quota and reserve tests cut (their
+       results free)
+     - abc bmc3
+     - bounded, depth 24 from reset
+     - pass, 103 s
+   * - Every request of the buffer arbiter is granted within its bound,
+       counted from the cycle it is raised to its grant: 8 cycles at 10G,
+       79 at 1G and 75 for the host when the requester owes no slot at
+       the raise, and 15, 118 and 77 when it does. A network port's write
+       never starts owing a slot. One requester, chosen freely once, is
+       watched while the others ask freely. Ghost debts kept from the
+       grants, and the cycle of the own or the taker's slot that the
+       request waits for, make the bound inductive.
+     - ``als_bm_arbiter``, full size, ``link_block`` low
+     - smtbmc with yices (10G) and bitwuzla (others)
+     - proved, k-induction of depth 3, in two tasks (10G requesters and
+       the others)
+     - pass, 58 s (10G) and 112 s (others)
+   * - ``link_block`` stays high for at most 2 cycles plus one for every
+       ingress free answered while it is high, and the splice queue never
+       holds more than 7 of its 8 chains. Every port asks any operation,
+       and the cover task reaches a run of 2 cycles with no free.
+     - ``als_bm_alloc``, ``CELL_ADDR_W`` = 2 (four cells)
+     - smtbmc with yices
+     - proved, k-induction of depth 6
+     - pass, 13 s
+   * - Every commit request taken gives ``reference_valid`` exactly five
+       cycles later with its own head cell, as the commit stage page's
+       latency table states, whatever its verdict, copies and table state,
+       under any load: commits of every port in any cycle, schedule
+       events, table accesses and sweep steps.
      - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows)
      - abc pdr
      - proved
-     - pass, 9 s
-   * - A copy of a flow is accepted only as the first after reset or when
-       its sequence number lies 1 to W ahead of the last accepted one,
-       modulo 2^16, so no number is accepted twice, across the
-       wraparound too. A reference window per flow, moved by every accept
-       in commit order, is compared with each accept of the judge stage.
+     - pass, 49 s
+   * - A copy of a flow is accepted only when the flow is not in step
+       (the first copy after reset, after SEQ_RESYNC idle sweep visits or
+       after a table write that clears ``FS_SYNC``), or when its sequence
+       number lies 1 to W ahead of the last accepted one, modulo 2^16. No
+       number is therefore accepted twice between resynchronizations,
+       across the wraparound and for a clone that arrives after the next
+       original too. A reference window per flow, moved by every accept,
+       sweep visit and table write in the order they start, is compared
+       with each accept of the judge stage.
      - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows), 16-bit sequence
        numbers
-     - abc bmc3
-     - bounded, depth 13 from reset
-     - pass, 39 s
+     - abc pdr
+     - proved
+     - pass, 253 s
+   * - A held frame that a release event has launched on a port gives no
+       second launch request there: a later dispatch event of the same
+       flow, port and period that matches the same hold slot launches
+       nothing, as long as the slot holds that frame (it is neither given
+       up nor taken by a new frame).
+     - ``als_rfilt``, ``FLOW_W_P`` = 1 (two flows)
+     - abc pdr
+     - proved
+     - pass, 70 s
+   * - Every granted lookup is answered on ``lookup_result_valid`` exactly 8 cycles
+       (``CLS_LATENCY``) after its grant, with its own port, and a request
+       of port 8 or 9 made after ``init_done`` is granted within 8 cycles
+       of its first cycle, under any mix of requests, table commands and
+       scrub steps.
+     - ``als_cls``, full size, with the hash table, flow table and time
+       units cut (their outputs free)
+     - abc pdr
+     - proved
+     - pass, 7 s
+   * - Every counter read ends in time for TBL_STATUS.BUSY to fall within
+       ``CNT_READ_BOUND`` = 12 cycles of the edge that takes the GO write,
+       whatever the events of all 27 streams and the pulses. The command
+       starts a cycle after that edge and BUSY falls a cycle after
+       ``command_done``, so ``command_done`` must come at most 11 cycles
+       after the start.
+     - ``als_regs_counters``, full size, with the RAMs and the count
+       update cut (their outputs free)
+     - abc pdr
+     - proved
+     - pass, 34 s
 
 Each proof assumes these rules of its neighbours.
 
@@ -446,25 +664,77 @@ Each proof assumes these rules of its neighbours.
   proof covers the references. The allocator's properties are asserted
   in simulation by ``a_alloc_free_cell``, ``a_chain_in_use`` and
   ``a_free_count`` of ``als_bm_checker``.
-* Commit stage: one port asks at a time and only once the previous commit
-  has left the pipeline, no schedule event or table access comes, every
-  ready is high and the command FIFOs have room for four. The flow number
-  keeps its unused bits zero. ``a_commit_latency`` of
-  ``als_rfilt_checker`` asserts the latency in simulation for every commit
-  with no other commit or event four cycles either side.
-* Filter window: any port commits any fields, the configuration holds
-  still with W below 2^15, and no sweep pulse, schedule event or table
-  access comes, so a flow is resynchronized only by its first copy after
-  reset. The accept is observed at the judge stage's signals that
-  ``als_rfilt_checker`` also binds. ``a_accept_ahead`` there asserts in
-  simulation that an accept of a flow in step is never on and never
-  behind the last accepted number (the checker has no W).
+* Arbiter: each request is held until its grant and keeps its place in
+  or out of the tier, and ``link_block`` stays low, because its own proof
+  bounds it. Only the corollary that a network port's write never starts
+  owing a slot also assumes that a 10G port raises its next write at
+  least 8 cycles, and a 1G port at least 118 cycles, after it raised the
+  last write of a frame. ``a_tier_kept`` of ``als_bm_request_checker``,
+  bound to every ingress and egress port, asserts the first rule in
+  simulation, and ``a_wait_bound`` of ``als_bm_arbiter_checker`` the
+  bounds for every request that kept its tier and that ``link_block``
+  did not hold back. The
+  write gap is not asserted. The ingress unit tests feed frames faster
+  than line rate, and a trial assertion of it failed in six of the ten
+  tests of ``make test-ingress``, though not in
+  ``test_line_rate_receive_under_top_tier``.
+* Splice queue: an ingress holds its accounting request until the answer
+  and asks only the three operations, the frame table frees a frame only
+  when the queue held 5 or fewer chains in that cycle or in the cycle
+  before with no free then, and a link write comes only in the cycle
+  after one without ``link_block``. ``a_splice_bound`` and
+  ``a_link_block_bound`` of ``als_bm_link_block_checker`` assert the
+  properties in simulation.
+* Commit stage, filter window and hold and release: commits and events
+  come after ``init_done``, an event holds with its fields until taken,
+  ref and release readies are high, the command FIFOs have room for four,
+  and the configuration holds still with W below 2^15. Copies that ask in
+  one cycle carry the same fields, and flow numbers keep their unused bits
+  zero. Launch readiness, table requests, sweep pulses and cycle numbers
+  are free. ``a_sev_stable`` of ``als_rfilt_checker`` checks the event
+  rule in simulation. The readies, the room of four and the still
+  configuration are limits of the proofs, not rules that a checker
+  asserts, so a stalled buffer manager or a configuration change while
+  frames flow is outside them. The checker repeats the properties as
+  ``a_commit_latency`` (a lone commit), ``a_commit_reference`` (a commit
+  taken while the reference queue is empty and ``reference_ready`` stays high),
+  ``a_accept_resync``, ``a_accept_ahead`` and
+  ``a_release_then_dispatch``.
 * Queue manager: admissions come after ``init_done`` and only with room
   in the command FIFOs, a release (``enqueue_go_valid``) only for a
   written command of its FIFO, and pops only of non-empty queues. To keep
   the proof within its time, admissions go to the tracked port and one
   other, every frame is one cell, the pool reserves are zero and the
   queues' cell limits are open, so the pool is what fills a queue.
+* Buffer manager as a whole: each port asks one operation at a time
+  and holds it until its answer, writes a chaining link (held until
+  granted) before its next operation, and commits a frame only after a
+  granted charge, holding the commit until ``reference_ready``. A refused free
+  is asked again. Releases name a live frame and return at least one of
+  its references and no more. The arbiter's pick is replaced by a free
+  choice of one asking requester that ``link_block`` does not hold back,
+  which contains every grant of the real arbiter, and the allocator's
+  quota and reserve tests decide freely, because the pre-class reserves of
+  the eleven ports (28 cells) exceed the four cells and no charge would
+  pass otherwise. Cell accounting does not depend on those decisions.
+  ``a_commit_held``, ``a_drop_unreferenced`` and ``a_free_referenced`` of
+  ``als_bm_checker`` repeat the cell states in simulation, next to
+  ``a_alloc_free_cell``, ``a_chain_in_use`` and ``a_free_count`` and the
+  frame table's ``a_ftab_free_when_due``.
+* Queue manager, loss of an entry: ``a_no_lost_entry`` of
+  ``als_qm_checker`` repeats the property in simulation for all 44
+  queues.
+* Lookup engine: a request holds until its grant, and a port asks again
+  no sooner than ``CLS_REQUEST_GAP`` = 10 cycles after its grant.
+  ``a_valid_held`` and ``a_request_gap`` of ``als_cls_checker`` assert
+  both in simulation, and ``a_lookup_latency``, ``a_response_port`` and
+  ``a_fast_wait_8`` and ``_9`` repeat the properties.
+* Counter engine: one command at a time as a one-cycle pulse, only once
+  the banks are clear. Its number holds from the cycle before it and its
+  operation, which GO itself writes, from its start, both until its end.
+  ``als_regs_checker`` asserts these rules next to the read bound, which
+  it now counts as the proof does (it allowed 12 cycles from the start
+  before).
 
 The queue order proof is bounded. Its cover task reaches a push and a pop
 of the tracked queue in one cycle at step 6, the tracked queue holding the
@@ -481,6 +751,27 @@ entry handed out again reaches the head only at the end of the window. One
 more step took more than three minutes in either run. The known issues list
 this shortfall and the proofs not yet written.
 
+The times of the three queue order runs and of the buffer manager proof
+come from one run of ``make formal``'s script with only these proofs, two
+at a time, on the shared machine under heavy load, which is why the first
+two are longer than before. A third run keeps to one queue (port 10, best
+effort, the last in refill priority) with one port and type, and reaches
+depth 14. Its cover task
+shows the queue filling with the whole pool and draining twice at step 24,
+which spends the never-used pool entries and wraps the free list of the
+pool, so even this narrow run stops 10 cycles short of that sequence.
+Induction (abc pdr) on it did not finish in 16 minutes.
+
+The buffer manager proof is bounded as well and does not reach the unit's
+longest sequence at four cells. Its cover task reaches a commit with three
+references at step 15, the last release of a frame at step 16 and a cell
+of a released frame handed out again at step 21. A trial cover in which
+every cell had been referenced and freed again was not reached within 30
+steps, so the sequence that would bring all four cells, the free list and
+the splice queue through a full turn is longer than the depth of 24 that
+fits the time of ``make formal``. Induction (abc pdr) did not finish in
+16 minutes with the arbiter cut, nor in 2 minutes without it.
+
 The cell accounting of the buffer manager is proved in two parts, the
 frame table's references and the allocator's free list, so the
 allocator's free of a committed frame (``release_free_*``) is taken from
@@ -491,22 +782,82 @@ from the free list at step 16, so depth 26 checks ten more steps after
 the first reuse. It does not reach a full splice queue (``link_block``),
 class charges, quota or reserve refusals, or more than two asking ports.
 
-The filter window proof is bounded too. Its cover task reaches an accept
-across the wraparound and one exactly W ahead at step 7, so depth 13 sees
-six more cycles of commits judged one a cycle on either flow, enough for
-an original, its clone after the next original and duplicates in
-consecutive cycles. It does not
-cover a resynchronization by the sweep or a table write, or the
-hold-to-release path, because the harness sends no schedule event.
+The arbiter proof settles the calendar bounds of the buffer system page,
+with one correction made there. A request raised while its requester
+owes a slot loses the next own slot to the repay, and the egress raises
+such a request for the second word of every frame whose first read took
+a slot. The cover task shows a 10G read granted 9 and 15 cycles after it
+was raised, and a request that owed nothing granted after 8. The earlier
+trial that saw port 8's write wait 9 cycles let every port ask freely,
+so a write could start while its port owed a slot. The frame gap keeps
+network writes from doing so, at 1G unless the ingress stalled for more
+than 43 cycles first. The ``link_block`` proof covers the splice queue
+alone, with the frame table and the ports as free neighbours, so the
+page works out from it how long a run can last under frame timing.
+
+The filter window and the hold-and-release path are proved for any
+length by property-directed reachability, which finds its own invariants
+over the flow state RAM and the forwarding of stages 2 and 3, so no depth
+needs arguing. Both harnesses let every port commit in any cycle next to
+events, table accesses and sweep passes. They leave out the sweep's own
+timing (a pass is taken whenever the unit starts one) and the buffer and
+queue managers beyond the room and grants of their interface. The window
+proof checks accepts only, not that every copy inside the window is
+accepted. The integration cycle number is free in both, so it can jump
+by any amount. With such numbers a first form of the release proof,
+which followed the flow rather than the slot, failed at step 19: the
+sweep gave up the released slot, and the dispatch of the same period
+then matched the other slot, whose due period had the same low 8 bits,
+and launched that frame. The proof therefore follows the released slot.
+With cycle numbers that advance by one at each pulse, the live slots of
+a flow lie within 256 periods and a passed slot is given up by the next
+sweep pass, so two slots should not match one event, but that is
+reasoning and not proved.
+
+The window's cover task reaches an accept across the wraparound, one
+exactly W ahead, a resynchronization after idle sweep visits and a copy
+one behind the last accept refused at step 7. The release cover reaches a
+dispatch of the released slot at step 10, and the commit cover three
+commits in a row at step 9 and a reference next to a launch request and
+a release at step 11. The times of the commit stage, lookup and counter
+rows come from one later ``make formal`` on the shared machine under a
+load of about 20, in which the ten tasks of these five harnesses took
+605 s of proof time in all. The window proof took 447 s in another run
+under that load.
+
+The lookup and counter proofs cut the units that only carry data (the
+lookup engine's hash table, flow table and time units, the counter
+banks' RAMs and count update), so their outputs take any value. The
+proved properties do not read those values, and a free value stands for
+every value the real unit could give. Reaching a lookup or a counter read
+needs the reset sweep to end first (2,048 and 2,576 cycles), so each
+cover task cuts ``init_done`` or the banks' clear flag as well. Their
+covers then reach a 10G request granted after 8 cycles of waiting at step
+11 and a counter read over three banks that ends 10 cycles after
+its start at step 13. The proofs themselves start from reset and
+keep the sweep.
 
 The proofs were also run against changed copies of the RTL: a median that
 drops one value too few at k = 5, a state machine that goes from waiting
 for acknowledge to tentative at a cycle start, the command FIFO above,
 a frame table that frees only when the count is below the released
 references, and an allocator that splices the chain's head plus one, each
-failed, and so did a filter window whose lower bound compare is off by
-one, and the commit latency proof when its harness expected four cycles
-instead of five.
+failed. So did a filter window that takes an equal stored number as
+below the copy's (a duplicate accepted, step 7), a release that leaves
+its port pending (step 16), and the commit latency proof under load when
+its harness expected four cycles instead of five (step 9). The lookup
+and counter covers, with the sweep cut, reach a 10G wait of 8 cycles and
+a read of 10, so bounds one lower would fail. Those two were not run as
+changed copies.
+An arbiter that serves a 10G owner ahead of its repay failed the arbiter
+proof, with a trace from reset at step 5 in which a creditor is not
+served in its debtor's slot. An allocator whose ingress frees go into
+the splice queue up to 7 chains left the ``link_block`` proof undecided
+(its induction failed, and no trace was found within 16 cycles), which
+fails the target too. The arbiter cover task reaches waits of 8, 9 and
+15 cycles at 10G and the ``link_block`` cover a run of 2 cycles, so those
+bounds could not be one lower. The 1G and host bounds are not covered,
+because their waits are far beyond the cover depth of 24.
 
 Cover points
 ------------
@@ -535,9 +886,12 @@ clock to find the edge at which it fell.
 The hits below are those of one run of ``make coverage COVERAGE_JOBS=3
 BUILD=build/cover`` on the shared 8-core machine, which took 46 minutes
 for 69 suite runs of 397 tests, none failing. It hit 94 of the 96
-points. The two with no hit could be reached by a test and are listed as
-known misses in ``dv/coverage/known_misses.txt`` and in the known
-issues. No point is listed as unreachable.
+points. The two it missed are hit by tests written since,
+``rc_frame_held_by_pcf_window`` in ``test_top_cover`` and
+``test_compression_master_out_of_schedule`` in ``test_sync_frame``.
+Their hits below come from those two suites run alone with ``SIM=verilator
+COVERAGE=1``, not from ``make coverage``. No point is listed as
+unreachable or as a known miss.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -578,7 +932,7 @@ Corner cases of the requirements
    * - ``cover_sync_window_compression_master``
      - SYNC_WINDOW counts the compression master's frame (slot 16)
        on a switch that is not one.
-     - 0, known miss
+     - 1 (``make test-sync-frame``)
    * - ``cover_corner_buffer_full_of_best_effort``
      - A best-effort cell request within the BE quota is refused by
        the shared cells while the TT reserve has room.
@@ -855,7 +1209,7 @@ Egress classes at the guard
      - 1788
    * - ``cover_guard_rc_meets_pcf_window``
      - An RC frame held by the PCF dispatch window.
-     - 0, known miss
+     - 4381 (``make test-top-cover``)
    * - ``cover_guard_be_meets_pcf_window``
      - A BE frame held by the PCF dispatch window.
      - 2562
