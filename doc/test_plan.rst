@@ -475,9 +475,9 @@ rules that the median, state machine, frame table, lookup engine and
 counter engine proofs assume about their neighbours. A cover task
 for each harness shows
 that the situations named below are reached. The times below are those
-of one ``make formal`` with two proofs at a time on the shared machine,
-4 min 0 s in all. The arbiter and splice queue proofs and their cover
-tasks, run alone the same way, took 245 s of proof time, about 2 min.
+of the runs made while each harness was written, on a shared and
+heavily loaded machine. The last ``make formal``, on commit e402b52 with
+four proofs at a time, passed all 31 tasks in 6 min 40 s.
 
 .. list-table::
    :header-rows: 1

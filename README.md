@@ -28,6 +28,9 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 
 ## Features
 
+- XGMII uplinks at full line rate: frames start in lane 0 or lane 4 with
+  a deficit idle count (gaps of 9 to 15 bytes, 12 on average), and every
+  received gap of five bytes or more is taken.
 - Store-and-forward switching with a shared buffer of 2,048 cells, one
   single-port 256-bit buffer word per core cycle, and a 40-slot calendar
   that carries every port at line rate.
@@ -59,49 +62,59 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Target | Measured | Limit | Make target |
 | --- | --- | --- | --- |
 | TT launch error, every 1G port under 90% best-effort load | 4.71 ns (240 launches) | 8.0 ns (one port cycle) | `make test-top-targets` |
-| TT launch error, every 10G port under 90% best-effort load | 3.16 ns (60 launches) | 6.4 ns (one port cycle) | `make test-top-targets` |
-| Race clone start after the original's last byte, idle 1G / 10G port | 59.9 / 56.5 core cycles | 64 core cycles | `make test-top-targets` |
+| TT launch error, every 10G port under 90% best-effort load | 1.66 ns (60 launches) | 6.4 ns (one port cycle) | `make test-top-targets` |
+| Race clone start after the original's last byte, idle 1G / 10G port, TT frames ending together | 59.9 / 56.5 core cycles | 64 core cycles | `make test-top-targets` |
+| Race clone start, 64-byte and 1,522-byte originals from a 1G and a 10G port, every other port and the host sending minimum frames, idle 1G / 10G port | 58.3 / 54.8 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
-| Release delivery error | 0.28 port cycles | 1 port cycle | `make test-top-targets` |
+| Release delivery error | 0.22 port cycles | 1 port cycle | `make test-top-targets` |
+| 10G port to 10G port at line rate, minimum and mixed frames | no drop, every gap 9 to 15 bytes with a running average of 12, egress within 4 frames of ingress (600 and 250 frames a direction; 2,000 with `ALS_XGMII_LONG=1`) | line rate | `make test-top-xgmii` |
+| XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.1% of Verilator's points (6,374 of 6,384 lines, 2,562 of 2,585 branches) | 90% / 90% | `make coverage` |
-| Cover points of the test plan | 94 of 96 hit; two are missed, reachable by a test not yet written, and listed as known misses | every point hit, or unreachable with its reason | `make coverage` |
-| Formal proofs on reduced units | 16 of 16 tasks pass: four properties proved for any length, three bounded (queue order at 11 and 12 cycles, allocator at 26, filter window at 13), with their covers | every task proved, or its bound reached and argued | `make formal` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.1% of Verilator's points (6,374 of 6,384 lines, 2,562 of 2,585 branches) on commit 0cb7706; not rerun on this release's RTL | 90% / 90% | `make coverage` |
+| Cover points of the test plan | 94 of 96 hit on commit 0cb7706; the two missed then now have tests, and each was shown hit on Verilator with its own suite, but `make coverage` was not rerun on this release's RTL | every point hit, or unreachable with its reason | `make coverage` |
+| Formal proofs on reduced units | 31 of 31 tasks pass in 6 min 40 s, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits and splice queue bound proved for any length; queue order (11, 12 and 14 cycles), the allocator (26) and the buffer manager as a whole (24) bounded below their longest sequence (known issues) | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Whole top, synthesis, slow corner | 106,443 flip-flops, 217,791 um2; every clock met with the tenth of its period in hand (core 55.1 ps beyond it) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
-| Each unit alone, synthesis, slow corner | every unit but `als_timing` keeps the tenth; `als_timing` is 30.4 ps short of it | a tenth in hand | `make synth` |
+| Whole top, synthesis, slow corner | 105,792 flip-flops, 217,639 um2; core -34.4 ps and xgmii8_tx -29.7 ps short of the tenth, every other clock met (known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
+| Each unit alone, synthesis, slow corner | every unit keeps the tenth (least `als_timing`, 27.1 ps beyond it) | a tenth in hand | `make synth` |
+| Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 2,034.2 ps in hand | met | `make synth`, `make pnr` |
 | Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | all three pass against the model, which leaves some refusals near a cell limit to the switch (known issues), on commit 0cb7706 | pass | `make test-top-random-long` |
+| Long random traffic, three seeds of 2.5 ms or more | seed 101 passes; seeds 202 and 303 fail against the model and were not traced (known issues), on commit 625d712 | pass | `make test-top-random-long` |
 
-The simulation, coverage, formal, mutant and synthesis figures above
-come from one run of `.ci/run` and one of `make synth` on commit 0cb7706,
-whose RTL is this release's.
+The simulation and mutant figures above come from one run of `.ci/run`
+on commit 4798176 in a clean clone, the formal figures and the synthesis
+figures from one run each of `make formal` and `make synth` on commit
+e402b52, whose RTL is this release's (the later commits change only tests
+and documents). Coverage and cover points were last measured on the
+RTL before this release's changes and are marked so; `make coverage` is
+part of CI.
 
-Every unit was laid out alone by `make pnr`, on the last commit that
-changed its RTL, which is the final RTL of every unit. Slacks are in ps
-beyond the tenth of each period that the constraints keep as
-uncertainty; every net was routed with no router DRC violation, and
-every routed netlist was proved equal to its RTL.
+Every unit was laid out alone by `make pnr`. The port blocks,
+`als_timing` and `als_sync` were laid out on commit e402b52; the other
+units on earlier commits, since which their RTL changed only in signal
+names between units and in comments. Slacks are in ps beyond the tenth
+of each period that the constraints keep as uncertainty; every net was
+routed with no router DRC violation, and every routed netlist was proved
+equal to its RTL.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold |
 | --- | --- | --- | --- | --- | --- |
 | `als_cls` | 30,663 | 588.2 | 55.3 | 1,006.3 | 17.9 |
 | `als_bufsys` | 140,799 | 20.0 | 65.2 | 848.2 | 22.5 |
-| `als_port_1g` | 14,534 | 1,312.2 | 61.6 | 1,621.9 | 23.3 |
-| `als_port_10g` | 25,217 | 1,188.9 | 59.6 | 1,568.0 | 24.1 |
+| `als_port_1g` | 14,926 | 1,316.0 | 59.2 | 1,625.2 | 22.9 |
+| `als_port_10g` | 26,267 | 1,234.8 | 60.9 | 1,590.8 | 23.2 |
 | `als_regs` | 75,051 | 703.2 | 51.8 | 1,095.7 | 12.2 |
 | `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 |
 | `als_fwd` | 76,526 | 87.2 | 55.8 | 867.8 | 17.0 |
-| `als_timing` | 108,901 | 445.6 | 41.5 | 938.2 | 15.1 |
-| `als_sync` | 21,853 | 354.7 | 46.5 | 1,179.0 | 11.7 |
+| `als_timing` | 109,844 | 313.9 | 44.0 | 866.2 | 14.9 |
+| `als_sync` | 21,496 | 311.5 | 40.2 | 1,164.0 | 12.4 |
 
 Launch errors are measured against a time origin read from the cluster
 time register, to its 1 ns resolution. The synthesis page gives every
 unit's figures, for synthesis and for layout, with the commit each row
 was measured on. Every unit goes through layout whole, at the full sizes
 of the design; the three units past 40,000 cells (`als_bufsys`,
-`als_regs`, `als_timing`) took 2.5 to 9.8 minutes each in the router, so
+`als_regs`, `als_timing`) took 2.5 to 10.3 minutes each in the router, so
 none was reduced or split. The layout reads copies of the RAM macros' LEF views in
 which the M4 supply shapes are kept 0.1 um off the pins, because the
 platform's views put every wire into a pin in DRC violation (synthesis
