@@ -47,6 +47,16 @@ def rate_word(period_ps):
     return (period_ps << 32) // 1000
 
 
+def xgmii_start_ps(frame, period):
+    """Start of an XGMII frame at the pins, from the sink's stamps."""
+    # The sink takes the lane offset of a start from the time since the
+    # clock edge it saw last, which is wrong for the first word after idle,
+    # so the start is taken from the first frame byte.
+    if frame.sim_time_sfd is not None:
+        return frame.sim_time_sfd - XGMII_LANE_PS * 8 - period
+    return frame.sim_time_start - period
+
+
 class Seen:
     """One frame seen on an egress port."""
 
@@ -257,11 +267,7 @@ class AlsEnv:
             if port < P["FIRST_XGMII_PORT"]:
                 frames_seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok))
                 continue
-            # The XGMII sink takes the lane offset of a start from the time
-            # since the clock edge it saw last, which is wrong for the first
-            # word after idle, so the start is taken from the first frame byte.
-            if frame.sim_time_sfd is not None:
-                start = frame.sim_time_sfd - XGMII_LANE_PS * 8 - period
+            start = xgmii_start_ps(frame, period)
             end = frame.sim_time_end - period if frame.sim_time_end is not None else None
             frames_seen.append(Seen(port, body[:-4], start, error, fcs_ok=ok, end_ps=end,
                                     start_lane=frame.start_lane))

@@ -11,7 +11,7 @@ from cocotbext.eth import XgmiiSink
 
 from top_common import (HOST, ICYCLE_NS, P, add_tt_flow, am, frames, load_schedule, station,
                         tt_frame)
-from als_env import CORE_PS, port_period_ps
+from als_env import CORE_PS, port_period_ps, xgmii_start_ps
 import sync_model as sm
 from sync_common import AW, CD, D, master_config, pcf_wire
 from sync_masters import MasterBench, SwitchEnv, SyncAccess
@@ -41,12 +41,7 @@ class LinkMonitor:
             frame = await sink.recv()
             body = bytes(frame.data)[8:]
             ok = len(body) >= 4 and body[-4:] == frames.fcs(body[:-4])
-            # The sink's own start stamp is wrong for a lane-4 start after
-            # idle, so the start is taken from the first frame byte
-            start = frame.sim_time_start - LINK_PS
-            if frame.sim_time_sfd is not None:
-                start = frame.sim_time_sfd - 8 * (LINK_PS // 8) - LINK_PS
-            self.frames[name].append((start, body[:-4], ok))
+            self.frames[name].append((xgmii_start_ps(frame, LINK_PS), body[:-4], ok))
 
     def pcfs(self, name):
         return [(t, sm.Pcf.parse(d)) for t, d, ok in self.frames[name]
