@@ -8,6 +8,8 @@ import fcntl
 import hashlib
 import json
 import os
+import re
+import shutil
 import subprocess
 import sys
 import time
@@ -52,6 +54,12 @@ def cocotb_env(args, build):
     env["PYTHONPATH"] = os.pathsep.join(paths)
     if args.testcase:
         env["COCOTB_TEST_FILTER"] = args.testcase
+    elif args.case:
+        names = "|".join(re.escape(name) for name in args.case)
+        env["COCOTB_TEST_FILTER"] = rf"\.(?:{names})$"
+    elif args.except_case:
+        names = "|".join(re.escape(name) for name in args.except_case)
+        env["COCOTB_TEST_FILTER"] = rf"^[^.]+\.(?!(?:{names})$)"
     for item in args.env:
         key, _, value = item.partition("=")
         env[key] = value
@@ -131,10 +139,54 @@ def model_is_current(model, options, binary):
     return stamp == model_stamp(options, sorted(stamp.get("files", {})))
 
 
+def compile_cached(folder, command):
+    """Compiler launcher for Verilator's makefile. Every model compiles the
+    same runtime (Verilator's library and cocotb's main), so a source from
+    outside the model folder is compiled once for each preprocessed text,
+    compiler and flags, and its object is copied into every later model."""
+    model = Path.cwd().resolve()
+    source = Path(command[-1]).resolve()
+    if "-c" not in command or "-o" not in command or source.is_relative_to(model):
+        return subprocess.run(command).returncode
+    output = Path(command[command.index("-o") + 1])
+    depend = output.with_suffix(".d")
+    kept = [arg for index, arg in enumerate(command)
+            if arg not in ("-c", "-MMD") and command[index - 1] != "-o" and arg != "-o"]
+    text = subprocess.run(kept + ["-E"], capture_output=True)
+    if text.returncode != 0:
+        return subprocess.run(command).returncode
+    version = subprocess.run([command[0], "--version"], capture_output=True).stdout
+    digest = hashlib.sha256(json.dumps(kept[:-1]).encode() + version + text.stdout).hexdigest()
+    cached = Path(folder) / f"{source.stem}-{digest[:24]}"
+    if not (cached.with_suffix(".o").exists() and cached.with_suffix(".d").exists()):
+        proc = subprocess.run(command)
+        if proc.returncode != 0:
+            return proc.returncode
+        cached.parent.mkdir(parents=True, exist_ok=True)
+        for built, suffix in ((depend, ".d"), (output, ".o")):
+            temporary = cached.with_suffix(f"{suffix}.{os.getpid()}")
+            shutil.copyfile(built, temporary)
+            os.replace(temporary, cached.with_suffix(suffix))
+        return 0
+    shutil.copyfile(cached.with_suffix(".d"), depend)
+    shutil.copyfile(cached.with_suffix(".o"), output)
+    return 0
+
+
+def make_flags():
+    """The calling make's job server, without its variables, so that the
+    model's compile takes its slots from the same pool as the other runs."""
+    words = os.environ.get("MAKEFLAGS", "").split()
+    if "--" in words:
+        words = words[:words.index("--")]
+    kept = [word for word in words if word.startswith(("-j", "--jobserver-auth="))]
+    return " ".join(kept) if any(w.startswith("--jobserver-auth=") for w in kept) else ""
+
+
 def build_model(args, sources, incdirs, model, binary, options, jobs):
     libs = cocotb_tools.config.libs_dir
     main_cpp = cocotb_tools.config.share_dir / "lib" / "verilator" / "verilator.cpp"
-    cmd = ["verilator", "--cc", "--exe", "--build", "-j", str(jobs), "-Mdir", str(model),
+    cmd = ["verilator", "--cc", "--exe", "-Mdir", str(model),
            "--top-module", args.top, "--vpi", "--prefix", "Vtop",
            "-o", binary.name, "--timescale", "1ns/1ps",
            "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator"]
@@ -154,17 +206,28 @@ def build_model(args, sources, incdirs, model, binary, options, jobs):
     cmd += [f"-G{p}" for p in args.param]
     cmd += [str(main_cpp)] + sources
 
-    # The model is compiled with Verilator's own flags and job count. The
-    # caller's CFLAGS and the like could bring in -march=native, and make's
-    # MAKEFLAGS would hand down its variables and job server.
+    # The model is compiled with Verilator's own flags. The caller's CFLAGS
+    # and the like could bring in -march=native, and make's variables would
+    # reach Verilator's makefile, so only the job server is handed down;
+    # without one the compile takes ALS_VERILATOR_JOBS jobs.
     env = {k: v for k, v in os.environ.items()
            if k not in ("CFLAGS", "CXXFLAGS", "CPPFLAGS", "LDFLAGS", "MAKEFLAGS", "MFLAGS")}
+    compile_cmd = ["make", "-C", str(model), "-f", "Vtop.mk"]
+    env["OBJCACHE"] = f"{sys.executable} {Path(__file__).resolve()} --compile-cache " \
+        f"{model.parent / 'objects'}"
+    if make_flags():
+        env["MAKEFLAGS"] = make_flags()
+    else:
+        compile_cmd.append(f"-j{jobs}")
     (model / "stamp.json").unlink(missing_ok=True)
     start = time.monotonic()
     with open(model / "build.log", "w") as log:
-        log.write(" ".join(cmd) + "\n")
-        log.flush()
-        proc = subprocess.run(cmd, env=env, stdout=log, stderr=subprocess.STDOUT)
+        for step in (cmd, compile_cmd):
+            log.write(" ".join(step) + "\n")
+            log.flush()
+            proc = subprocess.run(step, env=env, stdout=log, stderr=subprocess.STDOUT)
+            if proc.returncode != 0:
+                break
     if proc.returncode != 0 or not binary.exists():
         print(f"Verilator build failed; see {model}/build.log", file=sys.stderr)
         return False
@@ -201,6 +264,9 @@ def run_verilator(args, sources, incdirs, build):
                 return 1
         fcntl.flock(lock, fcntl.LOCK_SH)
     print(f"model {model}")
+    if args.build_only:
+        lock.close()
+        return 0
 
     libpython = subprocess.check_output(["cocotb-config", "--libpython"], text=True).strip()
     env = cocotb_env(args, build)
@@ -242,6 +308,8 @@ def count_results(path, known):
 
 
 def main():
+    if len(sys.argv) > 3 and sys.argv[1] == "--compile-cache":
+        sys.exit(compile_cached(sys.argv[2], sys.argv[3:]))
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--sim", choices=["poppy", "verilator"], default="poppy")
     parser.add_argument("--top", required=True)
@@ -255,7 +323,13 @@ def main():
     parser.add_argument("--env", action="append", default=[])
     parser.add_argument("--build", required=True)
     parser.add_argument("--seed", type=int, default=1)
-    parser.add_argument("--testcase", default="")
+    parser.add_argument("--testcase", default="", help="regular expression of the tests to run")
+    parser.add_argument("--case", action="append", default=[],
+                        help="run this test; every one named must run (repeatable)")
+    parser.add_argument("--except-case", action="append", default=[],
+                        help="run every test but this one (repeatable)")
+    parser.add_argument("--build-only", action="store_true",
+                        help="build the shared Verilator model and run nothing")
     parser.add_argument("--coverage", action="store_true",
                         default=os.environ.get("ALS_COVERAGE", "") not in ("", "0"),
                         help="Verilator line coverage (also ALS_COVERAGE=1)")
@@ -274,11 +348,17 @@ def main():
         read_filelist(f, sources, incdirs)
     sources += [str(Path(s).resolve()) for s in args.source]
     build = Path(args.build).resolve()
+    if args.build_only:
+        if args.sim != "verilator":
+            sys.exit("--build-only builds a Verilator model (--sim verilator)")
+        sys.exit(run_verilator(args, sources, incdirs, build))
     build.mkdir(parents=True, exist_ok=True)
     results = build / "results.xml"
     if results.exists():
         results.unlink()
 
+    if sum(map(bool, (args.testcase, args.case, args.except_case))) > 1:
+        sys.exit("give only one of --testcase, --case and --except-case")
     if args.gates and args.sim != "poppy":
         sys.exit("gate netlists run on the default simulator only")
     if args.coverage and args.sim != "verilator":
@@ -290,6 +370,13 @@ def main():
         rc = 1
     counts = count_results(results, set(args.known_fail))
     passed = counts["tests"] - counts["failed"] - counts["skipped"] - counts["known"]
+    ran = {case.get("name") for case in ET.parse(results).getroot().iter("testcase")} \
+        if results.exists() else set()
+    for name in args.case:
+        if name not in ran:
+            # A renamed or deleted test must leave its make target's list
+            print(f"FAILED: {name} did not run")
+            counts["failed"] += 1
     if rc != 0 and counts["tests"] and not counts["failed"]:
         # Every test passed but the simulator failed an assertion or stopped
         # with an error: the run counts as one failure

@@ -17,15 +17,17 @@ export ALS_COVERAGE = $(COVERAGE)
 export ALS_VERILATOR_MODELS = $(VERILATOR_MODELS)
 export ALS_SUITE = $@
 
-# Every suite of make test on Verilator with coverage, then the merged
-# report in $(BUILD)/coverage, which fails below the line or branch target
-# and on a cover point never hit that is listed neither as unreachable nor
-# as a known miss
+# Every run of make test (COVERAGE_SUITES, a whole suite or a part of
+# one) on Verilator with coverage, then the merged report in
+# $(BUILD)/coverage, which fails on a run that left no record, below the
+# line or branch target and on a cover point never hit that is listed
+# neither as unreachable nor as a known miss
 COVERAGE_JOBS ?= 4
+COVERAGE_SUITES ?= $(TEST_SUITES)
 COVERAGE_TARGET = 90
 COVERAGE_RUNS = $(BUILD)/coverage/runs
 COVERAGE_CMD = $(PYTHON) tools/coverage.py --runs $(COVERAGE_RUNS) --out $(BUILD)/coverage \
-	--exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) --suites "$(TEST_SUITES)" \
+	--exclude dv/coverage/exclude.txt --target $(COVERAGE_TARGET) --suites "$(COVERAGE_SUITES)" \
 	--unreachable dv/coverage/unreachable.txt --known-misses dv/coverage/known_misses.txt \
 	--checkers dv/checkers
 
