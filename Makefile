@@ -37,16 +37,17 @@ synth:
 pnr:
 	$(PNR_CMD); status=$$?; $(GATE_CMD) && exit $$status
 
-test: $(TEST_SUITES)
+test: $(TEST_JOBS)
 
 model:
 	bash model/run.sh
 
-# Runs go on after a failure, so the report counts every suite that ran
+# Runs go on after a failure, so the report counts every suite that ran.
+# An empty COVERAGE_JOBS takes the job slots of the calling make -j.
 coverage:
 	rm -rf $(BUILD)/coverage
-	-$(MAKE) -k -O -j$(COVERAGE_JOBS) $(TEST_SUITES) SIM=verilator COVERAGE=1 \
-	  BUILD=$(COVERAGE_RUNS) VERILATOR_MODELS=$(VERILATOR_MODELS)
+	-$(MAKE) -k -O $(if $(COVERAGE_JOBS),-j$(COVERAGE_JOBS)) $(VERILATOR_FIRST) $(TEST_JOBS) \
+	  SIM=verilator COVERAGE=1 BUILD=$(COVERAGE_RUNS) VERILATOR_MODELS=$(VERILATOR_MODELS)
 	$(COVERAGE_CMD)
 
 mutants:
@@ -56,6 +57,21 @@ mutants:
 .PHONY: formal
 formal:
 	$(PYTHON) dv/formal/run_formal.py --build $(BUILD)/formal --jobs $(FORMAL_JOBS)
+
+# Every step of CI side by side in one pool of jobs (make -j ci), the
+# simulator runs, the Verilator builds and runs, the mutants and the
+# proofs alike. Each step keeps its own log and exit status in $(BUILD)/ci.
+CI_STEPS = coverage test formal mutants lint elab
+CI_FLAGS_test = -k -O
+CI_FLAGS_coverage = COVERAGE_JOBS=
+CI_FLAGS_lint = -O
+.PHONY: ci $(addprefix ci-,$(CI_STEPS))
+ci: $(addprefix ci-,$(CI_STEPS))
+
+$(addprefix ci-,$(CI_STEPS)): ci-%:
+	@mkdir -p $(BUILD)/ci
+	+@$(MAKE) --no-print-directory $(CI_FLAGS_$*) $* > $(BUILD)/ci/$*.log 2>&1; \
+	  status=$$?; echo $$status > $(BUILD)/ci/$*.status; exit $$status
 
 clean:
 	rm -rf $(BUILD)

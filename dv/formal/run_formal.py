@@ -6,9 +6,42 @@ import concurrent.futures
 import os
 import subprocess
 import sys
+import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+
+
+class JobSlots:
+    """Job slots of the calling make -j, so that the proofs share its pool
+    of jobs; one slot is ours already. Without a job server, COUNT slots."""
+
+    def __init__(self, count):
+        self.fifo = None
+        words = os.environ.get("MAKEFLAGS", "").split()
+        for word in words[:words.index("--")] if "--" in words else words:
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+        self.own = threading.Semaphore(1 if self.fifo is not None else count)
+
+    def take(self):
+        while True:
+            if self.own.acquire(blocking=False):
+                return None
+            if self.fifo is not None:
+                try:
+                    token = os.read(self.fifo, 1)
+                    if token:
+                        return token
+                except BlockingIOError:
+                    pass
+            time.sleep(0.2)
+
+    def give(self, token):
+        if token is None:
+            self.own.release()
+        else:
+            os.write(self.fifo, token)
 
 
 def read_table(path):
@@ -56,7 +89,8 @@ def run(build, sby, task, limit):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="build/formal")
-    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--jobs", type=int, default=2,
+                        help="proofs at once, when no make -j hands down its slots")
     parser.add_argument("--table", default=os.path.join(HERE, "proofs.tsv"))
     parser.add_argument("names", nargs="*", help="run only these sby files")
     args = parser.parse_args()
@@ -69,8 +103,21 @@ def main():
     if not rows:
         sys.exit("no proof selected")
 
-    with concurrent.futures.ThreadPoolExecutor(args.jobs) as pool:
-        results = list(pool.map(lambda row: run(build, *row), rows))
+    # The proofs with the longest time-outs start first; the summary keeps
+    # the table's order
+    slots = JobSlots(args.jobs)
+
+    def run_in_slot(row, token):
+        try:
+            return run(build, *row)
+        finally:
+            slots.give(token)
+
+    futures = {}
+    with concurrent.futures.ThreadPoolExecutor(len(rows)) as pool:
+        for index in sorted(range(len(rows)), key=lambda index: -rows[index][2]):
+            futures[index] = pool.submit(run_in_slot, rows[index], slots.take())
+    results = [futures[index].result() for index in range(len(rows))]
 
     lines = [f"{name:32s} {status:8s} {seconds:7.1f} s" for name, status, seconds, _ in results]
     failed = [log for _, status, _, log in results if status != "PASS"]

@@ -10,10 +10,44 @@ import os
 import shutil
 import subprocess
 import sys
+import threading
+import time
 from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 HERE = Path(__file__).resolve().parent
+
+
+class JobSlots:
+    """Job slots of the calling make -j, so that the mutants share its pool
+    of jobs; one slot is ours already. Without a job server, COUNT slots."""
+
+    def __init__(self, count):
+        self.fifo = None
+        words = os.environ.get("MAKEFLAGS", "").split()
+        for word in words[:words.index("--")] if "--" in words else words:
+            if word.startswith("--jobserver-auth=fifo:"):
+                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
+        self.own = threading.Semaphore(1 if self.fifo is not None else count)
+
+    def take(self):
+        while True:
+            if self.own.acquire(blocking=False):
+                return None
+            if self.fifo is not None:
+                try:
+                    token = os.read(self.fifo, 1)
+                    if token:
+                        return token
+                except BlockingIOError:
+                    pass
+            time.sleep(0.2)
+
+    def give(self, token):
+        if token is None:
+            self.own.release()
+        else:
+            os.write(self.fifo, token)
 
 
 def load_rows(table):
@@ -77,8 +111,13 @@ def run_one(row, build, seed, limit):
     suite, _, case = row["test"].partition(":")
     cmd = ["make", "-s", f"test-{suite}", f"RTL={work / 'rtl'}", f"BUILD={work}",
            f"SEED={seed}", f"TESTCASE={case}"]
+
+    # The first failing test decides the row, so the cases after it are
+    # not run
+    env = dict(os.environ, COCOTB_MAX_FAILURES="1")
     with open(work / "run.log", "w") as log:
-        proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True)
+        proc = subprocess.Popen(cmd, stdout=log, stderr=subprocess.STDOUT, start_new_session=True,
+                                env=env)
         try:
             proc.wait(timeout=limit)
         except subprocess.TimeoutExpired:
@@ -99,7 +138,9 @@ def main():
     parser.add_argument("--enabled", default=str(HERE / "enabled_units.txt"))
     parser.add_argument("--build", default="build/mutants")
     parser.add_argument("--seed", default="1")
-    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2,
+                        help="cores, for half as many mutants at once when no make -j "
+                        "hands down its slots")
     parser.add_argument("--only", action="append", default=[], help="run just these ids")
     parser.add_argument("--limit", type=int, default=600, help="wall-clock seconds a mutant")
     args = parser.parse_args()
@@ -128,8 +169,17 @@ def main():
         sys.exit(1)
     build = Path(args.build).resolve()
     build.mkdir(parents=True, exist_ok=True)
-    with ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        results = list(pool.map(lambda r: run_one(r, build, args.seed, args.limit), chosen))
+    slots = JobSlots(max(1, args.jobs // 2))
+
+    def run_in_slot(row, token):
+        try:
+            return run_one(row, build, args.seed, args.limit)
+        finally:
+            slots.give(token)
+
+    with ThreadPoolExecutor(max_workers=max(1, len(chosen))) as pool:
+        futures = [pool.submit(run_in_slot, row, slots.take()) for row in chosen]
+    results = [future.result() for future in futures]
     killed = 0
     for row, verdict, note in results:
         print(f"mutant {row['id']} {row['place']} [{row['test']}]: {verdict} {note}".rstrip())

@@ -141,9 +141,12 @@ every figure that is missed.
 
 `make test SIM=verilator` runs the same tests in Verilator. CI runs
 `.ci/run`, which installs the Python packages of `dv/requirements.txt` and
-runs `make lint`, `make elab`, `make mutants`, `make test`, `make
-coverage` and `make formal`. The tools behind these targets and their
-versions are in `tools/README.rst`.
+then runs `make lint`, `make elab`, `make mutants`, `make test`, `make
+coverage` and `make formal` side by side as `make -j ci`. The steps share
+one pool of jobs, one job a core, and each keeps its own log, exit status
+and summary line in `build/ci`. The longest suites run as several make
+targets of a few cases each (`dv/README.rst`), the longest first. The
+tools behind these targets and their versions are in `tools/README.rst`.
 
 ## Layout
 
