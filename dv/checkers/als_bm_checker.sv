@@ -606,6 +606,141 @@ bind als_bm_alloc als_bm_link_block_checker u_link_block_checker (
     .acc_op      (acc_op)
 );
 
+// Free cells of the allocator, as in the formal proofs of the buffer
+// manager. The free count with its pending change equals the cells not yet
+// used, in the supply queue, on the free list and in the splice queue, and
+// the pending change is the frame table's free of the cycle before plus
+// the answer of this cycle.
+module als_bm_free_checker #(
+    parameter int CELL_ADDR_W = 11
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [11:0] free_cells,
+    input logic [8:0] pending_free,
+    input logic [CELL_ADDR_W:0] fresh_next,
+    input logic [2:0] supply_count,
+    input logic [1:0] supply_read,
+    input logic [1:0] supply_write,
+    input logic [11:0] list_length,
+    input logic pop_pending,
+    input logic pop_keep,
+    input logic [3:0] splice_count,
+    input logic [2:0] splice_read,
+    input logic [2:0] splice_write,
+    input logic [39:0] splice_cells,
+    input logic release_free_valid,
+    input logic [4:0] release_free_cells,
+    input logic [10:0] acc_done,
+    input logic [1:0] acc_result,
+    input logic [21:0] acc_op,
+    input logic [54:0] acc_cells,
+    input logic [10:0] acc_req,
+    input logic [11*CELL_ADDR_W-1:0] acc_head,
+    input logic [11*CELL_ADDR_W-1:0] acc_tail,
+    input logic operation_valid,
+    input logic [3:0] operation_port,
+    input logic operation_free,
+    input logic [CELL_ADDR_W-1:0] operation_head,
+    input logic [CELL_ADDR_W-1:0] operation_tail,
+    input logic [4:0] operation_cells
+);
+  `ALS_ARM(clk, rst_n)
+
+  localparam int CELLS = 1 << CELL_ADDR_W;
+
+  int queued;
+  int answer_change;
+  logic [4:0] released_cells;
+
+  always_comb begin
+    queued = CELLS - int'(fresh_next) + int'(supply_count) + int'(list_length);
+    for (int i = 0; i < 8; i++) begin
+      if (i < int'(splice_count)) queued += int'(splice_cells[((int'(splice_read) + i) % 8)*5+:5]);
+    end
+    answer_change = 0;
+    for (int p = 0; p < 11; p++) begin
+      if (acc_done[p] && acc_result == 2'd0 && acc_op[2*p+:2] == 2'd0) answer_change = -1;
+      if (acc_done[p] && acc_result == 2'd0 && acc_op[2*p+:2] == 2'd2) answer_change = int'(acc_cells[5*p+:5]);
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) released_cells <= 5'd0;
+    else released_cells <= release_free_valid ? release_free_cells : 5'd0;
+  end
+
+  a_free_queued :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      int'(free_cells) + int'($signed(pending_free)) == queued);
+  a_pending_free :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      int'($signed(pending_free)) == int'(released_cells) + answer_change);
+  a_supply_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      supply_count <= 3'd4 && supply_write == supply_read + supply_count[1:0]);
+  a_splice_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      splice_write == splice_read + splice_count[2:0]);
+  a_list_length :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      int'(list_length) <= CELLS && int'(fresh_next) <= CELLS && (!pop_keep || pop_pending && list_length != 0));
+
+  // The decided operation is still the request of its port
+  a_operation_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      operation_valid |-> operation_port < 4'd11 && acc_req[operation_port] && !acc_done[operation_port] &&
+      operation_free == (acc_op[2*operation_port+:2] == 2'd2) &&
+      operation_head == acc_head[CELL_ADDR_W*operation_port+:CELL_ADDR_W] &&
+      operation_tail == acc_tail[CELL_ADDR_W*operation_port+:CELL_ADDR_W] &&
+      operation_cells == acc_cells[5*operation_port+:5]);
+
+endmodule
+
+bind als_bm_alloc als_bm_free_checker #(
+    .CELL_ADDR_W(CELL_ADDR_W)
+) u_free_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .free_cells        (free_cells),
+    .pending_free      (pending_free),
+    .fresh_next        (fresh_next),
+    .supply_count      (supply_count),
+    .supply_read       (supply_read),
+    .supply_write      (supply_write),
+    .list_length       (list_length),
+    .pop_pending       (pop_pending),
+    .pop_keep          (pop_keep),
+    .splice_count      (splice_count),
+    .splice_read       (splice_read),
+    .splice_write      (splice_write),
+    .splice_cells      ({
+      splice_cells[7],
+      splice_cells[6],
+      splice_cells[5],
+      splice_cells[4],
+      splice_cells[3],
+      splice_cells[2],
+      splice_cells[1],
+      splice_cells[0]
+    }),
+    .release_free_valid(release_free_valid),
+    .release_free_cells(release_free_cells),
+    .acc_done          (acc_done),
+    .acc_result        (acc_result),
+    .acc_op            (acc_op),
+    .acc_cells         (acc_cells),
+    .acc_req           (acc_req),
+    .acc_head          (acc_head),
+    .acc_tail          (acc_tail),
+    .operation_valid   (operation_valid),
+    .operation_port    (operation_port),
+    .operation_free    (operation_free),
+    .operation_head    (operation_head),
+    .operation_tail    (operation_tail),
+    .operation_cells   (operation_cells)
+);
+
 // Line-rate bounds of the port FIFOs: no transmit FIFO runs dry inside a
 // frame and no receive FIFO is full when a beat is due. They are bound from
 // here rather than from the port checkers because they hold only with the
@@ -662,7 +797,12 @@ module als_bm_ftab_reference_checker #(
     input logic [CELL_ADDR_W-1:0] release_free_head,
     input logic [CELL_ADDR_W-1:0] release_free_tail,
     input logic [            4:0] release_free_cells,
-    input logic [            1:0] release_free_class
+    input logic [            1:0] release_free_class,
+    input logic                   rmw_busy,
+    input logic [CELL_ADDR_W-1:0] rmw_head,
+    input logic [            4:0] rmw_subtract,
+    input logic [           22:0] entry_read_data,
+    input logic [            3:0] splice_count
 );
 
   `ALS_ARM(clk, rst_n)
@@ -732,6 +872,13 @@ module als_bm_ftab_reference_checker #(
   a_ftab_free_when_due :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       release_free_valid == free_due && (!release_free_valid || release_free_head == due_head));
+  a_ftab_entry_read :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      rmw_busy |-> entry_read_data[22:18] == left[rmw_head] + rmw_subtract &&
+      entry_read_data[CELL_ADDR_W-1:0] == tail[rmw_head] && entry_read_data[15:11] == cells[rmw_head] &&
+      entry_read_data[17:16] == frame_class[rmw_head]);
+  a_ftab_splice_room :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) rmw_busy |-> splice_count <= 4'd6);
   a_ftab_free_fields :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       freeing |-> release_free_tail == tail[freeing_head] &&

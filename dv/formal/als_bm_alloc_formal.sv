@@ -1,5 +1,6 @@
 // Formal harness of the cell allocator: two ingress ports build frames of
-// up to three cells and free them, against a ghost flag per cell
+// up to three cells and free them, against a ghost flag per cell. The
+// invariants at the end place every cell, so k-induction closes.
 module als_bm_alloc_formal #(
     parameter CELL_ADDR_W = 3
 ) (
@@ -168,6 +169,8 @@ module als_bm_alloc_formal #(
     end
   end
 
+  wire dropping = (done[0] && asking_op[0] == ACC_FREE) || (done[1] && asking_op[1] == ACC_FREE);
+  wire [1:0] freeing_side = {done[1] && asking_op[1] == ACC_FREE, done[0] && asking_op[0] == ACC_FREE};
   wire handed_out = (done[0] || done[1]) && ok &&
       asking_op[done[0] ? 0 : 1] == ACC_STEP;
   wire [TABLE_CELLS-1:0] handed_cell = {{(TABLE_CELLS - 1) {1'b0}}, 1'b1} << acc_cell;
@@ -270,6 +273,266 @@ module als_bm_alloc_formal #(
   always @(posedge clk) begin
     if (rst_n && quiet >= 3'd3) begin
       assert (status_free_cells == ghost_free);
+    end
+  end
+
+  // Inductive invariants. Every cell sits in exactly one place: not yet
+  // used, in the supply queue, on the free list, in a chain of the splice
+  // queue, in a step's answer, or held by a port. The free list and the
+  // chains are walked through the real link table, so a lost or doubled
+  // link shows as a cell in no place or two.
+  // Place counts are wide enough that no state the induction step tries,
+  // with every queue full of repeats, can wrap a count back to one
+  localparam PLACE_W = 6;
+  localparam PLACES_W = TABLE_CELLS * PLACE_W;
+
+  function [TABLE_CELLS-1:0] cell_bit;
+    input [CELL_ADDR_W-1:0] position;
+    begin
+      cell_bit = {{(TABLE_CELLS - 1) {1'b0}}, 1'b1} << position;
+    end
+  endfunction
+
+  function [PLACES_W-1:0] add_places;
+    input [PLACES_W-1:0] places;
+    input [TABLE_CELLS-1:0] cells;
+    integer cell_index;
+    begin
+      add_places = places;
+      for (cell_index = 0; cell_index < TABLE_CELLS; cell_index = cell_index + 1) begin
+        add_places[cell_index*PLACE_W+:PLACE_W] = places[cell_index*PLACE_W+:PLACE_W] +
+            {{(PLACE_W - 1) {1'b0}}, cells[cell_index]};
+      end
+    end
+  endfunction
+
+  function [PLACES_W-1:0] sum_places;
+    input [PLACES_W-1:0] first;
+    input [PLACES_W-1:0] second;
+    integer cell_index;
+    begin
+      for (cell_index = 0; cell_index < TABLE_CELLS; cell_index = cell_index + 1) begin
+        sum_places[cell_index*PLACE_W+:PLACE_W] = first[cell_index*PLACE_W+:PLACE_W] +
+            second[cell_index*PLACE_W+:PLACE_W];
+      end
+    end
+  endfunction
+
+  // Copy of the link table
+  reg [CELL_ADDR_W*TABLE_CELLS-1:0] links;
+  integer copy_index;
+  always @(*) begin
+    for (copy_index = 0; copy_index < TABLE_CELLS; copy_index = copy_index + 1) begin
+      links[copy_index*CELL_ADDR_W+:CELL_ADDR_W] = u_links.g_flops.mem[copy_index];
+    end
+  end
+
+  // Never used and in the supply queue
+  reg [PLACES_W-1:0] supply_places;
+  reg [TABLE_CELLS-1:0] supply_mask;
+  reg [SUPPLY_W-1:0] supply_slot;
+  integer supply_index;
+  always @(*) begin
+    supply_places = {PLACES_W{1'b0}};
+    supply_mask = {TABLE_CELLS{1'b0}};
+    for (supply_index = 0; supply_index < TABLE_CELLS; supply_index = supply_index + 1) begin
+      if (supply_index >= u_alloc.fresh_next) begin
+        supply_mask[supply_index] = 1'b1;
+      end
+    end
+    supply_places = add_places(supply_places, supply_mask);
+    for (supply_index = 0; supply_index < SUPPLY_DEPTH; supply_index = supply_index + 1) begin
+      supply_slot = u_alloc.supply_read + supply_index[SUPPLY_W-1:0];
+      if (supply_index < u_alloc.supply_count) begin
+        supply_places = add_places(supply_places, cell_bit(u_alloc.supply_cell[supply_slot]));
+        supply_mask = supply_mask | cell_bit(u_alloc.supply_cell[supply_slot]);
+      end
+    end
+  end
+
+  // Free list, whose head moves to the link read a cycle after a pop
+  reg [PLACES_W-1:0] list_places;
+  reg [TABLE_CELLS-1:0] list_mask;
+  reg [CELL_ADDR_W-1:0] list_walk;
+  reg list_ok;
+  integer list_index;
+  always @(*) begin
+    list_places = {PLACES_W{1'b0}};
+    list_mask = {TABLE_CELLS{1'b0}};
+    list_ok = 1'b1;
+    list_walk = u_alloc.pop_pending && u_alloc.pop_keep ? link_read_data :
+        u_alloc.list_head;
+    for (list_index = 0; list_index < TABLE_CELLS; list_index = list_index + 1) begin
+      if (list_index < u_alloc.list_length) begin
+        list_places = add_places(list_places, cell_bit(list_walk));
+        list_mask = list_mask | cell_bit(list_walk);
+        if (list_index == u_alloc.list_length - 1 && list_walk != u_alloc.list_tail) begin
+          list_ok = 1'b0;
+        end
+        list_walk = links[list_walk*CELL_ADDR_W+:CELL_ADDR_W];
+      end
+    end
+  end
+
+  // Chains in the splice queue
+  reg [PLACES_W-1:0] splice_places;
+  reg [TABLE_CELLS-1:0] splice_mask;
+  reg [CELL_COUNT_W-1:0] splice_total;
+  reg [SPLICE_W-1:0] splice_slot;
+  reg [FRAME_CELLS_W-1:0] splice_length;
+  reg [CELL_ADDR_W-1:0] splice_walk;
+  reg splice_ok;
+  integer splice_index;
+  integer splice_step;
+  always @(*) begin
+    splice_places = {PLACES_W{1'b0}};
+    splice_mask = {TABLE_CELLS{1'b0}};
+    splice_total = {CELL_COUNT_W{1'b0}};
+    splice_ok = 1'b1;
+    for (splice_index = 0; splice_index < SPLICE_DEPTH; splice_index = splice_index + 1) begin
+      splice_slot = u_alloc.splice_read + splice_index[SPLICE_W-1:0];
+      splice_length = u_alloc.splice_cells[splice_slot];
+      splice_walk = u_alloc.splice_head[splice_slot];
+      if (splice_index < u_alloc.splice_count) begin
+        splice_total = splice_total + splice_length;
+        if (splice_length == 0 || splice_length > FRAME_MAX) splice_ok = 1'b0;
+        for (splice_step = 0; splice_step < FRAME_MAX; splice_step = splice_step + 1) begin
+          if (splice_step < splice_length) begin
+            splice_places = add_places(splice_places, cell_bit(splice_walk));
+            splice_mask = splice_mask | cell_bit(splice_walk);
+            if (splice_step == splice_length - 1 && splice_walk != u_alloc.splice_tail[splice_slot]) begin
+              splice_ok = 1'b0;
+            end
+            splice_walk = links[splice_walk*CELL_ADDR_W+:CELL_ADDR_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Ports and a step's answer. A dropped chain is already in the splice
+  // queue when its answer comes.
+  reg [PLACES_W-1:0] port_places;
+  reg [TABLE_CELLS-1:0] port_mask;
+  reg port_ok;
+  integer port_side;
+  integer port_step;
+  always @(*) begin
+    port_places = {PLACES_W{1'b0}};
+    port_mask = {TABLE_CELLS{1'b0}};
+    port_ok = 1'b1;
+    for (port_side = 0; port_side < 2; port_side = port_side + 1) begin
+      if (spare_valid[port_side]) begin
+        port_places = add_places(port_places, cell_bit(spare_cell[port_side]));
+        port_mask = port_mask | cell_bit(spare_cell[port_side]);
+      end
+      for (port_step = 0; port_step < FRAME_MAX; port_step = port_step + 1) begin
+        if (port_step < frame_cells[port_side] && !(freeing_side[port_side])) begin
+          port_places = add_places(port_places, cell_bit(frame_cell[port_side][port_step]));
+          port_mask = port_mask | cell_bit(frame_cell[port_side][port_step]);
+        end
+        if (port_step >= 1 && port_step < frame_cells[port_side] &&
+            links[frame_cell[port_side][port_step-1]*CELL_ADDR_W+:CELL_ADDR_W] !=
+            frame_cell[port_side][port_step] &&
+            !(port_step == frame_cells[port_side] - 1 && link_pending[port_side])) begin
+          port_ok = 1'b0;
+        end
+      end
+    end
+  end
+  wire [TABLE_CELLS-1:0] answer_mask = handed_out ? handed_cell : {TABLE_CELLS{1'b0}};
+
+  wire [PLACES_W-1:0] places = add_places(sum_places(sum_places(supply_places, list_places),
+      sum_places(splice_places, port_places)), answer_mask);
+  wire [TABLE_CELLS-1:0] free_place = supply_mask | list_mask | splice_mask | answer_mask;
+  wire chains_ok = list_ok && splice_ok && port_ok;
+  wire [CELL_COUNT_W-1:0] queued_free = TABLE_CELLS - u_alloc.fresh_next +
+      u_alloc.supply_count + u_alloc.list_length + splice_total;
+
+  reg [2:0] dropped_count;
+  integer dropped_index;
+  always @(*) begin
+    dropped_count = 3'd0;
+    for (dropped_index = 0; dropped_index < TABLE_CELLS; dropped_index = dropped_index + 1) begin
+      dropped_count = dropped_count + {2'd0, freed_now[dropped_index]};
+    end
+  end
+
+  reg one_place;
+  reg sides_ok;
+  integer check_index;
+  always @(*) begin
+    one_place = 1'b1;
+    for (check_index = 0; check_index < TABLE_CELLS; check_index = check_index + 1) begin
+      if (places[check_index*PLACE_W+:PLACE_W] != 1) one_place = 1'b0;
+    end
+    sides_ok = 1'b1;
+    for (check_index = 0; check_index < 2; check_index = check_index + 1) begin
+      if (asking_op[check_index] != ACC_STEP && asking_op[check_index] != ACC_FREE) sides_ok = 1'b0;
+      if (asking[check_index] && link_pending[check_index]) sides_ok = 1'b0;
+      if (asking[check_index] && asking_op[check_index] == ACC_FREE && frame_cells[check_index] == 2'd0) begin
+        sides_ok = 1'b0;
+      end
+      if (asking[check_index] && asking_op[check_index] == ACC_STEP && spare_valid[check_index] &&
+          frame_cells[check_index] == FRAME_MAX) begin
+        sides_ok = 1'b0;
+      end
+      if (link_pending[check_index] && (!spare_valid[check_index] || frame_cells[check_index] < 2'd2 ||
+          link_from[check_index] != frame_cell[check_index][frame_cells[check_index]-2'd2] ||
+          link_to[check_index] != frame_cell[check_index][frame_cells[check_index]-2'd1])) begin
+        sides_ok = 1'b0;
+      end
+    end
+  end
+
+  wire [PENDING_W-1:0] answer_change = handed_out ? {PENDING_W{1'b1}} :
+      dropping ? {{(PENDING_W - 2) {1'b0}}, frame_cells[done[0] ? 0 : 1]} : {PENDING_W{1'b0}};
+  wire [CELL_COUNT_W-1:0] counted_free = status_free_cells +
+      {{(CELL_COUNT_W - PENDING_W) {u_alloc.pending_free[PENDING_W-1]}}, u_alloc.pending_free};
+  wire operation_side = u_alloc.operation_port == port_of(1);
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Places and ghost flags
+      assert (chains_ok);
+      assert (one_place);
+      assert (in_use == (port_mask | (dropping ? freed_now : {TABLE_CELLS{1'b0}})));
+      if (dropping) begin
+        assert ((freed_now & ~(splice_mask | list_mask)) == {TABLE_CELLS{1'b0}});
+        assert (dropped_count == {1'b0, frame_cells[done[0] ? 0 : 1]});
+      end
+      assert (sides_ok);
+
+      // Counts and queue pointers
+      assert (counted_free == queued_free);
+      assert (u_alloc.pending_free == answer_change);
+      assert (u_alloc.fresh_next <= TABLE_CELLS);
+      assert (u_alloc.supply_count <= SUPPLY_DEPTH);
+      assert (u_alloc.supply_write == u_alloc.supply_read + u_alloc.supply_count[SUPPLY_W-1:0]);
+      assert (u_alloc.splice_count <= SPLICE_DEPTH - 2);
+      assert (u_alloc.splice_write == u_alloc.splice_read + u_alloc.splice_count[SPLICE_W-1:0]);
+      assert (u_alloc.list_length <= TABLE_CELLS);
+      assert (!u_alloc.pop_keep || u_alloc.pop_pending);
+      if (u_alloc.pop_pending && u_alloc.pop_keep) begin
+        assert (link_read_data == links[u_alloc.list_head*CELL_ADDR_W+:CELL_ADDR_W]);
+        assert (u_alloc.list_length != 0);
+      end
+
+      // Operation in the decision stage
+      if (u_alloc.operation_valid) begin
+        assert (u_alloc.operation_port == port_of(0) || u_alloc.operation_port == port_of(1));
+        assert (asking[operation_side]);
+        assert (!done[operation_side]);
+        assert (u_alloc.operation_head == frame_cell[operation_side][0]);
+        assert (u_alloc.operation_tail == frame_cell[operation_side][frame_cells[operation_side] == 2'd0 ?
+            0 : frame_cells[operation_side] - 2'd1]);
+        assert (u_alloc.operation_cells == {3'd0, frame_cells[operation_side]});
+        assert (u_alloc.operation_free == (asking_op[operation_side] == ACC_FREE));
+        assert (u_alloc.operation_step_pre == (asking_op[operation_side] == ACC_STEP));
+        assert (!u_alloc.operation_step_class && !u_alloc.operation_charge_class && !u_alloc.operation_charge_pre);
+        assert (u_alloc.operation_effect_free == (asking_op[operation_side] == ACC_STEP ?
+            {PENDING_W{1'b1}} : {{(PENDING_W - 2) {1'b0}}, frame_cells[operation_side]}));
+      end
     end
   end
 

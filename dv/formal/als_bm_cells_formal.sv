@@ -1,11 +1,9 @@
 // Formal harness of the buffer manager: cell accounting of the whole unit
 // against a ghost state per cell
 //
-// The proof is bounded at 24 cycles from reset, which does not reach the
-// longest sequence at four cells: a cell of a released frame handed out
-// again is reached at step 21, but no run of 30 steps brought every cell
-// through a reference and back to the free list. Induction (abc pdr) did
-// not close in 16 min.
+// The proof is k-induction, so it holds for a run of any length after
+// reset. The invariants at the end place every cell, which makes the
+// properties inductive.
 module als_bm_cells_formal #(
     parameter CELL_ADDR_W = 2
 ) (
@@ -475,6 +473,390 @@ module als_bm_cells_formal #(
   always @(posedge clk) begin
     if (rst_n && quiet >= 3'd3) begin
       assert (status_free_cells == ghost_free);
+    end
+  end
+
+  // Inductive invariants. Every cell sits in exactly one place: not yet
+  // used, in the supply queue, on the free list, in a chain of the splice
+  // queue, in a step's answer, held by a port, or in a frame of the frame
+  // table. The free list and the chains are walked through the real link
+  // table, so a lost or doubled link shows as a cell in no place or two.
+  // Place counts are wide enough that no state the induction step tries,
+  // with every queue full of repeats, can wrap a count back to one
+  localparam PLACE_W = 6;
+  localparam PLACES_W = TABLE_CELLS * PLACE_W;
+
+  function [TABLE_CELLS-1:0] cell_bit;
+    input [CELL_ADDR_W-1:0] position;
+    begin
+      cell_bit = {{(TABLE_CELLS - 1) {1'b0}}, 1'b1} << position;
+    end
+  endfunction
+
+  function [PLACES_W-1:0] add_places;
+    input [PLACES_W-1:0] places;
+    input [TABLE_CELLS-1:0] cells;
+    integer cell_index;
+    begin
+      add_places = places;
+      for (cell_index = 0; cell_index < TABLE_CELLS; cell_index = cell_index + 1) begin
+        add_places[cell_index*PLACE_W+:PLACE_W] = places[cell_index*PLACE_W+:PLACE_W] +
+            {{(PLACE_W - 1) {1'b0}}, cells[cell_index]};
+      end
+    end
+  endfunction
+
+  function [PLACES_W-1:0] sum_places;
+    input [PLACES_W-1:0] first;
+    input [PLACES_W-1:0] second;
+    integer cell_index;
+    begin
+      for (cell_index = 0; cell_index < TABLE_CELLS; cell_index = cell_index + 1) begin
+        sum_places[cell_index*PLACE_W+:PLACE_W] = first[cell_index*PLACE_W+:PLACE_W] +
+            second[cell_index*PLACE_W+:PLACE_W];
+      end
+    end
+  endfunction
+
+  // Copies of the unit's tables
+  reg [CELL_ADDR_W*TABLE_CELLS-1:0] links;
+  reg [FT_W-1:0] entry[0:TABLE_CELLS-1];
+  integer copy_index;
+  always @(*) begin
+    for (copy_index = 0; copy_index < TABLE_CELLS; copy_index = copy_index + 1) begin
+      links[copy_index*CELL_ADDR_W+:CELL_ADDR_W] = u_bm.u_links.g_flops.mem[copy_index];
+      entry[copy_index] = u_bm.u_ftab.u_entries.g_flops.mem[copy_index];
+    end
+  end
+
+  // Never used and in the supply queue
+  reg [PLACES_W-1:0] supply_places;
+  reg [TABLE_CELLS-1:0] supply_mask;
+  reg [SUPPLY_W-1:0] supply_slot;
+  integer supply_index;
+  always @(*) begin
+    supply_places = {PLACES_W{1'b0}};
+    supply_mask = {TABLE_CELLS{1'b0}};
+    for (supply_index = 0; supply_index < TABLE_CELLS; supply_index = supply_index + 1) begin
+      if (supply_index >= u_bm.u_alloc.fresh_next) begin
+        supply_mask[supply_index] = 1'b1;
+      end
+    end
+    supply_places = add_places(supply_places, supply_mask);
+    for (supply_index = 0; supply_index < SUPPLY_DEPTH; supply_index = supply_index + 1) begin
+      supply_slot = u_bm.u_alloc.supply_read + supply_index[SUPPLY_W-1:0];
+      if (supply_index < u_bm.u_alloc.supply_count) begin
+        supply_places = add_places(supply_places, cell_bit(u_bm.u_alloc.supply_cell[supply_slot]));
+        supply_mask = supply_mask | cell_bit(u_bm.u_alloc.supply_cell[supply_slot]);
+      end
+    end
+  end
+
+  // Free list, whose head moves to the link read a cycle after a pop
+  reg [PLACES_W-1:0] list_places;
+  reg [TABLE_CELLS-1:0] list_mask;
+  reg [CELL_ADDR_W-1:0] list_walk;
+  reg list_ok;
+  integer list_index;
+  always @(*) begin
+    list_places = {PLACES_W{1'b0}};
+    list_mask = {TABLE_CELLS{1'b0}};
+    list_ok = 1'b1;
+    list_walk = u_bm.u_alloc.pop_pending && u_bm.u_alloc.pop_keep ? u_bm.link_read_data :
+        u_bm.u_alloc.list_head;
+    for (list_index = 0; list_index < TABLE_CELLS; list_index = list_index + 1) begin
+      if (list_index < u_bm.u_alloc.list_length) begin
+        list_places = add_places(list_places, cell_bit(list_walk));
+        list_mask = list_mask | cell_bit(list_walk);
+        if (list_index == u_bm.u_alloc.list_length - 1 && list_walk != u_bm.u_alloc.list_tail) begin
+          list_ok = 1'b0;
+        end
+        list_walk = links[list_walk*CELL_ADDR_W+:CELL_ADDR_W];
+      end
+    end
+  end
+
+  // Chains in the splice queue
+  reg [PLACES_W-1:0] splice_places;
+  reg [TABLE_CELLS-1:0] splice_mask;
+  reg [CELL_COUNT_W-1:0] splice_total;
+  reg [SPLICE_W-1:0] splice_slot;
+  reg [FRAME_CELLS_W-1:0] splice_length;
+  reg [CELL_ADDR_W-1:0] splice_walk;
+  reg splice_ok;
+  integer splice_index;
+  integer splice_step;
+  always @(*) begin
+    splice_places = {PLACES_W{1'b0}};
+    splice_mask = {TABLE_CELLS{1'b0}};
+    splice_total = {CELL_COUNT_W{1'b0}};
+    splice_ok = 1'b1;
+    for (splice_index = 0; splice_index < SPLICE_DEPTH; splice_index = splice_index + 1) begin
+      splice_slot = u_bm.u_alloc.splice_read + splice_index[SPLICE_W-1:0];
+      splice_length = u_bm.u_alloc.splice_cells[splice_slot];
+      splice_walk = u_bm.u_alloc.splice_head[splice_slot];
+      if (splice_index < u_bm.u_alloc.splice_count) begin
+        splice_total = splice_total + splice_length;
+        if (splice_length == 0 || splice_length > FRAME_MAX) splice_ok = 1'b0;
+        for (splice_step = 0; splice_step < FRAME_MAX; splice_step = splice_step + 1) begin
+          if (splice_step < splice_length) begin
+            splice_places = add_places(splice_places, cell_bit(splice_walk));
+            splice_mask = splice_mask | cell_bit(splice_walk);
+            if (splice_step == splice_length - 1 && splice_walk != u_bm.u_alloc.splice_tail[splice_slot]) begin
+              splice_ok = 1'b0;
+            end
+            splice_walk = links[splice_walk*CELL_ADDR_W+:CELL_ADDR_W];
+          end
+        end
+      end
+    end
+  end
+
+  // Ports and a step's answer. A dropped chain is already in the splice
+  // queue when its answer comes.
+  reg [PLACES_W-1:0] port_places;
+  reg [TABLE_CELLS-1:0] port_mask;
+  reg port_ok;
+  integer port_side;
+  integer port_step;
+  always @(*) begin
+    port_places = {PLACES_W{1'b0}};
+    port_mask = {TABLE_CELLS{1'b0}};
+    port_ok = 1'b1;
+    for (port_side = 0; port_side < SIDES; port_side = port_side + 1) begin
+      if (spare_valid[port_side]) begin
+        port_places = add_places(port_places, cell_bit(spare_cell[port_side]));
+        port_mask = port_mask | cell_bit(spare_cell[port_side]);
+      end
+      for (port_step = 0; port_step < FRAME_MAX; port_step = port_step + 1) begin
+        if (port_step < frame_cells[port_side] && !(dropped && done_side == port_side)) begin
+          port_places = add_places(port_places, cell_bit(frame_cell[port_side][port_step]));
+          port_mask = port_mask | cell_bit(frame_cell[port_side][port_step]);
+        end
+        if (port_step >= 1 && port_step < frame_cells[port_side] &&
+            links[frame_cell[port_side][port_step-1]*CELL_ADDR_W+:CELL_ADDR_W] !=
+            frame_cell[port_side][port_step] &&
+            !(port_step == frame_cells[port_side] - 1 && (link_pending[port_side] ||
+            (u_bm.access_link_write_s1 && u_bm.access_port_s1 == port_of(port_side))))) begin
+          port_ok = 1'b0;
+        end
+      end
+    end
+  end
+  wire [TABLE_CELLS-1:0] answer_mask = handed_out ? cell_bit(acc_cell) : {TABLE_CELLS{1'b0}};
+
+  // Frames of the frame table
+  reg [PLACES_W-1:0] frame_places;
+  reg [TABLE_CELLS-1:0] frame_mask_all;
+  reg [TABLE_CELLS-1:0] frame_walk_mask;
+  reg [2:0] frame_walk_count;
+  reg [CELL_ADDR_W-1:0] frame_walk;
+  reg frame_ok;
+  integer frame_head;
+  integer frame_step;
+  integer frame_bit;
+  always @(*) begin
+    frame_places = {PLACES_W{1'b0}};
+    frame_mask_all = {TABLE_CELLS{1'b0}};
+    frame_ok = 1'b1;
+    for (frame_head = 0; frame_head < TABLE_CELLS; frame_head = frame_head + 1) begin
+      frame_walk = frame_head;
+      frame_walk_mask = {TABLE_CELLS{1'b0}};
+      frame_walk_count = 3'd0;
+      if (live[frame_head] || (freeing && freeing_head == frame_head)) begin
+        frame_places = add_places(frame_places, head_cells[frame_head]);
+        frame_mask_all = frame_mask_all | head_cells[frame_head];
+        for (frame_step = 0; frame_step < FRAME_MAX; frame_step = frame_step + 1) begin
+          if (frame_step < head_count[frame_head]) begin
+            frame_walk_mask = frame_walk_mask | cell_bit(frame_walk);
+            if (frame_step == head_count[frame_head] - 1 && frame_walk != head_tail[frame_head]) begin
+              frame_ok = 1'b0;
+            end
+            frame_walk = links[frame_walk*CELL_ADDR_W+:CELL_ADDR_W];
+          end
+        end
+        for (frame_bit = 0; frame_bit < TABLE_CELLS; frame_bit = frame_bit + 1) begin
+          frame_walk_count = frame_walk_count + {2'd0, head_cells[frame_head][frame_bit]};
+        end
+        if (head_count[frame_head] == 2'd0 || frame_walk_mask != head_cells[frame_head] ||
+            frame_walk_count != {1'b0, head_count[frame_head]}) begin
+          frame_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  wire [PLACES_W-1:0] places = add_places(sum_places(sum_places(supply_places, list_places),
+      sum_places(sum_places(splice_places, port_places), frame_places)), answer_mask);
+  wire [TABLE_CELLS-1:0] free_place = supply_mask | list_mask | splice_mask | answer_mask;
+  wire [TABLE_CELLS-1:0] held_place = port_mask;
+  wire [TABLE_CELLS-1:0] referenced_place = frame_mask_all;
+  wire chains_ok = list_ok && splice_ok && port_ok && frame_ok;
+  wire [CELL_COUNT_W-1:0] queued_free = TABLE_CELLS - u_bm.u_alloc.fresh_next +
+      u_bm.u_alloc.supply_count + u_bm.u_alloc.list_length + splice_total;
+
+  reg [2:0] dropped_count;
+  integer dropped_index;
+  always @(*) begin
+    dropped_count = 3'd0;
+    for (dropped_index = 0; dropped_index < TABLE_CELLS; dropped_index = dropped_index + 1) begin
+      dropped_count = dropped_count + {2'd0, frame_mask[done_side][dropped_index]};
+    end
+  end
+
+  reg one_place;
+  reg states_ok;
+  integer state_index;
+  always @(*) begin
+    one_place = 1'b1;
+    states_ok = 1'b1;
+    for (state_index = 0; state_index < TABLE_CELLS; state_index = state_index + 1) begin
+      if (places[state_index*PLACE_W+:PLACE_W] != 1) one_place = 1'b0;
+      if (cell_state[state_index] == 2'd3) states_ok = 1'b0;
+      if ((cell_state[state_index] == CELL_REFERENCED) != referenced_place[state_index]) states_ok = 1'b0;
+      if ((cell_state[state_index] == CELL_HELD) !=
+          (held_place[state_index] || (dropped && frame_mask[done_side][state_index]))) begin
+        states_ok = 1'b0;
+      end
+    end
+  end
+
+  // Ingress sides
+  reg sides_ok;
+  integer side_index;
+  always @(*) begin
+    sides_ok = 1'b1;
+    for (side_index = 0; side_index < SIDES; side_index = side_index + 1) begin
+      if (asking_op[side_index] == 2'd3) sides_ok = 1'b0;
+      if (asking[side_index] && committing[side_index]) sides_ok = 1'b0;
+      if (asking[side_index] && link_pending[side_index]) sides_ok = 1'b0;
+      if (committing[side_index] && link_pending[side_index]) sides_ok = 1'b0;
+      if (charged[side_index] && frame_cells[side_index] == 2'd0) sides_ok = 1'b0;
+      if (committing[side_index] && !charged[side_index]) sides_ok = 1'b0;
+      if (asking[side_index] && asking_op[side_index] != ACC_STEP &&
+          (frame_cells[side_index] == 2'd0 || charged[side_index])) begin
+        sides_ok = 1'b0;
+      end
+      if (asking[side_index] && asking_op[side_index] == ACC_STEP && spare_valid[side_index] &&
+          (frame_cells[side_index] == FRAME_MAX || charged[side_index])) begin
+        sides_ok = 1'b0;
+      end
+      if (link_pending[side_index] && (frame_cells[side_index] < 2'd2 ||
+          link_from[side_index] != frame_cell[side_index][frame_cells[side_index]-2'd2] ||
+          link_to[side_index] != frame_cell[side_index][frame_cells[side_index]-2'd1])) begin
+        sides_ok = 1'b0;
+      end
+    end
+  end
+
+  // Frame table entries against the ghost references
+  reg entries_ok;
+  integer entry_head;
+  always @(*) begin
+    entries_ok = 1'b1;
+    for (entry_head = 0; entry_head < TABLE_CELLS; entry_head = entry_head + 1) begin
+      if (live[entry_head] || (freeing && freeing_head == entry_head)) begin
+        if (entry[entry_head][FT_TAIL_LSB+:CELL_W] != {{(CELL_W - CELL_ADDR_W) {1'b0}}, head_tail[entry_head]} ||
+            entry[entry_head][FT_CELLS_LSB+:FRAME_CELLS_W] != {3'd0, head_count[entry_head]} ||
+            entry[entry_head][FT_CLASS_LSB+:CLASS_W] != head_class[entry_head]) begin
+          entries_ok = 1'b0;
+        end
+      end
+      if (live[entry_head]) begin
+        if (left[entry_head] == 5'd0 || left[entry_head] > 5'd3) entries_ok = 1'b0;
+        if (entry[entry_head][FT_COUNT_LSB+:REF_COUNT_W] != left[entry_head] +
+            (u_bm.u_ftab.rmw_busy && u_bm.u_ftab.rmw_head == entry_head ? u_bm.u_ftab.rmw_subtract : 5'd0)) begin
+          entries_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+  // Cells of the frame table's last free, for the pending free count
+  reg [FRAME_CELLS_W-1:0] released_cells;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released_cells <= {FRAME_CELLS_W{1'b0}};
+    end else begin
+      released_cells <= u_bm.release_free_valid ? u_bm.release_free_cells : {FRAME_CELLS_W{1'b0}};
+    end
+  end
+
+  wire [PENDING_W-1:0] answer_change = handed_out ? {PENDING_W{1'b1}} :
+      dropped ? {{(PENDING_W - 2) {1'b0}}, frame_cells[done_side]} : {PENDING_W{1'b0}};
+  wire [CELL_COUNT_W-1:0] counted_free = status_free_cells +
+      {{(CELL_COUNT_W - PENDING_W) {u_bm.u_alloc.pending_free[PENDING_W-1]}}, u_bm.u_alloc.pending_free};
+  wire operation_side = u_bm.u_alloc.operation_port == port_of(1);
+  wire write_side = u_bm.access_port_s1 == port_of(1);
+  wire [FT_W-1:0] rmw_entry = entry[u_bm.u_ftab.rmw_head];
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      // Places and ghost states
+      assert (chains_ok);
+      assert (one_place);
+      assert (states_ok);
+      if (dropped) begin
+        assert ((frame_mask[done_side] & ~(splice_mask | list_mask)) == {TABLE_CELLS{1'b0}});
+        assert (dropped_count == {1'b0, frame_cells[done_side]});
+      end
+
+      // Counts and queue pointers of the allocator
+      assert (counted_free == queued_free);
+      assert (u_bm.u_alloc.pending_free == {{(PENDING_W - FRAME_CELLS_W) {1'b0}}, released_cells} + answer_change);
+      assert (quiet == 3'd0 || released_cells == {FRAME_CELLS_W{1'b0}});
+      assert (u_bm.u_alloc.fresh_next <= TABLE_CELLS);
+      assert (u_bm.u_alloc.supply_count <= SUPPLY_DEPTH);
+      assert (u_bm.u_alloc.supply_write == u_bm.u_alloc.supply_read + u_bm.u_alloc.supply_count[SUPPLY_W-1:0]);
+      assert (u_bm.u_alloc.splice_count <= SPLICE_DEPTH - 1);
+      assert (u_bm.u_alloc.splice_write == u_bm.u_alloc.splice_read + u_bm.u_alloc.splice_count[SPLICE_W-1:0]);
+      assert (u_bm.u_alloc.list_length <= TABLE_CELLS);
+      assert (!u_bm.u_alloc.pop_keep || u_bm.u_alloc.pop_pending);
+      if (u_bm.u_alloc.pop_pending && u_bm.u_alloc.pop_keep) begin
+        assert (u_bm.link_read_data == links[u_bm.u_alloc.list_head*CELL_ADDR_W+:CELL_ADDR_W]);
+        assert (u_bm.u_alloc.list_length != 0);
+      end
+
+      // Operation in the allocator's decision stage and its answer
+      assert ((acc_done & ~acc_req) == {ALL_PORTS{1'b0}});
+      if (u_bm.u_alloc.operation_valid) begin
+        assert (u_bm.u_alloc.operation_port == port_of(0) || u_bm.u_alloc.operation_port == port_of(1));
+        assert (asking[operation_side]);
+        assert (!done[operation_side]);
+        assert (u_bm.u_alloc.operation_head == frame_cell[operation_side][0]);
+        assert (u_bm.u_alloc.operation_tail == frame_tail[operation_side]);
+        assert (u_bm.u_alloc.operation_cells == {3'd0, frame_cells[operation_side]});
+        assert (u_bm.u_alloc.operation_free == (asking_op[operation_side] == ACC_FREE));
+        assert (u_bm.u_alloc.operation_step_pre == (asking_op[operation_side] == ACC_STEP));
+        assert (!u_bm.u_alloc.operation_step_class && !u_bm.u_alloc.operation_charge_pre);
+        assert (u_bm.u_alloc.operation_charge_class == (asking_op[operation_side] == ACC_CHARGE));
+        assert (u_bm.u_alloc.operation_effect_free == (asking_op[operation_side] == ACC_STEP ?
+            {PENDING_W{1'b1}} : asking_op[operation_side] == ACC_FREE ?
+            {{(PENDING_W - 2) {1'b0}}, frame_cells[operation_side]} : {PENDING_W{1'b0}}));
+      end
+
+      // Ingress sides and frame table entries
+      assert (sides_ok);
+      assert (entries_ok);
+      if (u_bm.access_link_write_s1) begin
+        assert (u_bm.access_port_s1 == port_of(0) || u_bm.access_port_s1 == port_of(1));
+        assert (!link_pending[write_side] && !asking[write_side] && !committing[write_side]);
+        assert (frame_cells[write_side] >= 2'd2);
+        assert (u_bm.access_link_previous_s1 == frame_cell[write_side][frame_cells[write_side]-2'd2]);
+        assert (u_bm.access_address_s1[WORD_ADDR_W-1:1] == frame_cell[write_side][frame_cells[write_side]-2'd1]);
+      end
+
+      if (freeing) begin
+        assert (!live[freeing_head]);
+        assert (u_bm.u_ftab.rmw_busy && u_bm.u_ftab.rmw_head == freeing_head);
+        assert (entry[freeing_head][FT_COUNT_LSB+:REF_COUNT_W] == u_bm.u_ftab.rmw_subtract);
+      end
+      if (u_bm.u_ftab.rmw_busy) begin
+        assert (live[u_bm.u_ftab.rmw_head] || freeing);
+        assert (u_bm.u_ftab.rmw_subtract != 5'd0);
+        assert (u_bm.u_ftab.entry_read_data == rmw_entry);
+        assert (u_bm.u_alloc.splice_count <= SPLICE_DEPTH - 2);
+      end
     end
   end
 

@@ -1,21 +1,21 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 26
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 20
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_verilog -sv -formal -I . als_ram_1r1w.v als_bm_alloc.v als_bm_alloc_formal.sv
-chparam -set CELL_ADDR_W 2 als_bm_alloc_formal
-prep -top als_bm_alloc_formal
+read_slang --std 1800-2017 -I . -G CELL_ADDR_W=2 als_ram_1r1w.v als_bm_alloc.v als_bm_alloc_formal.sv --top als_bm_alloc_formal
+prep -flatten -top als_bm_alloc_formal
+cutpoint w:u_alloc.step_pre_ok w:u_alloc.step_class_ok w:u_alloc.charge_ok
 opt_clean
 check -assert
 memory_map

@@ -1,15 +1,15 @@
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 24
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 22
 
 [engines]
-bmc: abc bmc3
+prove: smtbmc yices
 cover: smtbmc yices
 
 [script]
