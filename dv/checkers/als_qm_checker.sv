@@ -1,6 +1,6 @@
 // Assertions on the queue manager: queue order against the admissions,
-// pops of non-empty queues only, room in the command FIFOs and the pool
-// count
+// pops of non-empty queues only, room in the command FIFOs, the pool
+// count and the invariants of the lists and the free pool
 `include "als_checker_arm.svh"
 
 module als_qm_checker (
@@ -25,7 +25,36 @@ module als_qm_checker (
     input logic [1:0] high_head_qtype,
     input logic [1:0] low_head_qtype,
     input logic enqueue_go_valid,
-    input logic enqueue_go_high
+    input logic enqueue_go_high,
+    // pool lists and free places
+    input logic append_en,
+    input logic [10:0] work_append,
+    input logic [1:0] work_qtype,
+    input logic [11:0] alloc_index,
+    input logic refill_valid,
+    input logic [5:0] refill_queue,
+    input logic [11:0] refill_addr,
+    input logic [43:0] list_listed,
+    input logic [12:0] unused_next,
+    input logic [12:0] freed_count,
+    input logic read_pending,
+    input logic [2:0] ready_count,
+    input logic [11:0] freed_read,
+    input logic [11:0] freed_write,
+    input logic [1:0] ready_read,
+    input logic [1:0] ready_write,
+    input logic [4:0] room_pcf,
+    input logic [4:0] room_race,
+    input logic [4:0] room_other,
+    // pool counts and command FIFO words
+    input logic [12:0] used_pcf,
+    input logic [12:0] used_race,
+    input logic [12:0] used_other,
+    input logic [12:0] used_total,
+    input logic [12:0] admission_add,
+    input logic [1:0] admission_qtype_last,
+    input logic [8*45-1:0] high_words,
+    input logic [8*45-1:0] low_words
 );
 
   `ALS_ARM(clk, rst_n)
@@ -125,6 +154,106 @@ module als_qm_checker (
   assert property (still >= 6 && waiting_high == 0 && waiting_low == 0 |->
                    (queue_has_entry & ~queue_nonempty) == 44'd0);
 
+  // The invariants that make the formal proof inductive. Pool entries held
+  // by each list are followed from the appends and refills.
+  logic [11:0] list_entries[44][$];
+  logic [4095:0] entry_listed;
+  int listed_total;
+  int append_queue;
+  logic [43:0] list_kept;
+  logic refill_front;
+
+  always_comb begin
+    append_queue = 0;
+    for (int p = 0; p < 11; p++) if (work_append[p]) append_queue = p * 4 + int'(work_qtype);
+    foreach (list_entries[q]) list_kept[q] = list_entries[q].size() != 0;
+    refill_front = list_entries[refill_queue].size() != 0 &&
+        list_entries[refill_queue][0] == refill_addr;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (list_entries[q]) list_entries[q].delete();
+      entry_listed <= '0;
+      listed_total <= 0;
+    end else begin
+      if (refill_valid && list_entries[refill_queue].size() != 0) begin
+        entry_listed[list_entries[refill_queue][0]] <= 1'b0;
+        void'(list_entries[refill_queue].pop_front());
+      end
+      if (append_en) begin
+        entry_listed[alloc_index] <= 1'b1;
+        list_entries[append_queue].push_back(alloc_index);
+      end
+      listed_total <= listed_total + int'(append_en) - int'(refill_valid);
+    end
+  end
+
+  a_append_free :
+  assert property (append_en |-> !entry_listed[alloc_index]);
+  a_refill_front :
+  assert property (refill_valid |-> refill_front);
+  a_list_listed :
+  assert property (list_listed == list_kept);
+  a_free_places :
+  assert property (4096 - int'(unused_next) + int'(freed_count) + int'(read_pending) + int'(ready_count) ==
+                   4096 - listed_total);
+  a_free_pointers :
+  assert property (freed_write == freed_read + freed_count[11:0] && ready_write == ready_read + ready_count[1:0] &&
+                   int'(ready_count) + int'(read_pending) <= 3 && (!read_pending || unused_next == 13'd4096));
+  a_room_free :
+  assert property (int'(room_pcf) + int'(used_total) <= 4096 && int'(room_race) + int'(used_total) <= 4096 &&
+                   int'(room_other) + int'(used_total) <= 4096);
+
+  // Copies still in the command FIFOs; every queued entry is in its FIFO,
+  // its list or its head register
+  logic [43:0] occupancy_kept;
+  logic command_words_good;
+  int pending;
+  int queued_pcf;
+  int queued_race;
+  int queued_other;
+  logic [44:0] word;
+
+  always_comb begin
+    command_words_good = 1'b1;
+    for (int i = 0; i < 8; i++) begin
+      word = high_words[i*45+:45];
+      if (i < high_fill) command_words_good &= !word[33] && word[44:34] != 11'd0;
+      word = low_words[i*45+:45];
+      if (i < low_fill) command_words_good &= word[33] && word[44:34] != 11'd0;
+    end
+    queued_pcf = 0;
+    queued_race = 0;
+    queued_other = 0;
+    foreach (expected[q]) begin
+      pending = 0;
+      for (int i = 0; i < 8; i++) begin
+        word = (q % 4 < 2) ? high_words[i*45+:45] : low_words[i*45+:45];
+        if (i < ((q % 4 < 2) ? high_fill : low_fill) && word[33:32] == 2'(q % 4) && word[34+q/4]) pending++;
+      end
+      occupancy_kept[q] = expected[q].size() == int'(queue_nonempty[q]) + list_entries[q].size() + pending;
+      case (q % 4)
+        0: queued_pcf += expected[q].size();
+        1: queued_race += expected[q].size();
+        default: queued_other += expected[q].size();
+      endcase
+    end
+  end
+
+  a_command_words :
+  assert property (command_words_good);
+  a_occupancy :
+  assert property (occupancy_kept == '1);
+  a_class_counts :
+  assert property (int'(used_pcf) + (admission_qtype_last == 2'd0 ? int'(admission_add) : 0) == queued_pcf &&
+                   int'(used_race) + (admission_qtype_last == 2'd1 ? int'(admission_add) : 0) == queued_race &&
+                   int'(used_total) == int'(used_pcf) + int'(used_race) + int'(used_other) &&
+                   int'(used_total) + int'(admission_add) == queued_pcf + queued_race + queued_other);
+  a_release_count :
+  assert property (int'(high_fill) == int'(high_go_count) + waiting_high &&
+                   int'(low_fill) == int'(low_go_count) + waiting_low);
+
 endmodule
 
 bind als_qm als_qm_checker u_qm_checker (
@@ -148,5 +277,38 @@ bind als_qm als_qm_checker u_qm_checker (
     .high_head_qtype(high_head[QE_W+:QTYPE_W]),
     .low_head_qtype(low_head[QE_W+:QTYPE_W]),
     .enqueue_go_valid(enqueue_go_valid),
-    .enqueue_go_high(enqueue_go_high)
+    .enqueue_go_high(enqueue_go_high),
+    .append_en(append_en),
+    .work_append(work_append),
+    .work_qtype(work_qtype),
+    .alloc_index(alloc_index),
+    .refill_valid(refill_valid),
+    .refill_queue(refill_queue),
+    .refill_addr(refill_addr),
+    .list_listed(list_listed),
+    .unused_next(u_free.unused_next),
+    .freed_count(u_free.freed_count),
+    .read_pending(u_free.read_pending),
+    .ready_count(u_free.ready_count),
+    .freed_read(u_free.read_pointer),
+    .freed_write(u_free.write_pointer),
+    .ready_read(u_free.u_ready.read_pointer),
+    .ready_write(u_free.u_ready.write_pointer),
+    .room_pcf(room_pcf),
+    .room_race(room_race),
+    .room_other(room_other),
+    .used_pcf(used_pcf),
+    .used_race(used_race),
+    .used_other(used_other),
+    .used_total(used_total),
+    .admission_add(admission_add),
+    .admission_qtype_last(admission_qtype_last),
+    .high_words({
+      u_command_high.storage[7], u_command_high.storage[6], u_command_high.storage[5], u_command_high.storage[4],
+      u_command_high.storage[3], u_command_high.storage[2], u_command_high.storage[1], u_command_high.storage[0]
+    }),
+    .low_words({
+      u_command_low.storage[7], u_command_low.storage[6], u_command_low.storage[5], u_command_low.storage[4],
+      u_command_low.storage[3], u_command_low.storage[2], u_command_low.storage[1], u_command_low.storage[0]
+    })
 );
