@@ -77,6 +77,10 @@ EVENT_WAIT_NS = 20_000.0
 ADMIT_NS = 30 * CORE_NS
 ADMIT_EVENT_NS = 60 * CORE_NS
 ADMITS_KEPT_NS = 200_000.0
+# A TT commit and a schedule event of its flow and period whose times in the
+# model lie within this span are taken in the order they started in the
+# commit stage, because the model only estimates both times
+TT_ORDER_NS = 60 * CORE_NS
 
 # Counter codes by what their index names
 PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
@@ -548,6 +552,8 @@ class Received:
         self.number = 0
         self.unwatched = False
         self.commit_seen = None
+        self.switch_start = None
+        self.watch_outcome = None
 
 
 def passed(cycle, period, k):
@@ -611,7 +617,9 @@ class Phantom:
 class SwitchModel:
     def __init__(self, cfg=None):
         self.cfg = cfg or Config()
-        self.cfg.hash.clock = lambda: self.now
+        # A table change takes effect at the time of the caller's run_until,
+        # also while the model waits for the watch behind that time
+        self.cfg.hash.clock = lambda: max(self.now, self.known_until)
         self.counters = Counter()       # (code, index) -> events
         self.sums = Counter()           # (code, index) -> summed CEV_VALUE
         self.errors = []                # (code, port, flow)
@@ -750,21 +758,29 @@ class SwitchModel:
 
     def run_until(self, t):
         """Process everything up to cluster time t. Every frame that ended
-        by t must have been given to receive() first."""
+        by t must have been given to receive() first. With a watch the
+        model can stop short of t, while a TT commit or schedule event
+        waits for the watch to see the switch start it."""
         cfg = self.cfg
         if self.next_cycle_pulse is None:
             self.next_cycle_pulse = self.cycle_of(self.now) + 1
         self.known_until = max(self.known_until, t)
         self._resolve_deferred()
+        waiting = False
         while True:
             self._schedule_until(t + cfg.lead_ns + 1)
             pulse_t = self.cycle_start(self.next_cycle_pulse)
             if self.events and self.events[0][0] <= min(t, pulse_t):
+                if self._tt_order_wait(self.events[0]):
+                    waiting = True
+                    break
                 when, _, kind, item = heapq.heappop(self.events)
                 self.now = max(self.now, when)
                 self.event_time = when
+                for early_kind, early_item in self._tt_switch_first(when, kind, item):
+                    getattr(self, "_ev_" + early_kind)(early_item)
                 getattr(self, "_ev_" + kind)(item)
-                if kind == "lookup" and any(self.deferred.values()):
+                if kind in ("lookup", "commit") and any(self.deferred.values()):
                     self._resolve_deferred()
             elif pulse_t <= t:
                 self.now = pulse_t
@@ -772,7 +788,8 @@ class SwitchModel:
                 self.next_cycle_pulse += 1
             else:
                 break
-        self.now = max(self.now, t)
+        if not waiting:
+            self.now = max(self.now, t)
 
     # Lookup
 
@@ -1090,10 +1107,14 @@ class SwitchModel:
             return "ok"
         self._fold_ledger()
         if self.watch is not None and not rx.unwatched:
-            outcome = self._decide_watched(rx)
+            if rx.watch_outcome is None:
+                rx.watch_outcome = self._decide_watched(rx)
+            outcome = rx.watch_outcome
+            deferrable = rx.charge_class in (P["CLASS_BE"], P["CLASS_RC"])
+            if outcome == "ok" and deferrable and self._commit_waits(rx):
+                return None
             if outcome is not None:
                 return outcome
-            deferrable = rx.charge_class in (P["CLASS_BE"], P["CLASS_RC"])
             if deferrable and not rx.unwatched and self.watch.until < rx.t_eof + EVENT_WAIT_NS:
                 return None
             if deferrable and not rx.unwatched:
@@ -1191,28 +1212,68 @@ class SwitchModel:
                 return ("cut", open_charge)
         return "ok"
 
+    def _queue_copies(self, rx):
+        """Queues that the best-effort or RC copies of a looked-up frame
+        go to."""
+        res = rx.lookup
+        if res is None or res["drop"] is not None or rx.err is not None \
+                or res["klass"] not in (P["CLASS_BE"], P["CLASS_RC"]):
+            return set()
+        qtype = QTYPE_OF_CLASS[res["klass"]]
+        return {(p, qtype) for p in ports_of(res["mask"])}
+
+    def _commit_waits(self, rx):
+        """Whether a frame of another port that the switch committed before
+        rx, with a copy to one of rx's queues, is still to be committed here.
+        The switch admits copies in its own commit order, which the ingress
+        events show, and the model's commit times are only estimates."""
+        when = rx.commit_seen
+        queues = self._queue_copies(rx)
+        if when is None or not queues:
+            return False
+        others = [item for _, _, kind, item in self.events if kind == "commit"]
+        others += [item[0] for port in range(P["ALL_PORTS"]) for item in self.deferred[port]]
+        for other in others:
+            if other.port == rx.port or other.t_eof >= when or other.unwatched:
+                continue
+            if other.lookup is None:
+                return True
+            if not queues & self._queue_copies(other):
+                continue
+            index = other.number - bisect.bisect_left(self.silent[other.port], other.number)
+            event = self.watch.outcome(other.port, index)
+            if event is not None and event[0] < when and event[1] == P["CEV_RX_OK"]:
+                return True
+        return False
+
     def _resolve_deferred(self):
-        for port in range(P["ALL_PORTS"]):
-            waiting = self.deferred[port]
-            while waiting:
-                rx, res, when = waiting[0]
-                outcome = self._decide(rx)
-                if outcome is None:
-                    break
-                waiting.popleft()
-                if outcome != "ok":
-                    self._settle_commit(rx, res, outcome)
-                    continue
-                # Commit as of the time the switch did. A port idle since
-                # then picks the copy at that time as well.
-                saved = self.now
-                self.now = max(when, self.fold_time)
-                self.backdating = True
-                try:
-                    self._settle_commit(rx, res, outcome)
-                finally:
-                    self.backdating = False
-                    self.now = saved
+        # A commit on one port can free an earlier one of another port
+        # that waited for it, so the ports are tried until none moves.
+        moved = True
+        while moved:
+            moved = False
+            for port in range(P["ALL_PORTS"]):
+                waiting = self.deferred[port]
+                while waiting:
+                    rx, res, when = waiting[0]
+                    outcome = self._decide(rx)
+                    if outcome is None:
+                        break
+                    waiting.popleft()
+                    moved = True
+                    if outcome != "ok":
+                        self._settle_commit(rx, res, outcome)
+                        continue
+                    # Commit as of the time the switch did. A port idle since
+                    # then picks the copy at that time as well.
+                    saved = self.now
+                    self.now = max(when, self.fold_time)
+                    self.backdating = True
+                    try:
+                        self._settle_commit(rx, res, outcome)
+                    finally:
+                        self.backdating = False
+                        self.now = saved
 
     def free_cells(self):
         return P["CELLS"] - sum(self.cells.values()) - P["ALL_PORTS"]
@@ -1419,6 +1480,99 @@ class SwitchModel:
         if slot_index is not None:
             fs.slots[slot_index] = Slot(rx, due, pend, p.seq, k)
             self.refs[id(rx)] = self.refs.get(id(rx), 0) + bin(pend).count("1")
+
+    # Order of TT commits and schedule events
+
+    def _tt_order_key(self, when, kind, item):
+        """(flow, low 8 bits of the period) of a TT commit that is held for
+        dispatch or of a schedule event, or None for any other event."""
+        if kind == "commit":
+            res = item.lookup or self._peek_tt(item)
+            if (res is None or res["drop"] is not None or item.err is not None
+                    or res["klass"] != P["CLASS_TT"] or res["flow"] is None
+                    or not res["hold"] & ~(1 << HOST)):
+                return None
+            if res["max_len"] and len(item.data) > res["max_len"]:
+                return None
+            parsed = res["parsed"]
+            due = due_period(self.cycle_of(when), res["k"], res["lag"],
+                             parsed.period if parsed.rtag else None)
+            return res["flow"], due & 0xFF
+        if kind == "sched":
+            _, m, e, bank = item
+            k = e.plog2 if e.plog2 is not None else self.cfg.flows[bank][e.flow].period_log2
+            return e.flow, (m & ~((1 << k) - 1)) & 0xFF
+        return None
+
+    def _peek_tt(self, rx):
+        """The lookup result of a TT frame whose lookup the model has not
+        processed yet, without counting anything; None for other frames."""
+        cfg = self.cfg
+        p = frames.parse(rx.data, cfg.rtag_etype)
+        directed = rx.port == HOST and (rx.tuser >> P["HRX_DIRECTED_BIT"]) & 1
+        if (directed or not in_mask(cfg.port_en, rx.port) or p.etype == cfg.pcf_etype
+                or p.dmac == cfg.switch_mac):
+            return None
+        entry = cfg.hash.lookup((p.vid << 48) | p.dmac, at=rx.key_time)
+        if entry is None or entry.klass != P["CLASS_TT"] or entry.flow is None:
+            return None
+        fe = cfg.flows[self.bank_for_cycle(self.cycle_of(rx.t_sof))][entry.flow]
+        return dict(klass=P["CLASS_TT"], flow=entry.flow, hold=fe.hold_mask & cfg.port_en,
+                    drop=None, max_len=fe.max_len, parsed=p, k=fe.period_log2, lag=fe.lag)
+
+    def _switch_start(self, kind, item):
+        """Time at which the commit stage started the commit or event, as
+        the watch saw it, or None."""
+        watch = self.watch
+        if kind == "commit":
+            if item.switch_start is None:
+                res = item.lookup or self._peek_tt(item)
+                seq = res["parsed"].seq if res["parsed"].rtag else None
+                item.switch_start = watch.tt_commit_start(item.port, res["flow"], seq, item.t_eof)
+            return item.switch_start
+        _, m, e, bank = item
+        k = e.plog2 if e.plog2 is not None else self.cfg.flows[bank][e.flow].period_log2
+        return watch.tt_event_start(e.flow, e.port, e.release, (m & ~((1 << k) - 1)) & 0xFFFF)
+
+    def _tt_order_wait(self, head):
+        """Whether the event at the head must wait until the watch has seen
+        the commit stage start it."""
+        when, _, kind, item = head
+        if self.watch is None or self._tt_order_key(when, kind, item) is None:
+            return False
+        if self.watch.until >= when + TT_ORDER_NS:
+            return False
+        return self._switch_start(kind, item) is None
+
+    def _tt_switch_first(self, when, kind, item):
+        """Events of the other kind, same flow and period, that the model
+        has within TT_ORDER_NS after this one but that the commit stage
+        started first. They are taken out of the queue and returned in the
+        switch's order, so that a copy that committed before its period's
+        dispatch started is sent by it, and one after it is late."""
+        if self.watch is None:
+            return []
+        key = self._tt_order_key(when, kind, item)
+        if key is None:
+            return []
+        start = self._switch_start(kind, item)
+        other = "sched" if kind == "commit" else "commit"
+        early = []
+        for entry in self.events:
+            t, _, k, it = entry
+            if k != other or t > when + TT_ORDER_NS or self._tt_order_key(t, k, it) != key:
+                continue
+            self.watch_stats["tt_pairs"] += 1
+            first = self._switch_start(k, it)
+            if start is not None and first is not None and first < start:
+                early.append((first, entry))
+        if not early:
+            return []
+        self.watch_stats["tt_pairs_swapped"] += len(early)
+        for _, entry in early:
+            self.events.remove(entry)
+        heapq.heapify(self.events)
+        return [(entry[2], entry[3]) for _, entry in sorted(early, key=lambda x: x[0])]
 
     def _sweep(self, cycle):
         cfg = self.cfg

@@ -403,6 +403,12 @@ class StillWatch:
                 return True
         return False
 
+    def tt_commit_start(self, port, flow, seq, after):
+        return None
+
+    def tt_event_start(self, flow, port, release, period):
+        return None
+
 
 def watched(watch, quota=100):
     cfg = am.Config()
@@ -474,6 +480,77 @@ def test_watched_admission_counts_the_pops_seen():
         m.run_until(second.t_eof + 1_000)
         assert m.counter("CEV_QUEUE_FULL", queue) == int(refused)
         assert m.watch_stats["copies_open"] == 1
+
+
+def test_watched_admission_follows_the_switch_commit_order():
+    # Two 4-cell copies for a queue with a limit of 6. The frame of port 9
+    # ends first, but the switch commits the frame of port 8 first, so
+    # that one is admitted and the other refused.
+    queue = 1 * P["QTYPES"] + P["QTYPE_BE"]
+    watch = StillWatch(be=10)
+    m = watched(watch, quota=0x400)
+    m.cfg.qlim_cells[(1, P["QTYPE_BE"])] = 6
+    m.tx_blocked.add(1)
+    late = m.receive(9, frames.build(DST, SRC, length=200), 1000.0)
+    early = m.receive(8, frames.build(DST, "02:00:00:00:10:02", length=200), 1020.0)
+    watch.events[8].append((early.t_eof + 30, P["CEV_RX_OK"], 200))
+    watch.events[9].append((early.t_eof + 40, P["CEV_RX_OK"], 200))
+    m.run_until(early.t_eof + 1_000)
+    assert early.outcome == "ok" and late.outcome == "ok"
+    assert m.counter("CEV_QUEUE_FULL", queue) == 1
+    assert [c.src for c in m.queues[(1, P["QTYPE_BE"])]] == [8]
+
+
+class OrderWatch(StillWatch):
+    """Starts of one TT commit and one schedule event in the commit stage."""
+
+    def __init__(self, commit, event, until=1e9):
+        super().__init__(be=0, until=until)
+        self.commit, self.event = commit, event
+
+    def tt_commit_start(self, port, flow, seq, after):
+        return self.commit if self.commit is not None and self.commit <= self.until else None
+
+    def tt_event_start(self, flow, port, release, period):
+        return self.event if self.event is not None and self.event <= self.until else None
+
+
+def test_watched_tt_commit_and_dispatch_take_the_switch_order():
+    # The model's commit falls 20 ns after the dispatch of its period, so
+    # the order in which the commit stage started the two decides
+    cfg = tt_setup(hold=1 << 1)
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000)]
+    launch = 150_000
+    event_at = launch - cfg.lead_ns
+    data = frames.build(DST, SRC, tag=(0, 1, 5), length=100)
+    t_sof = event_at + 20 - cfg.commit_ns - am.frame_ns(0, 100)
+    for commit_first in (True, False):
+        switch_event = event_at + 15 * am.CORE_NS
+        switch_commit = switch_event + (-am.CORE_NS if commit_first else am.CORE_NS)
+        m = am.SwitchModel(tt_setup(hold=1 << 1))
+        m.cfg.sched[0] = list(cfg.sched[0])
+        m.watch = OrderWatch(switch_commit, switch_event)
+        m.receive(0, data, t_sof)
+        m.run_until(200_000)
+        sent = [c.seq for c in m.out[1] if c.launch == launch]
+        assert sent == ([5] if commit_first else [])
+        assert m.counter("CEV_FLOW_LATE", 7) == int(not commit_first)
+        assert m.counter("CEV_TT_MISS", 1) == 1 + int(not commit_first)
+        assert m.watch_stats["tt_pairs_swapped"] == int(commit_first)
+
+
+def test_watched_tt_event_waits_for_its_start():
+    cfg = tt_setup(hold=1 << 1)
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000)]
+    event_at = 150_000 - cfg.lead_ns
+    watch = OrderWatch(None, event_at + 15 * am.CORE_NS, until=event_at + 5)
+    m = am.SwitchModel(cfg)
+    m.watch = watch
+    m.run_until(event_at + 5)
+    assert m.now < event_at + 5 and m.counter("CEV_TT_MISS", 1) == 1
+    watch.until = event_at + 100
+    m.run_until(event_at + 100)
+    assert m.now == event_at + 100 and m.counter("CEV_TT_MISS", 1) == 2
 
 
 def test_xgmii_transmit_keeps_the_deficit_count_per_port():

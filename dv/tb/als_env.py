@@ -36,6 +36,12 @@ XGMII_PORTS = range(P["FIRST_XGMII_PORT"], P["NET_PORTS"])
 NET_PORTS = range(P["NET_PORTS"])
 # how far past its limit settle lets the model run to find its end of traffic
 SETTLE_HORIZON_NS = 400_000
+# A dispatch is issued up to SCH_ISSUE_MAX_CYCLES after it falls due and
+# then passes the commit stage and the counter pipeline, while the model
+# counts its miss when due, and a counter read takes its count some tens
+# of cycles after the model's time. TT_MISS of a port is not read while a
+# dispatch of that port falls due within this span of the model's time.
+COUNTER_QUIET_NS = 64 * CORE_PS / 1000
 
 
 def port_period_ps(port):
@@ -699,6 +705,12 @@ class AlsEnv:
         for problem in self.model.watch_problems:
             self.check(False, f"buffer watch: {problem}")
         self.model.watch_problems = []
+        stats = self.model.watch_stats
+        if stats["tt_pairs"]:
+            self.log.info("%d pairs of a TT commit and a schedule event of its flow and period "
+                          "came within %.0f ns in the model, and the commit stage started %d of "
+                          "them in the other order", stats["tt_pairs"], am.TT_ORDER_NS,
+                          stats["tt_pairs_swapped"])
         launch_errors = []
         for port in (ports if ports is not None else range(P["ALL_PORTS"])):
             expected = list(self.model.out[port])
@@ -893,6 +905,8 @@ class AlsEnv:
                 continue
             with_sum = name in am.SUM_CODES
             if self.t0_ps is not None:
+                if name == "CEV_TT_MISS":
+                    await self.clear_of_dispatch(index)
                 self.model.run_until(self.cluster_ns())
             count, total = await self.read_counter(P[name], index, with_sum=with_sum)
             read += 1
@@ -911,6 +925,37 @@ class AlsEnv:
         self.log.info("%d counters compared with the model", read)
         return read
 
+    def dispatch_due(self, port, low, high):
+        """Cluster times from low to high at which dispatches of port fall due."""
+        cfg = self.cfg
+        model = self.model
+        if not cfg.tt_en:
+            return []
+        span = 1 << cfg.cluster_log2
+        times = []
+        first = model.cycle_of(low + cfg.lead_ns) // span - 1
+        last = model.cycle_of(high + cfg.lead_ns) // span
+        for n in range(first, last + 1):
+            for e in cfg.sched[model.bank_for_cycle(n * span)]:
+                if e.port != port or e.release:
+                    continue
+                due = model.cycle_start((n << cfg.cluster_log2) + e.cycle) + e.offset - cfg.lead_ns
+                if low <= due <= high:
+                    times.append(due)
+        return times
+
+    async def clear_of_dispatch(self, port):
+        """Wait until no dispatch of port falls due within COUNTER_QUIET_NS
+        of now, so that the switch and the model have counted the same
+        misses. A port whose dispatches leave no such gap in 16 tries is
+        read as it is."""
+        for _ in range(16):
+            now = self.cluster_ns()
+            near = self.dispatch_due(port, now - COUNTER_QUIET_NS, now + COUNTER_QUIET_NS)
+            if not near:
+                return
+            await self.wait_until(max(near) + COUNTER_QUIET_NS + 1)
+
     def finish(self):
         if self.failures:
             raise AssertionError(f"{len(self.failures)} checks failed; first: "
@@ -919,11 +964,13 @@ class AlsEnv:
 
 class BufferWatch:
     """The class and free cell counts, each ingress port's counter events,
-    the queue pops with the popped entry's length and the queue-full events
-    of the commit stage, sampled every core cycle at the signals between
+    the queue pops with the popped entry's length, the queue-full events
+    of the commit stage and the cycles in which it starts TT commits and
+    schedule events, sampled every core cycle at the signals between
     the units. The model judges a charge or an admission near a cell limit
-    against them, because the cycles of charges, frees and pops are left to
-    the design."""
+    against them, and orders a TT commit and an event of its flow that
+    come close together, because the cycles of charges, frees, pops,
+    commits and events are left to the design."""
 
     def __init__(self, env):
         self.env = env
@@ -934,6 +981,8 @@ class BufferWatch:
         self.pop_times = {q: [] for q in range(queues)}
         self.popped = {q: [0] for q in range(queues)}          # cells popped before each pop
         self.refusals = {q: [] for q in range(queues)}         # [time, copies not yet matched]
+        self.tt_commits = {}            # (port, flow, seq) -> start times not yet matched
+        self.tt_events = {}             # (flow, port, release, period) -> start time
         self.until = float("-inf")
 
     def start(self):
@@ -992,7 +1041,40 @@ class BufferWatch:
                         index = (event >> P["CEV_INDEX_LSB"]) & ((1 << P["CEV_INDEX_W"]) - 1)
                         value = (event >> P["CEV_VALUE_LSB"]) & ((1 << P["CEV_VALUE_W"]) - 1)
                         self.refusals[index].append([now, value])
+            self._sample_commit_stage(now)
             self.until = now
+
+    def _sample_commit_stage(self, now):
+        # A commit request taken in one cycle starts in the next, and an
+        # event starts in the cycle it is taken.
+        dut = self.env.dut
+        taken = dut.commit_request_valid.value
+        ready = dut.commit_request_ready.value
+        if taken.is_resolvable and ready.is_resolvable and int(taken) & int(ready):
+            taken = int(taken) & int(ready)
+            bits = str(dut.commit_request_data.value)
+            for port in range(P["ALL_PORTS"]):
+                if not (taken >> port) & 1:
+                    continue
+                base = port * P["CMQ_W"]
+                lkr = base + P["CMQ_LKR_LSB"]
+                klass = _bits(bits, lkr + P["LKR_CLASS_LSB"], P["CLASS_W"])
+                if klass != P["CLASS_TT"] or not _bits(bits, lkr + P["LKR_FLOW_VALID_BIT"], 1):
+                    continue
+                flow = _bits(bits, lkr + P["LKR_FLOW_LSB"], P["FLOW_W"])
+                seq = None
+                if _bits(bits, base + P["CMQ_RTAG_BIT"], 1):
+                    seq = _bits(bits, base + P["CMQ_SEQ_LSB"], P["SEQ_W"])
+                self.tt_commits.setdefault((port, flow, seq), []).append(now + CORE_PS / 1000.0)
+        valid = dut.schedule_event_valid.value
+        ready = dut.schedule_event_ready.value
+        if valid.is_resolvable and ready.is_resolvable and int(valid) & int(ready):
+            bits = str(dut.schedule_event_data.value)
+            key = (_bits(bits, P["SEV_FLOW_LSB"], P["FLOW_W"]),
+                   _bits(bits, P["SEV_PORT_LSB"], P["PORT_W"]),
+                   bool(_bits(bits, P["SEV_KIND_BIT"], 1) == P["SEV_KIND_RELEASE"]),
+                   _bits(bits, P["SEV_CYCLE_LSB"], P["CYCLE_TAG_W"]))
+            self.tt_events[key] = now
 
     def span(self, t0, t1):
         """Every count in force at some time from t0 to t1."""
@@ -1010,6 +1092,21 @@ class BufferWatch:
         """Cells of the copies popped from queue before time t."""
         return self.popped[queue][bisect.bisect_left(self.pop_times[queue], t)]
 
+    def tt_commit_start(self, port, flow, seq, after):
+        """Start of the first commit of a TT frame of the flow from port with
+        sequence number seq (None without a redundancy tag) after the time
+        given, taken so that no other frame is matched to it; None when the
+        watch has not seen one."""
+        starts = self.tt_commits.get((port, flow, seq), [])
+        for i, when in enumerate(starts):
+            if when >= after:
+                del starts[:i + 1]
+                return when
+        return None
+
+    def tt_event_start(self, flow, port, release, period):
+        return self.tt_events.get((flow, port, release, period))
+
     def claim_refusal(self, queue, t0, t1):
         """Take one refused copy of queue counted from t0 to t1; False when
         there is none left."""
@@ -1020,6 +1117,13 @@ class BufferWatch:
                 entry[1] -= 1
                 return True
         return False
+
+
+def _bits(text, lsb, width):
+    """A field of a bus value read as a string, or None when any of its
+    bits is not 0 or 1."""
+    part = text[len(text) - lsb - width:len(text) - lsb]
+    return int(part, 2) if set(part) <= {"0", "1"} else None
 
 
 class LooseSlack(dict):
