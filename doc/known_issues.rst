@@ -13,22 +13,55 @@ Failing tests
 No test of ``make test`` fails. Outside it:
 
 - ``make test-top-random-long-202`` (seed 202 of the long random form)
-  fails on commit 625d712, whose logic is this release's. Two originals of
-  TT flow 103 (sequence numbers 0x23 and 0x24, 393 and 385 bytes, sent
-  near 1,405 us and 1,445 us) were accepted by the switch and launched on
-  ports 5 and 8, where the model judged them late (FLOW_LATE[103] 0
-  against 2, TT_MISS[5] 8 against 10, and TX_OK of ports 5 and 8 two
-  frames over). The model's commit times are estimates, and whether the
-  switch or the model is wrong at that dispatch was not traced.
-- ``make test-top-random-long-303`` fails on the same commit. Port 1, the
-  port whose best-effort queue the test fills to its limit while the port
-  is held in transmit reset, sent 5 frames fewer than the model
-  (TX_OK[1] 1,158 against 1,163) and in another order from about 1,590
-  us on, and QUEUE_FULL[7] read 49 against 44; TT_MISS[5] read 30
-  against 31. The fill is timed from the model's wire times, which follow
-  the new XGMII gap rule, so the refusals at the filled queue may have
-  moved; the first mismatch was not traced. The run before the XGMII
-  changes (commit 0cb7706) passed on all three seeds.
+  failed on commit 625d712 and again on 4931a9f, because the model judged
+  two TT frames of flow 103 late that the switch accepted and launched on
+  ports 5 and 8 (FLOW_LATE[103] 0 against 2, TT_MISS[5] 8 against 10).
+  Both were clones from port 7 whose original from the host was lost, of
+  393 and 385 bytes with the source periods 0x23 and 0x24 in their tags.
+  They ended 11 ns and 75 ns before the model's dispatch of their period
+  at 1,404,645 ns and 1,444,645 ns. The commit stage started the first
+  clone's commit 21 core cycles after its end and the dispatch for port 5
+  one cycle later, and the second clone's commit 22 cycles before its
+  dispatch. A copy that commits before its period's dispatch starts is
+  sent by it, so the switch was right. The model had put both commits 40
+  cycles after the frame's end and each dispatch at its launch time minus
+  the schedule lead, about 19 cycles before the switch started it, and
+  counted a miss and a late copy for each. The random test now takes
+  the order of such a pair from the commit stage (see Verification).
+  With that change alone on commit 4931a9f the seed passed in 63 minutes
+  beside two other simulations. Four such pairs came up, and the commit
+  stage started three of them in the other order than the model's
+  estimates.
+- ``make test-top-random-long-303`` failed on commits 625d712 and 4931a9f
+  because of the model. The best-effort queue of port 1 (not the filled
+  port, which is port 0 in this seed) runs at its limit of 512 cells from
+  about 1,090 us on. At 1,589.28 us the switch committed a multicast frame
+  of port 1 (356 bytes, 6 cells) two core cycles before one of port 6 (388
+  bytes, 7 cells), both with a copy to that queue. It admitted the first
+  with 503 cells held and refused the second. The model committed the
+  frame of port 6 first, because its own estimate of that commit was
+  earlier, and counted as held only the copies it had already committed,
+  so it admitted both. From then on it held 7 cells more than the switch
+  and refused copies that the switch took, which ended as TX_OK[1] 1,158
+  against 1,163 and QUEUE_FULL[7] 49 against 44. The model now commits a
+  best-effort or RC frame only after every frame of another port that the
+  switch committed before it with a copy to one of the same queues
+  (``test_watched_admission_follows_the_switch_commit_order`` in
+  ``dv/model/test_model.py`` fails without the change). In a run with the
+  change and a trace of every admission to that queue, the model's
+  decisions matched the switch's for all 1,143 copies up to the end of
+  the traffic at 2,600 us. That run was stopped there.
+  TT_MISS[5] read 30 against 31 because the counter was read about 30 ns
+  after a dispatch of port 5 fell due (estimated from the log's times,
+  the switch's own count was not observed). The model counts the miss
+  when the dispatch falls due, and the switch up to 24 core cycles later
+  plus the commit stage and the counter pipeline. The counter check now
+  waits until no dispatch of the port falls due within 64 core cycles of
+  the read. With both changes and the TT order change of seed 202, the
+  seed passed once in a clone of commit a0b9ad1 with the changed model
+  and environment (47 minutes, 651 of 4,847 charges and none of 8,201
+  queue copies left to the switch). It has not yet been run beside the
+  other two seeds.
 - ``make test-top-random-long-101`` passes on the same commit.
 
 Features not built
@@ -39,22 +72,30 @@ Features not built
 
    * - Feature
      - Status
-   * - SymbiYosys proofs for any length of the queue manager and of the
-       buffer manager as a whole
-     - Bounded only. Queue order and no lost entry are proved to 11 and
-       12 cycles from reset with every queue and to 14 with one queue,
-       and the cell accounting of ``als_bm`` as a whole (four cells,
-       clones and multicast references, a frame table free exactly at
-       the last reference, allocation only of free cells) to 24 cycles
-       (``make formal``). Neither depth reaches the unit's longest
-       sequence at its reduced size: filling and draining the queue pool
-       twice takes 24 cycles, and bringing all four cells through a
-       reference and back to the free list takes more than 30. Induction
-       (abc pdr) did not finish in 16 minutes on either harness. The
-       buffer manager proof leaves the arbiter's pick and the
-       allocator's quota and reserve tests free, because the pre-class
-       reserves of the eleven ports exceed four cells. The allocator's
-       free list alone is bounded at 26 cycles.
+   * - SymbiYosys proofs for any length of the queue manager
+     - Queue order, no lost entry and the invariants of the whole unit
+       are proved for any length (``make formal``) with four pool
+       entries and admissions of two queue types to two named ports:
+       best effort with race or RC, the tracked queue on port 10, and
+       PCF with RC or race, the tracked queue on port 0. Admissions of
+       all four types at once, and ports chosen freely, are bounded at
+       11 cycles from reset, which does not reach that configuration's
+       longest sequence (eight commands to up to eleven ports take up to
+       88 cycles of appends). Induction with the ports free had not
+       finished after 8 minutes, nor with every queue type on the named
+       ports after 9 minutes. The six quiet cycles after which no entry
+       may be left without a head hold at the proofs' size only. At
+       full size a queue's first entry can wait behind about 70 appends
+       to other ports (seven commands to ten non-empty queues each), so
+       ``a_no_lost_entry`` of the checker could fail there without a
+       fault. This was found by reasoning, and no test has reached it.
+       The cell accounting of ``als_bm`` as a whole and the
+       allocator are proved for any length by k-induction, but with the
+       arbiter's pick and the allocator's quota and reserve tests free,
+       because the pre-class reserves of the eleven ports exceed four
+       cells, so those decisions have no proof. Simulation repeats the
+       place of each cell only through counts and the checker's cells in
+       use, not by walking the free list.
    * - Formal harness of the synchronization unit
      - Written for the median and the state machine only (``make
        formal``). The median is proved with the control side's take rule
@@ -479,10 +520,18 @@ Verification:
   is measured. The test plan's cover points are counted apart from
   these figures.
 - ``make coverage`` lists the lines and branches it still misses in
-  ``build/coverage/summary.txt``. Among them are state event queue arms
-  of the synchronization unit that, by reading, two state events never
-  reach together, and a charge to the pre-class in the buffer manager
-  that no ingress asks for.
+  ``build/coverage/summary.txt``. On commit 4931a9f these were 14 lines
+  and 22 branches. Among them are state event queue arms of the
+  synchronization unit that, by reading, two state events never reach
+  together, and a charge to the pre-class in the buffer manager that no
+  ingress asks for. The others were not traced. Among them are the
+  receive packer's arms for a start that cuts a frame while the FIFO is
+  not ready and for a frame end in the header state, the default arms of
+  the packer's state case and of the counter address map, the
+  synchronization unit's log hold taking a frame entry while it already
+  holds one, some arms of its lost-frame counts, and a few arms of
+  conditional operators in the transmit edit, the schedule table, the
+  offset correction and the synchronization frame builder.
 - Cover points are counted on Verilator only (``make coverage``). The
   simulator of ``make test`` compiles the cover checkers and counts
   nothing.
@@ -504,15 +553,6 @@ Verification:
 - A guard point names the cause of a hold from the guard's third stage
   one cycle earlier. A frame held by both a protected launch and the PCF
   window counts for both, and a hit counts every cycle of a hold.
-- The last ``make coverage`` run hit 94 of the 96 cover points. The two
-  it missed, an RC frame held by the PCF dispatch window
-  (``cover_guard_rc_meets_pcf_window``) and a compression master's frame
-  out of schedule at a switch that is not one
-  (``cover_sync_window_compression_master``), are hit by
-  ``rc_frame_held_by_pcf_window`` in ``test_top_cover`` and
-  ``test_compression_master_out_of_schedule`` in ``test_sync_frame``.
-  Each suite was run alone on Verilator with coverage, and ``make
-  coverage`` has not been run with them yet.
 - Near a cell limit the random test leaves the decision to the switch
   where the buffer manager's rule gives both answers within 30 core
   cycles of the model's estimate of a charge, or where a queue pop falls
@@ -521,6 +561,30 @@ Verification:
   4,862 frames and 3 of 8,432 queue copies of seed 303 and 210 frames of
   seed 101. The pre-class counts show on no signal, so a charge within 17
   cells of the shared limit is left to the switch as well.
+- The model takes the switch's commit order between ports, from the
+  ingress events, only for best-effort and RC frames. PCF and TT frames
+  are committed at the model's own estimates, so two PCF or race copies
+  from different ports that reach a queue at its limit within a few
+  cycles can still be judged in the other order. Whether a seed does
+  that was not checked.
+- The counter check keeps away from a dispatch only when it reads
+  TT_MISS. A schedule whose dispatches of one port leave no gap of 128
+  core cycles in 16 tries is read as it is, and the read can then miss a
+  count that the model has.
+- A TT copy held for dispatch is sent or counted late by the order in
+  which the commit stage starts its commit and its period's dispatch. The
+  model puts a commit 40 core cycles after the frame's end and a dispatch
+  at its launch time minus the schedule lead, where in seed 202 the
+  switch started commits 8 to 25 cycles after the end and took events 9
+  to 21 cycles after that time. Where the two lie within 60 core cycles
+  of each other in the model, the random test takes their order from the
+  commit stage's handshakes, so such a decision is checked against the
+  rule but not for its timing. Every other test keeps the model's
+  estimates. Until the watch has seen the switch start the event at the
+  head of such a pair, the model waits up to 60 cycles behind the
+  caller's time. A hash table change made then is dated at the caller's
+  time, but a flow table write or a register change takes effect at the
+  model's own time.
 - The buffer watch reads nets inside ``als_top`` and matches ingress
   events to frames by their order on a port, so only
   ``test_top_random`` uses it, whose frames are all told to the model.

@@ -171,7 +171,28 @@ the frame's ingress event. Where the rule gives one answer over the span
 the model decides. Where it gives both, the frame's ingress event
 (RX_OK or RX_NOCELL) or a queue-full count of that queue decides, and a
 refusal that every count in a later span forces still stands. Each seed
-logs how many decisions were left to the switch.
+logs how many decisions were left to the switch. The switch admits the
+copies of a commit against every copy committed before it, and its
+commit order between ports can differ from the order of the model's
+estimated commit times by a few cycles. The model therefore holds a
+best-effort or RC frame back while a frame of another port whose
+ingress event came earlier, and which has a copy to one of the same
+queues, is still to be committed. The final counter check of every
+top-level test reads TT_MISS of a port only when no dispatch of that port
+falls due within 64 core cycles, because the model counts a miss when
+its dispatch falls due and the switch up to 24 cycles later, behind the
+commit stage and the counter pipeline.
+
+A TT copy held for dispatch is sent when its commit starts in the commit
+stage before its period's dispatch, and is late otherwise. The model
+only estimates both times, so the watch also records the cycle in which
+the commit stage takes each TT commit request and each schedule event,
+from their handshakes. Where a TT commit and an event of its flow and
+period lie within 60 core cycles of each other in the model, the model
+takes them in the order the switch started them, and waits for the
+watch when it has not yet seen the first of them start. Each seed logs
+how many such pairs came up and how many the switch took the other way
+round.
 
 ``make test`` runs each seed in its short form, 120 us of traffic, to keep
 CI near ten minutes. The long form, ``make test-top-random-long``, runs
@@ -197,14 +218,17 @@ as a CI run, synthesis and layout, gave:
      - 76 min
      - 87 of 4,956, 0 of 8,749
    * - ``test-top-random-long-202``
-     - fail: two TT originals of flow 103 accepted and launched where the
-       model judged them late (known issues)
-     - 70 min
-     - 38 of 4,996, 0 of 8,614
+     - fail: two TT clones of flow 103 accepted and launched where the
+       model judged them late (known issues). With the TT order taken from
+       the commit stage, the seed passed on commit 4931a9f with only that
+       change
+     - 70 min, and 63 min for the pass
+     - 38 of 4,996, 0 of 8,614, and 38 of 4,996, 0 of 8,616 in the pass
    * - ``test-top-random-long-303``
-     - fail: port 1, whose queue the test fills, sent 5 frames fewer and
-       in another order than the model from about 1,590 us on (known
-       issues)
+     - fail: the model admitted copies to port 1's full best-effort queue
+       in its own commit order, not the switch's, from 1,589 us on, and
+       TT_MISS[5] was read while a dispatch was being counted (known
+       issues); passes with the changes made since, run alone
      - 79 min
      - 651 of 4,847, 0 of 8,201
 
@@ -511,21 +535,26 @@ four proofs at a time, passed all 31 tasks in 6 min 40 s.
        marked entry shows at the head only while it is queued, the second
        only after the first has been popped, and a head shows only while
        an entry is queued. Pushes and pops meet on the queue, and the
-       pool fills.
+       pool fills. The runs of any length add invariants of the whole
+       unit, listed below the table.
      - ``als_qm``, ``POOL_W`` = 2 (four entries), 44 queues, command
-       FIFOs of 8
-     - abc bmc3
-     - bounded, depth 11 from reset; depth 12 with every admission of
-       the tracked queue's type; depth 14 with one queue
-     - pass, 136 s and 356 s; 73 s with one queue
+       FIFOs of 8. Two queue types to the tracked port and one other,
+       all named: best effort on port 10 (tracked) with race or RC, and
+       PCF on port 0 (tracked) with RC or race, the other port being 0
+       or 10. Every queue type to the tracked port and one other, both
+       chosen freely, in the bounded run.
+     - smtbmc with yices; abc bmc3 for the bounded run
+     - proved, k-induction of depth 1 (``low``, ``high``, ``low_mixed``
+       and ``high_mixed``); bounded, depth 11 from reset (``bmc``)
+     - pass, 73 s, 95 s, 110 s and 92 s; 96 s bounded
    * - No queued entry is lost: once every command has its release and
        nothing has been admitted, released or popped for six cycles, a
-       tracked queue that holds an entry shows a head. Checked in the
-       three queue order runs above.
+       tracked queue that holds an entry shows a head.
      - as above
-     - abc bmc3
-     - bounded, as above
-     - pass, in the times above
+     - smtbmc with yices; abc bmc3 for the bounded run
+     - proved, k-induction of depth 8 with the order and the invariants
+       assumed (the four ``_settle`` tasks); bounded in the ``bmc`` run
+     - pass, 32 s to 39 s each
    * - A frame is freed exactly when its last reference is taken, at once
        for a count of zero and in the cycle after its last release
        otherwise, with the tail, cell count and class of its commit. A
@@ -540,12 +569,16 @@ four proofs at a time, passed all 31 tasks in 6 min 40 s.
        three cycles after its last answer its free count equals the
        ghost count of free cells, so no cell leaks and none is counted
        twice. Cells come from the counter first and then from the free
-       list through the link table.
+       list through the link table. Every cell is in exactly one place,
+       and the free count with its pending change always equals the
+       cells not yet used, in the supply queue, on the free list and in
+       the splice queue.
      - ``als_bm_alloc`` with the link table of ``als_bm``,
-       ``CELL_ADDR_W`` = 2 (four cells)
-     - abc bmc3
-     - bounded, depth 26 from reset
-     - pass, 66 s
+       ``CELL_ADDR_W`` = 2 (four cells), with the quota and reserve
+       tests cut (their results free)
+     - smtbmc with yices
+     - proved, k-induction of depth 2
+     - pass, 54 s
    * - Every cell of the buffer manager is free, held by the port that
        builds a frame in it, or referenced by a committed frame until its
        last reference is released. A step hands out only a free cell, a
@@ -557,13 +590,15 @@ four proofs at a time, passed all 31 tasks in 6 min 40 s.
        the ghost count of free cells, so no cell leaks. Ports 8 and 9
        step, drop, charge and commit frames of up to three cells with up
        to three references, egress and the filter release them in any
-       split, and port 8 reads any cell.
+       split, and port 8 reads any cell. Every cell is in exactly one
+       place, and each frame table entry holds the ghost count, tail,
+       cells and class of its frame.
      - ``als_bm``, ``CELL_ADDR_W`` = 2 (four cells), with the arbiter's
        pick and the allocator's quota and reserve tests cut (their
        results free)
-     - abc bmc3
-     - bounded, depth 24 from reset
-     - pass, 103 s
+     - smtbmc with yices
+     - proved, k-induction of depth 2
+     - pass, 175 s
    * - Every request of the buffer arbiter is granted within its bound,
        counted from the cycle it is raised to its grant: 8 cycles at 10G,
        79 at 1G and 75 for the host when the requester owes no slot at
@@ -659,11 +694,15 @@ Each proof assumes these rules of its neighbours.
 * Allocator: ports 0 (1G) and 8 (10G) build frames of up to three cells
   with pre-class steps and free them whole; their chaining links are
   written while ``link_block`` is low, and egress link reads come at any
-  time. The other ports stay idle, quotas are open and reserves zero.
-  Class charges and commits are not driven, because the frame table
-  proof covers the references. The allocator's properties are asserted
-  in simulation by ``a_alloc_free_cell``, ``a_chain_in_use`` and
-  ``a_free_count`` of ``als_bm_checker``.
+  time. The other ports stay idle, and the quota and reserve tests
+  decide freely, as in the proof of the whole unit. Class charges and
+  commits are not driven, because the frame table proof covers the
+  references. The allocator's properties are asserted in simulation by
+  ``a_alloc_free_cell``, ``a_chain_in_use`` and ``a_free_count`` of
+  ``als_bm_checker``, and its count and queue invariants by
+  ``a_free_queued``, ``a_pending_free``, ``a_supply_pointers``,
+  ``a_splice_pointers``, ``a_list_length`` and ``a_operation_request`` of
+  ``als_bm_free_checker``.
 * Arbiter: each request is held until its grant and keeps its place in
   or out of the tier, and ``link_block`` stays low, because its own proof
   bounds it. Only the corollary that a network port's write never starts
@@ -705,7 +744,9 @@ Each proof assumes these rules of its neighbours.
   written command of its FIFO, and pops only of non-empty queues. To keep
   the proof within its time, admissions go to the tracked port and one
   other, every frame is one cell, the pool reserves are zero and the
-  queues' cell limits are open, so the pool is what fills a queue.
+  queues' cell limits are open, so the pool is what fills a queue. The
+  runs of any length also name the ports and admit two queue types, as
+  given above.
 * Buffer manager as a whole: each port asks one operation at a time
   and holds it until its answer, writes a chaining link (held until
   granted) before its next operation, and commits a frame only after a
@@ -720,10 +761,23 @@ Each proof assumes these rules of its neighbours.
   ``a_commit_held``, ``a_drop_unreferenced`` and ``a_free_referenced`` of
   ``als_bm_checker`` repeat the cell states in simulation, next to
   ``a_alloc_free_cell``, ``a_chain_in_use`` and ``a_free_count`` and the
-  frame table's ``a_ftab_free_when_due``.
+  frame table's ``a_ftab_free_when_due``. ``a_ftab_entry_read`` of
+  ``als_bm_ftab_reference_checker`` repeats the frame table invariant on
+  the read of each release: the entry holds the ghost count plus the
+  release's own count, and the tail, cells and class of its commit.
+  ``a_ftab_splice_room`` repeats that a release under way leaves room for
+  its free in the splice queue.
 * Queue manager, loss of an entry: ``a_no_lost_entry`` of
   ``als_qm_checker`` repeats the property in simulation for all 44
-  queues.
+  queues. ``a_append_free``, ``a_refill_front``, ``a_list_listed``,
+  ``a_free_places``, ``a_free_pointers``, ``a_room_free``,
+  ``a_command_words``, ``a_occupancy``, ``a_class_counts`` and
+  ``a_release_count`` repeat the invariants of the proofs at full size.
+  The checker follows each list's pool entries from the appends and
+  refills instead of walking the link RAM, so the words that a refill
+  reads are checked only through the order of the pops. The marked
+  entries and the zero reserves belong to the harness and have no
+  counterpart.
 * Lookup engine: a request holds until its grant, and a port asks again
   no sooner than ``CLS_REQUEST_GAP`` = 10 cycles after its grant.
   ``a_valid_held`` and ``a_request_gap`` of ``als_cls_checker`` assert
@@ -736,51 +790,108 @@ Each proof assumes these rules of its neighbours.
   it now counts as the proof does (it allowed 12 cycles from the start
   before).
 
-The queue order proof is bounded. Its cover task reaches a push and a pop
-of the tracked queue in one cycle at step 6, the tracked queue holding the
-whole pool at step 7, the second marked entry popped after the first at
-step 8 and an entry handed out again from the free list at step 9, so the
-depth of 11 checks each of these for at least one cycle. The second run
-keeps every admission to the tracked queue's type, which leaves the other
-command FIFO idle, and reaches one step further in about the same time. A
-command FIFO that keeps appending the same port (its remaining-port mask
-not updated) is caught there at step 11 and not by the first run. Neither
-depth covers the longest sequence of the unit: a command FIFO of eight
-commands to up to eleven ports takes up to 88 cycles of appends, and an
-entry handed out again reaches the head only at the end of the window. One
-more step took more than three minutes in either run. The known issues list
-this shortfall and the proofs not yet written.
+The queue order proofs close by induction, so they hold for runs of any
+length after reset and need no argument about the longest sequence. The
+harness states invariants over the real module's registers and RAM words
+that describe every reachable state at the reduced size:
 
-The times of the three queue order runs and of the buffer manager proof
-come from one run of ``make formal``'s script with only these proofs, two
-at a time, on the shared machine under heavy load, which is why the first
-two are longer than before. A third run keeps to one queue (port 10, best
-effort, the last in refill priority) with one port and type, and reaches
-depth 14. Its cover task
-shows the queue filling with the whole pool and draining twice at step 24,
-which spends the never-used pool entries and wraps the free list of the
-pool, so even this narrow run stops 10 cycles short of that sequence.
-Induction (abc pdr) on it did not finish in 16 minutes.
+* Every pool entry is in exactly one place: on one queue's list, not yet
+  used (at or above the free list's counter), freed and waiting in the
+  free RAM, being read from it, or ready in the flops. The places add up
+  to the four entries, and together they hold every entry.
+* Each list reaches its tail within four links of its head, a queue that
+  no admission reaches holds nothing, and a refill under way reads the
+  head of its list, with the link that the RAM or the one-entry bypass
+  returns.
+* The tracked queue's ghost count equals its head register, its list and
+  the copies still to be written from the command FIFO, and the marked
+  entries lie among them in admission order. Every queued entry carries
+  only its mark.
+* The pool counts equal the copies queued per class, with the last
+  cycle's grants, which the unit counts one cycle late, and the room never
+  exceeds the free entries.
+* Each command FIFO holds its released commands and those still waiting
+  for release, each with a port mask that is not empty and a queue type
+  of its own FIFO, and the FIFO being served follows the release counts.
 
-The buffer manager proof is bounded as well and does not reach the unit's
-longest sequence at four cells. Its cover task reaches a commit with three
-references at step 15, the last release of a frame at step 16 and a cell
-of a released frame handed out again at step 21. A trial cover in which
-every cell had been referenced and freed again was not reached within 30
-steps, so the sequence that would bring all four cells, the free list and
-the splice queue through a full turn is longer than the depth of 24 that
-fits the time of ``make formal``. Induction (abc pdr) did not finish in
-16 minutes with the arbiter cut, nor in 2 minutes without it.
+With these, one step of induction closes. The settle property needs its
+six quiet cycles inside the induction window, so its runs assume the order
+and the invariants, which the order runs of the same configuration prove,
+and close within depth 8.
 
-The cell accounting of the buffer manager is proved in two parts, the
-frame table's references and the allocator's free list, so the
-allocator's free of a committed frame (``release_free_*``) is taken from
-the frame table proof and not driven in the allocator's harness. The
-allocator proof is bounded. Its cover task hands out the first cell at
-step 5, frees the first chain at step 13 and hands out a freed cell again
-from the free list at step 16, so depth 26 checks ten more steps after
-the first reuse. It does not reach a full splice queue (``link_block``),
-class charges, quota or reserve refusals, or more than two asking ports.
+The induction runs name the tracked queue, the other port and a second
+queue type, because with the ports chosen freely the solver had not
+finished after 8 minutes. The ports differ only in priority: refill goes
+to the lowest queue that needs one, and the append pick and the pool room
+go by the lowest port. The ``low`` runs put the tracked queue (port 10,
+best effort, in the low command FIFO) last in every priority, and the
+``high`` runs put it (port 0, PCF, in the high command FIFO) first. The
+second type comes from the other command FIFO in ``low`` (race) and
+``high`` (RC), so both FIFOs and the order in which they are served take
+part, and from the same FIFO in ``low_mixed`` (RC) and ``high_mixed``
+(race), so one FIFO holds commands of two queue types. Together they
+give every class of the pool counts. A run with every queue type on the
+two named ports had not finished after 9 minutes, so all four types at
+once and freely chosen ports are only bounded: the ``bmc`` run admits
+every type to the tracked port and one other, both chosen freely, and
+leaves the invariants out to reach depth 11. Its cover task reaches a
+push and a pop of the tracked queue in one cycle at step 6,
+the tracked queue holding the whole pool at step 7, the second marked entry
+popped after the first at step 8 and an entry handed out again from the
+free list at step 9, so the depth of 11 checks each of these for at least
+one cycle. It does not cover that configuration's longest sequence, in
+which a command FIFO of eight commands to up to eleven ports takes up to
+88 cycles of appends. The known issues list this shortfall.
+
+A trial on a copy of the unit whose command FIFOs never narrow the head
+command's remaining ports, so that a command keeps appending a port it has
+already written, made the ``low`` and ``high`` runs fail their induction
+step within seconds. A bounded run of the ``low`` configuration on that
+copy failed an invariant at step 6 from reset, where the earlier bounded
+run with one queue type caught the fault on the order at step 11.
+
+The times of the queue manager runs come from one run of ``make
+formal``'s script with only these proofs, two at a time, on the shared
+machine (a load average of about 9 on eight cores). The
+one-queue cover task shows the queue filling with the whole pool and
+draining twice at step 24, which spends the never-used pool entries and
+wraps the free list. The ``low`` runs contain that sequence, because their
+other port may stay idle. A trial cover run with the assumptions of each of
+the four named configurations, which ``make formal`` does not repeat,
+reached the same four situations as the bounded run's cover at steps 6 to
+9, so no configuration's assumptions leave its proof empty.
+
+The buffer manager and allocator proofs close by k-induction of depth 2,
+so they hold for a run of any length after reset and need no argument
+about the longest sequence. Each harness asserts invariants that describe
+every reachable state, so the step from one cycle to the next closes.
+Every cell is in exactly one place: not yet used (at or above the
+allocator's fresh counter), in the supply queue, on the free list, in a
+chain of the splice queue, in the answer of a step, held by a port as its
+spare or in its frame, or in a frame of the frame table that still holds a
+reference or is being freed. The free list, each chain of the splice queue
+and each frame are walked through the real link table and must end at
+their recorded tail, so a wrong link shows as a cell in no place or in
+two. The ghost state of each cell matches its place. The free count plus
+its pending change equals the cells in the allocator's queues, and the
+pending change is the last frame table free plus the answer under way.
+Each frame table entry holds the ghost tail, cells and class, and the
+ghost count plus any release under way. The allocator's decision stage
+carries the asking port's own operation, a dropped chain is whole in the
+splice queue when its answer comes, and no chaining link is in flight for
+a port that asks or commits. Two deliberate faults in a copy of the
+allocator, a splice that links to the head plus one and a pop that keeps a
+stale head, each failed the induction step of the whole-unit proof.
+
+The whole-unit cover task reaches a commit with three references at step
+15, the last release of a frame at step 16 and a cell of a released frame
+handed out again at step 21. The allocator's harness leaves the frame
+table out, so its free of a committed frame (``release_free_*``) is not
+driven there. Its cover task hands out the first cell at step 5, frees the
+first chain at step 13 and hands out a freed cell again from the free list
+at step 16. It does not reach a full splice queue (``link_block``), class
+charges, or more than two asking ports. The whole-unit proof adds the
+charges and the frame table's frees.
 
 The arbiter proof settles the calendar bounds of the buffer system page,
 with one correction made there. A request raised while its requester
@@ -883,15 +994,11 @@ tests reach them there, because the register bench drives those events
 itself. A reset point of a port samples the core reset in that port's
 clock to find the edge at which it fell.
 
-The hits below are those of one run of ``make coverage COVERAGE_JOBS=3
-BUILD=build/cover`` on the shared 8-core machine, which took 46 minutes
-for 69 suite runs of 397 tests, none failing. It hit 94 of the 96
-points. The two it missed are hit by tests written since,
-``rc_frame_held_by_pcf_window`` in ``test_top_cover`` and
-``test_compression_master_out_of_schedule`` in ``test_sync_frame``.
-Their hits below come from those two suites run alone with ``SIM=verilator
-COVERAGE=1``, not from ``make coverage``. No point is listed as
-unreachable or as a known miss.
+The hits below are those of one run of ``make coverage COVERAGE_JOBS=2
+BUILD=build/cover`` on commit 4931a9f in a clean clone on the shared
+8-core machine. It took 112 minutes for 73 suite runs of 417 tests, none
+failing, and hit all 96 points, so no point is listed as unreachable or
+as a known miss.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -932,7 +1039,7 @@ Corner cases of the requirements
    * - ``cover_sync_window_compression_master``
      - SYNC_WINDOW counts the compression master's frame (slot 16)
        on a switch that is not one.
-     - 1 (``make test-sync-frame``)
+     - 1
    * - ``cover_corner_buffer_full_of_best_effort``
      - A best-effort cell request within the BE quota is refused by
        the shared cells while the TT reserve has room.
@@ -954,22 +1061,22 @@ Errors and drops
      - Hits
    * - ``cover_error_rx_fcs``
      - RX_FCS counted.
-     - 18
+     - 86
    * - ``cover_error_rx_symbol``
      - RX_SYMBOL counted.
-     - 18
+     - 42
    * - ``cover_error_rx_runt``
      - RX_RUNT counted.
-     - 26
+     - 24
    * - ``cover_error_rx_giant``
      - RX_GIANT counted.
-     - 23
+     - 20
    * - ``cover_error_rx_abort``
      - RX_ABORT counted.
      - 17
    * - ``cover_error_rx_drop``
      - RX_DROP counted.
-     - 25
+     - 23
    * - ``cover_error_rx_disabled``
      - RX_DISABLED counted.
      - 1
@@ -982,7 +1089,7 @@ Errors and drops
      - 8
    * - ``cover_error_lookup_miss``
      - LOOKUP_MISS counted.
-     - 18579
+     - 18582
    * - ``cover_error_flow_maxlen``
      - FLOW_MAXLEN counted.
      - 7
@@ -991,10 +1098,10 @@ Errors and drops
      - 95
    * - ``cover_error_flow_policed``
      - FLOW_POLICED counted.
-     - 269
+     - 268
    * - ``cover_error_flow_dup``
      - FLOW_DUP counted.
-     - 38
+     - 36
    * - ``cover_error_flow_stale``
      - FLOW_STALE counted.
      - 1
@@ -1006,19 +1113,19 @@ Errors and drops
      - 4
    * - ``cover_error_queue_full``
      - QUEUE_FULL counted.
-     - 3035
+     - 3337
    * - ``cover_error_hash_full``
      - HASH_FULL logged.
      - 2
    * - ``cover_error_tt_miss``
      - TT_MISS counted.
-     - 509
+     - 497
    * - ``cover_error_tx_late``
      - A port launches more than half a port cycle late (TX_LATE).
      - 16
    * - ``cover_error_tx_abort``
      - A port cuts a frame on the wire (TX_ABORT from the port).
-     - 11
+     - 13
    * - ``cover_error_tx_abort_in_egress``
      - Egress drops a picked frame or a launch request of a port in
        transmit reset (TX_ABORT from egress).
@@ -1037,7 +1144,7 @@ Errors and drops
      - 4
    * - ``cover_sync_clique_asynchronous``
      - SYNC_CLIQUE counts an asynchronous clique.
-     - 1
+     - 2
 
 Filter reject reasons
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1101,7 +1208,7 @@ Synchronization states and transitions
      - Hits
    * - ``cover_sync_state_listening``
      - Listening entered.
-     - 89
+     - 92
    * - ``cover_sync_state_coldstart_sent``
      - Coldstart sent entered.
      - 9
@@ -1116,13 +1223,13 @@ Synchronization states and transitions
      - 21
    * - ``cover_sync_state_stable``
      - Stable entered.
-     - 42
+     - 44
    * - ``cover_sync_transition_disabled_to_listening``
      - EN set.
-     - 68
+     - 70
    * - ``cover_sync_transition_enabled_to_disabled``
      - EN cleared in any enabled state.
-     - 12
+     - 13
    * - ``cover_sync_transition_listening_to_coldstart_sent``
      - Listen time over with CS_EN.
      - 9
@@ -1134,7 +1241,7 @@ Synchronization states and transitions
      - 14
    * - ``cover_sync_transition_listening_to_stable``
      - Integration.
-     - 34
+     - 36
    * - ``cover_sync_transition_coldstart_sent_to_waiting``
      - Next cycle start.
      - 5
@@ -1171,7 +1278,7 @@ Synchronization states and transitions
      - 2
    * - ``cover_sync_transition_stable_to_listening``
      - Clique or restart.
-     - 16
+     - 17
    * - ``cover_sync_tentative_moves_time_line``
      - An acknowledge while tentative (time line taken again).
      - 3
@@ -1194,22 +1301,22 @@ Egress classes at the guard
      - Hits
    * - ``cover_guard_pcf_meets_tt``
      - A PCF held at the guard by a protected TT launch.
-     - 4835
+     - 10852
    * - ``cover_guard_race_meets_tt``
      - A race copy held by a protected TT launch.
-     - 7803
+     - 14868
    * - ``cover_guard_rc_meets_tt``
      - An RC frame held by a protected TT launch.
-     - 1382
+     - 2337
    * - ``cover_guard_be_meets_tt``
      - A BE frame held by a protected TT launch.
-     - 600518
+     - 584253
    * - ``cover_guard_race_meets_pcf_window``
      - A race copy held by the PCF dispatch window (timely block).
-     - 1788
+     - 1970
    * - ``cover_guard_rc_meets_pcf_window``
      - An RC frame held by the PCF dispatch window.
-     - 4381 (``make test-top-cover``)
+     - 4745
    * - ``cover_guard_be_meets_pcf_window``
      - A BE frame held by the PCF dispatch window.
      - 2562
@@ -1227,10 +1334,10 @@ Cover properties of the designers' checkers
    * - ``c_event``
      - The schedule engine presents an event
        (``als_timing_checker``).
-     - 11851
+     - 11936
    * - ``c_switch``
      - A schedule bank switch takes effect (``als_sched_checker``).
-     - 61
+     - 64
 
 Resets in mid-frame
 ~~~~~~~~~~~~~~~~~~~
@@ -1244,16 +1351,16 @@ Resets in mid-frame
      - Hits
    * - ``cover_reset_core_in_receive_frame_1g``
      - Core reset falls while a GMII port receives a frame.
-     - 7
+     - 4
    * - ``cover_reset_core_in_transmit_frame_1g``
      - Core reset falls while a GMII port sends a frame.
-     - 14
+     - 18
    * - ``cover_reset_receive_in_frame_1g``
      - A GMII receive reset falls inside a frame.
      - 12
    * - ``cover_reset_transmit_in_frame_1g``
      - A GMII transmit reset falls inside a frame.
-     - 24
+     - 26
    * - ``cover_reset_core_in_receive_frame_10g``
      - Core reset falls while an XGMII port receives a frame.
      - 2

@@ -71,8 +71,8 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.1% of Verilator's points (6,374 of 6,384 lines, 2,562 of 2,585 branches) on commit 0cb7706; not rerun on this release's RTL | 90% / 90% | `make coverage` |
-| Cover points of the test plan | 94 of 96 hit on commit 0cb7706; the two missed then now have tests, and each was shown hit on Verilator with its own suite, but `make coverage` was not rerun on this release's RTL | every point hit, or unreachable with its reason | `make coverage` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.2% of Verilator's points (6,480 of 6,494 lines, 2,619 of 2,641 branches) on commit 4931a9f | 90% / 90% | `make coverage` |
+| Cover points of the test plan | 96 of 96 hit on commit 4931a9f, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
 | Formal proofs on reduced units | 31 of 31 tasks pass in 6 min 40 s, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits and splice queue bound proved for any length; queue order (11, 12 and 14 cycles), the allocator (26) and the buffer manager as a whole (24) bounded below their longest sequence (known issues) | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Whole top, synthesis, slow corner | 105,792 flip-flops, 217,639 um2; core -34.4 ps and xgmii8_tx -29.7 ps short of the tenth, every other clock met (known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
@@ -85,9 +85,10 @@ The simulation and mutant figures above come from one run of `.ci/run`
 on commit 4798176 in a clean clone, the formal figures and the synthesis
 figures from one run each of `make formal` and `make synth` on commit
 e402b52, whose RTL is this release's (the later commits change only tests
-and documents). Coverage and cover points were last measured on the
-RTL before this release's changes and are marked so; `make coverage` is
-part of CI.
+and documents). The coverage and cover point figures come from one run
+of `make coverage COVERAGE_JOBS=2` on commit 4931a9f in a clean clone,
+in which all 417 tests of its 73 suite runs passed on Verilator.
+`make coverage` is part of CI.
 
 Every unit was laid out alone by `make pnr`. The port blocks,
 `als_timing` and `als_sync` were laid out on commit e402b52; the other
