@@ -84,11 +84,12 @@ Features not built
        88 cycles of appends). Induction with the ports free had not
        finished after 8 minutes, nor with every queue type on the named
        ports after 9 minutes. The six quiet cycles after which no entry
-       may be left without a head hold at the proofs' size only. At
-       full size a queue's first entry can wait behind about 70 appends
-       to other ports (seven commands to ten non-empty queues each), so
-       ``a_no_lost_entry`` of the checker could fail there without a
-       fault. This was found by reasoning, and no test has reached it.
+       may be left without a head hold at the proofs' size only, so
+       ``a_no_lost_entry`` of the checker waits 256 quiet cycles at full
+       size, where two command FIFOs of eight commands to up to eleven
+       ports take 176 cycles of appends at one a cycle. An append can
+       stall behind a refill or an empty free-list supply, so the margin
+       is a choice of the checker, not a proved bound.
        The cell accounting of ``als_bm`` as a whole and the
        allocator are proved for any length by k-induction, but with the
        arbiter's pick and the allocator's quota and reserve tests free,

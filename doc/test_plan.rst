@@ -769,7 +769,8 @@ Each proof assumes these rules of its neighbours.
   its free in the splice queue.
 * Queue manager, loss of an entry: ``a_no_lost_entry`` of
   ``als_qm_checker`` repeats the property in simulation for all 44
-  queues. ``a_append_free``, ``a_refill_front``, ``a_list_listed``,
+  queues, after 256 quiet cycles instead of six, because at full size the
+  two command FIFOs can take 176 cycles of appends. ``a_append_free``, ``a_refill_front``, ``a_list_listed``,
   ``a_free_places``, ``a_free_pointers``, ``a_room_free``,
   ``a_command_words``, ``a_occupancy``, ``a_class_counts`` and
   ``a_release_count`` repeat the invariants of the proofs at full size.

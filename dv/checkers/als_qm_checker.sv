@@ -129,8 +129,12 @@ module als_qm_checker (
   assert property (pop_oldest);
 
   // No entry is lost, as in the formal proof: once every command has its
-  // release and nothing has been admitted, released or popped for six
-  // cycles, every queue that holds an entry shows a head
+  // release and nothing has been admitted, released or popped for a while,
+  // every queue that holds an entry shows a head. The proof's six quiet
+  // cycles hold at its size only; at full size the two command FIFOs of
+  // eight commands to up to eleven ports take 176 cycles of appends at one
+  // a cycle, and a stalled append takes longer.
+  localparam int QUIET_CYCLES = 256;
   int waiting_high;
   int waiting_low;
   int still;
@@ -151,7 +155,7 @@ module als_qm_checker (
   end
 
   a_no_lost_entry :
-  assert property (still >= 6 && waiting_high == 0 && waiting_low == 0 |->
+  assert property (still >= QUIET_CYCLES && waiting_high == 0 && waiting_low == 0 |->
                    (queue_has_entry & ~queue_nonempty) == 44'd0);
 
   // The invariants that make the formal proof inductive. Pool entries held
