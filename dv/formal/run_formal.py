@@ -6,42 +6,13 @@ import concurrent.futures
 import os
 import subprocess
 import sys
-import threading
 import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.dirname(HERE))
+from jobslots import JobSlots  # noqa: E402
 
 
-class JobSlots:
-    """Job slots of the calling make -j, so that the proofs share its pool
-    of jobs; one slot is ours already. Without a job server, COUNT slots."""
-
-    def __init__(self, count):
-        self.fifo = None
-        words = os.environ.get("MAKEFLAGS", "").split()
-        for word in words[:words.index("--")] if "--" in words else words:
-            if word.startswith("--jobserver-auth=fifo:"):
-                self.fifo = os.open(word.split(":", 1)[1], os.O_RDWR | os.O_NONBLOCK)
-        self.own = threading.Semaphore(1 if self.fifo is not None else count)
-
-    def take(self):
-        while True:
-            if self.own.acquire(blocking=False):
-                return None
-            if self.fifo is not None:
-                try:
-                    token = os.read(self.fifo, 1)
-                    if token:
-                        return token
-                except BlockingIOError:
-                    pass
-            time.sleep(0.2)
-
-    def give(self, token):
-        if token is None:
-            self.own.release()
-        else:
-            os.write(self.fifo, token)
 
 
 def read_table(path):
