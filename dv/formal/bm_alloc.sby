@@ -31,3 +31,4 @@ setundef -anyseq
 ../../rtl/common/als_ram_1r1w.v
 ../../rtl/bufsys/als_bm_alloc.v
 als_bm_alloc_formal.sv
+als_bm_free_places.svh

@@ -38,3 +38,4 @@ setundef -anyseq
 ../../rtl/bufsys/als_bm_ftab.v
 ../../rtl/bufsys/als_bm.v
 als_bm_cells_formal.sv
+als_bm_free_places.svh
