@@ -10,59 +10,12 @@ it does not fail the target.
 Failing tests
 -------------
 
-No test of ``make test`` fails. Outside it:
-
-- ``make test-top-random-long-202`` (seed 202 of the long random form)
-  failed on commit 625d712 and again on 4931a9f, because the model judged
-  two TT frames of flow 103 late that the switch accepted and launched on
-  ports 5 and 8 (FLOW_LATE[103] 0 against 2, TT_MISS[5] 8 against 10).
-  Both were clones from port 7 whose original from the host was lost, of
-  393 and 385 bytes with the source periods 0x23 and 0x24 in their tags.
-  They ended 11 ns and 75 ns before the model's dispatch of their period
-  at 1,404,645 ns and 1,444,645 ns. The commit stage started the first
-  clone's commit 21 core cycles after its end and the dispatch for port 5
-  one cycle later, and the second clone's commit 22 cycles before its
-  dispatch. A copy that commits before its period's dispatch starts is
-  sent by it, so the switch was right. The model had put both commits 40
-  cycles after the frame's end and each dispatch at its launch time minus
-  the schedule lead, about 19 cycles before the switch started it, and
-  counted a miss and a late copy for each. The random test now takes
-  the order of such a pair from the commit stage (see Verification).
-  With that change alone on commit 4931a9f the seed passed in 63 minutes
-  beside two other simulations. Four such pairs came up, and the commit
-  stage started three of them in the other order than the model's
-  estimates.
-- ``make test-top-random-long-303`` failed on commits 625d712 and 4931a9f
-  because of the model. The best-effort queue of port 1 (not the filled
-  port, which is port 0 in this seed) runs at its limit of 512 cells from
-  about 1,090 us on. At 1,589.28 us the switch committed a multicast frame
-  of port 1 (356 bytes, 6 cells) two core cycles before one of port 6 (388
-  bytes, 7 cells), both with a copy to that queue. It admitted the first
-  with 503 cells held and refused the second. The model committed the
-  frame of port 6 first, because its own estimate of that commit was
-  earlier, and counted as held only the copies it had already committed,
-  so it admitted both. From then on it held 7 cells more than the switch
-  and refused copies that the switch took, which ended as TX_OK[1] 1,158
-  against 1,163 and QUEUE_FULL[7] 49 against 44. The model now commits a
-  best-effort or RC frame only after every frame of another port that the
-  switch committed before it with a copy to one of the same queues
-  (``test_watched_admission_follows_the_switch_commit_order`` in
-  ``dv/model/test_model.py`` fails without the change). In a run with the
-  change and a trace of every admission to that queue, the model's
-  decisions matched the switch's for all 1,143 copies up to the end of
-  the traffic at 2,600 us. That run was stopped there.
-  TT_MISS[5] read 30 against 31 because the counter was read about 30 ns
-  after a dispatch of port 5 fell due (estimated from the log's times,
-  the switch's own count was not observed). The model counts the miss
-  when the dispatch falls due, and the switch up to 24 core cycles later
-  plus the commit stage and the counter pipeline. The counter check now
-  waits until no dispatch of the port falls due within 64 core cycles of
-  the read. With both changes and the TT order change of seed 202, the
-  seed passed once in a clone of commit a0b9ad1 with the changed model
-  and environment (47 minutes, 651 of 4,847 charges and none of 8,201
-  queue copies left to the switch). It has not yet been run beside the
-  other two seeds.
-- ``make test-top-random-long-101`` passes on the same commit.
+No test fails. The three seeds of the long random form
+(``make test-top-random-long``) passed side by side on commit 420805e
+with the reference model of commit cd07d89; the commits after it change
+documents and make one checker assertion wait longer. The test plan gives
+their run times and how the earlier failures of seeds 202 and 303 were
+traced to the model.
 
 Features not built
 ------------------
@@ -114,6 +67,21 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
+   * - Wall time of ``.ci/run`` (lint, elab, mutants, test, coverage and
+       formal)
+     - 2,281 s (38 min) on commit 5d2b534 in a clean clone on an
+       otherwise idle 8-core machine, and 2,559 s on commit bbade95 with
+       three long random seeds running beside it. The steps now share one
+       pool of make jobs and the long suites run in parts, which took the
+       run from 4,982 s. An estimate from the per-suite times of a loaded
+       run puts the work near 20,000 core-seconds, most of it the
+       simulator runs, the Verilator runs and the Verilator builds of the
+       top-level models, so the run is bound by its total work rather than
+       by one long job. Trusting the simulator's inertial writes cut the
+       simulator's time by about a third, but failed
+       ``test_regs::test_reset_values_and_access`` and
+       ``test_host::test_host_to_switch``, so it was not kept.
+     - about half an hour
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
      - core -34.4 ps from ``u_cls.u_flow.police_extra_s5[2]`` to
@@ -521,7 +489,7 @@ Verification:
   is measured. The test plan's cover points are counted apart from
   these figures.
 - ``make coverage`` lists the lines and branches it still misses in
-  ``build/coverage/summary.txt``. On commit 4931a9f these were 14 lines
+  ``build/coverage/summary.txt``. On commit bbade95 these were 14 lines
   and 22 branches. Among them are state event queue arms of the
   synchronization unit that, by reading, two state events never reach
   together, and a charge to the pre-class in the buffer manager that no

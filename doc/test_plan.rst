@@ -201,10 +201,10 @@ It sends traffic for 2.5 ms and then until every stored length from 60
 to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
 ways (2,924 lengths), has been sent, for 3.5 ms at most, and fails if a
 length is missing. The long form is not part of ``make test``. Its last
-run, on commit 625d712 (whose logic is this release's; later commits
-rename signals between units and mend two test helpers) in a clean
-worktree, with the three seeds side by side on the same 8-core machine
-as a CI run, synthesis and layout, gave:
+run, on commit 420805e with the reference model of commit cd07d89 (the
+commits between change only documents and make the queue checker's
+lost-entry assertion wait longer), each seed in a clean clone and the
+three side by side with a CI run on the same 8-core machine, gave:
 
 .. list-table::
    :header-rows: 1
@@ -213,27 +213,47 @@ as a CI run, synthesis and layout, gave:
      - Result
      - Run time
      - Frames left to the switch (charges, queue copies)
+     - TT commit and dispatch pairs within 60 cycles (taken the other way)
    * - ``test-top-random-long-101``
      - pass
-     - 76 min
+     - 56 min
      - 87 of 4,956, 0 of 8,749
+     - 2 (0)
    * - ``test-top-random-long-202``
-     - fail: two TT clones of flow 103 accepted and launched where the
-       model judged them late (known issues). With the TT order taken from
-       the commit stage, the seed passed on commit 4931a9f with only that
-       change
-     - 70 min, and 63 min for the pass
-     - 38 of 4,996, 0 of 8,614, and 38 of 4,996, 0 of 8,616 in the pass
+     - pass
+     - 52 min
+     - 38 of 4,996, 0 of 8,616
+     - 4 (3)
    * - ``test-top-random-long-303``
-     - fail: the model admitted copies to port 1's full best-effort queue
-       in its own commit order, not the switch's, from 1,589 us on, and
-       TT_MISS[5] was read while a dispatch was being counted (known
-       issues); passes with the changes made since, run alone
-     - 79 min
+     - pass
+     - 58 min
      - 651 of 4,847, 0 of 8,201
+     - 0
 
-The run before, on commit 0cb7706 (before the XGMII gap changes), passed
-on all three seeds.
+Seeds 202 and 303 had failed on commits 625d712 and 4931a9f, and in both
+the switch followed the specification and the model did not. In seed 202
+two clones of TT flow 103 from port 7 (their host originals lost) ended
+11 ns and 75 ns before the model's dispatch of their period. The commit
+stage started the first clone's commit one cycle before the dispatch for
+port 5 and the second 22 cycles before, so both were sent. The model had
+put each commit 40 cycles after the frame's end and each dispatch 19
+cycles earlier than the switch started it, and judged both late
+(FLOW_LATE[103] 0 against 2). In seed 303 the best-effort queue of port
+1 ran at its limit of 512 cells, and at 1,589.28 us the switch committed
+a frame of port 1 two cycles before one of port 6, both with a copy to
+that queue. It admitted the first with 503 cells held and refused the
+second (7 cells). The model committed them the other way round by its
+estimates, admitted both, and from then on held 7 cells more than the
+switch (TX_OK[1] 1,158 against 1,163, QUEUE_FULL[7] 49 against 44). The
+same seed read TT_MISS[5] about 30 ns after a dispatch of port 5 fell
+due, before the switch had counted it. The model now takes the switch's
+commit order for best-effort and RC admissions and for a close TT commit
+and dispatch, and the counter check reads TT_MISS clear of a due
+dispatch (see above and the known issues). With the admission change, a
+traced run of seed 303 matched the switch's decision for all 1,143 copies
+to that queue. ``test_watched_admission_follows_the_switch_commit_order``
+of ``dv/model/test_model.py`` fails on the old model, and its two TT order
+tests fail with the span of 60 cycles set to 0.
 
 ``dv/tests/test_top_reset_random.py`` runs each reset alone under the same
 traffic.
@@ -500,8 +520,9 @@ counter engine proofs assume about their neighbours. A cover task
 for each harness shows
 that the situations named below are reached. The times below are those
 of the runs made while each harness was written, on a shared and
-heavily loaded machine. The last ``make formal``, on commit e402b52 with
-four proofs at a time, passed all 31 tasks in 6 min 40 s.
+heavily loaded machine. The last ``make formal`` alone, on commit 420805e
+with four proofs at a time, passed all 37 tasks in 9 min 20 s (26 min of
+processor time), and the CI run on commit bbade95 passed them as well.
 
 .. list-table::
    :header-rows: 1
@@ -995,11 +1016,11 @@ tests reach them there, because the register bench drives those events
 itself. A reset point of a port samples the core reset in that port's
 clock to find the edge at which it fell.
 
-The hits below are those of one run of ``make coverage COVERAGE_JOBS=2
-BUILD=build/cover`` on commit 4931a9f in a clean clone on the shared
-8-core machine. It took 112 minutes for 73 suite runs of 417 tests, none
-failing, and hit all 96 points, so no point is listed as unreachable or
-as a known miss.
+The hits below are those of ``make coverage`` in the ``.ci/run`` of
+commit bbade95 in a clean clone, which ran 417 tests in 50 make targets (the
+long suites in parts), none failing, and hit all 96 points, so no point
+is listed as unreachable or as a known miss. A ``make coverage`` alone on
+commit 4931a9f gave the same hits and the same line and branch figures.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1090,7 +1111,7 @@ Errors and drops
      - 8
    * - ``cover_error_lookup_miss``
      - LOOKUP_MISS counted.
-     - 18582
+     - 18,582
    * - ``cover_error_flow_maxlen``
      - FLOW_MAXLEN counted.
      - 7
@@ -1114,7 +1135,7 @@ Errors and drops
      - 4
    * - ``cover_error_queue_full``
      - QUEUE_FULL counted.
-     - 3337
+     - 3,337
    * - ``cover_error_hash_full``
      - HASH_FULL logged.
      - 2
@@ -1136,7 +1157,7 @@ Errors and drops
      - 144
    * - ``cover_error_log_overflow``
      - An error log entry dropped to ELOG_OVERFLOW.
-     - 1664
+     - 1,664
    * - ``cover_error_corr_refused``
      - An offset step refused (CORR_REFUSED).
      - 2
@@ -1302,25 +1323,25 @@ Egress classes at the guard
      - Hits
    * - ``cover_guard_pcf_meets_tt``
      - A PCF held at the guard by a protected TT launch.
-     - 10852
+     - 10,852
    * - ``cover_guard_race_meets_tt``
      - A race copy held by a protected TT launch.
-     - 14868
+     - 14,868
    * - ``cover_guard_rc_meets_tt``
      - An RC frame held by a protected TT launch.
-     - 2337
+     - 2,337
    * - ``cover_guard_be_meets_tt``
      - A BE frame held by a protected TT launch.
-     - 584253
+     - 584,253
    * - ``cover_guard_race_meets_pcf_window``
      - A race copy held by the PCF dispatch window (timely block).
-     - 1970
+     - 1,970
    * - ``cover_guard_rc_meets_pcf_window``
      - An RC frame held by the PCF dispatch window.
-     - 4745
+     - 4,745
    * - ``cover_guard_be_meets_pcf_window``
      - A BE frame held by the PCF dispatch window.
-     - 2562
+     - 2,562
 
 Cover properties of the designers' checkers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1335,10 +1356,10 @@ Cover properties of the designers' checkers
    * - ``c_event``
      - The schedule engine presents an event
        (``als_timing_checker``).
-     - 11936
+     - 11,936
    * - ``c_switch``
      - A schedule bank switch takes effect (``als_sched_checker``).
-     - 64
+     - 77
 
 Resets in mid-frame
 ~~~~~~~~~~~~~~~~~~~
@@ -1355,13 +1376,13 @@ Resets in mid-frame
      - 4
    * - ``cover_reset_core_in_transmit_frame_1g``
      - Core reset falls while a GMII port sends a frame.
-     - 18
+     - 25
    * - ``cover_reset_receive_in_frame_1g``
      - A GMII receive reset falls inside a frame.
      - 12
    * - ``cover_reset_transmit_in_frame_1g``
      - A GMII transmit reset falls inside a frame.
-     - 26
+     - 38
    * - ``cover_reset_core_in_receive_frame_10g``
      - Core reset falls while an XGMII port receives a frame.
      - 2

@@ -71,24 +71,24 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.2% of Verilator's points (6,480 of 6,494 lines, 2,619 of 2,641 branches) on commit 4931a9f | 90% / 90% | `make coverage` |
-| Cover points of the test plan | 96 of 96 hit on commit 4931a9f, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
-| Formal proofs on reduced units | 31 of 31 tasks pass in 6 min 40 s, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits and splice queue bound proved for any length; queue order (11, 12 and 14 cycles), the allocator (26) and the buffer manager as a whole (24) bounded below their longest sequence (known issues) | every task proved, or its bound reached and argued | `make formal` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.2% of Verilator's points (6,480 of 6,494 lines, 2,619 of 2,641 branches) | 90% / 90% | `make coverage` |
+| Cover points of the test plan | 96 of 96 hit, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
+| Formal proofs on reduced units | 37 of 37 tasks pass in 9 min 20 s, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits, splice queue bound, the allocator and the buffer manager's cell accounting proved for any length; queue order and no lost entry proved for any length with two queue types on named ports, and bounded at 11 cycles with all four types and free ports (known issues) | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
 | Whole top, synthesis, slow corner | 105,792 flip-flops, 217,639 um2; core -34.4 ps and xgmii8_tx -29.7 ps short of the tenth, every other clock met (known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
 | Each unit alone, synthesis, slow corner | every unit keeps the tenth (least `als_timing`, 27.1 ps beyond it) | a tenth in hand | `make synth` |
 | Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 2,034.2 ps in hand | met | `make synth`, `make pnr` |
 | Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | seed 101 passes; seeds 202 and 303 fail against the model and were not traced (known issues), on commit 625d712 | pass | `make test-top-random-long` |
+| Long random traffic, three seeds of 2.5 ms or more | all three pass (56, 52 and 58 min side by side) on commit 420805e with the reference model of commit cd07d89 | pass | `make test-top-random-long` |
 
-The simulation and mutant figures above come from one run of `.ci/run`
-on commit 4798176 in a clean clone, the formal figures and the synthesis
-figures from one run each of `make formal` and `make synth` on commit
-e402b52, whose RTL is this release's (the later commits change only tests
-and documents). The coverage and cover point figures come from one run
-of `make coverage COVERAGE_JOBS=2` on commit 4931a9f in a clean clone,
-in which all 417 tests of its 73 suite runs passed on Verilator.
-`make coverage` is part of CI.
+The simulation, coverage, cover point and mutant figures above come from
+one run of `.ci/run` on commit bbade95 in a clean clone with an empty
+HOME (417 tests passed, 34 mutant runs passed, every step passed; a
+second run on commit 5d2b534 gave the same figures), the
+formal figures from `make formal` on commit 420805e (the CI run passed all
+37 tasks too), and the synthesis figures from `make synth` on commit
+e402b52. The RTL has not changed since e402b52; the later commits change
+the testbench, the reference model, the proofs and the documents.
 
 Every unit was laid out alone by `make pnr`. The port blocks,
 `als_timing` and `als_sync` were laid out on commit e402b52; the other
@@ -146,8 +146,10 @@ then runs `make lint`, `make elab`, `make mutants`, `make test`, `make
 coverage` and `make formal` side by side as `make -j ci`. The steps share
 one pool of jobs, one job a core, and each keeps its own log, exit status
 and summary line in `build/ci`. The longest suites run as several make
-targets of a few cases each (`dv/README.rst`), the longest first. The
-tools behind these targets and their versions are in `tools/README.rst`.
+targets of a few cases each (`dv/README.rst`), the longest first. On
+commit 5d2b534, in a clean clone with an empty HOME on an otherwise idle
+8-core machine, `.ci/run` took 2,281 s (38 min). The tools behind these
+targets and their versions are in `tools/README.rst`.
 
 ## Layout
 
