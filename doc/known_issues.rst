@@ -526,9 +526,9 @@ Verification:
   where the buffer manager's rule gives both answers within 30 core
   cycles of the model's estimate of a charge, or where a queue pop falls
   within 30 cycles after a commit. Such a refusal is checked only to be
-  possible by the rule, not to be exact. In the long form this was 659 of
-  4,862 frames and 3 of 8,432 queue copies of seed 303 and 210 frames of
-  seed 101. The pre-class counts show on no signal, so a charge within 17
+  possible by the rule, not to be exact. In the last long run this was
+  87 of 4,956 frames of seed 101, 38 of 4,996 of seed 202 and 651 of
+  4,847 of seed 303, and no queue copy. The pre-class counts show on no signal, so a charge within 17
   cells of the shared limit is left to the switch as well.
 - The model takes the switch's commit order between ports, from the
   ingress events, only for best-effort and RC frames. PCF and TT frames
