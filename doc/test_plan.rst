@@ -194,8 +194,8 @@ watch when it has not yet seen the first of them start. Each seed logs
 how many such pairs came up and how many the switch took the other way
 round.
 
-``make test`` runs each seed in its short form, 120 us of traffic, to keep
-CI near ten minutes. The long form, ``make test-top-random-long``, runs
+``make test`` runs each seed in its short form, 120 us of traffic, which
+takes two to four minutes a seed in CI. The long form, ``make test-top-random-long``, runs
 each seed in a target of its own, so ``make -j3`` runs them side by side.
 It sends traffic for 2.5 ms and then until every stored length from 60
 to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
