@@ -69,8 +69,9 @@ Missed or unmeasured figures
      - Target
    * - Wall time of ``.ci/run`` (lint, elab, mutants, test, coverage and
        formal)
-     - 2,281 s (38 min) on commit 5d2b534 in a clean clone on an
-       otherwise idle 8-core machine, and 2,559 s on commit bbade95 with
+     - 2,236 s (37 min) on commit bf75660 in a clean clone on an
+       otherwise idle 8-core machine, 2,281 s on commit 5d2b534, and
+       2,559 s on commit bbade95 with
        three long random seeds running beside it. The steps now share one
        pool of make jobs and the long suites run in parts, which took the
        run from 4,982 s. An estimate from the per-suite times of a loaded

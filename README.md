@@ -84,7 +84,7 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 The simulation, coverage, cover point and mutant figures above come from
 one run of `.ci/run` on commit bbade95 in a clean clone with an empty
 HOME (417 tests passed, 34 mutant runs passed, every step passed; a
-second run on commit 5d2b534 gave the same figures), the
+runs on commits 5d2b534 and bf75660 gave the same figures), the
 formal figures from `make formal` on commit 420805e (the CI run passed all
 37 tasks too), and the synthesis figures from `make synth` on commit
 e402b52. The RTL has not changed since e402b52; the later commits change
@@ -147,8 +147,8 @@ coverage` and `make formal` side by side as `make -j ci`. The steps share
 one pool of jobs, one job a core, and each keeps its own log, exit status
 and summary line in `build/ci`. The longest suites run as several make
 targets of a few cases each (`dv/README.rst`), the longest first. On
-commit 5d2b534, in a clean clone with an empty HOME on an otherwise idle
-8-core machine, `.ci/run` took 2,281 s (38 min). The tools behind these
+commit bf75660, in a clean clone with an empty HOME on an otherwise idle
+8-core machine, `.ci/run` took 2,236 s (37 min). The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout
