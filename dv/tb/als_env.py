@@ -1025,7 +1025,7 @@ class BufferWatch:
                 # field is converted
                 heads = str(dut.queue_head.value)
                 low = queue * P["QE_W"] + P["QE_LEN_LSB"]
-                length = int(heads[len(heads) - low - P["LEN_W"]:len(heads) - low], 2)
+                length = _bits(heads, low, P["LEN_W"])
                 self.pop_times[queue].append(now)
                 self.popped[queue].append(self.popped[queue][-1] + frames.cells(length))
             valid = dut.fwd_counter_event_valid.value
