@@ -81,7 +81,6 @@ module als_cls_response (
   reg [CLASS_W-1:0] response_class;
   reg [PORT_MASK_W-1:0] response_mask;
   reg [PORT_MASK_W-1:0] response_race;
-  reg [PORT_MASK_W-1:0] response_hold;
   reg [1:0] response_reason;
   reg response_flow_valid;
   reg [LEN_W-1:0] response_max_length;
@@ -106,7 +105,6 @@ module als_cls_response (
     response_class = CLASS_BE;
     response_mask = {PORT_MASK_W{1'b0}};
     response_race = {PORT_MASK_W{1'b0}};
-    response_hold = {PORT_MASK_W{1'b0}};
     response_reason = HOST_REASON_TABLE;
     response_flow_valid = 1'b0;
     response_max_length = MAX_FRAME_STORED;
@@ -136,7 +134,6 @@ module als_cls_response (
       if (request_tt_flow_s7) begin
         response_mask = flow_entry_s7[FE_TT_MASK_LSB+:PORT_MASK_W];
         response_race = flow_entry_s7[FE_RACE_MASK_LSB+:PORT_MASK_W] & ~cfg_port_es;
-        response_hold = flow_entry_s7[FE_HOLD_MASK_LSB+:PORT_MASK_W];
         response_lag  = flow_entry_s7[FE_LAG_BIT];
         response_log2 = flow_entry_s7[FE_PERIOD_LOG2_LSB+:FE_PERIOD_LOG2_W];
       end
@@ -150,7 +147,6 @@ module als_cls_response (
     end
     response_mask = response_mask & cfg_port_en;
     response_race = response_race & cfg_port_en;
-    response_hold = response_hold & cfg_port_en;
 
     response_drop = 1'b1;
     response_why  = LKR_DROP_NONE;
@@ -191,7 +187,6 @@ module als_cls_response (
         lookup_result_data[LKR_DROP_WHY_LSB+:LKR_DROP_WHY_W] <= response_why;
         lookup_result_data[LKR_MASK_LSB+:PORT_MASK_W] <= response_mask;
         lookup_result_data[LKR_RACE_MASK_LSB+:PORT_MASK_W] <= response_race;
-        lookup_result_data[LKR_HOLD_MASK_LSB+:PORT_MASK_W] <= response_hold;
         lookup_result_data[LKR_FLOW_VALID_BIT] <= response_flow_valid;
         lookup_result_data[LKR_FLOW_LSB+:FLOW_W] <= response_flow_valid ? entry_s7[RESULT_FLOW_LSB+:FLOW_W] :
             {FLOW_W{1'b0}};

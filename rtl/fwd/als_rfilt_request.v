@@ -33,7 +33,7 @@ module als_rfilt_request (
 
   wire [PORT_MASK_W-1:0] request_mask = request[CMQ_LKR_LSB+LKR_MASK_LSB+:PORT_MASK_W];
   wire [PORT_MASK_W-1:0] request_race = request[CMQ_LKR_LSB+LKR_RACE_MASK_LSB+:PORT_MASK_W];
-  wire [PORT_MASK_W-1:0] request_hold = request[CMQ_LKR_LSB+LKR_HOLD_MASK_LSB+:PORT_MASK_W];
+  wire request_tt = request[CMQ_LKR_LSB+LKR_CLASS_LSB+:CLASS_W] == CLASS_TT;
   wire request_flow_valid = request[CMQ_LKR_LSB+LKR_FLOW_VALID_BIT];
   wire [LEN_W-1:0] request_max_len = request[CMQ_LKR_LSB+LKR_MAX_LEN_LSB+:LEN_W];
   wire request_lag = request[CMQ_LKR_LSB+LKR_LAG_BIT];
@@ -57,8 +57,8 @@ module als_rfilt_request (
   assign due_passed = age > lag_len;
   assign due = (request_lag & (age == {TAG_PERIOD_W{1'b0}})) ? period_now + period_len : period_now;
 
-  // copies of a TT frame
-  assign hold = request_hold & ~HOST_BIT;
+  // copies of a TT frame: every network port of the TT mask is held
+  assign hold = request_tt & request_flow_valid ? request_mask & ~HOST_BIT : {PORT_MASK_W{1'b0}};
   assign end_system_race = hold & cfg_port_es & ~cfg_port_hold;
 
   // Every copy fits the reference count: at most eleven held ports and

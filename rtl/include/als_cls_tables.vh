@@ -41,8 +41,9 @@ localparam FE_PERIOD_LOG2_W = 3;
 localparam FE_LAG_BIT = FE_PERIOD_LOG2_LSB + FE_PERIOD_LOG2_W;
 localparam FE_TT_MASK_LSB = FE_LAG_BIT + 1;
 localparam FE_RACE_MASK_LSB = FE_TT_MASK_LSB + PORT_MASK_W;
-localparam FE_HOLD_MASK_LSB = FE_RACE_MASK_LSB + PORT_MASK_W;
-localparam FE_W = FE_HOLD_MASK_LSB + PORT_MASK_W;
+// Bits 111:101 are reserved: stored and read back, with no effect
+localparam FE_RESERVED_LSB = FE_RACE_MASK_LSB + PORT_MASK_W;
+localparam FE_W = FE_RESERVED_LSB + PORT_MASK_W;
 // Rate-constrained view of the same bits
 localparam FE_GAP_LSB = FE_WIN_START_LSB;
 localparam FE_GAP_W = 32;
