@@ -260,6 +260,14 @@ module als_top (
   assign xgmii9_txd = xgmii_txd[127:64];
   assign xgmii9_txc = xgmii_txc[15:8];
 
+  // Core reset, released on a clock edge for every unit
+  wire core_rst_n;
+  als_rst_sync u_core_rst (
+      .clk      (clk),
+      .rst_n_in (rst_n),
+      .rst_n_out(core_rst_n)
+  );
+
   // Port FIFOs, index 10 is the host
   wire [ALL_PORTS-1:0] rx_queue_valid;
   wire [ALL_PORTS-1:0] rx_queue_ready;
@@ -480,7 +488,7 @@ module als_top (
           .PORT(port_index)
       ) u_port (
           .clk                  (clk),
-          .rst_n                (rst_n),
+          .rst_n                (core_rst_n),
           .gmii_rx_clk          (gmii_rx_clk[port_index]),
           .gmii_rx_rst_n        (gmii_rx_rst_n[port_index]),
           .gmii_rxd             (gmii_rxd[port_index*8+:8]),
@@ -517,7 +525,7 @@ module als_top (
           .PORT(FIRST_XGMII_PORT + port_index)
       ) u_port (
           .clk                  (clk),
-          .rst_n                (rst_n),
+          .rst_n                (core_rst_n),
           .xgmii_rx_clk         (xgmii_rx_clk[port_index]),
           .xgmii_rx_rst_n       (xgmii_rx_rst_n[port_index]),
           .xgmii_rxd            (xgmii_rxd[port_index*64+:64]),
@@ -553,7 +561,7 @@ module als_top (
 
   als_host u_host (
       .clk                (clk),
-      .rst_n              (rst_n),
+      .rst_n              (core_rst_n),
       .sys_ready          (sys_ready),
       .s_axis_tdata       (s_axis_tdata),
       .s_axis_tkeep       (s_axis_tkeep),
@@ -584,7 +592,7 @@ module als_top (
 
   als_bufsys u_bufsys (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (core_rst_n),
       .sys_ready           (sys_ready),
       .rx_queue_valid      (rx_queue_valid),
       .rx_queue_ready      (rx_queue_ready),
@@ -634,7 +642,7 @@ module als_top (
 
   als_cls u_cls (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (core_rst_n),
       .lookup_request_valid      (lookup_request_valid),
       .lookup_request_ready      (lookup_request_ready),
       .lookup_request_data       (lookup_request_data),
@@ -669,7 +677,7 @@ module als_top (
 
   als_fwd u_fwd (
       .clk                 (clk),
-      .rst_n               (rst_n),
+      .rst_n               (core_rst_n),
       .commit_request_valid(commit_request_valid),
       .commit_request_ready(commit_request_ready),
       .commit_request_data (commit_request_data),
@@ -725,7 +733,7 @@ module als_top (
 
   als_timing u_timing (
       .clk                       (clk),
-      .rst_n                     (rst_n),
+      .rst_n                     (core_rst_n),
       .cfg_tb_rate               (cfg_tb_rate),
       .cfg_icycle_len            (cfg_icycle_len),
       .cfg_cluster_k             (cfg_cluster_k),
@@ -808,7 +816,7 @@ module als_top (
 
   als_sync u_sync (
       .clk                   (clk),
-      .rst_n                 (rst_n),
+      .rst_n                 (core_rst_n),
       .sys_ready             (sys_ready),
       .pcf_capture_valid     (pcf_capture_valid),
       .pcf_capture_data      (pcf_capture_data),
@@ -865,7 +873,7 @@ module als_top (
 
   als_regs u_regs (
       .clk                    (clk),
-      .rst_n                  (rst_n),
+      .rst_n                  (core_rst_n),
       .s_axil_awaddr          (s_axil_awaddr),
       .s_axil_awprot          (s_axil_awprot),
       .s_axil_awvalid         (s_axil_awvalid),
