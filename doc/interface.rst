@@ -430,7 +430,10 @@ An offset step written to TB_CORR and applied with TB_CORR_CTRL is armed
 at the next integration cycle start and takes effect at the correction
 point, half an integration cycle later in cluster time. The cluster
 offset therefore changes at most once per integration cycle. Integration
-cycle n begins at cluster time n x ICYCLE_LEN ns. While TT is enabled a
+cycle n begins at cluster time n x ICYCLE_LEN ns. After a write of
+ICYCLE_LEN and after a step or load of any size, ICYCLE_NUM and the cycle
+start follow that rule again within 64 core cycles, and every later step
+is applied at its own correction point. While TT is enabled a
 step must be smaller than a quarter of an integration cycle, and launches
 and window edges are kept further than the largest step from the
 correction point. The effect of a step on each timed action is given in
@@ -565,6 +568,28 @@ order.
 
 Disabled ports are removed from every mask. Frames received on a disabled
 port are dropped at their start and counted RX_DISABLED.
+
+Policing
+~~~~~~~~
+
+An RC frame of a flow is policed on the local time t of its start, in
+whole ns, with the flow's minimum gap G and burst B. The tolerance is
+tau = (max(B, 1) - 1) x G. The flow keeps the start S of its latest
+conforming frame and the time TAT from which its next frame conforms
+without using the burst. Lookups end in start order for frames of one
+port, but a frame from a slow port can be looked up after a later frame
+of its flow from a fast port, so the rule tells the two cases apart:
+
+* The first frame of a flow after reset conforms and sets S = t and
+  TAT = t + G.
+* A frame with t >= S conforms when t + tau >= TAT. It then sets S = t
+  and TAT = max(t, TAT) + G.
+* A frame with t < S conforms when S - t >= G, and leaves S and TAT as
+  they are.
+
+Times are 48-bit ns compared modulo 2^48. With G = 0 every frame
+conforms. A frame that does not conform is dropped, counted FLOW_POLICED
+and logged POLICED.
 
 Copies
 ~~~~~~
@@ -1125,8 +1150,8 @@ Flow entry
      - race mask
      -
    * - 111:101
-     - hold mask
-     -
+     - reserved, stored and read back with no effect
+     - reserved, stored and read back with no effect
 
 Flow state word
 ~~~~~~~~~~~~~~~
