@@ -4,28 +4,54 @@
 module als_ingress_checker #(
     parameter int PORT = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic lookup_request_valid,
-    input logic lookup_request_ready,
-    input logic [147:0] lookup_request_data,
-    input logic lookup_result_valid,
-    input logic [87:0] lookup_result_data,
-    input logic commit_request_valid,
-    input logic commit_request_ready,
-    input logic [372:0] commit_request_data,
-    input logic wr_req,
-    input logic wr_gnt,
-    input logic [11:0] wr_addr,
-    input logic [255:0] wr_data,
-    input logic acc_req,
-    input logic acc_done,
-    input logic [1:0] acc_op,
-    input logic [2:0] acc_class,
-    input logic [4:0] acc_cells,
-    input logic counter_event_valid,
-    input logic [30:0] counter_event_data
+    clk,
+    rst_n,
+    lookup_request_valid,
+    lookup_request_ready,
+    lookup_request_data,
+    lookup_result_valid,
+    lookup_result_data,
+    commit_request_valid,
+    commit_request_ready,
+    commit_request_data,
+    wr_req,
+    wr_gnt,
+    wr_addr,
+    wr_data,
+    acc_req,
+    acc_done,
+    acc_op,
+    acc_class,
+    acc_cells,
+    counter_event_valid,
+    counter_event_data
 );
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic lookup_request_valid;
+  input logic lookup_request_ready;
+  input logic [LKQ_W-1:0] lookup_request_data;
+  input logic lookup_result_valid;
+  input logic [LKR_W-1:0] lookup_result_data;
+  input logic commit_request_valid;
+  input logic commit_request_ready;
+  input logic [CMQ_W-1:0] commit_request_data;
+  input logic wr_req;
+  input logic wr_gnt;
+  input logic [11:0] wr_addr;
+  input logic [255:0] wr_data;
+  input logic acc_req;
+  input logic acc_done;
+  input logic [1:0] acc_op;
+  input logic [2:0] acc_class;
+  input logic [4:0] acc_cells;
+  input logic counter_event_valid;
+  input logic [30:0] counter_event_data;
 
   `ALS_ARM(clk, rst_n)
 
@@ -72,7 +98,8 @@ module als_ingress_checker #(
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) counter_event_valid |-> counter_event_data[4:0] < CEV_CODES);
   a_commit_cells :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      commit_request_valid |-> commit_request_data[114:110] != 0 && commit_request_data[114:110] <= 24);
+      commit_request_valid |-> commit_request_data[CMQ_NCELLS_LSB+:FRAME_CELLS_W] != 0 &&
+      commit_request_data[CMQ_NCELLS_LSB+:FRAME_CELLS_W] <= 24);
 
 endmodule
 
