@@ -583,13 +583,16 @@ async def core_reset(env, cycles=8):
     dut.rst_n.value = 1
 
 
-def same_cycles(env, label, out, control):
-    """An access offered in the first cycle after reset is taken and
-    answered in the same cycles as one offered in normal operation."""
+def after_release(env, label, out, control):
+    """An access offered in the first cycle after a core reset is taken
+    and answered one cycle later than one offered in normal operation,
+    because the core leaves reset at the second clock edge after rst_n
+    rises and the access is offered after the first."""
     keys = ("ar", "aw", "w", "r", "b")
-    env.check(all(out.get(k) == control.get(k) for k in keys),
+    want = [control[k] + 1 if k in control else None for k in keys]
+    env.check([out.get(k) for k in keys] == want,
               f"{label}: handshakes in cycles {[out.get(k) for k in keys]} (ar aw w r b), "
-              f"{[control.get(k) for k in keys]} in normal operation")
+              f"expected {want}, one after normal operation")
 
 
 def check_access(env, label, out, control, rdata, rresp, bresp):
@@ -624,7 +627,7 @@ async def access_right_after_core_reset(dut):
     out = await raw_access(env, H["REG_ID"], H["REG_TBL_CMD"],
                            GO | (P["TBL_OP_SEARCH"] << H["TBL_CMD_OP_LSB"]))
     check_access(env, "first cycle, ID and GO", out, control, H["RST_ID"], OKAY, SLVERR)
-    same_cycles(env, "first cycle, ID and GO", out, control)
+    after_release(env, "first cycle, ID and GO", out, control)
     status = await env.read("REG_TBL_STATUS")
     env.check(status == 0, f"TBL_STATUS after a refused GO: {status:#x}")
 
@@ -633,7 +636,7 @@ async def access_right_after_core_reset(dut):
     out = await raw_access(env, H["REG_SYS_STATUS"], mac_lo, 0x12345678)
     check_access(env, "first cycle, SYS_STATUS and SWITCH_MAC_LO", out, control, None, OKAY,
                  OKAY)
-    same_cycles(env, "first cycle, SYS_STATUS and SWITCH_MAC_LO", out, control)
+    after_release(env, "first cycle, SYS_STATUS and SWITCH_MAC_LO", out, control)
     env.check(not out.get("rdata", 1) & (1 << H["SYS_STATUS_READY_BIT"]),
               f"SYS_STATUS {out.get('rdata')} shows READY in the first cycle after reset")
     value = await env.read("REG_SWITCH_MAC_LO")
