@@ -65,7 +65,8 @@ GMII ports 0 to 7
    * - ``gmii<p>_rx_er``
      - in
      - 1
-     - receive error; with ``rx_dv`` it marks the frame bad
+     - receive error; with ``rx_dv`` it marks the frame bad, and without
+       ``rx_dv`` (false carrier) it is ignored
    * - ``gmii<p>_txd``
      - out
      - 8
@@ -142,7 +143,8 @@ its launch time, so it may start in either half of a word.
 Receive
 ^^^^^^^
 
-A received frame ends at its terminate character. Any other control
+Outside a frame, sequence ordered sets are ignored and nothing is
+counted. A received frame ends at its terminate character. Any other control
 character inside a frame ends it too, with a symbol error, and the port
 then ignores the lanes up to the next terminate or idle character or the
 next start. A start character in lane 0 or lane 4 inside a frame ends
@@ -276,9 +278,10 @@ AXI4-Lite slave and interrupt
      - 1
      - high while any bit is set in both IRQ_STATUS and IRQ_ENABLE
 
-The slave handles one write and one read at a time. A write is taken when
-``awvalid`` and ``wvalid`` are both high and answered two cycles after the
-address, and a read is answered two cycles after its address.
+The slave handles one write and one read at a time. ``awready`` and
+``wready`` rise in the cycle after ``awvalid`` and ``wvalid`` are both
+high, and ``arready`` in the cycle after ``arvalid``, while that channel
+has no response waiting. The response follows in the next cycle.
 
 Frames
 ------
@@ -569,8 +572,9 @@ order.
 4. A miss floods as best effort to FLOOD_MASK of the ingress port, which
    never includes that port, and counts LOOKUP_MISS.
 
-Disabled ports are removed from every mask. Frames received on a disabled
-port are dropped at their start and counted RX_DISABLED.
+Disabled ports are removed from every mask. Copies already queued for a
+port when its PORT_EN bit clears are still sent. Frames received on a
+disabled port are dropped at their start and counted RX_DISABLED.
 
 Policing
 ~~~~~~~~
@@ -870,9 +874,8 @@ write. Reset values are hexadecimal.
      - 0
    * - 0x520
      - CLUSTER_NS_LO
-     - 31:0 cluster time ns bits 31:0, as presented in the cycle ending
-       at the edge that accepts the read address; the read latches bits
-       63:32
+     - 31:0 ns bits 31:0 of the cluster time at the edge that accepts
+       the read address; the read latches bits 63:32
      - RO
      - 0
    * - 0x524
@@ -1087,9 +1090,10 @@ write, so the datapath never sees half an entry.
        last cycle checked, 73 held for permanence now, 111:96 membership
        bits 15:0; all zero for a slot that has seen nothing since reset
 
-An operation that a target does not support, or an address out of range,
-ends with ERROR. Operations are READ 0, WRITE 1, INSERT 2, DELETE 3 and
-SEARCH 4.
+Targets 6 and 7 have no owner, so a command to them ends with ERROR and
+TIMEOUT. An operation that a target does not support, or an address out
+of range, ends with ERROR. Operations are READ 0, WRITE 1, INSERT 2,
+DELETE 3 and SEARCH 4.
 
 Hash entry
 ~~~~~~~~~~
@@ -1222,14 +1226,18 @@ Counters
 ~~~~~~~~
 
 Counter number = code x 1,024 + index. Port counters are 48 bits with a
-48-bit sum of the values (bytes for RX_OK and TX_OK), and flow counters
-are 32 bits. Counters wrap. RX_OK counts a frame when it is committed to
-the buffer, and TX_OK when egress hands its last beat to the port, before
-a network port has sent it. TX_LATE counts when a late frame starts, and
-TX_ABORT when egress cuts or drops a frame. A TT original outside its
-receive window and an RC frame that does not conform are dropped by the
-lookup, so they count under their flow (FLOW_WINDOW, FLOW_POLICED) and
-under no port counter.
+48-bit sum of the values, and flow counters are 32 bits. The sums hold
+bytes for RX_OK and TX_OK: the stored length, except that TX_OK of a
+network port counts the frame as sent, padded to 60 bytes, with its FCS.
+The sums of the other port counters are not defined. Counters wrap.
+RX_OK counts a frame when it is committed to the buffer. RX_OK also
+counts a TT copy that the redundancy filter then drops as a duplicate,
+stale or late. TX_OK counts when egress hands its last beat to the port,
+before a network port has sent it. TX_LATE counts when a late frame
+starts, and TX_ABORT when egress cuts or drops a frame. A TT original
+outside its receive window and an RC frame that does not conform are
+dropped by the lookup, so they count under their flow (FLOW_WINDOW,
+FLOW_POLICED) and under no port counter.
 
 .. list-table::
    :header-rows: 1
@@ -1527,7 +1535,8 @@ to its hash entry's mask. It reaches the unit when its commit is good
 (FCS correct, length within limits, cells stored), and the unit alone
 decides what is relayed. A PCF copy to the host (HOST_CTRL.PCF_TO_HOST)
 is made in both cases. A PCF that the host sends directed (``s_axis_tuser``
-bit 11) goes to its mask as it is, so the host can send a diagnostic
+bit 11) goes to its mask without passing the unit, and its transparent
+clock gains the residence like that of every PCF, so the host can send a diagnostic
 PCF to any port. The unit never sees PCFs from the host.
 
 Every time below is in ns. D is the maximum transmission delay
@@ -1843,7 +1852,8 @@ senders in schedule (``in``) and the senders seen only out of schedule
 (``out``) in the cycle. With ``out > in`` the switch has found an
 asynchronous clique, and with ``in < SYNC_MIN`` while stable a synchronous
 clique. Either is counted in SYNC_CLIQUE and logged as SYNC_CLIQUE, and
-the switch returns to listening. A write of SYNC_CTRL.RESTART returns it to
+the switch returns to listening. When both hold, only the asynchronous
+clique is counted and logged. A write of SYNC_CTRL.RESTART returns it to
 listening too. While EN is clear a write of RESTART does nothing, and a
 write that sets EN and RESTART together only enables the unit. Every
 change of state is counted in SYNC_STATE by the state entered and sets
