@@ -214,7 +214,12 @@ localparam SYNC_BANK_ADDR_W = 7;
 localparam SYNC_INDEX_W = 5;
 localparam CNT_PLACE_ADDR_W = 12;
 
-// Index ranges of the synchronization codes
+// Index ranges of the counter codes. The banks have more words than these
+// ranges, so a number is checked against its code's range, not the bank.
+localparam CNT_PORT_INDEXES = 11;
+localparam CNT_CLASS_INDEXES = 4;
+localparam CNT_DROP_INDEXES = 10;
+localparam CNT_QUEUE_INDEXES = 44;
 localparam SYNC_REJECT_INDEXES = 13;
 localparam SYNC_STATE_INDEX_FIRST = 1;
 localparam SYNC_STATE_INDEX_LAST = 6;
@@ -255,8 +260,34 @@ function [47:0] cnt_split_add;
   end
 endfunction
 
-// Place of a counter in a bank: held flag, field and word address. Needs
-// als_events.vh included first.
+// Index in the range of its code. Needs als_events.vh included first.
+function cnt_index_valid;
+  input [4:0] code;
+  input [9:0] index;
+  begin
+    case (code)
+      CEV_RX_OK, CEV_RX_FCS, CEV_RX_SYMBOL, CEV_RX_RUNT, CEV_RX_GIANT, CEV_RX_ABORT,
+          CEV_RX_DISABLED, CEV_TT_MISS, CEV_TX_OK, CEV_TX_LATE, CEV_TX_ABORT, CEV_LOOKUP_MISS:
+      cnt_index_valid = (index < CNT_PORT_INDEXES);
+      CEV_RX_NOCELL: cnt_index_valid = (index < CNT_CLASS_INDEXES);
+      CEV_FLOW_MAXLEN, CEV_FLOW_ACCEPT, CEV_FLOW_DUP, CEV_FLOW_STALE, CEV_FLOW_WINDOW,
+          CEV_FLOW_POLICED, CEV_FLOW_OVERDUE, CEV_FLOW_LATE:
+      cnt_index_valid = 1'b1;
+      CEV_QUEUE_FULL: cnt_index_valid = (index < CNT_QUEUE_INDEXES);
+      CEV_RX_DROP: cnt_index_valid = (index < CNT_DROP_INDEXES);
+      CEV_SYNC_REJECT: cnt_index_valid = (index < SYNC_REJECT_INDEXES);
+      CEV_SYNC_STATE:
+      cnt_index_valid = (index >= SYNC_STATE_INDEX_FIRST) && (index <= SYNC_STATE_INDEX_LAST);
+      CEV_SYNC_CLIQUE: cnt_index_valid = (index < SYNC_CLIQUE_INDEXES);
+      CEV_SYNC_WINDOW, CEV_SYNC_ACCEPT: cnt_index_valid = (index < SYNC_SLOT_INDEXES);
+      default: cnt_index_valid = 1'b0;
+    endcase
+  end
+endfunction
+
+// Place of a counter in a bank: held flag, field and word address. A
+// counter is held only at an index in its code's range. Needs als_events.vh
+// included first.
 function [CNT_PLACE_ADDR_W+2:0] cnt_place;
   input [CNT_BANK_W-1:0] bank;
   input [4:0] code;
@@ -264,27 +295,25 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
   reg place_held;
   reg [1:0] place_field;
   reg [CNT_PLACE_ADDR_W-1:0] place_addr;
-  reg index_port;
   reg [1:0] flow_field;
   reg [CNT_PLACE_ADDR_W-1:0] flow_word;
   begin
     place_held  = 1'b0;
     place_field = CNT_FIELD_WIDE;
     place_addr  = {CNT_PLACE_ADDR_W{1'b0}};
-    index_port  = (index < PORT_BANK_DEPTH);
     flow_field  = index[0] ? CNT_FIELD_HIGH : CNT_FIELD_LOW;
     flow_word   = {{(CNT_PLACE_ADDR_W - FLOW_WORD_W) {1'b0}}, index[9:1]};
     case (bank)
       CBANK_RX_LO, CBANK_RX_HI: begin
-        place_held = (code <= CEV_RX_DISABLED) && index_port;
+        place_held = (code <= CEV_RX_DISABLED);
         place_addr[RX_LANE_ADDR_W-1:0] = {code[2:0], index[LANE_INDEX_W-1:0]};
       end
       CBANK_TX_LO, CBANK_TX_HI: begin
-        place_held = (code >= CEV_TT_MISS) && (code <= CEV_TX_ABORT) && index_port;
+        place_held = (code >= CEV_TT_MISS) && (code <= CEV_TX_ABORT);
         place_addr[TX_LANE_ADDR_W-1:0] = {code[1:0], index[LANE_INDEX_W-1:0]};
       end
       CBANK_PULSE: begin
-        place_held = ((code == CEV_TX_LATE) || (code == CEV_TX_ABORT) || (code == CEV_RX_DROP)) && index_port;
+        place_held = (code == CEV_TX_LATE) || (code == CEV_TX_ABORT) || (code == CEV_RX_DROP);
         place_addr[PULSE_LANE_ADDR_W-1:0] = {code[2:0], index[LANE_INDEX_W-1:0]};
       end
       CBANK_MAXLEN_LO, CBANK_MAXLEN_HI: begin
@@ -304,7 +333,7 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
             place_addr = flow_word + FLOW_WORDS;
           end
           CEV_LOOKUP_MISS: begin
-            place_held  = index_port;
+            place_held  = 1'b1;
             place_field = CNT_FIELD_WIDE;
             place_addr  = 2 * FLOW_WORDS + {8'd0, index[LANE_INDEX_W-1:0]};
           end
@@ -335,7 +364,7 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
             place_addr = flow_word + 4 * FLOW_WORDS;
           end
           CEV_TT_MISS: begin
-            place_held  = index_port;
+            place_held  = 1'b1;
             place_field = CNT_FIELD_WIDE;
             place_addr  = 5 * FLOW_WORDS + {8'd0, index[LANE_INDEX_W-1:0]};
           end
@@ -350,7 +379,7 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
             place_addr = flow_word;
           end
           CEV_QUEUE_FULL: begin
-            place_held  = (index < QUEUE_INDEXES);
+            place_held  = 1'b1;
             place_field = CNT_FIELD_WIDE;
             place_addr  = FLOW_WORDS + {6'd0, index[5:0]};
           end
@@ -358,22 +387,21 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
         endcase
       end
       CBANK_SYNC_FRAME: begin
-        place_held = ((code == CEV_SYNC_REJECT) && (index < SYNC_REJECT_INDEXES)) ||
-            ((code == CEV_SYNC_ACCEPT) && (index < SYNC_SLOT_INDEXES));
+        place_held = (code == CEV_SYNC_REJECT) || (code == CEV_SYNC_ACCEPT);
         place_addr[SYNC_BANK_ADDR_W-1:0] = {1'b0, code == CEV_SYNC_ACCEPT, index[SYNC_INDEX_W-1:0]};
       end
       CBANK_SYNC_STATE: begin
         case (code)
           CEV_SYNC_STATE: begin
-            place_held = (index >= SYNC_STATE_INDEX_FIRST) && (index <= SYNC_STATE_INDEX_LAST);
+            place_held = 1'b1;
             place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd0, index[SYNC_INDEX_W-1:0]};
           end
           CEV_SYNC_CLIQUE: begin
-            place_held = (index < SYNC_CLIQUE_INDEXES);
+            place_held = 1'b1;
             place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd1, index[SYNC_INDEX_W-1:0]};
           end
           CEV_SYNC_WINDOW: begin
-            place_held = (index < SYNC_SLOT_INDEXES);
+            place_held = 1'b1;
             place_addr[SYNC_BANK_ADDR_W-1:0] = {2'd2, index[SYNC_INDEX_W-1:0]};
           end
           default: place_held = 1'b0;
@@ -381,6 +409,6 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
       end
       default: place_held = 1'b0;
     endcase
-    cnt_place = {place_held, place_field, place_addr};
+    cnt_place = {place_held && cnt_index_valid(code, index), place_field, place_addr};
   end
 endfunction

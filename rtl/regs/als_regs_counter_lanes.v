@@ -123,7 +123,7 @@ module als_regs_counter_lanes (
       wire [CEV_W-1:0] event_data = counter_event_data[(CEV_INGRESS_FIRST+s)*CEV_W+:CEV_W];
       wire [CEV_CODE_W-1:0] event_code = event_data[CEV_CODE_LSB+:CEV_CODE_W];
       wire [CEV_INDEX_W-1:0] event_index = event_data[CEV_INDEX_LSB+:CEV_INDEX_W];
-      wire event_lane = (event_code <= CEV_RX_DISABLED) && (event_index < PORT_BANK_DEPTH);
+      wire event_lane = (event_code <= CEV_RX_DISABLED) && cnt_index_valid(event_code, event_index);
       wire event_maxlen = (event_code == CEV_FLOW_MAXLEN);
       wire event_valid = counter_event_valid[CEV_INGRESS_FIRST+s] & counting;
       wire fifo_full;
@@ -186,7 +186,9 @@ module als_regs_counter_lanes (
       wire [CEV_CODE_W-1:0] event_code = event_data[CEV_CODE_LSB+:CEV_CODE_W];
       wire [CEV_INDEX_W-1:0] event_index = event_data[CEV_INDEX_LSB+:CEV_INDEX_W];
       wire event_mapped = (event_code >= CEV_TT_MISS) && (event_code <= CEV_TX_ABORT) &&
-          (event_index < PORT_BANK_DEPTH);
+          cnt_index_valid(
+          event_code, event_index
+      );
       wire event_valid = counter_event_valid[CEV_EGRESS_FIRST+s] & counting;
       wire fifo_full;
 
