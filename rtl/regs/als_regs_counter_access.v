@@ -2,7 +2,8 @@
 // that holds the counter; the banks are visited one per cycle, lowest
 // first, and their read results are added in a pipeline. A write sets the
 // first bank and clears the others. Reads never wait, so a read ends
-// within CNT_READ_BOUND cycles.
+// within CNT_READ_BOUND cycles. A flow counter is the sum of its banks
+// modulo 2^32, so its read is cut to 32 bits after the add.
 module als_regs_counter_access (
     clk,
     rst_n,
@@ -71,6 +72,7 @@ module als_regs_counter_access (
   wire [CEV_INDEX_W-1:0] number_index = command_number[CEV_INDEX_W-1:0];
   wire number_in_range = !command_number[TBL_ADDR_W-1];
   wire [CNT_BANKS-1:0] held;
+  wire [CNT_BANKS-1:0] held_narrow;
   wire [CNT_COUNT_W-1:0] write_count = command_wdata[CNT_COUNT_W-1:0];
   wire [CNT_SUM_W-1:0] write_sum = command_wdata[CNT_RDATA_SUM_LSB+:CNT_SUM_W];
 
@@ -94,6 +96,7 @@ module als_regs_counter_access (
       end
 
       assign held[b] = number_in_range && place_registered[PLACE_W-1];
+      assign held_narrow[b] = held[b] && (place_registered[CNT_PLACE_ADDR_W+:2] != CNT_FIELD_WIDE);
       assign host_addr[b*CNT_PLACE_ADDR_W+:CNT_PLACE_ADDR_W] = place_registered[CNT_PLACE_ADDR_W-1:0];
       assign host_field[b*2+:2] = place_registered[CNT_PLACE_ADDR_W+:2];
       assign host_write_count[b*CNT_COUNT_W+:CNT_COUNT_W] = first_bank[b] ? write_count :
@@ -106,6 +109,7 @@ module als_regs_counter_access (
   reg [1:0] state;
   reg [CNT_BANKS-1:0] pending;
   reg any_held;
+  reg narrow;
   reg [2:0] drain_count;
   reg [CNT_BANKS-1:0] current;
   wire [CNT_BANKS-1:0] pending_next = pending & ~current;
@@ -119,6 +123,7 @@ module als_regs_counter_access (
       current        <= {CNT_BANKS{1'b0}};
       first_bank     <= {CNT_BANKS{1'b0}};
       any_held       <= 1'b0;
+      narrow         <= 1'b0;
       host_write     <= 1'b0;
       drain_count    <= 3'd0;
       command_done   <= 1'b0;
@@ -132,6 +137,7 @@ module als_regs_counter_access (
             current    <= held & (~held + 1'b1);
             first_bank <= held & (~held + 1'b1);
             any_held   <= (held != {CNT_BANKS{1'b0}});
+            narrow     <= (held_narrow != {CNT_BANKS{1'b0}});
             host_write <= command_write;
             state      <= STATE_VISIT;
           end
@@ -220,12 +226,14 @@ module als_regs_counter_access (
             {{(HALF_W - 1) {1'b0}}, sum_carry};
       end
     end
+    // A number that no bank holds visits nothing and reads zero
     if (state == STATE_DONE) begin
       command_rdata <= {
         {(TBL_DATA_W - CNT_RDATA_SUM_LSB - CNT_SUM_W) {1'b0}},
         total_sum,
         {(CNT_RDATA_SUM_LSB - CNT_COUNT_W) {1'b0}},
-        total_count
+        narrow ? {{(CNT_COUNT_W - CNT_FLOW_COUNT_W) {1'b0}}, total_count[CNT_FLOW_COUNT_W-1:0]} :
+            total_count
       };
     end
   end
