@@ -34,6 +34,7 @@ module als_regs_checker (
   // A counter read ends within this many cycles (CNT_READ_BOUND)
   localparam int COUNTER_READ_BOUND = 12;
   localparam logic [2:0] OP_READ = 3'd0;
+  localparam logic [2:0] OP_WRITE = 3'd1;
 
   `ALS_ARM(clk, rst_n)
 
@@ -146,6 +147,12 @@ module als_regs_checker (
       table_req_op
   ))
   else $error("counter number or operation changed while its command runs");
+
+  // Only reads and writes reach the counter engine; the table unit ends any
+  // other counter operation itself
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      counter_command_valid |-> (table_req_op == OP_READ) || (table_req_op == OP_WRITE))
+  else $error("counter command with an operation other than READ or WRITE");
 
   // Synchronization register accesses are one cycle wide and one per access
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)

@@ -1,6 +1,8 @@
 // Table command: the shadow registers TBL_DATA, TBL_ADDR and TBL_CMD, the
 // request on the table bus or to the counter engine, and the end of the
-// command with the owner's status and read data, or a time-out.
+// command with the owner's status and read data, or a time-out. A counter
+// command with an operation other than READ or WRITE never reaches the
+// engine and ends in the next cycle with TBL_ERROR.
 module als_regs_table (
     clk,
     rst_n,
@@ -92,6 +94,7 @@ module als_regs_table (
   wire [31:0] wr_mask = {{8{wr_strb[3]}}, {8{wr_strb[2]}}, {8{wr_strb[1]}}, {8{wr_strb[0]}}};
   reg table_wait_bus;
   reg [TBL_TIMEOUT_W-1:0] table_timer;
+  reg counter_refused;
 
   // Table command
   wire bus_done = table_cls_done | table_fwd_done | table_timing_done | table_sync_done;
@@ -115,15 +118,23 @@ module als_regs_table (
   end
 
   wire table_bus_end = table_wait_bus && (bus_done || (table_timer == TBL_TIMEOUT_CYCLES - 1));
-  wire table_cnt_end = table_busy && !table_wait_bus && counter_done;
+  wire table_cnt_end = table_busy && !table_wait_bus && (counter_done || counter_refused);
   assign table_end = table_bus_end || table_cnt_end;
-  wire [TBL_STATUS_W-1:0] table_end_status = table_cnt_end ? counter_status :
+  wire [TBL_STATUS_W-1:0] counter_end_status = counter_refused ? TBL_ERROR : counter_status;
+  wire [TBL_STATUS_W-1:0] table_end_status = table_cnt_end ? counter_end_status :
       bus_done ? bus_status : TBL_ERROR;
   wire [TBL_DATA_W-1:0] table_end_rdata = table_cnt_end ? counter_rdata : bus_rdata;
-  wire table_end_loads = ((table_req_op == TBL_OP_READ) || (table_req_op == TBL_OP_SEARCH)) &&
-      (table_cnt_end || bus_done);
+
+  // A refused counter command is never a read, so it loads nothing
+  wire counter_loads = table_cnt_end && (table_req_op == TBL_OP_READ);
+  wire bus_loads = ((table_req_op == TBL_OP_READ) || (table_req_op == TBL_OP_SEARCH)) && bus_done;
+  wire table_end_loads = table_cnt_end ? counter_loads : bus_loads;
+
   wire [TBL_TARGET_W-1:0] go_target = wr_strb[0] ? wr_data[TBL_CMD_TARGET_LSB+:TBL_TARGET_W] :
       table_req_target;
+  wire [TBL_OP_W-1:0] go_op = wr_strb[0] ? wr_data[TBL_CMD_OP_LSB+:TBL_OP_W] : table_req_op;
+  wire go_counter = table_start && (go_target == TBL_COUNTER);
+  wire go_counter_op = (go_op == TBL_OP_READ) || (go_op == TBL_OP_WRITE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,9 +150,11 @@ module als_regs_table (
       table_wait_bus   <= 1'b0;
       table_timer      <= {TBL_TIMEOUT_W{1'b0}};
       counter_valid    <= 1'b0;
+      counter_refused  <= 1'b0;
     end else begin
       table_req_valid <= table_start && (go_target != TBL_COUNTER);
-      counter_valid   <= table_start && (go_target == TBL_COUNTER);
+      counter_valid   <= go_counter && go_counter_op;
+      counter_refused <= go_counter && !go_counter_op;
       if (wr_apply) begin
         for (i = 0; i < TBL_WORDS; i = i + 1) begin
           if (wr_addr == slot_addr(REG_TBL_DATA_BASE, i[AXIL_ADDR_W-3:0])) begin
