@@ -7,8 +7,8 @@ from cocotb.clock import Clock
 from cocotb.triggers import ClockCycles, Edge, FallingEdge, ReadOnly, RisingEdge
 from cocotbext.axi import AxiLiteBus, AxiLiteMaster, AxiResp
 
-from regmap import (C, CounterModel, FLOW_CODES, RX_CODES, SYNC_INDEXES, SYNC_REJECT_REASONS,
-                    TX_CODES, counter_number, registers, sync_registers)
+from regmap import (C, CounterModel, FLOW_CODES, INDEX_RANGES, RX_CODES, SYNC_INDEXES,
+                    SYNC_REJECT_REASONS, TX_CODES, counter_number, registers, sync_registers)
 
 CEV_W = 31
 EEV_W = 18
@@ -548,8 +548,8 @@ async def test_counters_full_rate(dut):
     lost, _ = await tb.read(C["REG_CNT_LOST"])
     assert lost == 0, f"{lost} counter events lost"
     numbers = set(model.count)
-    for code in range(28):
-        numbers.add(counter_number(code, SYNC_INDEXES[code][-1] if code in SYNC_INDEXES else 10))
+    for code, indexes in INDEX_RANGES.items():
+        numbers.add(counter_number(code, indexes[-1]))
     for n in sorted(numbers):
         count, total = await tb.counter(n)
         exp_count, exp_sum = model.expect(n)
@@ -1115,3 +1115,193 @@ async def test_commit_stage_losses(dut):
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 8
     assert (await tb.read(C["REG_IRQ_STATUS"]))[0] & (1 << C["IRQ_CNT_LOST_BIT"])
     assert int(dut.irq.value)
+
+
+COUNT_W = C["CNT_COUNT_W"]
+FLOW_COUNT_W = C["CNT_FLOW_COUNT_W"]
+SUM_LSB = C["CNT_RDATA_SUM_LSB"]
+
+
+def counter_word(count, total=0):
+    return count | total << SUM_LSB
+
+
+async def send_events(dut, events):
+    """events: (stream, code, index, value), one at a time and 8 cycles apart,
+    so that no port FIFO can fill"""
+    for stream, code, index, value in events:
+        dut.counter_event_valid.value = 1 << stream
+        dut.counter_event_data.value = cev(code, index, value) << (CEV_W * stream)
+        await RisingEdge(dut.clk)
+        dut.counter_event_valid.value = 0
+        await ClockCycles(dut.clk, 7)
+    await ClockCycles(dut.clk, 10)
+
+
+async def send_pulses(dut, name, port, times):
+    for _ in range(times):
+        getattr(dut, name).value = 1 << port
+        await RisingEdge(dut.clk)
+        getattr(dut, name).value = 0
+        await ClockCycles(dut.clk, 30)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_counter_unsupported_operations(dut):
+    """Target COUNTER supports READ and WRITE only. Every other operation
+    ends with TBL_ERROR, leaves the counter and TBL_DATA as they were and
+    puts nothing on the table bus."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    n = counter_number(C["CEV_RX_ABORT"], 3)
+    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(5, 77))
+    assert result == C["TBL_OK"]
+    assert await tb.counter(n) == (5, 77)
+    bus_requests = len(tb.owner_requests)
+
+    for op in range(2, 8):
+        staged = counter_word(1000 + op, 2000 + op)
+        result, rdata, status = await tb.table(C["TBL_COUNTER"], op, n, staged)
+        assert result == C["TBL_ERROR"], f"op {op}: result {result}, TBL_STATUS {status:#x}"
+        assert not status & (1 << C["TBL_STATUS_TIMEOUT_BIT"]), f"op {op} timed out"
+        assert rdata == staged, f"op {op} changed TBL_DATA to {rdata:#x}"
+        assert await tb.counter(n) == (5, 77), f"op {op} changed the counter"
+    assert len(tb.owner_requests) == bus_requests, "a counter command reached the table bus"
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_counter_index_ranges(dut):
+    """Every code has its own index range. A read or write outside it ends
+    with TBL_ERROR and changes no counter, and the read loads zero into
+    TBL_DATA like a number outside the counter table; an event outside it
+    is not counted and adds one to CNT_LOST. The last index of every range
+    is a counter."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+
+    # The last index of every code reads and writes
+    for code, indexes in INDEX_RANGES.items():
+        n = counter_number(code, indexes[-1])
+        result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(code + 1))
+        assert result == C["TBL_OK"], f"code {code} index {indexes[-1]}: write gave {result}"
+        assert (await tb.counter(n))[0] == code + 1, f"code {code} index {indexes[-1]}"
+
+    # Indexes past each range, up to the next power of two and a few more
+    bad = []
+    for code, indexes in INDEX_RANGES.items():
+        if indexes.start > 0:
+            bad.append((code, indexes.start - 1))
+        top = 1 << max(4, (indexes.stop - 1).bit_length())
+        bad += [(code, i) for i in range(indexes.stop, min(top, 1024))]
+        bad += [(code, i) for i in (511, 1023) if i >= indexes.stop and (code, i) not in bad]
+    named = [(C["CEV_RX_OK"], 11), (C["CEV_TX_OK"], 15), (C["CEV_RX_DROP"], 10),
+             (C["CEV_RX_NOCELL"], 4), (C["CEV_QUEUE_FULL"], 44)]
+    assert all(pair in bad for pair in named)
+    random.shuffle(bad)
+    for code, index in named + bad[:60]:
+        n = counter_number(code, index)
+        staged = counter_word(0x1234_5678_9ABC, 0x0FED_CBA9_8765)
+        result, rdata, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, staged)
+        assert result == C["TBL_ERROR"], f"write of code {code} index {index} gave {result}"
+        staged = counter_word(code, index)
+        result, rdata, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], n, staged)
+        assert result == C["TBL_ERROR"], f"read of code {code} index {index} gave {result}"
+        assert rdata == 0, f"read of code {code} index {index} loaded TBL_DATA {rdata:#x}"
+
+    # The writes outside the ranges changed no counter inside them
+    for code, indexes in INDEX_RANGES.items():
+        for index in sorted({indexes[0], indexes[-1]}):
+            expected = code + 1 if index == indexes[-1] else 0
+            got = await tb.counter(counter_number(code, index))
+            assert got[0] == expected, f"code {code} index {index}: {got}"
+
+    # Events outside the ranges are lost and counted
+    await tb.write(C["REG_CNT_LOST"], 0)
+    events = [(1, C["CEV_RX_OK"], 11, 64), (2, C["CEV_RX_NOCELL"], 4, 64),
+              (3, C["CEV_RX_DISABLED"], 15, 64), (EGRESS_FIRST + 5, C["CEV_TX_OK"], 15, 64),
+              (EGRESS_FIRST + 6, C["CEV_TT_MISS"], 11, 0), (LOOKUP, C["CEV_LOOKUP_MISS"], 11, 0),
+              (COMMIT0, C["CEV_TT_MISS"], 12, 0), (COMMIT1, C["CEV_QUEUE_FULL"], 44, 3),
+              (COMMIT1, C["CEV_QUEUE_FULL"], 63, 3)]
+    await send_events(dut, events)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == len(events)
+    for code, indexes in ((C["CEV_RX_OK"], range(11)), (C["CEV_RX_NOCELL"], range(4)),
+                          (C["CEV_TX_OK"], range(11)), (C["CEV_QUEUE_FULL"], range(44))):
+        for index in indexes:
+            expected = code + 1 if index == indexes[-1] else 0
+            assert (await tb.counter(counter_number(code, index)))[0] == expected, (code, index)
+
+
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_counter_wrap_across_banks(dut):
+    """A counter held in several banks is their sum modulo its width: flow
+    counters wrap at 2^32, port counters and byte sums at 2^48. A written
+    value is the counter's value, and events that arrive later on any lane
+    add to it modulo the width."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    flow_mask = (1 << FLOW_COUNT_W) - 1
+    wide_mask = (1 << COUNT_W) - 1
+
+    # FLOW_MAXLEN written to 2^32 - 2, then three events from one stream
+    streams = list(range(11)) + [COMMIT0]
+    for flow, stream in enumerate(streams, start=100):
+        n = counter_number(C["CEV_FLOW_MAXLEN"], flow)
+        start = (1 << 32) - 2
+        result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(start))
+        assert result == C["TBL_OK"]
+        await send_events(dut, [(stream, C["CEV_FLOW_MAXLEN"], flow, 0)] * 3)
+        expected = (start + 3) & flow_mask
+        got = await tb.counter(n)
+        assert got == (expected, 0), f"FLOW_MAXLEN[{flow}] from stream {stream}: {got}, expected {expected}"
+
+    # Events from every lane that holds the flow, on top of a written value
+    flow = 200
+    n = counter_number(C["CEV_FLOW_MAXLEN"], flow)
+    start = (1 << 32) - 5
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(start))
+    events = [(s, C["CEV_FLOW_MAXLEN"], flow, 0) for s in (0, 4, 6, 10, COMMIT0, 7, COMMIT0)]
+    await send_events(dut, events)
+    assert await tb.counter(n) == ((start + len(events)) & flow_mask, 0)
+
+    # A written flow value wraps at 32 bits
+    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word((1 << 32) + 9))
+    assert result == C["TBL_OK"]
+    assert await tb.counter(n) == (9, 0)
+
+    # RX_NOCELL is held in both receive lanes; count and byte sum wrap at 48 bits
+    n = counter_number(C["CEV_RX_NOCELL"], 2)
+    count, total = (1 << 48) - 2, (1 << 48) - 100
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(count, total))
+    events = [(s, C["CEV_RX_NOCELL"], 2, 60 + s) for s in (1, 7, 9, 3)]
+    await send_events(dut, events)
+    count = (count + len(events)) & wide_mask
+    total = (total + sum(e[3] for e in events)) & wide_mask
+    assert await tb.counter(n) == (count, total)
+
+    # TT_MISS is held in the transmit lanes and in commit stream 0's bank
+    n = counter_number(C["CEV_TT_MISS"], 4)
+    count = (1 << 48) - 1
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(count, 0))
+    await send_events(dut, [(COMMIT0, C["CEV_TT_MISS"], 4, 0), (EGRESS_FIRST + 4, C["CEV_TT_MISS"], 4, 0),
+                            (COMMIT0, C["CEV_TT_MISS"], 4, 0)])
+    assert (await tb.counter(n))[0] == (count + 3) & wide_mask
+
+    # TX_LATE is held in the transmit lanes and the pulse lane
+    n = counter_number(C["CEV_TX_LATE"], 4)
+    count, total = (1 << 48) - 2, (1 << 48) - 50
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(count, total))
+    await send_pulses(dut, "tx_late_pulse", 4, 2)
+    await send_events(dut, [(EGRESS_FIRST + 4, C["CEV_TX_LATE"], 4, 100)])
+    assert await tb.counter(n) == ((count + 3) & wide_mask, (total + 100) & wide_mask)
+
+    # QUEUE_FULL adds the refused copies and wraps at 48 bits
+    n = counter_number(C["CEV_QUEUE_FULL"], 43)
+    count = (1 << 48) - 3
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word(count))
+    await send_events(dut, [(COMMIT1, C["CEV_QUEUE_FULL"], 43, 5)])
+    assert (await tb.counter(n))[0] == (count + 5) & wide_mask
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
