@@ -410,6 +410,11 @@ While a command is busy, a write that sets GO, or a write to TBL_DATA or
 TBL_ADDR, answers SLVERR and changes nothing, so the request never
 changes under the owner.
 
+The counter engine takes READ and WRITE only. A counter command with any
+other operation never reaches the engine. BUSY falls one cycle after the
+edge that takes the GO write, RESULT is ``TBL_ERROR``, and the counters
+and TBL_DATA are left as they were.
+
 Counters
 --------
 
@@ -421,7 +426,16 @@ and ``CEV_TX_OK`` these are the frame count and the byte count of port p.
 Flow counters are 32 bits and have no value sum. A QUEUE_FULL event
 carries a number of refused copies in its value, and its count adds the
 value instead of one, so the commit stage can report a whole queue's
-refusals in one event. A write sets the count and the sum. Counters wrap.
+refusals in one event. A write sets the count and the sum. Counters wrap:
+flow counters at 2^32, the other counts and the sums at 2^48. A written
+value wraps the same way, so writing 2^32 + 9 to a flow counter keeps 9.
+
+Every code has its own index range, given in the table below. A read or
+write of a counter number outside it (RX_OK index 11, RX_NOCELL index 4,
+QUEUE_FULL index 44, or a code above 27) ends with ``TBL_ERROR`` and
+changes no counter, and a read loads zero into TBL_DATA. The banks have
+more words than these ranges, so the check is made on the code's range
+and never on the bank depth.
 
 The counter streams are, in order, the eleven ingress streams (0 to 10),
 the lookup engine (11), the two commit-stage streams (12 and 13), the
@@ -582,6 +596,11 @@ lanes, TX_OK in both transmit lanes, TX_LATE and TX_ABORT in the transmit
 lanes and the pulse lane, TT_MISS in the transmit lanes and COMMIT0,
 FLOW_MAXLEN in both MAXLEN lanes and COMMIT0). A read adds the banks. A
 write sets the first bank that holds the counter and clears the others.
+Each bank wraps on its own, so the counter is the sum of its banks modulo
+its width. The sum is formed in 48 bits, which is right for the wide
+counters, and a flow counter's read keeps its low 32 bits. For example,
+FLOW_MAXLEN written to 2^32 - 2 in MAXLEN_LO and then counted three times
+from port 7 in MAXLEN_HI adds 2^32 - 2 and 3 and reads 1.
 
 The lookup engine, the commit streams and the synchronization streams may
 report in every cycle. Each of them has a stream bank that holds every
