@@ -1160,13 +1160,26 @@ async def test_counter_unsupported_operations(dut):
     assert await tb.counter(n) == (5, 77)
     bus_requests = len(tb.owner_requests)
 
+    # The command is busy for the one cycle after the edge that takes GO
+    busy_cycles = []
+
+    async def count_busy():
+        while True:
+            await RisingEdge(dut.clk)
+            await ReadOnly()
+            busy_cycles[-1] += int(dut.table_busy.value)
+
+    watcher = cocotb.start_soon(count_busy())
     for op in range(2, 8):
         staged = counter_word(1000 + op, 2000 + op)
+        busy_cycles.append(0)
         result, rdata, status = await tb.table(C["TBL_COUNTER"], op, n, staged)
+        assert busy_cycles[-1] == 1, f"op {op} busy for {busy_cycles[-1]} cycles"
         assert result == C["TBL_ERROR"], f"op {op}: result {result}, TBL_STATUS {status:#x}"
         assert not status & (1 << C["TBL_STATUS_TIMEOUT_BIT"]), f"op {op} timed out"
         assert rdata == staged, f"op {op} changed TBL_DATA to {rdata:#x}"
         assert await tb.counter(n) == (5, 77), f"op {op} changed the counter"
+    watcher.cancel()
     assert len(tb.owner_requests) == bus_requests, "a counter command reached the table bus"
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
 
