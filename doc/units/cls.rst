@@ -155,13 +155,14 @@ hash entry that names it, and the two kinds share bits 50:11.
      - TT: dispatch lag of 0 or 1 period
    * - 89:79
      - ``FE_TT_MASK``
-     - TT: ports that get the scheduled copy
+     - TT: ports that get the scheduled copy, held for the port's
+       dispatch or release entry
    * - 100:90
      - ``FE_RACE_MASK``
      - TT: ports that get a race copy at once
    * - 111:101
-     - ``FE_HOLD_MASK``
-     - TT: ports whose copy waits in the hold slot
+     - ``FE_RESERVED``
+     - reserved, stored and read back with no effect
    * - 42:11
      - ``FE_GAP``
      - RC: minimum frame gap in ns
@@ -290,17 +291,18 @@ The rules are applied in this order to the request of ingress port ``p``.
 3. Hit: class ``HE_CLASS`` and mask ``HE_MASK``, reason ``HE_REASON``. A
    TT entry without ``HE_FLOW_VALID``, and an entry with class
    ``CLASS_PCF``, are taken as BE. A TT flow takes its
-   mask from ``FE_TT_MASK`` instead of ``HE_MASK``, and its race and hold
-   masks from ``FE_RACE_MASK`` and ``FE_HOLD_MASK``. The race mask keeps
-   only switch-facing ports (``cfg_port_es`` clear).
+   mask from ``FE_TT_MASK`` instead of ``HE_MASK``, and its race mask
+   from ``FE_RACE_MASK``. The race mask keeps only switch-facing ports
+   (``cfg_port_es`` clear). The commit stage holds a TT frame of a flow
+   for every network port of ``LKR_MASK``.
 4. Miss: class ``CLASS_BE``, mask ``cfg_flood_mask`` of port ``p``
    without port ``p``, reason ``HOST_REASON_TABLE``, and one
    ``CEV_LOOKUP_MISS`` (index ``p``).
 
-Ports disabled in ``cfg_port_en`` are then removed from all three masks.
+Ports disabled in ``cfg_port_en`` are then removed from both masks.
 ``LKR_FLOW_VALID`` and ``LKR_FLOW`` are set only for TT and RC hits whose
 entry names a flow. ``LKR_MAX_LEN`` is ``FE_MAX_LEN`` for those and
-``MAX_FRAME_STORED`` for every other frame, and the race and hold masks,
+``MAX_FRAME_STORED`` for every other frame, and the race mask,
 ``LKR_LAG`` and ``LKR_PERIOD_LOG2`` are zero except for TT flows.
 ``LKR_HIT_BIT`` shows a hash hit. ``LKR_HOST_REASON`` is zero unless set
 above.

@@ -177,10 +177,12 @@ admitted copy of that reason gives a one-cycle ``host_pcf_push_valid`` in the
 following cycle with the frame's receive time, so the host port can pair
 the time with the frame it sends.
 
-For a TT frame let H be ``LKR_HOLD_MASK`` without the host, and R be
+For a TT frame let H be ``LKR_MASK`` without the host when
+``LKR_FLOW_VALID`` is set and empty otherwise, and R be
 ``LKR_RACE_MASK`` without the host and without end-system ports
-(``cfg_port_es``). Let E be the ports of H that face end systems and have
-hold disabled (``cfg_port_hold`` clear).
+(``cfg_port_es``). For a TT flow ``LKR_MASK`` is the flow's TT mask, so
+every network port of it is held. Let E be the ports of H that face end
+systems and have hold disabled (``cfg_port_hold`` clear).
 
 1. A TT frame with ``LKR_FLOW_VALID`` clear has no flow state. Only its
    race and host copies are made.

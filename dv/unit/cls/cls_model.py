@@ -28,7 +28,7 @@ HE = dict(dmac=(0, 48), vid=(48, 12), valid=(60, 1), cls=(61, 2), mask=(63, 11),
           flow_valid=(74, 1), flow=(75, 10), reason=(85, 2), loc=(96, 12))
 HE_W = 87
 FE_TT = dict(max_len=(0, 11), win_start=(11, 32), win_end=(43, 32), log2=(75, 3),
-             lag=(78, 1), tt_mask=(79, 11), race_mask=(90, 11), hold_mask=(101, 11))
+             lag=(78, 1), tt_mask=(79, 11), race_mask=(90, 11), reserved=(101, 11))
 FE_RC = dict(max_len=(0, 11), gap=(11, 32), burst=(43, 8))
 FE_W = 112
 
@@ -228,7 +228,7 @@ class ClsModel:
         flow_ok = (hit and field(HE, entry, "flow_valid") and not pcf and not local
                    and ecls in (TT, RC))
         flow = field(HE, entry, "flow") if flow_ok else 0
-        out = dict(port=port, cls=BE, hit=int(hit), drop=0, why=0, mask=0, race=0, hold=0,
+        out = dict(port=port, cls=BE, hit=int(hit), drop=0, why=0, mask=0, race=0,
                    flow_valid=0, flow=0, max_len=1532, bank=bank, lag=0, log2=0,
                    cycle=c & 0xFFFF, reason=0)
         cev = eev = None
@@ -252,7 +252,6 @@ class ClsModel:
             if flow_ok and ecls == TT:
                 out["mask"] = field(FE_TT, fe, "tt_mask")
                 out["race"] = field(FE_TT, fe, "race_mask") & ~cfg["port_es"]
-                out["hold"] = field(FE_TT, fe, "hold_mask")
                 out["lag"] = field(FE_TT, fe, "lag")
                 out["log2"] = field(FE_TT, fe, "log2")
             if flow_ok:
@@ -263,7 +262,7 @@ class ClsModel:
             out["mask"] = cfg["flood"][port] & ~(1 << port)
             if enabled and not old:
                 cev = (P["CEV_LOOKUP_MISS"], port)
-        for name in ("mask", "race", "hold"):
+        for name in ("mask", "race"):
             out[name] &= cfg["port_en"]
 
         if not enabled:
@@ -317,7 +316,7 @@ def lookup_result_unpack(word):
         port=get("LKR_PORT_LSB", P["PORT_W"]), cls=get("LKR_CLASS_LSB", P["CLASS_W"]),
         hit=get("LKR_HIT_BIT", 1), drop=get("LKR_DROP_BIT", 1),
         why=get("LKR_DROP_WHY_LSB", 2), mask=get("LKR_MASK_LSB", 11),
-        race=get("LKR_RACE_MASK_LSB", 11), hold=get("LKR_HOLD_MASK_LSB", 11),
+        race=get("LKR_RACE_MASK_LSB", 11),
         flow_valid=get("LKR_FLOW_VALID_BIT", 1), flow=get("LKR_FLOW_LSB", P["FLOW_W"]),
         max_len=get("LKR_MAX_LEN_LSB", P["LEN_W"]), bank=get("LKR_BANK_BIT", 1),
         lag=get("LKR_LAG_BIT", 1), log2=get("LKR_PERIOD_LOG2_LSB", 3),

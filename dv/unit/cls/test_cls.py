@@ -225,9 +225,9 @@ def he(dmac, vid=0, cls=m.BE, mask=0, flow=None, reason=0, valid=0):
                   flow_valid=int(flow is not None), flow=flow or 0, reason=reason)
 
 
-def tt_entry(start, end, log2=0, lag=0, tt=0, race=0, hold=0, max_len=1500):
+def tt_entry(start, end, log2=0, lag=0, tt=0, race=0, reserved=0, max_len=1500):
     return m.pack(m.FE_TT, max_len=max_len, win_start=start, win_end=end, log2=log2, lag=lag,
-                  tt_mask=tt, race_mask=race, hold_mask=hold)
+                  tt_mask=tt, race_mask=race, reserved=reserved)
 
 
 def rc_entry(gap, burst, max_len=1500):
@@ -439,9 +439,9 @@ async def test_window_and_bank(dut):
     dmac = 0x0A0000000010
     env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.TT, 0x001, 5))
     env.command(m.TBL_FLOW, m.WRITE, 5, tt_entry(300000, 300500, log2=2, lag=1, tt=0x006,
-                                                   race=0x3F0, hold=0x00C))
+                                                   race=0x3F0, reserved=0x00C))
     env.command(m.TBL_FLOW, m.WRITE, 1 << 10 | 5, tt_entry(200000, 200100, log2=1, tt=0x300,
-                                                            race=0x001, hold=0x400))
+                                                            race=0x001, reserved=0x7FF))
     env.command(m.TBL_HASH, m.INSERT, 0, he(dmac + 2, 0, m.TT, 0x001, 6))
     env.command(m.TBL_FLOW, m.WRITE, 6, tt_entry(90000, 10000, log2=0, tt=0x010))
     env.command(m.TBL_FLOW, m.WRITE, 1 << 10 | 6, tt_entry(90000, 10000, log2=0, tt=0x020))

@@ -23,7 +23,6 @@ def encode_commit(r):
     w = put(w, LKR + P["LKR_DROP_BIT"], 1, int(r.drop))
     w = put(w, LKR + P["LKR_MASK_LSB"], PORTS, r.mask)
     w = put(w, LKR + P["LKR_RACE_MASK_LSB"], PORTS, r.race)
-    w = put(w, LKR + P["LKR_HOLD_MASK_LSB"], PORTS, r.hold)
     w = put(w, LKR + P["LKR_FLOW_VALID_BIT"], 1, int(r.flow_valid))
     w = put(w, LKR + P["LKR_FLOW_LSB"], P["FLOW_W"], r.flow)
     w = put(w, LKR + P["LKR_MAX_LEN_LSB"], P["LEN_W"], r.max_len)
@@ -393,11 +392,12 @@ class Bench:
         assert not errs, "\n".join(errs[:20])
 
 
-def tt(port, head, flow, seq, tag_period, hold=0, race=0, kind=0, plog2=3, lag=0, mask=0,
-       rtag=True, length=60):
+def tt(port, head, flow, seq, tag_period, mask=0, race=0, kind=0, plog2=3, lag=0, rtag=True,
+       length=60):
+    """A TT commit; mask is the flow's TT mask, host bit included."""
     return Commit(port=port, cls=P["CLASS_TT"], head=head, flow=flow, flow_valid=True, seq=seq,
-                  tag_period=tag_period, hold=hold, race=race, kind=kind, plog2=plog2, lag=lag,
-                  mask=mask, rtag=rtag, length=length, tail=head, ncells=(length + 63) // 64)
+                  tag_period=tag_period, race=race, kind=kind, plog2=plog2, lag=lag, mask=mask,
+                  rtag=rtag, length=length, tail=head, ncells=(length + 63) // 64)
 
 
 def plain(port, head, cls, mask, length=60, flow=None):

@@ -29,7 +29,6 @@ class Commit:
     length: int = 60
     mask: int = 0
     race: int = 0
-    hold: int = 0
     flow: int = 0
     flow_valid: bool = False
     max_len: int = 0
@@ -232,7 +231,8 @@ class FwdModel:
 
         entry.update(tag_set=int(r.rtag), kind=P["KIND_CLONE"])
         hostbit = 1 << HOST
-        hold = r.hold & ~hostbit
+        # every network port of the TT mask is held
+        hold = r.mask & ~hostbit if r.flow_valid else 0
         race = r.race & ~hostbit & ~self.cfg.es
         end_system_race = hold & self.cfg.es & ~self.cfg.hold
         host = r.mask & hostbit

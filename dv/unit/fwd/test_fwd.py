@@ -22,15 +22,15 @@ async def test_two_copies_same_cycle(dut):
     b = Bench(dut, Config(window=16))
     await b.start()
     b.set_cycle(0x100)
-    b.commit_batch([tt(0, 10, 5, 10, 0x100, hold=1 << 2, race=1 << 3),
-                    tt(8, 11, 5, 10, 0x100, hold=1 << 2, race=1 << 3, kind=1)])
+    b.commit_batch([tt(0, 10, 5, 10, 0x100, mask=1 << 2, race=1 << 3),
+                    tt(8, 11, 5, 10, 0x100, mask=1 << 2, race=1 << 3, kind=1)])
     await b.idle()
     b.event(dispatch(2, 5, 0x100))
     await b.idle()
     b.set_cycle(0x108)
-    b.commit_batch([tt(9, 12, 5, 11, 0x108, hold=1 << 2, race=1 << 3, kind=1)])
+    b.commit_batch([tt(9, 12, 5, 11, 0x108, mask=1 << 2, race=1 << 3, kind=1)])
     await RisingEdge(dut.clk)
-    b.commit_batch([tt(1, 13, 5, 11, 0x108, hold=1 << 2, race=1 << 3)])
+    b.commit_batch([tt(1, 13, 5, 11, 0x108, mask=1 << 2, race=1 << 3)])
     await b.idle()
     b.event(dispatch(2, 5, 0x108))
     await b.idle()
@@ -41,25 +41,49 @@ async def test_two_copies_same_cycle(dut):
 
 
 @cocotb.test()
+async def test_tt_mask_held(dut):
+    """A TT frame is held for every network port of its TT mask and sent
+    by each port's dispatch, with no race mask: TT mask {2}, then {2, 3},
+    then {2, host}, in periods of one integration cycle."""
+    b = Bench(dut, Config(window=16))
+    await b.start()
+    flow = 6
+    for n, (tt_mask, ports) in enumerate([(1 << 2, [2]), ((1 << 2) | (1 << 3), [2, 3]),
+                                          ((1 << 2) | HOSTBIT, [2])]):
+        cycle = 0x120 + n
+        b.set_cycle(cycle)
+        b.commit_batch([tt(0, 40 + n, flow, 1 + n, cycle, mask=tt_mask, plog2=0)])
+        await b.idle()
+        for port in ports:
+            b.event(dispatch(port, flow, cycle))
+        await b.idle()
+    b.check(drained=True)
+    launched = [(port, entry["head"]) for port, entry, *_ in b.ttqs]
+    assert launched == [(2, 40), (2, 41), (3, 41), (2, 42)], launched
+    assert not [c for c in b.cev if c[0] == P["CEV_TT_MISS"]], b.cev
+    assert b.refs == [(40, 1), (41, 2), (42, 2)], b.refs
+
+
+@cocotb.test()
 async def test_late_clone_across_wrap(dut):
     """A clone of 65,535 from the previous period arrives after the
     original of 0 in the current period, and is stale."""
     b = Bench(dut, Config(window=4))
     await b.start()
-    flow, hold, race = 7, 1 << 2, 1 << 3
+    flow, tt_mask, race = 7, 1 << 2, 1 << 3
     head = 20
     for n, (seq, cyc) in enumerate([(65534, 0x0F0), (65535, 0x0F8), (0, 0x100)]):
         b.set_cycle(cyc)
-        b.commit_batch([tt(0, head + n, flow, seq, cyc, hold=hold, race=race)])
+        b.commit_batch([tt(0, head + n, flow, seq, cyc, mask=tt_mask, race=race)])
         await b.idle()
         b.event(dispatch(2, flow, cyc))
         await b.idle()
-    b.commit_batch([tt(8, 30, flow, 65535, 0x0F8, hold=hold, race=race, kind=1)])
+    b.commit_batch([tt(8, 30, flow, 65535, 0x0F8, mask=tt_mask, race=race, kind=1)])
     await b.idle()
-    b.commit_batch([tt(8, 31, flow, 0, 0x100, hold=hold, race=race, kind=1)])
+    b.commit_batch([tt(8, 31, flow, 0, 0x100, mask=tt_mask, race=race, kind=1)])
     await b.idle()
     b.set_cycle(0x108)
-    b.commit_batch([tt(0, 32, flow, 1, 0x108, hold=hold, race=race)])
+    b.commit_batch([tt(0, 32, flow, 1, 0x108, mask=tt_mask, race=race)])
     await b.idle()
     b.event(dispatch(2, flow, 0x108))
     await b.idle()
@@ -132,24 +156,24 @@ async def test_due_from_source_period(dut):
     window alone."""
     b = Bench(dut, Config(window=16))
     await b.start()
-    flow, hold = 9, 1 << 2
+    flow, tt_mask = 9, 1 << 2
     b.set_cycle(0x103)
-    b.commit_batch([tt(8, 50, flow, 20, 0x100, hold=hold, kind=1)])
+    b.commit_batch([tt(8, 50, flow, 20, 0x100, mask=tt_mask, kind=1)])
     await b.idle()
     b.event(dispatch(2, flow, 0x100))
     await b.idle()
     b.set_cycle(0x108)
-    b.commit_batch([tt(0, 51, flow, 21, 0x108, hold=hold)])
+    b.commit_batch([tt(0, 51, flow, 21, 0x108, mask=tt_mask)])
     await b.idle()
     b.event(dispatch(2, flow, 0x108))
     await b.idle()
     b.set_cycle(0x10A)
-    b.commit_batch([tt(0, 52, flow, 22, 0x108, hold=hold)])
+    b.commit_batch([tt(0, 52, flow, 22, 0x108, mask=tt_mask)])
     await b.idle()
-    b.commit_batch([tt(8, 53, flow, 22, 0x0F8, hold=hold, kind=1)])
+    b.commit_batch([tt(8, 53, flow, 22, 0x0F8, mask=tt_mask, kind=1)])
     await b.idle()
     b.set_cycle(0x110)
-    b.commit_batch([tt(8, 54, flow, 22, 0x110, hold=hold, kind=1)])
+    b.commit_batch([tt(8, 54, flow, 22, 0x110, mask=tt_mask, kind=1)])
     await b.idle()
     b.event(dispatch(2, flow, 0x110))
     await b.idle()
@@ -169,8 +193,8 @@ async def test_end_system_order(dut):
     cfg.qlim[es * 4 + Q_RACE] = 0
     b = Bench(dut, cfg)
     await b.start()
-    flow, hold = 11, (1 << es) | (1 << 2)
-    args = dict(hold=hold, race=1 << 2, lag=1, kind=1)
+    flow, tt_mask = 11, (1 << es) | (1 << 2)
+    args = dict(mask=tt_mask, race=1 << 2, lag=1, kind=1)
     b.set_cycle(0x100)
     b.commit_batch([tt(8, 60, flow, 1, 0x100, **args)])
     await b.idle()
@@ -219,7 +243,7 @@ async def test_end_system_backlog(dut):
     await b.start()
     b.stalled = {es}
     flow = 19
-    args = dict(hold=(1 << es) | (1 << 2), plog2=3)
+    args = dict(mask=(1 << es) | (1 << 2), plog2=3)
     for n, cycle in enumerate((0x100, 0x108)):
         b.set_cycle(cycle)
         b.commit_batch([tt(0, 120 + n, flow, n + 1, cycle, **args)])
@@ -256,7 +280,7 @@ async def test_release_then_dispatch(dut):
     await b.start()
     flow = 12
     b.set_cycle(0x200)
-    b.commit_batch([tt(0, 70, flow, 1, 0x200, hold=1 << es, plog2=2)])
+    b.commit_batch([tt(0, 70, flow, 1, 0x200, mask=1 << es, plog2=2)])
     await b.idle()
     b.event(release(es, flow, 0x200))
     await RisingEdge(dut.clk)
@@ -280,13 +304,13 @@ async def test_held_source_port(dut):
     b = Bench(dut, Config(window=16, es=1 << es, hold=1 << es))
     await b.start()
     flow = 17
-    hold = (1 << 2) | (1 << es)
+    tt_mask = (1 << 2) | (1 << es)
     b.set_cycle(0x300)
-    b.commit_batch([tt(9, 110, flow, 1, 0x300, hold=hold, plog2=2, kind=1),
-                    tt(10, 111, 18, 1, 0x300, hold=1 << 3, plog2=2)])
+    b.commit_batch([tt(9, 110, flow, 1, 0x300, mask=tt_mask, plog2=2, kind=1),
+                    tt(10, 111, 18, 1, 0x300, mask=1 << 3, plog2=2)])
     await b.idle()
     b.set_cycle(0x302)
-    b.commit_batch([tt(6, 112, flow, 2, 0x300, hold=hold, plog2=2, lag=1)])
+    b.commit_batch([tt(6, 112, flow, 2, 0x300, mask=tt_mask, plog2=2, lag=1)])
     await b.idle()
     status, _ = await b.table(P["TBL_OP_WRITE"], flow,
                               2 | 1 << P["FS_SYNC_BIT"] | 2 << P["FS_PLOG2_LSB"])
@@ -312,7 +336,7 @@ async def test_lag_one_period(dut):
     await b.start()
     flow = 13
     b.set_cycle(0x201)
-    b.commit_batch([tt(0, 80, flow, 5, 0x200, hold=1 << 2, plog2=2, lag=1)])
+    b.commit_batch([tt(0, 80, flow, 5, 0x200, mask=1 << 2, plog2=2, lag=1)])
     await b.idle()
     b.event(dispatch(2, flow, 0x200))
     await b.idle()
@@ -331,14 +355,14 @@ async def test_overdue_and_resync(dut):
     await b.start()
     flow = 14
     b.set_cycle(0x300)
-    b.commit_batch([tt(0, 90, flow, 100, 0x300, hold=(1 << 2) | (1 << 3), plog2=2)])
+    b.commit_batch([tt(0, 90, flow, 100, 0x300, mask=(1 << 2) | (1 << 3), plog2=2)])
     await b.idle()
     b.event(dispatch(2, flow, 0x300))
     await b.idle()
     await b.sweep(0x304)
     await b.sweep(0x305)
     b.set_cycle(0x308)
-    b.commit_batch([tt(0, 91, flow, 7, 0x308, hold=1 << 2, plog2=2)])
+    b.commit_batch([tt(0, 91, flow, 7, 0x308, mask=1 << 2, plog2=2)])
     await b.idle()
     b.event(dispatch(2, flow, 0x308))
     await b.idle()
@@ -357,12 +381,12 @@ async def test_overdue_at_commit(dut):
     await b.start()
     flow = 16
     b.set_cycle(0x300)
-    b.commit_batch([tt(0, 92, flow, 1, 0x300, hold=(1 << 2) | (1 << 3), plog2=2)])
+    b.commit_batch([tt(0, 92, flow, 1, 0x300, mask=(1 << 2) | (1 << 3), plog2=2)])
     await b.idle()
     b.event(dispatch(2, flow, 0x300))
     await b.idle()
     b.set_cycle(0x304)
-    b.commit_batch([tt(0, 93, flow, 2, 0x304, hold=(1 << 2) | (1 << 3), plog2=2)])
+    b.commit_batch([tt(0, 93, flow, 2, 0x304, mask=(1 << 2) | (1 << 3), plog2=2)])
     await b.idle()
     b.event(dispatch(2, flow, 0x304))
     b.event(dispatch(3, flow, 0x304))
@@ -401,7 +425,7 @@ async def test_latency(dut):
     race_queue = 3 * 4 + Q_RACE
     watch = cocotb.start_soon(_cycles_until(
         dut, lambda: dut.commit_request_ready.value == 1, lambda: int(dut.queue_nonempty.value) >> race_queue & 1))
-    b.commit_batch([tt(0, 5, 20, 1, 0x40, hold=1 << 2, race=1 << 3)])
+    b.commit_batch([tt(0, 5, 20, 1, 0x40, mask=1 << 2, race=1 << 3)])
     race_latency = await watch
     await b.idle()
     watch = cocotb.start_soon(_cycles_until(
@@ -522,13 +546,14 @@ async def test_random_traffic(dut):
 
     flows = {}
     for f in range(200, 212):
-        hold = 0
+        tt_mask = 0
         for p in (2, 3, 4, 5):
             if rng.random() < 0.5:
-                hold |= 1 << p
+                tt_mask |= 1 << p
         race = sum(1 << p for p in (2, 3) if rng.random() < 0.6)
-        mask = HOSTBIT if rng.random() < 0.2 else 0
-        flows[f] = dict(hold=hold, race=race, mask=mask, lag=rng.randint(0, 1), seq=rng.randint(0, 65535))
+        host = HOSTBIT if rng.random() < 0.2 else 0
+        flows[f] = dict(tt_mask=tt_mask | host, race=race, lag=rng.randint(0, 1),
+                        seq=rng.randint(0, 65535))
     head = [1]
 
     def new_head():
@@ -544,7 +569,7 @@ async def test_random_traffic(dut):
         for f, fl in flows.items():
             fl["seq"] = (fl["seq"] + 1) % 65536
             tag = cycle if rng.random() < 0.9 else cycle - 4
-            args = dict(hold=fl["hold"], race=fl["race"], mask=fl["mask"], plog2=2, lag=fl["lag"])
+            args = dict(mask=fl["tt_mask"], race=fl["race"], plog2=2, lag=fl["lag"])
             if rng.random() < 0.9:
                 commits.append(tt(rng.choice((0, 1)), new_head(), f, fl["seq"], tag, **args))
             if rng.random() < 0.8:
@@ -561,7 +586,7 @@ async def test_random_traffic(dut):
         events = []
         for f, fl in flows.items():
             for p in (2, 3, 4, 5):
-                if fl["hold"] >> p & 1:
+                if fl["tt_mask"] >> p & 1:
                     if p == 5:
                         events.append(release(p, f, cycle))
                     events.append(dispatch(p, f, cycle))
@@ -617,7 +642,7 @@ async def test_sweep_before_event(dut):
     b = Bench(dut, Config(window=16))
     await b.start()
     sweep_pointer = dut.u_fwd.u_rfilt.u_issue.sweep_pointer
-    hold = (1 << 2) | (1 << 3)
+    tt_mask = (1 << 2) | (1 << 3)
     flows = (0, 1, 2, 1000, 1023)
     cycle = 0x500
     head = 200
@@ -627,7 +652,7 @@ async def test_sweep_before_event(dut):
     await RisingEdge(dut.clk)
     b.model.sweep(cycle)
     for rnd in range(2):
-        b.commit_batch([tt(n % 2, head + n, f, rnd + 1, cycle, hold=hold, plog2=0)
+        b.commit_batch([tt(n % 2, head + n, f, rnd + 1, cycle, mask=tt_mask, plog2=0)
                         for n, f in enumerate(flows)])
         head += len(flows)
         await b.idle()
@@ -686,7 +711,7 @@ async def test_race_before_next_dispatch(dut):
     b.watch = {race_queue}
     rng = random.Random(cocotb.RANDOM_SEED + 11)
     flow, others = 40, (41, 42, 43)
-    args = dict(hold=(1 << es) | (1 << 2), plog2=0, lag=1, kind=1)
+    args = dict(mask=(1 << es) | (1 << 2), plog2=0, lag=1, kind=1)
     late = [False, True, False, True, True, False, True, False, False]
     busy = [0, 3, 0, 2, 3, 1, 0, 3, 2]
     lengths = {}
@@ -862,12 +887,12 @@ async def test_flow_length_and_flowless_tt(dut):
     no_limit = plain(2, 202, CLASS_BE, 0x003, length=1500, flow=rc_flow)
     b.commit_batch([too_long, at_limit, no_limit])
     await b.idle()
-    long_tt = tt(0, 203, tt_flow, 10, 0x200, hold=1 << 2, race=1 << 3, length=200)
+    long_tt = tt(0, 203, tt_flow, 10, 0x200, mask=1 << 2, race=1 << 3, length=200)
     long_tt.max_len = 100
     b.commit_batch([long_tt])
     await b.idle()
-    flowless = tt(8, 204, tt_flow, 11, 0x200, hold=1 << 2, race=(1 << 3) | (1 << 5),
-                  mask=HOSTBIT)
+    flowless = tt(8, 204, tt_flow, 11, 0x200, mask=(1 << 2) | HOSTBIT,
+                  race=(1 << 3) | (1 << 5))
     flowless.flow_valid = False
     b.commit_batch([flowless])
     await b.idle()
@@ -945,12 +970,12 @@ async def test_untagged_tt_leaves_window(dut):
     await b.start()
     flow = 43
     b.set_cycle(0x40)
-    b.commit_batch([tt(0, 220, flow, 900, 0x40, hold=1 << 2, race=1 << 3)])
+    b.commit_batch([tt(0, 220, flow, 900, 0x40, mask=1 << 2, race=1 << 3)])
     await b.idle()
     b.event(dispatch(2, flow, 0x40))
     await b.idle()
     b.set_cycle(0x48)
-    b.commit_batch([tt(1, 221, flow, 0, 0, hold=1 << 2, race=1 << 3, rtag=False)])
+    b.commit_batch([tt(1, 221, flow, 0, 0, mask=1 << 2, race=1 << 3, rtag=False)])
     await b.idle()
     b.event(dispatch(2, flow, 0x48))
     await b.idle()
@@ -971,7 +996,7 @@ async def test_event_waits_for_room(dut):
     b.set_cycle(0x60)
     flows = range(50, 60)
     for n, flow in enumerate(flows):
-        b.commit_batch([tt(n % 3, 250 + n, flow, 1, 0x60, hold=1 << 2)])
+        b.commit_batch([tt(n % 3, 250 + n, flow, 1, 0x60, mask=1 << 2)])
     await b.idle()
     b.launch_request_ready = 0
     for flow in flows:
