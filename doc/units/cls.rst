@@ -170,8 +170,10 @@ hash entry that names it, and the two kinds share bits 50:11.
      - ``FE_BURST``
      - RC: burst allowance in frames (0 acts as 1)
 
-The policer state is one word per flow, ``{valid, TAT}`` with the
-theoretical arrival time in ns in 47:0. It is not visible through the
+The policer state of a flow is the word ``{valid, TAT}``, with the
+theoretical arrival time in ns in bits 47:0, and the start ``S`` of the
+flow's latest conforming frame in ns. The two are kept in separate RAMs
+and read and written together. The state is not visible through the
 table commands, and a flow table write does not change it.
 
 Table commands
@@ -339,19 +341,48 @@ Policing
 
 An RC frame of a flow is policed on local time, ``t = TS >> 16`` in whole
 ns, with gap ``G`` and burst ``B``. The tolerance is ``tau = (max(B, 1) - 1)
-* G``. With the flow's state ``{valid, TAT}`` the frame conforms when the
-state is not valid or ``t + tau >= TAT``. A conforming frame writes
-``TAT = max(t, TAT) + G`` (``t + G`` when not valid) and sets the state
-valid, and a frame that does not conform leaves the state alone, is
-dropped (``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
-``EEV_POLICED``.
+* G``. The flow's state ``{valid, S, TAT}`` holds the start ``S`` of its
+latest conforming frame and the time ``TAT`` from which its next frame
+conforms without using the burst.
 
-The state holds 48 bits of ns and compares them modulo ``2^48``. To keep
+* With the state not valid, the frame conforms and writes ``S = t``,
+  ``TAT = t + G`` and valid.
+* With ``t >= S``, the frame conforms when ``t + tau >= TAT`` and then
+  writes ``S = t`` and ``TAT = max(t, TAT) + G``.
+* With ``t < S``, the frame conforms when ``S - t >= G`` and leaves the
+  state as it is.
+
+A frame that does not conform leaves the state alone, is dropped
+(``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
+``EEV_POLICED``. With ``G = 0`` every frame conforms.
+
+Lookups of one port come in start order, but a frame from a 1G port can be
+looked up after a later-started frame of its flow from a 10G port, which
+the third case covers. For example, with ``G`` = 1,000 ns, a 10G frame
+that started at 5,000 ns and was looked up first sets ``S`` = 5,000, and a
+1G frame that started at 3,800 ns then conforms (1,200 ns before ``S``)
+where one that started at 4,600 ns is dropped.
+``test_policer_out_of_order`` (``make test-cls``) runs such pairs with
+gaps of 0 and 1,000 ns and bursts of 0 to 2.
+
+In the pipeline both tests run side by side. The cycle after the read
+forms ``TAT - t`` and ``S - t`` in halves. The next cycle joins the
+halves, tests ``S - t`` against ``G``, picks the case by the sign of
+``t - S`` and multiplies ``tau``, and the write cycle compares
+``TAT - t`` with ``tau`` and writes the state back unless ``t < S``.
+``S`` has a RAM of its own, which only lookups and the sweep use,
+because one 97-bit RAM would double the load on the bank select of the
+read mux and slow down the ``TAT`` subtractions that follow it.
+
+The state holds 48 bits of ns and compares them modulo ``2^48``: ``t``
+is before ``S`` when ``(t - S) mod 2^48`` is ``2^47`` or more. To keep
 that right for a flow that stays idle for days, the scrub steps through
 the flows (one flow per step) and clears a valid state whose ``TAT`` lies
 ``2^46`` ns or more away from the local time of the current integration
-cycle's start (``tb_cycle_start - tb_offset``). A cleared state acts
-exactly as a ``TAT`` far in the past.
+cycle's start (``tb_cycle_start - tb_offset``). A cleared state is not
+valid, so the next frame of the flow is taken as the first. ``S`` is never
+after ``TAT`` and lies at most ``max(B, 1) * G`` (below ``2^40`` ns)
+before it, so the check of ``TAT`` keeps ``S`` in range as well.
 
 Two scrub steps are at most 18 slots (72 cycles) apart under any load the
 ports can offer, so every flow's state is checked at least once every
@@ -378,8 +409,10 @@ read two cycles before, and no write mask is needed.
      - 256 by 348 each
    * - flow table, both banks
      - 2,048 by 112
-   * - policer state
+   * - policer state ``{valid, TAT}``
      - 1,024 by 49
+   * - policer start ``S``
+     - 1,024 by 48
 
 The CAM (8 by 87 bits) is in flops.
 

@@ -16,6 +16,7 @@ cell link table                ``u_bufsys.u_bm.u_links``                    1R1W
 hash table, 2 banks            ``u_cls.u_hash.u_bank0``, ``u_bank1``        1RW   256 x 348        fakeram_256x128, 3 each     6
 flow configuration             ``u_cls.u_flow.u_config``                    1RW   2,048 x 112      fakeram7_2048x39            3
 policer state                  ``u_cls.u_flow.u_police``                    1RW   1,024 x 49       fakeram_256x64              4
+policer start                  ``u_cls.u_flow.u_police_start``              1RW   1,024 x 48       fakeram_256x64              4
 sequence state and hold slots  ``u_fwd.u_rfilt.u_fs_ram``                   1R1W  1,024 x 147      fakeregfile_128x64          24
 queue entries                  ``u_fwd.u_qm.u_entry_ram``                   1R1W  4,096 x 32       fakeregfile_128x64          32
 queue links                    ``u_fwd.u_qm.u_link_ram``                    1R1W  4,096 x 12       fakeregfile_128x64          32
@@ -30,11 +31,11 @@ pulse counters                 ``u_regs.u_counters.u_pulse``                1R1W
 flow length counters           ``u_regs.u_counters.u_maxlen_lo``, ``_hi``   1R1W  512 x 64         fakeregfile_128x64, 4 each  8
 stream counter banks           ``u_regs.u_counters.g_stream_bank[0..4]``    1R1W  512 or 128 x 64  fakeregfile_128x64          74
 error log                      ``u_regs.u_error_log.u_ram``                 1R1W  64 x 82          fakeregfile_64x64           2
-total                                                                                                                          287
+total                                                                                                                          291
 =============================  ===========================================  ====  ===============  ==========================  ======
 
 By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 6
-fakeram_256x128 and 28 fakeram_256x64 (54 single-port macros), and 229
+fakeram_256x128 and 32 fakeram_256x64 (58 single-port macros), and 229
 fakeregfile_128x64 and 4 fakeregfile_64x64 (233 two-port macros). The
 stream counter banks hold a read copy of each region, so a counter read
 never waits for the stream's writes. The table was produced by ``python3

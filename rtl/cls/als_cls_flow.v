@@ -2,6 +2,9 @@
 // flow reads both in the fourth cycle of its slot, checks the receive
 // window and polices by theoretical arrival time, and writes the policer
 // state back three cycles after the read, before the next slot can read it.
+// The state also keeps the start of the flow's latest conforming frame, so
+// a frame looked up after a later-started one is judged by its distance
+// from that start and leaves the state alone.
 module als_cls_flow (
     clk,
     rst_n,
@@ -77,6 +80,8 @@ module als_cls_flow (
   reg [FLOW_W-1:0] police_address;
   reg [PS_W-1:0] police_write_data;
   wire [PS_W-1:0] police_read_data;
+  reg start_en;
+  reg start_we;
 
   // Stage registers
   reg flow_police_s4;
@@ -116,7 +121,12 @@ module als_cls_flow (
   reg [NS_W-1:0] police_tat_s5;
   reg [NS_W-1:0] police_stamp_s5;
   reg police_valid_s5;
+  reg [EXCESS_LOW_W:0] police_lead_low_s5;
+  reg [NS_W-EXCESS_LOW_W-1:0] police_lead_high_s5;
+  reg [NS_W-EXCESS_LOW_W-1:0] police_lead_high_borrow_s5;
   reg police_conform_s6;
+  reg police_behind_s6;
+  reg [NS_W-1:0] police_stamp_s6;
   reg police_clear_s6;
   reg [EXCESS_LOW_W:0] police_tat_gap_low_s6;
   reg [EXCESS_LOW_W:0] police_stamp_gap_low_s6;
@@ -128,7 +138,12 @@ module als_cls_flow (
   wire [FE_PERIOD_LOG2_W-1:0] window_log2_s4;
   wire [FE_BURST_W-1:0] police_burst_s4;
   wire [FE_BURST_W-1:0] police_extra_s4;
+  wire police_behind_s5;
+  wire police_lead_ok_s5;
+  wire police_pass_s5;
+  wire police_excess_small_s5;
   wire police_conform_s5;
+  wire police_write_s6;
   wire [FE_WIN_W-1:0] window_start_s7;
   wire [FE_WIN_W-1:0] window_end_s7;
   wire [FE_WIN_W-1:0] window_low_s7;
@@ -179,13 +194,15 @@ module als_cls_flow (
     police_en = 1'b0;
     police_we = 1'b0;
     police_address = flow_index_s3;
-    police_write_data = {1'b1, police_next_high_s6, police_next_low_s6[EXCESS_LOW_W-1:0]};
+    police_write_data = {
+      police_stamp_s6, 1'b1, police_next_high_s6, police_next_low_s6[EXCESS_LOW_W-1:0]
+    };
     if (sweep_en) begin
       police_en = sweep_address < FLOWS;
       police_we = 1'b1;
       police_address = sweep_address[FLOW_W-1:0];
       police_write_data = {PS_W{1'b0}};
-    end else if (flow_police_s6 && police_conform_s6) begin
+    end else if (police_write_s6) begin
       police_en = 1'b1;
       police_we = 1'b1;
       police_address = flow_index_s6;
@@ -199,17 +216,49 @@ module als_cls_flow (
     end
   end
 
+  // Only lookups and the sweep use the start. A state that the scrub
+  // clears is not valid, so its start is never read.
+  always @(*) begin
+    start_en = 1'b0;
+    start_we = 1'b0;
+    if (sweep_en) begin
+      start_en = sweep_address < FLOWS;
+      start_we = 1'b1;
+    end else if (police_write_s6) begin
+      start_en = 1'b1;
+      start_we = 1'b1;
+    end else if (flow_police_s3) begin
+      start_en = 1'b1;
+    end
+  end
+
+  // The start is kept in a RAM of its own, so the bank select of each RAM's
+  // read mux drives no more bits than the TAT word alone and the TAT
+  // subtractions after it keep their timing.
   als_ram_sp #(
       .DEPTH (FLOWS),
-      .WIDTH (PS_W),
+      .WIDTH (PS_TAT_WORD_W),
       .ADDR_W(FLOW_W)
   ) u_police (
       .clk  (clk),
       .en   (police_en),
       .we   (police_we),
       .addr (police_address),
-      .wdata(police_write_data),
-      .rdata(police_read_data)
+      .wdata(police_write_data[PS_TAT_WORD_W-1:0]),
+      .rdata(police_read_data[PS_TAT_WORD_W-1:0])
+  );
+
+  als_ram_sp #(
+      .DEPTH (FLOWS),
+      .WIDTH (NS_W),
+      .ADDR_W(FLOW_W)
+  ) u_police_start (
+      .clk  (clk),
+      .en   (start_en),
+      .we   (start_we),
+      .addr (police_address),
+      .wdata(police_write_data[PS_START_LSB+:NS_W]),
+      .rdata(police_read_data[PS_START_LSB+:NS_W])
   );
 
   // Command response
@@ -245,7 +294,6 @@ module als_cls_flow (
     police_excess_low_s5[EXCESS_LOW_W] ? police_excess_high_borrow_s5 : police_excess_high_s5,
     police_excess_low_s5[EXCESS_LOW_W-1:0]
   };
-  wire [TAU_W-1:0] police_tau_s5 = police_extra_s5 * police_gap_s5;
 
   // The new TAT is the later of TAT and t, plus the gap. The lower half is
   // added here for both, and the write cycle picks one and adds the upper
@@ -259,9 +307,27 @@ module als_cls_flow (
   assign police_next_high_s6 = police_base_high_s6 + {
     {(NS_W - FE_GAP_W) {1'b0}}, config_read_data[FE_GAP_LSB+EXCESS_LOW_W+:FE_GAP_W-EXCESS_LOW_W]
   } + {{(NS_W - EXCESS_LOW_W - 1) {1'b0}}, police_next_low_s6[EXCESS_LOW_W]};
-  assign police_conform_s5 = !police_valid_s5 || police_excess_s5[NS_W-1] ||
-      (police_excess_s5[NS_W-2:TAU_W] == {(NS_W - 1 - TAU_W) {1'b0}} &&
-       police_excess_s5[TAU_W-1:0] <= police_tau_s5);
+
+  // A frame that started before the stored start S (lead S - t from 1 to
+  // 2^47) conforms when it lies at least the gap before S, and its state is
+  // not written. Both cases enter the verdict through early terms, so the
+  // tolerance compare, the longest path of this cycle, still ends in one
+  // AND-OR gate.
+  wire [NS_W-1:0] police_lead_s5 = {
+    police_lead_low_s5[EXCESS_LOW_W] ? police_lead_high_borrow_s5 : police_lead_high_s5,
+    police_lead_low_s5[EXCESS_LOW_W-1:0]
+  };
+  assign police_behind_s5 = police_valid_s5 && police_lead_s5 != {NS_W{1'b0}} &&
+      (!police_lead_s5[NS_W-1] || police_lead_s5[NS_W-2:0] == {(NS_W - 1) {1'b0}});
+  assign police_lead_ok_s5 = police_lead_s5[NS_W-1:FE_GAP_W] != {(NS_W - FE_GAP_W) {1'b0}} ||
+      police_lead_s5[FE_GAP_W-1:0] >= police_gap_s5;
+  assign police_pass_s5 = police_behind_s5 ? police_lead_ok_s5 : police_excess_s5[NS_W-1];
+  assign police_excess_small_s5 = !police_behind_s5 &&
+      police_excess_s5[NS_W-2:TAU_W] == {(NS_W - 1 - TAU_W) {1'b0}};
+  wire [TAU_W-1:0] police_tau_s5 = police_extra_s5 * police_gap_s5;
+  assign police_conform_s5 = !police_valid_s5 || police_pass_s5 ||
+      (police_excess_small_s5 && police_excess_s5[TAU_W-1:0] <= police_tau_s5);
+  assign police_write_s6 = flow_police_s6 && police_conform_s6 && !police_behind_s6;
 
   // Eighth cycle: window compare, in the cycle of the verdict
   assign window_start_s7 = flow_entry_s7[FE_WIN_START_LSB+:FE_WIN_W];
@@ -310,7 +376,12 @@ module als_cls_flow (
       police_tat_s5 <= {NS_W{1'b0}};
       police_stamp_s5 <= {NS_W{1'b0}};
       police_valid_s5 <= 1'b0;
+      police_lead_low_s5 <= {(EXCESS_LOW_W + 1) {1'b0}};
+      police_lead_high_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
+      police_lead_high_borrow_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
       police_conform_s6 <= 1'b0;
+      police_behind_s6 <= 1'b0;
+      police_stamp_s6 <= {NS_W{1'b0}};
       police_clear_s6 <= 1'b0;
       police_tat_gap_low_s6 <= {(EXCESS_LOW_W + 1) {1'b0}};
       police_stamp_gap_low_s6 <= {(EXCESS_LOW_W + 1) {1'b0}};
@@ -346,6 +417,12 @@ module als_cls_flow (
       police_tat_s5 <= police_read_data[PS_TAT_LSB+:NS_W];
       police_stamp_s5 <= flow_stamp_ns_s4;
       police_valid_s5 <= police_read_data[PS_VALID_BIT];
+      police_lead_low_s5 <= {1'b0, police_read_data[PS_START_LSB+:EXCESS_LOW_W]} -
+          {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W-1:0]};
+      police_lead_high_s5 <= police_read_data[PS_START_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] -
+          flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
+      police_lead_high_borrow_s5 <= police_read_data[PS_START_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] +
+          ~flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
 
       // Sixth cycle
       flow_read_s6 <= flow_read_s5;
@@ -356,6 +433,8 @@ module als_cls_flow (
       window_delta_s6 <= window_delta_s5;
       window_far_s6 <= window_far_s5;
       police_conform_s6 <= police_conform_s5;
+      police_behind_s6 <= police_behind_s5;
+      police_stamp_s6 <= police_stamp_s5;
       police_clear_s6 <= police_valid_s5 && (police_age_s5[NS_W-1] ^ police_age_s5[PS_AGE_BIT]);
       police_tat_gap_low_s6 <= police_tat_gap_low_s5;
       police_stamp_gap_low_s6 <= police_stamp_gap_low_s5;

@@ -39,6 +39,7 @@ BE, RC, TT, PCF = 0, 1, 2, 3
 HOST = 10
 CAM_BASE = 2048
 FLOWS = 1024
+NS_MOD = 1 << 48
 # Arrival cycles told apart: the current one and the three before it
 ARRIVAL_CYCLES = 4
 
@@ -212,6 +213,30 @@ class ClsModel:
         bank = tb["bank_active"] ^ (1 if 1 <= dist <= 256 else 0)
         return c, d >> 16, far, bank, old
 
+    def police_conforms(self, flow, t, gap, tau):
+        """Policing rule of the interface specification on the flow's state
+        (start S of the latest conforming frame, TAT), times modulo 2^48."""
+        state = self.police.get(flow)
+        if state is None:
+            self.police[flow] = (t, (t + gap) % NS_MOD)
+            return True
+        start, tat = state
+        if sext(t - start, 48) < 0:
+            return (start - t) % NS_MOD >= gap
+        if sext(t + tau - tat, 48) < 0:
+            return False
+        later = tat if sext(tat - t, 48) >= 0 else t
+        self.police[flow] = (t, (later + gap) % NS_MOD)
+        return True
+
+    def police_scrub(self, flow, now_ns):
+        """The scrub clears a state whose TAT lies 2^46 ns or more from the
+        local start of the current cycle. The model clears it at the next
+        lookup of the flow, and the tests give the scrub time to get there."""
+        state = self.police.get(flow)
+        if state is not None and abs(sext(now_ns - state[1], 48)) >= (1 << 46):
+            del self.police[flow]
+
     def lookup(self, req, cfg, tb):
         """Returns (lkr fields, cev (code, index) or None, eev (code, port, flow) or None)."""
         port = req["port"]
@@ -286,10 +311,8 @@ class ClsModel:
             t = req["ts"] >> 16
             gap = field(FE_RC, fe, "gap")
             tau = (max(field(FE_RC, fe, "burst"), 1) - 1) * gap
-            valid, tat = self.police.get(flow, (0, 0))
-            if not valid or t + tau >= tat:
-                self.police[flow] = (1, (max(t, tat) if valid else t) + gap)
-            else:
+            self.police_scrub(flow, ((tb["cycle_start"] - tb["offset"]) >> 16) % NS_MOD)
+            if not self.police_conforms(flow, t, gap, tau):
                 out["drop"], out["why"] = 1, P["LKR_DROP_POLICED"]
                 cev = (P["CEV_FLOW_POLICED"], flow)
                 eev = (P["EEV_POLICED"], port, flow)

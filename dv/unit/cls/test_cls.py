@@ -514,6 +514,64 @@ async def test_policer(dut):
 
 
 @cocotb.test()
+async def test_policer_out_of_order(dut):
+    """Frames of a flow looked up out of start order: a frame from a 1G port
+    whose lookup comes after that of a later-started frame from a 10G port."""
+    env = Env(dut)
+    await env.start()
+    host = 1 << 10
+    # dmac: (flow, gap, burst)
+    flows = {0x0B1000000000: (40, 0, 0), 0x0B1000000001: (41, 0, 1), 0x0B1000000002: (42, 0, 2),
+             0x0B1000000003: (43, 1000, 1), 0x0B1000000004: (44, 1000, 2)}
+    for dmac, (flow, gap, burst) in flows.items():
+        env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, host | 0x003, flow))
+        env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(gap, burst))
+    await env.drain()
+    env.check()
+
+    async def pair(dmac, slow_start, fast_start):
+        # Both ask in the same cycle, so the 10G port is taken first
+        env.send(0, dmac=dmac, ts=ns(slow_start))
+        env.send(8, dmac=dmac, ts=ns(fast_start), ended=1)
+        await env.drain(2)
+
+    # gap 0: every frame conforms, whatever the offset and burst
+    now = 50000
+    for dmac in list(flows)[:3]:
+        for offset in (0, 30, 60, 90, 120, 150, 180, 210):
+            await pair(dmac, now, now + offset)
+            now += 1000
+    # starts 1,500 ns apart against a gap of 1,000: both conform
+    for dmac in list(flows)[3:]:
+        for _ in range(4):
+            await pair(dmac, now, now + 1500)
+            now += 3000
+    # starts 400 ns apart: the 1G frame is policed, with or without burst
+    for dmac in list(flows)[3:]:
+        await pair(dmac, now, now + 400)
+        now += 3000
+    # in start order, 400 ns apart: policed without burst only
+    for dmac in list(flows)[3:]:
+        env.send(0, dmac=dmac, ts=ns(now))
+        await env.drain(2)
+        env.send(0, dmac=dmac, ts=ns(now + 400))
+        await env.drain(2)
+        now += 3000
+    await env.drain()
+    results = env.check()
+
+    lookups = [(slot, req, got) for slot, kind, req, got in results if kind == "lookup"]
+    expected = [0] * (3 * 8 * 2 + 2 * 4 * 2)
+    expected += [0, 1, 0, 1]
+    expected += [0, 1, 0, 0]
+    got = [int(g["why"] == P["LKR_DROP_POLICED"]) for _, _, g in lookups]
+    assert got == expected, f"policed {got}, expected {expected}"
+    for (slot_a, req_a, _), (slot_b, req_b, _) in zip(lookups[:-4:2], lookups[1:-4:2]):
+        assert slot_a < slot_b and req_a["port"] == 8 and req_b["port"] == 0
+        assert req_a["ts"] >= req_b["ts"], "pair looked up in start order"
+
+
+@cocotb.test()
 async def test_write_against_lookup(dut):
     """A table write against lookups of the same entry, in every slot around it."""
     env = Env(dut)
