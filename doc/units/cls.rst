@@ -363,13 +363,14 @@ that started at 5,000 ns and was looked up first sets ``S`` = 5,000, and a
 1G frame that started at 3,800 ns then conforms (1,200 ns before ``S``)
 where one that started at 4,600 ns is dropped.
 ``test_policer_out_of_order`` (``make test-cls``) runs such pairs with
-gaps of 0 and 1,000 ns and bursts of 0 to 2.
+gaps of 0 and 1,000 ns and bursts of 0 to 2, and
+``test_policer_wide_times`` runs them at times across bits 24 and 36.
 
 In the pipeline both tests run side by side. The cycle after the read
-forms ``TAT - t`` and ``S - t`` in halves. The next cycle joins the
-halves, tests ``S - t`` against ``G``, picks the case by the sign of
-``t - S`` and multiplies ``tau``, and the write cycle compares
-``TAT - t`` with ``tau`` and writes the state back unless ``t < S``.
+forms ``TAT - t`` in three parts and ``S - t`` in two, and each part
+above the lowest both with and without a borrow from below. The next cycle joins the parts, compares ``S - t``
+with ``G`` and ``TAT - t`` with ``tau``, and picks the case by the sign
+of ``t - S``. The write cycle writes the state back unless ``t < S``.
 ``S`` has a RAM of its own, which only lookups and the sweep use,
 because one 97-bit RAM would double the load on the bank select of the
 read mux and slow down the ``TAT`` subtractions that follow it.

@@ -68,6 +68,9 @@ module als_cls_flow (
   localparam OFFSET_W = 35;
   localparam TAU_W = FE_GAP_W + FE_BURST_W;
   localparam EXCESS_LOW_W = 24;
+  localparam EXCESS_MID_W = 12;
+  localparam EXCESS_TOP_LSB = EXCESS_LOW_W + EXCESS_MID_W;
+  localparam EXCESS_TOP_W = NS_W - EXCESS_TOP_LSB;
 
   // RAM ports
   reg config_en;
@@ -113,8 +116,10 @@ module als_cls_flow (
 
   // Policer
   reg [EXCESS_LOW_W:0] police_excess_low_s5;
-  reg [NS_W-EXCESS_LOW_W-1:0] police_excess_high_s5;
-  reg [NS_W-EXCESS_LOW_W-1:0] police_excess_high_borrow_s5;
+  reg [EXCESS_MID_W:0] police_excess_mid_s5;
+  reg [EXCESS_MID_W:0] police_excess_mid_borrow_s5;
+  reg [EXCESS_TOP_W-1:0] police_excess_top_s5;
+  reg [EXCESS_TOP_W-1:0] police_excess_top_borrow_s5;
   reg [NS_W-1:0] police_age_s5;
   reg [FE_BURST_W-1:0] police_extra_s5;
   reg [FE_GAP_W-1:0] police_gap_s5;
@@ -285,13 +290,16 @@ module als_cls_flow (
       police_burst_s4 - 1'b1;
 
   // Sixth cycle: conformance
-  // The excess is subtracted in two halves off the RAM read mux, and the
-  // upper half is picked here by the borrow of the lower one. The tolerance
+  // The excess is subtracted in three parts off the RAM read mux, and each
+  // upper part is picked here by the borrow of the one below. The tolerance
   // is multiplied here from registered configuration, and the window
   // product from the registered phase, in four parts that are summed with
   // the offset, for the same reason.
+  wire [EXCESS_MID_W:0] police_excess_mid_pick_s5 = police_excess_low_s5[EXCESS_LOW_W] ?
+      police_excess_mid_borrow_s5 : police_excess_mid_s5;
   wire [NS_W-1:0] police_excess_s5 = {
-    police_excess_low_s5[EXCESS_LOW_W] ? police_excess_high_borrow_s5 : police_excess_high_s5,
+    police_excess_mid_pick_s5[EXCESS_MID_W] ? police_excess_top_borrow_s5 : police_excess_top_s5,
+    police_excess_mid_pick_s5[EXCESS_MID_W-1:0],
     police_excess_low_s5[EXCESS_LOW_W-1:0]
   };
 
@@ -368,8 +376,10 @@ module als_cls_flow (
       window_big_s7 <= 1'b0;
       window_far_s7 <= 1'b0;
       police_excess_low_s5 <= {(EXCESS_LOW_W + 1) {1'b0}};
-      police_excess_high_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
-      police_excess_high_borrow_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
+      police_excess_mid_s5 <= {(EXCESS_MID_W + 1) {1'b0}};
+      police_excess_mid_borrow_s5 <= {(EXCESS_MID_W + 1) {1'b0}};
+      police_excess_top_s5 <= {EXCESS_TOP_W{1'b0}};
+      police_excess_top_borrow_s5 <= {EXCESS_TOP_W{1'b0}};
       police_age_s5 <= {NS_W{1'b0}};
       police_extra_s5 <= {FE_BURST_W{1'b0}};
       police_gap_s5 <= {FE_GAP_W{1'b0}};
@@ -407,10 +417,15 @@ module als_cls_flow (
       window_far_s5 <= flow_far_s4;
       police_excess_low_s5 <= {1'b0, police_read_data[PS_TAT_LSB+:EXCESS_LOW_W]} -
           {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W-1:0]};
-      police_excess_high_s5 <= police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] -
-          flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
-      police_excess_high_borrow_s5 <= police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] +
-          ~flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
+      // bit EXCESS_MID_W of either middle part is its borrow out
+      police_excess_mid_s5 <= {1'b0, police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:EXCESS_MID_W]} -
+          {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W+:EXCESS_MID_W]};
+      police_excess_mid_borrow_s5 <= {1'b0, police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:EXCESS_MID_W]} +
+          {1'b1, ~flow_stamp_ns_s4[EXCESS_LOW_W+:EXCESS_MID_W]};
+      police_excess_top_s5 <= police_read_data[PS_TAT_LSB+EXCESS_TOP_LSB+:EXCESS_TOP_W] -
+          flow_stamp_ns_s4[EXCESS_TOP_LSB+:EXCESS_TOP_W];
+      police_excess_top_borrow_s5 <= police_read_data[PS_TAT_LSB+EXCESS_TOP_LSB+:EXCESS_TOP_W] +
+          ~flow_stamp_ns_s4[EXCESS_TOP_LSB+:EXCESS_TOP_W];
       police_age_s5 <= flow_now_ns - police_read_data[PS_TAT_LSB+:NS_W];
       police_extra_s5 <= police_extra_s4;
       police_gap_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];

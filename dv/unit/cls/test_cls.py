@@ -572,6 +572,33 @@ async def test_policer_out_of_order(dut):
 
 
 @cocotb.test()
+async def test_policer_wide_times(dut):
+    """Policing across the bit 24 and bit 36 boundaries of the local time,
+    in and out of start order, where the differences borrow from one part
+    of the word into the next."""
+    env = Env(dut)
+    rng = random.Random(8)
+    await env.start()
+    dmac, flow = 0x0B2000000000, 45
+    env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, 0x003, flow))
+    env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(1000, 2))
+    await env.drain()
+    env.check()
+    for base in (1 << 24, 1 << 36, (1 << 36) + (1 << 24), (1 << 40) - 1):
+        for _ in range(12):
+            first = base + rng.randrange(-3000, 3000)
+            second = first + rng.choice((-1500, -900, -1, 0, 1, 400, 999, 1000, 2500))
+            env.send(0, dmac=dmac, ts=ns(first) + rng.getrandbits(16))
+            env.send(8, dmac=dmac, ts=ns(max(second, 0)))
+            await env.drain(2)
+    await env.drain()
+    lookups = [r[3] for r in env.check() if r[1] == "lookup"]
+    policed = sum(1 for got in lookups if got["why"] == P["LKR_DROP_POLICED"])
+    dut._log.info("policer across wide times: %d of %d policed", policed, len(lookups))
+    assert 0 < policed < len(lookups)
+
+
+@cocotb.test()
 async def test_write_against_lookup(dut):
     """A table write against lookups of the same entry, in every slot around it."""
     env = Env(dut)
