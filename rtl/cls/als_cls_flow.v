@@ -221,8 +221,8 @@ module als_cls_flow (
     end
   end
 
-  // Only lookups and the sweep use the start. A state that the scrub
-  // clears is not valid, so its start is never read.
+  // Only lookups and the sweep use the start, because a state that the
+  // scrub clears is not valid and its start is never read.
   always @(*) begin
     start_en = 1'b0;
     start_we = 1'b0;
