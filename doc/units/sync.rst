@@ -536,10 +536,22 @@ candidate's close.
 Steps and loads need CORR_EN. Without it the unit never steps and never
 loads the time base: it takes each time line in its own terms, where the
 frames put it, and runs its states, checks and own frames on it, but
-cluster time is never moved and no load can be refused. The first close
-after a coldstart, an acknowledge or a compressed frame has given such a
-line runs no clique check and counts no good or bad cycle
-(``fresh_line``), because its window may have been entered part way.
+cluster time is never moved and no load can be refused.
+
+A switch counts good and bad cycles from the cycle after the one in which
+it took a line or sent its own acknowledge, as the protocol model counts
+them. So the first close after a coldstart, an acknowledge or a compressed
+frame has given the line, and the first close after the own acknowledge
+has gone out, run no clique check and count no good or bad cycle
+(``fresh_line``), with CORR_EN set or clear. Such a window holds
+acknowledges and no integration frames, or only the compressed frame that
+gave the line, and without CORR_EN it may have been entered part way.
+The close still updates SYNC_SEEN, takes the median and schedules the
+compressed frame. For example, with TENTATIVE 3 a switch whose own
+coldstart went out in cycle 0 and was acknowledged in cycle 1 checks
+cycles 2, 3 and 4 first, and with one master left it listens again at the
+close of cycle 4. A compression master that integrates on a candidate is
+still listening at the candidate's close, so its next close is checked.
 
 Integration
 ~~~~~~~~~~~
@@ -695,17 +707,20 @@ holds 212, ``als_sync_judge`` 339 (239 of them in the median) and
        table, with the result two cycles after the take
    * - ``make test-sync-ctrl``
      - integration and compression, out-of-schedule frames and an
-       asynchronous clique, a following switch in and out of schedule, the
-       own coldstart and its acknowledges, a coldstart of another master,
-       the frames behind a load handed back, the membership of the
-       integration cycle's compressed frame, a coldstart of another master
-       in coldstart sent, waiting for acknowledge and tentative, a
-       coldstart that finds no acknowledge, RESTART while acknowledged,
-       acknowledges to stable, a tentative switch following other time
-       lines, integration while a coldstart waits, the rate, refused loads
-       and steps, a restart before a dispatch point, and 14 random cycles
+       asynchronous clique, a following switch in and out of schedule,
+       the own coldstart and its acknowledges, a coldstart of another
+       master, the frames behind a load handed back, the membership of
+       the integration cycle's compressed frame, a coldstart of another
+       master in coldstart sent, waiting for acknowledge and tentative,
+       a coldstart that finds no acknowledge, RESTART while
+       acknowledged, acknowledges to stable, a tentative switch
+       following other time lines, the first counted cycle after each
+       way into tentative and after a following switch integrates,
+       integration while a coldstart waits, the rate, refused loads and
+       steps, a restart before a dispatch point, and 14 random cycles
        (deviations, window edges at and 2^-16 ns beyond ``AW/2``, early
-       frames, wrong cycle numbers, missing masters) whose in and out sets,
-       SYNC_WINDOW events and dispatch points are compared exactly with
-       the rules above, with the bound checker ``als_sync_ctrl_checker``
-       and a time base written in the testbench
+       frames, wrong cycle numbers, missing masters) whose in and out
+       sets, SYNC_WINDOW events and dispatch points are compared exactly
+       with the rules above, with the bound checker
+       ``als_sync_ctrl_checker`` and a time base written in the
+       testbench

@@ -604,7 +604,7 @@ module als_sync_ctrl (
         line_number    <= frame_icycle_s0;
         line_active    <= 1'b1;
         candidate_open <= open_candidate;
-        fresh_line     <= !open_candidate && !cfg_corr_en;
+        fresh_line     <= !open_candidate;
         close_armed    <= 1'b0;
       end
 
@@ -689,8 +689,16 @@ module als_sync_ctrl (
         line_number <= acknowledge_own ? tb_cycle_num : line_number;
         line_active <= 1'b1;
         candidate_open <= 1'b0;
-        fresh_line <= !cfg_corr_en;
+        fresh_line <= 1'b1;
         close_armed <= 1'b0;
+      end
+
+      // A switch counts good and bad cycles from the cycle after the one in
+      // which it took a line from a frame or sent its own acknowledge, as the
+      // protocol model does. That first window holds acknowledges or the
+      // frame that gave the line, so its close runs no checks.
+      if (acknowledge_sent) begin
+        fresh_line <= 1'b1;
       end
 
       // The own coldstart opens its time line at cycle 0

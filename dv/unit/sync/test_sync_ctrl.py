@@ -634,17 +634,17 @@ async def tentative_cycles(dut, cfg, members, icycles):
 
 @cocotb.test()
 async def tentative_timer_of_zero(dut):
-    """SYNC_TIMERS.TENTATIVE of 0 acts as 1. The close of the acknowledges'
-    own cycle is the first check of a tentative switch, and without
-    integration frames it is a bad cycle, so the switch listens again at
-    that close."""
+    """SYNC_TIMERS.TENTATIVE of 0 acts as 1. A tentative switch counts its
+    cycles from the one after the acknowledges, and without integration
+    frames that cycle is bad, so the switch listens again at the close of
+    cycle c+1."""
     cfg = Config(tentative=0, stable=3, sync_min=3)
-    tb, start = await tentative_cycles(dut, cfg, members=[], icycles=0.5)
+    tb, start = await tentative_cycles(dut, cfg, members=[], icycles=2.5)
     names = state_names(tb)
     assert names == ["listening", "tentative", "listening"], f"states {names}"
     back = tb.states[2][0] * RATE_NS
-    end = start + cfg.icycle_len
-    assert back < end, f"listening at {back} ns, after the next cycle began at {end} ns"
+    begin, end = start + cfg.icycle_len, start + 2 * cfg.icycle_len
+    assert begin <= back < end, f"listening at {back} ns, outside cycle c+1 ({begin} to {end} ns)"
     cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
     assert not cliques, f"a bad tentative cycle counted as a clique: {cliques}"
 
@@ -1024,3 +1024,162 @@ async def restart_while_acknowledged(dut):
     names = state_names(tb)
     assert names[:3] == ["listening", "acknowledged", "listening"], names
     assert not [o for o in tb.own if o["type"] == TYPE_CA], f"acknowledge sent: {tb.own}"
+
+
+def watch_states(tb):
+    """Record (local time in ns, state name) at every change of state."""
+    changes = []
+
+    async def watch():
+        while True:
+            await RisingEdge(tb.dut.clk)
+            # the outputs are unknown until the first reset
+            if str(tb.dut.state_pulse.value) == "1":
+                changes.append((local_ns(tb), STATES[int(tb.dut.state.value)]))
+
+    cocotb.start_soon(watch())
+    return changes
+
+
+def after_tentative(changes):
+    """The first entry into tentative and the change after it."""
+    names = [name for _, name in changes]
+    assert "tentative" in names, f"never tentative: {changes}"
+    first = names.index("tentative")
+    return changes[first:first + 2]
+
+
+async def acknowledged_coldstart(dut, tentative, senders, corr_en=1):
+    """A compression master with CS_EN sends its coldstart in cycle 0, three
+    masters acknowledge it in cycle 1 on its time line, and from cycle 2 on
+    the given masters send integration frames. Returns the testbench and the
+    changes of state with their cluster cycles, run to the end of cycle
+    tentative + 2."""
+    cfg = Config(cs_en=1, corr_en=corr_en, own_id=5, members=0x7, max_delay=2000, accept=400,
+                 icycle_len=12000, int_min=2, sync_min=2, listen=2, tentative=tentative,
+                 stable=2)
+    tb = SyncCtrlTb(dut, cfg)
+    changes = watch_states(tb)
+    await tb.start()
+    cs = await own_coldstart(tb)
+    assert cs, f"no coldstart, states {state_names(tb)}"
+    assert cs["icycle"] == 0, f"coldstart {cs}"
+    L, D = cfg.icycle_len, cfg.max_delay
+    zero = cs["ref_local"]
+    errors = [1.0, -1.0, 2.0]
+    for m, err in enumerate(errors):
+        tb.add_frame(zero + L + D + err, m, TYPE_CA, 1, 1 << m)
+    last = tentative + 2
+    for n in range(2, last + 1):
+        for m in senders:
+            tb.add_frame(zero + n * L + D + errors[m], m, TYPE_IN, n, 1 << m)
+    await ClockCycles(dut.clk, cycles_for(tb, last + 1.1))
+    tb.report()
+    # cycles of the coldstart's time line, whose cycle 0 starts at zero
+    by_cycle = [(int((t - zero) // L), name) for t, name in changes if t >= zero]
+    dut._log.info("states by cycle %s", by_cycle)
+    return tb, by_cycle
+
+
+@cocotb.test()
+async def own_acknowledges_tentative_timer(dut):
+    """SYNC_TIMERS.TENTATIVE counts bad cycles from the cycle after the
+    acknowledges. TENTATIVE = 3 and one master from cycle 2: the closes of
+    cycles 2, 3 and 4 are bad, so the switch listens again in cycle 4, and
+    no clique is counted."""
+    tb, changes = await acknowledged_coldstart(dut, tentative=3, senders=[0])
+    assert after_tentative(changes) == [(1, "tentative"), (4, "listening")], f"states {changes}"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert not cliques, f"bad tentative cycles counted as a clique: {cliques}"
+
+
+@cocotb.test()
+async def own_acknowledges_one_bad_cycle(dut):
+    """With TENTATIVE = 1 and one master from cycle 2, the switch stays
+    tentative through cycle 1 and listens again at the close of cycle 2."""
+    tb, changes = await acknowledged_coldstart(dut, tentative=1, senders=[0])
+    assert after_tentative(changes) == [(1, "tentative"), (2, "listening")], f"states {changes}"
+
+
+@cocotb.test()
+async def own_acknowledges_then_stable(dut):
+    """With TENTATIVE = 1 and three masters from cycle 2, the closes of
+    cycles 2 and 3 are good, so the switch is stable after exactly STABLE =
+    2 good cycles, in cycle 3, without listening in between."""
+    tb, changes = await acknowledged_coldstart(dut, tentative=1, senders=[0, 1, 2])
+    assert after_tentative(changes) == [(1, "tentative"), (3, "stable")], f"states {changes}"
+    assert not tb.loads[1:], f"a load after the coldstart's: {tb.loads}"
+
+
+@cocotb.test()
+async def acknowledged_counts_from_next_cycle(dut):
+    """A coldstart of another master makes the switch acknowledged in cycle
+    0. It sends its acknowledge and turns tentative at the start of cycle 1,
+    and counts from cycle 2: with TENTATIVE = 1 and one master from cycle 2
+    it listens again at the close of cycle 2."""
+    cfg = Config(cs_en=1, own_id=5, listen=8, tentative=1, stable=2, members=0x7)
+    tb = SyncCtrlTb(dut, cfg)
+    changes = watch_states(tb)
+    L, D = cfg.icycle_len, cfg.max_delay
+    cs_point = 4321.5
+    zero = cs_point - D
+    tb.add_frame(cs_point, 1, TYPE_CS, 0, 1 << 1)
+    for n in (2, 3, 4):
+        tb.add_frame(zero + n * L + D + 1.0, 0, TYPE_IN, n, 1 << 0)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 4.5))
+    tb.report()
+    by_cycle = [(int((t - zero) // L), name) for t, name in changes if t >= zero]
+    dut._log.info("states by cycle %s", by_cycle)
+    assert by_cycle[:3] == [(0, "acknowledged"), (1, "tentative"), (2, "listening")], by_cycle
+
+
+@cocotb.test()
+async def other_time_line_counts_from_next_cycle(dut):
+    """A tentative switch that moves to the line of an acknowledge off its
+    own counts from the cycle after that acknowledge: with TENTATIVE = 1 and
+    no integration frames on the new line it listens again at the close of
+    the next cycle there."""
+    cfg = Config(stable=3, tentative=1)
+    tb = SyncCtrlTb(dut, cfg)
+    changes = watch_states(tb)
+    L = cfg.icycle_len
+    line_a = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    c = line_a.cycle_at(3000)
+    line_a.send(c, ftype=TYPE_CA)
+    line_a.send(c + 1)
+    line_b = Masters(tb, origin=5 * L - 3000, errors=[0.0, 1.0, 2.0, 3.0])
+    cb = line_b.cycle_at((c + 2) * L + 500)
+    line_b.send(cb, ftype=TYPE_CA, masters=[2])
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, c + 4.5))
+    tb.report()
+    dut._log.info("states %s", changes)
+    assert [name for _, name in changes] == ["listening", "tentative", "listening"], changes
+    assert [ld[2] for ld in tb.loads] == [c, cb], f"loads {tb.loads}"
+    back = changes[2][0]
+    begin, end = (cb + 1) * L - line_b.origin, (cb + 2) * L - line_b.origin
+    assert begin <= back < end, f"listening at {back} ns, outside cycle {cb + 1} ({begin} to {end} ns)"
+
+
+@cocotb.test()
+async def client_integration_counts_from_next_cycle(dut):
+    """A following switch with INT_MIN 2 below SYNC_MIN 3 integrates on a
+    compressed frame with two members. It runs its first checks in the next
+    cycle, whose compressed frame has three, so it stays stable and no
+    clique is counted."""
+    cfg = Config(cm=0, int_min=2, sync_min=3, max_delay=600)
+    tb = SyncCtrlTb(dut, cfg)
+    masters = Masters(tb, origin=5555000, errors=[0.0])
+    n0 = masters.cycle_at(13000)
+    masters.compressed(n0, 0x3)
+    for n in range(n0 + 1, n0 + 4):
+        masters.compressed(n, 0x7)
+    await tb.start()
+    await ClockCycles(dut.clk, cycles_for(tb, 3.5))
+    tb.report()
+    names = state_names(tb)
+    assert names == ["listening", "stable"], f"states {names}"
+    assert [ld[2] for ld in tb.loads] == [n0], f"loads {tb.loads}"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert not cliques, f"cliques {cliques}"
