@@ -639,8 +639,10 @@ start that ends the listen time the unit loads that start as cluster time
 0 of cycle 0, and once the load is in, the coldstart (cycle 0, own bit)
 leaves with its transparent clock counted from that cycle start.
 Acknowledges of cycle 1 within ``AW/2`` of ``L + D`` then make the switch
-tentative. A refused load returns it to listening and no coldstart is
-sent.
+tentative. Their cycle number is compared with 1 and not with
+``tb_cycle_num``, because without CORR_EN the time base keeps its own
+numbering while the line counts from the coldstart. A refused load returns
+it to listening and no coldstart is sent.
 
 Every change of state pulses ``state_pulse``; changes into states 1 to 6
 are counted in SYNC_STATE. Cliques are counted in SYNC_CLIQUE and logged as
@@ -715,12 +717,12 @@ holds 212, ``als_sync_judge`` 339 (239 of them in the median) and
        a coldstart that finds no acknowledge, RESTART while
        acknowledged, acknowledges to stable, a tentative switch
        following other time lines, the first counted cycle after each
-       way into tentative and after a following switch integrates,
-       integration while a coldstart waits, the rate, refused loads and
-       steps, a restart before a dispatch point, and 14 random cycles
-       (deviations, window edges at and 2^-16 ns beyond ``AW/2``, early
-       frames, wrong cycle numbers, missing masters) whose in and out
-       sets, SYNC_WINDOW events and dispatch points are compared exactly
-       with the rules above, with the bound checker
-       ``als_sync_ctrl_checker`` and a time base written in the
-       testbench
+       way into tentative and after a following switch integrates, the
+       own coldstart's acknowledges without CORR_EN, integration while a
+       coldstart waits, the rate, refused loads and steps, a restart
+       before a dispatch point, and 14 random cycles (deviations, window
+       edges at and 2^-16 ns beyond ``AW/2``, early frames, wrong cycle
+       numbers, missing masters) whose in and out sets, SYNC_WINDOW
+       events and dispatch points are compared exactly with the rules
+       above, with the bound checker ``als_sync_ctrl_checker`` and a
+       time base written in the testbench

@@ -170,6 +170,9 @@ localparam SYNC_CLOSE_MARGIN = 24;
 // Core cycles after a change of the line reference until the relative
 // time is valid again
 localparam SYNC_HOLD_CYCLES = 3;
+// Cycle number of the acknowledges of the own coldstart, which opens the
+// own time line at cycle 0
+localparam [ICYCLE_W-1:0] SYNC_OWN_ACK_CYCLE = 1;
 
 // Control side: how a frame that enters the frame pipeline changes the line.
 // Its point becomes the window start of a new candidate, the scheduled point

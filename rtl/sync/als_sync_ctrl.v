@@ -276,7 +276,7 @@ module als_sync_ctrl (
   wire [1:0] frame_kind = frame_kind_s0;
   wire frame_valid = frame_valid_s0 && cfg_en && !loading;
   wire frame_own_line = frame_kind == KIND_CA && fsm_state == SYNC_CS_WAIT && !line_active;
-  wire frame_match = frame_own_line ? frame_icycle_s0 == tb_cycle_num : frame_icycle_s0 == line_number;
+  wire frame_match = frame_own_line ? frame_icycle_s0 == SYNC_OWN_ACK_CYCLE : frame_icycle_s0 == line_number;
   // integration frames are taken as in listening while a coldstart waits
   wire listen_like = fsm_state == SYNC_LISTEN || fsm_state == SYNC_CS_SENT || fsm_state == SYNC_CS_WAIT;
   wire take_coldstart = frame_valid && frame_kind == KIND_CS && cfg_cs_en && frame_master &&
@@ -686,7 +686,7 @@ module als_sync_ctrl (
       // 2, which exclude it.
       if (line_change_s3) begin
         line_offset <= acknowledge_own ? schedule_relative : line_offset_deviated;
-        line_number <= acknowledge_own ? tb_cycle_num : line_number;
+        line_number <= acknowledge_own ? SYNC_OWN_ACK_CYCLE : line_number;
         line_active <= 1'b1;
         candidate_open <= 1'b0;
         fresh_line <= 1'b1;

@@ -1094,6 +1094,16 @@ async def own_acknowledges_tentative_timer(dut):
 
 
 @cocotb.test()
+async def own_acknowledges_tentative_timer_without_correction(dut):
+    """The same count with CORR_EN clear, on the coldstart's time line in
+    the switch's own terms."""
+    tb, changes = await acknowledged_coldstart(dut, tentative=3, senders=[0], corr_en=0)
+    assert after_tentative(changes) == [(1, "tentative"), (4, "listening")], f"states {changes}"
+    cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
+    assert not cliques, f"bad tentative cycles counted as a clique: {cliques}"
+
+
+@cocotb.test()
 async def own_acknowledges_one_bad_cycle(dut):
     """With TENTATIVE = 1 and one master from cycle 2, the switch stays
     tentative through cycle 1 and listens again at the close of cycle 2."""
