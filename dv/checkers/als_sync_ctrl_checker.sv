@@ -24,7 +24,11 @@ module als_sync_ctrl_checker (
     input logic [63:0] pcf_win_start,
     input logic [63:0] pcf_win_end,
     input logic        close_take,
-    input logic        take_frame
+    input logic        take_frame,
+    input logic        close_now,
+    input logic        check_valid,
+    input logic        line_change_s1,
+    input logic        line_change_s3
 );
 
   `ALS_ARM(clk, rst_n)
@@ -79,6 +83,28 @@ module als_sync_ctrl_checker (
   a_window_ordered :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
       pcf_win_valid |-> $signed(pcf_win_end - pcf_win_start) > 0);
+
+  // Tentative entries and line moves since the last close
+  localparam logic [2:0] TENTATIVE = 3'd5;
+  logic [2:0] state_before;
+  logic tentative_fresh;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      state_before    <= 3'd0;
+      tentative_fresh <= 1'b0;
+    end else begin
+      state_before <= state;
+      if (close_now) tentative_fresh <= 1'b0;
+      if (state == TENTATIVE && (state_before != TENTATIVE || line_change_s1 || line_change_s3))
+        tentative_fresh <= 1'b1;
+    end
+  end
+
+  // the close of the cycle in which the switch turned tentative, or moved
+  // to another line, counts no cycle: the first check comes a cycle later
+  a_tentative_first_close_unchecked :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      close_now && tentative_fresh |-> !check_valid);
 
 endmodule
 
