@@ -110,9 +110,11 @@ control side hands back every PCF that reaches its stage 1 or stage 3
 during the load (``return_slots``), except the one that took the line, and
 the slot is held again, so the PCF is released once more after the load and
 looked at on the new line, or in listening when the load was refused. These are at most the three PCFs released just
-before the load. A returned PCF whose sender has meanwhile had a second PCF
-accepted (the slot was free for those few cycles) is dropped and counted
-as DUPLICATE, without a log entry (see Counters and log).
+before the load. The control side also hands back a PCF that reaches its
+stage 1 while a window close waits for its median (see Window close). A
+returned PCF whose sender has meanwhile had a second PCF accepted (the
+slot was free for those few cycles) is dropped and counted as DUPLICATE,
+without a log entry (see Counters and log).
 
 The slot RAM is ``als_ram_1r1w`` with 64 rows of 70 bits, of which rows 0
 to 16 are used. It is deeper than the slots need so that it maps to macros
@@ -491,6 +493,15 @@ runs its checks. In the next cycle the line moves on by ``L``. An
 integration frame that becomes permanent after a close counts in the
 checks of the next close, so every frame falls in exactly one check.
 
+The median comes three cycles after the close starts, and the line moves
+then. A PCF that reaches stage 1 in those cycles is handed back to its
+slot and released again a few cycles later, because the line change it
+may make (an acknowledge off the line, a coldstart, a compressed frame
+that integrates) would otherwise be overwritten by that move. For example,
+an acknowledge of another cycle number that becomes permanent one cycle
+after a tentative switch starts a close is released again four cycles
+later, and the switch then loads that acknowledge's line.
+
 A compression master that has a median while tentative or stable requests
 the step ``-m`` and schedules its compressed frame: type 3, cycle
 ``line_number`` of the closed window, membership the in-schedule senders plus
@@ -718,8 +729,9 @@ holds 212, ``als_sync_judge`` 339 (239 of them in the median) and
        acknowledged, acknowledges to stable, a tentative switch
        following other time lines, the first counted cycle after each
        way into tentative and after a following switch integrates, the
-       own coldstart's acknowledges without CORR_EN, integration while a
-       coldstart waits, the rate, refused loads and steps, a restart
+       own coldstart's acknowledges without CORR_EN, an acknowledge off the
+       line one to three cycles behind the start of a close, integration
+       while a coldstart waits, the rate, refused loads and steps, a restart
        before a dispatch point, and 14 random cycles (deviations, window
        edges at and 2^-16 ns beyond ``AW/2``, early frames, wrong cycle
        numbers, missing masters) whose in and out sets, SYNC_WINDOW

@@ -240,6 +240,7 @@ module als_sync_ctrl (
   reg candidate_open;
   reg fresh_line;
   reg [1:0] hold_count;
+  reg closing;
 
   // While the sequencer loads a time line, the line stands still and the
   // frame side releases no frame
@@ -274,7 +275,7 @@ module als_sync_ctrl (
   wire frame_master = !frame_slot_s0[4];
   wire frame_from_cm = frame_slot_s0 == SYNC_SLOT_CM;
   wire [1:0] frame_kind = frame_kind_s0;
-  wire frame_valid = frame_valid_s0 && cfg_en && !loading;
+  wire frame_valid = frame_valid_s0 && cfg_en && !loading && !closing;
   wire frame_own_line = frame_kind == KIND_CA && fsm_state == SYNC_CS_WAIT && !line_active;
   wire frame_match = frame_own_line ? frame_icycle_s0 == SYNC_OWN_ACK_CYCLE : frame_icycle_s0 == line_number;
   // integration frames are taken as in listening while a coldstart waits
@@ -337,12 +338,12 @@ module als_sync_ctrl (
       .relative_line_ns     (relative_line_ns)
   );
 
-  // PCFs that reach stage 1 or stage 3 while a load runs go back to their
-  // slots and are released again once it is through. The frame that took
-  // the line is not among them. A refused load returns them as well, and
-  // they are then looked at in listening.
+  // PCFs that reach stage 1 during a load or a close, or stage 3 during a
+  // load, go back to their slots and are released again afterwards, except
+  // the frame that took the line. A close would overwrite their line change
+  // with its own move. After a refused load they are looked at in listening.
   wire [SYNC_SLOTS-1:0] one_slot = {{(SYNC_SLOTS - 1) {1'b0}}, 1'b1};
-  wire return_early = frame_valid_s0 && loading;
+  wire return_early = frame_valid_s0 && (loading || closing);
   wire return_late = frame_valid_s2 && loading && !frame_changed_s2;
   assign return_slots = (return_early ? one_slot << frame_slot_s0 : {SYNC_SLOTS{1'b0}}) |
       (return_late ? one_slot << frame_slot_s2 : {SYNC_SLOTS{1'b0}});
@@ -420,7 +421,6 @@ module als_sync_ctrl (
   wire operation_start;
   reg close_armed;
   reg [4:0] close_margin;
-  reg closing;
   reg close_second;
   reg close_integrate;
   // flush depends on a granted acknowledge, so the close and the grants

@@ -77,6 +77,10 @@ class SyncCtrlTb:
         self.refuse_loads = False
         self.refuse_steps = False
         self.refusal_at = None
+        # With hand_back, frames wait while release_hold is high and those on
+        # return_slots are released again, as the frame side does
+        self.hand_back = False
+        self.released = {}
 
     async def start(self):
         dut = self.dut
@@ -163,8 +167,10 @@ class SyncCtrlTb:
             dut.tb_cycle_pulse.value = pulse
             self.drive_time()
             # permanent frames, one a cycle, in point order
-            if self.frames and self.frames[0][0] * FRAC <= self.local:
+            held = self.hand_back and int(dut.release_hold.value)
+            if self.frames and self.frames[0][0] * FRAC <= self.local and not held:
                 point, slot, ftype, icycle, memb = self.frames.pop(0)
+                self.released[slot] = (point, slot, ftype, icycle, memb)
                 dut.permanent_valid.value = 1
                 dut.permanent_slot.value = slot
                 dut.permanent_type.value = ftype
@@ -178,6 +184,11 @@ class SyncCtrlTb:
     def sample(self):
         dut = self.dut
         L = self.cfg.icycle_len
+        if self.hand_back:
+            returned = int(dut.return_slots.value)
+            for slot in range(SLOT_CM + 1):
+                if returned >> slot & 1:
+                    self.add_frame(*self.released[slot])
         if int(dut.sync_corr_valid.value):
             step = signed64(int(dut.sync_corr_offset.value))
             cl_ns = signed64(self.cluster()) // FRAC

@@ -1193,3 +1193,58 @@ async def client_integration_counts_from_next_cycle(dut):
     assert [ld[2] for ld in tb.loads] == [n0], f"loads {tb.loads}"
     cliques = [e for e in tb.cev if e[1] == CEV_SYNC_CLIQUE]
     assert not cliques, f"cliques {cliques}"
+
+
+async def acknowledge_behind_close(dut, delay):
+    """A tentative switch on line a gets an acknowledge of cycle 40, off its
+    line, that becomes permanent delay + 1 cycles after a close has started.
+    It must load the acknowledge's line: cycle 40, with the acknowledge's
+    point at 40*L + D."""
+    cfg = Config(stable=8, tentative=8)
+    tb = SyncCtrlTb(dut, cfg)
+    tb.hand_back = True
+    L, D = cfg.icycle_len, cfg.max_delay
+    line_a = Masters(tb, origin=0, errors=[0.0, 1.0, 2.0, 3.0])
+    c = line_a.cycle_at(3000)
+    line_a.send(c, ftype=TYPE_CA)
+    for n in range(c + 1, c + 4):
+        line_a.send(n)
+    await tb.start()
+    closes = 0
+    while closes < 2:
+        await RisingEdge(dut.clk)
+        if int(dut.close_start.value) and tb.state() == 5:
+            closes += 1
+    for _ in range(delay):
+        await RisingEdge(dut.clk)
+    point = local_ns(tb)
+    cluster_at_point = point + tb.offset / FRAC
+    loads_before = len(tb.loads)
+    tb.add_frame(point, 2, TYPE_CA, 40, 1 << 2)
+    await ClockCycles(dut.clk, 3000)
+    tb.report()
+    assert len(tb.loads) == loads_before + 1, f"loads {tb.loads}"
+    _, delta, cycle = tb.loads[-1]
+    assert cycle == 40, f"load to cycle {cycle}, expected 40"
+    expected = 40 * L + D - cluster_at_point
+    assert abs(delta - expected) < 0.01, f"load moves cluster time by {delta}, expected {expected}"
+    assert tb.state() == 5, f"state {STATES[tb.state()]}"
+
+
+@cocotb.test()
+async def acknowledge_one_cycle_behind_close(dut):
+    """An acknowledge off the line that becomes permanent one cycle after a
+    close starts moves the switch to its line."""
+    await acknowledge_behind_close(dut, 0)
+
+
+@cocotb.test()
+async def acknowledge_two_cycles_behind_close(dut):
+    """The same two cycles after the close starts."""
+    await acknowledge_behind_close(dut, 1)
+
+
+@cocotb.test()
+async def acknowledge_three_cycles_behind_close(dut):
+    """The same three cycles after the close starts."""
+    await acknowledge_behind_close(dut, 2)
