@@ -302,9 +302,10 @@ On the frame side the slot keys take 425, the near flags of the relay lead
 17, the two RAM wrappers' write and read registers about 230, the
 registers 394 (of which 160 are ``SYNC_SENDER_PORTS``), the filter's second
 stage 42, the builder 132 and the relay queue 118. The same run met the
-core clock with 69.4 ps to spare beyond the tenth. Its worst paths run from
-cluster and local time into the first stage of the relative time and into
-the frame's age, both in ``als_sync_deviation``.
+core clock with 30.0 ps to spare beyond the tenth. Its worst paths run
+from the captured PCF into the small count of lost log entries
+(``lost_log``), and the next ones from cluster time into the first stage
+of the relative time in ``als_sync_deviation`` (66.8 ps).
 
 Several paths were shortened to get there without new pipeline registers.
 The saturation flags of the relative time no longer take a whole 32-bit
@@ -700,7 +701,7 @@ Size and checks
 
 The control side has 1,496 flip-flops in the synthesis of ``als_sync``
 (``make synth SYNTH_UNITS=als_sync``: 2,994 for the whole unit against the
-limit of 3,000; worst setup slack at the slow corner 69.4 ps beyond the
+limit of 3,000; worst setup slack at the slow corner 30.0 ps beyond the
 tenth in the unit). Of these, 192 hold the smallest and largest
 deviations, about 400 the 64-bit time points (line reference, own frame,
 dispatch window, load and step), and 331 are in ``als_sync_deviation``
