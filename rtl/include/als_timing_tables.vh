@@ -54,6 +54,20 @@ localparam TB_MIN_ICYCLE_NS = 4096;
 localparam TB_RATE_INT_W = RATE_W - RATE_FRAC_W;
 localparam TB_ACC_FRAC_W = RATE_FRAC_W;
 
+// Time base, derivation of the cycle grid from cluster time
+localparam TB_DERIVE_QUOTIENT_W = 36;
+localparam TB_DERIVE_COUNT_W = 6;
+localparam TB_DERIVE_WAIT_CYCLES = 5;
+localparam TB_DERIVE_HOLD_CYCLES = 4;
+localparam TB_DERIVE_MAX_CYCLES = 64;
+localparam TB_DERIVE_STATE_W = 3;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_IDLE = 3'd0;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_WAIT = 3'd1;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_DIVIDE = 3'd2;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_START = 3'd3;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_CHECK = 3'd4;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_LOAD = 3'd5;
+
 // Egress
 localparam EG_TTQ_DEPTH = 4;
 localparam EG_TTQ_PTR_W = 2;

@@ -3,7 +3,10 @@
 // once per integration cycle, at the middle of the cycle. The step is
 // armed at the cycle start and published to the port time copies with
 // the local time at which it takes effect, so the ports switch offsets on
-// their own at exactly the same local time as the core.
+// their own at exactly the same local time as the core. The integration
+// cycle follows cluster time one boundary at a time; after a length change
+// or an applied step, the cycle number and start are derived again from a
+// snapshot of cluster time by a bit-serial divider.
 module als_tbase (
     clk,
     rst_n,
@@ -143,6 +146,15 @@ module als_tbase (
   reg [NS_W-1:0] load_start;
   reg [3:0] load_hold;
 
+  // Grid derivation state, driven further down
+  reg [TB_DERIVE_STATE_W-1:0] derive_state;
+  reg derive_freeze;
+  reg derive_changed;
+  reg [NS_W-1:0] derive_time;
+  reg [31:0] derive_remainder;
+  reg [ICYCLE_W-1:0] derive_quotient;
+  wire derive_go = derive_state == TB_DERIVE_LOAD && !load_go;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_go      <= 1'b0;
@@ -154,6 +166,12 @@ module als_tbase (
     end else begin
       load_go      <= sync_load_valid && !cfg_sc_tt_en;
       load_refused <= sync_load_valid && cfg_sc_tt_en;
+
+      // the derived cycle goes through the same registers as a load
+      if (derive_state == TB_DERIVE_START) begin
+        load_cycle <= derive_quotient;
+        load_start <= derive_time - {{(NS_W - 32) {1'b0}}, derive_remainder};
+      end
       if (sync_load_valid) begin
         load_offset <= sync_load_offset;
         load_cycle  <= sync_load_cycle;
@@ -161,6 +179,8 @@ module als_tbase (
       end
       if (load_go) begin
         load_hold <= LOAD_HOLD_CYCLES;
+      end else if (derive_go) begin
+        load_hold <= TB_DERIVE_HOLD_CYCLES;
       end else if (load_hold != 4'd0) begin
         load_hold <= load_hold - 4'd1;
       end
@@ -328,7 +348,8 @@ module als_tbase (
   reg cross_after_q;
   reg reload_moved;
   wire cycle_cross = cycle_pulse ? cross_after_q : cross_now_q;
-  wire cycle_take = cycle_cross && !reload_moved && boundary_set && !load_go && load_hold == 4'd0;
+  wire cycle_take = cycle_cross && !reload_moved && boundary_set && !load_go && load_hold == 4'd0 &&
+      !derive_freeze;
   // the boundary after a loaded start
   wire [32:0] load_next_low = {1'b0, load_start[31:0]} + {1'b0, cfg_icycle_len};
   wire [32:0] start_low = {1'b0, cluster_ns_s6[31:0]} - {1'b0, cycle_start[31:0]};
@@ -396,13 +417,13 @@ module als_tbase (
       boundary_set <= cycle_next_whole != cycle_start;
       cross_after_q <= !cross_after_diff[NS_W-1];
       reload_moved <= !cycle_take && !cycle_pulse && !cycle_pulse_delayed && cycle_sum != cycle_next_whole;
-      if (load_go) begin
+      if (load_go || derive_go) begin
         cycle_number <= load_cycle;
         cycle_number_plus <= load_cycle + 1'b1;
         cycle_start <= load_start;
         cycle_next <= {load_start[NS_W-1:32], load_next_low[31:0]};
         cycle_next_carry <= load_next_low[32];
-        cycle_pulse <= 1'b1;
+        cycle_pulse <= load_go || derive_changed;
       end else if (cycle_take) begin
         cycle_number <= cycle_number_plus;
         cycle_start <= cycle_next_whole;
@@ -412,6 +433,86 @@ module als_tbase (
       end else if (!cycle_pulse && !cycle_pulse_delayed) begin
         cycle_next <= cycle_sum;
         cycle_next_carry <= 1'b0;
+      end
+    end
+  end
+
+  // Grid derivation. A new length or an applied step stops the crossings
+  // and, once the step has reached tb_cluster, takes a snapshot of cluster
+  // time. Restoring division gives one quotient bit per cycle, the start is
+  // the snapshot less the remainder, and the result is loaded like a time
+  // line load, with a pulse only when it moves the cycle. A time line load
+  // cancels the derivation, because it brings its own number and start.
+  reg [TB_DERIVE_COUNT_W-1:0] derive_count;
+  reg [31:0] derive_length;
+  reg [TB_DERIVE_QUOTIENT_W-1:0] derive_dividend;
+  wire derive_length_ok = |cfg_icycle_len[31:12];
+  wire derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
+  wire [32:0] derive_trial = {derive_remainder, derive_dividend[TB_DERIVE_QUOTIENT_W-1]};
+  wire [33:0] derive_difference = {1'b0, derive_trial} - {2'b00, derive_length};
+  wire derive_fits = !derive_difference[33];
+  // a trial that fits leaves a remainder below the length
+  wire unused_derive_difference = derive_difference[32];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derive_state     <= TB_DERIVE_IDLE;
+      derive_freeze    <= 1'b0;
+      derive_changed   <= 1'b0;
+      derive_count     <= {TB_DERIVE_COUNT_W{1'b0}};
+      derive_length    <= 32'd0;
+      derive_time      <= {NS_W{1'b0}};
+      derive_dividend  <= {TB_DERIVE_QUOTIENT_W{1'b0}};
+      derive_remainder <= 32'd0;
+      derive_quotient  <= {ICYCLE_W{1'b0}};
+    end else begin
+      case (derive_state)
+        TB_DERIVE_WAIT: begin
+          derive_count <= derive_count - 1'b1;
+          if (derive_count == {TB_DERIVE_COUNT_W{1'b0}}) begin
+            derive_state <= TB_DERIVE_DIVIDE;
+            derive_count <= TB_DERIVE_QUOTIENT_W[TB_DERIVE_COUNT_W-1:0] - 1'b1;
+            derive_time <= cluster_ns_s6;
+            derive_dividend <= cluster_ns_s6[TB_DERIVE_QUOTIENT_W-1:0];
+            derive_remainder <= {
+              {(32 - NS_W + TB_DERIVE_QUOTIENT_W) {1'b0}},
+              cluster_ns_s6[NS_W-1:TB_DERIVE_QUOTIENT_W]
+            };
+          end
+        end
+        TB_DERIVE_DIVIDE: begin
+          derive_count <= derive_count - 1'b1;
+          derive_dividend <= {derive_dividend[TB_DERIVE_QUOTIENT_W-2:0], 1'b0};
+          derive_remainder <= derive_fits ? derive_difference[31:0] : derive_trial[31:0];
+          derive_quotient <= {derive_quotient[ICYCLE_W-2:0], derive_fits};
+          if (derive_count == {TB_DERIVE_COUNT_W{1'b0}}) begin
+            derive_state <= TB_DERIVE_START;
+          end
+        end
+        TB_DERIVE_START: begin
+          derive_state <= TB_DERIVE_CHECK;
+        end
+        TB_DERIVE_CHECK: begin
+          derive_state   <= TB_DERIVE_LOAD;
+          derive_changed <= load_cycle != cycle_number || load_start != cycle_start;
+        end
+        TB_DERIVE_LOAD: begin
+          derive_state  <= TB_DERIVE_IDLE;
+          derive_freeze <= 1'b0;
+        end
+        default: begin
+          derive_state <= TB_DERIVE_IDLE;
+        end
+      endcase
+
+      if (derive_trigger) begin
+        derive_state  <= TB_DERIVE_WAIT;
+        derive_freeze <= 1'b1;
+        derive_count  <= TB_DERIVE_WAIT_CYCLES[TB_DERIVE_COUNT_W-1:0] - 1'b1;
+        derive_length <= cfg_icycle_len;
+      end else if (load_go) begin
+        derive_state  <= TB_DERIVE_IDLE;
+        derive_freeze <= 1'b0;
       end
     end
   end
