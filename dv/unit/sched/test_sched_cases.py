@@ -275,10 +275,10 @@ async def test_local_time_across_step(dut):
 @cocotb.test()
 async def test_cycle_tracking(dut):
     """At the minimum integration cycle with TT disabled, a forward step of three
-    cycles and more and a backward step of more than one: tb_cycle_num follows the
-    model of cluster time with one fixed latency, moves by one with each
-    tb_cycle_pulse and never back, and tb_cycle_start is always the start of
-    cycle tb_cycle_num with a zero fraction."""
+    cycles and more and a backward step of more than one: outside the 64 core
+    cycles after each step tb_cycle_num is floor(T / L) of cluster time with one
+    fixed latency, every move comes with tb_cycle_pulse, and tb_cycle_start is
+    always the start of cycle tb_cycle_num with a zero fraction."""
     tb = SchedTb(dut, 4096, 0)
     await tb.start(wait_init=False)
     dut.cfg_sc_tt_en.value = 0
@@ -295,26 +295,29 @@ async def test_cycle_tracking(dut):
         await ClockCycles(dut.clk, 2 * cycle_cycles)
     await ClockCycles(dut.clk, 2 * cycle_cycles)
 
+    moves = []
     for n, (cluster, number, start, pulse) in enumerate(trace):
         assert start == (number * tb.len) << 16, \
             f"sample {n}: cycle {number} starts at {start:#x}, expected {(number * tb.len) << 16:#x}"
-        if n:
-            moved = number - trace[n - 1][1]
-            assert moved in (0, 1), f"sample {n}: cycle number moved by {moved}"
-            assert pulse == moved, f"sample {n}: pulse {pulse} with a move of {moved}"
+        if n and number != trace[n - 1][1]:
+            assert pulse, f"sample {n}: cycle number moved without a pulse"
+            moves.append(number - trace[n - 1][1])
 
-    # the model on the same cluster time, allowing a fixed pipeline latency
-    model = tm.cycle_numbers([t[0] for t in trace], tb.len)
+    # floor(T / L) on the same cluster time, allowing a fixed pipeline latency,
+    # except in the 64 core cycles after each step
+    jumps = [n for n in range(1, len(trace)) if abs(trace[n][0] - trace[n - 1][0]) > tb.len]
+    assert len(jumps) == 2, f"{len(jumps)} steps seen"
+    model = [t[0] // tb.len for t in trace]
     numbers = [t[1] for t in trace]
-    lags = [d for d in range(4) if numbers[d:] == model[:len(model) - d]]
+    kept = [n for n in range(4, len(trace)) if not any(j <= n < j + 64 for j in jumps)]
+    lags = [d for d in range(4) if all(numbers[n] == model[n - d] for n in kept)]
     if not lags:
-        first = next(i for i in range(1, len(trace)) if numbers[i] != model[i - 1])
+        first = next(n for n in kept if numbers[n] != model[n - 1])
         raise AssertionError(f"sample {first}: cycle {numbers[first]}, model {model[first - 1]} "
                              f"one cycle earlier at cluster time {trace[first - 1][0]} ns")
 
-    # both steps really happened: three pulses in a row, and time behind the cycle start
-    pulses = [t[3] for t in trace]
-    assert any(pulses[i:i + 3] == [1, 1, 1] for i in range(len(pulses))), "no run of pulses"
+    # both steps really happened: a jump ahead, one back, and time behind the cycle start
+    assert any(m > 1 for m in moves) and any(m < 0 for m in moves), moves
     assert any(t[0] < t[2] >> 16 for t in trace), "cluster time never went back"
     assert numbers[-1] == model[-1 - lags[0]] and numbers[-1] >= 8, numbers[-1]
     dut._log.info("%d cycles tracked, latency %d core cycle(s)", numbers[-1], lags[0])
@@ -324,8 +327,8 @@ async def test_cycle_tracking(dut):
 async def test_step_past_four_seconds(dut):
     """A forward step of 5 s with TT disabled, longer than a 32-bit position
     in the integration cycle can hold: the offset moves by exactly the step,
-    and the cycle number then follows cluster time one boundary per core
-    cycle, with every cycle start at its number times the cycle length."""
+    and within 64 core cycles the cycle number is floor(T / L) of cluster
+    time, with every cycle start at its number times the cycle length."""
     tb = SchedTb(dut, 4096, 0)
     await tb.start(wait_init=False)
     dut.cfg_sc_tt_en.value = 0
@@ -349,12 +352,11 @@ async def test_step_past_four_seconds(dut):
     for n, (cluster, number, start, pulse) in enumerate(trace):
         assert start == (number * tb.len) << 16, \
             f"sample {n}: cycle {number} starts at {start:#x}, expected {(number * tb.len) << 16:#x}"
-    assert all(t[3] == 1 for t in after), "a core cycle without a boundary while catching up"
-    model = tm.cycle_numbers([t[0] for t in trace], tb.len)
-    numbers = [t[1] for t in trace]
-    lags = [d for d in range(4) if numbers[d:] == model[:len(model) - d]]
-    assert lags, "cycle numbers differ from the model"
-    assert numbers[-1] * tb.len < trace[-1][0] - step // 2, "caught up too early"
+    for n in range(jump + 64, len(trace)):
+        due = (trace[n - 1][0] // tb.len, trace[n][0] // tb.len)
+        assert due[0] <= trace[n][1] <= due[1], \
+            f"sample {n}: cycle {trace[n][1]} at cluster time {trace[n][0]} ns, due {due[1]}"
+    assert trace[-1][1] * tb.len > step, "the cycle did not follow the step"
 
 
 class StepTb(SchedTb):

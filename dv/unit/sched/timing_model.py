@@ -74,18 +74,6 @@ def correction_point_local(cycle_start_ns, icycle_len, offset_q16):
     return ((cycle_start_ns << 16) + ((icycle_len >> 1) << 16) - offset_q16) & MASK64
 
 
-def cycle_numbers(cluster_ns, icycle_len):
-    """Integration cycle number after each sample of cluster time in ns. The time
-    base moves on once cluster time has reached the end of the current cycle, one
-    cycle per core cycle at most, and never goes back after a backward step."""
-    number, out = 0, []
-    for t in cluster_ns:
-        if t >= (number + 1) * icycle_len:
-            number += 1
-        out.append(number)
-    return out
-
-
 MIN_STORED = 60
 
 
