@@ -153,11 +153,19 @@ module als_tbase (
   reg [NS_W-1:0] derive_time;
   reg [31:0] derive_remainder;
   reg [ICYCLE_W-1:0] derive_quotient;
-  wire derive_go = derive_state == TB_DERIVE_LOAD && !load_go;
+  wire derive_trigger;
+  wire derive_load_next = derive_state == TB_DERIVE_CHECK && !derive_trigger && !load_go;
+
+  // Both kinds of load write the cycle registers from one flip-flop select,
+  // because the select sits ahead of the start-plus-length adder
+  reg cycle_load;
+  reg derive_go;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       load_go      <= 1'b0;
+      cycle_load   <= 1'b0;
+      derive_go    <= 1'b0;
       load_refused <= 1'b0;
       load_offset  <= {TIME_W{1'b0}};
       load_cycle   <= {ICYCLE_W{1'b0}};
@@ -165,6 +173,8 @@ module als_tbase (
       load_hold    <= 4'd0;
     end else begin
       load_go      <= sync_load_valid && !cfg_sc_tt_en;
+      cycle_load   <= (sync_load_valid && !cfg_sc_tt_en) || derive_load_next;
+      derive_go    <= derive_load_next && !(sync_load_valid && !cfg_sc_tt_en);
       load_refused <= sync_load_valid && cfg_sc_tt_en;
 
       // the derived cycle goes through the same registers as a load
@@ -417,7 +427,7 @@ module als_tbase (
       boundary_set <= cycle_next_whole != cycle_start;
       cross_after_q <= !cross_after_diff[NS_W-1];
       reload_moved <= !cycle_take && !cycle_pulse && !cycle_pulse_delayed && cycle_sum != cycle_next_whole;
-      if (load_go || derive_go) begin
+      if (cycle_load) begin
         cycle_number <= load_cycle;
         cycle_number_plus <= load_cycle + 1'b1;
         cycle_start <= load_start;
@@ -447,7 +457,7 @@ module als_tbase (
   reg [31:0] derive_length;
   reg [TB_DERIVE_QUOTIENT_W-1:0] derive_dividend;
   wire derive_length_ok = |cfg_icycle_len[31:12];
-  wire derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
+  assign derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
   wire [32:0] derive_trial = {derive_remainder, derive_dividend[TB_DERIVE_QUOTIENT_W-1]};
   wire [33:0] derive_difference = {1'b0, derive_trial} - {2'b00, derive_length};
   wire derive_fits = !derive_difference[33];
