@@ -360,7 +360,10 @@ module als_tbase (
   wire cycle_cross = cycle_pulse ? cross_after_q : cross_now_q;
   wire cycle_take = cycle_cross && !reload_moved && boundary_set && !load_go && load_hold == 4'd0 &&
       !derive_freeze;
-  // the boundary after a loaded start
+  // The boundary after a loaded start is kept as a net of its own, because
+  // synthesis otherwise shares one adder between this sum and the
+  // crossing's, with the load select ahead of its carry chain
+  (* keep *)
   wire [32:0] load_next_low = {1'b0, load_start[31:0]} + {1'b0, cfg_icycle_len};
   wire [32:0] start_low = {1'b0, cluster_ns_s6[31:0]} - {1'b0, cycle_start[31:0]};
   wire [32:0] next_low = {1'b0, cluster_ns_s6[31:0]} - {1'b0, cycle_next[31:0]};
