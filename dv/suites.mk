@@ -342,3 +342,16 @@ verilator-model-sync-ctrl:
 	$(RUN) --top als_sync_ctrl --module test_sync_ctrl $(SYNC_CTRL_SOURCES) \
 	  --source dv/checkers/als_sync_ctrl_checker.sv --source dv/checkers/als_sync_fsm_cover.sv \
 	  --build-only --build $(BUILD)/$(SIM)/model_sync_ctrl
+
+# Integration cycle grid of the time base after length changes, steps and
+# loads. A test listed in TBASE_KNOWN_FAIL is a known failure
+# (doc/known_issues.rst).
+TBASE_KNOWN_FAIL ?= test_schedule_after_forward_jump
+TEST_SUITES += test-tbase
+test-tbase:
+	$(RUN) --top als_timing --module test_tbase --pythonpath dv/unit/sched \
+	  -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) --build $(BUILD)/$(SIM)/tbase \
+	  $(foreach t,$(TBASE_KNOWN_FAIL),--known-fail $(t))
+ifeq ($(SIM),verilator)
+test-tbase: | verilator-model-timing
+endif

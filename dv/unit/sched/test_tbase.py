@@ -1,0 +1,324 @@
+"""Integration cycle grid of the time base after length changes, large steps
+and loads, checked against n = floor(T / L) on the cluster time of each sample."""
+
+import cocotb
+from cocotb.triggers import ClockCycles, FallingEdge
+
+import timing_model as tm
+from test_sched import CLK_PS, SchedTb, basic_schedule, bring_up
+
+# core cycles after a length write, step or load within which the rule holds again
+BOUND = 64
+
+
+class GridTb(SchedTb):
+    """Records every core cycle with the length in force, and the sample of each
+    event after which the grid must follow cluster time again."""
+
+    def __init__(self, dut, icycle_len):
+        super().__init__(dut, icycle_len, 0)
+        self.trace = []
+        self.marks = []
+
+    async def start(self, wait_init=False):
+        await super().start(wait_init)
+        self.dut.cfg_sc_tt_en.value = 0
+        cocotb.start_soon(self.record())
+
+    async def record(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            offset = int(dut.tb_offset.value)
+            if self.trace and offset != self.trace[-1]["offset"]:
+                self.marks.append(len(self.trace))
+            self.trace.append({
+                "cluster": int(dut.tb_cluster_ns.value),
+                "local": int(dut.tb_local.value),
+                "offset": offset,
+                "number": int(dut.tb_cycle_num.value),
+                "start": int(dut.tb_cycle_start.value),
+                "pulse": int(dut.tb_cycle_pulse.value),
+                "length": self.len,
+            })
+
+    async def wait_cluster(self, t, limit):
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            if self.trace and self.trace[-1]["cluster"] >= t:
+                return
+        raise AssertionError(f"cluster time {t} ns not reached within {limit} cycles")
+
+    async def write_length(self, length):
+        await FallingEdge(self.dut.clk)
+        self.dut.cfg_icycle_len.value = length
+        self.len = length
+        self.marks.append(len(self.trace))
+
+    async def step(self, ns):
+        await FallingEdge(self.dut.clk)
+        self.dut.cfg_tb_corr_offset.value = (ns << 16) & tm.MASK64
+        self.dut.cfg_tb_corr_valid.value = 1
+        await FallingEdge(self.dut.clk)
+        self.dut.cfg_tb_corr_valid.value = 0
+
+    async def wait_applied(self, limit):
+        count = len(self.marks)
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            if len(self.marks) > count:
+                return self.marks[-1]
+        raise AssertionError(f"step not applied within {limit} cycles")
+
+    def due(self, n):
+        """Cycle numbers allowed at sample n: the rule on its own cluster time or,
+        for the boundary crossing, on that of the sample before."""
+        now = self.trace[n]
+        before = self.trace[n - 1]
+        return before["cluster"] // now["length"], now["cluster"] // now["length"]
+
+    def check(self, first=1):
+        """The rule at every sample outside the BOUND cycles after an event, every
+        start at its number times the length, and a pulse with every move."""
+        exempt = set()
+        for mark in self.marks:
+            exempt.update(range(mark, mark + BOUND))
+        checked = 0
+        for n in range(max(first, 1), len(self.trace)):
+            now = self.trace[n]
+            if now["number"] != self.trace[n - 1]["number"]:
+                assert now["pulse"], f"sample {n}: cycle number moved without a pulse"
+            if n in exempt:
+                continue
+            low, high = self.due(n)
+            assert low <= now["number"] <= high, (
+                f"sample {n}: cycle {now['number']} at cluster time {now['cluster']} ns, "
+                f"length {now['length']}, due {high}")
+            expect = (now["number"] * now["length"]) << 16
+            assert now["start"] == expect, \
+                f"sample {n}: cycle {now['number']} starts at {now['start']:#x}, due {expect:#x}"
+            checked += 1
+        return checked
+
+    def settle(self):
+        """Core cycles from each event to the first sample from which the rule
+        holds up to the next event."""
+        out = []
+        ends = self.marks[1:] + [len(self.trace)]
+        for mark, end in zip(self.marks, ends):
+            first = mark
+            for n in range(mark, end):
+                low, high = self.due(n)
+                if not low <= self.trace[n]["number"] <= high:
+                    first = n + 1
+            out.append(first - mark)
+        return out
+
+    def number_at(self, t):
+        n = next(i for i, s in enumerate(self.trace) if s["cluster"] >= t)
+        return self.trace[n]["number"]
+
+
+def cycles_for(ns):
+    return (ns * 1000) // CLK_PS + 100
+
+
+@cocotb.test()
+async def test_length_change(dut):
+    """With TT disabled, a new length moves the grid to n x L at once: 10,000 to
+    16,000 ns at 35,000 ns, then 16,000 to 17,801 and 17,801 to 20,281 ns."""
+    tb = GridTb(dut, 10000)
+    await tb.start()
+    await tb.wait_cluster(35000, cycles_for(36000))
+    await tb.write_length(16000)
+    await tb.wait_cluster(52000, cycles_for(18000))
+    assert tb.number_at(35300) == 2, "cycle at 35,300 ns after the change to 16,000 ns"
+    assert tb.number_at(48010) == 3, "cycle 3 not begun at 48,000 ns"
+    await tb.write_length(17801)
+    await tb.wait_cluster(76800, cycles_for(25000))
+    await tb.write_length(20281)
+    await tb.wait_cluster(85000, cycles_for(9000))
+    assert tb.number_at(76994) == 3, "cycle at 76,994 ns after the change to 20,281 ns"
+    assert tb.number_at(81134) == 4, "cycle 4 not begun at 81,124 ns"
+    checked = tb.check()
+    dut._log.info("%d samples on the grid, settled after %s core cycles", checked, tb.settle())
+
+
+async def forward_step(tb):
+    """A step of +22,848,097 ns at 4,096 ns cycles; returns its sample."""
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(tb.dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(tb.dut.clk, 100)
+    await tb.step(22_848_097)
+    mark = await tb.wait_applied(2 * cycle)
+    await ClockCycles(tb.dut.clk, 2 * BOUND)
+    low, high = tb.due(mark + BOUND)
+    number = tb.trace[mark + BOUND]["number"]
+    assert low <= number <= high, f"{BOUND} cycles after the step: cycle {number}, due {high}"
+    return mark
+
+
+@cocotb.test()
+async def test_forward_step(dut):
+    """With TT disabled, a forward step of 5,578 cycles and more: the number
+    follows the rule within the bound instead of climbing one a core cycle."""
+    tb = GridTb(dut, 4096)
+    await tb.start()
+    await forward_step(tb)
+    await ClockCycles(dut.clk, cycles_for(2 * tb.len))
+    checked = tb.check()
+    dut._log.info("%d samples on the grid, settled after %s core cycles", checked, tb.settle())
+
+
+@cocotb.test()
+async def test_backward_step_then_small_step(dut):
+    """After the forward step, a backward step of -7,881,674 ns: the number goes
+    back to the rule within the bound, cycles go on, and a +300 ns step requested
+    afterwards is applied at its own correction point."""
+    tb = GridTb(dut, 4096)
+    await tb.start()
+    await forward_step(tb)
+    cycle = cycles_for(tb.len)
+    await ClockCycles(dut.clk, cycle)
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(dut.clk, 100)
+    await tb.step(-7_881_674)
+    back = await tb.wait_applied(2 * cycle)
+    await ClockCycles(dut.clk, 2 * BOUND)
+    assert tb.trace[back]["cluster"] < tb.trace[back - 1]["cluster"], "no backward step"
+    await ClockCycles(dut.clk, 2 * cycle)
+    pulses = sum(s["pulse"] for s in tb.trace[back + BOUND:])
+    assert pulses >= 2, f"{pulses} cycle starts in two cycles after the backward step"
+
+    await tb.step(300)
+    small = await tb.wait_applied(3 * cycle)
+    before, after = tb.trace[small - 1], tb.trace[small]
+    assert after["offset"] - before["offset"] == 300 << 16
+    start = after["number"] * tb.len
+    point = start + tb.len // 2
+    assert before["cluster"] < point <= after["cluster"] - 300, (
+        f"step applied at cluster time {after['cluster'] - 300} ns, correction point {point} ns")
+    await ClockCycles(dut.clk, cycle)
+    checked = tb.check()
+    dut._log.info("%d samples on the grid, settled after %s core cycles", checked, tb.settle())
+
+
+@cocotb.test()
+async def test_load_during_derivation(dut):
+    """A time line load that arrives while a derivation runs keeps its own number
+    and start, and the grid then follows cluster time from them."""
+    tb = GridTb(dut, 4096)
+    await tb.start()
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(dut.clk, 100)
+    await tb.step(10 * tb.len + 777)
+    mark = await tb.wait_applied(2 * cycle)
+    await ClockCycles(dut.clk, 10)
+
+    # a load that puts cluster time 1,000 ns into cycle 5,000
+    number = 5000
+    start = number * tb.len
+    await FallingEdge(dut.clk)
+    offset = ((start + 1000) << 16) - tb.trace[-1]["local"]
+    dut.sync_load_valid.value = 1
+    dut.sync_load_offset.value = offset & tm.MASK64
+    dut.sync_load_cycle.value = number
+    dut.sync_load_start.value = start << 16
+    await FallingEdge(dut.clk)
+    dut.sync_load_valid.value = 0
+    loaded = await tb.wait_applied(20)
+    await ClockCycles(dut.clk, 2 * BOUND)
+    for s in tb.trace[loaded + 10:loaded + BOUND]:
+        assert s["number"] == number and s["start"] == start << 16, \
+            f"cycle {s['number']} after the load of {number}"
+    assert loaded - mark < BOUND, "load not taken while the derivation ran"
+    await ClockCycles(dut.clk, cycle)
+    checked = tb.check()
+    dut._log.info("%d samples on the grid, settled after %s core cycles", checked, tb.settle())
+
+
+class JumpSchedTb(SchedTb):
+    """Schedule bench whose due times are searched only from a given sample on,
+    so that cluster time may have jumped back before it."""
+
+    def __init__(self, dut, icycle_len, k):
+        super().__init__(dut, icycle_len, k)
+        self.search_from = 0
+
+    def first_cycle_at(self, t):
+        top = 0
+        for n in range(self.search_from, len(self.cluster)):
+            top = max(top, self.cluster[n])
+            if top >= t:
+                return n
+        return len(self.cluster)
+
+
+async def jump_and_check(tb, sched, step):
+    """With TT disabled, a step of many cluster cycles; once TT is enabled again,
+    every event of the three cluster cycles after the next leaves once and in time,
+    with its own launch time and cycle."""
+    dut = tb.dut
+    cc_len = tb.len << tb.k
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    dut.cfg_sc_tt_en.value = 0
+    await ClockCycles(dut.clk, 100)
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_offset.value = (step << 16) & tm.MASK64
+    dut.cfg_tb_corr_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_valid.value = 0
+    mark = len(tb.offset)
+    for _ in range(2 * cycle):
+        await FallingEdge(dut.clk)
+        if tb.offset[-1] != tb.offset[mark - 1]:
+            break
+    else:
+        raise AssertionError(f"step of {step} ns not applied within two cycles")
+    await ClockCycles(dut.clk, 2 * BOUND)
+    dut.cfg_sc_tt_en.value = 1
+    tb.search_from = len(tb.cluster)
+    first_cc = tb.cluster[-1] // cc_len + 2
+    await ClockCycles(dut.clk, cycles_for((first_cc + 3) * cc_len - tb.cluster[-1]))
+    expected = []
+    for cc in range(first_cc, first_cc + 3):
+        expected += sched.events(cc, tb.k, tb.len)
+    n = tb.check(expected, first_cc * cc_len, tb.cluster[-1] - 1000)
+    dut._log.info("step %d ns: %d events checked", step, n)
+    assert n >= 100, n
+
+
+@cocotb.test()
+async def test_schedule_after_forward_jump(dut):
+    """A forward step of 53 cluster cycles and a half with TT disabled, then the
+    schedule with TT enabled again."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    await bring_up(tb, sched)
+    await jump_and_check(tb, sched, 53 * (tb.len << tb.k) + 11000)
+
+
+@cocotb.test()
+async def test_schedule_after_backward_jump(dut):
+    """A backward step of 37 cluster cycles and more with TT disabled, then the
+    schedule with TT enabled again. Cluster time is first moved 100 cluster cycles
+    ahead, before the schedule is loaded, so that it stays positive."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    await tb.start()
+    dut.cfg_sc_tt_en.value = 0
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycles_for(tb.len), "cycle pulse")
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_offset.value = (100 * (tb.len << tb.k)) << 16
+    dut.cfg_tb_corr_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_valid.value = 0
+    await ClockCycles(dut.clk, 2 * cycles_for(tb.len))
+    dut.cfg_sc_tt_en.value = 1
+    await tb.load(1, sched)
+    await tb.switch()
+    await tb.wait_for(dut.schedule_bank_active, 1, tb.switch_limit(), "bank switch")
+    tb.search_from = len(tb.cluster)
+    await jump_and_check(tb, sched, -(37 * (tb.len << tb.k) + 3000))
