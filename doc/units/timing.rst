@@ -38,9 +38,49 @@ integration cycles (``K = cfg_cluster_k``, at most 7), and a TT period of
 ``2^k`` cycles begins at every cycle number whose low ``k`` bits are zero.
 ``cfg_icycle_len`` must be at least ``TB_MIN_ICYCLE_NS`` (4,096 ns), and
 ``cfg_icycle_len`` and ``cfg_cluster_k`` are changed only while
-``cfg_sc_tt_en`` is low. A new ``cfg_icycle_len`` moves the coming
-boundary four core cycles after the change, and no boundary is crossed in
-the core cycle after that move.
+``cfg_sc_tt_en`` is low.
+
+Deriving the cycle again
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Moving one boundary at a time only works while cluster time stays near the
+current cycle. A new length puts the boundaries somewhere else, and a large
+step can leave cluster time many cycles ahead of the cycle start or behind
+it. So after every change of ``cfg_icycle_len`` (as registered by
+``als_timing``) and every applied step, the time base derives the cycle
+from cluster time again:
+
+#. It stops boundary crossings and waits five core cycles, until the step
+   is in ``tb_cluster``.
+#. It takes a snapshot ``T`` of cluster time in whole ns and divides it by
+   the length with a restoring divider, one quotient bit per core cycle
+   (``TB_DERIVE_QUOTIENT_W``, 36 bits, because the length is at least
+   2^12 ns).
+#. It loads ``n = T // cfg_icycle_len`` into ``tb_cycle_num`` and
+   ``T - T % cfg_icycle_len`` into ``tb_cycle_start`` through the same
+   registers as a time line load. ``tb_cycle_pulse`` is raised only when
+   the number or the start changes.
+#. Crossings resume ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles later and
+   take the boundary that cluster time may have passed meanwhile.
+
+The derived cycle is on ``tb_cycle_num`` 41 core cycles after the first
+cycle in which ``tb_cluster`` shows the step, or 46 core cycles after a
+new ``cfg_icycle_len`` reaches the input of ``als_timing``. A boundary
+that cluster time passed meanwhile is crossed five core cycles after
+that, so the number and start follow the rule within 51 core cycles in
+every case (``make test-tbase`` measures the first figures). A new step or length during a derivation starts it again, and
+a time line load cancels it, because the load brings its own number and
+start (the synchronization unit computes the start as the number times the
+length).
+
+For example, with a 10,000 ns cycle and TT disabled, a write of 16,000 ns
+at cluster time 35,000 ns gives cycle 2 from 32,000 ns about 130 ns later,
+and cycle 3 then begins at 48,000 ns.
+
+Small steps while TT is enabled never leave the current cycle, so their
+derivation finds the cycle unchanged and raises no pulse. Its only effect
+is that no boundary is crossed in the 50 core cycles after a correction
+point, half a cycle away from the next boundary.
 
 Offset correction
 ~~~~~~~~~~~~~~~~~
@@ -71,6 +111,9 @@ steps that wait for one correction point add up and are applied together. A step
 the next cycle start without having been applied, which only a shorter
 ``cfg_icycle_len`` can cause, is applied at the new cycle's correction
 point, and the steps that waited for that cycle start wait one cycle more.
+A derived cycle that raises ``tb_cycle_pulse`` arms like any cycle start.
+When cluster time is already past its correction point, the steps armed
+there are applied at once.
 
 For example, with a 100,000 ns cycle that starts at cluster time
 5,000,000 ns and an offset of +20 ns, a register step of -300 ns requested
@@ -159,11 +202,11 @@ once.
    * - action
      - forward step (``d > 0``)
      - backward step (``d < 0``)
-   * - integration cycle boundary
-     - crossed once when cluster time reaches it, one boundary per core
-       cycle if the step passes several
-     - a boundary already crossed is not crossed again, and the cycle
-       number waits for cluster time to reach the next one
+   * - integration cycle
+     - the cycle is derived again, and ``tb_cycle_num`` moves on to the
+       cycle that cluster time is in with one pulse
+     - the cycle is derived again, and ``tb_cycle_num`` goes back to the
+       cycle that cluster time is in with one pulse
    * - schedule event
      - every entry whose trigger point was jumped over is issued at the
        next visit of its list, in list order, with its own launch time
@@ -181,6 +224,9 @@ once.
        passed a second time in cluster time, so a window that ends there
        opens again for that long, and the sequence window rejects any copy
        already accepted
+
+The schedule lists do not yet follow a step of many cluster cycles (see
+Known issues, time base, schedule and egress).
 
 Schedules keep window edges and launches more than the largest step of
 synchronized operation away from the correction point.
