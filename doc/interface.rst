@@ -1647,8 +1647,9 @@ order, one per cycle). The slot is held until then, so a second PCF of the
 same sender in that time is a duplicate. A core reset empties every slot.
 PCFs that become permanent while the unit takes a time line (see "Clock
 correction") are looked at after the load, on the new line (in listening
-when the load is refused), and none is dropped. The only exception is a PCF released in the few core cycles
-before a load whose sender has meanwhile had a second PCF accepted: it is
+when the load is refused), and none is dropped. The only exception is a
+PCF released in the few core cycles before a load or the close of a
+cycle whose sender has meanwhile had a second PCF accepted: it is
 dropped and counted as DUPLICATE.
 
 Relay
@@ -1782,10 +1783,12 @@ steps: with CORR_EN clear the unit takes each time line in its own terms,
 where the frames put it, and runs its states, checks and frames on it,
 but it never steps or loads the time base, so cluster time is never moved
 and SYNC_LAST_CORR keeps its value. The first close after a coldstart, an
-acknowledge or a compressed frame has given the time line that way runs
-no clique check and counts no good or bad cycle, because its window may
-have been entered part way; it updates SYNC_SEEN, and the compression
-master takes its median and sends its compressed frame as usual. A
+acknowledge or a compressed frame has given the time line, with CORR_EN
+set or clear, runs no clique check and counts no good or bad cycle,
+because its window may have been entered part way. The same holds for
+the close of the cycle in which the switch sends its own acknowledge.
+Such a close updates SYNC_SEEN, and the compression master takes its
+median and sends its compressed frame as usual. A
 compression master's integration on a candidate skips nothing. The cycle start
 ``c*L`` must stay below 2^48 ns (78 hours at L = 1 ms); masters number
 their cycles from 0 at each coldstart.
