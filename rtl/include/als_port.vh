@@ -51,6 +51,15 @@ localparam RX_PACK_TOTAL_W = 12;
 localparam TX_START_BEATS = 8;
 localparam TX_WORD_INDEX_W = 4;
 
+// Transmit losses: headers pushed and frames started are counted modulo
+// 2^TX_LOST_W, which exceeds the frames a 10G FIFO can hold (two beats
+// each at least). Egress reports an abort only after TX_ABORT_QUIET cycles
+// without an event on its counter stream.
+localparam TX_LOST_W = TX_FIFO_ADDR_W_10G + 1;
+localparam TX_ABORT_QUIET_W = 5;
+localparam [TX_ABORT_QUIET_W-1:0] TX_ABORT_QUIET = 16;
+localparam TX_ABORT_OWED_W = 7;
+
 // Transmit padding: frames shorter than MIN_FRAME_STORED are padded with
 // zero bytes; the padded frame ends in word 7 with 4 bytes
 localparam TX_PAD_LAST_WORD = 7;

@@ -4,6 +4,8 @@
 // and the line stage one cycle later runs the CRC and builds every word as
 // for a lane-0 start; a frame that starts in lane 4 leaves through a
 // four-byte delay. A cut frame ends with a word of error characters.
+// start_pulse follows the start word into the line stage, so a frame whose
+// start decision a reset request overtakes counts as never started.
 module als_mac_tx_10g #(
     parameter LEVEL_W = 7
 ) (
@@ -22,7 +24,8 @@ module als_mac_tx_10g #(
     xgmii_txd,
     xgmii_txc,
     late_pulse,
-    abort_pulse
+    abort_pulse,
+    start_pulse
 );
 
   `include "als_params.vh"
@@ -45,6 +48,7 @@ module als_mac_tx_10g #(
   output reg [7:0] xgmii_txc;
   output reg late_pulse;
   output reg abort_pulse;
+  output reg start_pulse;
 
   // The start word reaches the pins two edges after the start decision, and
   // a start character in lane 4 four byte times later
@@ -354,8 +358,10 @@ module als_mac_tx_10g #(
       xgmii_txd      <= IDLE_WORD;
       xgmii_txc      <= 8'hFF;
       abort_pulse    <= 1'b0;
+      start_pulse    <= 1'b0;
     end else begin
       abort_pulse    <= abort_pending & ~fifo_flush;
+      start_pulse    <= 1'b0;
       line_high_data <= line_word[63:32];
       line_high_ctrl <= line_ctrl[7:4];
 
@@ -391,6 +397,7 @@ module als_mac_tx_10g #(
             line_crc       <= CRC_INIT;
             line_open      <= 1'b1;
             line_end_count <= 2'd0;
+            start_pulse    <= 1'b1;
           end
           LINE_DATA: begin
             line_crc <= line_crc_next;

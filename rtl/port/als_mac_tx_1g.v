@@ -4,6 +4,7 @@
 // sends preamble, the edited bytes and a fresh FCS, then keeps the gap.
 // A frame cut by a FIFO flush, an underrun or a reset request ends with
 // TX_ER. The reset request comes two cycles before the reset itself.
+// start_pulse follows the first preamble byte on the pins.
 module als_mac_tx_1g #(
     parameter LEVEL_W = 7
 ) (
@@ -23,7 +24,8 @@ module als_mac_tx_1g #(
     gmii_tx_en,
     gmii_tx_er,
     late_pulse,
-    abort_pulse
+    abort_pulse,
+    start_pulse
 );
 
   `include "als_params.vh"
@@ -47,6 +49,7 @@ module als_mac_tx_1g #(
   output reg gmii_tx_er;
   output reg late_pulse;
   output reg abort_pulse;
+  output reg start_pulse;
 
   localparam GATE_W = LAUNCH_W + FRAC_W;
   localparam [GATE_W-1:0] GATE_LEAD = PERIOD_1G[GATE_W-1:0];
@@ -134,9 +137,11 @@ module als_mac_tx_1g #(
       late_pulse    <= 1'b0;
       abort_pulse   <= 1'b0;
       abort_pending <= 1'b0;
+      start_pulse   <= 1'b0;
     end else begin
       late_pulse  <= 1'b0;
       abort_pulse <= 1'b0;
+      start_pulse <= 1'b0;
 
       // A cut frame is reported once the FIFO runs again, so that a cut
       // by a core reset still reaches the core's counters. A reset request
@@ -166,11 +171,12 @@ module als_mac_tx_1g #(
             if (tx_count != 4'd0) begin
               tx_count <= tx_count - 1'b1;
             end else if (start) begin
-              tx_state   <= TX_PREAMBLE;
-              tx_count   <= 4'd1;
-              gmii_txd   <= ETH_PREAMBLE;
+              tx_state <= TX_PREAMBLE;
+              tx_count <= 4'd1;
+              gmii_txd <= ETH_PREAMBLE;
               gmii_tx_en <= 1'b1;
               late_pulse <= gate_is_late;
+              start_pulse <= 1'b1;
             end
           end
 

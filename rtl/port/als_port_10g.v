@@ -23,6 +23,8 @@ module als_port_10g #(
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     tb_sample_toggle,
     tb_sample_local,
     tb_sample_offset,
@@ -56,6 +58,8 @@ module als_port_10g #(
   output wire tx_queue_ready;
   input wire [TXB_W-1:0] tx_queue_data;
   output wire tx_queue_flush;
+  output wire tx_queue_lost_valid;
+  output wire [TX_LOST_W-1:0] tx_queue_lost_count;
   input wire tb_sample_toggle;
   input wire [TIME_W-1:0] tb_sample_local;
   input wire [TIME_W-1:0] tb_sample_offset;
@@ -90,6 +94,7 @@ module als_port_10g #(
   wire                  tx_read_mark;
   wire                  tx_late_port;
   wire                  tx_abort_port;
+  wire                  tx_start_port;
 
   // The copies follow rate changes through their own frequency loop, so
   // the broadcast rate is not used.
@@ -114,6 +119,8 @@ module als_port_10g #(
       .tx_queue_ready       (tx_queue_ready),
       .tx_queue_data        (tx_queue_data),
       .tx_queue_flush       (tx_queue_flush),
+      .tx_queue_lost_valid  (tx_queue_lost_valid),
+      .tx_queue_lost_count  (tx_queue_lost_count),
       .tb_sample_toggle     (tb_sample_toggle),
       .tb_sample_local      (tb_sample_local),
       .tb_sample_offset     (tb_sample_offset),
@@ -142,7 +149,8 @@ module als_port_10g #(
       .tx_read_level        (tx_read_level),
       .tx_read_mark         (tx_read_mark),
       .tx_late_port         (tx_late_port),
-      .tx_abort_port        (tx_abort_port)
+      .tx_abort_port        (tx_abort_port),
+      .tx_start_port        (tx_start_port)
   );
 
   // Receive
@@ -179,7 +187,8 @@ module als_port_10g #(
       .xgmii_txd   (xgmii_txd),
       .xgmii_txc   (xgmii_txc),
       .late_pulse  (tx_late_port),
-      .abort_pulse (tx_abort_port)
+      .abort_pulse (tx_abort_port),
+      .start_pulse (tx_start_port)
   );
 
 endmodule

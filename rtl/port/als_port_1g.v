@@ -25,6 +25,8 @@ module als_port_1g #(
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     tb_sample_toggle,
     tb_sample_local,
     tb_sample_offset,
@@ -60,6 +62,8 @@ module als_port_1g #(
   output wire tx_queue_ready;
   input wire [TXB_W-1:0] tx_queue_data;
   output wire tx_queue_flush;
+  output wire tx_queue_lost_valid;
+  output wire [TX_LOST_W-1:0] tx_queue_lost_count;
   input wire tb_sample_toggle;
   input wire [TIME_W-1:0] tb_sample_local;
   input wire [TIME_W-1:0] tb_sample_offset;
@@ -94,6 +98,7 @@ module als_port_1g #(
   wire                  tx_read_mark;
   wire                  tx_late_port;
   wire                  tx_abort_port;
+  wire                  tx_start_port;
 
   // The copies follow rate changes through their own frequency loop, so
   // the broadcast rate is not used.
@@ -118,6 +123,8 @@ module als_port_1g #(
       .tx_queue_ready       (tx_queue_ready),
       .tx_queue_data        (tx_queue_data),
       .tx_queue_flush       (tx_queue_flush),
+      .tx_queue_lost_valid  (tx_queue_lost_valid),
+      .tx_queue_lost_count  (tx_queue_lost_count),
       .tb_sample_toggle     (tb_sample_toggle),
       .tb_sample_local      (tb_sample_local),
       .tb_sample_offset     (tb_sample_offset),
@@ -146,7 +153,8 @@ module als_port_1g #(
       .tx_read_level        (tx_read_level),
       .tx_read_mark         (tx_read_mark),
       .tx_late_port         (tx_late_port),
-      .tx_abort_port        (tx_abort_port)
+      .tx_abort_port        (tx_abort_port),
+      .tx_start_port        (tx_start_port)
   );
 
   // Receive
@@ -185,7 +193,8 @@ module als_port_1g #(
       .gmii_tx_en  (gmii_tx_en),
       .gmii_tx_er  (gmii_tx_er),
       .late_pulse  (tx_late_port),
-      .abort_pulse (tx_abort_port)
+      .abort_pulse (tx_abort_port),
+      .start_pulse (tx_start_port)
   );
 
 endmodule

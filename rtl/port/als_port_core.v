@@ -3,7 +3,9 @@
 // into the core and the event pulse synchronizers. The MACs sit outside
 // and differ only in their pins. The transmit MAC is reset two cycles
 // after it sees a transmit reset request, so that it can end a frame on
-// the wire with an error first.
+// the wire with an error first. The core side counts the headers pushed
+// and the frames that the MAC started, and at the end of a transmit reset
+// reports the frames that were pushed but never started as lost.
 module als_port_core #(
     parameter [63:0] PERIOD = 64'd524288,
     parameter RX_FIFO_ADDR_W = 4,
@@ -23,6 +25,8 @@ module als_port_core #(
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     tb_sample_toggle,
     tb_sample_local,
     tb_sample_offset,
@@ -51,7 +55,8 @@ module als_port_core #(
     tx_read_level,
     tx_read_mark,
     tx_late_port,
-    tx_abort_port
+    tx_abort_port,
+    tx_start_port
 );
 
   `include "als_params.vh"
@@ -74,6 +79,8 @@ module als_port_core #(
   output wire tx_queue_ready;
   input wire [TXB_W-1:0] tx_queue_data;
   output wire tx_queue_flush;
+  output reg tx_queue_lost_valid;
+  output reg [TX_LOST_W-1:0] tx_queue_lost_count;
   input wire tb_sample_toggle;
   input wire [TIME_W-1:0] tb_sample_local;
   input wire [TIME_W-1:0] tb_sample_offset;
@@ -103,23 +110,38 @@ module als_port_core #(
   output wire tx_read_mark;
   input wire tx_late_port;
   input wire tx_abort_port;
+  input wire tx_start_port;
 
-  wire              core_rst_n;
-  wire              tx_rst_n;
-  reg               tx_run_delay;
-  reg               tx_mac_run;
-  wire [TIME_W-1:0] rx_time_cluster;
-  wire              rx_read_mark;
+  wire                    core_rst_n;
+  wire                    tx_rst_n;
+  reg                     tx_run_delay;
+  reg                     tx_mac_run;
+  wire    [   TIME_W-1:0] rx_time_cluster;
+  wire                    rx_read_mark;
 
-  wire              tx_pair_rst_n_in;
-  wire              tx_event_rst_n;
-  wire              core_tx_event_rst_n;
-  wire              rx_pair_rst_n_in;
-  wire              rx_event_rst_n;
-  wire              core_rx_event_rst_n;
+  wire                    tx_pair_rst_n_in;
+  wire                    tx_event_rst_n;
+  wire                    core_tx_event_rst_n;
+  wire                    rx_pair_rst_n_in;
+  wire                    rx_event_rst_n;
+  wire                    core_rx_event_rst_n;
+
+  reg     [TX_LOST_W-1:0] tx_start_count;
+  reg     [TX_LOST_W-1:0] tx_start_gray;
+  wire    [TX_LOST_W-1:0] tx_start_count_next;
+  wire    [TX_LOST_W-1:0] core_start_gray;
+  reg     [TX_LOST_W-1:0] core_start_count;
+  reg     [TX_LOST_W-1:0] core_header_count;
+  wire    [TX_LOST_W-1:0] core_lost_count;
+  wire                    core_header_push;
+  wire                    core_flush_end;
+  reg                     core_flush_previous;
+  wire                    core_reset_request;
+  reg                     core_reset_in_flush;
+  integer                 bit_index;
 
   // Receive stamps use local time only
-  wire              unused_ok = &{1'b0, rx_time_cluster, rx_read_mark};
+  wire                    unused_ok = &{1'b0, rx_time_cluster, rx_read_mark};
 
   // Resets
   als_rst_sync u_core_rst (
@@ -284,6 +306,79 @@ module als_port_core #(
       .dst_rst_n(core_tx_event_rst_n),
       .dst_pulse(tx_abort_pulse)
   );
+
+  // Lost frames
+  // Both counts are cleared only by the pair reset, so they stay in step
+  // through a reset of either side alone. A frame counts as started once
+  // the MAC has its start on the wire; from then on the MAC either ends
+  // it or reports it with tx_abort_pulse. Starts stop while the FIFO is
+  // flushed, and a new frame can start only after the core has pushed it,
+  // so the synchronized start count is settled when the core side's flush
+  // ends.
+  assign tx_start_count_next = tx_start_count + 1'b1;
+
+  always @(posedge tx_clk or negedge tx_event_rst_n) begin
+    if (!tx_event_rst_n) begin
+      tx_start_count <= {TX_LOST_W{1'b0}};
+      tx_start_gray  <= {TX_LOST_W{1'b0}};
+    end else if (tx_start_port) begin
+      tx_start_count <= tx_start_count_next;
+      tx_start_gray  <= tx_start_count_next ^ (tx_start_count_next >> 1);
+    end
+  end
+
+  als_sync_bit #(
+      .WIDTH(TX_LOST_W)
+  ) u_start_sync (
+      .clk  (clk),
+      .rst_n(core_tx_event_rst_n),
+      .d    (tx_start_gray),
+      .q    (core_start_gray)
+  );
+
+  always @(*) begin
+    core_start_count[TX_LOST_W-1] = core_start_gray[TX_LOST_W-1];
+    for (bit_index = TX_LOST_W - 2; bit_index >= 0; bit_index = bit_index - 1) begin
+      core_start_count[bit_index] = core_start_count[bit_index+1] ^ core_start_gray[bit_index];
+    end
+  end
+
+  // A core reset loses the FIFO contents without a count, so the flush
+  // that it causes reports nothing.
+  als_sync_bit u_core_reset_sync (
+      .clk  (clk),
+      .rst_n(core_tx_event_rst_n),
+      .d    (~rst_n),
+      .q    (core_reset_request)
+  );
+
+  assign core_header_push = tx_queue_valid & tx_queue_ready & tx_queue_data[TXB_HDR_BIT];
+  assign core_flush_end   = core_flush_previous & ~tx_queue_flush;
+  assign core_lost_count  = core_header_count - core_start_count;
+
+  always @(posedge clk or negedge core_tx_event_rst_n) begin
+    if (!core_tx_event_rst_n) begin
+      core_header_count   <= {TX_LOST_W{1'b0}};
+      core_flush_previous <= 1'b0;
+      core_reset_in_flush <= 1'b0;
+      tx_queue_lost_valid <= 1'b0;
+      tx_queue_lost_count <= {TX_LOST_W{1'b0}};
+    end else begin
+      core_flush_previous <= tx_queue_flush;
+      tx_queue_lost_valid <= core_flush_end & ~core_reset_in_flush & (core_lost_count != 0);
+      tx_queue_lost_count <= core_lost_count;
+      if (core_flush_end) begin
+        core_header_count <= core_start_count + {{TX_LOST_W - 1{1'b0}}, core_header_push};
+      end else if (core_header_push) begin
+        core_header_count <= core_header_count + 1'b1;
+      end
+      if (core_reset_request) begin
+        core_reset_in_flush <= 1'b1;
+      end else if (core_flush_end) begin
+        core_reset_in_flush <= 1'b0;
+      end
+    end
+  end
 
   als_sync_pulse u_drop_sync (
       .src_clk  (rx_clk),
