@@ -33,6 +33,8 @@ module als_egress (
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     cfg_port_shuffle,
     pcf_win_valid,
     pcf_win_start,
@@ -46,6 +48,7 @@ module als_egress (
   `include "als_frame.vh"
   `include "als_if.vh"
   `include "als_timing_tables.vh"
+  `include "als_port.vh"
 
   input wire clk;
   input wire rst_n;
@@ -77,6 +80,8 @@ module als_egress (
   input wire [ALL_PORTS-1:0] tx_queue_ready;
   output wire [ALL_PORTS*TXB_W-1:0] tx_queue_data;
   input wire [ALL_PORTS-1:0] tx_queue_flush;
+  input wire [ALL_PORTS-1:0] tx_queue_lost_valid;
+  input wire [ALL_PORTS*TX_LOST_W-1:0] tx_queue_lost_count;
   input wire [ALL_PORTS-1:0] cfg_port_shuffle;
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
@@ -244,6 +249,8 @@ module als_egress (
           .tx_queue_ready     (tx_queue_ready[p]),
           .tx_queue_data      (tx_queue_data[p*TXB_W+:TXB_W]),
           .tx_queue_flush     (tx_queue_flush[p]),
+          .tx_queue_lost_valid(tx_queue_lost_valid[p]),
+          .tx_queue_lost_count(tx_queue_lost_count[p*TX_LOST_W+:TX_LOST_W]),
           .rd_req             (rd_req[p]),
           .rd_cell            (rd_cell[p*CELL_W+:CELL_W]),
           .rd_half            (rd_half[p]),

@@ -2,7 +2,10 @@
 // waiting non-TT frame against the protected launch from its projected
 // start on the wire; the frame engine then picks one frame at a time,
 // reads its words through the buffer arbiter into a small word FIFO, and
-// the push side turns header and words into transmit FIFO beats.
+// the push side turns header and words into transmit FIFO beats. Aborts
+// are owed as a count and reported on the counter stream only after it
+// has been quiet for a while, so that a burst of frames lost in a
+// transmit reset does not overrun the register block's event FIFO.
 module als_egress_port #(
     parameter PORT = 0
 ) (
@@ -29,6 +32,8 @@ module als_egress_port #(
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     rd_req,
     rd_cell,
     rd_half,
@@ -51,6 +56,7 @@ module als_egress_port #(
   `include "als_if.vh"
   `include "als_events.vh"
   `include "als_timing_tables.vh"
+  `include "als_port.vh"
 
   input wire clk;
   input wire rst_n;
@@ -76,6 +82,8 @@ module als_egress_port #(
   input wire tx_queue_ready;
   output wire [TXB_W-1:0] tx_queue_data;
   input wire tx_queue_flush;
+  input wire tx_queue_lost_valid;
+  input wire [TX_LOST_W-1:0] tx_queue_lost_count;
   output wire rd_req;
   output wire [CELL_W-1:0] rd_cell;
   output wire rd_half;
@@ -521,6 +529,40 @@ module als_egress_port #(
     end
   end
 
+  // Counter events
+  reg push_ok;
+
+  always @* begin
+    push_ok = 1'b0;
+    if (word_fifo_nonempty && (push_now || push_discard) && !push_header) begin
+      if (push_last && !push_discard && !push_cut) begin
+        push_ok = 1'b1;
+      end
+    end
+  end
+
+  wire header_dropped = word_fifo_nonempty && push_discard && push_header;
+  wire [TX_ABORT_OWED_W-1:0] abort_added =
+      {{(TX_ABORT_OWED_W - TX_LOST_W) {1'b0}}, tx_queue_lost_valid ? tx_queue_lost_count : {TX_LOST_W{1'b0}}} +
+      {{(TX_ABORT_OWED_W - 1) {1'b0}}, flush_drop || header_dropped};
+  reg [TX_ABORT_OWED_W-1:0] abort_owed;
+  reg [TX_ABORT_QUIET_W-1:0] event_quiet;
+  wire abort_report = abort_owed != 0 && event_quiet == TX_ABORT_QUIET && !push_ok;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      abort_owed  <= {TX_ABORT_OWED_W{1'b0}};
+      event_quiet <= {TX_ABORT_QUIET_W{1'b0}};
+    end else begin
+      abort_owed <= abort_owed + abort_added - {{(TX_ABORT_OWED_W - 1) {1'b0}}, abort_report};
+      if (push_ok || abort_report) begin
+        event_quiet <= {TX_ABORT_QUIET_W{1'b0}};
+      end else if (event_quiet != TX_ABORT_QUIET) begin
+        event_quiet <= event_quiet + 1'b1;
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       push_beat   <= 2'd0;
@@ -530,10 +572,11 @@ module als_egress_port #(
       counter_event_valid <= 1'b0;
       counter_event_data  <= {CEV_W{1'b0}};
     end else begin
-      counter_event_valid <= 1'b0;
-      if (flush_drop) begin
-        counter_event_valid <= 1'b1;
-        counter_event_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
+      counter_event_valid <= push_ok || abort_report;
+      if (push_ok) begin
+        counter_event_data <= {5'd0, (IS_HOST ? push_length : wire_length), PORT_INDEX, CEV_TX_OK};
+      end else if (abort_report) begin
+        counter_event_data <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
       end
       if (word_fifo_nonempty && (push_now || push_discard)) begin
         if (push_header) begin
@@ -541,21 +584,11 @@ module als_egress_port #(
           push_left <= push_word[64+:LEN_W];
           push_beat <= 2'd0;
           push_cut <= push_discard;
-          if (push_discard) begin
-            counter_event_valid <= 1'b1;
-            counter_event_data  <= {16'd0, PORT_INDEX, CEV_TX_ABORT};
-          end
         end else begin
           push_left <= push_left - BEAT_BYTES;
           push_beat <= (push_last) ? 2'd0 : push_beat + 1'b1;
           if (push_discard) begin
             push_cut <= 1'b1;
-          end
-          if (push_last && !push_discard && !push_cut) begin
-            counter_event_valid <= 1'b1;
-            counter_event_data <= {
-              5'd0, (IS_HOST ? push_length : wire_length), PORT_INDEX, CEV_TX_OK
-            };
           end
         end
       end

@@ -64,6 +64,8 @@ module als_timing (
     tx_queue_ready,
     tx_queue_data,
     tx_queue_flush,
+    tx_queue_lost_valid,
+    tx_queue_lost_count,
     cfg_port_shuffle,
     pcf_win_valid,
     pcf_win_start,
@@ -87,6 +89,7 @@ module als_timing (
   `include "als_frame.vh"
   `include "als_if.vh"
   `include "als_timing_tables.vh"
+  `include "als_port.vh"
 
   input wire clk;
   input wire rst_n;
@@ -151,6 +154,8 @@ module als_timing (
   input wire [10:0] tx_queue_ready;
   output wire [11*TXB_W-1:0] tx_queue_data;
   input wire [10:0] tx_queue_flush;
+  input wire [10:0] tx_queue_lost_valid;
+  input wire [11*TX_LOST_W-1:0] tx_queue_lost_count;
   input wire [10:0] cfg_port_shuffle;
   input wire pcf_win_valid;
   input wire [TIME_W-1:0] pcf_win_start;
@@ -330,6 +335,8 @@ module als_timing (
       .tx_queue_ready      (tx_queue_ready),
       .tx_queue_data       (tx_queue_data),
       .tx_queue_flush      (tx_queue_flush),
+      .tx_queue_lost_valid (tx_queue_lost_valid),
+      .tx_queue_lost_count (tx_queue_lost_count),
       .cfg_port_shuffle    (cfg_port_shuffle),
       .pcf_win_valid       (pcf_win_valid),
       .pcf_win_start       (pcf_win_start),
