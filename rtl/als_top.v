@@ -150,6 +150,7 @@ module als_top (
   `include "als_params.vh"
   `include "als_frame.vh"
   `include "als_if.vh"
+  `include "als_port.vh"
 
   localparam CEV_STREAMS = 27;
   localparam EEV_STREAMS = 3;
@@ -277,6 +278,8 @@ module als_top (
   wire [ALL_PORTS-1:0] tx_queue_ready;
   wire [ALL_PORTS*TXB_W-1:0] tx_queue_data;
   wire [ALL_PORTS-1:0] tx_queue_flush;
+  wire [ALL_PORTS-1:0] tx_lost_valid;
+  wire [ALL_PORTS*TX_LOST_W-1:0] tx_lost_count;
   wire [NET_PORTS-1:0] tx_late_pulse;
   wire [NET_PORTS-1:0] tx_abort_pulse;
   wire [NET_PORTS-1:0] port_rx_drop_pulse;
@@ -507,6 +510,8 @@ module als_top (
           .tx_queue_ready       (tx_queue_ready[port_index]),
           .tx_queue_data        (tx_queue_data[port_index*TXB_W+:TXB_W]),
           .tx_queue_flush       (tx_queue_flush[port_index]),
+          .tx_queue_lost_valid  (tx_lost_valid[port_index]),
+          .tx_queue_lost_count  (tx_lost_count[port_index*TX_LOST_W+:TX_LOST_W]),
           .tb_sample_toggle     (tb_sample_toggle),
           .tb_sample_local      (tb_sample_local),
           .tb_sample_offset     (tb_sample_offset),
@@ -542,6 +547,8 @@ module als_top (
           .tx_queue_ready       (tx_queue_ready[FIRST_XGMII_PORT+port_index]),
           .tx_queue_data        (tx_queue_data[(FIRST_XGMII_PORT+port_index)*TXB_W+:TXB_W]),
           .tx_queue_flush       (tx_queue_flush[FIRST_XGMII_PORT+port_index]),
+          .tx_queue_lost_valid  (tx_lost_valid[FIRST_XGMII_PORT+port_index]),
+          .tx_queue_lost_count  (tx_lost_count[(FIRST_XGMII_PORT+port_index)*TX_LOST_W+:TX_LOST_W]),
           .tb_sample_toggle     (tb_sample_toggle),
           .tb_sample_local      (tb_sample_local),
           .tb_sample_offset     (tb_sample_offset),
@@ -558,6 +565,8 @@ module als_top (
   // The host port has no FIFO reset of its own
   assign rx_queue_flush[HOST_PORT] = 1'b0;
   assign tx_queue_flush[HOST_PORT] = 1'b0;
+  assign tx_lost_valid[HOST_PORT] = 1'b0;
+  assign tx_lost_count[HOST_PORT*TX_LOST_W+:TX_LOST_W] = {TX_LOST_W{1'b0}};
 
   als_host u_host (
       .clk                (clk),
@@ -795,6 +804,8 @@ module als_top (
       .tx_queue_ready            (tx_queue_ready),
       .tx_queue_data             (tx_queue_data),
       .tx_queue_flush            (tx_queue_flush),
+      .tx_queue_lost_valid       (tx_lost_valid),
+      .tx_queue_lost_count       (tx_lost_count),
       .cfg_port_shuffle          (cfg_port_shuffle),
       .pcf_win_valid             (pcf_win_valid),
       .pcf_win_start             (pcf_win_start),
