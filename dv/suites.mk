@@ -29,7 +29,8 @@ test-cls:
 	  --source dv/checkers/als_cls_cover.sv --build $(BUILD)/$(SIM)/cls
 
 TIMING_CHECKERS = $(foreach c,tbase sched egress timing,--source dv/checkers/als_$(c)_checker.sv) \
-  --source dv/checkers/als_sched_cover.sv --source dv/checkers/als_egress_port_cover.sv
+  --source dv/checkers/als_sched_cover.sv --source dv/checkers/als_egress_port_cover.sv \
+  --source dv/checkers/als_egress_port_checker.sv
 
 TEST_SUITES += test-sched
 test-sched:
@@ -55,7 +56,7 @@ test-egress-cases $(test-egress-cases.parts):
 	  --pythonpath dv/unit/egress -f $(RTL)/timing/timing.f $(TIMING_CHECKERS) \
 	  --build $(BUILD)/$(SIM)/egress_cases$(PART)
 
-PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time,--source dv/checkers/als_$(c)_checker.sv) \
+PORT_CHECKERS = $(foreach c,afifo mac_rx mac_tx port_time port_core,--source dv/checkers/als_$(c)_checker.sv) \
   --source dv/checkers/als_port_1g_cover.sv --source dv/checkers/als_port_10g_cover.sv \
   --source dv/checkers/als_port_cover.sv
 
