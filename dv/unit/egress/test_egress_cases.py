@@ -123,6 +123,57 @@ async def test_transmit_reset_holds_frames(dut):
 
 
 @cocotb.test()
+async def test_transmit_reset_lost_frames(dut):
+    """Frames that the port block reports lost at the end of a transmit reset
+    are counted as aborts one by one, each after 16 cycles without an event
+    on the port's counter stream, together with a launch request dropped in
+    the reset; a second report during traffic is counted between the TX_OK
+    events, which keep their values. Port 8 is a 10G port."""
+    tb = CaseTb(dut, 100000)
+    await tb.start()
+    port = 8
+    dut.tx_queue_flush.value = 1 << port
+    head, _ = tb.add_frame(90, 7)
+    tb.inject_tt(port, tb.now + 5000, qe_word(head, 90))
+    await ClockCycles(dut.clk, 20)
+
+    # end of the reset: five frames lost in the FIFO
+    await FallingEdge(dut.clk)
+    dut.tx_queue_flush.value = 0
+    dut.tx_queue_lost_valid.value = 1 << port
+    dut.tx_queue_lost_count.value = 5 << (6 * port)
+    await FallingEdge(dut.clk)
+    dut.tx_queue_lost_valid.value = 0
+    dut.tx_queue_lost_count.value = 0
+    await ClockCycles(dut.clk, 200)
+    assert len(tb.counted(port, tm.CEV_TX_ABORT)) == 6
+
+    # a report while frames leave
+    lengths = [64, 200, 60, 1000, 64, 300]
+    for n, length in enumerate(lengths):
+        tb.queue(port, BE, length, 20 + n)
+    await ClockCycles(dut.clk, 30)
+    await FallingEdge(dut.clk)
+    dut.tx_queue_lost_valid.value = 1 << port
+    dut.tx_queue_lost_count.value = 3 << (6 * port)
+    await FallingEdge(dut.clk)
+    dut.tx_queue_lost_valid.value = 0
+    dut.tx_queue_lost_count.value = 0
+    await ClockCycles(dut.clk, 2000)
+    assert len(tb.counted(port, tm.CEV_TX_ABORT)) == 9
+    assert [ev["value"] for ev in tb.counted(port, tm.CEV_TX_OK)] == \
+        [tm.tx_ok_value(length, port) for length in lengths]
+    cycles = [cycle for cycle, p, _ in tb.counters if p == port]
+    codes = [ev["code"] for _, p, ev in tb.counters if p == port]
+    for n in range(1, len(cycles)):
+        if codes[n] == tm.CEV_TX_ABORT:
+            assert cycles[n] - cycles[n - 1] >= 16, f"abort {cycles[n] - cycles[n - 1]} cycles after an event"
+    assert codes.index(tm.CEV_TX_OK) < len(codes) - 1 - codes[::-1].index(tm.CEV_TX_ABORT), \
+        "no abort of the second report came between the TX_OK events"
+    assert not any(tb.counted(p, tm.CEV_TX_ABORT) for p in range(11) if p != port)
+
+
+@cocotb.test()
 async def test_timely_block_window(dut):
     """Port 5 in timely-block mode and listed in pcf_win_ports keeps best-effort,
     race and RC frames out of the PCF dispatch window while a PCF inside the

@@ -32,6 +32,8 @@ module tb_port;
   wire g_txq_ready;
   logic [68:0] g_txq_data = '0;
   wire g_txq_flush;
+  wire g_tx_lost_valid;
+  wire [5:0] g_tx_lost_count;
   wire g_tx_late_pulse;
   wire g_tx_abort_pulse;
   wire g_rx_drop_pulse;
@@ -44,6 +46,8 @@ module tb_port;
   wire x_txq_ready;
   logic [68:0] x_txq_data = '0;
   wire x_txq_flush;
+  wire x_tx_lost_valid;
+  wire [5:0] x_tx_lost_count;
   wire x_tx_late_pulse;
   wire x_tx_abort_pulse;
   wire x_rx_drop_pulse;
@@ -67,6 +71,8 @@ module tb_port;
   logic [31:0] x_late_count = '0;
   logic [31:0] x_abort_count = '0;
   logic [31:0] g_drop_count = '0;
+  logic [31:0] g_lost_count = '0;
+  logic [31:0] x_lost_count = '0;
   logic [31:0] x_drop_count = '0;
   wire          x_rx_start = (xgmii_rxc[0] && xgmii_rxd[7:0] == 8'hFB) || (xgmii_rxc[4] && xgmii_rxd[39:32] == 8'hFB);
   wire x_tx_start = xgmii_txc[0] && xgmii_txd[7:0] == 8'hFB;
@@ -95,6 +101,8 @@ module tb_port;
     if (x_tx_late_pulse) x_late_count <= x_late_count + 1;
     if (x_tx_abort_pulse) x_abort_count <= x_abort_count + 1;
     if (g_rx_drop_pulse) g_drop_count <= g_drop_count + 1;
+    if (g_tx_lost_valid) g_lost_count <= g_lost_count + g_tx_lost_count;
+    if (x_tx_lost_valid) x_lost_count <= x_lost_count + x_tx_lost_count;
     if (x_rx_drop_pulse) x_drop_count <= x_drop_count + 1;
   end
 
@@ -121,6 +129,8 @@ module tb_port;
       .tx_queue_ready         (g_txq_ready),
       .tx_queue_data          (g_txq_data),
       .tx_queue_flush         (g_txq_flush),
+      .tx_queue_lost_valid    (g_tx_lost_valid),
+      .tx_queue_lost_count    (g_tx_lost_count),
       .tb_sample_toggle     (tb_sample_toggle),
       .tb_sample_local      (tb_sample_local),
       .tb_sample_offset     (tb_sample_offset),
@@ -153,6 +163,8 @@ module tb_port;
       .tx_queue_ready         (x_txq_ready),
       .tx_queue_data          (x_txq_data),
       .tx_queue_flush         (x_txq_flush),
+      .tx_queue_lost_valid    (x_tx_lost_valid),
+      .tx_queue_lost_count    (x_tx_lost_count),
       .tb_sample_toggle     (tb_sample_toggle),
       .tb_sample_local      (tb_sample_local),
       .tb_sample_offset     (tb_sample_offset),

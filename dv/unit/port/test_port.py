@@ -664,6 +664,130 @@ async def test_reset_tx(dut):
             await Timer(20, "us")
 
 
+async def push_as_egress(env, prefix, frames, pushed, ends):
+    """Push frames as egress does: a frame that meets the flush is given up
+    and its remaining beats are never pushed, and pushing goes on with the
+    next frame once the flush ends. The index of every frame whose header
+    beat, or end beat, the FIFO took goes to pushed, or ends."""
+    dut = env.dut
+    valid = getattr(dut, prefix + "_txq_valid")
+    data = getattr(dut, prefix + "_txq_data")
+    ready = getattr(dut, prefix + "_txq_ready")
+    flush = getattr(dut, prefix + "_txq_flush")
+    for index, beats in enumerate(frames):
+        for n, beat in enumerate(beats):
+            await FallingEdge(dut.clk)
+            valid.value = 1
+            data.value = beat
+            while not int(ready.value) and not int(flush.value):
+                await FallingEdge(dut.clk)
+            if int(flush.value):
+                valid.value = 0
+                while int(flush.value):
+                    await FallingEdge(dut.clk)
+                break
+            # taken at the next rising edge
+            if n == 0:
+                pushed.append(index)
+            if n == len(beats) - 1:
+                ends.append(index)
+    await FallingEdge(dut.clk)
+    valid.value = 0
+
+
+async def watch_wire_starts(dut, prefix, times):
+    if prefix == "g":
+        await watch_starts(dut, dut.gmii_tx_en, times)
+    else:
+        await watch_xgmii_starts(dut, times)
+
+
+async def tx_reset_trial(env, prefix, lengths, start_index, delay_ns, hold, seed):
+    """Reset the transmit domain delay_ns after frame start_index starts on
+    the wire, for hold port cycles, and compare the abort pulses plus the
+    lost counts with the frames that never left whole. Returns the frames
+    whose end beat was pushed but that never started on the wire, and the
+    mismatch if there is one."""
+    dut = env.dut
+    sink = env.g_sink if prefix == "g" else env.x_sink
+    tx_clk = getattr(dut, prefix + "_tx_clk")
+    tx_rst = getattr(dut, prefix + "_tx_rst_n")
+    aborts = getattr(dut, prefix + "_abort_count")
+    lost = getattr(dut, prefix + "_lost_count")
+    frames = [ether(length, seed * 16 + n) for n, length in enumerate(lengths)]
+    beats = [pm.tx_beats(stored, 0) for stored in frames]
+    aborts_before, lost_before = int(aborts.value), int(lost.value)
+    pushed, ends, starts = [], [], []
+    watcher = cocotb.start_soon(watch_wire_starts(dut, prefix, starts))
+    sender = cocotb.start_soon(push_as_egress(env, prefix, beats, pushed, ends))
+    while len(starts) <= start_index:
+        await RisingEdge(tx_clk)
+    await Timer(delay_ns, "ns")
+    tx_rst.value = 0
+    for _ in range(hold):
+        await RisingEdge(tx_clk)
+    tx_rst.value = 1
+    await sender
+    # the last frames leave, and every count reaches the core
+    byte_ns = 8 if prefix == "g" else 0.8
+    await Timer(int(sum(length + 24 for length in lengths) * byte_ns) + 3000, "ns")
+    watcher.cancel()
+    received = []
+    while not sink.empty():
+        received.append(sink.recv_nowait())
+    whole = 0
+    for frame in received:
+        body = frame_body(frame)
+        error = any(frame.error) if prefix == "g" and frame.error else False
+        if prefix == "x":
+            error = 1 in (frame.ctrl or [])
+        if not error and any(body == wire(frames[n]) for n in pushed):
+            whole += 1
+    never_left = len(pushed) - whole
+    counted = (int(aborts.value) - aborts_before) + (int(lost.value) - lost_before)
+    waiting = len(ends) - len(starts)
+    dut._log.warning(
+        "%s transmit reset: %d pushed, %d left whole, %d started, %d ends pushed, %d abort pulses, %d lost",
+        prefix, len(pushed), whole, len(starts), len(ends), int(aborts.value) - aborts_before,
+        int(lost.value) - lost_before)
+    if counted != never_left:
+        return waiting, f"{prefix}: {counted} aborts counted for {never_left} frames that never left"
+    return waiting, None
+
+
+@cocotb.test(timeout_time=900, timeout_unit="us")
+async def test_reset_tx_frames_waiting(dut):
+    """Transmit resets while one frame is on the wire and whole frames wait
+    behind it in the transmit FIFO: the abort pulses and the lost counts of
+    the port block add up to the frames whose header was pushed and that
+    never left whole. Each port first gets a reset timed near the end of a
+    long frame, so that whole short frames wait behind its tail, then
+    resets 60 to 100 core cycles after a frame of 300 to 1,000 bytes
+    starts, held for 5 to 100 port cycles."""
+    env = Env(dut)
+    await env.setup()
+    rng = random.Random(41)
+    mismatches = []
+    for prefix in ("x", "g"):
+        beat_ns = 64 if prefix == "g" else 6.4
+        # tail of a 300-byte frame, then minimum frames
+        long = 300 if prefix == "g" else 1000
+        waiting, mismatch = await tx_reset_trial(env, prefix, [long, 60, 60, 60, 60, 100], 0,
+                                                 int((long // 8 - 5) * beat_ns), 20, 1)
+        assert waiting >= 1, f"{prefix}: no whole frame waited in the FIFO at the reset"
+        mismatches += [mismatch] if mismatch else []
+        await Timer(5, "us")
+        for trial in range(4 if prefix == "x" else 2):
+            lengths = [rng.randrange(300, 1001) for _ in range(6)]
+            start_index = rng.randrange(0, 3)
+            delay_ns = int(rng.randrange(60, 101) * CORE_PS / 1000)
+            _, mismatch = await tx_reset_trial(env, prefix, lengths, start_index, delay_ns,
+                                               rng.randrange(5, 101), 2 + trial)
+            mismatches += [mismatch] if mismatch else []
+            await Timer(5, "us")
+    assert not mismatches, "; ".join(mismatches)
+
+
 def padded_wire(stored):
     """Independent expectation for a short frame: zero bytes up to 60,
     then the CRC-32 of the padded bytes, least significant byte first."""
