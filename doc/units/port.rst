@@ -11,7 +11,8 @@ The port's own constants are in ``rtl/include/als_port.vh``.
 
 Both blocks are built the same way. ``als_port_core`` holds everything
 that crosses a clock domain (reset synchronizers, the two port time
-copies, the FIFOs and the event pulse synchronizers), and the block adds
+copies, the FIFOs, the event pulse synchronizers and the count of frames
+started), and the block adds
 only its two MACs and pins. Every domain's reset passes through its own
 reset synchronizer there, so the block can take raw resets.
 
@@ -307,8 +308,66 @@ been released. The pulse toggle is cleared only by a reset of both the
 core and the transmit domain, so the core reset alone does not lose it.
 For a transmit reset, the synchronized reset request reaches the MAC two
 port cycles before the MAC's own reset does. The MAC uses those cycles to
-put the error code on the wire and raise the pulse at once. A frame that
-is only partly in the FIFO when a flush starts is lost without a report.
+put the error code on the wire and raise the pulse at once. The frames
+behind the one on the wire are reported as lost at the end of a transmit
+reset (next section). A core reset loses them without a report.
+
+Frames lost in a transmit reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transmit reset also loses every frame whose header beat the core has
+pushed and that the MAC has not started: frames whole or partly in the
+FIFO, and a frame held at the MAC for its launch time. The port block
+counts them on the core side and hands the number to egress, which counts
+one TX_ABORT for each.
+
+The core side counts the header beats it pushes. The transmit side counts
+the frames that the MAC starts and sends the count into the core in gray
+code through a synchronizer. A frame counts as started once its first
+preamble byte (GMII) or its start character (XGMII) is on the pins, and
+from then on the MAC either sends it whole or reports it with
+``tx_abort_pulse``. On XGMII the count is taken when the line stage drives
+the start word, one cycle after the frame stage decides the start, so a
+start that the reset request overtakes in that cycle leaves the wire idle
+and counts as lost. Both counts are kept modulo 64 (``TX_LOST_W`` bits),
+more than the frames a 10G FIFO can hold, and only the pair reset clears
+them, so they stay in step through a reset of either domain alone.
+
+When ``tx_queue_flush`` falls, the difference of the two counts is the
+number of frames lost. The block raises ``tx_queue_lost_valid`` for one
+core cycle with that number in ``tx_queue_lost_count`` (never zero) and
+takes the start count as its new header count. The start count has
+settled by then, because the MAC starts nothing while the FIFO is flushed
+and a frame can start only after the core has pushed it. A flush caused by
+a core reset reports nothing, since a core reset counts only the frame cut
+on the wire.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - direction
+     - meaning
+   * - ``tx_queue_lost_valid``
+     - to egress, core clock
+     - one cycle, in the cycle after ``tx_queue_flush`` falls at the end
+       of a transmit reset that lost frames
+   * - ``tx_queue_lost_count``
+     - to egress, core clock
+     - frames lost, valid with ``tx_queue_lost_valid``: at least 1, and
+       at most 18 on a 10G port and 10 on a 1G port (two beats a frame,
+       the read register and the frame held at the MAC), which the bound
+       checker asserts
+
+For example, a 10G port that sends a 1,000-byte frame followed by
+60-byte frames, reset six beats before the end of the long frame, cuts the
+long frame on the wire (one abort pulse) and loses the four frames behind
+it, three of them whole in the FIFO (``tx_queue_lost_count`` 4).
+``test_reset_tx_frames_waiting`` (``make test-port``) makes such a reset on
+both ports and then resets 60 to 100 core cycles after a frame of 300 to
+1,000 bytes starts, held for 5 to 100 port cycles. It counts the header
+beats it pushes and the frames that leave whole, and expects the abort
+pulses and lost counts together to equal the difference.
 
 Port time
 ---------
@@ -376,7 +435,9 @@ handshake steps and was not measured.
      - unaffected
      - the frame on the wire ends with the error code and is reported by
        ``tx_abort_pulse``, and the beats in the transmit FIFO are lost.
-       Egress sees ``tx_queue_flush`` and pushes nothing.
+       Egress sees ``tx_queue_flush`` and pushes nothing. The frames pushed
+       and not started are reported on ``tx_queue_lost_count`` when the
+       flush ends.
    * - core
      - the MAC drops the frame in progress and every frame that starts
        before the FIFO runs again

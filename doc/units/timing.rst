@@ -524,13 +524,19 @@ Transmit reset
 
 While ``tx_queue_flush`` of a port is high, egress pushes nothing to it and
 picks nothing from its queues, so queued frames are held. A frame that
-had been picked and has pushed no beat yet is dropped: its reads
-finish, its reference is returned and ``CEV_TX_ABORT`` is counted. A
-frame with beats already pushed is cut by the FIFO reset and counted by
-the port block; egress stops pushing it and returns its reference in the
-same way. TT launch requests for the port are taken and dropped the same
-way, each counted with ``CEV_TX_ABORT``, because their launch times pass
-while the port is down.
+had been picked and has pushed no beat yet is dropped. Its reads finish,
+its reference is returned and it owes one abort. TT launch requests for
+the port are taken and dropped the same way, each owing an abort, because
+their launch times pass while the port is down.
+
+A frame whose header beat was pushed belongs to the port block. Egress
+stops pushing it and returns its reference as above, and the port block
+reports it: with ``tx_abort_pulse`` when the reset cut it on the wire, or
+in ``tx_queue_lost_count`` when the flush ends, together with every other
+frame that it had taken and not started (port blocks page, Frames lost in
+a transmit reset). Each frame in that count owes one abort too. A frame
+that had already counted TX_OK keeps it and is counted as an abort as
+well.
 
 Host port
 ~~~~~~~~~
@@ -547,8 +553,29 @@ Egress has one counter stream per port (``counter_event_*`` slice ``p``). It sen
 ``CEV_TX_OK`` (index ``p``, value the frame's bytes as they leave: the
 stored length padded to 60, plus 4, on network ports and the stored length
 on the host port) in the
-cycle the last beat is pushed, and ``CEV_TX_ABORT`` (index ``p``) for
-each drop described above.
+cycle the last beat is pushed, and ``CEV_TX_ABORT`` (index ``p``) once for
+each abort owed.
+
+Aborts are kept as a count of up to 127 (``TX_ABORT_OWED_W`` bits), and
+one is sent only in a cycle without TX_OK after 16 cycles in which the
+stream sent nothing (``TX_ABORT_QUIET``). The register block gives each
+port stream a 2-entry event FIFO, sized on its page for one event every
+8 cycles, and serves a waiting entry within 6 cycles. After 16 quiet
+cycles that FIFO is empty, so an abort and a TX_OK right after it both
+fit, and the TX_OK events that follow keep their own spacing. A TX_OK is
+never delayed.
+
+A burst of aborts is therefore sent one every 16 cycles while no frame
+ends. The port block reports lost frames in the cycle after the flush
+ends, the first abort follows about three cycles later when the stream was
+quiet, and five frames lost in one reset are all sent within about 70
+cycles (195 ns) of the end of the flush, later when TX_OK events of the
+frames sent after the reset come in between. The flush ends when the FIFO
+runs again after the release (port blocks page, Resets).
+``test_transmit_reset_lost_frames`` (``make test-egress-cases``) reports
+five lost frames on a 10G port with a dropped launch request, then three
+while frames leave, and checks the count, the TX_OK values and the 16
+quiet cycles ahead of every abort.
 
 Synthesis
 ---------
