@@ -702,16 +702,17 @@ async def watch_wire_starts(dut, prefix, times):
         await watch_xgmii_starts(dut, times)
 
 
-async def tx_reset_trial(env, prefix, lengths, start_index, delay_ns, hold, seed):
+async def tx_reset_trial(env, prefix, lengths, start_index, delay_ns, hold, seed, core=False):
     """Reset the transmit domain delay_ns after frame start_index starts on
     the wire, for hold port cycles, and compare the abort pulses plus the
-    lost counts with the frames that never left whole. Returns the frames
-    whose end beat was pushed but that never started on the wire, and the
-    mismatch if there is one."""
+    lost counts with the frames that never left whole. With core set the
+    core is reset instead, which counts only the frame cut on the wire.
+    Returns the frames whose end beat was pushed but that never started on
+    the wire, and the mismatch if there is one."""
     dut = env.dut
     sink = env.g_sink if prefix == "g" else env.x_sink
     tx_clk = getattr(dut, prefix + "_tx_clk")
-    tx_rst = getattr(dut, prefix + "_tx_rst_n")
+    tx_rst = dut.rst_n if core else getattr(dut, prefix + "_tx_rst_n")
     aborts = getattr(dut, prefix + "_abort_count")
     lost = getattr(dut, prefix + "_lost_count")
     frames = [ether(length, seed * 16 + n) for n, length in enumerate(lengths)]
@@ -746,9 +747,11 @@ async def tx_reset_trial(env, prefix, lengths, start_index, delay_ns, hold, seed
     never_left = len(pushed) - whole
     counted = (int(aborts.value) - aborts_before) + (int(lost.value) - lost_before)
     waiting = len(ends) - len(starts)
+    if core:
+        never_left = len(starts) - whole
     dut._log.warning(
-        "%s transmit reset: %d pushed, %d left whole, %d started, %d ends pushed, %d abort pulses, %d lost",
-        prefix, len(pushed), whole, len(starts), len(ends), int(aborts.value) - aborts_before,
+        "%s %s reset: %d pushed, %d left whole, %d started, %d ends pushed, %d abort pulses, %d lost",
+        prefix, "core" if core else "transmit", len(pushed), whole, len(starts), len(ends), int(aborts.value) - aborts_before,
         int(lost.value) - lost_before)
     if counted != never_left:
         return waiting, f"{prefix}: {counted} aborts counted for {never_left} frames that never left"
@@ -763,7 +766,9 @@ async def test_reset_tx_frames_waiting(dut):
     never left whole. Each port first gets a reset timed near the end of a
     long frame, so that whole short frames wait behind its tail, then
     resets 60 to 100 core cycles after a frame of 300 to 1,000 bytes
-    starts, held for 5 to 100 port cycles."""
+    starts, held for 5 to 100 port cycles. A core reset near the end of a
+    long frame then counts only the frame cut on the wire. The next frame
+    is pushed in the first cycle in which the FIFO takes it."""
     env = Env(dut)
     await env.setup()
     rng = random.Random(41)
@@ -785,6 +790,12 @@ async def test_reset_tx_frames_waiting(dut):
                                                rng.randrange(5, 101), 2 + trial)
             mismatches += [mismatch] if mismatch else []
             await Timer(5, "us")
+        # a core reset at the same point counts the cut frame alone
+        waiting, mismatch = await tx_reset_trial(env, prefix, [long, 60, 60, 60, 60, 100], 0,
+                                                 int((long // 8 - 5) * beat_ns), 20, 9, core=True)
+        assert waiting >= 1, f"{prefix}: no whole frame waited in the FIFO at the core reset"
+        mismatches += [mismatch] if mismatch else []
+        await Timer(5, "us")
     assert not mismatches, "; ".join(mismatches)
 
 
