@@ -310,7 +310,7 @@ module als_port_core #(
   // Lost frames
   // Both counts are cleared only by the pair reset, so they stay in step
   // through a reset of either side alone. A frame counts as started once
-  // the MAC has its start on the wire; from then on the MAC either ends
+  // the MAC has its start on the wire, and from then on the MAC either ends
   // it or reports it with tx_abort_pulse. Starts stop while the FIFO is
   // flushed, and a new frame can start only after the core has pushed it,
   // so the synchronized start count is settled when the core side's flush
