@@ -78,6 +78,8 @@ in place of the GMII pins.
    output rx_queue_flush,                          // level: FIFO reset from either side
    input  tx_queue_valid, output tx_queue_ready, input [TXB_W-1:0] tx_queue_data,
    output tx_queue_flush,
+   output tx_queue_lost_valid,                // end of a transmit flush
+   output [TX_LOST_W-1:0] tx_queue_lost_count, // frames pushed and never started
    input  tb_sample_toggle,
    input  [TIME_W-1:0] tb_sample_local, tb_sample_offset, tb_sample_offset_next, tb_sample_offset_eff,
    input  [RATE_W-1:0] tb_sample_rate,
@@ -88,7 +90,11 @@ in place of the GMII pins.
 ``rx_queue_flush`` and ``tx_queue_flush`` are high in the core domain from the
 moment either side's reset reaches the FIFO until both halves are empty
 and running again. While ``rx_queue_flush`` is high the ingress drops the frame
-in progress. While ``tx_queue_flush`` is high egress pushes nothing.
+in progress. While ``tx_queue_flush`` is high egress pushes nothing. In
+the cycle after a flush of a transmit reset ends, ``tx_queue_lost_valid``
+gives the number of frames whose header beat was pushed and whose start
+never reached the pins, so egress can count them TX_ABORT. A flush of a
+core reset reports nothing.
 
 Buffer system
 -------------
@@ -238,6 +244,7 @@ Timing and egress
    output egress_release_valid, input egress_release_ready, output [REL_W-1:0] egress_release_data,
    output [10:0] tx_queue_valid, input [10:0] tx_queue_ready, output [11*TXB_W-1:0] tx_queue_data,
    input  [10:0] tx_queue_flush,
+   input  [10:0] tx_queue_lost_valid, input [11*TX_LOST_W-1:0] tx_queue_lost_count,  // host bit tied off
    input  [10:0] cfg_port_shuffle,
    input  pcf_win_valid, input [TIME_W-1:0] pcf_win_start, pcf_win_end,
    input  [9:0] pcf_win_ports,

@@ -35,6 +35,7 @@ class SchedTb:
                      "schedule_event_ready", "event_done_valid", "event_done_port", "launch_request_valid", "launch_request_data",
                      "queue_nonempty", "queue_head", "rd_gnt", "rd_valid", "rd_port", "rd_resp_half",
                      "rd_data", "rd_next", "egress_release_ready", "tx_queue_ready", "tx_queue_flush",
+                     "tx_queue_lost_valid", "tx_queue_lost_count",
                      "cfg_port_shuffle", "pcf_win_valid", "pcf_win_start", "pcf_win_end",
                      "cfg_tb_corr_offset", "pcf_win_ports", "sync_corr_valid",
                      "sync_corr_offset", "sync_rate_adj", "sync_load_valid", "sync_load_offset",
