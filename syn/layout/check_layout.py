@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
-"""Layout report check: unrouted nets, router DRC, slack at both corners."""
+"""Layout report check: unrouted nets, router DRC, port delays, and slack,
+recovery and removal at both corners."""
 import argparse
 import re
 import sys
@@ -7,6 +8,14 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
+ENDPOINT = re.compile(r"^Endpoint: \S+ \((\w+) check against")
+CHECKS = ("recovery", "removal")
+
+# Reset inputs of each unit, each released by the clock of its own domain
+RESETS = {
+    "als_port_1g": ("rst_n", "gmii_rx_rst_n", "gmii_tx_rst_n"),
+    "als_port_10g": ("rst_n", "xgmii_rx_rst_n", "xgmii_tx_rst_n"),
+}
 
 
 def worst_slack(path):
@@ -16,6 +25,21 @@ def worst_slack(path):
         if match:
             slacks.append(float(match.group(1)))
     return min(slacks) if slacks else None
+
+
+def checked_paths(path):
+    """Check kind and slack of every path in a report_checks report."""
+    paths = []
+    kind = None
+    for line in path.read_text().splitlines():
+        match = ENDPOINT.match(line)
+        if match:
+            kind = match.group(1)
+        match = SLACK.match(line)
+        if match:
+            paths.append((kind, float(match.group(1))))
+            kind = None
+    return paths
 
 
 def drc_count(path):
@@ -70,6 +94,52 @@ def main():
                 figures[f"{corner}_crossing_{launch}_{capture}"] = slack
                 if slack < 0:
                     faults.append(f"{corner} crossing {launch} to {capture} slack {slack:.1f} ps")
+
+    # Recovery and removal at each corner, over every asynchronous pin and
+    # from each reset input; a report without its check means the reset is
+    # not timed
+    path = args.reports / "6_resets.txt"
+    resets = RESETS.get(args.unit, ("rst_n",))
+    if not path.is_file():
+        faults.append(f"missing report {path.name}")
+    else:
+        listed = path.read_text().split()
+        for reset in resets:
+            if reset not in listed:
+                faults.append(f"reset input {reset} not found in the layout")
+        for reset in listed:
+            if reset not in resets:
+                faults.append(f"unexpected reset input {reset}")
+    for corner in CORNERS:
+        for check in CHECKS:
+            for source in ("",) + resets:
+                name = f"{corner}_{check}" + (f"_{source}" if source else "")
+                where = f" from {source}" if source else ""
+                report = args.reports / f"6_{name}.rpt"
+                if not report.is_file():
+                    faults.append(f"missing report {report.name}")
+                    continue
+                paths = checked_paths(report)
+                if any(kind is None for kind, _ in paths):
+                    faults.append(f"unparsed path in {report.name}")
+                slacks = [slack for kind, slack in paths if kind == check]
+                if not slacks:
+                    faults.append(f"no {check} check{where} at {corner}")
+                    continue
+                figures[name] = min(slacks)
+                if figures[name] < 0:
+                    faults.append(f"{corner} {check}{where} slack {figures[name]:.1f} ps")
+
+    # Every input and output with a minimum and a maximum delay
+    path = args.reports / "6_port_delays.rpt"
+    if not path.is_file():
+        faults.append(f"missing report {path.name}")
+    else:
+        lines = [line for line in path.read_text().splitlines() if line.strip()]
+        if not lines or not re.match(r"^inputs \d+ outputs \d+$", lines[0]):
+            faults.append(f"no header in {path.name}")
+        for line in lines[1:]:
+            faults.append(f"port delays: {line.strip()}")
 
     # Cells, area and wiring
     path = args.reports / "6_layout.rpt"

@@ -27,6 +27,36 @@ foreach launch $clocks {
 }
 close $pairs
 
+# Ports without a minimum or maximum delay, under a header that shows the
+# check ran
+set delays [open $::env(REPORTS_DIR)/6_port_delays.rpt w]
+puts $delays "inputs [llength [all_inputs]] outputs [llength [all_outputs]]"
+close $delays
+check_setup -no_input_delay -no_output_delay -verbose >> $::env(REPORTS_DIR)/6_port_delays.rpt
+
+# Worst recovery and removal check at each corner, over every asynchronous
+# pin and from each reset input
+set clears [all_registers -async_pins]
+set resets {}
+foreach port [all_inputs] {
+  if {[string match *rst_n [get_name $port]]} {
+    lappend resets [get_name $port]
+  }
+}
+set names [open $::env(REPORTS_DIR)/6_resets.txt w]
+puts $names [join $resets "\n"]
+close $names
+foreach corner $::env(CORNERS) {
+  foreach {delay check} {max recovery min removal} {
+    report_checks -corner $corner -path_delay $delay -to $clears \
+      -format full_clock_expanded > $::env(REPORTS_DIR)/6_${corner}_${check}.rpt
+    foreach reset $resets {
+      report_checks -corner $corner -path_delay $delay -from [get_ports $reset] -to $clears \
+        -format full_clock_expanded > $::env(REPORTS_DIR)/6_${corner}_${check}_${reset}.rpt
+    }
+  }
+}
+
 # Cells, area and wiring of the routed block
 set block [ord::get_db_block]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
