@@ -10,8 +10,9 @@ foreach clock [all_clocks] {
 }
 
 # Data ports get at most a fifth of the period outside the unit and at
-# least a twentieth, which is what the hold checks see. The reset stays
-# untimed, because it is not buffered before placement.
+# least a twentieth, which is what the hold checks see. The reset inputs
+# get theirs in layout from als_resets.sdc, after placement has buffered
+# their nets, and stay untimed here because synthesis does not buffer them.
 set core_io_max [expr {$core_period / 5.0}]
 set core_io_min [expr {$core_period / 20.0}]
 set core_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]

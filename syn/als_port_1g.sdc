@@ -33,8 +33,9 @@ foreach clock [all_clocks] {
 }
 
 # Data ports get at most a fifth of their clock outside the block and at
-# least a twentieth, which is what the hold checks see. Resets stay
-# untimed, because they are not buffered before placement.
+# least a twentieth, which is what the hold checks see. The reset inputs
+# get theirs in layout from als_resets.sdc, after placement has buffered
+# their nets, and stay untimed here because synthesis does not buffer them.
 set gmii_rx_ports [get_ports {gmii_rxd gmii_rx_dv gmii_rx_er}]
 set gmii_tx_ports [get_ports {gmii_txd gmii_tx_en gmii_tx_er}]
 set_input_delay -max [expr {$gmii_period / 5.0}] -clock gmii_rx $gmii_rx_ports

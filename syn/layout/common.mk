@@ -22,6 +22,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# The reset delays join the constraints before the clock tree, once
+# placement has buffered the reset nets. The repairs from there on then
+# fix recovery and removal, and every later step writes them on.
+export PRE_CTS_TCL = $(LAYOUT_HOME)/../als_resets.sdc
+
 # Worst slack at each corner, wiring and area after the final report
 export POST_FINAL_REPORT_TCL = $(LAYOUT_HOME)/final_checks.tcl
 
