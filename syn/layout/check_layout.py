@@ -8,7 +8,8 @@ from pathlib import Path
 
 CORNERS = ("WC", "BC")
 SLACK = re.compile(r"^\s*(-?\d+(?:\.\d+)?)\s+slack \((MET|VIOLATED)\)")
-ENDPOINT = re.compile(r"^Endpoint: \S+ \((\w+) check against")
+ENDPOINT = re.compile(r"^Endpoint: \S+")
+CHECK_KIND = re.compile(r"\((\w+) check against")
 CHECKS = ("recovery", "removal")
 
 # Reset inputs of each unit, each released by the clock of its own domain
@@ -31,10 +32,15 @@ def checked_paths(path):
     """Check kind and slack of every path in a report_checks report."""
     paths = []
     kind = None
+    endpoint = False
     for line in path.read_text().splitlines():
-        match = ENDPOINT.match(line)
-        if match:
-            kind = match.group(1)
+        # A long endpoint name pushes its check kind onto the next line
+        if ENDPOINT.match(line) or endpoint:
+            match = CHECK_KIND.search(line)
+            if match:
+                kind = match.group(1)
+            endpoint = bool(ENDPOINT.match(line)) and not match
+            continue
         match = SLACK.match(line)
         if match:
             paths.append((kind, float(match.group(1))))
