@@ -53,8 +53,7 @@ foreach clock [all_clocks] {
 }
 
 # Data ports get at most a fifth of their own clock outside the block and
-# at least a twentieth, as for the units. Resets stay untimed, because
-# they are not buffered before placement.
+# at least a twentieth, as for the units
 set core_period 2778
 set port_ports {clk rst_n}
 foreach p {0 1 2 3 4 5 6 7} {
@@ -83,3 +82,28 @@ set_input_delay -max [expr {$core_period / 5.0}] -clock core $core_inputs
 set_input_delay -min [expr {$core_period / 20.0}] -clock core $core_inputs
 set_output_delay -max [expr {$core_period / 5.0}] -clock core $core_outputs
 set_output_delay -min [expr {$core_period / 20.0}] -clock core $core_outputs
+
+# Each reset pin drives only reset synchronizers, and gets the same share
+# of its clock as the data ports
+set_input_delay -max [expr {$core_period / 5.0}] -clock core [get_ports rst_n]
+set_input_delay -min [expr {$core_period / 20.0}] -clock core [get_ports rst_n]
+foreach p {0 1 2 3 4 5 6 7} {
+  foreach direction {rx tx} {
+    set reset [get_ports gmii${p}_${direction}_rst_n]
+    set_input_delay -max 1600 -clock gmii${p}_${direction} $reset
+    set_input_delay -min 400 -clock gmii${p}_${direction} $reset
+  }
+}
+foreach p {8 9} {
+  foreach direction {rx tx} {
+    set reset [get_ports xgmii${p}_${direction}_rst_n]
+    set_input_delay -max 1280 -clock xgmii${p}_${direction} $reset
+    set_input_delay -min 320 -clock xgmii${p}_${direction} $reset
+  }
+}
+
+# The synchronized core reset reaches about 43,600 flops, and synthesis
+# does not buffer it. It is taken as ideal here so that its unbuffered load
+# does not relax the core clock. The layout of each unit buffers it and
+# times its recovery and removal at both corners.
+set_ideal_network [get_nets core_rst_n]
