@@ -36,9 +36,10 @@ Clocks and resets
 The clocks are unrelated. Each reset may be asserted and released at any
 time with respect to its clock, because the block synchronizes its
 release. The core leaves reset at the second rising edge of ``clk``
-after ``rst_n`` rises, so an AXI4-Lite or AXI4-Stream transfer offered in
-the first cycle after the release is taken one cycle later than in
-normal operation.
+after ``rst_n`` rises, or at the third when ``rst_n`` rises close to an
+edge. An AXI4-Lite or AXI4-Stream transfer offered in the first cycle
+after the release is therefore taken one cycle later than in normal
+operation, or two.
 
 Top-level ports
 ---------------

@@ -54,10 +54,22 @@ the summary, and the layout checks each one at both corners.
 Every data port is given at most a fifth of the period of its own clock
 outside the unit and at least a twentieth, as maximum and minimum input or
 output delay, so setup is timed against the first and hold against the
-second. Reset ports get no delay and stay untimed, because resets are not buffered
-before placement. The GMII and XGMII data pins are timed to their receive
-or transmit clock. Every other port of a port block is timed to the core
+second. The GMII and XGMII data pins are timed to their receive or
+transmit clock. Every other port of a port block is timed to the core
 clock.
+
+The reset inputs of a unit get no delay in its synthesis, because their
+nets are not buffered before placement, and the layout adds them (below).
+In the whole top, ``rst_n`` passes one reset synchronizer on ``clk``, whose
+output ``core_rst_n`` is the reset of every core unit and of the port
+blocks' core side. The reset pins of the top drive only reset
+synchronizers, so each gets the same fifth and twentieth of its own clock
+as the data ports. The net ``core_rst_n`` drives 40,745 cell pins in the
+netlist of ``make synth SYNTH_UNITS=als_top`` and is not buffered by
+synthesis. Timed as it stands, from one cell, its recovery would miss by
+far and relax the whole core clock, so ``als_top.sdc`` sets it as an ideal
+network, and its recovery and removal are timed in the layout of each
+unit instead.
 
 Results
 -------
@@ -258,11 +270,42 @@ Two settings depart from the platform's defaults:
   routing could not take the ports behind it through that gap (1,567 nets
   over 1,195 tracks). Its macros get a 10 um halo, and it routes.
 
+Just before the clock tree is built, once placement has buffered the
+reset nets, the flow reads ``syn/als_resets.sdc`` (``PRE_CTS_TCL`` in
+``common.mk``). It gives each reset input a maximum delay of a fifth and a
+minimum delay of a twentieth of the period of the clock that releases it,
+as for the data ports:
+
+==================  ============  ==============
+reset input         clock         max / min (ps)
+==================  ============  ==============
+``rst_n``           core          555.6 / 138.9
+``gmii_rx_rst_n``   ``gmii_rx``   1,600 / 400
+``gmii_tx_rst_n``   ``gmii_tx``   1,600 / 400
+``xgmii_rx_rst_n``  ``xgmii_rx``  1,280 / 320
+``xgmii_tx_rst_n``  ``xgmii_tx``  1,280 / 320
+==================  ============  ==============
+
+A unit's ``rst_n`` comes from the core reset synchronizer at the top, so
+it is launched by a flop on ``clk``. With these delays the router's timer
+checks recovery and removal at every asynchronous clear and preset, and
+the repairs after the clock tree and after global routing fix them as they
+fix setup and hold. The flow writes the constraints it holds into the SDC
+of each later step, so the final report times them at both corners. In a
+port block the core reset and the port resets reach only the block's own
+reset synchronizers. Each port reset also reaches one in the core clock,
+and that path is held to the maximum delay of its crossing.
+
 ``syn/layout/check_layout.py`` fails a unit on an unrouted net, a DRC
 violation left by the router, a negative setup or hold slack at either
-corner, or a missing report or field. The flow's final report runs
+corner, a port without a minimum or a maximum delay, a recovery or removal
+check at either corner that is missing, unparsed or negative, or a missing
+report or field. The recovery and removal checks are read twice, as the
+worst over every asynchronous pin and as the worst from each reset input,
+and the check prints each of them. The flow's final report runs
 ``syn/layout/final_checks.tcl``, which writes the worst path of every
-clock at each corner and the figures of the routed design. In the table,
+clock at each corner, the worst recovery and removal checks, the ports
+that lack a delay and the figures of the routed design. In the table,
 cells are the standard cells and macros after layout, buffers and hold
 cells included and fill, tap and decap cells left out. The area is their
 cell area in square micrometres (macros in parentheses), and utilisation
@@ -279,6 +322,8 @@ Since the commits of the other rows, their RTL changed only in signal
 names between units and in comments, and they were not laid out again.
 Every net of every unit is routed and the router left no DRC violation.
 Every setup and hold slack is positive at both corners.
+These runs gave the reset inputs no delay, so they timed no recovery or
+removal check.
 Every clock-domain crossing meets its maximum delay at both corners; the
 worst, at WC, keeps 2,082.6 ps in ``als_port_1g`` (core to gmii_tx) and
 2,034.2 ps in ``als_port_10g`` (core to xgmii_tx).
