@@ -293,8 +293,9 @@ the repairs after the clock tree and after global routing fix them as they
 fix setup and hold. The flow writes the constraints it holds into the SDC
 of each later step, so the final report times them at both corners. In a
 port block the core reset and the port resets reach only the block's own
-reset synchronizers. Each port reset also reaches one in the core clock,
-and that path is held to the maximum delay of its crossing.
+reset synchronizers. Some of these take a reset of another clock (a port
+reset into a synchronizer on ``clk``, and the reverse), and such a path is
+held to the maximum delay of its crossing.
 
 ``syn/layout/check_layout.py`` fails a unit on an unrouted net, a DRC
 violation left by the router, a negative setup or hold slack at either
