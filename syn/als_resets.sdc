@@ -4,7 +4,8 @@
 # Each reset is timed to the clock that releases it, with at most a fifth
 # of that clock's period outside the unit and at least a twentieth, as the
 # data ports are. A unit's rst_n comes from the core reset synchronizer at
-# the top, and a port reset from the synchronizer of its own domain.
+# the top. A port reset comes straight from its pin at the top and reaches
+# only the reset synchronizers of the block.
 foreach {reset clock} {
   rst_n core
   gmii_rx_rst_n gmii_rx

@@ -103,7 +103,7 @@ foreach p {8 9} {
 }
 
 # The synchronized core reset reaches every register of the core units,
-# and synthesis does not buffer it. It is taken as ideal here so that its unbuffered load
-# does not relax the core clock. The layout of each unit buffers it and
-# times its recovery and removal at both corners.
+# and synthesis does not buffer it. It is taken as ideal here so that its
+# unbuffered load does not relax the core clock. The layout of each unit
+# buffers it and times its recovery and removal at both corners.
 set_ideal_network [get_nets core_rst_n]

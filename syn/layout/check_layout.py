@@ -102,8 +102,8 @@ def main():
                     faults.append(f"{corner} crossing {launch} to {capture} slack {slack:.1f} ps")
 
     # Recovery and removal at each corner, over every asynchronous pin and
-    # from each reset input; a report without its check means the reset is
-    # not timed
+    # from each reset input. A report without its check means the reset is
+    # not timed.
     path = args.reports / "6_resets.txt"
     resets = RESETS.get(args.unit, ("rst_n",))
     if not path.is_file():

@@ -24,7 +24,8 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # The reset delays join the constraints before the clock tree, once
 # placement has buffered the reset nets. The repairs from there on then
-# fix recovery and removal, and every later step writes them on.
+# fix recovery and removal, and the flow writes the delays into the
+# constraints of every later step.
 export PRE_CTS_TCL = $(LAYOUT_HOME)/../als_resets.sdc
 
 # Worst slack at each corner, wiring and area after the final report
