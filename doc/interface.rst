@@ -1248,35 +1248,35 @@ FLOW_POLICED) and under no port counter.
      - Index
    * - 0 to 5
      - RX_OK, RX_FCS, RX_SYMBOL, RX_RUNT, RX_GIANT, RX_ABORT
-     - port
+     - port 0 to 10
    * - 6
      - RX_NOCELL
-     - class
+     - class 0 to 3
    * - 7
      - RX_DISABLED
-     - port
+     - port 0 to 10
    * - 8 to 14
      - FLOW_MAXLEN, FLOW_ACCEPT, FLOW_DUP, FLOW_STALE, FLOW_WINDOW,
        FLOW_POLICED, FLOW_OVERDUE
-     - flow
+     - flow 0 to 1,023
    * - 15
      - QUEUE_FULL
-     - queue
+     - queue 0 to 43
    * - 16
      - TT_MISS
-     - port
+     - port 0 to 10
    * - 17 to 19
      - TX_OK, TX_LATE, TX_ABORT
-     - port
+     - port 0 to 10
    * - 20
      - LOOKUP_MISS
-     - port
+     - port 0 to 10
    * - 21
      - FLOW_LATE
-     - flow
+     - flow 0 to 1,023
    * - 22
      - RX_DROP
-     - port
+     - network port 0 to 9
    * - 23
      - SYNC_REJECT
      - reject reason 0 to 11, and 12 for lost log entries (LOG_LOST)
@@ -1292,6 +1292,9 @@ FLOW_POLICED) and under no port counter.
    * - 27
      - SYNC_ACCEPT
      - sender slot 0 to 16
+
+A counter number outside these ranges ends a READ or WRITE with ERROR
+and changes no counter.
 
 Error log
 ~~~~~~~~~
