@@ -751,7 +751,7 @@ class SyncSwitch:
             self.goto(t, LISTEN)
         elif self.state == ACKED:
             self._send_own(t, "ca", CA, n)
-            self.goto(t, TENTATIVE)
+            self._tentative_on_ack(t)
         elif self.state == LISTEN and self.cfg.cs_en:
             self.timer -= 1
             if self.timer <= 0:
@@ -821,6 +821,13 @@ class SyncSwitch:
 
     # State machine
 
+    def _tentative_on_ack(self, t):
+        """Tentative on an acknowledge. Its cycle carries acknowledges and no
+        integration frames, so its close is no good or bad cycle; the
+        protocol model runs the first check in the next cycle."""
+        self.goto(t, TENTATIVE)
+        self.skip_check = True
+
     def permanent(self, t, held):
         cfg = self.cfg
         pcf = held.pcf
@@ -839,14 +846,15 @@ class SyncSwitch:
             on_line = abs(cl - sched) <= aw / 2
             if st == LISTEN:
                 if self._timeline(t, sched, pcf.icycle):
-                    self.goto(t, TENTATIVE)
+                    self._tentative_on_ack(t)
             elif st == CS_WAIT and on_line:
-                self.goto(t, TENTATIVE)
+                self._tentative_on_ack(t)
             elif st == TENTATIVE and not on_line:
                 # another time line: tentative again from its start
                 if self._timeline(t, sched, pcf.icycle):
                     self.good = 0
                     self.timer = cfg.tentative
+                    self.skip_check = True
             return
         # integration frames
         if cfg.cm and held.slot >= MASTERS:
@@ -1192,9 +1200,9 @@ class Master:
         elif st == CS_WAIT:
             self.goto(t, LISTEN)
         elif st == ACKED:
+            # the first check comes in the next cycle
             self._send(t, CA, n)
             self.goto(t, TENTATIVE)
-            self.check_at = n * ln + 2 * cfg.max_delay + cfg.accept + cfg.comp_delay
         elif st in (TENTATIVE, STABLE):
             self._send(t, INT, n)
             self.check_at = n * ln + 2 * cfg.max_delay + cfg.accept + cfg.comp_delay
@@ -1222,8 +1230,6 @@ class Master:
         if pcf.ptype == CA:
             if st == CS_WAIT and abs(cl - (pcf.icycle * ln + d)) <= aw / 2:
                 self.goto(t, TENTATIVE)
-                n = int(cl // ln)
-                self.check_at = n * ln + 2 * d + aw + cd
             return
         if pcf.sender != cfg.cm_id:
             return

@@ -598,10 +598,9 @@ def test_slot_free_at_its_release():
 
 
 def test_coldstart_without_corr_en_skips_first_check():
-    """The first close on an acknowledge's time line comes 200 ns after the
-    load, with the cycle's integration frames gone before it. With CORR_EN
-    it counts a bad cycle; without CORR_EN it counts nothing, and the
-    cluster time never moves."""
+    """The close of the cycle in which the switch turns tentative on an
+    acknowledge counts no cycle, with or without CORR_EN. Without CORR_EN
+    the cluster time never moves."""
     timers = {}
     for corr in (True, False):
         cfg, sw, net, masters = network(4, corr_en=corr)
@@ -616,4 +615,79 @@ def test_coldstart_without_corr_en_skips_first_check():
         assert sw.state == sm.STABLE and all(m.state == sm.STABLE for m in masters)
         if not corr:
             assert abs(sw.tb.switch_cluster(net.now) - net.now) < 1e-6
-    assert timers == {True: (cfg.tentative - 1, 0), False: (cfg.tentative, 0)}
+    assert timers == {True: (cfg.tentative, 0), False: (cfg.tentative, 0)}
+
+
+# Tentative after the switch's own coldstart
+
+ACK_L, ACK_D = 12_000, 2_000
+
+
+def own_coldstart_round(tentative, int_senders, cycles=None):
+    """The switch (CS_EN) sends its coldstart in cycle 0, senders 0 to 2
+    acknowledge it in cycle 1 on its time line, and int_senders send
+    integration frames from cycle 2 on. Returns the switch and its state
+    changes as (cycle, state)."""
+    cfg = config(cs_en=True, listen=2, tentative=tentative, stable=2, int_min=2, sync_min=2,
+                 members=0x7, icycle_len=ACK_L, max_delay=ACK_D, accept=400)
+    assert cfg.limits_ok()
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    t = 0.0
+    while sw.state != sm.CS_SENT:
+        t += 100.0
+        sw.advance(t)
+        assert t < 5 * ACK_L, "no coldstart of its own"
+    changes = []
+    last = sw.state
+    cycles = cycles or tentative + 4
+    for n in range(1, cycles):
+        ptype, senders = (sm.CA, (0, 1, 2)) if n == 1 else (sm.INT, int_senders)
+        t_rx = sw.tb.real(n * ACK_L + 20.0)
+        sw.advance(t_rx)
+        for s in senders:
+            sw.receive(t_rx, s, pcf(ptype=ptype, icycle=n, sender=s, membership=1 << s))
+        end = sw.tb.real((n + 1) * ACK_L - 10.0)
+        while t < end:
+            t = min(t + 50.0, end)
+            sw.advance(t)
+            if sw.state != last:
+                last = sw.state
+                changes.append((sw.tb.cycle, sw.state))
+        if sw.state == sm.LISTEN:
+            break
+    return sw, changes
+
+
+def test_tentative_on_acknowledge_counts_from_the_next_cycle():
+    """One sender from cycle 2 on: the bad cycles are 2 to 1 + t, so the
+    switch is listening in cycle 1 + t, with no clique counted."""
+    for tentative in range(1, 6):
+        sw, changes = own_coldstart_round(tentative, (0,))
+        assert changes == [(1, sm.CS_WAIT), (1, sm.TENTATIVE), (1 + tentative, sm.LISTEN)], \
+            (tentative, changes)
+        assert not any(k[0] == "SYNC_CLIQUE" for k in sw.counters)
+
+
+def test_tentative_one_stays_through_the_acknowledge_cycle():
+    """TENTATIVE 1 and three senders from cycle 2 on: the switch stays
+    tentative through cycle 1 and is stable after two good cycles."""
+    for tentative in (1, 2, 3):
+        sw, changes = own_coldstart_round(tentative, (0, 1, 2), cycles=6)
+        assert changes == [(1, sm.CS_WAIT), (1, sm.TENTATIVE), (3, sm.STABLE)], changes
+
+
+def test_master_tentative_from_acknowledge_checks_next_cycle():
+    """A master that acknowledges goes tentative as its acknowledge leaves
+    and runs its first check in the cycle after."""
+    cfg, sw, net, masters = network(4)
+    sw.enable(0.0)
+    for m in masters:
+        m.power_up(0.0)
+    acker = masters[1]
+    while acker.state != sm.TENTATIVE:
+        net.run_until(net.now + 50.0)
+    assert acker.check_at is None and acker.timer == acker.cfg.tentative
+    boundary = acker.real(acker.next_b)
+    net.run_until(boundary - 10.0)
+    assert acker.state == sm.TENTATIVE and acker.timer == acker.cfg.tentative

@@ -1261,10 +1261,10 @@ async def pcfs_permanent_as_a_load_starts(dut):
 async def acknowledge_without_corr_en_then_silence(dut):
     """With CORR_EN clear a listening switch takes the time line of an
     acknowledge without moving its cluster time, and no integration frame
-    follows. The first close on that line counts nothing, so the switch
-    returns to listening only after SYNC_TIMERS.TENTATIVE further closes,
-    one cycle later than with CORR_EN. The times of its states are
-    compared with the model's within the polling interval."""
+    follows. The close of the acknowledge's own cycle counts nothing, so
+    the switch returns to listening after SYNC_TIMERS.TENTATIVE further
+    closes. The times of its states are compared with the model's within
+    the polling interval."""
     cycles = 6
     poll = 500
     cfg = sync_config(masters=0xF, ports=0x0F, corr_en=False)
