@@ -1300,3 +1300,121 @@ async def acknowledge_without_corr_en_then_silence(dut):
     await run.check_counters()
     await run.check_log(codes=("PCF_REJECT", "SYNC_WINDOW", "SYNC_CLIQUE", "CORR_REFUSED"))
     env.finish()
+
+
+# Tentative after the switch's own coldstart
+
+ACK_L, ACK_D = 12_000, 2_000
+
+
+async def own_coldstart_round(dut, seed, tentative, int_senders, cycles):
+    """The switch (CS_EN, LISTEN 2, STABLE 2) sends its coldstart in cycle 0,
+    three masters on ports 0 to 2 acknowledge it in cycle 1 with their
+    permanence points 20 ns after L + D, and int_senders send integration
+    frames at the same point from cycle 2 on. The states polled every
+    500 ns with the cycle number they were seen in are compared with the
+    model's, and returned with the model's."""
+    cfg = sync_config(masters=0x7, ports=0x07, cs_en=True, listen=2, tentative=tentative,
+                      stable=2, icycle_len=ACK_L, max_delay=ACK_D)
+    per_cycle = int(ACK_L / 2.778) + 1
+    env, run = await bring_up_sync(dut, seed=seed, budget=(cycles + 6) * per_cycle + 20_000,
+                                   cfg=cfg)
+    await run.enable()
+    ok = await run.wait_state(sm.CS_SENT, cycles=5)
+    env.check(ok, "the switch never sent its own coldstart frame")
+    run.model_to_now()
+    model = run.switch
+    t, cluster = await run.acc.cluster_sample()
+    run.model_to_now()
+    env.log.info("cluster time %.1f ns at %.1f, model %.1f", cluster, t, model.tb.cluster(t))
+    env.check(abs(cluster - model.tb.cluster(t)) <= AW / 4,
+              f"cluster time {cluster:.1f} ns after the coldstart, model "
+              f"{model.tb.cluster(t):.1f}")
+
+    # states polled with the cycle they are seen in
+    seen = []
+
+    async def poll():
+        last = None
+        while True:
+            status = await run.acc.status()
+            cycle = await env.read("REG_ICYCLE_NUM")
+            if status & 7 != last:
+                last = status & 7
+                seen.append((cycle, last))
+            await Timer(500, "ns")
+    poller = cocotb.start_soon(poll())
+
+    # each frame goes to the model as soon as its start is known, before
+    # the model runs past its capture
+    for n in range(1, cycles):
+        ptype, senders = (sm.CA, (0, 1, 2)) if n == 1 else (sm.INT, int_senders)
+        target = model.tb.real(n * ACK_L + 20.0)
+        await wait_ns(target - env.cluster_ns() - 30.0)
+        recs = [(s, pcf(s, ptype=ptype, icycle=n), None) for s in senders]
+        recs = [(s, frame, env.send(s, frame.data(), model=False)) for s, frame, _ in recs]
+        while not all("t_sof" in rec for _, _, rec in recs):
+            await Timer(50, "ns")
+        for s, frame, rec in recs:
+            model.receive(rec["t_sof"], s, frame.data())
+        env.log.info("cycle %d: %s from %s started %s ns from the target", n,
+                     "acknowledges" if n == 1 else "integration frames", senders,
+                     [round(rec["t_sof"] - target, 1) for _, _, rec in recs])
+        await wait_ns(model.tb.real((n + 1) * ACK_L - 500.0) - env.cluster_ns())
+        run.model_to_now()
+    await Timer(1_000, "ns")
+    poller.cancel()
+    run.model_to_now()
+    want = []
+    for t_state, state in model.states:
+        if state != sm.DISABLED:
+            want.append((int(model.tb.cluster(t_state + 1.0) // ACK_L), state))
+    names = lambda states: [(c, sm.STATE_NAMES[s]) for c, s in states]  # noqa: E731
+    env.log.info("states %s, model %s", names(seen), names(want))
+    # the first poll may miss listening
+    got = seen if seen[0][1] == sm.LISTEN else [(0, sm.LISTEN)] + seen
+    env.check([s for _, s in got] == [s for _, s in want] and
+              [c for c, _ in got[2:]] == [c for c, _ in want[2:]],
+              f"states {names(got)}, model {names(want)}")
+    return env, run, got
+
+
+async def one_master_after_acknowledge(dut, seed, tentative):
+    """TENTATIVE t and one master sending integration frames from cycle 2
+    on: cycles 2 to 1 + t are bad, so the switch is listening in cycle
+    1 + t, with no clique counted."""
+    env, run, got = await own_coldstart_round(dut, seed, tentative, (0,), cycles=tentative + 3)
+    states = [s for _, s in got]
+    back = [c for c, s in got if s == sm.LISTEN][1:]
+    env.check(states[:5] == [sm.LISTEN, sm.CS_SENT, sm.CS_WAIT, sm.TENTATIVE, sm.LISTEN]
+              and back[:1] == [1 + tentative],
+              f"TENTATIVE {tentative}: listening again in cycle {back[:1]}, expected "
+              f"{1 + tentative}")
+    await run.quiet()
+    await run.check_counters()
+    env.finish()
+
+
+@cocotb.test()
+async def tentative_two_counts_from_the_cycle_after_the_acknowledge(dut):
+    await one_master_after_acknowledge(dut, 131, 2)
+
+
+@cocotb.test()
+async def tentative_four_counts_from_the_cycle_after_the_acknowledge(dut):
+    await one_master_after_acknowledge(dut, 132, 4)
+
+
+@cocotb.test()
+async def tentative_one_keeps_the_acknowledge_cycle(dut):
+    """TENTATIVE 1 and all three masters sending integration frames from
+    cycle 2 on: the switch stays tentative through cycle 1 and becomes
+    stable after STABLE good cycles, in cycle 3."""
+    env, run, got = await own_coldstart_round(dut, 133, 1, (0, 1, 2), cycles=5)
+    want = [sm.LISTEN, sm.CS_SENT, sm.CS_WAIT, sm.TENTATIVE, sm.STABLE]
+    env.check([s for _, s in got] == want and got[3][0] == 1 and got[4][0] == 3,
+              f"states {[(c, sm.STATE_NAMES[s]) for c, s in got]}, expected tentative in "
+              f"cycle 1 and stable in cycle 3")
+    await run.quiet()
+    await run.check_counters()
+    env.finish()
