@@ -442,9 +442,11 @@ class AlsEnv:
         await self.write("REG_SC_CTRL", int(on) << H["SC_CTRL_TT_EN_BIT"])
 
     async def read_counter(self, code, index, with_sum=True):
-        _, rdata = await self.table(P["TBL_COUNTER"], P["TBL_OP_READ"],
-                                    code * H["CNT_CODE_STRIDE"] + index, data=None,
-                                    words=4 if with_sum else 2)
+        result, rdata = await self.table(P["TBL_COUNTER"], P["TBL_OP_READ"],
+                                         code * H["CNT_CODE_STRIDE"] + index, data=None,
+                                         words=4 if with_sum else 2)
+        self.check(result == P["TBL_OK"], f"counter read of code {code} index {index}: "
+                                          f"result {result}")
         return rdata & ((1 << 48) - 1), (rdata >> H["CNT_RDATA_SUM_LSB"]) & ((1 << 48) - 1)
 
     async def configure(self, **regs):
