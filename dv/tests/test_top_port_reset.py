@@ -1,9 +1,11 @@
 """Every port's receive and transmit reset alone in mid-traffic, and a frame
 in the first cycle after each reset ends."""
 
-from cocotb.triggers import FallingEdge, ReadOnly, RisingEdge, Timer
+import random
 
-from top_common import add_unicast, bring_up, cocotb, frames, settle, station
+from cocotb.triggers import ClockCycles, FallingEdge, ReadOnly, RisingEdge, Timer
+
+from top_common import HOST, add_unicast, bring_up, cocotb, frames, settle, station
 from als_env import NET_PORTS
 from vh import P
 
@@ -262,3 +264,106 @@ async def receive_reset_inside_a_frame(dut):
         slack[("CEV_RX_DROP", port)] = (1, 1)
     await env.check_all_counters(slack)
     env.finish()
+
+
+# Transmit reset with frames in the transmit FIFO
+
+async def tx_frame_starts(env, port, count):
+    """Wait for the start of the count-th frame on the transmit pins."""
+    prefix = env.port_prefix(port)
+    clk = env.sig(f"{prefix}_tx_clk")
+    seen, active = 0, False
+    while True:
+        await RisingEdge(clk)
+        await ReadOnly()
+        if is_gmii(port):
+            start = int(env.sig(f"gmii{port}_tx_en").value) and not active
+            active = bool(int(env.sig(f"gmii{port}_tx_en").value))
+        else:
+            data, ctrl = int(env.sig(f"{prefix}_txd").value), int(env.sig(f"{prefix}_txc").value)
+            start = any((ctrl >> k) & 1 and (data >> (8 * k)) & 0xFF == XGMII_START
+                        for k in (0, 4))
+        if start:
+            seen += 1
+            if seen == count:
+                return
+
+
+async def wire_quiet(env, port, quiet_ns):
+    """Wait until no frame has ended on port for quiet_ns."""
+    while True:
+        before = len(env.seen[port])
+        await Timer(quiet_ns, "ns")
+        if len(env.seen[port]) == before and env.src[HOST].idle():
+            return
+
+
+async def transmit_reset_round(env, port, rng, delay, hold, tag):
+    """Six host frames of 300 to 1,000 bytes to port, the third of 300
+    bytes. The transmit reset comes delay core cycles after the third
+    frame starts on the wire and is held for hold port cycles. Returns the
+    number of frames sent and of frames that left whole, in order."""
+    lengths = [rng.randint(300, 1000) for _ in range(6)]
+    lengths[2] = 300
+    env.seen[port].clear()
+    sent = [env.send(HOST, frames.build(station(0x200 + port), station(0x30A),
+                                        payload=frames.filler(tag + i, 40), length=length),
+                     model=False)["data"] for i, length in enumerate(lengths)]
+    clk = env.sig(f"{env.port_prefix(port)}_tx_clk")
+    rst = env.sig(f"{env.port_prefix(port)}_tx_rst_n")
+    await tx_frame_starts(env, port, 3)
+    await ClockCycles(env.dut.clk, delay)
+    rst.value = 0
+    await ClockCycles(clk, hold)
+    await FallingEdge(clk)
+    rst.value = 1
+    await wire_quiet(env, port, 10_000 if is_gmii(port) else 2_000)
+    whole = [s.data for s in env.seen[port] if s.fcs_ok and not s.error]
+    cut = [s for s in env.seen[port] if s.error or not s.fcs_ok]
+    order = [sent.index(d) for d in whole if d in sent]
+    env.log.info("port %d, reset %d core cycles into frame 2 for %d port cycles: lengths %s, "
+                 "frames %s left whole, %d cut on the wire", port, delay, hold, lengths, order,
+                 len(cut))
+    env.check(len(order) == len(whole) and order == sorted(set(order)),
+              f"port {port}: frames left whole {order}, not each once and in order")
+    for s in cut:
+        env.check(any(d.startswith(s.data[:60]) for d in sent),
+                  f"port {port}: a cut frame is not the start of a frame sent: {s}")
+    return len(sent), len(order)
+
+
+async def transmit_reset_counts_every_lost_frame(dut, seed, port, rounds):
+    """Every frame that egress picked and that never leaves whole counts
+    TX_ABORT once; a frame that counted TX_OK before it was lost keeps
+    it."""
+    env = await setup(dut, seed, budget=60_000)
+    rng = random.Random(seed)
+    sent_total = whole_total = 0
+    for i, (delay, hold) in enumerate(rounds):
+        sent, whole = await transmit_reset_round(env, port, rng, delay, hold, tag=16 * i)
+        sent_total += sent
+        whole_total += whole
+    lost = sent_total - whole_total
+    env.log.info("port %d: %d frames sent, %d left whole, %d lost", port, sent_total,
+                 whole_total, lost)
+    slack = env.loose_slack()
+    slack[("CEV_TX_ABORT", port)] = (lost, lost)
+    slack[("CEV_TX_OK", port)] = (whole_total, sent_total)
+    slack[("CEV_RX_OK", HOST)] = (sent_total, sent_total)
+    await env.check_all_counters(slack)
+    env.finish()
+
+
+@cocotb.test()
+async def transmit_reset_with_frames_in_fifo_ten_g(dut):
+    """Port 8: the reset 60 to 100 core cycles into a 300-byte frame, with
+    the next frame in the transmit FIFO."""
+    await transmit_reset_counts_every_lost_frame(dut, 58, 8, [(60, 5), (80, 40), (100, 100)])
+
+
+@cocotb.test()
+async def transmit_reset_with_frames_in_fifo_one_g(dut):
+    """Port 3: the 1G FIFO holds 128 bytes, so the next frame is in it only
+    near the end of the 300-byte frame (about 880 core cycles long). The
+    first round resets 60 core cycles in, the others in the last 40 bytes."""
+    await transmit_reset_counts_every_lost_frame(dut, 59, 3, [(60, 5), (780, 40), (840, 100)])
