@@ -69,10 +69,10 @@ class SyncAccess:
     async def counters(self, names=None):
         """Every sync counter as a Counter-like dict of (name, index)."""
         out = {}
-        sizes = {"SYNC_REJECT": 13, "SYNC_STATE": 7, "SYNC_CLIQUE": 2, "SYNC_WINDOW": 17,
-                 "SYNC_ACCEPT": 17}
-        for name in (names or sizes):
-            for index in range(sizes[name]):
+        indexes = {"SYNC_REJECT": range(13), "SYNC_STATE": range(1, 7), "SYNC_CLIQUE": range(2),
+                   "SYNC_WINDOW": range(17), "SYNC_ACCEPT": range(17)}
+        for name in (names or indexes):
+            for index in indexes[name]:
                 value = await self.counter(name, index)
                 if value:
                     out[(name, index)] = value

@@ -406,6 +406,89 @@ async def counters_under_minimum_frame_load(dut):
     env.finish()
 
 
+def counter_number(code, index):
+    return P[code] * H["CNT_CODE_STRIDE"] + index
+
+
+# Counter numbers outside the counter table's index ranges: ports 0 to 10,
+# RX_DROP 0 to 9, classes 0 to 3, queues 0 to 43, the synchronization
+# indexes, and a code the table does not list.
+OUT_OF_RANGE = [("CEV_RX_OK", 11), ("CEV_TX_OK", 15), ("CEV_RX_DROP", 10),
+                ("CEV_RX_NOCELL", 4), ("CEV_QUEUE_FULL", 44), ("CEV_TT_MISS", 11),
+                ("CEV_RX_OK", 1023), ("CEV_SYNC_REJECT", 13), ("CEV_SYNC_STATE", 0),
+                ("CEV_SYNC_STATE", 7), ("CEV_SYNC_CLIQUE", 2), ("CEV_SYNC_WINDOW", 17),
+                ("CEV_SYNC_ACCEPT", 17)]
+UNLISTED_CODE = 28
+FLOW_COUNT_MASK = (1 << H["CNT_FLOW_COUNT_W"]) - 1
+
+
+@cocotb.test()
+async def counter_commands_out_of_range_and_flow_wrap(dut):
+    """COUNTER takes READ and WRITE only, and only inside its index ranges;
+    every other command ends with ERROR and changes nothing. A flow counter
+    written near its top wraps at 32 bits for frames from any ingress
+    port."""
+    env = await bring_up(dut, seed=78, budget=40_000)
+    counter, ok, error = P["TBL_COUNTER"], P["TBL_OK"], P["TBL_ERROR"]
+    read, write = P["TBL_OP_READ"], P["TBL_OP_WRITE"]
+
+    # unsupported operations on RX_ABORT[3]
+    abort3 = counter_number("CEV_RX_ABORT", 3)
+    value = 0x12345678
+    result, _ = await env.table(counter, write, abort3, value)
+    count, _ = await env.read_counter(P["CEV_RX_ABORT"], 3)
+    env.check(result == ok and count == value,
+              f"RX_ABORT[3] write: result {result}, read back {count:#x}")
+    for op in range(2, 1 << P["TBL_OP_W"]):
+        result, _ = await env.table(counter, op, abort3, 0x5A5A + op)
+        count, _ = await env.read_counter(P["CEV_RX_ABORT"], 3)
+        env.check(result == error and count == value,
+                  f"COUNTER op {op} on RX_ABORT[3]: result {result}, count {count:#x}, "
+                  f"expected ERROR and {value:#x}")
+    result, _ = await env.table(counter, write, abort3, 0)
+    env.check(result == ok, f"RX_ABORT[3] cleared: result {result}")
+
+    # indexes out of range
+    numbers = [(f"{code[4:]}[{index}]", counter_number(code, index))
+               for code, index in OUT_OF_RANGE]
+    numbers.append((f"code {UNLISTED_CODE}", UNLISTED_CODE * H["CNT_CODE_STRIDE"]))
+    for i, (name, number) in enumerate(numbers):
+        wrote, _ = await env.table(counter, write, number, 0x1000 + i)
+        result, rdata = await env.table(counter, read, number, data=None)
+        env.check(wrote == error and result == error,
+                  f"COUNTER {name} ({number:#x}): write {wrote}, read {result} with "
+                  f"{rdata & ((1 << 48) - 1):#x}, expected ERROR for both")
+
+    # flow counters wrap at 32 bits
+    ports = (0, 5, 6, 7, 8, 9, HOST)
+    flows = {p: 300 + p for p in ports}
+    top = FLOW_COUNT_MASK - 1
+    for p, flow in flows.items():
+        await env.insert_hash(am.HashEntry(station(0x500 + p), klass=P["CLASS_RC"],
+                                           mask=1 << 1, flow=flow))
+        for bank in (0, 1):
+            await env.write_flow(bank, flow, am.FlowEntry(max_len=64), rc=True)
+        result, _ = await env.table(counter, write, counter_number("CEV_FLOW_MAXLEN", flow), top)
+        env.check(result == ok, f"FLOW_MAXLEN[{flow}] write: result {result}")
+    for i in range(3):
+        for p in ports:
+            env.send(p, frames.build(station(0x500 + p), station(0x600 + p),
+                                     payload=frames.filler(16 * p + i, 40), length=114))
+    await settle(env, 6_000)
+    env.scoreboard()
+    for p, flow in flows.items():
+        dropped = env.model.counter("CEV_FLOW_MAXLEN", flow)
+        env.check(dropped == 3, f"model FLOW_MAXLEN[{flow}] = {dropped}, 3 frames sent")
+        want = (top + dropped) & FLOW_COUNT_MASK
+        count, _ = await env.read_counter(P["CEV_FLOW_MAXLEN"], flow, with_sum=False)
+        env.check(count == want, f"FLOW_MAXLEN[{flow}] from port {p}: {count}, written "
+                                 f"{top} and {dropped} frames counted, expected {want}")
+        # the model takes no counter writes, so it is given the count read
+        env.model.counters[(P["CEV_FLOW_MAXLEN"], flow)] = want
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
 @cocotb.test()
 async def error_log_overflow_and_interrupt(dut):
     env = await bring_up(dut, seed=74, budget=14_000)
