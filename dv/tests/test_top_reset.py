@@ -4,7 +4,8 @@ first cycle after it ends."""
 from cocotb.triggers import ClockCycles, FallingEdge, RisingEdge, Timer
 
 from top_common import HOST, ICYCLE_NS, add_unicast, am, bring_up, cocotb, frames, settle, station
-from als_env import H
+from als_env import CORE_PS, H
+from test_top_regs import OKAY, after_release, raw_access
 
 
 def stream(env, port, dst_port, count, model=True, length=200, tag=0):
@@ -88,4 +89,68 @@ async def host_frame_in_first_cycle_after_core_reset(dut):
     flooded = {("CEV_TX_OK", q): (1, 1) for q in am.ports_of(env.cfg.flood[HOST])}
     flooded.update({("CEV_RX_OK", HOST): (1, 1), ("CEV_LOOKUP_MISS", HOST): (1, 1)})
     await env.check_all_counters(flooded)
+    env.finish()
+
+
+# Release times of rst_n within the core clock period, in ps after a rising edge
+RELEASE_PHASES = (("just before an edge", CORE_PS - 20), ("just after an edge", 20),
+                  ("mid-cycle", CORE_PS // 2))
+
+
+@cocotb.test()
+async def core_reset_released_at_any_phase(dut):
+    """rst_n released just before a clock edge, just after one and
+    mid-cycle, in mid-traffic, with an AXI4-Lite read and write offered in
+    the first cycle after the release. The core leaves reset at the second
+    edge after the release, so both are taken one cycle later than in
+    normal operation; the write lands and the read returns the reset
+    value. Frames then pass once the core is ready."""
+    env = await bring_up(dut, seed=55, budget=60_000)
+    mac_lo, seq_window = H["REG_SWITCH_MAC_LO"], H["REG_SEQ_WINDOW"]
+    control = await raw_access(env, seq_window, mac_lo, 0x0BADF00D)
+    env.check(control.get("rdata") == H["RST_SEQ_WINDOW"] and control.get("bresp") == OKAY,
+              f"normal operation: {control}")
+    for round_index, (label, phase_ps) in enumerate(RELEASE_PHASES):
+        tag = 64 * round_index
+        await env.write("REG_SEQ_WINDOW", 0x20)
+        for p in (0, 8):
+            await add_unicast(env, station(0x200 + p), 1 << p)
+        stream(env, 0, 8, 3, model=False, tag=tag)
+        stream(env, 8, 0, 10, model=False, tag=tag + 16)
+        await Timer(2_000, "ns")
+        dut.rst_n.value = 0
+        await ClockCycles(dut.clk, 8)
+        await RisingEdge(dut.clk)
+        await Timer(phase_ps, "ps")
+        dut.rst_n.value = 1
+        written = 0x5A000000 | (round_index << 8) | phase_ps & 0xFF
+        out = await raw_access(env, seq_window, mac_lo, written)
+        env.log.info("%s (%d ps after the edge): %s", label, phase_ps, out)
+        env.check(out.get("rresp") == OKAY and out.get("rdata") == H["RST_SEQ_WINDOW"],
+                  f"{label}: SEQ_WINDOW read {out.get('rdata')} ({out.get('rresp')}) in the "
+                  f"first cycle, expected the reset value {H['RST_SEQ_WINDOW']:#x}")
+        env.check(out.get("bresp") == OKAY, f"{label}: write answered {out.get('bresp')}")
+        after_release(env, label, out, control)
+        value = await env.read("REG_SWITCH_MAC_LO")
+        env.check(value == written, f"{label}: SWITCH_MAC_LO {value:#x} after writing "
+                                    f"{written:#x} in the first cycle")
+        await env.write("REG_SWITCH_MAC_LO", H["RST_SWITCH_MAC_LO"])
+        await env.idle_sources()
+        await Timer(1_000, "ns")
+        for p in (0, 8):
+            integrity(env, p)
+        cuts = {p: sum(1 for s in env.seen[p] if s.error or not s.fcs_ok) for p in (0, 8)}
+
+        # traffic once the core is ready
+        await env.wait_ready()
+        await restart_model(env)
+        for p in (0, 8):
+            env.seen[p].clear()
+            await add_unicast(env, station(0x200 + p), 1 << p)
+        stream(env, 0, 8, 2, tag=tag + 32)
+        stream(env, 8, 0, 2, tag=tag + 40)
+        stream(env, HOST, 8, 2, tag=tag + 48)
+        await settle(env, 6_000)
+        env.scoreboard(ports=[0, 8])
+        await env.check_all_counters({("CEV_TX_ABORT", p): (n, n) for p, n in cuts.items()})
     env.finish()
