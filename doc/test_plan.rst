@@ -338,6 +338,50 @@ as the other top-level tests do.
        RX_DROP once, as the XGMII receive rules say.
      - ``make test-top-reset-edges``
 
+Resets and counter commands
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - Test
+     - What it checks
+     - Make target
+   * - transmit_reset_with_frames_in_fifo_ten_g,
+       transmit_reset_with_frames_in_fifo_one_g
+     - Six host frames of 300 to 1,000 bytes go to port 8 (10G) or port 3
+       (1G), the third of 300 bytes. The port's transmit reset comes while
+       the third is on the wire, 60, 80 and 100 core cycles after its
+       start on port 8, and 60, 780 and 840 on port 3, where the 1G FIFO
+       holds the next frame only near the end of the third. The reset is
+       held for 5, 40 and 100 port cycles. The frames that leave whole are
+       counted on the wire and must be in order. TX_ABORT must equal the
+       frames that never left whole, and TX_OK lie between the frames that
+       left whole and the frames sent. On the RTL before this release two
+       frames were lost for one TX_ABORT.
+     - ``make test-top-port-reset``
+   * - counter_commands_out_of_range_and_flow_wrap
+     - COUNTER commands with op 2 to 7 on RX_ABORT[3] end with ERROR and
+       leave its count. READ and WRITE of RX_OK[11], TX_OK[15],
+       RX_DROP[10], RX_NOCELL[4], QUEUE_FULL[44], TT_MISS[11], RX_OK[1023],
+       the synchronization counters just outside their indexes and code 28
+       end with ERROR. FLOW_MAXLEN of an RC flow with a maximum length of
+       64, written to 2^32 - 2, reads 1 after three 114-byte frames from
+       port 0, 5, 6, 7, 8, 9 or the host. On the RTL before this release
+       the first five ranges were written and read back, and ports 6 to 10
+       read 2^32 + 1.
+     - ``make test-top-regs``
+   * - core_reset_released_at_any_phase
+     - rst_n is released 20 ps before a clock edge, 20 ps after one and in
+       mid-cycle, each time in mid-traffic, with an AXI4-Lite read of
+       SEQ_WINDOW and a write of SWITCH_MAC_LO offered in the first cycle
+       after the release. Both are taken one cycle later than in normal
+       operation, the read returns the reset value and the write lands.
+       Frames between ports 0, 8 and the host then pass, and every counter
+       matches the model.
+     - ``make test-top-reset``
+
 Race clone start
 ----------------
 
@@ -483,6 +527,23 @@ with the synchronization model running the same masters.
        line without moving its cluster time, and nothing follows. The
        first close on that line counts no cycle, so the switch returns to
        listening after three more bad cycles, when the model does.
+     - ``make test-top-sync``
+   * - tentative_two_counts_from_the_cycle_after_the_acknowledge,
+       tentative_four_counts_from_the_cycle_after_the_acknowledge
+     - The switch (CS_EN, L 12 us, D 2,000 ns) sends its own coldstart in
+       cycle 0, three masters acknowledge it in cycle 1 on its time line,
+       and from cycle 2 on one master sends integration frames. The
+       acknowledge's own cycle is no bad cycle, so with SYNC_TIMERS.TENTATIVE
+       t the switch is listening in cycle 1 + t (t = 2 and 4), as the
+       protocol model counts, with no clique. On the RTL before this
+       release it was listening in cycle t.
+     - ``make test-top-sync``
+   * - tentative_one_keeps_the_acknowledge_cycle
+     - The same start with TENTATIVE 1 and all three masters sending
+       integration frames from cycle 2 on. The switch stays tentative
+       through cycle 1 and is stable in cycle 3, after two good cycles. On
+       the RTL before this release it returned to listening at the close
+       of cycle 1 and integrated in cycle 2.
      - ``make test-top-sync``
    * - relay_queue_full_losses_and_later_relays
      - Back-to-back 1,500-byte host frames hold the frame builder for one

@@ -219,7 +219,10 @@ test-top-sync.1 = cliques_restart_and_reintegration rate_correction_follows_drif
   acknowledge_without_corr_en_then_silence master_outside_window_early_and_late
 test-top-sync.2 = coldstart_four_masters_then_tt core_and_port_reset_in_round \
   sixteen_masters_drift_precision integration_cycle_members_in_compressed_frame
-$(eval $(call split,test-top-sync,1 2))
+test-top-sync.3 = tentative_two_counts_from_the_cycle_after_the_acknowledge \
+  tentative_four_counts_from_the_cycle_after_the_acknowledge \
+  tentative_one_keeps_the_acknowledge_cycle
+$(eval $(call split,test-top-sync,1 2 3))
 test-top-sync $(test-top-sync.parts):
 	$(SYNC_RUN) --module test_top_sync --build $(BUILD)/$(SIM)/top_sync$(PART)
 
@@ -295,7 +298,7 @@ test-top-cover:
 # make test and make coverage run the parts in place of their suites, the
 # longest first (by their time on the simulator), so that no long run is
 # left to start at the end
-LONG_FIRST = test-top-sync.rest test-top-sync.1 test-top-sync.2 test-top-sync-two.1 \
+LONG_FIRST = test-top-sync.rest test-top-sync.1 test-top-sync.2 test-top-sync-two.1 test-top-sync.3 \
   test-top-reset-random.1 test-top-sync-two.2 test-top-random.1 test-egress-cases.1 \
   test-top-targets.2 test-sched test-sched-cases test-top-review test-top-targets.1 \
   test-top-tt test-top-reset-random.rest test-top-random.2 test-top-random.rest \
