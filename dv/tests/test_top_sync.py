@@ -1320,10 +1320,20 @@ async def own_coldstart_round(dut, seed, tentative, int_senders, cycles):
     env, run = await bring_up_sync(dut, seed=seed, budget=(cycles + 6) * per_cycle + 20_000,
                                    cfg=cfg)
     await run.enable()
+    model = run.switch
+    # the model's states with its cycle number as each is entered, since a
+    # later coldstart moves its time line
+    want = [(model.tb.cycle, model.state)]
+    model_goto = model.goto
+
+    def goto(t, state):
+        if state != model.state:
+            want.append((model.tb.cycle, state))
+        model_goto(t, state)
+    model.goto = goto
     ok = await run.wait_state(sm.CS_SENT, cycles=5)
     env.check(ok, "the switch never sent its own coldstart frame")
     run.model_to_now()
-    model = run.switch
     t, cluster = await run.acc.cluster_sample()
     run.model_to_now()
     env.log.info("cluster time %.1f ns at %.1f, model %.1f", cluster, t, model.tb.cluster(t))
@@ -1365,10 +1375,6 @@ async def own_coldstart_round(dut, seed, tentative, int_senders, cycles):
     await Timer(1_000, "ns")
     poller.cancel()
     run.model_to_now()
-    want = []
-    for t_state, state in model.states:
-        if state != sm.DISABLED:
-            want.append((int(model.tb.cluster(t_state + 1.0) // ACK_L), state))
     names = lambda states: [(c, sm.STATE_NAMES[s]) for c, s in states]  # noqa: E731
     env.log.info("states %s, model %s", names(seen), names(want))
     # the first poll may miss listening
