@@ -327,6 +327,8 @@ async def transmit_reset_round(env, port, rng, delay, hold, tag):
     env.check(len(order) == len(whole) and order == sorted(set(order)),
               f"port {port}: frames left whole {order}, not each once and in order")
     for s in cut:
+        env.check(s.error, f"port {port}: a frame cut by the transmit reset ends without the "
+                           f"error code: {s}")
         env.check(any(d.startswith(s.data[:60]) for d in sent),
                   f"port {port}: a cut frame is not the start of a frame sent: {s}")
     return len(sent), len(order)
