@@ -811,11 +811,11 @@ class SyncSwitch:
 
     def _timeline(self, t, sched_cl, cycle):
         """A time line from a coldstart, an acknowledge or a compressed
-        frame. Without CORR_EN the first close on it runs no clique check
-        and counts no good or bad cycle, since its window may have been
-        entered part way."""
+        frame. The first close on it runs no clique check and counts no
+        good or bad cycle, with CORR_EN set or clear, since its window may
+        have been entered part way."""
         taken = self._load(t, sched_cl, cycle)
-        if taken and not self.cfg.corr_en:
+        if taken:
             self.skip_check = True
         return taken
 

@@ -691,3 +691,21 @@ def test_master_tentative_from_acknowledge_checks_next_cycle():
     boundary = acker.real(acker.next_b)
     net.run_until(boundary - 10.0)
     assert acker.state == sm.TENTATIVE and acker.timer == acker.cfg.tentative
+
+
+def test_follower_first_close_after_compressed_frame_is_unchecked():
+    """A switch that is not the compression master integrates on a
+    compressed frame with CORR_EN set; the close of that cycle runs no
+    check, and the next close without a compressed frame is a clique."""
+    cfg = config(cm=False, members=0x0F, cm_id=0x10, cm_ports=1 << 8, int_min=2, sync_min=2)
+    sw = sm.SyncSwitch(cfg)
+    sw.enable(0.0)
+    sw.advance(1_000.0)
+    sw.receive(1_000.0, 8, pcf(ptype=3, icycle=4, sender=0x10, membership=0x0F))
+    sw.advance(1_000.0 + D + 10.0)
+    assert sw.state == sm.STABLE and sw.skip_check
+    sw.advance(sw.tb.real(4 * L + 2 * D + AW + CD) + 10.0)
+    assert sw.state == sm.STABLE and not sw.skip_check
+    sw.advance(sw.tb.real(5 * L + 2 * D + AW + CD) + 10.0)
+    assert sw.state == sm.LISTEN
+    assert sw.counters[("SYNC_CLIQUE", P["SYNC_CLIQUE_SYNCHRONOUS"])] == 1
