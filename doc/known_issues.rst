@@ -412,11 +412,24 @@ Synchronization unit:
   counted); ``host_stall_while_unit_frame_waits`` measures the cut itself
   with a gapped host frame. The test runs with D = 3,000 ns, which
   budgets the wait behind a host frame.
-- The first close on a time line taken without CORR_EN counts no cycle.
-  ``acknowledge_without_corr_en_then_silence`` checks it for an
-  acknowledge on a compression master only, by the time the switch
-  returns to listening; the coldstart and compressed-frame loads are
-  checked in the model's own test only.
+- The first close on a new time line counts no cycle, with CORR_EN set
+  or clear. At the top level ``acknowledge_without_corr_en_then_silence``
+  and the three ``tentative_*`` tests of ``make test-top-sync`` check it
+  on a compression master waiting for acknowledges, by the cycle in
+  which the switch returns to listening. The acknowledged switch sending
+  its own acknowledge, a listening switch taking an acknowledge with
+  CORR_EN set, and a following switch's first close after a compressed
+  frame are checked in the unit tests (``make test-sync-ctrl``) and the
+  model's own tests only.
+- Without CORR_EN, an acknowledged switch sends its own acknowledge at
+  the start of the time base's own cycle with its own cycle number,
+  while the reference model sends it at the coldstart line's cycle
+  boundary with that line's number. No test compares the two.
+- A PCF that reaches the control side's first stage while a close waits
+  for its median is handed back and released again four cycles later.
+  It is dropped as DUPLICATE if its sender has a second PCF accepted in
+  those cycles, as already happens around a load, and the reference
+  model does not model that drop.
 - ``coldstart_across_two_switches`` runs the model with 100 + 150 ns of
   relay latency a switch, because the model's default estimates put a
   relay across both switches past the permanence delay.
