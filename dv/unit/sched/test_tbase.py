@@ -255,12 +255,15 @@ class JumpSchedTb(SchedTb):
         return len(self.cluster)
 
 
-async def jump_and_check(tb, sched, step):
-    """With TT disabled, a step of many cluster cycles; once TT is enabled again,
-    every event of the three cluster cycles after the next leaves once and in time,
-    with its own launch time and cycle."""
+# core cycles a list takes to pass over the entries of its cluster cycle that
+# lay before the jump, one a visit (the longest list of basic_schedule has 30)
+CATCH_UP = 30 * tm.SLOTS + 2 * tm.ISSUE_MAX_CYCLES
+
+
+async def jump(tb, step):
+    """A step of `step` ns with TT disabled, requested after a cycle pulse; returns
+    once the derived cycle has had BOUND core cycles to settle."""
     dut = tb.dut
-    cc_len = tb.len << tb.k
     cycle = cycles_for(tb.len)
     await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
     dut.cfg_sc_tt_en.value = 0
@@ -277,16 +280,35 @@ async def jump_and_check(tb, sched, step):
             break
     else:
         raise AssertionError(f"step of {step} ns not applied within two cycles")
-    await ClockCycles(dut.clk, 2 * BOUND)
+    await ClockCycles(dut.clk, BOUND)
+
+
+async def enable_and_check(tb, events_of, cluster_cycles=2):
+    """Enables TT once the lists have caught up, runs `cluster_cycles` cluster
+    cycles and checks every event due from the enable on: each expected launch
+    once and in time, and nothing else."""
+    dut = tb.dut
+    cc_len = tb.len << tb.k
+    await ClockCycles(dut.clk, CATCH_UP)
+    await FallingEdge(dut.clk)
     dut.cfg_sc_tt_en.value = 1
     tb.search_from = len(tb.cluster)
-    first_cc = tb.cluster[-1] // cc_len + 2
-    await ClockCycles(dut.clk, cycles_for((first_cc + 3) * cc_len - tb.cluster[-1]))
+    t_from = tb.cluster[-1] + 1
+    first_cc = t_from // cc_len
+    await ClockCycles(dut.clk, cycles_for(cluster_cycles * cc_len))
     expected = []
-    for cc in range(first_cc, first_cc + 3):
-        expected += sched.events(cc, tb.k, tb.len)
-    n = tb.check(expected, first_cc * cc_len, tb.cluster[-1] - 1000)
-    dut._log.info("step %d ns: %d events checked", step, n)
+    for cc in range(first_cc, (tb.cluster[-1] // cc_len) + 1):
+        expected += events_of(cc)
+    return tb.check(expected, t_from, tb.cluster[-1] - 1000)
+
+
+async def jump_and_check(tb, sched, step):
+    """With TT disabled, a step of many cluster cycles; once TT is enabled again,
+    every event due from then on leaves once and in time, with its own launch
+    time and cycle, and no other event leaves."""
+    await jump(tb, step)
+    n = await enable_and_check(tb, lambda cc: sched.events(cc, tb.k, tb.len), 3)
+    tb.dut._log.info("step %d ns: %d events checked", step, n)
     assert n >= 100, n
 
 
@@ -322,3 +344,99 @@ async def test_schedule_after_backward_jump(dut):
     await tb.wait_for(dut.schedule_bank_active, 1, tb.switch_limit(), "bank switch")
     tb.search_from = len(tb.cluster)
     await jump_and_check(tb, sched, -(37 * (tb.len << tb.k) + 3000))
+
+
+@cocotb.test()
+async def test_schedule_after_jumps_behind_lists(dut):
+    """Forward steps of 15, 14, 13 and 12 cluster cycles and a fraction with TT
+    disabled, which end 1 to 4 cluster cycles (modulo 8) behind a list that has
+    moved to the next cluster cycle, and 1 to 4 behind one that has not; after
+    each, the schedule with TT enabled again."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    await bring_up(tb, sched)
+    cc_len = tb.len << tb.k
+    for behind in range(1, 5):
+        step = (16 - behind) * cc_len + 3000 * behind
+        await jump(tb, step)
+        n = await enable_and_check(tb, lambda cc: sched.events(cc, tb.k, tb.len))
+        dut._log.info("step of %d cluster cycles: %d events checked", 16 - behind, n)
+        assert n >= 60, n
+
+
+@cocotb.test()
+async def test_schedule_after_backward_jumps(dut):
+    """Backward steps of 1 to 4 cluster cycles and a fraction with TT disabled,
+    after a forward step of 16 cluster cycles that leaves room for them, then
+    the schedule with TT enabled again; launches in the repeated span are due
+    again."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    sched = basic_schedule()
+    await bring_up(tb, sched)
+    cc_len = tb.len << tb.k
+    # room for the backward steps, so that cluster time stays positive
+    await jump(tb, 16 * cc_len)
+    for behind in range(1, 5):
+        step = -(behind * cc_len + 2500 * behind)
+        await jump(tb, step)
+        n = await enable_and_check(tb, lambda cc: sched.events(cc, tb.k, tb.len))
+        dut._log.info("step of -%d cluster cycles: %d events checked", behind, n)
+        assert n >= 60, n
+
+
+@cocotb.test()
+async def test_bank_switch_across_jump(dut):
+    """A bank switch pending when a forward step of 20 cluster cycles and a half
+    is applied takes effect at the first cluster-cycle boundary after the jump:
+    the old bank's entries up to it, the new bank's from it."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    old = basic_schedule()
+    new = tm.Schedule()
+    new.add(0, 3, 0, 50, 700)
+    new.add(0, 0, 0, 3000, 701)
+    new.add(0, 0, 1, 12000, 703)
+    new.add(1, 0, 1, 7000, 702)
+    new.add(1, 9, 0, 16000, 704)
+    new.sorted()
+    await bring_up(tb, old)
+    await tb.load(0, new)
+    cc_len = tb.len << tb.k
+
+    # the step is armed at a cluster-cycle start and applied half an integration
+    # cycle into its second cycle; the switch is requested in between
+    cycle = cycles_for(tb.len)
+    while True:
+        await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+        if int(dut.tb_cycle_num.value) % (1 << tb.k) == 0:
+            break
+        await FallingEdge(dut.clk)
+    dut.cfg_sc_tt_en.value = 0
+    await ClockCycles(dut.clk, 100)
+    step = 20 * cc_len + cc_len // 2
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_offset.value = step << 16
+    dut.cfg_tb_corr_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_valid.value = 0
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(dut.clk, 200)
+    switch_cycle = await tb.switch()
+    assert int(dut.tb_offset.value) == 0, "step applied before the switch was requested"
+    mark = len(tb.offset)
+    while tb.offset[-1] == tb.offset[mark - 1]:
+        await FallingEdge(dut.clk)
+    jumped = tb.cluster[-1]
+    assert jumped // cc_len > switch_cycle >> tb.k, "the step did not pass the decided boundary"
+    await ClockCycles(dut.clk, BOUND)
+    assert int(dut.schedule_bank_active.value) == 1, "bank switched at the jump"
+    assert int(dut.schedule_switch_pending.value) == 1, "switch no longer pending after the jump"
+
+    # first boundary of the new grid whose entries no list has reached
+    boundary_cc = (tb.cluster[-1] + tb.lead) // cc_len + 1
+    n = await enable_and_check(
+        tb, lambda cc: (old if cc < boundary_cc else new).events(cc, tb.k, tb.len), 3)
+    assert int(dut.schedule_bank_active.value) == 0, "bank not switched"
+    published = int(dut.schedule_bank_switch_cycle.value)
+    assert published == boundary_cc << tb.k, \
+        f"switch at cycle {published}, first boundary after the jump {boundary_cc << tb.k}"
+    dut._log.info("switch at cluster cycle %d after the jump, %d events checked", boundary_cc, n)
