@@ -9,6 +9,7 @@ module als_tbase_checker (
     input logic [63:0] tb_cluster,
     input logic [31:0] tb_cycle_num,
     input logic        tb_cycle_pulse,
+    input logic        tb_cycle_jump,
     input logic        tb_sample_toggle,
     input logic [63:0] tb_sample_local,
     input logic [63:0] tb_sample_offset_next,
@@ -67,7 +68,9 @@ module als_tbase_checker (
       tb_cycle_num
   ) + 32'd1);
   a_cycle_hold :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading) !tb_cycle_pulse |-> $stable(tb_cycle_num));
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading) !tb_cycle_pulse |-> $stable(
+      tb_cycle_num
+  ));
 
   // The derived cycle lands 45 cycles after its trigger at the latest,
   // which leaves the hold and one crossing inside the 64-cycle bound
@@ -85,6 +88,12 @@ module als_tbase_checker (
   a_start_not_ahead :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || loading || derive_freeze ||
       load_hold != 4'd0) tb_cycle_start[63:16] <= tb_cluster_ns[47:0]);
+
+  // a jump is a cycle start, and no crossing moves the number by one
+  a_jump_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tb_cycle_jump |-> tb_cycle_pulse);
+  a_jump_from_load :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) tb_cycle_jump |-> loading || derive_landed);
 
   // a sample changes only with its toggle
   a_sample_stable :

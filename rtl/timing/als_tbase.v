@@ -30,6 +30,7 @@ module als_tbase (
     tb_cluster_ns,
     tb_cycle_num,
     tb_cycle_pulse,
+    tb_cycle_jump,
     tb_sample_toggle,
     tb_sample_local,
     tb_sample_offset,
@@ -72,6 +73,7 @@ module als_tbase (
   output wire [FULL_NS_W-1:0] tb_cluster_ns;
   output wire [ICYCLE_W-1:0] tb_cycle_num;
   output wire tb_cycle_pulse;
+  output reg tb_cycle_jump;
   output reg tb_sample_toggle;
   output reg [TIME_W-1:0] tb_sample_local;
   output reg [TIME_W-1:0] tb_sample_offset;
@@ -527,6 +529,15 @@ module als_tbase (
         derive_state  <= TB_DERIVE_IDLE;
         derive_freeze <= 1'b0;
       end
+    end
+  end
+
+  // Cycle moved by a load or a derivation, with the new number
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_cycle_jump <= 1'b0;
+    end else begin
+      tb_cycle_jump <= cycle_load && (load_go || derive_changed);
     end
   end
 

@@ -178,6 +178,7 @@ module als_timing (
   wire [31:0] position_offset;
   wire [LAUNCH_W-1:0] position_start;
   wire [LAUNCH_W-1:0] position_now;
+  wire tb_cycle_jump;
   wire [ALL_PORTS-1:0] protected_valid;
   wire [ALL_PORTS*LAUNCH_W-1:0] protected_time;
 
@@ -258,6 +259,7 @@ module als_timing (
       .tb_cluster_ns         (tb_cluster_ns),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),
+      .tb_cycle_jump         (tb_cycle_jump),
       .tb_sample_toggle      (tb_sample_toggle),
       .tb_sample_local       (tb_sample_local),
       .tb_sample_offset      (tb_sample_offset),
@@ -283,6 +285,7 @@ module als_timing (
       .position_start            (position_start),
       .position_now              (position_now),
       .tb_cycle_num              (tb_cycle_num),
+      .tb_cycle_jump             (tb_cycle_jump),
       .schedule_bank_active      (schedule_bank_active),
       .schedule_switch_pending   (schedule_switch_pending),
       .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
