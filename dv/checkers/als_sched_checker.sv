@@ -13,7 +13,13 @@ module als_sched_checker (
     input logic        init_done,
     input logic        cfg_sc_tt_en,
     input logic        visit_issue_s4,
-    input logic [ 3:0] visit_port_s4
+    input logic [ 3:0] visit_port_s4,
+    input logic [ 2:0] cfg_cluster_k,
+    input logic        jump_busy,
+    input logic        jump_place,
+    input logic        switch_decide,
+    input logic [31:0] switch_cycle_pending,
+    input logic [31:0] jump_switch_cluster_cycle
 );
 
   `ALS_ARM(clk, rst_n)
@@ -44,11 +50,29 @@ module als_sched_checker (
       schedule_switch_pending
   ));
 
+  // While a jump reaches the lookahead no switch is decided or taken, and
+  // a pending one moves to the first boundary after the jump
+  a_jump_no_decide :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) jump_busy || jump_place |-> !switch_decide);
+  a_jump_no_flip :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) jump_busy |=> $stable(
+      schedule_bank_active
+  ));
+  a_jump_retarget :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      schedule_switch_pending && jump_place |=> schedule_switch_pending &&
+      switch_cycle_pending == $past(
+      jump_switch_cluster_cycle << cfg_cluster_k
+  ));
+
   a_init_stays :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) init_done |=> init_done);
 
   c_switch :
   cover property (@(posedge clk) $fell(schedule_switch_pending));
+
+  c_switch_across_jump :
+  cover property (@(posedge clk) schedule_switch_pending && jump_place);
 
 endmodule
 

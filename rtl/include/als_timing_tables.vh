@@ -45,6 +45,8 @@ localparam SCH_LIST_PORTS = ALL_PORTS;
 localparam SCH_LISTS = 2 * ALL_PORTS;
 localparam SCH_SLOTS = 12;
 localparam SCH_ISSUE_MAX_CYCLES = 24;
+// Cycles from tb_cycle_jump until the lookahead shows the new cycle
+localparam SCH_JUMP_DELAY_CYCLES = 5;
 localparam SCH_LEAD_SHIFT = 7;
 localparam SCH_LEAD_W = RATE_W - RATE_FRAC_W + SCH_LEAD_SHIFT;
 

@@ -17,6 +17,7 @@ module als_sched (
     position_start,
     position_now,
     tb_cycle_num,
+    tb_cycle_jump,
     schedule_bank_active,
     schedule_switch_pending,
     schedule_bank_switch_cycle,
@@ -55,6 +56,7 @@ module als_sched (
   input wire [LAUNCH_W-1:0] position_start;
   input wire [LAUNCH_W-1:0] position_now;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
+  input wire tb_cycle_jump;
   output reg schedule_bank_active;
   output reg schedule_switch_pending;
   output reg [ICYCLE_W-1:0] schedule_bank_switch_cycle;
@@ -179,12 +181,47 @@ module als_sched (
     end
   end
 
-  // Bank switch
+  // Cycle jump. A load or derivation that moves the cycle reaches the
+  // lookahead SCH_JUMP_DELAY_CYCLES later; then its position is kept and
+  // every list is placed again at that cluster cycle.
+  reg [SCH_JUMP_DELAY_CYCLES-1:0] jump_delay;
+  reg jump_place;
+  reg [2:0] jump_cluster_cycle3;
+  reg [6:0] jump_index;
+  reg [31:0] jump_offset;
+  reg [ICYCLE_W-1:0] jump_switch_cluster_cycle;
+  wire jump_busy = tb_cycle_jump || |jump_delay;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      jump_delay                <= {SCH_JUMP_DELAY_CYCLES{1'b0}};
+      jump_place                <= 1'b0;
+      jump_cluster_cycle3       <= 3'd0;
+      jump_index                <= 7'd0;
+      jump_offset               <= 32'd0;
+      jump_switch_cluster_cycle <= {ICYCLE_W{1'b0}};
+    end else begin
+      jump_delay <= {jump_delay[SCH_JUMP_DELAY_CYCLES-2:0], tb_cycle_jump};
+      jump_place <= jump_delay[SCH_JUMP_DELAY_CYCLES-1];
+      jump_switch_cluster_cycle <= lookahead_cluster_cycle + 1'b1;
+      if (jump_delay[SCH_JUMP_DELAY_CYCLES-1]) begin
+        jump_cluster_cycle3 <= lookahead_cluster_cycle[2:0];
+        jump_index          <= lookahead_index;
+        jump_offset         <= lookahead_offset;
+      end
+    end
+  end
+
+  // Bank switch. A switch pending across a jump is moved to the first
+  // cluster-cycle boundary after the jump, because the lists are placed
+  // again at the jump's cluster cycle. A request edge waits while a jump
+  // reaches the lookahead, so no switch is decided on the old position.
   wire committed_next;
   wire [1:0] bank_used;
   reg switch_request_q;
   reg [2:0] switch_cluster_cycle3;
-  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !schedule_switch_pending;
+  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !schedule_switch_pending &&
+      !jump_busy && !jump_place;
   wire [ICYCLE_W-1:0] switch_candidate = lookahead_cluster_cycle + (committed_next ? 32'd2 : 32'd1);
   // The switch cycle is published only when the switch takes effect, so the
   // lookup engine gives a frame that arrives while a switch is pending the
@@ -202,12 +239,17 @@ module als_sched (
       schedule_bank_switch_cycle <= {ICYCLE_W{1'b0}};
       switch_cycle_pending       <= {ICYCLE_W{1'b0}};
     end else begin
-      switch_request_q <= cfg_sc_switch_req;
+      if (!jump_busy && !jump_place) begin
+        switch_request_q <= cfg_sc_switch_req;
+      end
       if (switch_decide) begin
         schedule_switch_pending <= 1'b1;
         switch_cluster_cycle3   <= switch_candidate[2:0];
         switch_cycle_pending    <= switch_candidate << cfg_cluster_k;
-      end else if (schedule_switch_pending && switch_reached) begin
+      end else if (schedule_switch_pending && jump_place) begin
+        switch_cluster_cycle3 <= jump_switch_cluster_cycle[2:0];
+        switch_cycle_pending  <= jump_switch_cluster_cycle << cfg_cluster_k;
+      end else if (schedule_switch_pending && switch_reached && !jump_busy) begin
         schedule_switch_pending    <= 1'b0;
         schedule_bank_active       <= ~schedule_bank_active;
         schedule_bank_switch_cycle <= switch_cycle_pending;
@@ -277,6 +319,10 @@ module als_sched (
       .lookahead_next          (lookahead_next),
       .lookahead_next2         (lookahead_next2),
       .lookahead_now           (lookahead_now),
+      .jump_place              (jump_place),
+      .jump_cluster_cycle3     (jump_cluster_cycle3),
+      .jump_index              (jump_index),
+      .jump_offset             (jump_offset),
       .schedule_bank_active    (schedule_bank_active),
       .schedule_switch_pending (schedule_switch_pending),
       .switch_cluster_cycle3   (switch_cluster_cycle3),

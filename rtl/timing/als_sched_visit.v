@@ -22,6 +22,10 @@ module als_sched_visit (
     lookahead_next,
     lookahead_next2,
     lookahead_now,
+    jump_place,
+    jump_cluster_cycle3,
+    jump_index,
+    jump_offset,
     schedule_bank_active,
     schedule_switch_pending,
     switch_cluster_cycle3,
@@ -84,6 +88,10 @@ module als_sched_visit (
   input wire [LW-1:0] lookahead_next;
   input wire [LW-1:0] lookahead_next2;
   input wire [LW-1:0] lookahead_now;
+  input wire jump_place;
+  input wire [2:0] jump_cluster_cycle3;
+  input wire [6:0] jump_index;
+  input wire [31:0] jump_offset;
   input wire schedule_bank_active;
   input wire schedule_switch_pending;
   input wire [2:0] switch_cluster_cycle3;
@@ -124,13 +132,15 @@ module als_sched_visit (
   reg list_parked[0:NL-1];
   reg [LW-1:0] list_launch[0:NL-1];
   reg list_launch_valid[0:NL-1];
+  reg list_realign[0:NL-1];
+  reg list_skip[0:NL-1];
 
   // The list state is read through these rows, with the lists picked by
   // constant indexes, so that a 5-bit list number never reads past the 22
   // lists; a number past them, which the port numbers never give, reads
   // zero. Rows 0 and 1: the visit; 2 and 3: the head read; 4 and 5: the
   // lookahead.
-  localparam ROW_W = 1 + 3 + DW + DW + 1 + LW + 1;
+  localparam ROW_W = 1 + 3 + DW + DW + 1 + LW + 1 + 2;
   reg [4:0] row_list[0:5];
   reg [ROW_W-1:0] row[0:5];
   integer r;
@@ -148,7 +158,9 @@ module als_sched_visit (
             list_end[k],
             list_parked[k],
             list_launch[k],
-            list_launch_valid[k]
+            list_launch_valid[k],
+            list_realign[k],
+            list_skip[k]
           };
         end
       end
@@ -160,9 +172,11 @@ module als_sched_visit (
   localparam ROW_CC = ROW_W - 2;
   localparam ROW_ADDR = ROW_W - 5;
   localparam ROW_END = ROW_W - 5 - DW;
-  localparam ROW_PARKED = LW + 1;
-  localparam ROW_LAUNCH = LW;
-  localparam ROW_LAUNCH_VALID = 0;
+  localparam ROW_PARKED = LW + 3;
+  localparam ROW_LAUNCH = LW + 2;
+  localparam ROW_LAUNCH_VALID = 2;
+  localparam ROW_REALIGN = 1;
+  localparam ROW_SKIP = 0;
 
   // Lists with entries that have moved to the next cluster cycle, and banks in use
   reg [2:0] cycles_ahead;
@@ -243,6 +257,8 @@ module als_sched_visit (
   reg              visit_parked_s2       [0:1];
   reg [    EW-1:0] visit_head_s2         [0:1];
   reg [    LW-1:0] visit_lookahead_s2    [0:1];
+  reg              visit_realign_s2      [0:1];
+  reg              visit_skip_list_s2    [0:1];
   reg [       4:0] visit_list_s1         [0:1];
 
   always @* begin
@@ -261,6 +277,8 @@ module als_sched_visit (
         visit_parked_s2[i]        <= 1'b1;
         visit_head_s2[i]          <= {EW{1'b0}};
         visit_lookahead_s2[i]     <= {LW{1'b0}};
+        visit_realign_s2[i]       <= 1'b0;
+        visit_skip_list_s2[i]     <= 1'b0;
       end
     end else begin
       visit_valid_s2 <= visit_start;
@@ -273,6 +291,8 @@ module als_sched_visit (
           visit_parked_s2[i]        <= row[i][ROW_PARKED];
           visit_head_s2[i]          <= (i == 0) ? ram_dispatch_read_data : ram_release_read_data;
           visit_lookahead_s2[i]     <= row[i][ROW_LAUNCH-:LW];
+          visit_realign_s2[i]       <= row[i][ROW_REALIGN];
+          visit_skip_list_s2[i]     <= row[i][ROW_SKIP];
         end
       end
     end
@@ -293,6 +313,8 @@ module als_sched_visit (
   reg [      31:0] visit_offset_s3          [0:1];
   reg [    EW-1:0] visit_head_s3            [0:1];
   reg              visit_past_s3            [0:1];
+  reg              visit_realign_s3         [0:1];
+  reg              visit_skip_s3            [0:1];
   reg [    LW-1:0] visit_previous_start_s3;
 
   reg [       2:0] visit_relative_cycle_s2  [0:1];
@@ -301,6 +323,7 @@ module als_sched_visit (
   reg [      15:0] visit_cycle_number_s2    [0:1];
   reg [      11:0] visit_cluster_offset_s2  [0:1];
   reg [    LW-1:0] visit_launch_past_diff_s2[0:1];
+  reg              visit_skip_s2            [0:1];
   reg [       6:0] visit_index_s2           [0:1];
   reg [      31:0] visit_offset_s2          [0:1];
 
@@ -309,18 +332,23 @@ module als_sched_visit (
       visit_index_s2[i] = visit_head_s2[i][SCH_E_INDEX_LSB+:SCH_E_INDEX_W];
       visit_offset_s2[i] = visit_head_s2[i][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
       visit_relative_cycle_s2[i] = visit_cluster_cycle_s2[i] - lookahead_cluster_cycle3;
-      visit_due_s2[i] = !visit_parked_s2[i] && (visit_relative_cycle_s2[i][2] ||
+      visit_due_s2[i] = !visit_parked_s2[i] && !visit_realign_s2[i] && (visit_relative_cycle_s2[i][2] ||
           (visit_relative_cycle_s2[i] == 3'd0 && {visit_index_s2[i], visit_offset_s2[i]} <= {lookahead_index, lookahead_offset}));
       visit_cluster_offset_s2[i] = {{9{visit_relative_cycle_s2[i][2]}}, visit_relative_cycle_s2[i]} << cfg_cluster_k;
       visit_delta_s2[i] = visit_cluster_offset_s2[i] + {5'd0, visit_index_s2[i]} - {5'd0, lookahead_index};
       visit_cycle_number_s2[i] = lookahead_base16 + {{4{visit_cluster_offset_s2[i][11]}}, visit_cluster_offset_s2[i]} + {9'd0, visit_index_s2[i]};
       visit_launch_past_diff_s2[i] = visit_lookahead_s2[i] - lookahead_now;
+      visit_skip_s2[i] = visit_skip_list_s2[i] &&
+          {visit_index_s2[i], visit_offset_s2[i]} <= {jump_index, jump_offset};
     end
   end
 
   // A parked list is placed at the lookahead's cluster cycle and counts as
   // behind, so it always waits at the next one. A change of the cluster
-  // size would otherwise leave it ahead and skip a cluster cycle.
+  // size would otherwise leave it ahead and skip a cluster cycle. A list to
+  // be realigned after a jump goes the same way from the cluster cycle
+  // before the jump's, so it starts again at the first entry of the jump's
+  // cluster cycle and passes over the entries that lay before the jump.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       visit_valid_s3 <= 1'b0;
@@ -339,18 +367,29 @@ module als_sched_visit (
         visit_offset_s3[i]        <= 32'd0;
         visit_head_s3[i]          <= {EW{1'b0}};
         visit_past_s3[i]          <= 1'b0;
+        visit_realign_s3[i]       <= 1'b0;
+        visit_skip_s3[i]          <= 1'b0;
       end
     end else begin
       visit_valid_s3 <= visit_valid_s2;
       visit_port_s3 <= visit_port_s2;
       visit_previous_start_s3 <= lookahead_previous;
       for (i = 0; i < 2; i = i + 1) begin
-        visit_cluster_cycle_s3[i] <= visit_parked_s2[i] ? lookahead_cluster_cycle3 : visit_cluster_cycle_s2[i];
+        if (visit_realign_s2[i]) begin
+          visit_cluster_cycle_s3[i] <= jump_cluster_cycle3 - 1'b1;
+        end else if (visit_parked_s2[i]) begin
+          visit_cluster_cycle_s3[i] <= lookahead_cluster_cycle3;
+        end else begin
+          visit_cluster_cycle_s3[i] <= visit_cluster_cycle_s2[i];
+        end
         visit_address_s3[i] <= visit_address_s2[i];
         visit_end_s3[i] <= visit_end_s2[i];
-        visit_parked_s3[i] <= visit_parked_s2[i];
+        visit_parked_s3[i] <= visit_parked_s2[i] || visit_realign_s2[i];
+        visit_realign_s3[i] <= visit_realign_s2[i];
+        visit_skip_s3[i] <= visit_skip_s2[i];
         visit_due_s3[i] <= visit_due_s2[i];
-        visit_behind_s3[i]       <= visit_relative_cycle_s2[i][2] || visit_relative_cycle_s2[i] == 3'd0 || visit_parked_s2[i];
+        visit_behind_s3[i]       <= visit_relative_cycle_s2[i][2] || visit_relative_cycle_s2[i] == 3'd0 ||
+            visit_parked_s2[i] || visit_realign_s2[i];
         visit_delta_s3[i] <= visit_delta_s2[i];
         visit_cycle_number_s3[i] <= visit_cycle_number_s2[i];
         visit_head_s3[i] <= visit_head_s2[i];
@@ -389,6 +428,8 @@ module als_sched_visit (
   reg [LW-1:0] visit_previous_start_s4;
   reg visit_due_s4;
   reg visit_kind_s4;
+  reg visit_skip_s4;
+  reg visit_realign_s4[0:1];
 
   wire [31:0] visit_head_offset0_s3 = visit_head_s3[0][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
   wire [31:0] visit_head_offset1_s3 = visit_head_s3[1][SCH_E_OFFSET_LSB+:SCH_E_OFFSET_W];
@@ -409,6 +450,7 @@ module als_sched_visit (
       visit_port_s4 <= {PORT_W{1'b0}};
       visit_due_s4 <= 1'b0;
       visit_kind_s4 <= 1'b0;
+      visit_skip_s4 <= 1'b0;
       visit_previous_start_s4 <= {LW{1'b0}};
       for (i = 0; i < 2; i = i + 1) begin
         visit_cluster_cycle_s4[i]    <= 3'd0;
@@ -423,6 +465,7 @@ module als_sched_visit (
         visit_cycle_s4[i]            <= 16'd0;
         visit_head_s4[i]             <= {EW{1'b0}};
         visit_past_s4[i]             <= 1'b0;
+        visit_realign_s4[i]          <= 1'b0;
       end
     end else begin
       visit_valid_s4 <= visit_valid_s3;
@@ -430,6 +473,8 @@ module als_sched_visit (
       visit_previous_start_s4 <= visit_previous_start_s3;
       visit_due_s4 <= visit_due_s3[0] || visit_due_s3[1];
       visit_kind_s4 <= !(visit_due_s3[0] && (!visit_due_s3[1] || visit_dispatch_first_s3));
+      visit_skip_s4 <= (visit_due_s3[0] && (!visit_due_s3[1] || visit_dispatch_first_s3)) ?
+          visit_skip_s3[0] : visit_skip_s3[1];
       for (i = 0; i < 2; i = i + 1) begin
         visit_cluster_cycle_s4[i] <= visit_cluster_cycle_s3[i];
         visit_address_s4[i] <= visit_address_s3[i];
@@ -442,6 +487,7 @@ module als_sched_visit (
         visit_cycle_s4[i] <= visit_cycle_number_s3[i] & visit_period_mask_s3[i];
         visit_head_s4[i] <= visit_head_s3[i];
         visit_past_s4[i] <= visit_past_s3[i];
+        visit_realign_s4[i] <= visit_realign_s3[i];
       end
     end
   end
@@ -458,10 +504,10 @@ module als_sched_visit (
 
   // Visit stage 4: issue, list update and the next entry's read. With TT
   // dispatch disabled a due head is taken without an event, so the lists
-  // keep pace with cluster time.
-  wire visit_take_s4 = visit_valid_s4 && visit_due_s4 && (out_free || !cfg_sc_tt_en);
+  // keep pace with cluster time, and so is a head that lay before a jump.
+  wire visit_take_s4 = visit_valid_s4 && visit_due_s4 && (out_free || !cfg_sc_tt_en || visit_skip_s4);
 
-  assign issue_valid  = visit_take_s4 && cfg_sc_tt_en;
+  assign issue_valid  = visit_take_s4 && cfg_sc_tt_en && !visit_skip_s4;
   assign issue_port   = visit_port_s4;
   assign issue_kind   = visit_kind_s4;
   assign issue_flow   = visit_head_s4[visit_kind_s4][SCH_E_FLOW_LSB+:FLOW_W];
@@ -593,7 +639,8 @@ module als_sched_visit (
         visit_count_s5[i] <= visit_move_count_s4[i];
         visit_launch_set_s5[i] <= visit_valid_s4 && ((!visit_parked_s4[i] && !visit_consume_s4[i]) ||
             (visit_move_s4[i] && visit_parked_s4[i] && visit_next_count_s4[i] != {DW{1'b0}}));
-        visit_launch_clear_s5[i] <= visit_valid_s4 && !visit_consume_s4[i] && visit_past_s4[i];
+        visit_launch_clear_s5[i] <= visit_valid_s4 && !visit_consume_s4[i] &&
+            (visit_past_s4[i] || visit_realign_s4[i]);
         visit_launch_s5[i] <= (!visit_parked_s4[i] && !visit_consume_s4[i]) ? visit_launch_s4[i] : visit_previous_start_s4;
       end
     end
@@ -612,15 +659,21 @@ module als_sched_visit (
         list_parked[i]        <= 1'b1;
         list_launch[i]        <= {LW{1'b0}};
         list_launch_valid[i]  <= 1'b0;
+        list_realign[i]       <= 1'b0;
+        list_skip[i]          <= 1'b0;
       end
     end else begin
       for (i = 0; i < 2; i = i + 1) begin
         if (visit_valid_s4) begin
+          if (visit_realign_s4[i]) begin
+            list_realign[visit_list_s4[i]] <= 1'b0;
+          end
           if (visit_move_s4[i]) begin
             list_cluster_cycle[visit_list_s4[i]] <= visit_next_cluster_cycle_s4[i];
             list_bank[visit_list_s4[i]]          <= visit_next_bank_s4[i];
             list_address[visit_list_s4[i]]       <= visit_next_base_s4[i];
             list_parked[visit_list_s4[i]]        <= visit_next_count_s4[i] == {DW{1'b0}};
+            list_skip[visit_list_s4[i]]          <= visit_realign_s4[i];
           end else if (visit_consume_s4[i]) begin
             list_address[visit_list_s4[i]] <= visit_next_address_s4[i];
           end
@@ -633,6 +686,11 @@ module als_sched_visit (
           list_launch_valid[visit_list_s5[i]] <= 1'b1;
         end else if (visit_launch_clear_s5[i]) begin
           list_launch_valid[visit_list_s5[i]] <= 1'b0;
+        end
+      end
+      if (jump_place) begin
+        for (i = 0; i < NL; i = i + 1) begin
+          list_realign[i] <= 1'b1;
         end
       end
     end
