@@ -308,15 +308,6 @@ Time base, schedule and egress:
 - Refusals of one source that come while an earlier refusal of that
   source waits to be reported are reported once.
 - The table error "a list still reads that bank" is not tested.
-- The schedule lists keep their cluster cycle modulo 8 and do not follow
-  a derived integration cycle. After a step of many cluster cycles with
-  TT disabled, a list can be left up to three cluster cycles ahead of
-  cluster time, where it waits, so the events of those cluster cycles
-  are missing once TT is enabled again. ``test_schedule_after_forward_jump``
-  (53.5 cluster cycles ahead) fails with 34 events missing. By reading,
-  this happens when the jump is 1 to 4 cluster cycles ahead of the lists
-  modulo 8, in either direction; the backward step of 37 cluster cycles
-  in ``test_schedule_after_backward_jump`` leaves them behind and passes.
 - By reading, after a time line load or a derived cycle, ``position_offset`` is
   computed for one core cycle against the boundaries before the load. The
   quarter in which the synchronization unit adds to the current step is

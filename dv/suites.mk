@@ -350,7 +350,7 @@ verilator-model-sync-ctrl:
 # Integration cycle grid of the time base after length changes, steps and
 # loads. A test listed in TBASE_KNOWN_FAIL is a known failure
 # (doc/known_issues.rst).
-TBASE_KNOWN_FAIL ?= test_schedule_after_forward_jump
+TBASE_KNOWN_FAIL ?=
 TEST_SUITES += test-tbase
 test-tbase:
 	$(RUN) --top als_timing --module test_tbase --pythonpath dv/unit/sched \

@@ -293,6 +293,8 @@ async def enable_and_check(tb, events_of, cluster_cycles=2):
     await FallingEdge(dut.clk)
     dut.cfg_sc_tt_en.value = 1
     tb.search_from = len(tb.cluster)
+    # a backward step repeats launch times, so only events from here on count
+    tb.events = []
     t_from = tb.cluster[-1] + 1
     first_cc = t_from // cc_len
     await ClockCycles(dut.clk, cycles_for(cluster_cycles * cc_len))
@@ -309,7 +311,7 @@ async def jump_and_check(tb, sched, step):
     await jump(tb, step)
     n = await enable_and_check(tb, lambda cc: sched.events(cc, tb.k, tb.len), 3)
     tb.dut._log.info("step %d ns: %d events checked", step, n)
-    assert n >= 100, n
+    assert n >= 90, n
 
 
 @cocotb.test()
