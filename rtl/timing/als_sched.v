@@ -87,22 +87,35 @@ module als_sched (
 
   // A cycle start plus or minus a multiple of the length. The length
   // reaches the lower 32 bits only, and the upper 8 take the carry or
-  // borrow from increments made beside the sum.
+  // borrow from increments made beside the sum. The lower 32 bits are
+  // added in two halves of 16 with the upper half formed for both carries,
+  // so that no carry chain runs past 18 bits.
   function [LW-1:0] start_move;
     input [LW-1:0] start;
     input [32:0] length;
     input down;
-    reg [33:0] low;
+    reg [16:0] low_half;
+    reg [17:0] high_half_plain;
+    reg [17:0] high_half_carry;
+    reg [17:0] high_half;
     reg [LW-33:0] high;
     begin
       high = start[LW-1:32];
       if (down) begin
-        low = {2'b00, start[31:0]} - {1'b0, length};
-        start_move = {low[33] ? high - 1'b1 : high, low[31:0]};
+        low_half = {1'b0, start[15:0]} - {1'b0, length[15:0]};
+        high_half_plain = {2'b00, start[31:16]} - {2'b00, length[31:16]};
+        high_half_carry = {2'b00, start[31:16]} - {2'b00, length[31:16]} - 18'd1;
+        high_half = low_half[16] ? high_half_carry : high_half_plain;
+        start_move = {high_half[17] ? high - 1'b1 : high, high_half[15:0], low_half[15:0]};
       end else begin
-        low = {2'b00, start[31:0]} + {1'b0, length};
+        low_half = {1'b0, start[15:0]} + {1'b0, length[15:0]};
+        high_half_plain = {2'b00, start[31:16]} + {1'b0, length[32:16]};
+        high_half_carry = {2'b00, start[31:16]} + {1'b0, length[32:16]} + 18'd1;
+        high_half = low_half[16] ? high_half_carry : high_half_plain;
         start_move = {
-          low[33] ? high + {{(LW - 34) {1'b0}}, 2'd2} : low[32] ? high + 1'b1 : high, low[31:0]
+          high_half[17] ? high + {{(LW - 34) {1'b0}}, 2'd2} : high_half[16] ? high + 1'b1 : high,
+          high_half[15:0],
+          low_half[15:0]
         };
       end
     end
