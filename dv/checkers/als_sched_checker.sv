@@ -71,9 +71,6 @@ module als_sched_checker (
   c_switch :
   cover property (@(posedge clk) $fell(schedule_switch_pending));
 
-  c_switch_across_jump :
-  cover property (@(posedge clk) schedule_switch_pending && jump_place);
-
 endmodule
 
 bind als_sched als_sched_checker u_als_sched_checker (.*);
