@@ -59,7 +59,7 @@ from cluster time again:
 #. It loads ``n = T // cfg_icycle_len`` into ``tb_cycle_num`` and
    ``T - T % cfg_icycle_len`` into ``tb_cycle_start`` through the same
    registers as a time line load. ``tb_cycle_pulse`` is raised only when
-   the number or the start changes.
+   the number or the start changes, and ``tb_cycle_jump`` with it.
 #. Crossings resume ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles later and
    take the boundary that cluster time may have passed meanwhile.
 
@@ -288,6 +288,36 @@ no event, so the lists stay in step with cluster time and start issuing
 one core cycle after the bit rises. This holds for dispatch and release
 entries alike.
 
+After a jump
+~~~~~~~~~~~~
+
+A time line load or a derived cycle can move cluster time by any number
+of cluster cycles, while the lists only know their cluster cycle modulo 8.
+The time base raises ``tb_cycle_jump`` together with ``tb_cycle_pulse``
+whenever a load or a derivation changes the cycle, and the engine then
+places every list again:
+
+#. ``SCH_JUMP_DELAY_CYCLES`` (5) core cycles after the pulse, when the
+   lookahead shows the new cycle, the engine keeps the lookahead's
+   cluster cycle ``J``, index and offset, and it marks every list in the
+   next cycle.
+#. At its next visit a marked list starts again at its first entry of
+   cluster cycle ``J``, with the descriptor of the bank in force for
+   ``J``.
+#. From there the list passes over, without an event and one entry per
+   visit, every entry of ``J`` at or before the kept index and offset.
+
+The first event after a jump is therefore the first entry whose launch
+lies after the kept position. After a backward jump the launches of the
+repeated span are issued again, because the rule gives them again.
+Launches whose trigger point lay between the step and the keeping are not
+issued (the derivation lands 41 core cycles after the step reaches
+``tb_cluster``). Large jumps are made with TT disabled, so those launches
+are not owed. Passing over takes 12 core cycles per entry, for example
+360 core cycles for a list with 30 entries before the kept position, and
+TT should be enabled only after that. An entry due after the jump that
+its list reaches late is issued late, but once.
+
 Pending launch and protected launch
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -331,6 +361,15 @@ from the new bank, and a list waiting without entries reads its
 descriptor again. In the cycle that ``tb_cycle_num`` reaches the decided
 boundary, ``schedule_bank_active`` flips, ``schedule_bank_switch_cycle`` takes the
 boundary and ``schedule_switch_pending`` falls.
+
+A switch that is pending when the lists are placed again after a jump is
+moved to the start of cluster cycle ``J + 1`` of the new grid, the first
+boundary whose entries no list has reached. A rising edge of
+``cfg_sc_switch_req`` that comes while a jump reaches the lookahead is
+decided once it has, and no switch takes effect in between. For example,
+with 40,000 ns cluster cycles, a switch decided for 120,000 ns and a
+forward step that puts cluster time at 850,000 ns takes effect at
+880,000 ns.
 
 Dispatches pending across the boundary are not affected. Heads and events
 of earlier cluster cycles are still issued from the old bank, even when
@@ -582,11 +621,12 @@ Synthesis
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The worst slack beyond the tenth of the period
-kept in hand is 44.9 ps, on the schedule engine's lookahead
-(``u_sched.lookahead_previous``). The time base adds the offset steps in
+kept in hand is 119.8 ps, on the time base's rate accumulator
+(``u_tbase.accumulator_carry``). The time base adds the offset steps in
 two stages split at bit 26, with the upper part in two pieces of 19 bits,
 so that no carry chain of a stage runs past about 40 bits, and the next
-cycle boundary in two halves of 16 bits. The flip-flop groups below were
+cycle boundary in two halves of 16 bits. The schedule engine adds the
+length to the lookahead's cycle starts in two halves of 16 bits as well. The flip-flop groups below were
 counted on an earlier run and were
 not counted again.
 
