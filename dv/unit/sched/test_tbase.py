@@ -442,3 +442,43 @@ async def test_bank_switch_across_jump(dut):
     assert published == boundary_cc << tb.k, \
         f"switch at cycle {published}, first boundary after the jump {boundary_cc << tb.k}"
     dut._log.info("switch at cluster cycle %d after the jump, %d events checked", boundary_cc, n)
+
+
+@cocotb.test()
+async def test_switch_request_during_jump(dut):
+    """A switch request (a one-cycle pulse, as the register block gives it) that
+    comes while a jump reaches the lookahead is decided once it has, for the
+    first cluster-cycle boundary after the jump."""
+    tb = JumpSchedTb(dut, 20000, 1)
+    old = basic_schedule()
+    new = tm.Schedule()
+    new.add(0, 3, 0, 50, 700)
+    new.add(1, 0, 1, 7000, 702)
+    new.sorted()
+    await bring_up(tb, old)
+    await tb.load(0, new)
+    cc_len = tb.len << tb.k
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    dut.cfg_sc_tt_en.value = 0
+    await ClockCycles(dut.clk, 100)
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_offset.value = (9 * cc_len + 5000) << 16
+    dut.cfg_tb_corr_valid.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_tb_corr_valid.value = 0
+    await tb.wait_for(dut.u_tbase.tb_cycle_jump, 1, 3 * cycle, "cycle jump")
+    await ClockCycles(dut.clk, 2)
+    await FallingEdge(dut.clk)
+    dut.cfg_sc_switch_req.value = 1
+    await FallingEdge(dut.clk)
+    dut.cfg_sc_switch_req.value = 0
+    await tb.wait_for(dut.schedule_switch_pending, 1, 20, "switch decided after the jump")
+    await ClockCycles(dut.clk, 20)
+    boundary_cc = (tb.cluster[-1] + tb.lead) // cc_len + 1
+    n = await enable_and_check(
+        tb, lambda cc: (old if cc < boundary_cc else new).events(cc, tb.k, tb.len), 3)
+    published = int(dut.schedule_bank_switch_cycle.value)
+    assert published == boundary_cc << tb.k, \
+        f"switch at cycle {published}, first boundary after the jump {boundary_cc << tb.k}"
+    dut._log.info("switch at cluster cycle %d after the jump, %d events checked", boundary_cc, n)
