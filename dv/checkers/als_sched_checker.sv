@@ -18,6 +18,7 @@ module als_sched_checker (
     input logic        jump_busy,
     input logic        jump_place,
     input logic        switch_decide,
+    input logic        switch_request_wait,
     input logic [31:0] switch_cycle_pending,
     input logic [31:0] jump_switch_cluster_cycle
 );
@@ -54,6 +55,9 @@ module als_sched_checker (
   // a pending one moves to the first boundary after the jump
   a_jump_no_decide :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) jump_busy || jump_place |-> !switch_decide);
+  a_jump_request_decided :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      switch_request_wait && !jump_busy && !jump_place && !schedule_switch_pending |-> switch_decide);
   a_jump_no_flip :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) jump_busy |=> $stable(
       schedule_bank_active

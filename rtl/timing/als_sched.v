@@ -228,13 +228,16 @@ module als_sched (
   // Bank switch. A switch pending across a jump is moved to the first
   // cluster-cycle boundary after the jump, because the lists are placed
   // again at the jump's cluster cycle. A request edge waits while a jump
-  // reaches the lookahead, so no switch is decided on the old position.
+  // reaches the lookahead and is decided after it, so no switch is decided
+  // on the old position.
   wire committed_next;
   wire [1:0] bank_used;
   reg switch_request_q;
+  reg switch_request_wait;
+  wire switch_edge = init_done && cfg_sc_switch_req && !switch_request_q;
   reg [2:0] switch_cluster_cycle3;
-  wire switch_decide = init_done && cfg_sc_switch_req && !switch_request_q && !schedule_switch_pending &&
-      !jump_busy && !jump_place;
+  wire switch_decide = (switch_edge || switch_request_wait) && !schedule_switch_pending && !jump_busy &&
+      !jump_place;
   wire [ICYCLE_W-1:0] switch_candidate = lookahead_cluster_cycle + (committed_next ? 32'd2 : 32'd1);
   // The switch cycle is published only when the switch takes effect, so the
   // lookup engine gives a frame that arrives while a switch is pending the
@@ -246,15 +249,16 @@ module als_sched (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       switch_request_q           <= 1'b0;
+      switch_request_wait        <= 1'b0;
       switch_cluster_cycle3      <= 3'd0;
       schedule_switch_pending    <= 1'b0;
       schedule_bank_active       <= 1'b0;
       schedule_bank_switch_cycle <= {ICYCLE_W{1'b0}};
       switch_cycle_pending       <= {ICYCLE_W{1'b0}};
     end else begin
-      if (!jump_busy && !jump_place) begin
-        switch_request_q <= cfg_sc_switch_req;
-      end
+      switch_request_q <= cfg_sc_switch_req;
+      switch_request_wait <= !switch_decide && (switch_request_wait ||
+          (switch_edge && !schedule_switch_pending && (jump_busy || jump_place)));
       if (switch_decide) begin
         schedule_switch_pending <= 1'b1;
         switch_cluster_cycle3   <= switch_candidate[2:0];

@@ -178,7 +178,8 @@ module als_sched_visit (
   localparam ROW_REALIGN = 1;
   localparam ROW_SKIP = 0;
 
-  // Lists with entries that have moved to the next cluster cycle, and banks in use
+  // Lists with entries that have moved to the next cluster cycle, and banks
+  // in use. A list still to be placed after a jump holds a stale cycle.
   reg [2:0] cycles_ahead;
 
   always @* begin
@@ -186,7 +187,7 @@ module als_sched_visit (
     bank_used = 2'b00;
     for (i = 0; i < NL; i = i + 1) begin
       cycles_ahead = list_cluster_cycle[i] - lookahead_cluster_cycle3;
-      if (!list_parked[i] && cycles_ahead == 3'd1) begin
+      if (!list_parked[i] && !list_realign[i] && cycles_ahead == 3'd1) begin
         committed_next = 1'b1;
       end
       bank_used[list_bank[i]] = 1'b1;
