@@ -85,37 +85,27 @@ module als_sched (
   localparam [3:0] LAST_SLOT = SCH_SLOTS - 1;
   localparam [PORT_W-1:0] NP4 = NP;
 
-  // A cycle start plus or minus a multiple of the length. The length
-  // reaches the lower 32 bits only, and the upper 8 take the carry or
-  // borrow from increments made beside the sum. The lower 32 bits are
-  // added in two halves of 16 with the upper half formed for both carries,
-  // so that no carry chain runs past 18 bits.
-  function [LW-1:0] start_move;
-    input [LW-1:0] start;
-    input [32:0] length;
+  // Upper part of a cycle start plus or minus a multiple of the length,
+  // given the carry or borrow out of the lower 16 bits, which were added a
+  // stage earlier. The length reaches bit 32 at most, and the upper 8 bits
+  // take the carry or borrow from increments made beside the sum.
+  function [LW-17:0] start_move_upper;
+    input [LW-17:0] start;
+    input [16:0] length;
+    input low_carry;
     input down;
-    reg [16:0] low_half;
-    reg [17:0] high_half_plain;
-    reg [17:0] high_half_carry;
-    reg [17:0] high_half;
+    reg [17:0] middle;
     reg [LW-33:0] high;
     begin
-      high = start[LW-1:32];
+      high = start[LW-17:16];
       if (down) begin
-        low_half = {1'b0, start[15:0]} - {1'b0, length[15:0]};
-        high_half_plain = {2'b00, start[31:16]} - {2'b00, length[31:16]};
-        high_half_carry = {2'b00, start[31:16]} - {2'b00, length[31:16]} - 18'd1;
-        high_half = low_half[16] ? high_half_carry : high_half_plain;
-        start_move = {high_half[17] ? high - 1'b1 : high, high_half[15:0], low_half[15:0]};
+        middle = {2'b00, start[15:0]} - {1'b0, length} - {17'd0, low_carry};
+        start_move_upper = {middle[17] ? high - 1'b1 : high, middle[15:0]};
       end else begin
-        low_half = {1'b0, start[15:0]} + {1'b0, length[15:0]};
-        high_half_plain = {2'b00, start[31:16]} + {1'b0, length[32:16]};
-        high_half_carry = {2'b00, start[31:16]} + {1'b0, length[32:16]} + 18'd1;
-        high_half = low_half[16] ? high_half_carry : high_half_plain;
-        start_move = {
-          high_half[17] ? high + {{(LW - 34) {1'b0}}, 2'd2} : high_half[16] ? high + 1'b1 : high,
-          high_half[15:0],
-          low_half[15:0]
+        middle = {2'b00, start[15:0]} + {1'b0, length} + {17'd0, low_carry};
+        start_move_upper = {
+          middle[17] ? high + {{(LW - 34) {1'b0}}, 2'd2} : middle[16] ? high + 1'b1 : high,
+          middle[15:0]
         };
       end
     end
@@ -142,9 +132,14 @@ module als_sched (
   reg [6:0] lookahead_index;
   reg [31:0] lookahead_offset;
   reg [LW-1:0] lookahead_start, lookahead_previous, lookahead_next, lookahead_next2, lookahead_now;
+  reg [16:0] lookahead_previous_low_s2, lookahead_next_low_s2, lookahead_next2_low_s2;
 
   // the sum minus the cycle length is not negative: the lookahead is in the next cycle
   wire lookahead_wrap_s1 = lookahead_wrapped_s1 < {1'b1, 33'd0};
+
+  // The cycle starts around the lookahead's are added in two stages, the
+  // lower 16 bits here from the start about to be registered
+  wire [15:0] lookahead_start_low_s1 = lookahead_wrap_s1 ? lookahead_next_low_s1[15:0] : lookahead_start_s1[15:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -160,6 +155,9 @@ module als_sched (
       lookahead_offset_s2          <= 32'd0;
       lookahead_start_s2           <= {LW{1'b0}};
       lookahead_now_s2             <= {LW{1'b0}};
+      lookahead_previous_low_s2    <= 17'd0;
+      lookahead_next_low_s2        <= 17'd0;
+      lookahead_next2_low_s2       <= 17'd0;
       lookahead_base16             <= 16'd0;
       lookahead_cluster_cycle      <= {ICYCLE_W{1'b0}};
       lookahead_index              <= 7'd0;
@@ -182,14 +180,42 @@ module als_sched (
       lookahead_start_s2  <= !lookahead_wrap_s1 ? lookahead_start_s1 :
           {lookahead_next_carry_s1 ? lookahead_start_high_plus_s1 : lookahead_start_s1[LW-1:32], lookahead_next_low_s1};
       lookahead_now_s2 <= lookahead_now_s1;
+      lookahead_previous_low_s2 <= {1'b0, lookahead_start_low_s1} - {1'b0, cfg_icycle_len[15:0]};
+      lookahead_next_low_s2 <= {1'b0, lookahead_start_low_s1} + {1'b0, cfg_icycle_len[15:0]};
+      lookahead_next2_low_s2 <= {1'b0, lookahead_start_low_s1} + {1'b0, cfg_icycle_len[14:0], 1'b0};
       lookahead_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
       lookahead_cluster_cycle <= lookahead_number_s2 >> cfg_cluster_k;
       lookahead_index <= lookahead_number_s2[6:0] & k_mask;
       lookahead_offset <= lookahead_offset_s2;
       lookahead_start <= lookahead_start_s2;
-      lookahead_previous <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b1);
-      lookahead_next <= start_move(lookahead_start_s2, {1'b0, cfg_icycle_len}, 1'b0);
-      lookahead_next2 <= start_move(lookahead_start_s2, {cfg_icycle_len, 1'b0}, 1'b0);
+      lookahead_previous <= {
+        start_move_upper(
+            lookahead_start_s2[LW-1:16],
+            {
+              1'b0, cfg_icycle_len[31:16]
+            },
+            lookahead_previous_low_s2[16],
+            1'b1
+        ),
+        lookahead_previous_low_s2[15:0]
+      };
+      lookahead_next <= {
+        start_move_upper(
+            lookahead_start_s2[LW-1:16],
+            {
+              1'b0, cfg_icycle_len[31:16]
+            },
+            lookahead_next_low_s2[16],
+            1'b0
+        ),
+        lookahead_next_low_s2[15:0]
+      };
+      lookahead_next2 <= {
+        start_move_upper(
+            lookahead_start_s2[LW-1:16], cfg_icycle_len[31:15], lookahead_next2_low_s2[16], 1'b0
+        ),
+        lookahead_next2_low_s2[15:0]
+      };
       lookahead_now <= lookahead_now_s2;
     end
   end
