@@ -621,12 +621,13 @@ Synthesis
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The worst slack beyond the tenth of the period
-kept in hand is 119.8 ps, on the time base's rate accumulator
-(``u_tbase.accumulator_carry``). The time base adds the offset steps in
+kept in hand is 44.1 ps, on the time base's derived cycle start
+(``u_tbase.load_start``). The time base adds the offset steps in
 two stages split at bit 26, with the upper part in two pieces of 19 bits,
 so that no carry chain of a stage runs past about 40 bits, and the next
 cycle boundary in two halves of 16 bits. The schedule engine adds the
-length to the lookahead's cycle starts in two halves of 16 bits as well. The flip-flop groups below were
+length to the lookahead's previous, next and second-next cycle starts
+over two stages, the lower 16 bits one stage ahead of the rest. The flip-flop groups below were
 counted on an earlier run and were
 not counted again.
 
