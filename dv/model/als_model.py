@@ -268,6 +268,15 @@ def guard_wire_ns(port, stored_len):
     return float(-(-charged * byte_q16 // 65536))
 
 
+TIME_WRAP = 1 << 48
+
+
+def wrapped_diff(a, b):
+    """a - b for times kept modulo 2^48, as a signed number of ns."""
+    d = (a - b) % TIME_WRAP
+    return d - TIME_WRAP if d >= TIME_WRAP // 2 else d
+
+
 def in_mask(mask, port):
     return (mask >> port) & 1
 
@@ -402,7 +411,7 @@ class HashTable:
 
 class FlowEntry:
     def __init__(self, max_len=P["MAX_FRAME_STORED"], win_start=0, win_end=0xFFFFFFFF,
-                 period_log2=0, lag=0, tt_mask=0, race_mask=0, hold_mask=0, gap=0, burst=0):
+                 period_log2=0, lag=0, tt_mask=0, race_mask=0, reserved=0, gap=0, burst=0):
         self.max_len = max_len
         self.win_start = win_start
         self.win_end = win_end
@@ -410,7 +419,7 @@ class FlowEntry:
         self.lag = lag
         self.tt_mask = tt_mask
         self.race_mask = race_mask
-        self.hold_mask = hold_mask
+        self.reserved = reserved
         self.gap = gap
         self.burst = burst
 
@@ -419,6 +428,7 @@ class FlowEntry:
         if rc:
             w |= self.gap << P["FE_GAP_LSB"]
             w |= self.burst << P["FE_BURST_LSB"]
+            w |= self.reserved << P["FE_RESERVED_LSB"]
             return w
         w |= self.win_start << P["FE_WIN_START_LSB"]
         w |= self.win_end << P["FE_WIN_END_LSB"]
@@ -426,7 +436,7 @@ class FlowEntry:
         w |= self.lag << P["FE_LAG_BIT"]
         w |= self.tt_mask << P["FE_TT_MASK_LSB"]
         w |= self.race_mask << P["FE_RACE_MASK_LSB"]
-        w |= self.hold_mask << P["FE_HOLD_MASK_LSB"]
+        w |= self.reserved << P["FE_RESERVED_LSB"]
         return w
 
 
@@ -632,7 +642,7 @@ class SwitchModel:
         self.guard_free = {p: 0.0 for p in range(P["ALL_PORTS"])}    # egress's F
         self.pick_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
         self.fifo_takes = {p: [] for p in range(P["ALL_PORTS"])}
-        self.tat = {}
+        self.policer = {}               # flow -> (S, TAT) in ns modulo TIME_WRAP
         self.fs = {}
         self.held = Counter()           # (port, qtype) -> cells of queued copies
         self.events = []
@@ -678,6 +688,14 @@ class SwitchModel:
 
     def cycle_start(self, c):
         return c * self.cfg.icycle_len
+
+    def change_icycle_len(self, length):
+        """A write of ICYCLE_LEN at the model's now. Cycle n begins at
+        n x length from then on, so the cycle number can also go back."""
+        self.cfg.icycle_len = length
+        if self.next_cycle_pulse is not None:
+            self.next_cycle_pulse = self.cycle_of(self.now) + 1
+        self.sched_next = None
 
     def bank_for_cycle(self, c):
         cfg = self.cfg
@@ -839,7 +857,7 @@ class SwitchModel:
                 if klass == P["CLASS_TT"]:
                     res["mask"] = fe.tt_mask
                     res["race"] = fe.race_mask & ~cfg.port_es
-                    res["hold"] = fe.hold_mask
+                    res["hold"] = fe.tt_mask & ~(1 << HOST)
                     res["k"] = fe.period_log2
                     res["lag"] = fe.lag
         else:
@@ -879,16 +897,29 @@ class SwitchModel:
                 self.count("CEV_FLOW_WINDOW", flow)
                 self.log_error("EEV_WINDOW", rx.port, flow)
         elif res["klass"] == P["CLASS_RC"]:
-            t = int(rx.t_sof)
-            gap = fe.gap
-            tau = (max(fe.burst, 1) - 1) * gap
-            tat = self.tat.get(flow)
-            if tat is None or t + tau >= tat:
-                self.tat[flow] = (t if tat is None else max(t, tat)) + gap
-            else:
+            if not self.police(flow, int(rx.t_sof), fe.gap, fe.burst):
                 res["drop"] = "policed"
                 self.count("CEV_FLOW_POLICED", flow)
                 self.log_error("EEV_POLICED", rx.port, flow)
+
+    def police(self, flow, t, gap, burst):
+        """Judge an RC frame that started at t (ns) against its flow's start
+        of the latest conforming frame S and its TAT; True when it conforms.
+        Frames come in the order of their lookups, which across ports need
+        not be their start order."""
+        tau = (max(burst, 1) - 1) * gap
+        state = self.policer.get(flow)
+        if state is None:
+            self.policer[flow] = (t % TIME_WRAP, (t + gap) % TIME_WRAP)
+            return True
+        start, tat = state
+        if wrapped_diff(t, start) >= 0:
+            if wrapped_diff(t + tau, tat) < 0:
+                return False
+            later = tat if wrapped_diff(tat, t) > 0 else t
+            self.policer[flow] = (t % TIME_WRAP, (later + gap) % TIME_WRAP)
+            return True
+        return wrapped_diff(start, t) >= gap
 
     # Commit
 
@@ -1519,7 +1550,8 @@ class SwitchModel:
         if entry is None or entry.klass != P["CLASS_TT"] or entry.flow is None:
             return None
         fe = cfg.flows[self.bank_for_cycle(self.cycle_of(rx.t_sof))][entry.flow]
-        return dict(klass=P["CLASS_TT"], flow=entry.flow, hold=fe.hold_mask & cfg.port_en,
+        hold = fe.tt_mask & ~(1 << HOST) & cfg.port_en
+        return dict(klass=P["CLASS_TT"], flow=entry.flow, hold=hold,
                     drop=None, max_len=fe.max_len, parsed=p, k=fe.period_log2, lag=fe.lag)
 
     def _switch_start(self, kind, item):

@@ -29,7 +29,7 @@ def test_window_example():
     cfg.icycle_len = 100_000
     cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_TT"], flow=3))
     cfg.flows[0][3] = am.FlowEntry(win_start=300_000, win_end=300_500, period_log2=2,
-                                   tt_mask=1 << 1, hold_mask=1 << 1)
+                                   tt_mask=1 << 1)
     m = am.SwitchModel(cfg)
     rx = m.receive(0, frames.build(DST, SRC, tag=(0, 4, 1)), 7 * 100_000 + 30)
     m.run_until(800_000)
@@ -54,7 +54,7 @@ def tt_setup(window=16, k=0, lag=0, race=0, hold=1 << 1, es=0, port_hold=0):
     cfg.port_hold = port_hold
     cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_TT"], flow=7))
     cfg.flows[0][7] = am.FlowEntry(win_start=0, win_end=99_999, period_log2=k, lag=lag,
-                                   tt_mask=hold, race_mask=race, hold_mask=hold)
+                                   tt_mask=hold, race_mask=race)
     return cfg
 
 
@@ -146,6 +146,134 @@ def test_guard_holds_best_effort():
     labels = [(c.label, c.start) for c in m.out[1]]
     assert labels[0][0] == "TT" and labels[0][1] == 120_000
     assert labels[1][0] == "BE" and labels[1][1] >= 120_000
+
+
+def test_tt_frame_held_for_the_tt_mask():
+    # the reserved bits (the former hold mask) name port 8 and have no effect
+    cfg = tt_setup(hold=1 << 1)
+    cfg.flows[0][7].reserved = 1 << 8
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000), am.SchedEntry(8, 7, 0, 60_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 5)), 100_000 + 2000)
+    m.run_until(190_000)
+    assert [c.launch for c in m.out[1]] == [150_000]
+    assert m.out[8] == []
+    # the slot of period 1 matches, and port 8 is not pending there
+    assert m.counter("CEV_TT_MISS", 8) == 1
+    assert m.counter("CEV_TT_MISS", 1) == 1
+
+
+def test_tt_frame_held_for_every_port_of_the_tt_mask():
+    cfg = tt_setup(hold=(1 << 1) | (1 << 8) | (1 << am.HOST))
+    cfg.flows[0][7].reserved = 1 << 1
+    cfg.sched[0] = [am.SchedEntry(1, 7, 0, 50_000), am.SchedEntry(8, 7, 0, 60_000)]
+    m = am.SwitchModel(cfg)
+    m.receive(0, frames.build(DST, SRC, tag=(0, 1, 5)), 100_000 + 2000)
+    m.run_until(190_000)
+    assert [c.launch for c in m.out[1]] == [150_000]
+    assert [c.launch for c in m.out[8]] == [160_000]
+    # the host is never held for; it gets its copy at once
+    (host,) = m.out[am.HOST]
+    assert host.launch is None and host.qtype == P["QTYPE_RACE"]
+    assert m.counter("CEV_FLOW_ACCEPT", 7) == 1
+
+
+def test_flow_entry_reserved_bits():
+    fe = am.FlowEntry(tt_mask=1 << 3, race_mask=1 << 9, reserved=0x7FF)
+    assert (fe.word() >> 101) & 0x7FF == 0x7FF
+    assert (fe.word() >> 79) & 0x7FF == 1 << 3
+    assert (am.FlowEntry(gap=5, reserved=0x401).word(rc=True) >> 101) == 0x401
+
+
+def test_police_gap_zero_takes_every_order():
+    for burst in (0, 1, 2):
+        m = am.SwitchModel()
+        for t in (1000, 900, 950, 950, 2000, 10):
+            assert m.police(1, t, 0, burst)
+
+
+def test_police_out_of_order_further_apart_than_the_gap():
+    # 1G frame at 1,000 ns, 10G frame 150 ns later looked up first, G = 100
+    m = am.SwitchModel()
+    assert m.police(1, 1150, 100, 1)
+    assert m.police(1, 1000, 100, 1)
+    assert m.policer[1] == (1150, 1250)
+    # the same pair in start order
+    m = am.SwitchModel()
+    assert m.police(1, 1000, 100, 1)
+    assert m.police(1, 1150, 100, 1)
+
+
+def test_police_out_of_order_closer_than_the_gap():
+    m = am.SwitchModel()
+    assert m.police(1, 1150, 300, 2)
+    # S - t = 150 < G whatever the burst, and S and TAT stay
+    assert not m.police(1, 1000, 300, 2)
+    assert m.policer[1] == (1150, 1450)
+    assert m.police(1, 1200, 300, 2)
+    assert m.policer[1] == (1200, 1750)
+
+
+def test_police_burst_in_start_order():
+    # G = 1,000 and B = 3: tau = 2,000
+    m = am.SwitchModel()
+    assert [m.police(2, t, 1000, 3) for t in (0, 10, 20, 30)] == [True, True, True, False]
+    assert m.policer[2] == (20, 3000)
+    # an older frame within the gap of S is dropped and changes nothing
+    assert not m.police(2, 5, 1000, 3)
+    assert m.policer[2] == (20, 3000)
+    assert m.police(2, 3000, 1000, 3)
+
+
+def test_police_across_the_time_wrap():
+    top = (1 << 48) - 50
+    m = am.SwitchModel()
+    assert m.police(3, top, 100, 1)
+    assert not m.police(3, top + 60, 100, 1)
+    assert m.police(3, top + 100, 100, 1)
+    assert m.policer[3] == (50, 150)
+    assert not m.police(3, top + 20, 100, 1)
+
+
+def rc_pair(gap, burst, offset):
+    """A 114-byte frame from port 0 and, offset ns after its start, a
+    60-byte frame of the same flow from port 8, both to the host."""
+    cfg = am.Config()
+    cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_RC"], mask=(1 << am.HOST) | (1 << 5),
+                                 flow=9))
+    cfg.flows[0][9] = am.FlowEntry(gap=gap, burst=burst)
+    m = am.SwitchModel(cfg)
+    slow = m.receive(0, frames.build(DST, SRC, payload=frames.filler(1, 114), length=114),
+                     10_000.0)
+    fast = m.receive(8, frames.build(DST, SRC, payload=frames.filler(2, 60), length=60),
+                     10_000.0 + offset)
+    m.run_until(30_000)
+    return m, slow, fast
+
+
+def test_rc_pair_looked_up_out_of_start_order():
+    for offset in (0, 100, 210):
+        m, slow, fast = rc_pair(0, 2, offset)
+        # the 10G frame ends, and is looked up, before the 1G frame
+        assert fast.key_time < slow.key_time and fast.t_eof < slow.t_eof
+        assert m.counter("CEV_FLOW_POLICED", 9) == 0
+        assert len(m.out[am.HOST]) == 2 and len(m.out[5]) == 2
+    m, slow, fast = rc_pair(100, 1, 150)
+    assert m.counter("CEV_FLOW_POLICED", 9) == 0
+    m, slow, fast = rc_pair(300, 1, 150)
+    assert m.counter("CEV_FLOW_POLICED", 9) == 1
+    assert slow.lookup["drop"] == "policed" and fast.lookup["drop"] is None
+    assert m.errors == [(P["EEV_POLICED"], 0, 9)]
+
+
+def test_icycle_length_change_restarts_the_grid():
+    m = am.SwitchModel()
+    m.cfg.icycle_len = 10_000
+    m.run_until(35_000)
+    m.change_icycle_len(16_000)
+    assert m.cycle_of(35_044) == 2 and m.next_cycle_pulse == 3
+    m.run_until(50_000)
+    assert m.next_cycle_pulse == 4
 
 
 def test_quota_and_reserves():

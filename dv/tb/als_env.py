@@ -471,7 +471,7 @@ class AlsEnv:
                 cfg.pcf_to_host = bool(value)
                 await self.write("REG_HOST_CTRL", int(bool(value)) << H["HOST_CTRL_PCF_TO_HOST_BIT"])
             elif name == "icycle_len":
-                cfg.icycle_len = value
+                self.model.change_icycle_len(value)
                 await self.write("REG_ICYCLE_LEN", value)
             elif name == "cluster_log2":
                 cfg.cluster_log2 = value

@@ -39,10 +39,8 @@ async def bank_switch_with_dispatches_pending(dut):
                       banks=(1,))
     # the new bank moves the window and the dispatch times together
     await add_tt_flow(env, 82, station(0x182), hold=1 << 8, win=(0, 4_500), banks=(1,))
-    await env.write_flow(0, 81, am.FlowEntry(win_start=2_000, win_end=7_500, tt_mask=(1 << 0),
-                                             hold_mask=(1 << 0)))
-    await env.write_flow(0, 82, am.FlowEntry(win_start=2_000, win_end=7_500, tt_mask=1 << 8,
-                                             hold_mask=1 << 8))
+    await env.write_flow(0, 81, am.FlowEntry(win_start=2_000, win_end=7_500, tt_mask=1 << 0))
+    await env.write_flow(0, 82, am.FlowEntry(win_start=2_000, win_end=7_500, tt_mask=1 << 8))
     await load_schedule(env, [E(0, 81, 0, 9_950), E(8, 81, 1, 100), E(8, 82, 1, 9_900),
                               E(0, 81, 1, 9_950)])
     await env.write_schedule(0, [E(0, 81, 0, 8_500), E(8, 82, 0, 9_000), E(0, 81, 1, 8_500)])

@@ -35,14 +35,16 @@ async def add_unicast(env, dst, mask, klass=P["CLASS_BE"], flow=None, reason=0, 
 
 
 async def add_tt_flow(env, flow, dst, hold, race=0, host=False, k=0, lag=0,
-                      win=(0, ICYCLE_NS - 1), banks=(0, 1), max_len=P["MAX_FRAME_STORED"]):
-    """A TT flow whose copies wait in the hold slot for ports `hold`."""
+                      win=(0, ICYCLE_NS - 1), banks=(0, 1), max_len=P["MAX_FRAME_STORED"],
+                      reserved=0):
+    """A TT flow whose copies wait in the hold slot for ports `hold`, the
+    network ports of its TT mask."""
     mask = hold | ((1 << HOST) if host else 0)
     await env.insert_hash(am.HashEntry(dst, klass=P["CLASS_TT"], mask=mask, flow=flow))
     for bank in banks:
         await env.write_flow(bank, flow, am.FlowEntry(
             max_len=max_len, win_start=win[0], win_end=win[1], period_log2=k, lag=lag,
-            tt_mask=mask, race_mask=race, hold_mask=hold))
+            tt_mask=mask, race_mask=race, reserved=reserved))
 
 
 async def load_schedule(env, entries, tt_on=True):
