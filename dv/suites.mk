@@ -138,6 +138,14 @@ TEST_SUITES += test-top-tt
 test-top-tt:
 	$(TOP_RUN) --module test_top_tt --build $(BUILD)/$(SIM)/top_tt
 
+TEST_SUITES += test-top-timebase
+test-top-timebase:
+	$(TOP_RUN) --module test_top_timebase --build $(BUILD)/$(SIM)/top_timebase
+
+TEST_SUITES += test-top-police
+test-top-police:
+	$(TOP_RUN) --module test_top_police --build $(BUILD)/$(SIM)/top_police
+
 TEST_SUITES += test-top-targets
 test-top-targets.1 = tt_launch_error_every_port
 test-top-targets.2 = race_clone_latency tt_launch_error_under_load

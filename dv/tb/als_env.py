@@ -296,6 +296,25 @@ class AlsEnv:
         data = await self.axil.read(addr, 4)
         return struct.unpack("<I", data.data)[0]
 
+    async def read_sampled(self, name, index=None):
+        """A register read and the simulation time (ps) of the clock edge
+        that accepted its address."""
+        clk = self.dut.clk
+        seen = []
+
+        async def watch():
+            while True:
+                await RisingEdge(clk)
+                if int(self.dut.s_axil_arvalid.value) and int(self.dut.s_axil_arready.value):
+                    seen.append(get_sim_time("ps"))
+                    return
+        task = cocotb.start_soon(watch())
+        value = await self.read(name, index)
+        task.cancel()
+        if not seen:
+            raise AssertionError(f"the read of {name} was not seen on the bus")
+        return value, seen[0]
+
     async def wait_ready(self, timeout_cycles=40_000):
         for _ in range(timeout_cycles // 64):
             status = await self.read("REG_SYS_STATUS")

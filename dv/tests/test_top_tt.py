@@ -83,3 +83,39 @@ async def filter_hold_on_end_system_port(dut):
     await env.check_counters([("CEV_TT_MISS", 2), ("CEV_FLOW_ACCEPT", 5), ("CEV_FLOW_DUP", 5)])
     await env.check_all_counters(env.loose_slack())
     env.finish()
+
+
+@cocotb.test()
+async def tt_frames_held_for_every_port_of_the_tt_mask(dut):
+    env = await bring_up(dut, seed=24, budget=40_000)
+    es = 1 << 2
+    await env.configure(port_es=es, port_hold=es)
+    # The reserved bits (once a hold mask) name other ports than the TT
+    # mask, and must change nothing.
+    flows = {6: (0, 1 << 8, 0), 7: (1, 1 << 8, 1 << 3), 8: (4, (1 << 8) | (1 << 3), 1 << 8),
+             9: (5, es, 0)}
+    for flow, (_, tt, reserved) in flows.items():
+        await add_tt_flow(env, flow, station(0x100 + flow), hold=tt, reserved=reserved)
+    for flow, (_, tt, reserved) in flows.items():
+        for bank in (0, 1):
+            result, word = await env.table(P["TBL_FLOW"], P["TBL_OP_READ"],
+                                           (bank << P["FLOW_BANK_BIT"]) | flow, data=None)
+            want = env.cfg.flows[bank][flow].word()
+            env.check(result == P["TBL_OK"] and word & ((1 << P["FE_W"]) - 1) == want,
+                      f"flow {flow} bank {bank} reads back {word:#x}, expected {want:#x}")
+    await load_schedule(env, [E(8, 6, 0, 5_000), E(8, 7, 0, 5_500), E(8, 8, 0, 6_000),
+                              E(3, 7, 0, 6_500), E(3, 8, 0, 8_000),
+                              E(2, 9, 0, 5_000, release=True), E(2, 9, 0, 9_000)])
+    c = cycle_now(env) + 1
+    for i in range(3):
+        await wait_cycle_offset(env, c + i, 2_000)
+        for flow, (src, _, _) in flows.items():
+            env.send(src, tt_frame(station(0x100 + flow), 40 + i, (c + i) & 0xFF, length=100))
+    await wait_cycle_offset(env, c + 4, 0)
+    await settle(env, ICYCLE_NS)
+    env.scoreboard()
+    await env.check_counters([("CEV_FLOW_ACCEPT", f) for f in flows]
+                             + [("CEV_TT_MISS", p) for p in (2, 3, 8)]
+                             + [("CEV_TX_OK", p) for p in (2, 3, 8)])
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
