@@ -134,6 +134,51 @@ claimed to pass until its test has been run.
        receive FIFO is full when a beat is due, in every top-level test.
        Bound assertions, with the arbiter's share, repay and taker rules.
      - dv/checkers/als_bm_checker.sv
+   * - tt_hold_from_tt_mask
+     - A TT flow whose TT mask names one switch-facing port and whose
+       reserved bits are zero, one whose reserved bits name another port,
+       one whose TT mask names two ports and whose reserved bits name one
+       of them, and one whose TT mask names an end-system port with hold.
+       Every frame is held for each network port of its TT mask and sent
+       by that port's dispatch or release entry, the reserved bits change
+       nothing, and the flow entries read back as written.
+     - dv/tests/test_top_tt.py
+       (tt_frames_held_for_every_port_of_the_tt_mask)
+   * - police_gap_zero_out_of_lookup_order
+     - Pairs of RC frames of one flow with a minimum gap of 0 and a burst
+       of 0, 1 or 2: a 114-byte frame from a 1G port and, 0 to 210 ns or
+       800 ns later, a 60-byte frame from port 8, which is looked up first.
+       Both frames of every pair are forwarded and none is policed.
+     - dv/tests/test_top_police.py
+       (rc_gap_zero_conforms_in_any_lookup_order)
+   * - police_starts_apart_out_of_lookup_order
+     - The same pairs with a gap of 100 ns and starts 160 to 210 ns
+       apart conform in either lookup order. Two frames of port 8 back to
+       back, closer than the gap, still police the second.
+     - dv/tests/test_top_police.py
+       (rc_starts_further_apart_than_the_gap_conform)
+   * - grid_after_length_change
+     - ICYCLE_LEN goes from 10,000 to 16,000 ns in the middle of a cycle,
+       then to 17,801 and 20,281 ns. From 64 core cycles after each write,
+       every read of ICYCLE_NUM equals cluster time divided by the new
+       length, also 50 ns either side of each boundary.
+     - dv/tests/test_top_timebase.py
+       (icycle_length_change_restarts_the_grid)
+   * - tt_launch_after_length_change
+     - After the change from 10,000 to 16,000 ns, TT is enabled and a
+       flow's frames are launched on ports 8 and 3 at their offsets from
+       n x 16,000 ns.
+     - dv/tests/test_top_timebase.py
+       (tt_launches_on_the_grid_after_a_length_change)
+   * - grid_after_large_steps
+     - With TT disabled and a cycle of 4,096 ns, register steps of
+       +22,848,097 ns and -7,881,674 ns each take effect at their
+       correction point, and ICYCLE_NUM follows cluster time within 64
+       core cycles. Best-effort frames from port 1 after the backward step
+       are forwarded and counted, and a later step of +300 ns takes effect
+       at its own correction point.
+     - dv/tests/test_top_timebase.py
+       (large_steps_keep_the_grid_and_forwarding)
 
 Random traffic
 --------------
