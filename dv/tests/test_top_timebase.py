@@ -163,7 +163,7 @@ async def large_steps_keep_the_grid_and_forwarding(dut):
     await add_unicast(env, station(0x230), 1 << 3)
     # forward by 5,578 cycles and a little, then back by 1,924 cycles and a little
     await grid.step(22_848_097, "step +22,848,097 ns")
-    await grid.sweep("after the forward step", 12_000)
+    await grid.sweep("after the forward step", 20_000)
     await grid.step(-7_881_674, "step -7,881,674 ns")
     await grid.sweep("after the backward step", 6_000)
     # best-effort frames from port 1 are forwarded and counted
