@@ -106,6 +106,20 @@ Weaknesses
 ----------
 
 Ports and FIFOs:
+- A frame lost in a transmit reset is counted from the difference of two
+  counts, headers pushed on the core side and starts on the pins, taken
+  when the flush ends. That the start count has settled by then rests on
+  the FIFO handshake and is checked in simulation (``a_start_settled``),
+  not proved, and metastability of its synchronizer is not modelled. The
+  bound of 18 lost frames at 10G and 10 at 1G is asserted
+  (``a_lost_bound``), not proved.
+- A transmit reset whose flush overlaps a core reset reports no lost
+  frames, as the core reset rule asks; no test makes the overlap. The 1G
+  random reset trials never had a frame waiting behind the one on the
+  wire, so only the targeted trials reach that case at 1G.
+- Each port block synchronizes the core reset again after the top's
+  synchronizer, so its core side leaves reset two ``clk`` edges after
+  the core units. Nothing depends on it, and it costs two flops a port.
 
 - The frame-length sweep in ``make test`` sends every length from 64 to
   1,536 bytes through the 10G port in both directions, but at 1G every
@@ -170,6 +184,23 @@ Ports and FIFOs:
   the port page does not say whether the read register adds a beat.
 
 Buffer system and lookup engine:
+
+- A frame of an RC flow that started before the flow's latest conforming
+  frame (looked up out of start order, from another port) conforms when
+  it started at least the gap before it, and is not charged to the
+  flow's state. A flow that arrives on several ports at once can
+  therefore pass more frames than its gap and burst allow, by the frames
+  whose lookups end out of start order. Two frames closer than the gap
+  across two ports are judged in lookup order, so which one is dropped
+  depends on that order; no top-level test checks such a pair.
+- No assertion or cover point watches the two policer RAMs or the
+  out-of-order policing case, and no proof covers policer values
+  (``cls_progress`` proves the latency only). The reference model polices
+  on cluster time where the specification says local time, which is
+  exact only while no step falls between two frames of one flow.
+- For about 41 core cycles after a length change or a step, the lookup
+  engine's arrival cycle still uses the old grid, so after a large
+  backward step a frame looked up then can be judged old and dropped.
 
 - A frame whose start waited three integration cycles or more in its
   receive FIFO is dropped and counted RX_DROP by the arrival cycle rule.
@@ -308,6 +339,32 @@ Time base, schedule and egress:
 - Refusals of one source that come while an earlier refusal of that
   source waits to be reported are reported once.
 - The table error "a list still reads that bank" is not tested.
+- After a length change or a step the time base stops taking cycle
+  boundaries for 52 core cycles at most while it divides cluster time by
+  ICYCLE_LEN. Every applied step does this, the synchronization unit's
+  small steps too, and a boundary inside that time is taken late, within
+  the specification's 64 cycles. A step armed at a derived cycle whose
+  correction point has already passed is applied at once.
+- Cluster time is divided as an unsigned 48-bit number, so a negative
+  cluster time gives a very large cycle number. A length change while the
+  synchronization unit computes a load lets that load, made with the old
+  length, cancel the new division; not tested.
+- After a jump each schedule list passes over one entry a visit (12
+  cycles) until it reaches the new position, so TT must stay disabled
+  until the lists have caught up (up to about 24,600 cycles for a list of
+  2,048 entries). Launches whose trigger lay between the step and the new
+  position (about 46 cycles) are not issued. ``committed_next`` and the
+  bank check read lists that are not placed yet for up to 12 cycles. A
+  jump that lands within the schedule lead of a cluster-cycle boundary
+  with a bank switch pending is not tested.
+- Egress sends a TX_ABORT event only after 16 quiet cycles on its counter
+  stream, so aborts owed wait while TX_OK events come closer together;
+  no bound is asserted. The 16 cycles rest on the register block's page
+  (one TX_OK in 8 cycles a port), which no assertion checks.
+- The cycle grid tests allow ICYCLE_NUM 10 core cycles either side of a
+  boundary and sample the grid every 1.7 us, so a lag under about 18
+  cycles at a boundary would not be seen; the length changes tested all
+  go to a longer cycle.
 - By reading, after a time line load or a derived cycle, ``position_offset`` is
   computed for one core cycle against the boundaries before the load. The
   quarter in which the synchronization unit adds to the current step is
@@ -438,6 +495,12 @@ Register block and host:
   reports nothing, so it has no time-out under full load; reads are
   bounded to 12 cycles.
 - The read copies of the counter banks cost 37 macros.
+- A counter write to a counter held in several banks visits the banks
+  one a cycle, and a stream bank's clear waits for a free cycle, so
+  events that land in a later bank before its clear are lost without a
+  CNT_LOST count. The specification says nothing of events during a
+  write. An out-of-range counter number that aliases a counter the
+  reference model does not keep would not be seen by the top-level test.
 - Each counter code is counted only from the streams listed in the
   register block page; that list was checked against the other units by
   reading their RTL, not by a test.
