@@ -72,10 +72,10 @@ module als_tbase_checker (
       tb_cycle_num
   ));
 
-  // The derived cycle lands 45 cycles after its trigger at the latest,
+  // The derived cycle lands 47 cycles after its trigger at the latest,
   // which leaves the hold and one crossing inside the 64-cycle bound
   a_derive_bound :
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) derive_age <= 8'd44);
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n) derive_age <= 8'd46);
 
   // the derived start is the largest multiple of the length not after the snapshot
   a_derive_result :

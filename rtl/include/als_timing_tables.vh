@@ -58,6 +58,8 @@ localparam TB_ACC_FRAC_W = RATE_FRAC_W;
 
 // Time base, derivation of the cycle grid from cluster time
 localparam TB_DERIVE_QUOTIENT_W = 36;
+localparam TB_DERIVE_SPLIT_W = 24;
+localparam TB_DERIVE_PARTIAL_W = 34;
 localparam TB_DERIVE_COUNT_W = 6;
 localparam TB_DERIVE_WAIT_CYCLES = 5;
 localparam TB_DERIVE_HOLD_CYCLES = 4;
@@ -69,6 +71,8 @@ localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_DIVIDE = 3'd2;
 localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_START = 3'd3;
 localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_CHECK = 3'd4;
 localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_LOAD = 3'd5;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_JOIN = 3'd6;
+localparam [TB_DERIVE_STATE_W-1:0] TB_DERIVE_FIX = 3'd7;
 
 // Egress
 localparam EG_TTQ_DEPTH = 4;

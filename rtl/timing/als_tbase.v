@@ -155,6 +155,15 @@ module als_tbase (
   reg [NS_W-1:0] derive_time;
   reg [31:0] derive_remainder;
   reg [ICYCLE_W-1:0] derive_quotient;
+
+  // The start is the snapshot minus the remainder, subtracted in two
+  // cycles because one 48-bit subtract behind the load select missed the
+  // clock in whole-top synthesis
+  reg [TB_DERIVE_SPLIT_W:0] derive_start_low;
+  wire [NS_W-TB_DERIVE_SPLIT_W-1:0] derive_start_high =
+      derive_time[NS_W-1:TB_DERIVE_SPLIT_W] -
+      {{(NS_W - 32) {1'b0}}, derive_remainder[31:TB_DERIVE_SPLIT_W]} -
+      {{(NS_W - TB_DERIVE_SPLIT_W - 1) {1'b0}}, derive_start_low[TB_DERIVE_SPLIT_W]};
   wire derive_trigger;
   wire derive_load_next = derive_state == TB_DERIVE_CHECK && !derive_trigger && !load_go;
 
@@ -180,9 +189,9 @@ module als_tbase (
       load_refused <= sync_load_valid && cfg_sc_tt_en;
 
       // the derived cycle goes through the same registers as a load
-      if (derive_state == TB_DERIVE_START) begin
+      if (derive_state == TB_DERIVE_JOIN) begin
         load_cycle <= derive_quotient;
-        load_start <= derive_time - {{(NS_W - 32) {1'b0}}, derive_remainder};
+        load_start <= {derive_start_high, derive_start_low[TB_DERIVE_SPLIT_W-1:0]};
       end
       if (sync_load_valid) begin
         load_offset <= sync_load_offset;
@@ -463,11 +472,25 @@ module als_tbase (
   reg [TB_DERIVE_QUOTIENT_W-1:0] derive_dividend;
   wire derive_length_ok = |cfg_icycle_len[31:12];
   assign derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
-  wire [32:0] derive_trial = {derive_remainder, derive_dividend[TB_DERIVE_QUOTIENT_W-1]};
-  wire [33:0] derive_difference = {1'b0, derive_trial} - {2'b00, derive_length};
-  wire derive_fits = !derive_difference[33];
-  // a trial that fits leaves a remainder below the length
-  wire unused_derive_difference = derive_difference[32];
+
+  // Non-restoring division: a negative partial remainder is not restored
+  // but gets the length added in the next step, so each step is one adder
+  // whose operand is chosen from a register, with no select behind it
+  reg [TB_DERIVE_PARTIAL_W-1:0] derive_partial;
+  wire derive_negative = derive_partial[TB_DERIVE_PARTIAL_W-1];
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_shifted = {
+    derive_partial[TB_DERIVE_PARTIAL_W-2:0], derive_dividend[TB_DERIVE_QUOTIENT_W-1]
+  };
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_length_wide = {
+    {(TB_DERIVE_PARTIAL_W - 32) {1'b0}}, derive_length
+  };
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_operand = derive_negative ? derive_length_wide :
+      ~derive_length_wide;
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_next = derive_shifted + derive_operand +
+      {{(TB_DERIVE_PARTIAL_W - 1) {1'b0}}, !derive_negative};
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_fixed = derive_partial + derive_length_wide;
+  // the fixed remainder is below the length, so its top bits are zero
+  wire [TB_DERIVE_PARTIAL_W-33:0] unused_derive_fixed = derive_fixed[TB_DERIVE_PARTIAL_W-1:32];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -479,7 +502,9 @@ module als_tbase (
       derive_time      <= {NS_W{1'b0}};
       derive_dividend  <= {TB_DERIVE_QUOTIENT_W{1'b0}};
       derive_remainder <= 32'd0;
+      derive_partial   <= {TB_DERIVE_PARTIAL_W{1'b0}};
       derive_quotient  <= {ICYCLE_W{1'b0}};
+      derive_start_low <= {(TB_DERIVE_SPLIT_W + 1) {1'b0}};
     end else begin
       case (derive_state)
         TB_DERIVE_WAIT: begin
@@ -489,8 +514,8 @@ module als_tbase (
             derive_count <= TB_DERIVE_QUOTIENT_W[TB_DERIVE_COUNT_W-1:0] - 1'b1;
             derive_time <= cluster_ns_s6;
             derive_dividend <= cluster_ns_s6[TB_DERIVE_QUOTIENT_W-1:0];
-            derive_remainder <= {
-              {(32 - NS_W + TB_DERIVE_QUOTIENT_W) {1'b0}},
+            derive_partial <= {
+              {(TB_DERIVE_PARTIAL_W - NS_W + TB_DERIVE_QUOTIENT_W) {1'b0}},
               cluster_ns_s6[NS_W-1:TB_DERIVE_QUOTIENT_W]
             };
           end
@@ -498,13 +523,22 @@ module als_tbase (
         TB_DERIVE_DIVIDE: begin
           derive_count <= derive_count - 1'b1;
           derive_dividend <= {derive_dividend[TB_DERIVE_QUOTIENT_W-2:0], 1'b0};
-          derive_remainder <= derive_fits ? derive_difference[31:0] : derive_trial[31:0];
-          derive_quotient <= {derive_quotient[ICYCLE_W-2:0], derive_fits};
+          derive_partial <= derive_next;
+          derive_quotient <= {derive_quotient[ICYCLE_W-2:0], !derive_next[TB_DERIVE_PARTIAL_W-1]};
           if (derive_count == {TB_DERIVE_COUNT_W{1'b0}}) begin
-            derive_state <= TB_DERIVE_START;
+            derive_state <= TB_DERIVE_FIX;
           end
         end
+        TB_DERIVE_FIX: begin
+          derive_state <= TB_DERIVE_START;
+          derive_remainder <= derive_negative ? derive_fixed[31:0] : derive_partial[31:0];
+        end
         TB_DERIVE_START: begin
+          derive_state <= TB_DERIVE_JOIN;
+          derive_start_low <= {1'b0, derive_time[TB_DERIVE_SPLIT_W-1:0]} -
+              {1'b0, derive_remainder[TB_DERIVE_SPLIT_W-1:0]};
+        end
+        TB_DERIVE_JOIN: begin
           derive_state <= TB_DERIVE_CHECK;
         end
         TB_DERIVE_CHECK: begin
