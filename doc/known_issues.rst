@@ -198,7 +198,7 @@ Buffer system and lookup engine:
   (``cls_progress`` proves the latency only). The reference model polices
   on cluster time where the specification says local time, which is
   exact only while no step falls between two frames of one flow.
-- For about 41 core cycles after a length change or a step, the lookup
+- For about 43 core cycles after a length change or a step, the lookup
   engine's arrival cycle still uses the old grid, so after a large
   backward step a frame looked up then can be judged old and dropped.
 
@@ -340,7 +340,7 @@ Time base, schedule and egress:
   source waits to be reported are reported once.
 - The table error "a list still reads that bank" is not tested.
 - After a length change or a step the time base stops taking cycle
-  boundaries for 52 core cycles at most while it divides cluster time by
+  boundaries for 53 core cycles at most while it divides cluster time by
   ICYCLE_LEN. Every applied step does this, the synchronization unit's
   small steps too, and a boundary inside that time is taken late, within
   the specification's 64 cycles. A step armed at a derived cycle whose

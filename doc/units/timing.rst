@@ -53,9 +53,11 @@ from cluster time again:
 #. It stops boundary crossings and waits five core cycles, until the step
    is in ``tb_cluster``.
 #. It takes a snapshot ``T`` of cluster time in whole ns and divides it by
-   the length with a restoring divider, one quotient bit per core cycle
-   (``TB_DERIVE_QUOTIENT_W``, 36 bits, because the length is at least
-   2^12 ns).
+   the length with a non-restoring divider, one quotient bit per core
+   cycle (``TB_DERIVE_QUOTIENT_W``, 36 bits, because the length is at
+   least 2^12 ns). A negative partial remainder is corrected once at the
+   end, and the start ``T`` minus the remainder is subtracted in two
+   cycles of 24 bits each, so every step is one adder.
 #. It loads ``n = T // cfg_icycle_len`` into ``tb_cycle_num`` and
    ``T - T % cfg_icycle_len`` into ``tb_cycle_start`` through the same
    registers as a time line load. ``tb_cycle_pulse`` is raised only when
@@ -63,11 +65,11 @@ from cluster time again:
 #. Crossings resume ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles later and
    take the boundary that cluster time may have passed meanwhile.
 
-The derived cycle is on ``tb_cycle_num`` 41 core cycles after the first
-cycle in which ``tb_cluster`` shows the step, or 46 core cycles after a
+The derived cycle is on ``tb_cycle_num`` 43 core cycles after the first
+cycle in which ``tb_cluster`` shows the step, or 48 core cycles after a
 new ``cfg_icycle_len`` reaches the input of ``als_timing``. A boundary
 that cluster time passed meanwhile is crossed five core cycles after
-that, so the number and start follow the rule within 51 core cycles in
+that, so the number and start follow the rule within 53 core cycles in
 every case (``make test-tbase`` measures the first figures). A new step or length during a derivation starts it again, and
 a time line load cancels it, because the load brings its own number and
 start (the synchronization unit computes the start as the number times the
@@ -311,7 +313,7 @@ The first event after a jump is therefore the first entry whose launch
 lies after the kept position. After a backward jump the launches of the
 repeated span are issued again, because the rule gives them again.
 Launches whose trigger point lay between the step and the keeping are not
-issued (the derivation lands 41 core cycles after the step reaches
+issued (the derivation lands 43 core cycles after the step reaches
 ``tb_cluster``). Large jumps are made with TT disabled, so those launches
 are not owed. Passing over takes 12 core cycles per entry, for example
 360 core cycles for a list with 30 entries before the kept position, and
@@ -620,9 +622,11 @@ Synthesis
 ---------
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
-corner, synthesis alone). The worst slack beyond the tenth of the period
-kept in hand is 44.1 ps, on the time base's derived cycle start
-(``u_tbase.load_start``). The time base adds the offset steps in
+corner, synthesis alone). The unit misses the tenth of the period kept
+in hand by 39.9 ps, on the schedule engine's pending switch cycle
+(``u_sched.switch_cycle_pending``), and by 37.9 ps on a step of the time
+base's divider (``u_tbase.derive_partial`` to ``derive_quotient``). Its
+layout meets both corners (synthesis page). The time base adds the offset steps in
 two stages split at bit 26, with the upper part in two pieces of 19 bits,
 so that no carry chain of a stage runs past about 40 bits, and the next
 cycle boundary in two halves of 16 bits. The schedule engine adds the
