@@ -154,16 +154,25 @@ module als_regs_checker (
       counter_command_valid |-> (table_req_op == OP_READ) || (table_req_op == OP_WRITE))
   else $error("counter command with an operation other than READ or WRITE");
 
-  // Synchronization register accesses are one cycle wide and one per access
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+  // Synchronization register accesses are one cycle wide and one per access.
+  // The access strobes are decoded from the AXI4-Lite inputs without a
+  // register. The core reset rises at a clock edge, and at that edge they
+  // still show an access offered while the block was in reset, so they are
+  // checked from the next edge on.
+  logic running;
+  always @(posedge clk or negedge rst_n)
+    if (!rst_n) running <= 1'b0;
+    else running <= 1'b1;
+
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || !running)
       sync_reg_rd_valid |=> !sync_reg_rd_valid)
   else $error("sync_reg_rd_valid longer than one cycle");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || !running)
       sync_reg_rd_valid |=> s_axil_arready && s_axil_arvalid)
   else $error("synchronization read issued without the read that follows");
 
-  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n || !running)
       sync_reg_wr_valid |-> s_axil_awready && s_axil_awvalid && s_axil_wvalid)
   else $error("synchronization write outside a write transfer");
 
