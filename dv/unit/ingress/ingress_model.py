@@ -24,7 +24,7 @@ def fields(layout):
 LKQ, LKQ_W = fields([("port", 4), ("dmac", 48), ("vid", 12), ("vlan", 1), ("etype", 16),
                      ("rtag", 1), ("kind", 1), ("ts", 64), ("ended", 1)])
 LKR, LKR_W = fields([("port", 4), ("cls", 2), ("hit", 1), ("drop", 1), ("why", 2),
-                     ("mask", 11), ("race", 11), ("hold", 11), ("flow_valid", 1),
+                     ("mask", 11), ("race", 11), ("flow_valid", 1),
                      ("flow", 10), ("max_len", 11), ("bank", 1), ("lag", 1), ("plog", 3),
                      ("cycle", 16), ("reason", 2)])
 CMQ, CMQ_W = fields([("lkr", LKR_W), ("head", 11), ("tail", 11), ("ncells", 5), ("len", 11),
