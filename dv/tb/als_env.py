@@ -333,26 +333,12 @@ class AlsEnv:
         await self.calibrate()
 
     async def calibrate(self):
-        clk = self.dut.clk
-        seen = []
-
-        async def watch():
-            while True:
-                await RisingEdge(clk)
-                if int(self.dut.s_axil_arvalid.value) and int(self.dut.s_axil_arready.value):
-                    seen.append(get_sim_time("ps"))
-                    return
-        task = cocotb.start_soon(watch())
-        lo = await self.read("REG_CLUSTER_NS_LO")
-        hi = await self.read("REG_CLUSTER_NS_HI")
-        task.cancel()
-        ns = (hi << 32) | lo
         # The register block takes the cluster time at the clock edge that
         # accepts the read address, so the origin is known to the 1 ns
         # resolution of the register.
-        if not seen:
-            raise AssertionError("the cluster time read was not seen on the bus")
-        sample_ps = seen[0]
+        lo, sample_ps = await self.read_sampled("REG_CLUSTER_NS_LO")
+        hi = await self.read("REG_CLUSTER_NS_HI")
+        ns = (hi << 32) | lo
         self.t0_ps = sample_ps - ns * 1000
         self.log.info("time origin %d ps (cluster %d ns read)", self.t0_ps, ns)
 
