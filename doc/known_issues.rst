@@ -10,13 +10,14 @@ it does not fail the target.
 Failing tests
 -------------
 
-One test fails, ``test_schedule_after_forward_jump`` of ``make
-test-tbase`` (see the time base section below). The three seeds of the long random form
-(``make test-top-random-long``) passed side by side on commit 420805e
-with the reference model of commit cd07d89; the commits after it change
-documents and make one checker assertion wait longer. The test plan gives
-their run times and how the earlier failures of seeds 202 and 303 were
-traced to the model.
+No test of ``make test`` fails. The three seeds of the long random form
+(``make test-top-random-long``) last passed side by side on commit
+420805e with the reference model of commit cd07d89. They have not been
+run on the RTL of this release, which changed the time base, the
+schedule engine, the policer, the commit stage's held ports, the
+transmit-reset counts, the counter table, the synchronization control
+side and the core reset. The test plan gives their run times and how the
+earlier failures of seeds 202 and 303 were traced to the model.
 
 Features not built
 ------------------
@@ -84,22 +85,36 @@ Missed or unmeasured figures
        ``test_regs::test_reset_values_and_access`` and
        ``test_host::test_host_to_switch``, so it was not kept.
      - about half an hour
+   * - Setup slack beyond a tenth of the period, each unit alone (``make
+       synth``)
+     - ``als_timing`` -39.9 ps from the schedule engine's lookahead cluster
+       cycle to ``switch_cycle_pending[31]`` (48 cells), with the divider
+       step of the time base at -37.9 ps next, and ``als_bufsys`` -13.4 ps
+       from the input ``rd_race[9]`` to the buffer address (34 cells), on
+       commit cb1c7bb's RTL. The schedule path kept 8.2 ps in an earlier
+       run and the buffer path 90.4 ps in the previous release's run on
+       the same logic. The other seven units keep the tenth, and both
+       units meet both corners in layout (``make pnr``).
+     - zero or more
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
-     - core -34.4 ps from ``u_cls.u_flow.police_extra_s5[2]`` to
-       ``police_conform_s6`` (38 cells) and xgmii8_tx -29.7 ps on the
-       crossing from the transmit FIFO's storage into the edit stage's
-       transparent-clock sum (``edit_time[63]``), on commit e402b52; every
-       other clock met. A run an hour earlier, before the last egress change,
-       missed by more
-       (core -137.6 ps at the queue manager's entry RAM, xgmii8_rx
-       -276.7 ps at the receive packer's FCS flag, where xgmii9_rx met by
-       563.6 ps). Every unit alone keeps the tenth, ``als_cls`` with
-       213.9 ps, and every laid-out unit meets both corners. Whole-top
-       synthesis leaves high fan-out nets unbuffered and moves its worst
-       paths by a hundred picoseconds or more between runs. The crossing
-       into the edit stage is held to one core period, although the
-       pointer synchronizer gives the FIFO data two port periods.
+     - core -191.7 ps at the schedule engine's lookahead
+       (``u_sched.lookahead_wrapped_s1[31]``, 33 cells), xgmii8_rx -262.0
+       ps at the receive packer's FCS flag (``pack_fcs_ok``, 43 cells),
+       and xgmii8_tx -165.2 ps and xgmii9_tx -170.2 ps on the crossing
+       from the transmit FIFO's storage into the edit stage's
+       transparent-clock sum (``edit_time[63]``), on commit cb1c7bb; every
+       other clock met. The previous release's run missed the core by
+       34.4 ps and xgmii8_tx by 29.7 ps, and a run before it missed
+       xgmii8_rx by 276.7 ps on the same FCS path, while xgmii9_rx met by
+       563.6 ps on the same logic. Whole-top synthesis leaves high fan-out
+       nets unbuffered and moves its worst paths by a hundred picoseconds
+       or more between runs. The time base's new derivation, at -127.6 ps
+       in the first run, was mended twice (the start subtract split over
+       two cycles, then a non-restoring divider) and is no longer among
+       the five worst. Every laid-out unit meets both corners. The
+       crossing into the edit stage is held to one core period, although
+       the pointer synchronizer gives the FIFO data two port periods.
      - zero or more
 
 Weaknesses
@@ -530,10 +545,19 @@ Layout:
 - ``als_bufsys`` needs a macro halo of 10 um instead of 2 um to route,
   because its 7,807 ports could not pass a register file column placed
   6.5 um from the die's edge.
-- Hold repair adds 43,747 buffers to ``als_bufsys`` and up to 14,917 to
-  each other unit with macros, mostly before macro pins, whose Liberty
-  views give every input a hold time of 50 ps. The macros have one Liberty
-  corner, used for both WC and BC.
+- Hold repair adds tens of thousands of buffers to ``als_bufsys`` and
+  thousands to each other unit with macros (counted in an earlier
+  release's layouts, not in this one's), mostly before macro pins, whose
+  Liberty views give every input a hold time of 50 ps. The macros have
+  one Liberty corner, used for both WC and BC.
+- The reset delays and the recovery and removal checks are applied from
+  the clock tree on. Synthesis times neither, so a reset path that misses
+  shows only in layout. The reset inputs the layout check expects are a
+  table in ``syn/layout/check_layout.py``, so a new reset input must be
+  added there. A port reset's input delay of a fifth of its period takes
+  part of the one-core-period limit of its path into a core-clock
+  synchronizer, which makes that path the worst of each port block
+  (1,160.6 ps in hand at WC in ``als_port_1g``).
 - The equivalence proofs of the port blocks run without the checker's
   guard against glitches on clocks and resets, because the blocks have
   three clocks, so clock crossings are not part of their proof.
@@ -546,6 +570,25 @@ Layout:
 
 Verification:
 
+- At RTL level every flop sees a reset release at once, so
+  ``core_reset_released_at_any_phase`` (``make test-top-reset``) checks
+  the release latency, the registers and the traffic after a release at
+  three phases, not the hazard of a release near a clock edge, which the
+  synchronizer and the layout's recovery and removal checks cover.
+- The transmit-reset tests with frames in the FIFO infer which frame was
+  in the FIFO from the frames lost, and bound TX_OK between the frames
+  that left whole and the frames sent, because the pins do not show which
+  lost frame had counted TX_OK. No test drops a TT launch request in a
+  transmit reset with frames waiting.
+- The reference model never steps cluster time, so the large-step test
+  sends only best-effort frames after a step, and TT or flows across a
+  step are not checked against the model. Across ports the model orders
+  lookups by its estimate of when the 24th byte arrives.
+- The tentative count is tested at the top level on the path of a
+  compression master waiting for acknowledges only. The checker's
+  ``a_tentative_first_close_unchecked`` is keyed on entries into
+  tentative and does not cover a following switch integrating into
+  stable.
 - The model estimates the start times of frames other than TT, and does
   not slow down for host backpressure. Egress pick times and the commit
   latency are estimates, so guard decisions within a few ns of the limit
