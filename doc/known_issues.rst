@@ -562,9 +562,8 @@ Layout:
   guard against glitches on clocks and resets, because the blocks have
   three clocks, so clock crossings are not part of their proof.
 - The gate-level test is one test from one seed, with an integration cycle
-  of 5,000 ns and the cell models without timing. It passed on a netlist
-  of the working tree just after commit 23085ff and on that of commit
-  3f59f7d, not on a later netlist.
+  of 5,000 ns and the cell models without timing. It passed on the
+  whole-top netlist of commit cb1c7bb.
 - The router's DRC check is the only DRC; there is no DRC or LVS sign-off
   deck for ASAP7 beyond the flow's.
 

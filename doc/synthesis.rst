@@ -74,53 +74,57 @@ unit instead.
 Results
 -------
 
-The figures below come from one run of ``make synth`` over every unit and
-the whole top on commit e402b52, in a clean clone of that commit, whose
-RTL is this release's (later commits change documents only). The
-constraint files set a clock uncertainty of a tenth of each period, so
-every slack below is what is left beyond that tenth, and a unit that
-shows zero or more keeps the margin that placement, routing and clock
-skew need. ``build/synth/UNIT/sources.txt`` lists the blob id of every
-file that a unit read. Cells include the macros, and the area is the
-Liberty cell area in square micrometres, with the share of the macros in
-parentheses.
+The figures below come from ``make synth`` on the RTL of commit cb1c7bb.
+``als_timing`` was synthesized on that commit, the other units on commit
+733d65c, whose RTL of those units is the same, and the whole top by the
+gate-level step of ``make pnr`` on commit cb1c7bb (``tools/gate.sh``, the
+same synthesis). The constraint files set a clock uncertainty of a tenth
+of each period, so every slack below is what is left beyond that tenth,
+and a unit that shows zero or more keeps the margin that placement,
+routing and clock skew need. ``build/synth/UNIT/sources.txt`` lists the
+blob id of every file that a unit read. Cells include the macros, and
+the area is the Liberty cell area in square micrometres, with the share
+of the macros in parentheses.
 
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
-``als_cls``          20,911       4,942  24,526 (21,069)       core 213.9
-``als_bufsys``       74,953      19,833  63,473 (51,787)       core 90.4
-``als_port_1g``      14,299       3,307  2,129 (0)             core 1,070.4, gmii_rx 2,192.4,
-                                                               gmii_tx 1,598.6
-``als_port_10g``     24,764       5,491  3,659 (0)             core 1,077.3, xgmii_rx 1,105.7,
-                                                               xgmii_tx 1,331.2
-``als_regs``         49,526      10,468  32,552 (25,501)       core 133.6
+``als_cls``          21,635       5,095  27,388 (23,821)       core 218.7
+``als_bufsys``       74,170      19,591  63,342 (51,787)       core -13.4
+``als_port_1g``      14,488       3,349  2,159 (0)             core 913.9, gmii_rx 2,192.4,
+                                                               gmii_tx 1,855.5
+``als_port_10g``     24,904       5,533  3,682 (0)             core 1,048.7, xgmii_rx 1,269.4,
+                                                               xgmii_tx 1,127.6
+``als_regs``         49,842      10,470  32,567 (25,501)       core 129.5
 ``als_host``          2,868         766  696 (275)             core 547.7
-``als_fwd``          37,477       8,539  38,793 (33,023)       core 61.5
-``als_timing``       81,999      22,343  30,629 (16,511)       core 27.1
-``als_sync``         18,508       2,994  3,401 (734)           core 69.4
-``als_top``         437,654     105,792  217,639 (148,900)     core -34.4, xgmii8_tx -29.7, every
-                                                               other port clock met (least 30.6,
-                                                               xgmii9_tx)
+``als_fwd``          38,506       8,529  38,824 (33,023)       core 95.9
+``als_timing``       83,066      22,913  30,977 (16,511)       core -39.9
+``als_sync``         18,485       2,994  3,397 (734)           core 30.0
+``als_top``         443,776     106,724  221,117 (151,652)     core -191.7, xgmii8_rx -262.0,
+                                                               xgmii8_tx -165.2, xgmii9_tx -170.2,
+                                                               every other port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
-synth`` prints that count beside the limit. The whole top holds 287
-macros. No unit has a latch, and no synthesis warning was left.
+synth`` prints that count beside the limit. The whole top holds 291
+macros (four more for the policer's start RAM). No unit has a latch, and
+no synthesis warning was left.
 
-Every unit keeps the tenth alone. The whole top misses it on two clocks
-in this run, and it missed it by more in a run an hour earlier, before
-the last egress change
-(core -137.6 ps at the queue manager's entry RAM, xgmii8_rx -276.7 ps at
-the receive packer's FCS flag, while xgmii9_rx met by 563.6 ps on the
-same logic). Whole-top synthesis leaves the buffering of high fan-out
-nets to layout and draws its cells anew on every run, so its worst paths
-move by a hundred picoseconds or more between runs. In this run the core
-path runs from ``u_cls.u_flow.police_extra_s5[2]`` to
-``police_conform_s6`` (38 cells), which has 213.9 ps in hand in
-``als_cls`` alone, and the xgmii8_tx path is a crossing (below). The miss
-is listed in the known issues.
+Seven units keep the tenth alone. ``als_bufsys`` misses it by 13.4 ps on
+an input port path (``rd_race[9]`` to the buffer address), where the
+previous release's run kept 90.4 ps on the same logic, and ``als_timing``
+by 39.9 ps on the schedule engine's pending switch cycle, which kept 8.2
+ps in an earlier run of this RTL's predecessor. Every unit meets both
+corners in layout, which times the same paths with placed wires and a
+propagated clock. The whole top misses on four clocks. Whole-top
+synthesis leaves the buffering of high fan-out nets to layout and draws
+its cells anew on every run, so its worst paths move by a hundred
+picoseconds or more between runs: the xgmii8_rx path to the receive
+packer's FCS flag missed by 276.7 ps in an earlier release's run and met
+in the next one. Two attempts at the time base's new paths took its
+derivation from -127.6 ps to off the list of the five worst. The misses
+are listed in the known issues.
 
 Clock-domain crossings
 ----------------------
@@ -133,22 +137,23 @@ capturing clock.
 unit                crossing                worst path (start to end)                                   slack ps
 ==================  ======================  ==========================================================  ========
 ``als_port_1g``     core to gmii_rx         ``tb_sample_toggle`` to the toggle synchronizer             2,192.4
-``als_port_1g``     core to gmii_tx         transmit FIFO storage to ``u_tx_mac.tx_count[0]``           1,598.6
-``als_port_1g``     gmii_rx to core         receive FIFO storage to ``rd_head_data``                    2,479.4
-``als_port_1g``     gmii_tx to core         read pointer to its synchronizer                            2,551.7
-``als_port_10g``    core to xgmii_rx        ``tb_sample_local`` to ``sample_error_small_s1``            1,532.2
-``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``u_tx_time.load_s1``                1,635.0
-``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,488.9
-``als_port_10g``    xgmii_tx to core        read pointer to its synchronizer                            2,565.0
-``als_top``         core to xgmii8_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -29.7
+``als_port_1g``     core to gmii_tx         transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[0]``   1,855.5
+``als_port_1g``     gmii_rx to core         receive FIFO storage to ``rd_head_data``                    2,479.0
+``als_port_1g``     gmii_tx to core         read pointer to its synchronizer                            2,573.7
+``als_port_10g``    core to xgmii_rx        ``tb_sample_local`` to ``sample_error_small_s1``            1,501.4
+``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``sample_error_small_s1``            1,326.9
+``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,489.2
+``als_port_10g``    xgmii_tx to core        read pointer to its synchronizer                            2,566.8
+``als_top``         core to xgmii8_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -165.2
+``als_top``         core to xgmii9_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -170.2
 ==================  ======================  ==========================================================  ========
 
 The receive and transmit clocks of one port share no path. The transmit
 FIFO's storage is read through the MAC's edit stage into its 64-bit
 transparent-clock sum, so that crossing carries logic in the port clock.
 It is held to one core period although the pointer synchronizer gives
-the data two port periods, and in the whole top it missed by 29.7 ps on
-port 8.
+the data two port periods, and in the whole top it missed by 165.2 ps
+on port 8 and 170.2 ps on port 9.
 
 Worst paths
 -----------
@@ -160,16 +165,16 @@ capturing register.
 ================  ============================================================================  ========================================================  ========  =====
 unit              start                                                                         end                                                       slack ps  depth
 ================  ============================================================================  ========================================================  ========  =====
-``als_cls``       ``u_flow.u_police.g_macros.read_q``                                           ``u_flow.police_excess_high_borrow_s5[23]``               213.9     30
-``als_bufsys``    ``rd_req[9]``                                                                 ``u_bm.access_address_s1[0]``                             90.4      32
-``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      1,070.4   7
-``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[10][0]``                  1,077.3   15
-``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  133.6     35
+``als_cls``       ``u_flow.u_police_start.g_macros.read_q``                                     ``u_flow.police_lead_low_s5[23]``                         218.7     31
+``als_bufsys``    ``rd_race[9]``                                                                ``u_bm.access_address_s1[0]``                             -13.4     34
+``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      913.9     8
+``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[15][0]``                  1,048.7   16
+``als_regs``      ``s_axil_awaddr[15]``                                                         ``u_table.table_req_wdata[4]``                            129.5     24
 ``als_host``      ``tx_queue_data[67]``                                                         ``tx_buffer[0][68]``                                      547.7     10
-``als_fwd``       ``u_rfilt.u_issue.hit_s2_s1``                                                 ``u_rfilt.u_judge.word_s2[128]``                          61.5      32
-``als_timing``    ``cfg_icycle_len_q[1]``                                                       ``u_sched.lookahead_previous[38]``                        27.1      41
-``als_sync``      ``tb_cluster[0]``                                                             ``u_ctrl.u_deviation.relative_low_r1[31]``                69.4      33
-``als_top``       ``u_cls.u_flow.police_extra_s5[2]``                                           ``u_cls.u_flow.police_conform_s6``                        -34.4     38
+``als_fwd``       ``u_rfilt.u_fs_ram.g_macros.side_sel_q``                                      ``u_rfilt.u_judge.word_s2[92]``                           95.9      35
+``als_timing``    ``u_sched.lookahead_cluster_cycle[0]``                                        ``u_sched.switch_cycle_pending[31]``                      -39.9     48
+``als_sync``      ``pcf_capture_data[72]``                                                      ``lost_log[2]``                                           30.0      40
+``als_top``       ``g_port_10g[0].u_port.u_rx_mac.rx_state[0]``                                 ``g_port_10g[0].u_port.u_rx_mac.u_pack.pack_fcs_ok``      -262.0    43
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -185,27 +190,27 @@ unit's groups need not add up to its count after.
 ==================  ========  ========  =====================================================
 unit                before    after     where they go now, and what changed
 ==================  ========  ========  =====================================================
-``als_port_1g``     4,878     3,307     FIFO storage 1,680 (receive 8 and transmit 16
+``als_port_1g``     4,878     3,349     FIFO storage 1,680 (receive 8 and transmit 16
                                         entries, halved), receive packer 104, each time
                                         copy about 200
-``als_port_10g``    5,169     5,491     FIFO storage 3,360; the transmit line stage adds 103,
+``als_port_10g``    5,169     5,533     FIFO storage 3,360; the transmit line stage adds 103,
                                         the lane-4 delay and the deficit count 43, the
                                         packer's held stamp and its state 65
-``als_bufsys``      21,893    19,833    eleven ingress blocks 14,339 (assembly words 2,816,
+``als_bufsys``      21,893    19,591    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192;
                                         a 1G port keeps one write-queue word instead of a
                                         whole queue
-``als_cls``         4,406     4,942     time unit 1,622 (844 before it kept four arrival
+``als_cls``         4,406     5,095     time unit 1,622 (844 before it kept four arrival
                                         cycle starts), flow stage 741, hash stage and its
                                         overflow CAM 1,013, RAM wrapper registers 866
-``als_fwd``         8,402     8,539     queue heads and tails 2,464, held cells 528, command
+``als_fwd``         8,402     8,529     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634; the copy of the queue
                                         limits and the list counts went (1,056)
-``als_timing``      22,604    22,343    egress guard pipelines 5,822, word FIFOs 3,598, TT
+``als_timing``      22,604    22,913    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the 22 list
                                         heads (1,144) now come from the schedule RAMs
-``als_regs``        18,485    10,468    counter banks moved into RAM macros; the RAM
+``als_regs``        18,485    10,470    counter banks moved into RAM macros; the RAM
                                         wrapper registers (at least 2,824) are most of what
                                         is left
 ``als_host``        331       766       the PCF receive-time FIFO's wrapper and the 64-bit
@@ -213,14 +218,12 @@ unit                before    after     where they go now, and what changed
 ``als_sync``        (new)     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,496 (median 192, time points about 400)
-``als_top``         120,147   105,792   whole top
+``als_top``         120,147   106,724   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
 read returns a whole 256-bit word and a 24-cycle launch spacing allows six
-requests of one port within the 128-cycle lead. The macro area of the
-whole top grew from 139,818 to 148,900 square micrometres, mostly by the
-read copies of the counter banks and the wider flow-state words.
+requests of one port within the 128-cycle lead.
 
 Layout
 ------
@@ -238,8 +241,8 @@ step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
 Every unit went through whole, at the full sizes of the design. The three
 units past 40,000 cells (``als_bufsys``, ``als_regs`` and ``als_timing``)
-took 2.5 to 10.3 minutes each on three or four threads, so none had to be
-reduced or split.
+took 6.6 to 25.2 minutes each on three threads of a loaded machine, so
+none had to be reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
 area in the core units and 50% in the port blocks. The macro placer puts
@@ -314,38 +317,54 @@ is that area over the core area. Slacks are the worst of every clock of
 the unit, in ps. The run time is that of the flow alone (synthesis takes
 under a minute, and the proof is in the next table).
 
-The figures below come from ``make pnr``, run from an export of commit
-3f59f7d in two calls side by side (``PNR_UNITS`` with five and four units,
-``PNR_GATE=no``), and from later commits for units whose RTL changed
-after it. The port blocks, ``als_timing`` and ``als_sync`` were laid out
-again on commit e402b52 in a clean clone, whose RTL is this release's.
-Since the commits of the other rows, their RTL changed only in signal
-names between units and in comments, and they were not laid out again.
-Every net of every unit is routed and the router left no DRC violation.
-Every setup and hold slack is positive at both corners.
-These runs gave the reset inputs no delay, so they timed no recovery or
-removal check.
-Every clock-domain crossing meets its maximum delay at both corners; the
-worst, at WC, keeps 2,082.6 ps in ``als_port_1g`` (core to gmii_tx) and
-2,034.2 ps in ``als_port_10g`` (core to xgmii_tx).
-The hold repair added most of the cells beyond those of synthesis: 43,747
-hold buffers in ``als_bufsys`` and up to 14,917 in each other unit with
-macros, mostly on the paths into macro pins, which the macros' Liberty
-views give a hold time of 50 ps.
+The figures below come from ``make pnr`` with ``PNR_GATE=no``. Eight
+units were laid out on commit b8833ce in two calls side by side (four
+units each), and ``als_timing`` on commit cb1c7bb, each from a clean
+worktree of its commit. The RTL of the eight units is the same at both
+commits. Every net of every unit is routed and the router left no DRC
+violation. Every setup, hold, recovery and removal slack is positive at
+both corners. Every clock-domain crossing meets its maximum delay at both
+corners. The worst at WC are the port resets into the core-clock
+synchronizers of the port blocks (1,160.6 ps in ``als_port_1g``, 1,441.4
+ps in ``als_port_10g``), because their input delay takes a fifth of the
+port period out of a crossing limit of one core period. Of the data
+crossings the worst keeps 1,989.6 ps (core to gmii_tx) and 2,022.9 ps
+(core to xgmii_tx).
 
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 unit              commit     cells  area (macros)    util. %  WC setup  WC hold  BC setup  BC hold  unrouted, DRC  minutes
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
-``als_cls``       3f59f7d   30,663  25,656 (21,397)     41.4     588.2     55.3   1,006.3     17.9  0, 0               2.2
-``als_bufsys``    3f59f7d  140,799  70,015 (52,569)     43.6      20.0     65.2     848.2     22.5  0, 0               9.8
-``als_port_1g``   e402b52   14,926  2,170 (0)           52.5   1,316.0     59.2   1,625.2     22.9  0, 0               3.8
-``als_port_10g``  e402b52   26,267  3,787 (0)           52.6   1,234.8     60.9   1,590.8     23.2  0, 0               5.7
-``als_regs``      a2e7b28   75,051  35,140 (26,030)     42.5     703.2     51.8   1,095.7     12.2  0, 0               2.5
-``als_host``      3f59f7d    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               1.4
-``als_fwd``       3f59f7d   76,526  42,470 (33,708)     43.1      87.2     55.8     867.8     17.0  0, 0               5.5
-``als_timing``    e402b52  109,844  33,350 (16,854)     43.2     313.9     44.0     866.2     14.9  0, 0              10.3
-``als_sync``      e402b52   21,496  3,649 (749)         42.9     311.5     40.2   1,164.0     12.4  0, 0               2.2
+``als_cls``       b8833ce   31,063  28,557 (24,206)     41.2     544.7     52.6     969.3     21.1  0, 0               2.9
+``als_bufsys``    b8833ce  132,683  69,066 (52,569)     43.1      45.7     39.3     848.5     28.6  0, 0              25.2
+``als_port_1g``   b8833ce   15,197  2,208 (0)           52.7   1,160.6     62.2   1,164.6     23.3  0, 0               1.6
+``als_port_10g``  b8833ce   26,270  3,802 (0)           52.7   1,224.6     58.0   1,468.5     23.0  0, 0               2.0
+``als_regs``      b8833ce   76,838  35,338 (26,030)     42.8     263.9     54.5     896.6     11.5  0, 0               6.6
+``als_host``      b8833ce    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               0.9
+``als_fwd``       b8833ce   79,389  42,580 (33,708)     43.2     231.3     54.5     929.5     15.2  0, 0               6.8
+``als_timing``    cb1c7bb  109,305  33,437 (16,854)     42.8     412.7     49.9     922.5     14.7  0, 0               8.7
+``als_sync``      b8833ce   21,628  3,652 (749)         43.0     350.5     48.7   1,178.3      9.4  0, 0               1.9
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
+
+The recovery and removal checks of the same runs, worst over every
+asynchronous pin of the unit, in ps:
+
+================  ===========  ==========  ===========  ==========
+unit              WC recovery  WC removal  BC recovery  BC removal
+================  ===========  ==========  ===========  ==========
+``als_cls``           1,039.2       107.1      1,533.7        97.1
+``als_bufsys``          411.6       241.5      1,227.2       146.7
+``als_port_1g``       1,160.6        62.3      1,164.6        23.3
+``als_port_10g``      1,441.4        61.3      1,468.5        23.0
+``als_regs``            843.8       245.3      1,439.2       163.7
+``als_host``          1,855.8        89.5      1,915.1       103.0
+``als_fwd``           1,084.1       246.4      1,577.7       136.7
+``als_timing``          765.6       116.1      1,389.7       104.9
+``als_sync``          1,601.0        48.7      1,794.0        79.3
+================  ===========  ==========  ===========  ==========
+
+The flow ran with three threads a unit on a shared 8-core machine, with
+two layouts and several simulations running beside each, so the run
+times are those of a loaded machine.
 
 Equivalence
 ~~~~~~~~~~~
@@ -366,17 +385,16 @@ proof of the run above found the unit equal to its RTL.
 ================  =======  ======  =======
 unit              commit   result  seconds
 ================  =======  ======  =======
-``als_cls``       3f59f7d  equal        30
-``als_bufsys``    3f59f7d  equal        72
-``als_port_1g``   e402b52  equal        33
-``als_port_10g``  e402b52  equal        34
-``als_regs``      a2e7b28  equal        27
-``als_host``      3f59f7d  equal         4
-``als_fwd``       3f59f7d  equal        24
-``als_timing``    e402b52  equal        71
-``als_sync``      e402b52  equal        31
+``als_cls``       b8833ce  equal        24
+``als_bufsys``    b8833ce  equal        38
+``als_port_1g``   b8833ce  equal        10
+``als_port_10g``  b8833ce  equal        14
+``als_regs``      b8833ce  equal        55
+``als_host``      b8833ce  equal         2
+``als_fwd``       b8833ce  equal        27
+``als_timing``    cb1c7bb  equal        62
+``als_sync``      b8833ce  equal        17
 ================  =======  ======  =======
-
 
 Gate level
 ~~~~~~~~~~
@@ -399,13 +417,10 @@ edge that each of these 26 outputs is 0 or 1: ``gmii0_tx_en`` to
 five handshake outputs of the register port (``s_axil_awready``,
 ``wready``, ``bvalid``, ``arready``, ``rvalid``) and ``irq``.
 
-The test passed on the netlist of the working tree just after commit
-23085ff, with changes to the port time copy, the time base and the
-schedule engine then in progress, run by ``tools/gate.sh`` on that netlist
-as ``make pnr`` runs it: 26,020 ns of simulated time in 43 minutes, and
-9,282 samples with every output known. It passed again on the netlist of
-``make synth`` on commit 3f59f7d, in 46 minutes, with every output
-known. The same test takes 8 seconds on the RTL.
+The test passed on the whole-top netlist of commit cb1c7bb, run by
+``tools/gate.sh`` as ``make pnr`` runs it: 26,026 ns of simulated time in
+98 minutes on a machine shared with a CI run, and 9,284 samples with every
+output known. The same test takes 8 seconds on the RTL.
 
 Not done
 --------
