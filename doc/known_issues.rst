@@ -72,7 +72,8 @@ Missed or unmeasured figures
    * - Wall time of ``.ci/run`` (lint, elab, mutants, test, coverage and
        formal)
      - 2,236 s (37 min) on commit bf75660 in a clean clone on an
-       otherwise idle 8-core machine, 2,281 s on commit 5d2b534, and
+       otherwise idle 8-core machine, 4,026 s on commit b16c4d2 beside a
+       gate-level run of 98 minutes on one core, 2,281 s on commit 5d2b534, and
        2,559 s on commit bbade95 with
        three long random seeds running beside it. The steps now share one
        pool of make jobs and the long suites run in parts, which took the

@@ -61,62 +61,65 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 
 | Target | Measured | Limit | Make target |
 | --- | --- | --- | --- |
-| TT launch error, every 1G port under 90% best-effort load | 4.71 ns (240 launches) | 8.0 ns (one port cycle) | `make test-top-targets` |
-| TT launch error, every 10G port under 90% best-effort load | 1.66 ns (60 launches) | 6.4 ns (one port cycle) | `make test-top-targets` |
-| Race clone start after the original's last byte, idle 1G / 10G port, TT frames ending together | 59.9 / 56.5 core cycles | 64 core cycles | `make test-top-targets` |
-| Race clone start, 64-byte and 1,522-byte originals from a 1G and a 10G port, every other port and the host sending minimum frames, idle 1G / 10G port | 58.3 / 54.8 core cycles | 64 core cycles | `make test-top-targets` |
+| TT launch error, every 1G port under 90% best-effort load | 5.16 ns (240 launches) | 8.0 ns (one port cycle) | `make test-top-targets` |
+| TT launch error, every 10G port under 90% best-effort load | 2.56 ns (60 launches) | 6.4 ns (one port cycle) | `make test-top-targets` |
+| Race clone start after the original's last byte, idle 1G / 10G port, TT frames ending together | 62.1 / 58.8 core cycles | 64 core cycles | `make test-top-targets` |
+| Race clone start, 64-byte and 1,522-byte originals from a 1G and a 10G port, every other port and the host sending minimum frames, idle 1G / 10G port | 58.3 / 53.0 core cycles | 64 core cycles | `make test-top-targets` |
 | Filter delivery exactly once and in order | 0 faults | 0 faults | `make test-top-targets` |
-| Release delivery error | 0.22 port cycles | 1 port cycle | `make test-top-targets` |
+| Release delivery error | 0.37 port cycles | 1 port cycle | `make test-top-targets` |
 | 10G port to 10G port at line rate, minimum and mixed frames | no drop, every gap 9 to 15 bytes with a running average of 12, egress within 4 frames of ingress (600 and 250 frames a direction; 2,000 with `ALS_XGMII_LONG=1`) | line rate | `make test-top-xgmii` |
 | XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
-| Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.64 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.8% / 99.2% of Verilator's points (6,480 of 6,494 lines, 2,619 of 2,641 branches) | 90% / 90% | `make coverage` |
+| Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.38 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.7% / 99.2% of Verilator's points (6,726 of 6,744 lines, 2,681 of 2,703 branches) | 90% / 90% | `make coverage` |
 | Cover points of the test plan | 96 of 96 hit, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
-| Formal proofs on reduced units | 37 of 37 tasks pass in 9 min 20 s, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits, splice queue bound, the allocator and the buffer manager's cell accounting proved for any length; queue order and no lost entry proved for any length with two queue types on named ports, and bounded at 11 cycles with all four types and free ports (known issues) | every task proved, or its bound reached and argued | `make formal` |
-| Deliberate test bugs (mutants) | 36 rows: 33 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Whole top, synthesis, slow corner | 105,792 flip-flops, 217,639 um2; core -34.4 ps and xgmii8_tx -29.7 ps short of the tenth, every other clock met (known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
-| Each unit alone, synthesis, slow corner | every unit keeps the tenth (least `als_timing`, 27.1 ps beyond it) | a tenth in hand | `make synth` |
-| Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 2,034.2 ps in hand | met | `make synth`, `make pnr` |
-| Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup or hold slack, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | all three pass (56, 52 and 58 min side by side) on commit 420805e with the reference model of commit cd07d89 | pass | `make test-top-random-long` |
+| Formal proofs on reduced units | 37 of 37 tasks pass, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits, splice queue bound, the allocator and the buffer manager's cell accounting proved for any length; queue order and no lost entry proved for any length with two queue types on named ports, and bounded at 11 cycles with all four types and free ports (known issues) | every task proved, or its bound reached and argued | `make formal` |
+| Deliberate test bugs (mutants) | 35 rows: 32 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
+| Whole top, synthesis, slow corner | 106,724 flip-flops, 221,117 um2; core -191.7 ps, xgmii8_rx -262.0 ps, xgmii8_tx -165.2 ps and xgmii9_tx -170.2 ps short of the tenth, every other clock met (known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
+| Each unit alone, synthesis, slow corner | seven units keep the tenth (least `als_sync`, 30.0 ps beyond it); `als_timing` misses it by 39.9 ps and `als_bufsys` by 13.4 ps (known issues) | a tenth in hand | `make synth` |
+| Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 1,160.6 ps in hand (a port reset into a core-clock synchronizer) | met | `make synth`, `make pnr` |
+| Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack, a minimum and a maximum delay on every port, every routed netlist proved equal to its RTL | the same | `make pnr` |
+| Long random traffic, three seeds of 2.5 ms or more | all three passed (56, 52 and 58 min side by side) on commit 420805e with the reference model of commit cd07d89; not run on this release's RTL (known issues) | pass | `make test-top-random-long` |
 
-The simulation, coverage, cover point and mutant figures above come from
-one run of `.ci/run` on commit bbade95 in a clean clone with an empty
-HOME (417 tests passed, 34 mutant runs passed, every step passed; a
-runs on commits 5d2b534 and bf75660 gave the same figures), the
-formal figures from `make formal` on commit 420805e (the CI run passed all
-37 tasks too), and the synthesis figures from `make synth` on commit
-e402b52. The RTL has not changed since e402b52; the later commits change
-the testbench, the reference model, the proofs and the documents.
+The simulation, coverage, cover point, mutant and formal figures above
+come from one run of `.ci/run` on commit b16c4d2 in a clean clone with an
+empty HOME (448 tests passed, 33 mutant runs passed, 37 proofs passed,
+every step passed), and the synthesis figures from `make synth` on the
+RTL of commit cb1c7bb (the synthesis page gives the commits). The RTL
+has not changed since cb1c7bb. One later commit changes the testbench
+(the time origin read), and `make test-top-basic` passed after it; the
+others change documents.
 
-Every unit was laid out alone by `make pnr`. The port blocks,
-`als_timing` and `als_sync` were laid out on commit e402b52; the other
-units on earlier commits, since which their RTL changed only in signal
-names between units and in comments. Slacks are in ps beyond the tenth
-of each period that the constraints keep as uncertainty; every net was
-routed with no router DRC violation, and every routed netlist was proved
-equal to its RTL.
+Every unit was laid out alone by `make pnr` on the RTL of commit
+cb1c7bb: `als_timing` on that commit, the eight other units on commit
+b8833ce, whose RTL of those units is the same. Slacks are in ps beyond
+the tenth of each period that the constraints keep as uncertainty; every
+net was routed with no router DRC violation, every reset input had a
+minimum and a maximum delay, recovery and removal were timed at both
+corners, and every routed netlist was proved equal to its RTL.
 
-| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold |
-| --- | --- | --- | --- | --- | --- |
-| `als_cls` | 30,663 | 588.2 | 55.3 | 1,006.3 | 17.9 |
-| `als_bufsys` | 140,799 | 20.0 | 65.2 | 848.2 | 22.5 |
-| `als_port_1g` | 14,926 | 1,316.0 | 59.2 | 1,625.2 | 22.9 |
-| `als_port_10g` | 26,267 | 1,234.8 | 60.9 | 1,590.8 | 23.2 |
-| `als_regs` | 75,051 | 703.2 | 51.8 | 1,095.7 | 12.2 |
-| `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 |
-| `als_fwd` | 76,526 | 87.2 | 55.8 | 867.8 | 17.0 |
-| `als_timing` | 109,844 | 313.9 | 44.0 | 866.2 | 14.9 |
-| `als_sync` | 21,496 | 311.5 | 40.2 | 1,164.0 | 12.4 |
+| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `als_cls` | 31,063 | 544.7 | 52.6 | 969.3 | 21.1 | 1,039.2 / 107.1 | 1,533.7 / 97.1 |
+| `als_bufsys` | 132,683 | 45.7 | 39.3 | 848.5 | 28.6 | 411.6 / 241.5 | 1,227.2 / 146.7 |
+| `als_port_1g` | 15,197 | 1,160.6 | 62.2 | 1,164.6 | 23.3 | 1,160.6 / 62.3 | 1,164.6 / 23.3 |
+| `als_port_10g` | 26,270 | 1,224.6 | 58.0 | 1,468.5 | 23.0 | 1,441.4 / 61.3 | 1,468.5 / 23.0 |
+| `als_regs` | 76,838 | 263.9 | 54.5 | 896.6 | 11.5 | 843.8 / 245.3 | 1,439.2 / 163.7 |
+| `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 | 1,855.8 / 89.5 | 1,915.1 / 103.0 |
+| `als_fwd` | 79,389 | 231.3 | 54.5 | 929.5 | 15.2 | 1,084.1 / 246.4 | 1,577.7 / 136.7 |
+| `als_timing` | 109,305 | 412.7 | 49.9 | 922.5 | 14.7 | 765.6 / 116.1 | 1,389.7 / 104.9 |
+| `als_sync` | 21,628 | 350.5 | 48.7 | 1,178.3 | 9.4 | 1,601.0 / 48.7 | 1,794.0 / 79.3 |
+
+No ECO or metal change was made to an earlier layout: every unit was laid
+out anew, so the tree holds no ECO script or patch.
 
 Launch errors are measured against a time origin read from the cluster
 time register, to its 1 ns resolution. The synthesis page gives every
 unit's figures, for synthesis and for layout, with the commit each row
 was measured on. Every unit goes through layout whole, at the full sizes
 of the design; the three units past 40,000 cells (`als_bufsys`,
-`als_regs`, `als_timing`) took 2.5 to 10.3 minutes each in the router, so
-none was reduced or split. The layout reads copies of the RAM macros' LEF views in
+`als_regs`, `als_timing`) took 6.6 to 25.2 minutes each in the router on
+a loaded machine, so none was reduced or split. The layout reads copies of the RAM macros' LEF views in
 which the M4 supply shapes are kept 0.1 um off the pins, because the
 platform's views put every wire into a pin in DRC violation (synthesis
 page, Layout). The test plan gives the formal proofs, their sizes and
@@ -134,7 +137,7 @@ every figure that is missed.
 | `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90% and the test plan's cover points, report in `build/coverage` |
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.tsv` on reduced units; a failed, undecided or timed-out proof fails (needs Yosys and SymbiYosys) |
 | `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
-| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 35 minutes and the gate-level test 43 on a shared 8-core machine; not run in CI) |
+| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 31 minutes in two calls side by side plus 9 for `als_timing`, and the gate-level test 98 minutes, on a shared 8-core machine; not run in CI) |
 | `make test-top-random-long` | the three random seeds in their long form, about 20 minutes a seed (not in CI) |
 | `make test-top-sync-long` | the synchronization cases that need many integration cycles (not in CI) |
 | `make test-port-sweep-full` | every frame length through a 1G port (not in CI) |
@@ -148,7 +151,8 @@ one pool of jobs, one job a core, and each keeps its own log, exit status
 and summary line in `build/ci`. The longest suites run as several make
 targets of a few cases each (`dv/README.rst`), the longest first. On
 commit bf75660, in a clean clone with an empty HOME on an otherwise idle
-8-core machine, `.ci/run` took 2,236 s (37 min). The tools behind these
+8-core machine, `.ci/run` took 2,236 s (37 min); on commit b16c4d2 it
+took 4,026 s beside the gate-level run of `make pnr`. The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout
