@@ -463,8 +463,8 @@ module als_tbase (
 
   // Grid derivation. A new length or an applied step stops the crossings
   // and, once the step has reached tb_cluster, takes a snapshot of cluster
-  // time. Restoring division gives one quotient bit per cycle, the start is
-  // the snapshot less the remainder, and the result is loaded like a time
+  // time. Division gives one quotient bit per cycle, the start is the
+  // snapshot less the remainder, and the result is loaded like a time
   // line load, with a pulse only when it moves the cycle. A time line load
   // cancels the derivation, because it brings its own number and start.
   reg [TB_DERIVE_COUNT_W-1:0] derive_count;
