@@ -227,9 +227,6 @@ once.
        opens again for that long, and the sequence window rejects any copy
        already accepted
 
-The schedule lists do not yet follow a step of many cluster cycles (see
-Known issues, time base, schedule and egress).
-
 Schedules keep window edges and launches more than the largest step of
 synchronized operation away from the correction point.
 
