@@ -463,10 +463,15 @@ synchronization unit (zero while the unit does not correct the rate).
 The port time copies follow both the offset and the rate.
 
 The arrival cycle of a received frame is the integration cycle in which
-its start (its timestamp plus the cluster offset at its lookup) lies. The
-switch tells it for a frame that started in the current integration
-cycle or in one of the three before it at the time of its lookup. A frame
-that started earlier, which can happen only when its start waited in the
+its start lies, on the cycle grid in force at its lookup. Its start in
+cluster time is its timestamp plus the cluster offset that goes with that
+grid. After a step, a load or a write of ICYCLE_LEN, the grid in force
+stays the one from before it, with its offset and cycle length, until the
+time base has derived the new cycle number and start. The new offset,
+length and grid then take over together. The switch tells the arrival
+cycle for a frame that started in the current integration cycle or in
+one of the three before it at the time of its lookup. A frame that
+started earlier, which can happen only when its start waited in the
 receive FIFO for three integration cycles, is dropped whole, whatever its
 class, and counted as RX_DROP of its port.
 
@@ -582,22 +587,49 @@ Policing
 
 An RC frame of a flow is policed on the local time t of its start, in
 whole ns, with the flow's minimum gap G and burst B. The tolerance is
-tau = (max(B, 1) - 1) x G. The flow keeps the start S of its latest
-conforming frame and the time TAT from which its next frame conforms
-without using the burst. Lookups end in start order for frames of one
-port, but a frame from a slow port can be looked up after a later frame
-of its flow from a fast port, so the rule tells the two cases apart:
+tau = (max(B, 1) - 1) x G. The frames of a flow that pass must keep
+within the gap and burst: taken in start order, two passed frames with
+k - 1 passed frames between them start at least k x G - tau apart. For
+frames looked up in start order this is the theoretical arrival time
+rule, in which a frame at t conforms when t + tau >= TAT and then sets
+TAT = max(t, TAT) + G.
 
-* The first frame of a flow after reset conforms and sets S = t and
-  TAT = t + G.
-* A frame with t >= S conforms when t + tau >= TAT. It then sets S = t
-  and TAT = max(t, TAT) + G.
-* A frame with t < S conforms when S - t >= G, and leaves S and TAT as
-  they are.
+Lookups end in start order for the frames of one port, but a frame from
+a slow port can be looked up after later frames of its flow from a fast
+port. Each frame is therefore judged in its place in start order among
+the passed frames. The flow keeps its two latest passed frames in start
+order: their starts S0 < S1, and the TAT that each one leaves, T0 and
+T1. T0 is the TAT against which the frame at S1 was judged.
 
-Times are 48-bit ns compared modulo 2^48. With G = 0 every frame
-conforms. A frame that does not conform is dropped, counted FLOW_POLICED
-and logged POLICED.
+* The first frame of a flow after reset, or after its state was cleared
+  for age, passes and sets S1 = t and T1 = t + G, with no S0.
+* A frame with t >= S1 passes when t + tau >= T1. It then sets S0 = S1,
+  T0 = T1, S1 = t and T1 = max(t, T1) + G.
+* A frame with S0 <= t < S1, or with t < S1 and no S0, passes when
+  t + tau >= T0 (always when there is no S0) and the frame at S1 still
+  conforms after it, that is S1 + tau >= max(t, T0) + G. It then sets
+  S0 = t, T0 = max(t, T0) + G and T1 = max(S1, T0) + G with the new T0.
+  Without S0, T0 counts as t here.
+* A frame with t < S0 is dropped, because the state before S0 is not
+  kept.
+
+A late frame that conforms in its place but would leave the frame at S1
+short of its gap is dropped. The frame at S1 has been forwarded by then,
+so the switch cannot drop it instead as judging in start order would.
+In both drop cases the passed frames still keep within the gap and
+burst. Times are 48-bit ns compared modulo 2^48. With G = 0 every frame
+passes. A frame that does not pass is dropped, counted FLOW_POLICED and
+logged POLICED.
+
+For example, take G = 10,000 ns and B = 2, so tau = 10,000 ns, and a flow
+that has been idle for 40 us. A 10G frame starting at t = 1,050 is
+looked up first and passes (S1 = 1,050, T1 = 11,050). A 1G frame that
+started at t = 1,000 is looked up next. It lies between S0 and S1, the
+old T0 is long past, and 1,050 + 10,000 >= 1,000 + 10,000, so it passes
+too, and the flow keeps S0 = 1,000, T0 = 11,000 and T1 = 21,000. With G
+= 100 ns and B = 1 instead, frames at 0 and 200 pass (S0 = 0, T0 = 100,
+S1 = 200, T1 = 300), and a frame at 20 looked up after both is dropped,
+because 20 < T0.
 
 Copies
 ~~~~~~

@@ -147,8 +147,8 @@ Lookup engine
    input  [47:0] cfg_switch_mac,
    input  [15:0] cfg_pcf_etype,
    input  cfg_pcf_to_host,
-   input  [31:0] cfg_icycle_len,              // ns
-   input  [TIME_W-1:0] tb_offset, tb_cycle_start,
+   input  [31:0] tb_grid_length,              // ns, of the grid in force
+   input  [TIME_W-1:0] tb_grid_offset, tb_cycle_start,
    input  [ICYCLE_W-1:0] tb_cycle_num,
    input  schedule_bank_active, input [ICYCLE_W-1:0] schedule_bank_switch_cycle,
    input  table_req_valid, input [2:0] table_req_target, table_req_op,
@@ -221,6 +221,7 @@ Timing and egress
    input  [2:0] cfg_cluster_k,
    input  cfg_tb_corr_valid, input [TIME_W-1:0] cfg_tb_corr_offset,  // signed step
    output [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
+   output [TIME_W-1:0] tb_grid_offset, output [31:0] tb_grid_length,  // go with tb_cycle_start
    output [FULL_NS_W-1:0] tb_cluster_ns,      // full width, for status
    output [ICYCLE_W-1:0] tb_cycle_num, output tb_cycle_pulse,
    output tb_sample_toggle,
