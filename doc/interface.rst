@@ -618,8 +618,9 @@ short of its gap is dropped. The frame at S1 has been forwarded by then,
 so the switch cannot drop it instead as judging in start order would.
 In both drop cases the passed frames still keep within the gap and
 burst. Times are 48-bit ns compared modulo 2^48. With G = 0 every frame
-passes. A frame that does not pass is dropped, counted FLOW_POLICED and
-logged POLICED.
+passes, and it sets the state as its case says, except that a frame with
+t < S0 leaves the state as it is. A frame that does not pass is dropped,
+counted FLOW_POLICED and logged POLICED.
 
 For example, take G = 10,000 ns and B = 2, so tau = 10,000 ns, and a flow
 that has been idle for 40 us. A 10G frame starting at t = 1,050 is
