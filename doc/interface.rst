@@ -471,9 +471,11 @@ time base has derived the new cycle number and start. The new offset,
 length and grid then take over together. The switch tells the arrival
 cycle for a frame that started in the current integration cycle or in
 one of the three before it at the time of its lookup. A frame that
-started earlier, which can happen only when its start waited in the
-receive FIFO for three integration cycles, is dropped whole, whatever its
-class, and counted as RX_DROP of its port.
+started earlier is dropped whole, whatever its class, and counted as
+RX_DROP of its port. On a network port this can happen only when its
+start waited in the receive FIFO for three integration cycles, and on the
+host port only when the host paused that long before the frame's first
+24 bytes were in.
 
 Timing parameters
 -----------------
@@ -1309,7 +1311,7 @@ FLOW_POLICED) and under no port counter.
      - flow 0 to 1,023
    * - 22
      - RX_DROP
-     - network port 0 to 9
+     - port 0 to 10
    * - 23
      - SYNC_REJECT
      - reject reason 0 to 11, and 12 for lost log entries (LOG_LOST)
