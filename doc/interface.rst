@@ -472,10 +472,10 @@ length and grid then take over together. The switch tells the arrival
 cycle for a frame that started in the current integration cycle or in
 one of the three before it at the time of its lookup. A frame that
 started earlier is dropped whole, whatever its class, and counted as
-RX_DROP of its port. On a network port this can happen only when its
-start waited in the receive FIFO for three integration cycles, and on the
-host port only when the host paused that long before the frame's first
-24 bytes were in.
+RX_DROP of its port. With TB_RATE at the core clock's period, this can
+happen on a network port only when its start waited in the receive FIFO
+for three integration cycles, and on the host port only when the host
+paused that long before the frame's first 24 bytes were in.
 
 Timing parameters
 -----------------
