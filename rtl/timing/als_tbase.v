@@ -474,8 +474,9 @@ module als_tbase (
   assign derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
 
   // Non-restoring division: a negative partial remainder is not restored
-  // but gets the length added in the next step, so each step is one adder
-  // whose operand is chosen from a register, with no select behind it
+  // but gets the length added in the next step. Both the sum and the
+  // difference are formed every step and the sign only picks one, because
+  // the sign's fan-out ahead of a single adder missed the clock.
   reg [TB_DERIVE_PARTIAL_W-1:0] derive_partial;
   wire derive_negative = derive_partial[TB_DERIVE_PARTIAL_W-1];
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_shifted = {
@@ -484,10 +485,9 @@ module als_tbase (
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_length_wide = {
     {(TB_DERIVE_PARTIAL_W - 32) {1'b0}}, derive_length
   };
-  wire [TB_DERIVE_PARTIAL_W-1:0] derive_operand = derive_negative ? derive_length_wide :
-      ~derive_length_wide;
-  wire [TB_DERIVE_PARTIAL_W-1:0] derive_next = derive_shifted + derive_operand +
-      {{(TB_DERIVE_PARTIAL_W - 1) {1'b0}}, !derive_negative};
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_plus = derive_shifted + derive_length_wide;
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_minus = derive_shifted - derive_length_wide;
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_next = derive_negative ? derive_plus : derive_minus;
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_fixed = derive_partial + derive_length_wide;
   // the fixed remainder is below the length, so its top bits are zero
   wire [TB_DERIVE_PARTIAL_W-33:0] unused_derive_fixed = derive_fixed[TB_DERIVE_PARTIAL_W-1:32];
