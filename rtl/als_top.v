@@ -289,6 +289,8 @@ module als_top (
   wire [TIME_W-1:0] tb_cluster;
   wire [TIME_W-1:0] tb_offset;
   wire [TIME_W-1:0] tb_cycle_start;
+  wire [TIME_W-1:0] tb_grid_offset;
+  wire [31:0] tb_grid_length;
   wire [FULL_NS_W-1:0] tb_cluster_ns;
   wire [ICYCLE_W-1:0] tb_cycle_num;
   wire tb_cycle_pulse;
@@ -663,8 +665,8 @@ module als_top (
       .cfg_switch_mac            (cfg_switch_mac),
       .cfg_pcf_etype             (cfg_pcf_etype),
       .cfg_pcf_to_host           (cfg_pcf_to_host),
-      .cfg_icycle_len            (cfg_icycle_len),
-      .tb_offset                 (tb_offset),
+      .tb_grid_length            (tb_grid_length),
+      .tb_grid_offset            (tb_grid_offset),
       .tb_cycle_start            (tb_cycle_start),
       .tb_cycle_num              (tb_cycle_num),
       .schedule_bank_active      (schedule_bank_active),
@@ -752,6 +754,8 @@ module als_top (
       .tb_cluster                (tb_cluster),
       .tb_offset                 (tb_offset),
       .tb_cycle_start            (tb_cycle_start),
+      .tb_grid_offset            (tb_grid_offset),
+      .tb_grid_length            (tb_grid_length),
       .tb_cluster_ns             (tb_cluster_ns),
       .tb_cycle_num              (tb_cycle_num),
       .tb_cycle_pulse            (tb_cycle_pulse),

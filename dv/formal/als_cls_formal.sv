@@ -9,8 +9,8 @@ module als_cls_formal (
     cfg_switch_mac,
     cfg_pcf_etype,
     cfg_pcf_to_host,
-    cfg_icycle_len,
-    tb_offset,
+    tb_grid_length,
+    tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
     schedule_bank_active,
@@ -37,8 +37,8 @@ module als_cls_formal (
   input wire [47:0] cfg_switch_mac;
   input wire [15:0] cfg_pcf_etype;
   input wire cfg_pcf_to_host;
-  input wire [31:0] cfg_icycle_len;
-  input wire [TIME_W-1:0] tb_offset;
+  input wire [31:0] tb_grid_length;
+  input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire schedule_bank_active;
@@ -82,8 +82,8 @@ module als_cls_formal (
       .cfg_switch_mac      (cfg_switch_mac),
       .cfg_pcf_etype       (cfg_pcf_etype),
       .cfg_pcf_to_host     (cfg_pcf_to_host),
-      .cfg_icycle_len      (cfg_icycle_len),
-      .tb_offset           (tb_offset),
+      .tb_grid_length      (tb_grid_length),
+      .tb_grid_offset      (tb_grid_offset),
       .tb_cycle_start      (tb_cycle_start),
       .tb_cycle_num        (tb_cycle_num),
       .schedule_bank_active      (schedule_bank_active),

@@ -7,10 +7,10 @@
 module als_cls_time (
     clk,
     rst_n,
-    tb_offset,
+    tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
-    cfg_icycle_len,
+    tb_grid_length,
     schedule_bank_active,
     schedule_bank_switch_cycle,
     time_take,
@@ -29,10 +29,10 @@ module als_cls_time (
 
   input wire clk;
   input wire rst_n;
-  input wire [TIME_W-1:0] tb_offset;
+  input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
-  input wire [31:0] cfg_icycle_len;
+  input wire [31:0] tb_grid_length;
   input wire schedule_bank_active;
   input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire time_take;
@@ -49,7 +49,7 @@ module als_cls_time (
 
   integer k;
 
-  // Input registers. The offset of start k is the cluster offset plus k
+  // Input registers. The offset of start k is the grid's offset plus k
   // cycle lengths, so that local start k is the cycle start minus it. Its
   // lower word is added here and its upper word in the next stage, because
   // the full add after the input delay misses the clock.
@@ -61,16 +61,19 @@ module als_cls_time (
   reg snapshot_active_p1;
   reg [ICYCLE_W-1:0] snapshot_switch_p1;
 
-  // Cycle lengths back to the oldest start, ns. The length changes only
-  // while TT is disabled, so the triple may follow a cycle late.
+  // Cycle lengths back to the oldest start, ns. The grid's length changes
+  // in the same cycle as its offset and start, so the lengths are taken
+  // from the input alongside the offset and not from the register behind
+  // it. The low half of the triple is a three-term add into the offset.
   reg [33:0] cycle_length_triple;
   reg [33:0] snapshot_length_back_p1[0:STARTS-1];
+  reg [15:0] length_back_low[0:STARTS-1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cycle_length_triple <= 34'd0;
     end else begin
-      cycle_length_triple <= {2'b00, snapshot_length_p1} + {1'b0, snapshot_length_p1, 1'b0};
+      cycle_length_triple <= {2'b00, tb_grid_length} + {1'b0, tb_grid_length, 1'b0};
     end
   end
 
@@ -79,6 +82,10 @@ module als_cls_time (
     snapshot_length_back_p1[1] = {2'b00, snapshot_length_p1};
     snapshot_length_back_p1[2] = {1'b0, snapshot_length_p1, 1'b0};
     snapshot_length_back_p1[3] = cycle_length_triple;
+    length_back_low[0] = 16'd0;
+    length_back_low[1] = tb_grid_length[15:0];
+    length_back_low[2] = {tb_grid_length[14:0], 1'b0};
+    length_back_low[3] = tb_grid_length[15:0] + {tb_grid_length[14:0], 1'b0};
   end
 
   // Local cycle starts, low halves, and the bank distance
@@ -149,15 +156,15 @@ module als_cls_time (
         snapshot_bank_p3[k] <= 1'b0;
       end
     end else begin
-      snapshot_offset_high_p1 <= tb_offset[63:32];
+      snapshot_offset_high_p1 <= tb_grid_offset[63:32];
       snapshot_start_p1 <= tb_cycle_start;
       snapshot_number_p1 <= tb_cycle_num;
-      snapshot_length_p1 <= cfg_icycle_len;
+      snapshot_length_p1 <= tb_grid_length;
       snapshot_active_p1 <= schedule_bank_active;
       snapshot_switch_p1 <= schedule_bank_switch_cycle;
       for (k = 0; k < STARTS; k = k + 1) begin
         snapshot_offset_low_p1[k] <= {
-          {1'b0, tb_offset[31:16]} + {1'b0, snapshot_length_back_p1[k][15:0]}, tb_offset[15:0]
+          {1'b0, tb_grid_offset[31:16]} + {1'b0, length_back_low[k]}, tb_grid_offset[15:0]
         };
       end
 
@@ -186,7 +193,7 @@ module als_cls_time (
 
   assign time_now_ns = snapshot_local_start_p3[0][TIME_W-1:FRAC_W];
 
-  // The cycle length is configuration, read where it is used
+  // Length of the grid in force, for the policer
   assign time_cycle_length = snapshot_length_p1;
 
   // Request: offset from every local cycle start

@@ -27,6 +27,8 @@ module als_tbase (
     tb_cluster,
     tb_offset,
     tb_cycle_start,
+    tb_grid_offset,
+    tb_grid_length,
     tb_cluster_ns,
     tb_cycle_num,
     tb_cycle_pulse,
@@ -70,6 +72,8 @@ module als_tbase (
   output wire [TIME_W-1:0] tb_cluster;
   output wire [TIME_W-1:0] tb_offset;
   output wire [TIME_W-1:0] tb_cycle_start;
+  output reg [TIME_W-1:0] tb_grid_offset;
+  output reg [31:0] tb_grid_length;
   output wire [FULL_NS_W-1:0] tb_cluster_ns;
   output wire [ICYCLE_W-1:0] tb_cycle_num;
   output wire tb_cycle_pulse;
@@ -155,6 +159,7 @@ module als_tbase (
   reg [NS_W-1:0] derive_time;
   reg [31:0] derive_remainder;
   reg [ICYCLE_W-1:0] derive_quotient;
+  reg [TIME_W-1:0] derive_offset;
 
   // The start is the snapshot minus the remainder, subtracted in two
   // cycles because one 48-bit subtract behind the load select missed the
@@ -500,6 +505,7 @@ module als_tbase (
       derive_count     <= {TB_DERIVE_COUNT_W{1'b0}};
       derive_length    <= 32'd0;
       derive_time      <= {NS_W{1'b0}};
+      derive_offset    <= {TIME_W{1'b0}};
       derive_dividend  <= {TB_DERIVE_QUOTIENT_W{1'b0}};
       derive_remainder <= 32'd0;
       derive_partial   <= {TB_DERIVE_PARTIAL_W{1'b0}};
@@ -513,6 +519,7 @@ module als_tbase (
             derive_state <= TB_DERIVE_DIVIDE;
             derive_count <= TB_DERIVE_QUOTIENT_W[TB_DERIVE_COUNT_W-1:0] - 1'b1;
             derive_time <= cluster_ns_s6;
+            derive_offset <= offset_s6;
             derive_dividend <= cluster_ns_s6[TB_DERIVE_QUOTIENT_W-1:0];
             derive_partial <= {
               {(TB_DERIVE_PARTIAL_W - NS_W + TB_DERIVE_QUOTIENT_W) {1'b0}},
@@ -578,6 +585,25 @@ module als_tbase (
   assign tb_cycle_num   = cycle_number;
   assign tb_cycle_start = {cycle_start, {FRAC_W{1'b0}}};
   assign tb_cycle_pulse = cycle_pulse;
+
+  // Offset and length of the grid in force. They follow the offset at
+  // stage 6 only while no derivation or load is under way, and otherwise
+  // move with the cycle registers, so the old grid stays whole in its own
+  // time line until the new one is loaded. Stage 5 is followed so that the
+  // copy equals tb_offset in the same cycle.
+  wire grid_follow = !derive_freeze && load_hold == 4'd0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tb_grid_offset <= {TIME_W{1'b0}};
+      tb_grid_length <= 32'd0;
+    end else if (cycle_load) begin
+      tb_grid_offset <= load_go ? load_offset : derive_offset;
+      tb_grid_length <= load_go ? cfg_icycle_len : derive_length;
+    end else if (grid_follow) begin
+      tb_grid_offset <= offset_s5;
+    end
+  end
 
   // Position inside the cycle, clamped at zero after a backward step. The
   // low half of cluster_s7 - cycle_start was taken a cycle early against both the

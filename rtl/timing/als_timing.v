@@ -12,6 +12,8 @@ module als_timing (
     tb_cluster,
     tb_offset,
     tb_cycle_start,
+    tb_grid_offset,
+    tb_grid_length,
     tb_cluster_ns,
     tb_cycle_num,
     tb_cycle_pulse,
@@ -102,6 +104,8 @@ module als_timing (
   output wire [TIME_W-1:0] tb_cluster;
   output wire [TIME_W-1:0] tb_offset;
   output wire [TIME_W-1:0] tb_cycle_start;
+  output wire [TIME_W-1:0] tb_grid_offset;
+  output wire [31:0] tb_grid_length;
   output wire [FULL_NS_W-1:0] tb_cluster_ns;
   output wire [ICYCLE_W-1:0] tb_cycle_num;
   output wire tb_cycle_pulse;
@@ -256,6 +260,8 @@ module als_timing (
       .tb_cluster            (tb_cluster),
       .tb_offset             (tb_offset),
       .tb_cycle_start        (tb_cycle_start),
+      .tb_grid_offset        (tb_grid_offset),
+      .tb_grid_length        (tb_grid_length),
       .tb_cluster_ns         (tb_cluster_ns),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),

@@ -38,8 +38,7 @@ class Env:
         self.waits = []
         self.cycle = 0
         self.cfg = dict(port_en=0x7FF, port_es=0, flood=[0x7FF] * PORTS,
-                        switch_mac=0x02AA00000001, pcf_etype=0x88B6, pcf_to_host=0,
-                        icycle_len=100000)
+                        switch_mac=0x02AA00000001, pcf_etype=0x88B6, pcf_to_host=0)
         self.tb = dict(offset=0, cycle_start=0, cycle_num=0, icycle_len=100000,
                        bank_active=0, switch_cycle=0)
         self.last_grant = PORTS - 1
@@ -55,9 +54,8 @@ class Env:
         d.cfg_switch_mac.value = c["switch_mac"]
         d.cfg_pcf_etype.value = c["pcf_etype"]
         d.cfg_pcf_to_host.value = c["pcf_to_host"]
-        d.cfg_icycle_len.value = c["icycle_len"]
-        t["icycle_len"] = c["icycle_len"]
-        d.tb_offset.value = t["offset"] % (1 << 64)
+        d.tb_grid_length.value = t["icycle_len"]
+        d.tb_grid_offset.value = t["offset"] % (1 << 64)
         d.tb_cycle_start.value = t["cycle_start"]
         d.tb_cycle_num.value = t["cycle_num"]
         d.schedule_bank_active.value = t["bank_active"]
