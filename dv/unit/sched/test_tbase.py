@@ -482,3 +482,243 @@ async def test_switch_request_during_jump(dut):
     assert published == boundary_cc << tb.k, \
         f"switch at cycle {published}, first boundary after the jump {boundary_cc << tb.k}"
     dut._log.info("switch at cluster cycle %d after the jump, %d events checked", boundary_cc, n)
+
+
+# Grid in force during a derivation. Each event names the offset and length
+# of the grid before it and after it, worked out here from the request. From
+# the request until the new grid lands, the grid outputs must describe the
+# old grid, and from the landing cycle on the new one.
+
+# local ns by which the current cycle may run past its length while the
+# crossings wait for a derivation, with the pipeline behind it
+FROZEN_NS = 400
+# cluster ns by which a crossing may follow the boundary
+CROSSING_NS = 12
+
+
+def sext64(value):
+    return value - (1 << 64) if value >> 63 else value
+
+
+class GridWindowTb(GridTb):
+    """Records the grid outputs beside the cycle registers, and the events
+    with the grid before and after each one."""
+
+    def __init__(self, dut, icycle_len):
+        super().__init__(dut, icycle_len)
+        self.offset_now = 0
+        self.events = []
+
+    async def record(self):
+        dut = self.dut
+        while True:
+            await FallingEdge(dut.clk)
+            self.trace.append({
+                "local": int(dut.tb_local.value),
+                "offset": int(dut.tb_offset.value),
+                "number": int(dut.tb_cycle_num.value),
+                "start": int(dut.tb_cycle_start.value),
+                "grid_offset": int(dut.tb_grid_offset.value),
+                "grid_length": int(dut.tb_grid_length.value),
+                "length": self.len,
+            })
+
+    def event(self, offset, length, kind):
+        self.events.append({"at": len(self.trace), "old": (self.offset_now, self.len),
+                            "new": (offset & tm.MASK64, length), "kind": kind})
+        self.offset_now = offset & tm.MASK64
+
+    async def request_step(self, ns, length=None):
+        """A register step, and a length write at the same time if given."""
+        self.event(self.offset_now + (ns << 16), length or self.len, "step")
+        await self.step(ns)
+
+    async def write_length(self, length):
+        self.event(self.offset_now, length, "length")
+        await FallingEdge(self.dut.clk)
+        self.dut.cfg_icycle_len.value = length
+        self.len = length
+
+    async def load(self, number, cluster_ns):
+        """A time line load putting cluster time `cluster_ns` into cycle `number`."""
+        dut = self.dut
+        start = number * self.len
+        await FallingEdge(dut.clk)
+        offset = ((cluster_ns << 16) - self.trace[-1]["local"]) & tm.MASK64
+        self.event(offset, self.len, "load")
+        dut.sync_load_valid.value = 1
+        dut.sync_load_offset.value = offset
+        dut.sync_load_cycle.value = number
+        dut.sync_load_start.value = start << 16
+        await FallingEdge(dut.clk)
+        dut.sync_load_valid.value = 0
+
+    async def wait_cluster_of_grid(self, t, limit):
+        """Waits for cluster time t on the offset of the latest event."""
+        for _ in range(limit):
+            await FallingEdge(self.dut.clk)
+            s = self.trace[-1]
+            if ((s["local"] + self.offset_now) & tm.MASK64) >> 16 >= t:
+                return
+        raise AssertionError(f"cluster time {t} ns not reached within {limit} cycles")
+
+    def consistent(self, n, offset, length):
+        """The sample's grid is (offset, length), its start is its number times
+        the length, and the local start of its cycle lies at most one cycle and
+        the frozen span before local time now, and not after it."""
+        s = self.trace[n]
+        errors = []
+        if (s["grid_offset"], s["grid_length"]) != (offset, length):
+            errors.append(f"grid ({s['grid_offset']:#x}, {s['grid_length']}), "
+                          f"due ({offset:#x}, {length})")
+        if s["start"] != (s["number"] * length) << 16:
+            errors.append(f"cycle {s['number']} starts at {s['start']:#x} on length {length}")
+        local_start = (s["start"] - offset) & tm.MASK64
+        age = sext64((s["local"] - local_start) & tm.MASK64) >> 16
+        if not 0 <= age < length + FROZEN_NS:
+            errors.append(f"local time {age} ns after the local start of cycle {s['number']}")
+        return [f"sample {n}: {e}" for e in errors]
+
+    def landing(self, event, end):
+        """First sample from the request on whose grid is no longer the old one,
+        and the sample from which the landing delay counts."""
+        at = event["at"]
+        if event["old"] == event["new"]:
+            return at, at
+        landing = next((n for n in range(at, end)
+                        if (self.trace[n]["grid_offset"], self.trace[n]["grid_length"]) !=
+                        event["old"]), None)
+        if event["kind"] == "length":
+            return landing, at
+        moved = next((n for n in range(at, end) if self.trace[n]["offset"] == event["new"][0]), at)
+        return landing, moved
+
+    def check_events(self):
+        """Every event: the old grid from its request to the landing, which must
+        come within BOUND cycles of the offset reaching tb_offset (of the request
+        for a length write), and the new grid from the landing to the next event.
+        Returns the landing delays."""
+        errors = []
+        delays = []
+        ends = [e["at"] for e in self.events[1:]] + [len(self.trace)]
+        for event, end in zip(self.events, ends):
+            landing, moved = self.landing(event, end)
+            if landing is None:
+                errors.append(f"{event['kind']} at sample {event['at']}: new grid never landed")
+                continue
+            delays.append(landing - moved)
+            if landing - moved > BOUND:
+                errors.append(f"{event['kind']} at sample {event['at']}: landed "
+                              f"{landing - moved} cycles after the offset moved")
+            for n in range(event["at"], landing):
+                errors += self.consistent(n, *event["old"])
+            new_offset, new_length = event["new"]
+            for n in range(landing, end):
+                errors += self.consistent(n, new_offset, new_length)
+                s = self.trace[n]
+                # once both have moved, the grid's offset is tb_offset
+                if n >= max(landing, moved) and s["offset"] != new_offset:
+                    errors.append(f"sample {n}: tb_offset {s['offset']:#x} beside the grid's "
+                                  f"{new_offset:#x}")
+                cluster = ((s["local"] + new_offset) & tm.MASK64) >> 16
+                due = cluster // new_length
+                # a crossing shows two core cycles after cluster time passed
+                # the boundary, and the derived number may miss a boundary
+                # passed since its snapshot until the crossings run again
+                low = (cluster - CROSSING_NS) // new_length
+                if n < landing + BOUND:
+                    low = min(low, due - 1)
+                if not low <= s["number"] <= due:
+                    errors.append(f"sample {n}: cycle {s['number']} at cluster time "
+                                  f"{cluster} ns, due {due}")
+        assert not errors, "\n".join(errors[:12]) + f"\n({len(errors)} in all)"
+        return delays
+
+
+async def grid_start(dut, length):
+    tb = GridWindowTb(dut, length)
+    await tb.start()
+    # the first derivation after reset, and a little more
+    await ClockCycles(dut.clk, 4 * BOUND)
+    tb.event(0, length, "reset")
+    return tb
+
+
+async def step_at_cycle_start(tb, ns, length=None):
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(tb.dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(tb.dut.clk, 20)
+    await tb.request_step(ns, length)
+    await ClockCycles(tb.dut.clk, 2 * cycle)
+
+
+@cocotb.test()
+async def test_grid_large_steps(dut):
+    """Forward steps of 100 and 3 cycles and backward steps of 40 cycles and
+    -300 ns and of 4 cycles and +300 ns at 4,096 ns: the grid outputs keep the
+    old offset until the derived cycle lands, and its offset with it."""
+    tb = await grid_start(dut, 4096)
+    await step_at_cycle_start(tb, 100 * 4096 + 1234)
+    await step_at_cycle_start(tb, -(40 * 4096 + 300))
+    await step_at_cycle_start(tb, -(4 * 4096 - 300))
+    await step_at_cycle_start(tb, 3 * 4096 + 77)
+    delays = tb.check_events()
+    dut._log.info("landings %s core cycles after the offset moved", delays)
+
+
+@cocotb.test()
+async def test_grid_load(dut):
+    """A time line load of the synchronization unit moves the grid outputs in
+    the cycle its number and start are loaded."""
+    tb = await grid_start(dut, 4096)
+    await tb.load(5000, 5000 * 4096 + 1000)
+    await ClockCycles(dut.clk, cycles_for(2 * tb.len))
+    await tb.load(12, 12 * 4096 + 3900)
+    await ClockCycles(dut.clk, cycles_for(2 * tb.len))
+    delays = tb.check_events()
+    dut._log.info("landings %s core cycles after the load reached tb_offset", delays)
+
+
+@cocotb.test()
+async def test_grid_length_write(dut):
+    """Writes of ICYCLE_LEN from 10,000 to 16,000 and 4,096 ns: the old length
+    stays on tb_grid_length until the cycle derived with the new one lands."""
+    tb = await grid_start(dut, 10000)
+    await tb.wait_cluster_of_grid(35000, cycles_for(36000))
+    await tb.write_length(16000)
+    await tb.wait_cluster_of_grid(52000, cycles_for(18000))
+    await tb.write_length(4096)
+    await ClockCycles(dut.clk, cycles_for(3 * 4096))
+    delays = tb.check_events()
+    dut._log.info("landings %s core cycles after the write", delays)
+
+
+@cocotb.test()
+async def test_grid_step_during_derivation(dut):
+    """A step of -6 cycles and 300 ns applied while the derivation of a length
+    write runs: the old grid stays until the derivation started by the step
+    lands, with both the new offset and the new length."""
+    tb = await grid_start(dut, 4096)
+    await step_at_cycle_start(tb, 20 * 4096)
+    cycle = cycles_for(tb.len)
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await ClockCycles(dut.clk, 100)
+    await tb.step(-(6 * 4096 + 300))
+    await tb.wait_for(dut.tb_cycle_pulse, 1, cycle, "cycle pulse")
+    await FallingEdge(dut.clk)
+    number = int(dut.tb_cycle_num.value)
+    # the correction point is half a cycle after the start; the length is
+    # written about 30 core cycles ahead of it
+    point = number * 4096 + 2048
+    await tb.wait_cluster_of_grid(point - 85, cycle)
+    tb.event(tb.offset_now - ((6 * 4096 + 300) << 16), 5000, "step during derivation")
+    await FallingEdge(dut.clk)
+    dut.cfg_icycle_len.value = 5000
+    tb.len = 5000
+    await ClockCycles(dut.clk, 4 * BOUND)
+    restarted = tb.trace[tb.events[-1]["at"]:]
+    moved = next(n for n, s in enumerate(restarted) if s["offset"] == tb.offset_now)
+    assert 0 < moved < BOUND, f"step applied {moved} cycles after the length write"
+    await ClockCycles(dut.clk, cycles_for(2 * 5000))
+    delays = tb.check_events()
+    dut._log.info("landings %s core cycles after the offset moved", delays)
