@@ -809,3 +809,60 @@ async def test_arrival_oldest_start(dut):
         assert got["cycle"] == now_cycle - 3 + (age >= ns(length)), f"frame at {age}: {got}"
         policed = req["dmac"] == rc_dmac and age > 0
         assert got["drop"] == policed, f"frame {req['dmac']:x} at {age}: {got}"
+
+
+@cocotb.test()
+async def test_arrival_grid_moves(dut):
+    """Offset, cycle number, start and length of the grid move together, as
+    after a backward step of four cycles and 300 ns that the time base derives
+    with a new length, and back again, forty times while frames are looked up.
+    Each frame must get the arrival cycle of the grid before or of the grid
+    after the move, never one mixed from both."""
+    env = Env(dut)
+    rng = random.Random(11)
+    length_a, length_b = 100000, 120000
+    offset_a = 2500
+    offset_b = offset_a - (4 * length_a + 300)
+    # local time "now": 60,000 ns into cycle 20 of grid A
+    local_now = 20 * length_a + 60000 - offset_a
+    number_b = (local_now + offset_b) // length_b
+    grid_a = dict(offset=ns(offset_a), cycle_start=ns(20 * length_a), cycle_num=20,
+                  icycle_len=length_a)
+    grid_b = dict(offset=ns(offset_b), cycle_start=ns(number_b * length_b),
+                  cycle_num=number_b, icycle_len=length_b)
+    env.tb.update(grid_a)
+    await env.start()
+
+    # stamps just after the starts of the current cycle of grid B and the
+    # three before it, and one just after local time now
+    stamps = [ns(local_now - 100)]
+    for back in range(4):
+        stamps.append(ns((number_b - back) * length_b + 50 - offset_b))
+    for n in range(400):
+        env.send(n % PORTS, dmac=0x0E0000000000 + n, ts=rng.choice(stamps) + rng.getrandbits(16))
+
+    for toggle in range(40):
+        env.tb.update(grid_b if toggle % 2 == 0 else grid_a)
+        env.apply()
+        await ClockCycles(dut.clk, 9 + toggle % 4)
+    await env.drain()
+
+    lookups = [e for e in env.log if e[1] == "lookup"]
+    assert len(lookups) == 400, len(lookups)
+    errors = []
+    for slot, _, req, _, _, _, _, _ in lookups:
+        got = env.lkr.get(slot + LATENCY)
+        if got is None:
+            errors.append(f"slot {slot}: no response")
+            continue
+        got = m.lookup_result_unpack(got)
+        seen = (got["cycle"], bool(got["drop"] and got["why"] == 0))
+        allowed = []
+        for grid in (grid_a, grid_b):
+            tb = dict(env.tb, **grid)
+            c, _, _, _, old = m.ClsModel.arrival(req["ts"], tb)
+            allowed.append((c & 0xFFFF, old))
+        if seen not in allowed:
+            errors.append(f"slot {slot}: stamp {req['ts']:#x} got {seen}, grid A or B gives {allowed}")
+    assert not errors, "\n".join(errors[:10]) + f"\n({len(errors)} in all)"
+    assert env.errors == [], env.errors
