@@ -355,6 +355,7 @@ its flip-flop count includes them.
    output sync_en,                                          // SYNC_CTRL.EN
    output pcf_frame_valid, input pcf_frame_ready, output [RXB_W-1:0] pcf_frame_data,  // to als_host
    input  [TIME_W-1:0] tb_local, tb_cluster, tb_offset, tb_cycle_start,
+   input  [TIME_W-1:0] tb_grid_offset,          // goes with tb_cycle_start
    input  [ICYCLE_W-1:0] tb_cycle_num, input tb_cycle_pulse,
    input  [31:0] cfg_icycle_len, input [RATE_W-1:0] cfg_tb_rate,
    input  [47:0] cfg_switch_mac, input [15:0] cfg_pcf_etype,

@@ -842,6 +842,7 @@ module als_top (
       .tb_local              (tb_local),
       .tb_cluster            (tb_cluster),
       .tb_offset             (tb_offset),
+      .tb_grid_offset        (tb_grid_offset),
       .tb_cycle_start        (tb_cycle_start),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),

@@ -649,7 +649,12 @@ the line's and its permanence point lies within ``AW/2`` of that cycle's
 ``n*L + D``. The own coldstart opens the switch's time line: at the cycle
 start that ends the listen time the unit loads that start as cluster time
 0 of cycle 0, and once the load is in, the coldstart (cycle 0, own bit)
-leaves with its transparent clock counted from that cycle start.
+leaves with its transparent clock counted from that cycle start. The
+unit takes the local time of a cycle start, for the own coldstart and
+the own acknowledge, as ``tb_cycle_start - tb_grid_offset``. While the
+time base derives the cycle after a step, ``tb_offset`` already has the
+new offset and ``tb_cycle_start`` is still the old cycle's, so the grid's
+own offset is used to keep the two in one time line.
 Acknowledges of cycle 1 within ``AW/2`` of ``L + D`` then make the switch
 tentative. Their cycle number is compared with 1 and not with
 ``tb_cycle_num``, because without CORR_EN the time base keeps its own

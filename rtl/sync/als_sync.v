@@ -17,6 +17,7 @@ module als_sync (
     tb_local,
     tb_cluster,
     tb_offset,
+    tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
     tb_cycle_pulse,
@@ -79,6 +80,7 @@ module als_sync (
   input wire [TIME_W-1:0] tb_local;
   input wire [TIME_W-1:0] tb_cluster;
   input wire [TIME_W-1:0] tb_offset;
+  input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire tb_cycle_pulse;
@@ -434,6 +436,7 @@ module als_sync (
       .tb_local              (tb_local),
       .tb_cluster            (tb_cluster),
       .tb_offset             (tb_offset),
+      .tb_grid_offset        (tb_grid_offset),
       .tb_cycle_start        (tb_cycle_start),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),

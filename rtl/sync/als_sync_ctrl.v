@@ -29,6 +29,7 @@ module als_sync_ctrl (
     tb_local,
     tb_cluster,
     tb_offset,
+    tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
     tb_cycle_pulse,
@@ -120,6 +121,7 @@ module als_sync_ctrl (
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire [TIME_W-1:0] tb_cluster;
   input wire [TIME_W-1:0] tb_offset;
+  input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire tb_cycle_pulse;
   input wire permanent_valid;
@@ -490,6 +492,7 @@ module als_sync_ctrl (
       .cfg_tb_rate           (cfg_tb_rate),
       .tb_cluster            (tb_cluster),
       .tb_offset             (tb_offset),
+      .tb_grid_offset        (tb_grid_offset),
       .tb_cycle_start        (tb_cycle_start),
       .tb_cycle_num          (tb_cycle_num),
       .tb_cycle_pulse        (tb_cycle_pulse),

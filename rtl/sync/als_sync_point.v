@@ -16,6 +16,7 @@ module als_sync_point (
     line_offset,
     tb_cycle_start,
     tb_offset,
+    tb_grid_offset,
     operation_busy,
     operation_done,
     operation_result
@@ -29,7 +30,7 @@ module als_sync_point (
   localparam [2:0] OPERATION_POINT = 3'd2;  // ref + offset - tb_offset, local time of the line point
   localparam [2:0] OPERATION_LOCAL = 3'd3;  // ref + offset + term - tb_offset, local time
   localparam [2:0] OPERATION_CLUSTER = 3'd4;  // ref + offset + term, cluster time
-  localparam [2:0] OPERATION_START_LOCAL = 3'd5;  // cycle start - tb_offset, local time
+  localparam [2:0] OPERATION_START_LOCAL = 3'd5;  // cycle start - tb_grid_offset, local time
 
   input wire clk;
   input wire rst_n;
@@ -42,6 +43,7 @@ module als_sync_point (
   input wire [SYNC_RELATIVE_W-1:0] line_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [TIME_W-1:0] tb_offset;
+  input wire [TIME_W-1:0] tb_grid_offset;
   output wire operation_busy;
   output wire operation_done;
   output wire [TIME_W-1:0] operation_result;
@@ -67,7 +69,10 @@ module als_sync_point (
       {{(TIME_W - SYNC_RELATIVE_W) {operation_term[SYNC_RELATIVE_W-1]}}, operation_term} : {TIME_W{1'b0}};
   wire [TIME_W-1:0] line_wide = takes_line ?
       {{(TIME_W - SYNC_RELATIVE_W) {line_offset[SYNC_RELATIVE_W-1]}}, line_offset} : {TIME_W{1'b0}};
-  wire [TIME_W-1:0] offset_negated = takes_offset ? ~tb_offset : {TIME_W{1'b0}};
+  // the cycle start goes with the grid's offset, which differs from
+  // tb_offset while a derivation or load is under way
+  wire [TIME_W-1:0] offset_taken = kind == OPERATION_START_LOCAL ? tb_grid_offset : tb_offset;
+  wire [TIME_W-1:0] offset_negated = takes_offset ? ~offset_taken : {TIME_W{1'b0}};
   wire [CARRY_W-1:0] carry_in = slice == 2'd0 ? {{(CARRY_W - 1) {1'b0}}, takes_offset} : carry;
   wire [SLICE_W+CARRY_W-1:0] slice_sum = {{CARRY_W{1'b0}}, base[slice*SLICE_W+:SLICE_W]} +
       {{CARRY_W{1'b0}}, term_wide[slice*SLICE_W+:SLICE_W]} +

@@ -15,6 +15,7 @@ module als_sync_sequencer (
     cfg_tb_rate,
     tb_cluster,
     tb_offset,
+    tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
     tb_cycle_pulse,
@@ -125,6 +126,7 @@ module als_sync_sequencer (
   input wire [TIME_W-1:0] tb_cluster;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [TIME_W-1:0] tb_offset;
+  input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
   input wire tb_cycle_pulse;
@@ -313,6 +315,7 @@ module als_sync_sequencer (
       .line_offset     (line_offset),
       .tb_cycle_start  (tb_cycle_start),
       .tb_offset       (tb_offset),
+      .tb_grid_offset  (tb_grid_offset),
       .operation_busy  (point_busy),
       .operation_done  (point_done),
       .operation_result(point_result)

@@ -115,6 +115,7 @@ class SyncCtrlTb:
         dut = self.dut
         dut.tb_local.value = self.local & MASK64
         dut.tb_offset.value = self.offset & MASK64
+        dut.tb_grid_offset.value = self.offset & MASK64
         dut.tb_cluster.value = self.cluster()
         dut.tb_cycle_start.value = (self.cycle_start * FRAC) & MASK64
         dut.tb_cycle_num.value = self.cycle_num & 0xFFFFFFFF

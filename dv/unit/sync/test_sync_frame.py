@@ -98,7 +98,8 @@ class Tb:
         d.pcf_capture_valid.value = 0
         d.pcf_capture_data.value = 0
         d.pcf_frame_ready.value = 1
-        for name in ["tb_local", "tb_cluster", "tb_offset", "tb_cycle_start", "tb_cycle_num"]:
+        for name in ["tb_local", "tb_cluster", "tb_offset", "tb_grid_offset", "tb_cycle_start",
+                     "tb_cycle_num"]:
             getattr(d, name).value = 0
         d.tb_cycle_pulse.value = 0
         d.cfg_icycle_len.value = 1_000_000
