@@ -67,12 +67,12 @@ module als_sync_point (
   wire [TIME_W-1:0] base = kind == OPERATION_START_LOCAL ? tb_cycle_start : line_reference;
   wire [TIME_W-1:0] term_wide = takes_term ?
       {{(TIME_W - SYNC_RELATIVE_W) {operation_term[SYNC_RELATIVE_W-1]}}, operation_term} : {TIME_W{1'b0}};
+  // The cycle start goes with the grid's offset, which differs from
+  // tb_offset while a derivation or load is under way. It takes the
+  // line's operand, which the cycle start leaves free.
   wire [TIME_W-1:0] line_wide = takes_line ?
-      {{(TIME_W - SYNC_RELATIVE_W) {line_offset[SYNC_RELATIVE_W-1]}}, line_offset} : {TIME_W{1'b0}};
-  // the cycle start goes with the grid's offset, which differs from
-  // tb_offset while a derivation or load is under way
-  wire [TIME_W-1:0] offset_taken = kind == OPERATION_START_LOCAL ? tb_grid_offset : tb_offset;
-  wire [TIME_W-1:0] offset_negated = takes_offset ? ~offset_taken : {TIME_W{1'b0}};
+      {{(TIME_W - SYNC_RELATIVE_W) {line_offset[SYNC_RELATIVE_W-1]}}, line_offset} : ~tb_grid_offset;
+  wire [TIME_W-1:0] offset_negated = takes_offset && takes_line ? ~tb_offset : {TIME_W{1'b0}};
   wire [CARRY_W-1:0] carry_in = slice == 2'd0 ? {{(CARRY_W - 1) {1'b0}}, takes_offset} : carry;
   wire [SLICE_W+CARRY_W-1:0] slice_sum = {{CARRY_W{1'b0}}, base[slice*SLICE_W+:SLICE_W]} +
       {{CARRY_W{1'b0}}, term_wide[slice*SLICE_W+:SLICE_W]} +
