@@ -88,14 +88,18 @@ Missed or unmeasured figures
      - about half an hour
    * - Setup slack beyond a tenth of the period, each unit alone (``make
        synth``)
-     - ``als_timing`` -39.9 ps from the schedule engine's lookahead cluster
-       cycle to ``switch_cycle_pending[31]`` (48 cells), with the divider
-       step of the time base at -37.9 ps next, and ``als_bufsys`` -13.4 ps
-       from the input ``rd_race[9]`` to the buffer address (34 cells), on
-       commit cb1c7bb's RTL. The schedule path kept 8.2 ps in an earlier
-       run and the buffer path 90.4 ps in the previous release's run on
-       the same logic. The other seven units keep the tenth, and both
-       units meet both corners in layout (``make pnr``).
+     - ``als_bufsys`` -13.4 ps from the input ``rd_race[9]`` to the buffer
+       address (34 cells), on commit cb1c7bb's RTL, where the previous
+       release's run kept 90.4 ps on the same logic. ``als_timing`` met on
+       commit 78fa670 with 53.1 ps at the schedule engine's
+       ``lookahead_wrapped_s1[31]`` (34 cells), the path to
+       ``switch_cycle_pending[31]`` at 78.8 ps, and the time base's worst
+       at 109.0 ps (``cycle_next[31]``) with the divider at 115.5 ps. On
+       commit cb1c7bb it had missed by 39.9 ps on the schedule path and by
+       37.9 ps on the divider step, which now forms its sum and difference
+       side by side. On commit cb1c7bb the other seven units kept the
+       tenth, and ``als_bufsys`` and ``als_timing`` met both corners in
+       layout (``make pnr``).
      - zero or more
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
@@ -214,9 +218,16 @@ Buffer system and lookup engine:
   (``cls_progress`` proves the latency only). The reference model polices
   on cluster time where the specification says local time, which is
   exact only while no step falls between two frames of one flow.
-- For about 43 core cycles after a length change or a step, the lookup
-  engine's arrival cycle still uses the old grid, so after a large
-  backward step a frame looked up then can be judged old and dropped.
+- While the time base derives the cycle, it crosses no boundary of the
+  old grid. A frame that starts after the old grid's next boundary and is
+  looked up before the derived cycle lands gets the old cycle with an
+  offset of a cycle length or more. This needs a step, load or length
+  write with TT disabled that ends within 64 core cycles of a boundary. No
+  test makes such a frame.
+- The synchronization unit's coldstart and acknowledge take the local
+  start of the current cycle from ``tb_grid_offset``, but no unit or
+  top-level test grants either operation while a derivation runs, so that
+  case is shown by reading only.
 
 - A frame whose start waited three integration cycles or more in its
   receive FIFO is dropped and counted RX_DROP by the arrival cycle rule.
@@ -422,8 +433,10 @@ Synchronization unit:
   the way equal logic is written. With the control side split into
   modules, one form of the clear of the window sets left the frame side's
   path from ``pcf_capture_data`` to ``lost_log`` 10.8 ps short of the
-  tenth. The form that is kept gives 69.4 ps beyond it (``make synth
-  SYNTH_UNITS=als_sync``).
+  tenth. The point unit's choice of the grid's offset for the cycle
+  start, written as a select ahead of the offset operand, left the same
+  path 69.7 ps short. The forms that are kept give 23.8 ps beyond it on
+  commit fdb3f3b (``make synth SYNTH_UNITS=als_sync``).
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles

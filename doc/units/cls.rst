@@ -236,10 +236,11 @@ is taken in between.
 Arrival cycle and bank
 ----------------------
 
-Every lookup works out the integration cycle in which its frame started.
-With the request's local timestamp ``TS``, the arrival time in cluster
-time is ``A = TS + tb_offset`` (48.16, modulo 2^64). With
-``N = tb_cycle_num``, ``S = tb_cycle_start`` and ``L = cfg_icycle_len``,
+Every lookup works out the integration cycle in which its frame started,
+on the grid that the time base has in force. With the request's local
+timestamp ``TS``, the arrival time in cluster time is
+``A = TS + tb_grid_offset`` (48.16, modulo 2^64). With
+``N = tb_cycle_num``, ``S = tb_cycle_start`` and ``L = tb_grid_length``,
 the engine compares ``A`` with the starts of cycle ``N`` and the three
 cycles before it, ``S - k * L * 2^16`` for ``k`` from 0 to 3, and takes the
 latest start that is not after ``A``. With differences taken as signed
@@ -261,15 +262,33 @@ can be old only after its start waited in its receive FIFO for three
 integration cycles, which happens only while its ingress has no spare
 cell.
 
+The four inputs always describe one grid in one time line. After a step,
+a load or a length write the time base keeps the old grid's number,
+start, offset and length until it has derived the new cycle, and then
+moves all four in the same core cycle (see the timing unit page). The
+engine must not take ``tb_offset``, which moves first. After a backward
+step of several cycles the old starts would then lie several cycles in
+the future in local time until the derived cycle lands, and a frame that
+had just started would be judged old and dropped.
+
 Inside the engine the snapshot of the time base keeps the four local
-starts ``S - k * L * 2^16 - tb_offset``, and each request subtracts all
-four from its timestamp in parallel. The time inputs are those of the
-third cycle before the handshake, and the configuration inputs are read
-while the lookup is in the pipeline. Note that the arrival cycle is right
-only if the time base moves ``tb_cycle_start`` and ``tb_cycle_num`` to a
-new cycle before any frame that starts in it is looked up, which holds
-because a request leaves the ingress at least 24 byte times after the
-frame's start.
+starts ``S - k * L * 2^16 - tb_grid_offset``, and each request subtracts
+all four from its timestamp in parallel. The multiples of ``L`` are
+formed from the input in the same cycle as the offset, so a snapshot
+never pairs the new offset with the old length. The time inputs are
+those of the third cycle before the handshake, and the configuration
+inputs are read while the lookup is in the pipeline. Note that the
+arrival cycle is right only if the time base moves ``tb_cycle_start`` and
+``tb_cycle_num`` to a new cycle before any frame that starts in it is
+looked up, which holds because a request leaves the ingress at least 24
+byte times after the frame's start. The exception is a derivation, during
+which the time base crosses no boundary. A frame that starts after the
+old grid's next boundary and is looked up before the derived cycle lands
+gets the old cycle with ``d`` of ``L`` or more. This needs a derivation
+that ends within 64 core cycles of a boundary, which only a step, load or
+length write with TT disabled can give, because with TT enabled a
+derivation starts at a correction point, half a cycle from either
+boundary.
 
 The flow fields come from bank ``b``. The schedule engine publishes
 ``schedule_bank_switch_cycle`` when a switch takes effect, together with the new
@@ -380,7 +399,7 @@ is before ``S`` when ``(t - S) mod 2^48`` is ``2^47`` or more. To keep
 that right for a flow that stays idle for days, the scrub steps through
 the flows (one flow per step) and clears a valid state whose ``TAT`` lies
 ``2^46`` ns or more away from the local time of the current integration
-cycle's start (``tb_cycle_start - tb_offset``). A cleared state is not
+cycle's start (``tb_cycle_start - tb_grid_offset``). A cleared state is not
 valid, so the next frame of the flow is taken as the first. ``S`` is never
 after ``TAT`` and lies at most ``max(B, 1) * G`` (below ``2^40`` ns)
 before it, so the check of ``TAT`` keeps ``S`` in range as well.

@@ -84,6 +84,74 @@ derivation finds the cycle unchanged and raises no pulse. Its only effect
 is that no boundary is crossed in the 50 core cycles after a correction
 point, half a cycle away from the next boundary.
 
+The grid in force
+~~~~~~~~~~~~~~~~~
+
+While a derivation runs, ``tb_offset`` already holds the new offset but
+``tb_cycle_start`` and ``tb_cycle_num`` still describe the old cycle, and
+after a length write ``cfg_icycle_len`` is ahead of them in the same way.
+A consumer that subtracts ``tb_offset`` from ``tb_cycle_start`` then gets
+a local start that belongs to neither grid. So the time base gives the
+offset and length that go with the cycle registers as outputs of their
+own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - output
+     - value
+   * - ``tb_cycle_num``
+     - number of the current cycle of the grid in force
+   * - ``tb_cycle_start``
+     - its start in cluster time, 48.16 with a zero fraction
+   * - ``tb_grid_offset``
+     - the offset of the time line in which that grid was found, so
+       ``tb_cycle_start - tb_grid_offset`` is the cycle's start in local
+       time
+   * - ``tb_grid_length``
+     - the cycle length of that grid in ns
+
+While no derivation or load is under way, ``tb_grid_offset`` equals
+``tb_offset`` and ``tb_grid_length`` is the length the last derivation
+or load used, which is ``cfg_icycle_len`` as registered by
+``als_timing``. From the cycle that starts a derivation (an applied step
+or a new length) or a load, the two hold their values, and the old grid's
+number and start stay frozen with them because no boundary is crossed
+until the derived cycle is loaded. We freeze the old grid rather than let
+it advance, because its boundaries would have to be compared with cluster
+time in the old time line, which no longer exists once the step has
+reached stage 6. In the cycle that the derived number and start are
+loaded, ``tb_grid_offset`` takes the offset of the snapshot they were
+derived from and ``tb_grid_length`` the length they were divided by. A
+load of the synchronization unit sets them to the load's offset and the
+length in force in the cycle that its number and start are loaded, four
+core cycles before ``tb_offset`` shows that offset. They follow
+``tb_offset`` again once ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles after
+a derivation, or 8 after a load, have passed. A step or a load during a
+derivation keeps them holding until the derivation that follows it
+lands.
+
+For example, with 4,096 ns cycles, an offset of 0 and cycle 400 in force,
+a step of -40 cycles and 300 ns applied at the correction point leaves
+``tb_cycle_num`` at 400, ``tb_cycle_start`` at 1,638,400 ns and
+``tb_grid_offset`` at 0 until the derived cycle lands, 43 core cycles
+after ``tb_offset`` shows the step, so the local start of the current
+cycle stays 1,638,400 ns. Cluster time is then 1,748 ns into cycle 360,
+the three outputs move together to 360, 1,474,560 ns and -164,140 ns, and
+the local start becomes 1,638,700 ns, the start of cycle 360 in the new
+time line. ``make test-tbase`` checks this for steps, loads, length
+writes and a step during a derivation.
+
+The lookup engine turns the grid into the local starts of its arrival
+cycles from these outputs, and the synchronization unit takes the local
+start of the current cycle from them. The schedule engine and egress
+work in cluster time from ``position_*``, which holds no offset, and the
+port time copies take no cycle start, only the ``tb_sample_*`` values. The
+schedule engine adds ``cfg_icycle_len`` to the frozen start for its
+lookahead, which is wrong during a length write's derivation, but a
+length is written only while TT is disabled, when no schedule event is
+issued.
+
 Offset correction
 ~~~~~~~~~~~~~~~~~
 
@@ -220,7 +288,7 @@ once.
      - a waiting frame waits until its launch time, and a frame that has
        left is gone from the FIFO
    * - receive window
-     - each frame is judged once, against the offset in force at its
+     - each frame is judged once, against the grid in force at its
        lookup; a window edge is passed earlier in local time
      - each frame is judged once; the last ``|d|`` ns before the point are
        passed a second time in cluster time, so a window that ends there
