@@ -25,7 +25,10 @@ module als_tbase_checker (
     input logic [31:0] derive_remainder,
     input logic [31:0] load_cycle,
     input logic [47:0] load_start,
-    input logic [ 3:0] load_hold
+    input logic [ 3:0] load_hold,
+    input logic [63:0] tb_grid_offset,
+    input logic [31:0] tb_grid_length,
+    input logic        cycle_load
 );
 
   `ALS_ARM(clk, rst_n)
@@ -106,6 +109,19 @@ module als_tbase_checker (
   ) && $stable(
       tb_sample_offset_eff
   ));
+
+  // the grid's offset is tb_offset while no derivation or load is under way
+  a_grid_offset_follows :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      !derive_freeze && load_hold == 4'd0 && $past(!derive_freeze && load_hold == 4'd0) |->
+      tb_grid_offset == tb_offset);
+
+  // during a derivation the grid moves only with the cycle registers
+  a_grid_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
+      derive_freeze && $past(derive_freeze) && !$past(cycle_load) |->
+      $stable(tb_grid_offset) && $stable(tb_grid_length) && $stable(tb_cycle_start) &&
+      $stable(tb_cycle_num));
 
   // the offset changes at most once in any 64 cycles, loads aside
   a_offset_once :
