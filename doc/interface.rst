@@ -600,7 +600,7 @@ Lookups end in start order for the frames of one port, but a frame from
 a slow port can be looked up after later frames of its flow from a fast
 port. Each frame is therefore judged in its place in start order among
 the passed frames. The flow keeps its two latest passed frames in start
-order: their starts S0 < S1, and the TAT that each one leaves, T0 and
+order: their starts S0 <= S1, and the TAT that each one leaves, T0 and
 T1. T0 is the TAT against which the frame at S1 was judged.
 
 * The first frame of a flow after reset, or after its state was cleared
