@@ -101,6 +101,15 @@ def sext(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
+def before(a, b):
+    """a is before b, in ns modulo 2^48"""
+    return (a - b) % NS_MOD >= NS_MOD >> 1
+
+
+def later(a, b):
+    return b % NS_MOD if before(a, b) else a % NS_MOD
+
+
 class ClsModel:
     def __init__(self):
         self.banks = [[[0] * 4 for _ in range(256)] for _ in range(2)]
@@ -214,27 +223,37 @@ class ClsModel:
         return c, d >> 16, far, bank, old
 
     def police_conforms(self, flow, t, gap, tau):
-        """Policing rule of the interface specification on the flow's state
-        (start S of the latest conforming frame, TAT), times modulo 2^48."""
+        """Policing rule of the interface specification. The state keeps the
+        flow's two latest passed frames in start order, starts S0 < S1 and
+        the TAT that each one leaves, T0 and T1; S0 is None until a second
+        frame has passed. Times are ns modulo 2^48."""
         state = self.police.get(flow)
         if state is None:
-            self.police[flow] = (t, (t + gap) % NS_MOD)
+            self.police[flow] = dict(s0=None, t0=None, s1=t, t1=(t + gap) % NS_MOD)
             return True
-        start, tat = state
-        if sext(t - start, 48) < 0:
-            return (start - t) % NS_MOD >= gap
-        if sext(t + tau - tat, 48) < 0:
-            return False
-        later = tat if sext(tat - t, 48) >= 0 else t
-        self.police[flow] = (t, (later + gap) % NS_MOD)
-        return True
+        s0, t0, s1, t1 = state["s0"], state["t0"], state["s1"], state["t1"]
+        if not before(t, s1):
+            passed = not before(t + tau, t1)
+            if passed or gap == 0:
+                self.police[flow] = dict(s0=s1, t0=t1, s1=t, t1=(later(t, t1) + gap) % NS_MOD)
+        elif s0 is None or not before(t, s0):
+            base = t if s0 is None else later(t, t0)
+            passed = (s0 is None or not before(t + tau, t0)) and \
+                not before(s1 + tau, base + gap)
+            if passed or gap == 0:
+                t0 = (base + gap) % NS_MOD
+                self.police[flow] = dict(s0=t, t0=t0, s1=s1, t1=(later(s1, t0) + gap) % NS_MOD)
+        else:
+            passed = False
+        # with a gap of zero every frame passes; one before S0 leaves the state
+        return passed or gap == 0
 
     def police_scrub(self, flow, now_ns):
-        """The scrub clears a state whose TAT lies 2^46 ns or more from the
+        """The scrub clears a state whose T1 lies 2^46 ns or more from the
         local start of the current cycle. The model clears it at the next
         lookup of the flow, and the tests give the scrub time to get there."""
         state = self.police.get(flow)
-        if state is not None and abs(sext(now_ns - state[1], 48)) >= (1 << 46):
+        if state is not None and abs(sext(now_ns - state["t1"], 48)) >= (1 << 46):
             del self.police[flow]
 
     def lookup(self, req, cfg, tb):

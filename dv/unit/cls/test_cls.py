@@ -544,7 +544,7 @@ async def test_policer_out_of_order(dut):
         for _ in range(4):
             await pair(dmac, now, now + 1500)
             now += 3000
-    # starts 400 ns apart: the 1G frame is policed, with or without burst
+    # starts 400 ns apart: the 1G frame is policed without burst only
     for dmac in list(flows)[3:]:
         await pair(dmac, now, now + 400)
         now += 3000
@@ -560,7 +560,7 @@ async def test_policer_out_of_order(dut):
 
     lookups = [(slot, req, got) for slot, kind, req, got in results if kind == "lookup"]
     expected = [0] * (3 * 8 * 2 + 2 * 4 * 2)
-    expected += [0, 1, 0, 1]
+    expected += [0, 1, 0, 0]
     expected += [0, 1, 0, 0]
     got = [int(g["why"] == P["LKR_DROP_POLICED"]) for _, _, g in lookups]
     assert got == expected, f"policed {got}, expected {expected}"
@@ -594,6 +594,207 @@ async def test_policer_wide_times(dut):
     policed = sum(1 for got in lookups if got["why"] == P["LKR_DROP_POLICED"])
     dut._log.info("policer across wide times: %d of %d policed", policed, len(lookups))
     assert 0 < policed < len(lookups)
+
+
+HOST_MASK = 1 << 10
+
+
+async def install_rc_flows(env, flows):
+    """RC flows {dmac: (flow, gap, burst)}, with the host in the mask."""
+    for dmac, (flow, gap, burst) in flows.items():
+        env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, HOST_MASK | 0x003, flow))
+        env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(gap, burst))
+    await env.drain()
+    env.check()
+
+
+def policed_list(results):
+    """Lookups in slot order as (slot, port, start in ns, policed)."""
+    return [(slot, req["port"], req["ts"] >> 16, int(got["why"] == P["LKR_DROP_POLICED"]))
+            for slot, kind, req, got in results if kind == "lookup"]
+
+
+async def send_in_order(env, dmac, starts):
+    for start in starts:
+        env.send(1, dmac=dmac, ts=ns(start))
+        await env.drain(REQUEST_GAP)
+
+
+@cocotb.test()
+async def test_policer_late_slow_frame(dut):
+    """Gap 10,000 ns, burst 2, flow idle for 40 us: a 1G frame and a 10G
+    frame that started up to 100 ns before or after it, with the 10G frame
+    looked up first, both pass."""
+    env = Env(dut)
+    await env.start()
+    dmac = 0x0B3000000000
+    await install_rc_flows(env, {dmac: (46, 10000, 2)})
+    offsets = [0, 1, 10, 19, 20, 21, 50, 99, 100, -1, -10, -20, -21, -50, -100]
+    now = 100000
+    for base in (0, (1 << 24) - 60, (1 << 36) - 40):
+        for offset in offsets:
+            start = base + now
+            env.send(0, dmac=dmac, ts=ns(start))
+            env.send(8, dmac=dmac, ts=ns(start + offset), ended=1)
+            await env.drain(REQUEST_GAP)
+            now += 40000 + 100
+    lookups = policed_list(env.check())
+    assert len(lookups) == 6 * len(offsets)
+    for fast, slow in zip(lookups[::2], lookups[1::2]):
+        assert fast[1] == 8 and slow[1] == 0 and slow[0] - fast[0] == SLOT, (fast, slow)
+    policed = [entry for entry in lookups if entry[3]]
+    assert not policed, f"policed {policed}"
+
+
+@cocotb.test()
+async def test_policer_late_after_two(dut):
+    """Gap 100 ns, burst 0 and 1: A (10G) at T, C (1G) at T + 20 and D (10G)
+    at T + 200, looked up A, D, C. C is dropped and A and D pass."""
+    env = Env(dut)
+    await env.start()
+    flows = {0x0B3000000001: (47, 100, 0), 0x0B3000000002: (48, 100, 1)}
+    await install_rc_flows(env, flows)
+    now = 100000
+    for base in (0, (1 << 24) - 100, (1 << 36) - 150):
+        for dmac in flows:
+            start = base + now
+            env.send(8, dmac=dmac, ts=ns(start))
+            await env.drain(REQUEST_GAP)
+            env.send(9, dmac=dmac, ts=ns(start + 200))
+            env.send(0, dmac=dmac, ts=ns(start + 20))
+            await env.drain(REQUEST_GAP)
+            now += 5000
+    lookups = policed_list(env.check())
+    assert [entry[1] for entry in lookups] == [8, 9, 0] * 6
+    got = [entry[3] for entry in lookups]
+    assert got == [0, 0, 1] * 6, f"policed {got}"
+
+
+@cocotb.test()
+async def test_policer_late_leaves_latest_short(dut):
+    """A late frame between S0 and S1 that conforms in its place but would
+    leave the frame at S1 short of its gap is dropped, and the state stays
+    as it was: the next frame in start order is judged against the old T1."""
+    env = Env(dut)
+    await env.start()
+    flows = {0x0B3000000003: (49, 1000, 2), 0x0B3000000004: (50, 1000, 1)}
+    await install_rc_flows(env, flows)
+    # burst 2: S0 = X, S1 = X + 600, T0 = X + 1000, T1 = X + 2000; at
+    # X + 300 the frame conforms against T0 and would set T1 = X + 3000
+    # burst 1: S0 = X, S1 = X + 2500, T0 = X + 1000, T1 = X + 3500; at
+    # X + 1600 the frame conforms against T0 and would set T1 = X + 3600
+    cases = {0x0B3000000003: (600, 300, 1500), 0x0B3000000004: (2500, 1600, 3500)}
+    now = 100000
+    for base in (0, (1 << 24) - 700, (1 << 36) - 2000):
+        for dmac, (second, late, probe) in cases.items():
+            start = base + now
+            await send_in_order(env, dmac, (start, start + second, start + late, start + probe))
+            now += 20000
+    got = [entry[3] for entry in policed_list(env.check())]
+    assert got == [0, 0, 1, 0] * 6, f"policed {got}"
+
+
+@cocotb.test()
+async def test_policer_late_before_previous(dut):
+    """A late frame that started before S0 is dropped, even where it lies
+    more than the gap before S1 or conforms by the burst."""
+    env = Env(dut)
+    await env.start()
+    flows = {0x0B3000000005: (51, 1000, 3), 0x0B3000000006: (52, 1000, 1)}
+    await install_rc_flows(env, flows)
+    cases = {0x0B3000000005: (500, -100, -1500), 0x0B3000000006: (1000, -1, -2000)}
+    now = 100000
+    for base in (0, (1 << 24) - 600, (1 << 36) - 1000):
+        for dmac, (second, late, later_still) in cases.items():
+            start = base + now
+            await send_in_order(env, dmac, (start, start + second, start + late,
+                                            start + later_still))
+            now += 20000
+    got = [entry[3] for entry in policed_list(env.check())]
+    assert got == [0, 0, 1, 1] * 6, f"policed {got}"
+
+
+@cocotb.test()
+async def test_policer_late_without_previous(dut):
+    """A late frame of a flow with one passed frame and no S0 passes when the
+    frame at S1 still conforms after it."""
+    env = Env(dut)
+    await env.start()
+    # dmac: (flow, gap, burst, offset of the late frame, policed)
+    cases = {0x0B3100000000: (53, 1000, 1, -1000, 0), 0x0B3100000001: (54, 1000, 1, -999, 1),
+             0x0B3100000002: (55, 1000, 0, -1500, 0), 0x0B3100000003: (56, 1000, 0, -1, 1),
+             0x0B3100000004: (57, 1000, 2, -1, 0), 0x0B3100000005: (58, 1000, 2, -5000, 0),
+             0x0B3100000006: (59, 0, 1, -1, 0), 0x0B3100000007: (60, 1 << 31, 4, -7, 0)}
+    await install_rc_flows(env, {dmac: case[:3] for dmac, case in cases.items()})
+    start = (1 << 36) - 500
+    expected = []
+    for dmac, (_, _, _, offset, policed) in cases.items():
+        await send_in_order(env, dmac, (start, start + offset))
+        expected += [0, policed]
+        start += 100000
+    got = [entry[3] for entry in policed_list(env.check())]
+    assert got == expected, f"policed {got}, expected {expected}"
+
+
+@cocotb.test()
+async def test_policer_back_to_back(dut):
+    """Two lookups of one flow in back-to-back slots, the second started
+    before, with or after the first, against a state with and without S0:
+    the second lookup sees the state that the first wrote."""
+    env = Env(dut)
+    await env.start()
+    kept = {0x0B3200000000: (61, 1000, 1), 0x0B3200000001: (62, 1000, 2)}
+    await install_rc_flows(env, kept)
+    offsets = (-1500, -1000, -400, -1, 0, 1, 400, 1000, 1500)
+    now = 100000
+    pairs = 0
+    for dmac in kept:
+        for first in offsets:
+            for second in offsets:
+                # S0 = X - 1200 and S1 = X before the pair
+                await send_in_order(env, dmac, (now - 1200, now))
+                env.send(8, dmac=dmac, ts=ns(now + first))
+                env.send(0, dmac=dmac, ts=ns(now + second))
+                await env.drain(REQUEST_GAP)
+                now += 10000
+                pairs += 1
+    fresh = {0x0B3300000000 + i: (70 + i, 1000, 1 + i % 2) for i in range(10)}
+    await install_rc_flows(env, fresh)
+    for i, dmac in enumerate(fresh):
+        second = (-1000, -400, 0, 400, 1000)[i // 2]
+        env.send(8, dmac=dmac, ts=ns(now))
+        env.send(0, dmac=dmac, ts=ns(now + second))
+        await env.drain(REQUEST_GAP)
+        now += 10000
+        pairs += 1
+    lookups = [entry for entry in policed_list(env.check())]
+    pair_list = [(a, b) for a, b in zip(lookups, lookups[1:]) if a[1] == 8 and b[1] == 0]
+    assert len(pair_list) == pairs
+    for a, b in pair_list:
+        assert b[0] - a[0] == SLOT, f"slots {a[0]} and {b[0]} not back to back"
+    policed = sum(entry[3] for entry in lookups)
+    dut._log.info("back to back: %d pairs, %d of %d lookups policed", pairs, policed,
+                  len(lookups))
+    assert 0 < policed < len(lookups)
+
+
+@cocotb.test()
+async def test_policer_idle_flow_previous(dut):
+    """After the scrub has cleared a flow with S0 and S1, the next frame is
+    the first, and a late frame after it is judged with no S0."""
+    env = Env(dut)
+    await env.start()
+    dmac = 0x0E0000000002
+    await install_rc_flows(env, {dmac: (31, 1000, 2)})
+    await send_in_order(env, dmac, (1000, 1500, 1200))
+    later = 1000 + (1 << 47) + 5000
+    env.tb.update(cycle_start=ns(later))
+    env.apply()
+    # one scrub pass over every flow takes 4,096 idle cycles
+    await ClockCycles(dut.clk, 4200)
+    await send_in_order(env, dmac, (later + 1000, later - 500, later + 1100, later + 1200))
+    got = [entry[3] for entry in policed_list(env.check())]
+    assert got == [0, 0, 1, 0, 0, 0, 1], f"policed {got}"
 
 
 @cocotb.test()
