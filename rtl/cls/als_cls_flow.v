@@ -1,10 +1,8 @@
 // Flow configuration and policer state of the lookup engine. A lookup of a
-// flow reads both in the fourth cycle of its slot, checks the receive
-// window and polices by theoretical arrival time, and writes the policer
-// state back three cycles after the read, before the next slot can read it.
-// The state also keeps the start of the flow's latest conforming frame, so
-// a frame looked up after a later-started one is judged by its distance
-// from that start and leaves the state alone.
+// flow reads both in the fourth cycle of its slot and checks the receive
+// window. An RC frame is policed in its start-order place among the flow's
+// two latest passed frames, and the state is written back three cycles
+// after the read, before the next slot can read it.
 module als_cls_flow (
     clk,
     rst_n,
@@ -67,10 +65,11 @@ module als_cls_flow (
   // Offset bits up to 32 and above; higher product bits only flag a big one
   localparam OFFSET_W = 35;
   localparam TAU_W = FE_GAP_W + FE_BURST_W;
-  localparam EXCESS_LOW_W = 24;
-  localparam EXCESS_MID_W = 12;
-  localparam EXCESS_TOP_LSB = EXCESS_LOW_W + EXCESS_MID_W;
-  localparam EXCESS_TOP_W = NS_W - EXCESS_TOP_LSB;
+  // A difference off the RAM is formed as a low part with its borrow and a
+  // high part both without and with a borrow from below
+  localparam LOW_W = 24;
+  localparam HIGH_W = NS_W - LOW_W;
+  localparam PARTS_W = 2 * HIGH_W + LOW_W + 1;
 
   // RAM ports
   reg config_en;
@@ -78,13 +77,15 @@ module als_cls_flow (
   reg [FLOW_ADDR_W-1:0] config_address;
   reg [FE_W-1:0] config_write_data;
   wire [FE_W-1:0] config_read_data;
-  reg police_en;
-  reg police_we;
+  reg latest_en;
+  reg latest_we;
+  reg [PS_W-1:0] latest_write_data;
+  wire [PS_W-1:0] latest_read_data;
+  reg previous_en;
+  reg previous_we;
+  reg [PS_W-1:0] previous_write_data;
+  wire [PS_W-1:0] previous_read_data;
   reg [FLOW_W-1:0] police_address;
-  reg [PS_W-1:0] police_write_data;
-  wire [PS_W-1:0] police_read_data;
-  reg start_en;
-  reg start_we;
 
   // Stage registers
   reg flow_police_s4;
@@ -115,39 +116,52 @@ module als_cls_flow (
   reg window_far_s7;
 
   // Policer
-  reg [EXCESS_LOW_W:0] police_excess_low_s5;
-  reg [EXCESS_MID_W:0] police_excess_mid_s5;
-  reg [EXCESS_MID_W:0] police_excess_mid_borrow_s5;
-  reg [EXCESS_TOP_W-1:0] police_excess_top_s5;
-  reg [EXCESS_TOP_W-1:0] police_excess_top_borrow_s5;
+  reg [PARTS_W-1:0] police_excess_parts_s5;
+  reg [PARTS_W-1:0] police_previous_excess_parts_s5;
+  reg [PARTS_W-1:0] police_lead_parts_s5;
+  reg [PARTS_W-1:0] police_slack_parts_s5;
+  reg police_since_previous_borrow_s5;
+  reg police_since_previous_sign_s5;
+  reg police_since_previous_sign_borrow_s5;
   reg [NS_W-1:0] police_age_s5;
   reg [FE_BURST_W-1:0] police_extra_s5;
   reg [FE_GAP_W-1:0] police_gap_s5;
-  reg [NS_W-1:0] police_tat_s5;
+  reg [FE_GAP_W-1:0] police_step_s5;
   reg [NS_W-1:0] police_stamp_s5;
+  reg [NS_W-1:0] police_tat_s5;
+  reg [NS_W-1:0] police_start_s5;
+  reg [NS_W-1:0] police_previous_tat_s5;
   reg police_valid_s5;
-  reg [EXCESS_LOW_W:0] police_lead_low_s5;
-  reg [NS_W-EXCESS_LOW_W-1:0] police_lead_high_s5;
-  reg [NS_W-EXCESS_LOW_W-1:0] police_lead_high_borrow_s5;
-  reg police_conform_s6;
+  reg police_kept_s5;
+  reg police_valid_s6;
+  reg police_gap_zero_s6;
   reg police_behind_s6;
-  reg [NS_W-1:0] police_stamp_s6;
+  reg police_before_previous_s6;
+  reg police_kept_s6;
+  reg police_fits_s6;
+  reg [TAU_W-1:0] police_tau_s6;
+  reg police_from_stamp_s6;
+  reg police_room_stamp_s6;
+  reg [NS_W-1:0] police_overrun_s6;
+  reg police_after_latest_s6;
+  reg police_lead_covers_s6;
   reg police_clear_s6;
-  reg [EXCESS_LOW_W:0] police_tat_gap_low_s6;
-  reg [EXCESS_LOW_W:0] police_stamp_gap_low_s6;
-  reg police_from_tat_s6;
-  reg [NS_W-EXCESS_LOW_W-1:0] police_base_high_s6;
-  wire [EXCESS_LOW_W:0] police_next_low_s6;
-  wire [NS_W-EXCESS_LOW_W-1:0] police_next_high_s6;
+  reg [NS_W-1:0] police_stamp_s6;
+  reg [NS_W-1:0] police_tat_s6;
+  reg [NS_W-1:0] police_start_s6;
+  reg [NS_W-1:0] police_stamp_gap_s6;
+  reg [NS_W-1:0] police_stamp_two_gaps_s6;
+  reg [NS_W-1:0] police_tat_gap_s6;
+  reg [NS_W-1:0] police_start_gap_s6;
+  reg [NS_W-1:0] police_previous_gap_s6;
+  reg [NS_W-1:0] police_previous_two_gaps_s6;
 
   wire [FE_PERIOD_LOG2_W-1:0] window_log2_s4;
   wire [FE_BURST_W-1:0] police_burst_s4;
   wire [FE_BURST_W-1:0] police_extra_s4;
-  wire police_behind_s5;
-  wire police_lead_ok_s5;
-  wire police_pass_s5;
-  wire police_excess_small_s5;
-  wire police_conform_s5;
+  wire police_slack_covers_s6;
+  wire police_insert_s6;
+  wire police_conform_s6;
   wire police_write_s6;
   wire [FE_WIN_W-1:0] window_start_s7;
   wire [FE_WIN_W-1:0] window_end_s7;
@@ -194,76 +208,79 @@ module als_cls_flow (
       .rdata(config_read_data)
   );
 
-  // Policer state RAM, written three cycles after its read
+  // Policer state RAMs, written three cycles after their read
+  // The scrub reads and clears the latest word only. A cleared word is not
+  // valid, so the previous word is never read for it, and the next frame
+  // of the flow writes both.
   always @(*) begin
-    police_en = 1'b0;
-    police_we = 1'b0;
+    latest_en = 1'b0;
+    latest_we = 1'b0;
+    previous_en = 1'b0;
+    previous_we = 1'b0;
     police_address = flow_index_s3;
-    police_write_data = {
-      police_stamp_s6, 1'b1, police_next_high_s6, police_next_low_s6[EXCESS_LOW_W-1:0]
+    latest_write_data = {
+      police_insert_s6 ? police_start_s6 : police_stamp_s6,
+      1'b1,
+      police_insert_s6 ? (police_from_stamp_s6 ?
+          (police_lead_covers_s6 ? police_start_gap_s6 : police_stamp_two_gaps_s6) :
+          (police_slack_covers_s6 ? police_start_gap_s6 : police_previous_two_gaps_s6)) :
+          (police_valid_s6 && !police_after_latest_s6 ? police_tat_gap_s6 : police_stamp_gap_s6)
+    };
+    previous_write_data = {
+      police_insert_s6 ? police_stamp_s6 : police_start_s6,
+      police_valid_s6,
+      police_insert_s6 ? (police_from_stamp_s6 ? police_stamp_gap_s6 : police_previous_gap_s6) :
+          police_tat_s6
     };
     if (sweep_en) begin
-      police_en = sweep_address < FLOWS;
-      police_we = 1'b1;
+      latest_en = sweep_address < FLOWS;
+      latest_we = 1'b1;
+      previous_en = sweep_address < FLOWS;
+      previous_we = 1'b1;
       police_address = sweep_address[FLOW_W-1:0];
-      police_write_data = {PS_W{1'b0}};
+      latest_write_data = {PS_W{1'b0}};
+      previous_write_data = {PS_W{1'b0}};
     end else if (police_write_s6) begin
-      police_en = 1'b1;
-      police_we = 1'b1;
+      latest_en = 1'b1;
+      latest_we = 1'b1;
+      previous_en = 1'b1;
+      previous_we = 1'b1;
       police_address = flow_index_s6;
     end else if (flow_scrub_s6 && police_clear_s6) begin
-      police_en = 1'b1;
-      police_we = 1'b1;
+      latest_en = 1'b1;
+      latest_we = 1'b1;
       police_address = flow_index_s6;
-      police_write_data = {PS_W{1'b0}};
-    end else if (flow_police_s3 || flow_scrub_s3) begin
-      police_en = 1'b1;
+      latest_write_data = {PS_W{1'b0}};
+    end else begin
+      latest_en   = flow_police_s3 || flow_scrub_s3;
+      previous_en = flow_police_s3;
     end
   end
 
-  // Only lookups and the sweep use the start, because a state that the
-  // scrub clears is not valid and its start is never read.
-  always @(*) begin
-    start_en = 1'b0;
-    start_we = 1'b0;
-    if (sweep_en) begin
-      start_en = sweep_address < FLOWS;
-      start_we = 1'b1;
-    end else if (police_write_s6) begin
-      start_en = 1'b1;
-      start_we = 1'b1;
-    end else if (flow_police_s3) begin
-      start_en = 1'b1;
-    end
-  end
-
-  // The start is kept in a RAM of its own, so the bank select of each RAM's
-  // read mux drives no more bits than the TAT word alone and the TAT
-  // subtractions after it keep their timing.
   als_ram_sp #(
       .DEPTH (FLOWS),
-      .WIDTH (PS_TAT_WORD_W),
+      .WIDTH (PS_W),
       .ADDR_W(FLOW_W)
-  ) u_police (
+  ) u_police_latest (
       .clk  (clk),
-      .en   (police_en),
-      .we   (police_we),
+      .en   (latest_en),
+      .we   (latest_we),
       .addr (police_address),
-      .wdata(police_write_data[PS_TAT_WORD_W-1:0]),
-      .rdata(police_read_data[PS_TAT_WORD_W-1:0])
+      .wdata(latest_write_data),
+      .rdata(latest_read_data)
   );
 
   als_ram_sp #(
       .DEPTH (FLOWS),
-      .WIDTH (NS_W),
+      .WIDTH (PS_W),
       .ADDR_W(FLOW_W)
-  ) u_police_start (
+  ) u_police_previous (
       .clk  (clk),
-      .en   (start_en),
-      .we   (start_we),
+      .en   (previous_en),
+      .we   (previous_we),
       .addr (police_address),
-      .wdata(police_write_data[PS_START_LSB+:NS_W]),
-      .rdata(police_read_data[PS_START_LSB+:NS_W])
+      .wdata(previous_write_data),
+      .rdata(previous_read_data)
   );
 
   // Command response
@@ -289,53 +306,110 @@ module als_cls_flow (
   assign police_extra_s4 = (police_burst_s4 == {FE_BURST_W{1'b0}}) ? {FE_BURST_W{1'b0}} :
       police_burst_s4 - 1'b1;
 
-  // Sixth cycle: conformance
-  // The excess is subtracted in three parts off the RAM read mux, and each
-  // upper part is picked here by the borrow of the one below. The tolerance
-  // is multiplied here from registered configuration, and the window
-  // product from the registered phase, in four parts that are summed with
-  // the offset, for the same reason.
-  wire [EXCESS_MID_W:0] police_excess_mid_pick_s5 = police_excess_low_s5[EXCESS_LOW_W] ?
-      police_excess_mid_borrow_s5 : police_excess_mid_s5;
-  wire [NS_W-1:0] police_excess_s5 = {
-    police_excess_mid_pick_s5[EXCESS_MID_W] ? police_excess_top_borrow_s5 : police_excess_top_s5,
-    police_excess_mid_pick_s5[EXCESS_MID_W-1:0],
-    police_excess_low_s5[EXCESS_LOW_W-1:0]
-  };
+  // Difference parts
+  function [PARTS_W-1:0] split_difference;
+    input [NS_W-1:0] minuend;
+    input [NS_W-1:0] subtrahend;
+    begin
+      split_difference = {
+        minuend[NS_W-1:LOW_W] + ~subtrahend[NS_W-1:LOW_W],
+        minuend[NS_W-1:LOW_W] - subtrahend[NS_W-1:LOW_W],
+        {1'b0, minuend[LOW_W-1:0]} - {1'b0, subtrahend[LOW_W-1:0]}
+      };
+    end
+  endfunction
 
-  // The new TAT is the later of TAT and t, plus the gap. The lower half is
-  // added here for both, and the write cycle picks one and adds the upper
-  // half with its carry.
-  wire police_from_tat_s5 = police_valid_s5 && !police_excess_s5[NS_W-1];
-  wire [EXCESS_LOW_W:0] police_tat_gap_low_s5 = {1'b0, police_tat_s5[EXCESS_LOW_W-1:0]} +
-      {1'b0, police_gap_s5[EXCESS_LOW_W-1:0]};
-  wire [EXCESS_LOW_W:0] police_stamp_gap_low_s5 = {1'b0, police_stamp_s5[EXCESS_LOW_W-1:0]} +
-      {1'b0, police_gap_s5[EXCESS_LOW_W-1:0]};
-  assign police_next_low_s6 = police_from_tat_s6 ? police_tat_gap_low_s6 : police_stamp_gap_low_s6;
-  assign police_next_high_s6 = police_base_high_s6 + {
-    {(NS_W - FE_GAP_W) {1'b0}}, config_read_data[FE_GAP_LSB+EXCESS_LOW_W+:FE_GAP_W-EXCESS_LOW_W]
-  } + {{(NS_W - EXCESS_LOW_W - 1) {1'b0}}, police_next_low_s6[EXCESS_LOW_W]};
+  function [NS_W-1:0] join_difference;
+    input [PARTS_W-1:0] parts;
+    begin
+      join_difference = {
+        parts[LOW_W] ? parts[PARTS_W-1-:HIGH_W] : parts[LOW_W+1+:HIGH_W], parts[LOW_W-1:0]
+      };
+    end
+  endfunction
 
-  // A frame that started before the stored start S (lead S - t from 1 to
-  // 2^47) conforms when it lies at least the gap before S, and its state is
-  // not written. Both cases enter the verdict through early terms, so the
-  // tolerance compare, the longest path of this cycle, still ends in one
-  // AND-OR gate.
-  wire [NS_W-1:0] police_lead_s5 = {
-    police_lead_low_s5[EXCESS_LOW_W] ? police_lead_high_borrow_s5 : police_lead_high_s5,
-    police_lead_low_s5[EXCESS_LOW_W-1:0]
-  };
-  assign police_behind_s5 = police_valid_s5 && police_lead_s5 != {NS_W{1'b0}} &&
-      (!police_lead_s5[NS_W-1] || police_lead_s5[NS_W-2:0] == {(NS_W - 1) {1'b0}});
-  assign police_lead_ok_s5 = police_lead_s5[NS_W-1:FE_GAP_W] != {(NS_W - FE_GAP_W) {1'b0}} ||
-      police_lead_s5[FE_GAP_W-1:0] >= police_gap_s5;
-  assign police_pass_s5 = police_behind_s5 ? police_lead_ok_s5 : police_excess_s5[NS_W-1];
-  assign police_excess_small_s5 = !police_behind_s5 &&
-      police_excess_s5[NS_W-2:TAU_W] == {(NS_W - 1 - TAU_W) {1'b0}};
+  // Sum of a time and a gap or two, its upper part formed both without and
+  // with the carry from below
+  function [NS_W-1:0] add_gap;
+    input [NS_W-1:0] base;
+    input [FE_GAP_W:0] step;
+    reg [LOW_W:0] low;
+    reg [HIGH_W-1:0] high;
+    reg [HIGH_W-1:0] high_carry;
+    begin
+      low = {1'b0, base[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
+      high = base[NS_W-1:LOW_W] + {{(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]};
+      high_carry = base[NS_W-1:LOW_W] + {{(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]} + 1'b1;
+      add_gap = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+    end
+  endfunction
+
+  // A difference of times is within the tolerance when negative or no more
+  function within_tolerance;
+    input [NS_W-1:0] difference;
+    input [TAU_W-1:0] tau;
+    begin
+      within_tolerance = difference[NS_W-1] ||
+          (difference[NS_W-2:TAU_W] == {(NS_W - 1 - TAU_W) {1'b0}} && difference[TAU_W-1:0] <= tau);
+    end
+  endfunction
+
+  // Fifth cycle: differences off the RAM read
+  wire [NS_W-1:0] police_tat_s4 = latest_read_data[PS_TAT_LSB+:NS_W];
+  wire [NS_W-1:0] police_start_s4 = latest_read_data[PS_START_LSB+:NS_W];
+  wire [NS_W-1:0] police_previous_tat_s4 = previous_read_data[PS_TAT_LSB+:NS_W];
+  wire [NS_W-1:0] police_previous_start_s4 = previous_read_data[PS_START_LSB+:NS_W];
+  wire [LOW_W:0] police_since_previous_low_s4 = {1'b0, flow_stamp_ns_s4[LOW_W-1:0]} -
+      {1'b0, police_previous_start_s4[LOW_W-1:0]};
+  wire [HIGH_W-1:0] police_since_previous_high_s4 = flow_stamp_ns_s4[NS_W-1:LOW_W] -
+      police_previous_start_s4[NS_W-1:LOW_W];
+  wire [HIGH_W-1:0] police_since_previous_high_borrow_s4 = flow_stamp_ns_s4[NS_W-1:LOW_W] +
+      ~police_previous_start_s4[NS_W-1:LOW_W];
+
+  // Sixth cycle: compares and the candidate times
+  // Times compare modulo 2^48, so a difference is negative when its top bit
+  // is set. The tolerance is multiplied here from registered configuration.
+  wire [NS_W-1:0] police_excess_s5 = join_difference(police_excess_parts_s5);
+  wire [NS_W-1:0] police_previous_excess_s5 = join_difference(police_previous_excess_parts_s5);
+  wire [NS_W-1:0] police_lead_s5 = join_difference(police_lead_parts_s5);
+  wire [NS_W-1:0] police_overrun_s5 = join_difference(
+      police_slack_parts_s5
+  ) + {{(NS_W - FE_GAP_W) {1'b0}}, police_step_s5};
   wire [TAU_W-1:0] police_tau_s5 = police_extra_s5 * police_gap_s5;
-  assign police_conform_s5 = !police_valid_s5 || police_pass_s5 ||
-      (police_excess_small_s5 && police_excess_s5[TAU_W-1:0] <= police_tau_s5);
-  assign police_write_s6 = flow_police_s6 && police_conform_s6 && !police_behind_s6;
+
+  // t before S1, t before S0
+  wire police_behind_s5 = police_lead_s5 != {NS_W{1'b0}} &&
+      (!police_lead_s5[NS_W-1] || police_lead_s5[NS_W-2:0] == {(NS_W - 1) {1'b0}});
+  wire police_before_previous_s5 = police_kept_s5 && (police_since_previous_borrow_s5 ?
+      police_since_previous_sign_borrow_s5 : police_since_previous_sign_s5);
+
+  // The new T0 counts from t when t is not before T0 or no S0 is kept. From
+  // t, S1 + tau >= t + G holds for any burst above 1, because the tolerance
+  // is then a gap or more, and needs S1 - t >= G otherwise.
+  wire police_from_stamp_s5 = !police_kept_s5 || police_previous_excess_s5[NS_W-1] ||
+      police_previous_excess_s5 == {NS_W{1'b0}};
+  wire police_lead_covers_s5 = police_lead_s5[NS_W-1:FE_GAP_W] != {(NS_W - FE_GAP_W) {1'b0}} ||
+      police_lead_s5[FE_GAP_W-1:0] >= police_step_s5;
+
+  // T1 - t for a frame at or after S1, T0 - t for a late one
+  wire [NS_W-1:0] police_tolerated_s5 = police_behind_s5 ? police_previous_excess_s5 :
+      police_excess_s5;
+
+  // Seventh cycle: verdict and write
+  // A late frame goes in as S0, and S1 stays with a new T1. Any other frame
+  // that passes becomes S1 and moves the old S1 down to S0. With G = 0
+  // every frame passes, and one before S0 leaves the state alone.
+  // T0 + G - S1 is compared with the product registered, because the
+  // product with two compares behind it is longer than a cycle.
+  assign police_slack_covers_s6 = police_overrun_s6[NS_W-1] || police_overrun_s6 == {NS_W{1'b0}};
+  assign police_insert_s6 = police_valid_s6 && police_behind_s6;
+  assign police_conform_s6 = !police_valid_s6 || police_gap_zero_s6 ||
+      (police_behind_s6 ? (!police_before_previous_s6 && (!police_kept_s6 || police_fits_s6) &&
+      (police_from_stamp_s6 ? police_room_stamp_s6 : within_tolerance(
+      police_overrun_s6, police_tau_s6
+  ))) : police_fits_s6);
+  assign police_write_s6 = flow_police_s6 && police_conform_s6 &&
+      !(police_insert_s6 && police_before_previous_s6);
 
   // Eighth cycle: window compare, in the cycle of the verdict
   assign window_start_s7 = flow_entry_s7[FE_WIN_START_LSB+:FE_WIN_W];
@@ -375,28 +449,45 @@ module als_cls_flow (
       window_offset_s7 <= {OFFSET_W{1'b0}};
       window_big_s7 <= 1'b0;
       window_far_s7 <= 1'b0;
-      police_excess_low_s5 <= {(EXCESS_LOW_W + 1) {1'b0}};
-      police_excess_mid_s5 <= {(EXCESS_MID_W + 1) {1'b0}};
-      police_excess_mid_borrow_s5 <= {(EXCESS_MID_W + 1) {1'b0}};
-      police_excess_top_s5 <= {EXCESS_TOP_W{1'b0}};
-      police_excess_top_borrow_s5 <= {EXCESS_TOP_W{1'b0}};
+      police_excess_parts_s5 <= {PARTS_W{1'b0}};
+      police_previous_excess_parts_s5 <= {PARTS_W{1'b0}};
+      police_lead_parts_s5 <= {PARTS_W{1'b0}};
+      police_slack_parts_s5 <= {PARTS_W{1'b0}};
+      police_since_previous_borrow_s5 <= 1'b0;
+      police_since_previous_sign_s5 <= 1'b0;
+      police_since_previous_sign_borrow_s5 <= 1'b0;
       police_age_s5 <= {NS_W{1'b0}};
       police_extra_s5 <= {FE_BURST_W{1'b0}};
       police_gap_s5 <= {FE_GAP_W{1'b0}};
-      police_tat_s5 <= {NS_W{1'b0}};
+      police_step_s5 <= {FE_GAP_W{1'b0}};
       police_stamp_s5 <= {NS_W{1'b0}};
+      police_tat_s5 <= {NS_W{1'b0}};
+      police_start_s5 <= {NS_W{1'b0}};
+      police_previous_tat_s5 <= {NS_W{1'b0}};
       police_valid_s5 <= 1'b0;
-      police_lead_low_s5 <= {(EXCESS_LOW_W + 1) {1'b0}};
-      police_lead_high_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
-      police_lead_high_borrow_s5 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
-      police_conform_s6 <= 1'b0;
+      police_kept_s5 <= 1'b0;
+      police_valid_s6 <= 1'b0;
+      police_gap_zero_s6 <= 1'b0;
       police_behind_s6 <= 1'b0;
-      police_stamp_s6 <= {NS_W{1'b0}};
+      police_before_previous_s6 <= 1'b0;
+      police_kept_s6 <= 1'b0;
+      police_fits_s6 <= 1'b0;
+      police_tau_s6 <= {TAU_W{1'b0}};
+      police_from_stamp_s6 <= 1'b0;
+      police_room_stamp_s6 <= 1'b0;
+      police_overrun_s6 <= {NS_W{1'b0}};
+      police_after_latest_s6 <= 1'b0;
+      police_lead_covers_s6 <= 1'b0;
       police_clear_s6 <= 1'b0;
-      police_tat_gap_low_s6 <= {(EXCESS_LOW_W + 1) {1'b0}};
-      police_stamp_gap_low_s6 <= {(EXCESS_LOW_W + 1) {1'b0}};
-      police_from_tat_s6 <= 1'b0;
-      police_base_high_s6 <= {(NS_W - EXCESS_LOW_W) {1'b0}};
+      police_stamp_s6 <= {NS_W{1'b0}};
+      police_tat_s6 <= {NS_W{1'b0}};
+      police_start_s6 <= {NS_W{1'b0}};
+      police_stamp_gap_s6 <= {NS_W{1'b0}};
+      police_stamp_two_gaps_s6 <= {NS_W{1'b0}};
+      police_tat_gap_s6 <= {NS_W{1'b0}};
+      police_start_gap_s6 <= {NS_W{1'b0}};
+      police_previous_gap_s6 <= {NS_W{1'b0}};
+      police_previous_two_gaps_s6 <= {NS_W{1'b0}};
       flow_conform_s7 <= 1'b0;
     end else begin
       flow_read_s4 <= flow_read_s3 && !sweep_en;
@@ -415,29 +506,28 @@ module als_cls_flow (
       window_phase_s5 <= window_phase_s4;
       window_delta_s5 <= flow_delta_s4;
       window_far_s5 <= flow_far_s4;
-      police_excess_low_s5 <= {1'b0, police_read_data[PS_TAT_LSB+:EXCESS_LOW_W]} -
-          {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W-1:0]};
-      // bit EXCESS_MID_W of either middle part is its borrow out
-      police_excess_mid_s5 <= {1'b0, police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:EXCESS_MID_W]} -
-          {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W+:EXCESS_MID_W]};
-      police_excess_mid_borrow_s5 <= {1'b0, police_read_data[PS_TAT_LSB+EXCESS_LOW_W+:EXCESS_MID_W]} +
-          {1'b1, ~flow_stamp_ns_s4[EXCESS_LOW_W+:EXCESS_MID_W]};
-      police_excess_top_s5 <= police_read_data[PS_TAT_LSB+EXCESS_TOP_LSB+:EXCESS_TOP_W] -
-          flow_stamp_ns_s4[EXCESS_TOP_LSB+:EXCESS_TOP_W];
-      police_excess_top_borrow_s5 <= police_read_data[PS_TAT_LSB+EXCESS_TOP_LSB+:EXCESS_TOP_W] +
-          ~flow_stamp_ns_s4[EXCESS_TOP_LSB+:EXCESS_TOP_W];
-      police_age_s5 <= flow_now_ns - police_read_data[PS_TAT_LSB+:NS_W];
+      police_excess_parts_s5 <= split_difference(police_tat_s4, flow_stamp_ns_s4);
+      police_previous_excess_parts_s5 <= split_difference(police_previous_tat_s4, flow_stamp_ns_s4);
+      police_lead_parts_s5 <= split_difference(police_start_s4, flow_stamp_ns_s4);
+      police_slack_parts_s5 <= split_difference(police_previous_tat_s4, police_start_s4);
+      police_since_previous_borrow_s5 <= police_since_previous_low_s4[LOW_W];
+      police_since_previous_sign_s5 <= police_since_previous_high_s4[HIGH_W-1];
+      police_since_previous_sign_borrow_s5 <= police_since_previous_high_borrow_s4[HIGH_W-1];
+      police_age_s5 <= flow_now_ns - police_tat_s4;
       police_extra_s5 <= police_extra_s4;
       police_gap_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];
-      police_tat_s5 <= police_read_data[PS_TAT_LSB+:NS_W];
+      // A second copy of the gap, for every use but the product, is loaded
+      // only for policed lookups so that synthesis keeps it apart and the
+      // product's input has a light load.
+      if (flow_police_s4) begin
+        police_step_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];
+      end
       police_stamp_s5 <= flow_stamp_ns_s4;
-      police_valid_s5 <= police_read_data[PS_VALID_BIT];
-      police_lead_low_s5 <= {1'b0, police_read_data[PS_START_LSB+:EXCESS_LOW_W]} -
-          {1'b0, flow_stamp_ns_s4[EXCESS_LOW_W-1:0]};
-      police_lead_high_s5 <= police_read_data[PS_START_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] -
-          flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
-      police_lead_high_borrow_s5 <= police_read_data[PS_START_LSB+EXCESS_LOW_W+:NS_W-EXCESS_LOW_W] +
-          ~flow_stamp_ns_s4[NS_W-1:EXCESS_LOW_W];
+      police_tat_s5 <= police_tat_s4;
+      police_start_s5 <= police_start_s4;
+      police_previous_tat_s5 <= police_previous_tat_s4;
+      police_valid_s5 <= latest_read_data[PS_VALID_BIT];
+      police_kept_s5 <= previous_read_data[PS_VALID_BIT];
 
       // Sixth cycle
       flow_read_s6 <= flow_read_s5;
@@ -447,15 +537,28 @@ module als_cls_flow (
       window_part_3_s6 <= {16'd0, window_phase_s5[6:4]} * {3'd0, flow_cycle_length[31:16]};
       window_delta_s6 <= window_delta_s5;
       window_far_s6 <= window_far_s5;
-      police_conform_s6 <= police_conform_s5;
+      police_valid_s6 <= police_valid_s5;
+      police_gap_zero_s6 <= police_step_s5 == {FE_GAP_W{1'b0}};
       police_behind_s6 <= police_behind_s5;
-      police_stamp_s6 <= police_stamp_s5;
+      police_before_previous_s6 <= police_before_previous_s5;
+      police_kept_s6 <= police_kept_s5;
+      police_fits_s6 <= within_tolerance(police_tolerated_s5, police_tau_s5);
+      police_tau_s6 <= police_tau_s5;
+      police_from_stamp_s6 <= police_from_stamp_s5;
+      police_room_stamp_s6 <= police_extra_s5 != {FE_BURST_W{1'b0}} || police_lead_covers_s5;
+      police_overrun_s6 <= police_overrun_s5;
+      police_after_latest_s6 <= police_excess_s5[NS_W-1];
+      police_lead_covers_s6 <= police_lead_covers_s5;
       police_clear_s6 <= police_valid_s5 && (police_age_s5[NS_W-1] ^ police_age_s5[PS_AGE_BIT]);
-      police_tat_gap_low_s6 <= police_tat_gap_low_s5;
-      police_stamp_gap_low_s6 <= police_stamp_gap_low_s5;
-      police_from_tat_s6 <= police_from_tat_s5;
-      police_base_high_s6 <= police_from_tat_s5 ? police_tat_s5[NS_W-1:EXCESS_LOW_W] :
-          police_stamp_s5[NS_W-1:EXCESS_LOW_W];
+      police_stamp_s6 <= police_stamp_s5;
+      police_tat_s6 <= police_tat_s5;
+      police_start_s6 <= police_start_s5;
+      police_stamp_gap_s6 <= add_gap(police_stamp_s5, {1'b0, police_step_s5});
+      police_stamp_two_gaps_s6 <= add_gap(police_stamp_s5, {police_step_s5, 1'b0});
+      police_tat_gap_s6 <= add_gap(police_tat_s5, {1'b0, police_step_s5});
+      police_start_gap_s6 <= add_gap(police_start_s5, {1'b0, police_step_s5});
+      police_previous_gap_s6 <= add_gap(police_previous_tat_s5, {1'b0, police_step_s5});
+      police_previous_two_gaps_s6 <= add_gap(police_previous_tat_s5, {police_step_s5, 1'b0});
 
       // Seventh cycle
       // The RAM holds its read data until the next read, and no slot reads

@@ -55,12 +55,12 @@ localparam FLOW_BANK_BIT = FLOW_W;
 localparam FLOW_ENTRIES = SCHED_BANKS * FLOWS;
 localparam FLOW_ADDR_W = FLOW_W + 1;
 
-// Policer state, one per flow: {valid, TAT} in one RAM and the start of the
-// latest conforming frame in another
+// Policer state, one per flow, in two RAMs of the same word: the latest
+// passed frame in start order {S1, valid, T1} and the one before it
+// {S0, valid, T0}, where valid of the second word means S0 is kept
 localparam PS_TAT_LSB = 0;
 localparam PS_VALID_BIT = PS_TAT_LSB + NS_W;
-localparam PS_TAT_WORD_W = PS_VALID_BIT + 1;
-localparam PS_START_LSB = PS_TAT_WORD_W;
+localparam PS_START_LSB = PS_VALID_BIT + 1;
 localparam PS_W = PS_START_LSB + NS_W;
 // A valid state older than 2^PS_AGE_BIT ns is cleared by the scrub
 localparam PS_AGE_BIT = 46;
