@@ -600,10 +600,12 @@ HOST_MASK = 1 << 10
 
 
 async def install_rc_flows(env, flows):
-    """RC flows {dmac: (flow, gap, burst)}, with the host in the mask."""
+    """RC flows {dmac: (flow, gap, burst)}, with the host in the mask, the
+    same in both banks."""
     for dmac, (flow, gap, burst) in flows.items():
         env.command(m.TBL_HASH, m.INSERT, 0, he(dmac, 0, m.RC, HOST_MASK | 0x003, flow))
-        env.command(m.TBL_FLOW, m.WRITE, flow, rc_entry(gap, burst))
+        for bank in (0, 1):
+            env.command(m.TBL_FLOW, m.WRITE, bank << 10 | flow, rc_entry(gap, burst))
     await env.drain()
     env.check()
 
@@ -697,12 +699,15 @@ async def test_policer_late_leaves_latest_short(dut):
 @cocotb.test()
 async def test_policer_late_before_previous(dut):
     """A late frame that started before S0 is dropped, even where it lies
-    more than the gap before S1 or conforms by the burst."""
+    more than the gap before S1 or conforms by the burst. With a gap of
+    zero it passes and leaves the state alone."""
     env = Env(dut)
     await env.start()
-    flows = {0x0B3000000005: (51, 1000, 3), 0x0B3000000006: (52, 1000, 1)}
+    flows = {0x0B3000000005: (51, 1000, 3), 0x0B3000000006: (52, 1000, 1),
+             0x0B3000000007: (63, 0, 1)}
     await install_rc_flows(env, flows)
-    cases = {0x0B3000000005: (500, -100, -1500), 0x0B3000000006: (1000, -1, -2000)}
+    cases = {0x0B3000000005: (500, -100, -1500), 0x0B3000000006: (1000, -1, -2000),
+             0x0B3000000007: (500, -100, 200)}
     now = 100000
     for base in (0, (1 << 24) - 600, (1 << 36) - 1000):
         for dmac, (second, late, later_still) in cases.items():
@@ -711,7 +716,7 @@ async def test_policer_late_before_previous(dut):
                                             start + later_still))
             now += 20000
     got = [entry[3] for entry in policed_list(env.check())]
-    assert got == [0, 0, 1, 1] * 6, f"policed {got}"
+    assert got == [0, 0, 1, 1, 0, 0, 1, 1, 0, 0, 0, 0] * 3, f"policed {got}"
 
 
 @cocotb.test()
@@ -758,6 +763,7 @@ async def test_policer_back_to_back(dut):
                 await env.drain(REQUEST_GAP)
                 now += 10000
                 pairs += 1
+    lookups = policed_list(env.check())
     fresh = {0x0B3300000000 + i: (70 + i, 1000, 1 + i % 2) for i in range(10)}
     await install_rc_flows(env, fresh)
     for i, dmac in enumerate(fresh):
@@ -767,7 +773,7 @@ async def test_policer_back_to_back(dut):
         await env.drain(REQUEST_GAP)
         now += 10000
         pairs += 1
-    lookups = [entry for entry in policed_list(env.check())]
+    lookups += policed_list(env.check())
     pair_list = [(a, b) for a, b in zip(lookups, lookups[1:]) if a[1] == 8 and b[1] == 0]
     assert len(pair_list) == pairs
     for a, b in pair_list:
