@@ -131,6 +131,7 @@ module als_cls_flow (
   reg [NS_W-1:0] police_tat_s5;
   reg [NS_W-1:0] police_start_s5;
   reg [NS_W-1:0] police_previous_tat_s5;
+  reg [NS_W-1:0] police_previous_start_s5;
   reg police_valid_s5;
   reg police_kept_s5;
   reg police_valid_s6;
@@ -138,8 +139,11 @@ module als_cls_flow (
   reg police_behind_s6;
   reg police_before_previous_s6;
   reg police_kept_s6;
-  reg police_fits_s6;
-  reg [TAU_W-1:0] police_tau_s6;
+  reg [NS_W-1:0] police_tolerated_s6;
+  reg [NS_W-1:0] police_previous_tat_s6;
+  reg [NS_W-1:0] police_previous_start_s6;
+  reg [FE_BURST_W+15:0] police_tau_low_s6;
+  reg [FE_BURST_W+15:0] police_tau_high_s6;
   reg police_from_stamp_s6;
   reg police_room_stamp_s6;
   reg [NS_W-1:0] police_overrun_s6;
@@ -161,7 +165,13 @@ module als_cls_flow (
   wire [FE_BURST_W-1:0] police_extra_s4;
   wire police_slack_covers_s6;
   wire police_insert_s6;
+  wire police_fits_s6;
+  wire police_room_tat_s6;
+  wire [TAU_W-1:0] police_tau_s6;
   wire police_conform_s6;
+  wire police_update_s6;
+  wire [PS_W-1:0] police_latest_word_s6;
+  wire [PS_W-1:0] police_previous_word_s6;
   wire police_write_s6;
   wire [FE_WIN_W-1:0] window_start_s7;
   wire [FE_WIN_W-1:0] window_end_s7;
@@ -209,29 +219,21 @@ module als_cls_flow (
   );
 
   // Policer state RAMs, written three cycles after their read
-  // The scrub reads and clears the latest word only. A cleared word is not
-  // valid, so the previous word is never read for it, and the next frame
-  // of the flow writes both.
+  // Every policed lookup writes both words, the old ones when the state
+  // does not change, so that the verdict drives only write data and not
+  // the RAM enables. The scrub reads and clears the latest word only. A
+  // cleared word is not valid, so the previous word is never read for it,
+  // and the next frame of the flow writes both.
   always @(*) begin
     latest_en = 1'b0;
     latest_we = 1'b0;
     previous_en = 1'b0;
     previous_we = 1'b0;
     police_address = flow_index_s3;
-    latest_write_data = {
-      police_insert_s6 ? police_start_s6 : police_stamp_s6,
-      1'b1,
-      police_insert_s6 ? (police_from_stamp_s6 ?
-          (police_lead_covers_s6 ? police_start_gap_s6 : police_stamp_two_gaps_s6) :
-          (police_slack_covers_s6 ? police_start_gap_s6 : police_previous_two_gaps_s6)) :
-          (police_valid_s6 && !police_after_latest_s6 ? police_tat_gap_s6 : police_stamp_gap_s6)
-    };
-    previous_write_data = {
-      police_insert_s6 ? police_stamp_s6 : police_start_s6,
-      police_valid_s6,
-      police_insert_s6 ? (police_from_stamp_s6 ? police_stamp_gap_s6 : police_previous_gap_s6) :
-          police_tat_s6
-    };
+    latest_write_data = police_update_s6 ? police_latest_word_s6 :
+        {police_start_s6, police_valid_s6, police_tat_s6};
+    previous_write_data = police_update_s6 ? police_previous_word_s6 :
+        {police_previous_start_s6, police_kept_s6, police_previous_tat_s6};
     if (sweep_en) begin
       latest_en = sweep_address < FLOWS;
       latest_we = 1'b1;
@@ -368,14 +370,14 @@ module als_cls_flow (
 
   // Sixth cycle: compares and the candidate times
   // Times compare modulo 2^48, so a difference is negative when its top bit
-  // is set. The tolerance is multiplied here from registered configuration.
+  // is set. The tolerance product is formed here in two halves from
+  // registered configuration.
   wire [NS_W-1:0] police_excess_s5 = join_difference(police_excess_parts_s5);
   wire [NS_W-1:0] police_previous_excess_s5 = join_difference(police_previous_excess_parts_s5);
   wire [NS_W-1:0] police_lead_s5 = join_difference(police_lead_parts_s5);
   wire [NS_W-1:0] police_overrun_s5 = join_difference(
       police_slack_parts_s5
   ) + {{(NS_W - FE_GAP_W) {1'b0}}, police_step_s5};
-  wire [TAU_W-1:0] police_tau_s5 = police_extra_s5 * police_gap_s5;
 
   // t before S1, t before S0
   wire police_behind_s5 = police_lead_s5 != {NS_W{1'b0}} &&
@@ -399,17 +401,32 @@ module als_cls_flow (
   // A late frame goes in as S0, and S1 stays with a new T1. Any other frame
   // that passes becomes S1 and moves the old S1 down to S0. With G = 0
   // every frame passes, and one before S0 leaves the state alone.
-  // T0 + G - S1 is compared with the product registered, because the
-  // product with two compares behind it is longer than a cycle.
+  // The product halves are summed and compared here, because product and
+  // compare do not fit in one cycle.
   assign police_slack_covers_s6 = police_overrun_s6[NS_W-1] || police_overrun_s6 == {NS_W{1'b0}};
   assign police_insert_s6 = police_valid_s6 && police_behind_s6;
+  assign police_latest_word_s6 = {
+    police_insert_s6 ? police_start_s6 : police_stamp_s6,
+    1'b1,
+    police_insert_s6 ? (police_from_stamp_s6 ?
+        (police_lead_covers_s6 ? police_start_gap_s6 : police_stamp_two_gaps_s6) :
+        (police_slack_covers_s6 ? police_start_gap_s6 : police_previous_two_gaps_s6)) :
+        (police_valid_s6 && !police_after_latest_s6 ? police_tat_gap_s6 : police_stamp_gap_s6)
+  };
+  assign police_previous_word_s6 = {
+    police_insert_s6 ? police_stamp_s6 : police_start_s6,
+    police_valid_s6,
+    police_insert_s6 ? (police_from_stamp_s6 ? police_stamp_gap_s6 : police_previous_gap_s6) :
+        police_tat_s6
+  };
+  assign police_tau_s6 = {16'd0, police_tau_low_s6} + {police_tau_high_s6, 16'd0};
+  assign police_fits_s6 = within_tolerance(police_tolerated_s6, police_tau_s6);
+  assign police_room_tat_s6 = within_tolerance(police_overrun_s6, police_tau_s6);
   assign police_conform_s6 = !police_valid_s6 || police_gap_zero_s6 ||
       (police_behind_s6 ? (!police_before_previous_s6 && (!police_kept_s6 || police_fits_s6) &&
-      (police_from_stamp_s6 ? police_room_stamp_s6 : within_tolerance(
-      police_overrun_s6, police_tau_s6
-  ))) : police_fits_s6);
-  assign police_write_s6 = flow_police_s6 && police_conform_s6 &&
-      !(police_insert_s6 && police_before_previous_s6);
+      (police_from_stamp_s6 ? police_room_stamp_s6 : police_room_tat_s6)) : police_fits_s6);
+  assign police_update_s6 = police_conform_s6 && !(police_insert_s6 && police_before_previous_s6);
+  assign police_write_s6 = flow_police_s6;
 
   // Eighth cycle: window compare, in the cycle of the verdict
   assign window_start_s7 = flow_entry_s7[FE_WIN_START_LSB+:FE_WIN_W];
@@ -464,6 +481,7 @@ module als_cls_flow (
       police_tat_s5 <= {NS_W{1'b0}};
       police_start_s5 <= {NS_W{1'b0}};
       police_previous_tat_s5 <= {NS_W{1'b0}};
+      police_previous_start_s5 <= {NS_W{1'b0}};
       police_valid_s5 <= 1'b0;
       police_kept_s5 <= 1'b0;
       police_valid_s6 <= 1'b0;
@@ -471,8 +489,11 @@ module als_cls_flow (
       police_behind_s6 <= 1'b0;
       police_before_previous_s6 <= 1'b0;
       police_kept_s6 <= 1'b0;
-      police_fits_s6 <= 1'b0;
-      police_tau_s6 <= {TAU_W{1'b0}};
+      police_tolerated_s6 <= {NS_W{1'b0}};
+      police_previous_tat_s6 <= {NS_W{1'b0}};
+      police_previous_start_s6 <= {NS_W{1'b0}};
+      police_tau_low_s6 <= {(FE_BURST_W + 16) {1'b0}};
+      police_tau_high_s6 <= {(FE_BURST_W + 16) {1'b0}};
       police_from_stamp_s6 <= 1'b0;
       police_room_stamp_s6 <= 1'b0;
       police_overrun_s6 <= {NS_W{1'b0}};
@@ -526,6 +547,7 @@ module als_cls_flow (
       police_tat_s5 <= police_tat_s4;
       police_start_s5 <= police_start_s4;
       police_previous_tat_s5 <= police_previous_tat_s4;
+      police_previous_start_s5 <= police_previous_start_s4;
       police_valid_s5 <= latest_read_data[PS_VALID_BIT];
       police_kept_s5 <= previous_read_data[PS_VALID_BIT];
 
@@ -542,8 +564,11 @@ module als_cls_flow (
       police_behind_s6 <= police_behind_s5;
       police_before_previous_s6 <= police_before_previous_s5;
       police_kept_s6 <= police_kept_s5;
-      police_fits_s6 <= within_tolerance(police_tolerated_s5, police_tau_s5);
-      police_tau_s6 <= police_tau_s5;
+      police_tolerated_s6 <= police_tolerated_s5;
+      police_previous_tat_s6 <= police_previous_tat_s5;
+      police_previous_start_s6 <= police_previous_start_s5;
+      police_tau_low_s6 <= {16'd0, police_extra_s5} * {8'd0, police_gap_s5[15:0]};
+      police_tau_high_s6 <= {16'd0, police_extra_s5} * {8'd0, police_gap_s5[31:16]};
       police_from_stamp_s6 <= police_from_stamp_s5;
       police_room_stamp_s6 <= police_extra_s5 != {FE_BURST_W{1'b0}} || police_lead_covers_s5;
       police_overrun_s6 <= police_overrun_s5;
