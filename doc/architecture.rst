@@ -62,8 +62,8 @@ Units
    * - ``als_cls``
      - hashed lookup, receive window, policer, class and masks, arrival
        period and bank
-     - hash 2 x 256 x 348, flow 2,048 x 112, policer 1,024 x 49 and
-       1,024 x 48 (1RW)
+     - hash 2 x 256 x 348, flow 2,048 x 112, policer 2 x 1,024 x 97
+       (1RW)
    * - ``als_fwd``: ``als_rfilt``, ``als_qm``
      - commit stage with the redundancy filter, hold slots, admission and
        schedule events; queue manager with 44 queues

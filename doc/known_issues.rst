@@ -205,19 +205,12 @@ Ports and FIFOs:
 
 Buffer system and lookup engine:
 
-- A frame of an RC flow that started before the flow's latest conforming
-  frame (looked up out of start order, from another port) conforms when
-  it started at least the gap before it, and is not charged to the
-  flow's state. A flow that arrives on several ports at once can
-  therefore pass more frames than its gap and burst allow, by the frames
-  whose lookups end out of start order. Two frames closer than the gap
-  across two ports are judged in lookup order, so which one is dropped
-  depends on that order; no top-level test checks such a pair.
-- No assertion or cover point watches the two policer RAMs or the
-  out-of-order policing case, and no proof covers policer values
-  (``cls_progress`` proves the latency only). The reference model polices
-  on cluster time where the specification says local time, which is
-  exact only while no step falls between two frames of one flow.
+- No assertion or cover point watches the two policer RAMs (latest and
+  previous word) or the out-of-order policing case, and no proof covers
+  policer values (``cls_progress`` proves the latency only). The
+  reference model polices on cluster time where the specification says
+  local time, which is exact only while no step falls between two frames
+  of one flow.
 - While the time base derives the cycle, it crosses no boundary of the
   old grid. A frame that starts after the old grid's next boundary and is
   looked up before the derived cycle lands gets the old cycle with an

@@ -170,11 +170,9 @@ hash entry that names it, and the two kinds share bits 50:11.
      - ``FE_BURST``
      - RC: burst allowance in frames (0 acts as 1)
 
-The policer state of a flow is the word ``{valid, TAT}``, with the
-theoretical arrival time in ns in bits 47:0, and the start ``S`` of the
-flow's latest conforming frame in ns. The two are kept in separate RAMs
-and read and written together. The state is not visible through the
-table commands, and a flow table write does not change it.
+The policer state of a flow is described under Policing below. It is not
+visible through the table commands, and a flow table write does not
+change it.
 
 Table commands
 --------------
@@ -359,50 +357,126 @@ Policing
 --------
 
 An RC frame of a flow is policed on local time, ``t = TS >> 16`` in whole
-ns, with gap ``G`` and burst ``B``. The tolerance is ``tau = (max(B, 1) - 1)
-* G``. The flow's state ``{valid, S, TAT}`` holds the start ``S`` of its
-latest conforming frame and the time ``TAT`` from which its next frame
-conforms without using the burst.
+ns, with gap ``G`` and burst ``B``. The tolerance is ``tau = (max(B, 1) -
+1) * G``. Lookups of one port come in start order, but a frame from a 1G
+port can be looked up after a later-started frame of its flow from a 10G
+port. We therefore judge every frame in its place in start order among the
+flow's passed frames, and keep the two latest of them, as the interface
+specification's Policing section defines.
 
-* With the state not valid, the frame conforms and writes ``S = t``,
-  ``TAT = t + G`` and valid.
-* With ``t >= S``, the frame conforms when ``t + tau >= TAT`` and then
-  writes ``S = t`` and ``TAT = max(t, TAT) + G``.
-* With ``t < S``, the frame conforms when ``S - t >= G`` and leaves the
-  state as it is.
+The state of a flow is two words of the same layout, ``{S, valid, TAT}``,
+one in each of two RAMs.
 
-A frame that does not conform leaves the state alone, is dropped
-(``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
-``EEV_POLICED``. With ``G = 0`` every frame conforms.
+.. list-table:: Policer state word
+   :header-rows: 1
 
-Lookups of one port come in start order, but a frame from a 1G port can be
-looked up after a later-started frame of its flow from a 10G port, which
-the third case covers. For example, with ``G`` = 1,000 ns, a 10G frame
-that started at 5,000 ns and was looked up first sets ``S`` = 5,000, and a
-1G frame that started at 3,800 ns then conforms (1,200 ns before ``S``)
-where one that started at 4,600 ns is dropped.
-``test_policer_out_of_order`` (``make test-cls``) runs such pairs with
-gaps of 0 and 1,000 ns and bursts of 0 to 2, and
-``test_policer_wide_times`` runs them at times across bits 24 and 36.
+   * - bits
+     - field
+     - meaning
+   * - 47:0
+     - ``PS_TAT``
+     - TAT that the frame leaves, in ns
+   * - 48
+     - ``PS_VALID``
+     - latest word: the state is in use; previous word: ``S0`` is kept
+   * - 96:49
+     - ``PS_START``
+     - start of the frame, in ns
 
-In the pipeline both tests run side by side. The cycle after the read
-forms ``TAT - t`` in three parts and ``S - t`` in two, and each part
-above the lowest both with and without a borrow from below. The next cycle joins the parts, compares ``S - t``
-with ``G`` and ``TAT - t`` with ``tau``, and picks the case by the sign
-of ``t - S``. The write cycle writes the state back unless ``t < S``.
-``S`` has a RAM of its own, which only lookups and the sweep use,
-because one 97-bit RAM would double the load on the bank select of the
-read mux and slow down the ``TAT`` subtractions that follow it.
+The latest word holds the latest passed frame in start order, ``S1`` and
+``T1``. The previous word holds the one before it, ``S0`` and ``T0``,
+where ``T0`` is the TAT against which the frame at ``S1`` was judged. A
+frame is judged as follows.
+
+* With the latest word not valid, the frame passes and writes ``S1 = t``,
+  ``T1 = t + G`` and a previous word that is not valid.
+* With ``t >= S1``, the frame passes when ``t + tau >= T1``. It then moves
+  the latest word to the previous one and writes ``S1 = t`` and ``T1 =
+  max(t, T1) + G``.
+* With ``S0 <= t < S1``, or ``t < S1`` and no ``S0``, the frame passes when
+  ``t + tau >= T0`` and ``S1 + tau >= max(t, T0) + G``, where ``T0``
+  counts as ``t`` without ``S0``. It then writes ``S0 = t``, ``T0 =
+  max(t, T0) + G`` and ``T1 = max(S1, T0) + G`` with the new ``T0``, and
+  keeps ``S1``.
+* With ``t < S0``, the frame is dropped.
+
+With ``G = 0`` every frame passes, and one with ``t < S0`` leaves the
+state as it is. A frame that does not pass leaves the state alone, is
+dropped (``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
+``EEV_POLICED``.
+
+For example, with ``G`` = 10,000 ns and ``B`` = 2, a 10G frame that
+started at 1,050 ns passes first (``S1`` = 1,050, ``T1`` = 11,050), and a
+1G frame that started at 1,000 ns then passes as well. It is 50 ns before
+``S1``, and 1,050 + 10,000 >= 1,000 + 10,000, so the flow keeps ``S0`` =
+1,000, ``T0`` = 11,000 and ``T1`` = 21,000. With ``G`` = 100 ns and ``B``
+= 1, frames at 0 and 200 ns leave ``S0`` = 0, ``T0`` = 100, ``S1`` = 200
+and ``T1`` = 300, and a frame at 20 ns looked up after both is dropped,
+because 20 < ``T0``.
+
+Pipeline
+~~~~~~~~
+
+A lookup reads both words in the fourth cycle of its slot and writes both
+in the seventh, so the next slot, four cycles later, reads what this one
+wrote. The work is spread over the cycles between.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - work
+   * - 5 (read data)
+     - ``T1 - t``, ``T0 - t``, ``S1 - t``, ``T0 - S1`` and the sign of ``t -
+       S0``, each as a low part of 24 bits with its borrow and a high part
+       both without and with a borrow from below; the age ``now - T1``
+   * - 6
+     - joins the parts by their borrows, the cases ``t < S1`` and ``t <
+       S0``, whether ``t`` is before ``T0`` and ``S1 - t >= G``,
+       ``T0 + G - S1``, the tolerance product in two halves, and the six
+       candidate times ``t + G``, ``t + 2G``, ``T1 + G``, ``S1 + G``, ``T0 +
+       G`` and ``T0 + 2G``
+   * - 7 (write)
+     - sums the product halves, compares ``T1 - t`` or ``T0 - t`` and ``T0 +
+       G - S1`` with ``tau``, forms the verdict, picks the new words among
+       the candidates and writes both words
+   * - 8
+     - the verdict goes out with the response
+
+Comparing ``S1 + tau`` with ``t + G`` needs no product, because it holds
+for any burst above 1 and needs ``S1 - t >= G`` otherwise. Every policed
+lookup writes both words, the old ones when the state does not change, so
+that the verdict drives the write data but not the RAM enables. The gap is
+held in two registers in the sixth cycle, one for the product and one,
+loaded only by policed lookups, for the sums and compares. Synthesis
+merges registers that always hold the same value, and one register would
+load the product's input with all of them.
+
+The tests are ``test_policer_out_of_order``, ``test_policer_wide_times``,
+``test_policer_late_slow_frame``, ``test_policer_late_after_two``,
+``test_policer_late_leaves_latest_short``,
+``test_policer_late_before_previous``,
+``test_policer_late_without_previous``, ``test_policer_back_to_back`` and
+``test_policer_idle_flow_previous`` (``make test-cls``), with times across
+bits 24 and 36 and the second lookup of a pair in the next slot.
+
+Age clear
+~~~~~~~~~
 
 The state holds 48 bits of ns and compares them modulo ``2^48``: ``t``
 is before ``S`` when ``(t - S) mod 2^48`` is ``2^47`` or more. To keep
 that right for a flow that stays idle for days, the scrub steps through
-the flows (one flow per step) and clears a valid state whose ``TAT`` lies
-``2^46`` ns or more away from the local time of the current integration
-cycle's start (``tb_cycle_start - tb_grid_offset``). A cleared state is not
-valid, so the next frame of the flow is taken as the first. ``S`` is never
-after ``TAT`` and lies at most ``max(B, 1) * G`` (below ``2^40`` ns)
-before it, so the check of ``TAT`` keeps ``S`` in range as well.
+the flows (one flow per step) and clears a valid latest word whose ``T1``
+lies ``2^46`` ns or more away from the local time of the current
+integration cycle's start (``tb_cycle_start - tb_grid_offset``). The scrub
+reads and clears the latest word only. A cleared state is not valid, so
+the next frame of the flow is taken as the first and writes both words,
+and the previous word is not read before that. ``S1`` lies at most
+``tau + G`` (below ``2^40`` ns) before ``T1``. A frame is compared with
+``S0`` and ``T0`` only when it started before ``S1``, and they came from
+the latest word, which the scrub also checks, or from a late frame judged
+against it, so the check of ``T1`` keeps every field of a live state in
+range.
 
 Two scrub steps are at most 18 slots (72 cycles) apart under any load the
 ports can offer, so every flow's state is checked at least once every
@@ -429,10 +503,10 @@ read two cycles before, and no write mask is needed.
      - 256 by 348 each
    * - flow table, both banks
      - 2,048 by 112
-   * - policer state ``{valid, TAT}``
-     - 1,024 by 49
-   * - policer start ``S``
-     - 1,024 by 48
+   * - policer latest word ``{S1, valid, T1}``
+     - 1,024 by 97
+   * - policer previous word ``{S0, valid, T0}``
+     - 1,024 by 97
 
 The CAM (8 by 87 bits) is in flops.
 

@@ -15,8 +15,8 @@ frame table                    ``u_bufsys.u_bm.u_ftab.u_entries``           1RW 
 cell link table                ``u_bufsys.u_bm.u_links``                    1R1W  2,048 x 11       fakeregfile_128x64          16
 hash table, 2 banks            ``u_cls.u_hash.u_bank0``, ``u_bank1``        1RW   256 x 348        fakeram_256x128, 3 each     6
 flow configuration             ``u_cls.u_flow.u_config``                    1RW   2,048 x 112      fakeram7_2048x39            3
-policer state                  ``u_cls.u_flow.u_police``                    1RW   1,024 x 49       fakeram_256x64              4
-policer start                  ``u_cls.u_flow.u_police_start``              1RW   1,024 x 48       fakeram_256x64              4
+policer latest word            ``u_cls.u_flow.u_police_latest``             1RW   1,024 x 97       fakeram_256x128             4
+policer previous word          ``u_cls.u_flow.u_police_previous``           1RW   1,024 x 97       fakeram_256x128             4
 sequence state and hold slots  ``u_fwd.u_rfilt.u_fs_ram``                   1R1W  1,024 x 147      fakeregfile_128x64          24
 queue entries                  ``u_fwd.u_qm.u_entry_ram``                   1R1W  4,096 x 32       fakeregfile_128x64          32
 queue links                    ``u_fwd.u_qm.u_link_ram``                    1R1W  4,096 x 12       fakeregfile_128x64          32
@@ -34,8 +34,8 @@ error log                      ``u_regs.u_error_log.u_ram``                 1R1W
 total                                                                                                                          291
 =============================  ===========================================  ====  ===============  ==========================  ======
 
-By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 6
-fakeram_256x128 and 32 fakeram_256x64 (58 single-port macros), and 229
+By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 14
+fakeram_256x128 and 24 fakeram_256x64 (58 single-port macros), and 229
 fakeregfile_128x64 and 4 fakeregfile_64x64 (233 two-port macros). The
 stream counter banks hold a read copy of each region, so a counter read
 never waits for the stream's writes. The table was produced by ``python3
