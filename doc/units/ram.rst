@@ -41,7 +41,10 @@ stream counter banks hold a read copy of each region, so a counter read
 never waits for the stream's writes. The table was produced by ``python3
 dv/unit/ram/ram_map.py``, which elaborates the design in the macro build, counts the macros under every wrapper and
 checks each count against the mapping rule of the testbench's model. Rerun
-it whenever a RAM is added or resized.
+it whenever a RAM is added or resized. The two policer rows were written
+from the synthesis of ``als_cls`` (``make synth SYNTH_UNITS=als_cls``)
+instead, because the script now stops on the sized parameter value
+``12'd2048`` of another wrapper.
 
 Behaviour
 ---------
