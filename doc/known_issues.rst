@@ -205,12 +205,14 @@ Ports and FIFOs:
 
 Buffer system and lookup engine:
 
-- No assertion or cover point watches the two policer RAMs (latest and
-  previous word) or the out-of-order policing case, and no proof covers
-  policer values (``cls_progress`` proves the latency only). The
-  reference model polices on cluster time where the specification says
-  local time, which is exact only while no step falls between two frames
-  of one flow.
+- No cover point watches the two policer RAMs (latest and previous word)
+  or the late-frame cases, and no proof covers policer values
+  (``cls_progress`` proves the latency only). The assertions of
+  ``als_cls_police_checker`` check only when the two words are written
+  and that a new state is valid with ``S0`` not after ``S1``, not the
+  verdicts. The reference model polices on cluster time where the
+  specification says local time, which is exact only while no step falls
+  between two frames of one flow.
 - While the time base derives the cycle, it crosses no boundary of the
   old grid. A frame that starts after the old grid's next boundary and is
   looked up before the derived cycle lands gets the old cycle with an

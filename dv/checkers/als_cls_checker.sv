@@ -1,5 +1,6 @@
 // Assertions of the lookup engine: slot spacing, fixed latencies, the
-// request handshake and spacing, and the table command pulse.
+// request handshake and spacing, the table command pulse, and the
+// policer state writes.
 `include "als_checker_arm.svh"
 
 module als_cls_checker (
@@ -111,3 +112,74 @@ module als_cls_checker (
 endmodule
 
 bind als_cls als_cls_checker u_als_cls_checker (.*);
+
+// Policer state writes of the flow stage. Both words are written in the
+// seventh cycle of a policed lookup, the latest word alone by a scrub
+// clear, and S0 is never after S1 in a new state.
+module als_cls_police_checker (
+    clk,
+    rst_n,
+    sweep_en,
+    latest_en,
+    latest_we,
+    previous_en,
+    previous_we,
+    latest_write_data,
+    previous_write_data,
+    flow_police_s6,
+    flow_scrub_s6,
+    police_valid_s6,
+    police_update_s6
+);
+
+  `ALS_ARM(clk, rst_n)
+
+  `include "als_params.vh"
+  `include "als_frame.vh"
+  `include "als_if.vh"
+  `include "als_cls_tables.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic sweep_en;
+  input logic latest_en;
+  input logic latest_we;
+  input logic previous_en;
+  input logic previous_we;
+  input logic [PS_W-1:0] latest_write_data;
+  input logic [PS_W-1:0] previous_write_data;
+  input logic flow_police_s6;
+  input logic flow_scrub_s6;
+  input logic police_valid_s6;
+  input logic police_update_s6;
+
+  logic update;
+  logic [NS_W-1:0] start_distance;
+  assign update = flow_police_s6 && police_update_s6 && !sweep_en;
+  assign start_distance = latest_write_data[PS_START_LSB+:NS_W] -
+      previous_write_data[PS_START_LSB+:NS_W];
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n || !armed_rst_n);
+
+  // Write cycles
+  a_police_write_cycle :
+  assert property (latest_en && latest_we |-> sweep_en || flow_police_s6 || flow_scrub_s6);
+  a_police_words_together :
+  assert property (previous_en && previous_we && !sweep_en |->
+      latest_en && latest_we && flow_police_s6);
+  a_police_lookup_writes :
+  assert property (flow_police_s6 && !sweep_en |-> latest_en && latest_we && previous_en && previous_we);
+
+  // New state
+  a_police_latest_valid :
+  assert property (update |-> latest_write_data[PS_VALID_BIT]);
+  a_police_first_alone :
+  assert property (update && !police_valid_s6 |-> !previous_write_data[PS_VALID_BIT]);
+  a_police_previous_not_after :
+  assert property (update && previous_write_data[PS_VALID_BIT] |-> !start_distance[NS_W-1]);
+
+endmodule
+
+bind als_cls_flow als_cls_police_checker u_als_cls_police_checker (.*);
