@@ -45,6 +45,10 @@ module als_mac_rx_10g (
 
   reg     [      63:0] rxd_s1;
   reg     [       7:0] rxc_s1;
+  reg     [       7:0] mask_word;
+  reg     [       3:0] mask_upper;
+  reg     [       7:0] mask_word_s1;
+  reg     [       3:0] mask_upper_s1;
 
   reg     [       1:0] rx_state;
   reg     [ CRC_W-1:0] rx_crc;
@@ -67,9 +71,10 @@ module als_mac_rx_10g (
   reg                  first_control_found;
   reg                  first_control_terminate;
   wire    [       3:0] push_count;
-  reg     [       7:0] push_mask;
-  wire    [ CRC_W-1:0] crc_base;
+  wire    [ CRC_W-1:0] crc_word;
+  wire    [ CRC_W-1:0] crc_upper;
   wire    [ CRC_W-1:0] crc_next;
+  wire                 fcs_ok;
 
   wire                 start_missed;
   reg     [       7:0] lane_terminate;
@@ -83,14 +88,34 @@ module als_mac_rx_10g (
 
   integer              lane;
 
+  // CRC lane masks
+  // Each mask holds the lanes ahead of the first control character, of the
+  // whole word or of its upper half. We decode them at the pins and
+  // register them beside the word, because a decode after the view select
+  // put the control search in series with the eight masked CRC steps.
+  always @(*) begin
+    mask_word[0]  = ~xgmii_rxc[0];
+    mask_upper[0] = ~xgmii_rxc[4];
+    for (lane = 1; lane < 8; lane = lane + 1) begin
+      mask_word[lane] = mask_word[lane-1] & ~xgmii_rxc[lane];
+    end
+    for (lane = 1; lane < 4; lane = lane + 1) begin
+      mask_upper[lane] = mask_upper[lane-1] & ~xgmii_rxc[lane+4];
+    end
+  end
+
   // Input registers
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rxd_s1 <= {8{XGMII_IDLE}};
-      rxc_s1 <= 8'hFF;
+      rxd_s1        <= {8{XGMII_IDLE}};
+      rxc_s1        <= 8'hFF;
+      mask_word_s1  <= 8'h00;
+      mask_upper_s1 <= 4'h0;
     end else begin
-      rxd_s1 <= xgmii_rxd;
-      rxc_s1 <= xgmii_rxc;
+      rxd_s1        <= xgmii_rxd;
+      rxc_s1        <= xgmii_rxc;
+      mask_word_s1  <= mask_word;
+      mask_upper_s1 <= mask_upper;
     end
   end
 
@@ -121,12 +146,6 @@ module als_mac_rx_10g (
   end
 
   assign push_count = first_control_found ? first_control_lane : view_bytes;
-
-  always @(*) begin
-    for (lane = 0; lane < 8; lane = lane + 1) begin
-      push_mask[lane] = (lane < push_count);
-    end
-  end
 
   assign lane_end = rxc_s1 & {
     rxd_s1[63:56] == XGMII_TERMINATE || rxd_s1[63:56] == XGMII_IDLE,
@@ -175,16 +194,27 @@ module als_mac_rx_10g (
       {1'b0, start_lane0 & ~sfd_lane0_ok} +
       {1'b0, (rx_state == RX_IDLE) & ~start_lane0 & (start_missed | end_missed)};
 
-  assign crc_base = (rx_state == RX_PREAMBLE_LANE4) ? CRC_INIT : rx_crc;
-
+  // CRC of the whole word, and of a lane-4 delimiter word's upper half
   als_mac_crc #(
       .LANES(8)
-  ) u_crc (
-      .crc_in (crc_base),
-      .data   (view_data),
-      .mask   (push_mask),
-      .crc_out(crc_next)
+  ) u_crc_word (
+      .crc_in (rx_crc),
+      .data   (rxd_s1),
+      .mask   (mask_word_s1),
+      .crc_out(crc_word)
   );
+
+  als_mac_crc #(
+      .LANES(4)
+  ) u_crc_upper (
+      .crc_in (CRC_INIT),
+      .data   (rxd_s1[63:32]),
+      .mask   (mask_upper_s1),
+      .crc_out(crc_upper)
+  );
+
+  assign crc_next = (rx_state == RX_PREAMBLE_LANE4) ? crc_upper : crc_word;
+  assign fcs_ok = (rx_state == RX_PREAMBLE_LANE4) ? (crc_upper == CRC_RESIDUE) : (crc_word == CRC_RESIDUE);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -261,7 +291,7 @@ module als_mac_rx_10g (
       .push_count(push_count),
       .eof       (eof),
       .eof_symbol(eof_symbol),
-      .eof_fcs_ok(crc_next == CRC_RESIDUE),
+      .eof_fcs_ok(fcs_ok),
       .wr_valid  (wr_valid),
       .wr_ready  (wr_ready),
       .wr_data   (wr_data),
