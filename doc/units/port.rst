@@ -50,6 +50,14 @@ cycles later. In every beat, data byte ``k`` is frame byte ``8i + k``, and
 ``NB`` holds the number of valid bytes modulo 8 (0 means eight). Only the
 end beat of a frame may be partly filled.
 
+The transmit MAC must know whether a frame's end beat is already in the
+FIFO before it starts a short frame. The read side therefore copies the
+end mark of every entry into the port clock on each edge and counts a
+copy once the synchronized write pointer covers its entry. That pointer
+leaves its synchronizer at least one port cycle after the write, so the
+copy has settled by then, and the start decision reads no flop of the
+core domain.
+
 A 1G port moves a beat every 64 ns, ten times slower than a 10G port, so
 its FIFOs have half the entries and still ride out a core stall five
 times as long as the 10G FIFOs do (512 ns against 102 ns on receive).

@@ -89,6 +89,7 @@ module als_afifo #(
   reg                        rd_head_valid;
   reg     [       WIDTH-1:0] rd_head_data;
   wire    [   POINTER_W-1:0] rd_used;
+  reg     [       DEPTH-1:0] rd_storage_mark;
   reg     [       DEPTH-1:0] rd_entry_mark;
 
   integer                    bit_index;
@@ -237,11 +238,24 @@ module als_afifo #(
   assign rd_used = rd_write_pointer - rd_pointer;
   assign rd_level = {1'b0, rd_used} + {{ADDR_W + 1{1'b0}}, rd_head_valid};
 
+  // Mark copies
+  // We copy every entry's mark into the read clock on each edge, because a
+  // mark read straight from storage put write-clock flops in front of the
+  // reader's start decision. An entry counts from the read edge that brings
+  // its write pointer out of the synchronizer, at least one read period
+  // after the write, and its copy has settled by then. Copies of entries
+  // not yet covered may be caught mid-change and are masked.
+  always @(posedge rd_clk) begin
+    for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
+      rd_storage_mark[entry_index] <= fifo_storage[entry_index][MARK_BIT];
+    end
+  end
+
   // Mark bit seen in any beat the read side holds, so that a reader can
   // tell whether the end of a frame is already in the FIFO
   always @(*) begin
     for (entry_index = 0; entry_index < DEPTH; entry_index = entry_index + 1) begin
-      rd_entry_mark[entry_index] = fifo_storage[entry_index][MARK_BIT] &
+      rd_entry_mark[entry_index] = rd_storage_mark[entry_index] &
           ({1'b0, entry_index[ADDR_W-1:0] - rd_pointer[ADDR_W-1:0]} < rd_used);
     end
   end
