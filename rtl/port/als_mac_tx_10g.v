@@ -129,6 +129,8 @@ module als_mac_tx_10g #(
   wire                      start_lane4;
   wire                      start;
   wire                      start_on_time;
+  wire    [     TIME_W-1:0] start_time_lane0;
+  wire    [     TIME_W-1:0] start_time_lane4;
   wire    [     TIME_W-1:0] start_time;
   wire    [            3:0] last_bytes;
   reg     [            7:0] word_mask;
@@ -170,7 +172,12 @@ module als_mac_tx_10g #(
   assign start_lane4 = start_ready & ~start_lane0 & gate_fire_lane4;
   assign start = start_lane0 | start_lane4;
   assign start_on_time = gap_first & (start_lane4 == gap_lane4);
-  assign start_time = time_local + (start_lane4 ? START_LEAD_LANE4 : START_LEAD);
+
+  // Start time of either lane, summed ahead of the lane choice, which
+  // comes late out of the launch gate's compare
+  assign start_time_lane0 = time_local + START_LEAD;
+  assign start_time_lane4 = time_local + START_LEAD_LANE4;
+  assign start_time = start_lane4 ? start_time_lane4 : start_time_lane0;
 
   // Frame stage
   assign last_bytes = word_last ? {word_bytes == 3'd0, word_bytes} : 4'd8;
