@@ -114,11 +114,27 @@ module als_sched (
   // Lookahead position: cluster position plus the lead, in three stages
   wire [6:0] k_mask = (7'd1 << cfg_cluster_k) - 7'd1;
   wire [31:0] lookahead_offset_s0 = position_offset + {{(32 - SCH_LEAD_W) {1'b0}}, lead_ns};
-  wire [33:0] lookahead_wrapped_s0 = {2'b00, position_offset} + {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns} -
-      {2'b00, cfg_icycle_len};
+
+  // The offset plus the lead minus the cycle length is added in halves
+  // across two stages. The three operands are first reduced to a sum word
+  // and a carry word, whose free bit 0 takes the +1 of the subtraction, so
+  // the lower 17 bits are one add here and the upper 17 bits are added
+  // with and without the carry between the halves.
+  wire [33:0] lookahead_wrapped_offset_s0 = {2'b00, position_offset};
+  wire [33:0] lookahead_wrapped_lead_s0 = {{(34 - SCH_LEAD_W) {1'b0}}, lead_ns};
+  wire [33:0] lookahead_wrapped_length_s0 = ~{2'b00, cfg_icycle_len};
+  wire [33:0] lookahead_wrapped_sum_s0 = lookahead_wrapped_offset_s0 ^ lookahead_wrapped_lead_s0 ^
+      lookahead_wrapped_length_s0;
+  wire [32:0] lookahead_wrapped_majority_s0 =
+      (lookahead_wrapped_offset_s0[32:0] & lookahead_wrapped_lead_s0[32:0]) |
+      (lookahead_wrapped_offset_s0[32:0] & lookahead_wrapped_length_s0[32:0]) |
+      (lookahead_wrapped_lead_s0[32:0] & lookahead_wrapped_length_s0[32:0]);
+  wire [33:0] lookahead_wrapped_carry_s0 = {lookahead_wrapped_majority_s0, 1'b1};
 
   reg [31:0] lookahead_offset_s1;
-  reg [33:0] lookahead_wrapped_s1;
+  reg [17:0] lookahead_wrapped_low_s1;
+  reg [16:0] lookahead_wrapped_high_s1;
+  reg [16:0] lookahead_wrapped_high_plus_s1;
   reg [ICYCLE_W-1:0] lookahead_number_s1;
   reg [LW-1:0] lookahead_start_s1, lookahead_now_s1;
   reg [31:0] lookahead_next_low_s1;
@@ -127,15 +143,23 @@ module als_sched (
   reg [ICYCLE_W-1:0] lookahead_number_s2;
   reg [31:0] lookahead_offset_s2;
   reg [LW-1:0] lookahead_start_s2, lookahead_now_s2;
-  reg [ICYCLE_W-1:0] lookahead_cluster_cycle;
+  reg [2:0] lookahead_cluster_cycle3;
+  reg [ICYCLE_W-1:0] lookahead_cluster_next, lookahead_cluster_next2;
   reg [15:0] lookahead_base16;
-  reg [6:0] lookahead_index;
+  reg [ 6:0] lookahead_index;
   reg [31:0] lookahead_offset;
   reg [LW-1:0] lookahead_start, lookahead_previous, lookahead_next, lookahead_next2, lookahead_now;
   reg [16:0] lookahead_previous_low_s2, lookahead_next_low_s2, lookahead_next2_low_s2;
 
   // the sum minus the cycle length is not negative: the lookahead is in the next cycle
-  wire lookahead_wrap_s1 = lookahead_wrapped_s1 < {1'b1, 33'd0};
+  wire [16:0] lookahead_wrapped_upper_s1 = lookahead_wrapped_low_s1[17] ?
+      lookahead_wrapped_high_plus_s1 : lookahead_wrapped_high_s1;
+  wire lookahead_wrap_s1 = lookahead_wrapped_upper_s1 < {1'b1, 16'd0};
+
+  // The two cluster cycles after the lookahead's are registered beside it,
+  // so the switch candidate is a pick between them and no add follows the
+  // compare of the lists.
+  wire [ICYCLE_W-1:0] lookahead_cluster_s2 = lookahead_number_s2 >> cfg_cluster_k;
 
   // The cycle starts around the lookahead's are added in two stages, the
   // lower 16 bits here from the start about to be registered
@@ -143,40 +167,49 @@ module als_sched (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lookahead_offset_s1          <= 32'd0;
-      lookahead_wrapped_s1         <= 34'd0;
-      lookahead_number_s1          <= {ICYCLE_W{1'b0}};
-      lookahead_start_s1           <= {LW{1'b0}};
-      lookahead_now_s1             <= {LW{1'b0}};
-      lookahead_next_low_s1        <= 32'd0;
-      lookahead_next_carry_s1      <= 1'b0;
-      lookahead_start_high_plus_s1 <= {(LW - 32) {1'b0}};
-      lookahead_number_s2          <= {ICYCLE_W{1'b0}};
-      lookahead_offset_s2          <= 32'd0;
-      lookahead_start_s2           <= {LW{1'b0}};
-      lookahead_now_s2             <= {LW{1'b0}};
-      lookahead_previous_low_s2    <= 17'd0;
-      lookahead_next_low_s2        <= 17'd0;
-      lookahead_next2_low_s2       <= 17'd0;
-      lookahead_base16             <= 16'd0;
-      lookahead_cluster_cycle      <= {ICYCLE_W{1'b0}};
-      lookahead_index              <= 7'd0;
-      lookahead_offset             <= 32'd0;
-      lookahead_start              <= {LW{1'b0}};
-      lookahead_previous           <= {LW{1'b0}};
-      lookahead_next               <= {LW{1'b0}};
-      lookahead_next2              <= {LW{1'b0}};
-      lookahead_now                <= {LW{1'b0}};
+      lookahead_offset_s1            <= 32'd0;
+      lookahead_wrapped_low_s1       <= 18'd0;
+      lookahead_wrapped_high_s1      <= 17'd0;
+      lookahead_wrapped_high_plus_s1 <= 17'd0;
+      lookahead_number_s1            <= {ICYCLE_W{1'b0}};
+      lookahead_start_s1             <= {LW{1'b0}};
+      lookahead_now_s1               <= {LW{1'b0}};
+      lookahead_next_low_s1          <= 32'd0;
+      lookahead_next_carry_s1        <= 1'b0;
+      lookahead_start_high_plus_s1   <= {(LW - 32) {1'b0}};
+      lookahead_number_s2            <= {ICYCLE_W{1'b0}};
+      lookahead_offset_s2            <= 32'd0;
+      lookahead_start_s2             <= {LW{1'b0}};
+      lookahead_now_s2               <= {LW{1'b0}};
+      lookahead_previous_low_s2      <= 17'd0;
+      lookahead_next_low_s2          <= 17'd0;
+      lookahead_next2_low_s2         <= 17'd0;
+      lookahead_base16               <= 16'd0;
+      lookahead_cluster_cycle3       <= 3'd0;
+      lookahead_cluster_next         <= {ICYCLE_W{1'b0}};
+      lookahead_cluster_next2        <= {ICYCLE_W{1'b0}};
+      lookahead_index                <= 7'd0;
+      lookahead_offset               <= 32'd0;
+      lookahead_start                <= {LW{1'b0}};
+      lookahead_previous             <= {LW{1'b0}};
+      lookahead_next                 <= {LW{1'b0}};
+      lookahead_next2                <= {LW{1'b0}};
+      lookahead_now                  <= {LW{1'b0}};
     end else begin
       lookahead_offset_s1 <= lookahead_offset_s0;
-      lookahead_wrapped_s1 <= lookahead_wrapped_s0;
+      lookahead_wrapped_low_s1 <= {1'b0, lookahead_wrapped_sum_s0[16:0]} +
+          {1'b0, lookahead_wrapped_carry_s0[16:0]};
+      lookahead_wrapped_high_s1 <= lookahead_wrapped_sum_s0[33:17] + lookahead_wrapped_carry_s0[33:17];
+      lookahead_wrapped_high_plus_s1 <= lookahead_wrapped_sum_s0[33:17] +
+          lookahead_wrapped_carry_s0[33:17] + 17'd1;
       lookahead_number_s1 <= position_number;
       lookahead_start_s1 <= position_start;
       lookahead_now_s1 <= position_now;
       {lookahead_next_carry_s1, lookahead_next_low_s1} <= {1'b0, position_start[31:0]} + {1'b0, cfg_icycle_len};
       lookahead_start_high_plus_s1 <= position_start[LW-1:32] + 1'b1;
       lookahead_number_s2 <= lookahead_number_s1 + {{(ICYCLE_W - 1) {1'b0}}, lookahead_wrap_s1};
-      lookahead_offset_s2 <= lookahead_wrap_s1 ? lookahead_wrapped_s1[31:0] : lookahead_offset_s1;
+      lookahead_offset_s2 <= lookahead_wrap_s1 ?
+          {lookahead_wrapped_upper_s1[14:0], lookahead_wrapped_low_s1[16:0]} : lookahead_offset_s1;
       lookahead_start_s2  <= !lookahead_wrap_s1 ? lookahead_start_s1 :
           {lookahead_next_carry_s1 ? lookahead_start_high_plus_s1 : lookahead_start_s1[LW-1:32], lookahead_next_low_s1};
       lookahead_now_s2 <= lookahead_now_s1;
@@ -184,7 +217,9 @@ module als_sched (
       lookahead_next_low_s2 <= {1'b0, lookahead_start_low_s1} + {1'b0, cfg_icycle_len[15:0]};
       lookahead_next2_low_s2 <= {1'b0, lookahead_start_low_s1} + {1'b0, cfg_icycle_len[14:0], 1'b0};
       lookahead_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
-      lookahead_cluster_cycle <= lookahead_number_s2 >> cfg_cluster_k;
+      lookahead_cluster_cycle3 <= lookahead_cluster_s2[2:0];
+      lookahead_cluster_next <= lookahead_cluster_s2 + 1'b1;
+      lookahead_cluster_next2 <= lookahead_cluster_s2 + 2'd2;
       lookahead_index <= lookahead_number_s2[6:0] & k_mask;
       lookahead_offset <= lookahead_offset_s2;
       lookahead_start <= lookahead_start_s2;
@@ -242,9 +277,9 @@ module als_sched (
     end else begin
       jump_delay <= {jump_delay[SCH_JUMP_DELAY_CYCLES-2:0], tb_cycle_jump};
       jump_place <= jump_delay[SCH_JUMP_DELAY_CYCLES-1];
-      jump_switch_cluster_cycle <= lookahead_cluster_cycle + 1'b1;
+      jump_switch_cluster_cycle <= lookahead_cluster_next;
       if (jump_delay[SCH_JUMP_DELAY_CYCLES-1]) begin
-        jump_cluster_cycle3 <= lookahead_cluster_cycle[2:0];
+        jump_cluster_cycle3 <= lookahead_cluster_cycle3;
         jump_index          <= lookahead_index;
         jump_offset         <= lookahead_offset;
       end
@@ -264,7 +299,7 @@ module als_sched (
   reg [2:0] switch_cluster_cycle3;
   wire switch_decide = (switch_edge || switch_request_wait) && !schedule_switch_pending && !jump_busy &&
       !jump_place;
-  wire [ICYCLE_W-1:0] switch_candidate = lookahead_cluster_cycle + (committed_next ? 32'd2 : 32'd1);
+  wire [ICYCLE_W-1:0] switch_candidate = committed_next ? lookahead_cluster_next2 : lookahead_cluster_next;
   // The switch cycle is published only when the switch takes effect, so the
   // lookup engine gives a frame that arrives while a switch is pending the
   // bank that is still active
@@ -355,7 +390,7 @@ module als_sched (
       .visit_read_port         (slot_next),
       .lookahead_index         (lookahead_index),
       .lookahead_offset        (lookahead_offset),
-      .lookahead_cluster_cycle3(lookahead_cluster_cycle[2:0]),
+      .lookahead_cluster_cycle3(lookahead_cluster_cycle3),
       .lookahead_base16        (lookahead_base16),
       .lookahead_start         (lookahead_start),
       .lookahead_previous      (lookahead_previous),
