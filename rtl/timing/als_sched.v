@@ -186,8 +186,8 @@ module als_sched (
       lookahead_next2_low_s2         <= 17'd0;
       lookahead_base16               <= 16'd0;
       lookahead_cluster_cycle3       <= 3'd0;
-      lookahead_cluster_next         <= {ICYCLE_W{1'b0}};
-      lookahead_cluster_next2        <= {ICYCLE_W{1'b0}};
+      lookahead_cluster_next         <= {{(ICYCLE_W - 1) {1'b0}}, 1'b1};
+      lookahead_cluster_next2        <= {{(ICYCLE_W - 2) {1'b0}}, 2'd2};
       lookahead_index                <= 7'd0;
       lookahead_offset               <= 32'd0;
       lookahead_start                <= {LW{1'b0}};
