@@ -137,8 +137,8 @@ module als_sched (
   reg [16:0] lookahead_wrapped_high_plus_s1;
   reg [ICYCLE_W-1:0] lookahead_number_s1;
   reg [LW-1:0] lookahead_start_s1, lookahead_now_s1;
-  reg [31:0] lookahead_next_low_s1;
-  reg lookahead_next_carry_s1;
+  reg [16:0] lookahead_next_half_s1;
+  reg [16:0] lookahead_next_upper_s1, lookahead_next_upper_plus_s1;
   reg [LW-33:0] lookahead_start_high_plus_s1;
   reg [ICYCLE_W-1:0] lookahead_number_s2;
   reg [31:0] lookahead_offset_s2;
@@ -155,6 +155,14 @@ module als_sched (
   wire [16:0] lookahead_wrapped_upper_s1 = lookahead_wrapped_low_s1[17] ?
       lookahead_wrapped_high_plus_s1 : lookahead_wrapped_high_s1;
   wire lookahead_wrap_s1 = lookahead_wrapped_upper_s1 < {1'b1, 16'd0};
+
+  // The next cycle's start, low 32 bits and carry, from halves of 16 bits
+  wire [16:0] lookahead_next_upper_pick_s1 = lookahead_next_half_s1[16] ?
+      lookahead_next_upper_plus_s1 : lookahead_next_upper_s1;
+  wire [31:0] lookahead_next_low_s1 = {
+    lookahead_next_upper_pick_s1[15:0], lookahead_next_half_s1[15:0]
+  };
+  wire lookahead_next_carry_s1 = lookahead_next_upper_pick_s1[16];
 
   // The two cluster cycles after the lookahead's are registered beside it,
   // so the switch candidate is a pick between them and no add follows the
@@ -174,8 +182,9 @@ module als_sched (
       lookahead_number_s1            <= {ICYCLE_W{1'b0}};
       lookahead_start_s1             <= {LW{1'b0}};
       lookahead_now_s1               <= {LW{1'b0}};
-      lookahead_next_low_s1          <= 32'd0;
-      lookahead_next_carry_s1        <= 1'b0;
+      lookahead_next_half_s1         <= 17'd0;
+      lookahead_next_upper_s1        <= 17'd0;
+      lookahead_next_upper_plus_s1   <= 17'd0;
       lookahead_start_high_plus_s1   <= {(LW - 32) {1'b0}};
       lookahead_number_s2            <= {ICYCLE_W{1'b0}};
       lookahead_offset_s2            <= 32'd0;
@@ -205,7 +214,9 @@ module als_sched (
       lookahead_number_s1 <= position_number;
       lookahead_start_s1 <= position_start;
       lookahead_now_s1 <= position_now;
-      {lookahead_next_carry_s1, lookahead_next_low_s1} <= {1'b0, position_start[31:0]} + {1'b0, cfg_icycle_len};
+      lookahead_next_half_s1 <= {1'b0, position_start[15:0]} + {1'b0, cfg_icycle_len[15:0]};
+      lookahead_next_upper_s1 <= {1'b0, position_start[31:16]} + {1'b0, cfg_icycle_len[31:16]};
+      lookahead_next_upper_plus_s1 <= {1'b0, position_start[31:16]} + {1'b0, cfg_icycle_len[31:16]} + 17'd1;
       lookahead_start_high_plus_s1 <= position_start[LW-1:32] + 1'b1;
       lookahead_number_s2 <= lookahead_number_s1 + {{(ICYCLE_W - 1) {1'b0}}, lookahead_wrap_s1};
       lookahead_offset_s2 <= lookahead_wrap_s1 ?
