@@ -230,7 +230,7 @@ module als_sched (
       lookahead_base16 <= lookahead_number_s2[15:0] & ~{9'd0, k_mask};
       lookahead_cluster_cycle3 <= lookahead_cluster_s2[2:0];
       lookahead_cluster_next <= lookahead_cluster_s2 + 1'b1;
-      lookahead_cluster_next2 <= lookahead_cluster_s2 + 2'd2;
+      lookahead_cluster_next2 <= lookahead_cluster_s2 + {{(ICYCLE_W - 2) {1'b0}}, 2'd2};
       lookahead_index <= lookahead_number_s2[6:0] & k_mask;
       lookahead_offset <= lookahead_offset_s2;
       lookahead_start <= lookahead_start_s2;
