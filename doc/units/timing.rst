@@ -688,17 +688,27 @@ Synthesis
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The unit misses the tenth of the period kept
-in hand by 39.9 ps, on the schedule engine's pending switch cycle
-(``u_sched.switch_cycle_pending``), and by 37.9 ps on a step of the time
-base's divider (``u_tbase.derive_partial`` to ``derive_quotient``). Its
-layout meets both corners (synthesis page). The time base adds the offset steps in
-two stages split at bit 26, with the upper part in two pieces of 19 bits,
-so that no carry chain of a stage runs past about 40 bits, and the next
-cycle boundary in two halves of 16 bits. The schedule engine adds the
-length to the lookahead's previous, next and second-next cycle starts
-over two stages, the lower 16 bits one stage ahead of the rest. The flip-flop groups below were
-counted on an earlier run and were
-not counted again.
+in hand by 127.5 ps, on a step of the time base's divider
+(``u_tbase.derive_partial`` to ``derive_quotient``). A report of the
+same run's paths into the schedule engine shows every one of them
+keeping the tenth, the worst with 109.3 ps to spare (the input
+``cfg_cluster_k`` to ``u_sched.lookahead_cluster_next``). The layout on
+the synthesis page was made before the schedule engine's adds were split
+as described below, and was not made again.
+
+The time base adds the offset steps in two stages split at bit 26, with
+the upper part in two pieces of 19 bits, so that no carry chain of a
+stage runs past about 40 bits, and the next cycle boundary in two halves
+of 16 bits. The schedule engine splits its lookahead adds in the same
+way. It adds the length to the lookahead's previous, next and
+second-next cycle starts over two stages, the lower 16 bits one stage
+ahead of the rest. The lookahead's offset plus the lead minus the cycle
+length is reduced to a sum and a carry word and added in halves of 17
+bits, and the next cycle start in halves of 16 bits, in each case with
+the upper half formed with and without the carry and picked in the next
+stage. The two cluster cycles after the lookahead's are registered beside
+it, so a bank switch picks its boundary without an add. The flip-flop
+groups below were counted on an earlier run and were not counted again.
 
 The flip-flops are spread as follows (22,677 in all).
 
