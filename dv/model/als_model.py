@@ -277,6 +277,11 @@ def wrapped_diff(a, b):
     return d - TIME_WRAP if d >= TIME_WRAP // 2 else d
 
 
+def later_of(a, b):
+    """The later of two times kept modulo 2^48."""
+    return b if wrapped_diff(b, a) > 0 else a
+
+
 def in_mask(mask, port):
     return (mask >> port) & 1
 
@@ -642,7 +647,7 @@ class SwitchModel:
         self.guard_free = {p: 0.0 for p in range(P["ALL_PORTS"])}    # egress's F
         self.pick_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
         self.fifo_takes = {p: [] for p in range(P["ALL_PORTS"])}
-        self.policer = {}               # flow -> (S, TAT) in ns modulo TIME_WRAP
+        self.policer = {}               # flow -> (S0, T0, S1, T1) in ns modulo TIME_WRAP
         self.fs = {}
         self.held = Counter()           # (port, qtype) -> cells of queued copies
         self.events = []
@@ -903,23 +908,37 @@ class SwitchModel:
                 self.log_error("EEV_POLICED", rx.port, flow)
 
     def police(self, flow, t, gap, burst):
-        """Judge an RC frame that started at t (ns) against its flow's start
-        of the latest conforming frame S and its TAT; True when it conforms.
+        """Judge an RC frame that started at t (ns) in its start-order place
+        among the flow's two latest passed frames; True when it passes.
         Frames come in the order of their lookups, which across ports need
         not be their start order."""
         tau = (max(burst, 1) - 1) * gap
+        t %= TIME_WRAP
         state = self.policer.get(flow)
         if state is None:
-            self.policer[flow] = (t % TIME_WRAP, (t + gap) % TIME_WRAP)
+            self.policer[flow] = (None, None, t, (t + gap) % TIME_WRAP)
             return True
-        start, tat = state
-        if wrapped_diff(t, start) >= 0:
-            if wrapped_diff(t + tau, tat) < 0:
-                return False
-            later = tat if wrapped_diff(tat, t) > 0 else t
-            self.policer[flow] = (t % TIME_WRAP, (later + gap) % TIME_WRAP)
-            return True
-        return wrapped_diff(start, t) >= gap
+        s0, t0, s1, t1 = state
+
+        # at or after S1
+        if wrapped_diff(t, s1) >= 0:
+            passes = gap == 0 or wrapped_diff(t + tau, t1) >= 0
+            if passes:
+                self.policer[flow] = (s1, t1, t, (later_of(t, t1) + gap) % TIME_WRAP)
+            return passes
+
+        # between S0 and S1, or before S1 with no S0
+        if s0 is None or wrapped_diff(t, s0) >= 0:
+            base = t if s0 is None else t0
+            new_t0 = (later_of(t, base) + gap) % TIME_WRAP
+            passes = gap == 0 or (wrapped_diff(t + tau, base) >= 0
+                                  and wrapped_diff(s1 + tau, new_t0) >= 0)
+            if passes:
+                self.policer[flow] = (t, new_t0, s1, (later_of(s1, new_t0) + gap) % TIME_WRAP)
+            return passes
+
+        # before S0
+        return gap == 0
 
     # Commit
 

@@ -1,6 +1,7 @@
 """Self-tests of the reference model against the worked examples of the
 unit pages and a few end-to-end cases."""
 
+import random
 import sys
 from pathlib import Path
 
@@ -192,37 +193,114 @@ def test_police_gap_zero_takes_every_order():
             assert m.police(1, t, 0, burst)
 
 
-def test_police_out_of_order_further_apart_than_the_gap():
-    # 1G frame at 1,000 ns, 10G frame 150 ns later looked up first, G = 100
+def test_police_first_frame():
     m = am.SwitchModel()
-    assert m.police(1, 1150, 100, 1)
-    assert m.police(1, 1000, 100, 1)
-    assert m.policer[1] == (1150, 1250)
-    # the same pair in start order
-    m = am.SwitchModel()
-    assert m.police(1, 1000, 100, 1)
-    assert m.police(1, 1150, 100, 1)
+    assert m.police(1, 5_000, 300, 2)
+    assert m.policer[1] == (None, None, 5_000, 5_300)
 
 
-def test_police_out_of_order_closer_than_the_gap():
+def test_police_example_late_slow_frame_passes():
+    # G = 10,000, B = 2, idle for 40 us; the 10G frame at 1,050 is looked up
+    # before the 1G frame at 1,000
     m = am.SwitchModel()
-    assert m.police(1, 1150, 300, 2)
-    # S - t = 150 < G whatever the burst, and S and TAT stay
-    assert not m.police(1, 1000, 300, 2)
-    assert m.policer[1] == (1150, 1450)
-    assert m.police(1, 1200, 300, 2)
-    assert m.policer[1] == (1200, 1750)
+    assert m.police(1, 1_000 - 40_000, 10_000, 2)
+    assert m.police(1, 1_050, 10_000, 2)
+    assert m.policer[1][2:] == (1_050, 11_050)
+    assert m.police(1, 1_000, 10_000, 2)
+    assert m.policer[1] == (1_000, 11_000, 1_050, 21_000)
+
+
+def test_police_example_late_frame_before_t0():
+    # G = 100, B = 1: 20 + 0 < T0 = 100
+    m = am.SwitchModel()
+    assert m.police(1, 0, 100, 1) and m.police(1, 200, 100, 1)
+    assert m.policer[1] == (0, 100, 200, 300)
+    assert not m.police(1, 20, 100, 1)
+    assert m.policer[1] == (0, 100, 200, 300)
 
 
 def test_police_burst_in_start_order():
     # G = 1,000 and B = 3: tau = 2,000
     m = am.SwitchModel()
     assert [m.police(2, t, 1000, 3) for t in (0, 10, 20, 30)] == [True, True, True, False]
-    assert m.policer[2] == (20, 3000)
-    # an older frame within the gap of S is dropped and changes nothing
-    assert not m.police(2, 5, 1000, 3)
-    assert m.policer[2] == (20, 3000)
-    assert m.police(2, 3000, 1000, 3)
+    assert m.policer[2] == (10, 2000, 20, 3000)
+    assert m.police(2, 1000, 1000, 3)
+    assert m.policer[2] == (20, 3000, 1000, 4000)
+
+
+def test_police_late_frame_without_s0():
+    # S1 + tau >= t + G decides alone
+    m = am.SwitchModel()
+    assert m.police(1, 1150, 100, 1)
+    assert m.police(1, 1000, 100, 1)
+    assert m.policer[1] == (1000, 1100, 1150, 1250)
+    m = am.SwitchModel()
+    assert m.police(1, 1150, 100, 1)
+    assert not m.police(1, 1100, 100, 1)
+    assert m.policer[1] == (None, None, 1150, 1250)
+    # a burst of 2 lets the late frame in closer than the gap
+    m = am.SwitchModel()
+    assert m.police(1, 1150, 300, 2)
+    assert m.police(1, 1000, 300, 2)
+    assert m.policer[1] == (1000, 1300, 1150, 1600)
+
+
+def test_police_late_frame_would_leave_s1_short():
+    # G = 100, B = 2: 30 conforms after 0, but 80 would then be short of
+    # its gap, so the late frame is dropped and 80 keeps its place
+    m = am.SwitchModel()
+    assert m.police(1, 0, 100, 2) and m.police(1, 80, 100, 2)
+    assert m.policer[1] == (0, 100, 80, 200)
+    assert not m.police(1, 30, 100, 2)
+    assert m.policer[1] == (0, 100, 80, 200)
+    # in start order the third frame is the one dropped
+    m = am.SwitchModel()
+    assert [m.police(1, t, 100, 2) for t in (0, 30, 80)] == [True, True, False]
+
+
+def test_police_late_frame_before_s0():
+    # G = 100, B = 4: 20 would pass in start order, but the state before
+    # S0 = 50 is gone
+    m = am.SwitchModel()
+    assert m.police(1, 50, 100, 4) and m.police(1, 130, 100, 4)
+    assert m.policer[1] == (50, 150, 130, 250)
+    assert not m.police(1, 20, 100, 4)
+    assert m.policer[1] == (50, 150, 130, 250)
+    m = am.SwitchModel()
+    assert all(m.police(1, t, 100, 4) for t in (20, 50, 130))
+
+
+def test_police_late_frame_at_s0():
+    m = am.SwitchModel()
+    assert m.police(1, 0, 100, 2) and m.police(1, 150, 100, 2)
+    assert m.policer[1] == (0, 100, 150, 250)
+    assert m.police(1, 0, 100, 2)
+    assert m.policer[1] == (0, 200, 150, 300)
+
+
+def test_police_passed_frames_keep_gap_and_burst():
+    # Frames of two streams looked up up to 300 ns late: the passed ones,
+    # in start order, keep k x G - tau between frames k apart.
+    rng = random.Random(5)
+    for trial in range(300):
+        gap = rng.choice((50, 100, 250, 1000))
+        burst = rng.randrange(0, 5)
+        tau = (max(burst, 1) - 1) * gap
+        starts = sorted(rng.sample(range(0, 20 * gap), 40))
+        lookups = sorted(starts, key=lambda t: t + rng.choice((0, rng.randrange(300))))
+        m = am.SwitchModel()
+        passed = sorted(t for t in lookups if m.police(1, t, gap, burst))
+        for i, a in enumerate(passed):
+            for k, b in enumerate(passed[i + 1:], 1):
+                assert b - a >= k * gap - tau, (trial, gap, burst, a, b, k)
+        # in start order the rule is the TAT rule
+        m = am.SwitchModel()
+        tat = None
+        for t in starts:
+            conforms = tat is None or t + tau >= tat
+            if conforms:
+                tat = max(t, tat or t) + gap
+            assert m.police(2, t, gap, burst) == conforms
 
 
 def test_police_across_the_time_wrap():
@@ -231,23 +309,35 @@ def test_police_across_the_time_wrap():
     assert m.police(3, top, 100, 1)
     assert not m.police(3, top + 60, 100, 1)
     assert m.police(3, top + 100, 100, 1)
-    assert m.policer[3] == (50, 150)
+    assert m.policer[3] == (top, 50, 50, 150)
     assert not m.police(3, top + 20, 100, 1)
+    # a late frame before the wrap, with S1 after it
+    m = am.SwitchModel()
+    assert m.police(3, top, 100, 2) and m.police(3, top + 200, 100, 2)
+    assert m.police(3, top + 40, 100, 2)
+    assert m.policer[3] == (top + 40, 150, 150, 250)
 
 
-def rc_pair(gap, burst, offset):
-    """A 114-byte frame from port 0 and, offset ns after its start, a
-    60-byte frame of the same flow from port 8, both to the host."""
+def rc_frames(gap, burst, sends, until):
+    """Frames of flow 9 to the host and port 5; sends: (port, start, stored
+    length). Returns the model and the received frames in send order."""
     cfg = am.Config()
     cfg.hash.insert(am.HashEntry(DST, klass=P["CLASS_RC"], mask=(1 << am.HOST) | (1 << 5),
                                  flow=9))
     cfg.flows[0][9] = am.FlowEntry(gap=gap, burst=burst)
     m = am.SwitchModel(cfg)
-    slow = m.receive(0, frames.build(DST, SRC, payload=frames.filler(1, 114), length=114),
-                     10_000.0)
-    fast = m.receive(8, frames.build(DST, SRC, payload=frames.filler(2, 60), length=60),
-                     10_000.0 + offset)
-    m.run_until(30_000)
+    received = [m.receive(port, frames.build(DST, SRC, payload=frames.filler(n, length),
+                                             length=length), float(t))
+                for n, (port, t, length) in enumerate(sends)]
+    m.run_until(until)
+    return m, received
+
+
+def rc_pair(gap, burst, offset):
+    """A 114-byte frame from port 0 and, offset ns after its start, a
+    60-byte frame of the same flow from port 8."""
+    m, (slow, fast) = rc_frames(gap, burst, [(0, 10_000, 114), (8, 10_000 + offset, 60)],
+                                30_000)
     return m, slow, fast
 
 
@@ -260,10 +350,51 @@ def test_rc_pair_looked_up_out_of_start_order():
         assert len(m.out[am.HOST]) == 2 and len(m.out[5]) == 2
     m, slow, fast = rc_pair(100, 1, 150)
     assert m.counter("CEV_FLOW_POLICED", 9) == 0
+    m, slow, fast = rc_pair(300, 2, 150)
+    assert m.counter("CEV_FLOW_POLICED", 9) == 0
     m, slow, fast = rc_pair(300, 1, 150)
     assert m.counter("CEV_FLOW_POLICED", 9) == 1
     assert slow.lookup["drop"] == "policed" and fast.lookup["drop"] is None
     assert m.errors == [(P["EEV_POLICED"], 0, 9)]
+
+
+def test_rc_slow_frame_looked_up_after_fast_frames():
+    # 300-byte 1G frame, then a 60-byte 10G frame 0 to 100 ns later, every
+    # 40 us, with G = 10,000 and B = 2: all pass
+    sends = []
+    for n, offset in enumerate((0, 20, 40, 60, 80, 100)):
+        sends += [(0, 10_000 + 40_000 * n, 300), (8, 10_000 + 40_000 * n + offset, 60)]
+    m, received = rc_frames(10_000, 2, sends, 260_000)
+    assert all(fast.key_time < slow.key_time for slow, fast in zip(received[::2], received[1::2]))
+    assert m.counter("CEV_FLOW_POLICED", 9) == 0 and m.errors == []
+    assert len(m.out[am.HOST]) == 12
+    # A (10G), C (1,000 bytes, 1G) 20 ns later and D (10G) 200 ns after A,
+    # every 20 us, with G = 100 and B = 0 or 1: C is dropped every time
+    for burst in (0, 1):
+        sends = []
+        for n in range(6):
+            start = 10_000 + 20_000 * n
+            sends += [(8, start, 60), (0, start + 20, 1000), (8, start + 200, 60)]
+        m, received = rc_frames(100, burst, sends, 150_000)
+        assert all(d.key_time < c.key_time for c, d in zip(received[1::3], received[2::3]))
+        assert [rx.lookup["drop"] for rx in received] == [None, "policed", None] * 6
+        assert m.errors == [(P["EEV_POLICED"], 0, 9)] * 6
+        assert len(m.out[am.HOST]) == 12
+
+
+def test_rc_late_frame_dropped_in_its_place():
+    # G = 100, B = 2: 10G frames at 0 and 80, then the 1G frame at 30 would
+    # leave the one at 80 short of its gap
+    m, received = rc_frames(100, 2, [(8, 10_000, 60), (8, 10_080, 60), (0, 10_030, 60)],
+                            20_000)
+    assert [rx.lookup["drop"] for rx in received] == [None, None, "policed"]
+    assert m.policer[9] == (10_000, 10_100, 10_080, 10_200)
+    # G = 100, B = 4: 10G frames at 50 (port 8) and 130 (port 9) leave S0 = 50
+    # behind the 1G frame at 20
+    m, received = rc_frames(100, 4, [(8, 10_050, 60), (9, 10_130, 60), (0, 10_020, 60)],
+                            20_000)
+    assert [rx.lookup["drop"] for rx in received] == [None, None, "policed"]
+    assert m.policer[9] == (10_050, 10_150, 10_130, 10_250)
 
 
 def test_icycle_length_change_restarts_the_grid():
