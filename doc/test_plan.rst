@@ -157,6 +157,53 @@ claimed to pass until its test has been run.
        back, closer than the gap, still police the second.
      - dv/tests/test_top_police.py
        (rc_starts_further_apart_than_the_gap_conform)
+   * - police_late_slow_frame_passes
+     - An RC flow to the host with a minimum gap of 10,000 ns and a burst
+       of 2 gets one 10G frame and then six rounds 40 us apart. Each round
+       is a 300-byte frame from a 1G port and, 0 to 100 ns later in steps
+       of 20 ns, a 60-byte frame from port 8 or 9, which is looked up
+       first. Every frame reaches the host, FLOW_POLICED stays 0 and
+       nothing is logged. In this and the next three cases the planned
+       lookups from two ports lie at least 50 ns apart, because the model
+       orders lookups by the time the 24th byte is driven and cannot tell
+       which of two closer ones ends first.
+     - dv/tests/test_top_police.py
+       (rc_slow_frame_looked_up_after_a_fast_one_passes)
+   * - police_slow_frame_between_fast_frames
+     - Two flows with a gap of 100 ns, one with a burst of 0 and one with
+       a burst of 1. Every 20 us a 60-byte frame A starts on a 10G port, a
+       1,000-byte frame C on a 1G port 20 ns later and a 60-byte frame D on
+       the 10G port 200 ns after A, so D is looked up before C. C is
+       dropped in all six rounds of each flow, with FLOW_POLICED at 6 and a
+       POLICED entry naming C's port and flow each time, while A and D
+       reach the host.
+     - dv/tests/test_top_police.py
+       (rc_slow_frame_between_fast_frames_is_policed)
+   * - police_late_frame_shortens_next_gap
+     - A gap of 100 ns and a burst of 2. Port 8 sends 60-byte frames at 0
+       and 80 ns, and a 1G port a 60-byte frame at 20 to 60 ns that is
+       looked up last. The late frame conforms after the one at 0 but
+       would leave the one at 80 short of its gap, so it is dropped in all
+       six rounds. A second flow whose second 10G frame starts at 130 ns
+       passes all three frames.
+     - dv/tests/test_top_police.py
+       (rc_late_frame_that_would_shorten_the_next_gap_is_policed)
+   * - police_late_frame_before_s0
+     - A gap of 100 ns and a burst of 4. Frames at 50 ns from port 8 and
+       130 ns from port 9 pass and are looked up before a 60-byte 1G frame
+       that started at 20 ns. That frame lies before S0 and is dropped in
+       all six rounds, although in start order it would conform.
+     - dv/tests/test_top_police.py (rc_late_frame_before_s0_is_policed)
+   * - police_model_rule
+     - The model's policer on the specification's two worked examples,
+       each case of the rule, a frame at S0, the time wrap, and 300 random
+       sequences of frames looked up up to 300 ns late. In each sequence
+       the passed frames, in start order, start at least k x G - tau
+       apart when k frames apart, and frames looked up in start order
+       follow the TAT rule. The same model, fed the four cases above
+       through its receive path, looks the 10G frames up first and drops
+       the same frames.
+     - dv/model/test_model.py (test_police_*, test_rc_*)
    * - grid_after_length_change
      - ICYCLE_LEN goes from 10,000 to 16,000 ns in the middle of a cycle,
        then to 17,801 and 20,281 ns. From 64 core cycles after each write,

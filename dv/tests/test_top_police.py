@@ -1,6 +1,10 @@
-"""Policing of RC flows whose frames from a 1G and a 10G port are looked up
+"""Policing of RC flows whose frames from 1G and 10G ports are looked up
 out of their start order."""
 
+import itertools
+from collections import Counter
+
+from als_env import H
 from top_common import HOST, P, add_unicast, am, bring_up, cocotb, frames, settle, station
 
 SLOW_LEN = 114
@@ -94,5 +98,198 @@ async def rc_starts_further_apart_than_the_gap_conform(dut):
               "model's policed counts differ from the rule's 1 and 0")
     await env.check_counters([("CEV_FLOW_POLICED", 14), ("CEV_FLOW_POLICED", 15),
                               ("CEV_TX_OK", HOST), ("CEV_TX_OK", 5), ("CEV_TX_OK", 6)])
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+# Rounds of frames looked up out of start order
+#
+# The planned lookups of one flow from two ports lie at least 50 ns apart,
+# taking the time each frame's 24th byte is driven, because the model
+# cannot tell which of two closer lookups ends first.
+
+START_SLACK_NS = 12
+FRAME_NUMBERS = itertools.count()
+
+
+class Planned:
+    def __init__(self, flow, round_number, name, port, at, length, passes):
+        self.flow = flow
+        self.round = round_number
+        self.name = name
+        self.port = port
+        self.at = at
+        self.passes = passes
+        self.data = frames.build(station(0x300 + flow), station(0x20 + port),
+                                 payload=frames.filler(next(FRAME_NUMBERS), 60), length=length)
+        self.rec = None
+
+    def __repr__(self):
+        return f"flow {self.flow} round {self.round} frame {self.name} (port {self.port})"
+
+
+def plan_rounds(flow, shape, rounds, spacing, first=0):
+    """shape: (name, port, offset, stored length, passes) of every frame of
+    a round, or a function of the round number giving them."""
+    planned = []
+    for n in range(rounds):
+        frames_of_round = shape(n) if callable(shape) else shape
+        base = first + n * spacing
+        for name, port, offset, length, passes in frames_of_round:
+            planned.append(Planned(flow, n, name, port, base + offset, length, passes))
+    return planned
+
+
+async def send_planned(env, planned, start):
+    for item in sorted(planned, key=lambda item: item.at):
+        await env.wait_until(start + item.at)
+        item.rec = env.send(item.port, item.data)
+
+
+async def add_host_flow(env, flow, gap, burst):
+    await add_rc_flow(env, flow, station(0x300 + flow), 1 << HOST, gap=gap, burst=burst)
+
+
+def check_starts(env, planned, start):
+    late = [(item, item.rec["t_sof"] - start - item.at) for item in planned]
+    env.log.info("frames started %.1f to %.1f ns after their planned times",
+                 min(d for _, d in late), max(d for _, d in late))
+    for item, d in late:
+        env.check(0 <= d <= START_SLACK_NS,
+                  f"{item} started {d:.1f} ns after its planned time, outside 0 to "
+                  f"{START_SLACK_NS} ns")
+
+
+def check_host(env, planned):
+    want = Counter(item.data for item in planned if item.passes)
+    seen = Counter(s.data for s in env.seen[HOST])
+    missing = [item for item in planned if item.passes and seen[item.data] == 0]
+    extra = [item for item in planned if not item.passes and seen[item.data]]
+    env.check(seen == want, f"host got {sum(seen.values())} frames, {sum(want.values())} "
+                            f"expected; missing {missing}, policed ones delivered {extra}")
+
+
+async def read_error_log(env):
+    """Pops every entry: (code, port, flow)."""
+    entries = []
+    for _ in range(H["ELOG_DEPTH"] + 1):
+        info = await env.read("REG_ELOG_INFO")
+        if not (info >> H["ELOG_INFO_VALID_BIT"]) & 1:
+            break
+        entries.append(((info >> H["ELOG_INFO_CODE_LSB"]) & 0xF,
+                        (info >> H["ELOG_INFO_PORT_LSB"]) & 0xF,
+                        (info >> H["ELOG_INFO_FLOW_LSB"]) & 0x3FF))
+        await env.write("REG_ELOG_POP", 0)
+    overflow = await env.read("REG_ELOG_OVERFLOW")
+    env.check(overflow == 0, f"ELOG_OVERFLOW {overflow}")
+    return entries
+
+
+async def check_policing(env, planned):
+    """Policed counts, error log and host frames against the planned
+    outcome, and the same counts against the model."""
+    env.model.run_until(env.cluster_ns())
+    flows = sorted({item.flow for item in planned})
+    dropped = [item for item in planned if not item.passes]
+    for flow in flows:
+        want = sum(1 for item in dropped if item.flow == flow)
+        modelled = env.model.counter("CEV_FLOW_POLICED", flow)
+        count, _ = await env.read_counter(P["CEV_FLOW_POLICED"], flow, with_sum=False)
+        env.check(modelled == want, f"model FLOW_POLICED[{flow}] = {modelled}, expected {want}")
+        env.check(count == want, f"FLOW_POLICED[{flow}] = {count}, expected {want}")
+    dropped.sort(key=lambda item: item.rec["t_sof"])
+    want_log = [(P["EEV_POLICED"], item.port, item.flow) for item in dropped]
+    log = await read_error_log(env)
+    env.check(env.model.errors == want_log,
+              f"model error log {env.model.errors}, expected {want_log}")
+    env.check(log == want_log, f"error log {log}, expected {want_log}")
+    check_host(env, planned)
+    await env.check_counters([("CEV_FLOW_POLICED", f) for f in flows] + [("CEV_TX_OK", HOST)])
+
+
+@cocotb.test()
+async def rc_slow_frame_looked_up_after_a_fast_one_passes(dut):
+    env = await bring_up(dut, seed=63, budget=120_000)
+    flow = 21
+    await add_host_flow(env, flow, gap=10_000, burst=2)
+
+    # one frame, then 40 us idle before every round
+    def shape(n):
+        return [("A", n % 6, 0, 300, True), ("B", 8 + n % 2, 20 * n, 60, True)]
+    planned = plan_rounds(flow, [("E", 9, 0, 60, True)], 1, 0)
+    planned += plan_rounds(flow, shape, 6, 40_000, first=40_000)
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def rc_slow_frame_between_fast_frames_is_policed(dut):
+    env = await bring_up(dut, seed=64, budget=70_000)
+    # burst 0 and 1 both give tau = 0; D is looked up before C
+    flows = {22: (0, 8, 0), 23: (1, 9, 1)}
+    planned = []
+    for n, (flow, (slow, fast, burst)) in enumerate(flows.items()):
+        await add_host_flow(env, flow, gap=100, burst=burst)
+        shape = [("A", fast, 0, 60, True), ("C", slow, 20, 1000, False),
+                 ("D", fast, 200, 60, True)]
+        planned += plan_rounds(flow, shape, 6, 20_000, first=10_000 * n)
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def rc_late_frame_that_would_shorten_the_next_gap_is_policed(dut):
+    env = await bring_up(dut, seed=65, budget=70_000)
+    # G = 100 and B = 2. Flow 24: 10G frames at 0 and 80 pass, and the 1G
+    # frame at 20 to 60 would leave the one at 80 short of its gap. Flow 25:
+    # with the second 10G frame at 130 the same 1G frame fits.
+    await add_host_flow(env, 24, gap=100, burst=2)
+    await add_host_flow(env, 25, gap=100, burst=2)
+
+    def shape(second, passes):
+        return lambda n: [("A", 8, 0, 60, True), ("B", 8, second, 60, True),
+                          ("C", n % 4, 20 + 8 * n, 60, passes)]
+    planned = plan_rounds(24, shape(80, False), 6, 20_000)
+    planned += plan_rounds(25, shape(130, True), 6, 20_000, first=10_000)
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def rc_late_frame_before_s0_is_policed(dut):
+    env = await bring_up(dut, seed=66, budget=70_000)
+    # G = 100 and B = 4: the 10G frames at 50 (port 8) and 130 (port 9) are
+    # looked up first and leave S0 = 50, so the 1G frame at 20 is dropped,
+    # although it would conform in start order
+    flow = 26
+    await add_host_flow(env, flow, gap=100, burst=4)
+
+    def shape(n):
+        return [("C", n % 4, 20, 60, False), ("A", 8, 50, 60, True), ("B", 9, 130, 60, True)]
+    planned = plan_rounds(flow, shape, 6, 20_000)
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
     await env.check_all_counters(env.loose_slack())
     env.finish()
