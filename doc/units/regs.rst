@@ -495,7 +495,7 @@ has a bank of its own and only that bank holds its codes.
      - 48 and sum
    * - RX_DROP
      - port 0 to 9
-     - ``rx_drop_pulse[p]``
+     - ``rx_drop_pulse[p]``, ingress stream of that port
      - 48
    * - SYNC_REJECT
      - reason 0 to 11, 12 for lost log entries
@@ -517,6 +517,17 @@ has a bank of its own and only that bank holds its codes.
      - sender slot 0 to 16
      - synchronization stream 1
      - 48
+
+RX_DROP of a network port counts the frames that are dropped whole, and
+they come from two places. The port raises ``rx_drop_pulse[p]`` for a
+frame that its receive side drops at the start, for example while the
+receive FIFO is full or in the frames after a receive reset is released,
+and the pulse lane counts it. The ingress commit stage sends
+``CEV_RX_DROP`` on the port's ingress stream for a frame whose start lies
+before the oldest arrival cycle that the lookup engine tells, and the
+port's receive lane counts it. A read adds both. The host port has no
+RX_DROP counter, so an RX_DROP event from ingress stream 10 is out of
+range.
 
 An event with a code that its stream does not report, or with an index
 out of range, is not counted but adds one to CNT_LOST, and so does an
@@ -554,7 +565,7 @@ wide counters take one word each.
      - Words
      - Read copy
    * - RX_LO, RX_HI
-     - ingress streams 0 to 5 and 6 to 10, codes 0 to 7
+     - ingress streams 0 to 5 and 6 to 10, codes 0 to 7 and RX_DROP
      - 128 x 96
      - no
    * - TX_LO, TX_HI
@@ -592,9 +603,10 @@ wide counters take one word each.
      - yes
 
 A counter can be held in more than one bank (RX_NOCELL in both receive
-lanes, TX_OK in both transmit lanes, TX_LATE and TX_ABORT in the transmit
-lanes and the pulse lane, TT_MISS in the transmit lanes and COMMIT0,
-FLOW_MAXLEN in both MAXLEN lanes and COMMIT0). A read adds the banks. A
+lanes, RX_DROP in both receive lanes and the pulse lane, TX_OK in both
+transmit lanes, TX_LATE and TX_ABORT in the transmit lanes and the pulse
+lane, TT_MISS in the transmit lanes and COMMIT0, FLOW_MAXLEN in both
+MAXLEN lanes and COMMIT0). A read adds the banks. A
 write sets the first bank that holds the counter and clears the others.
 Each bank wraps on its own, so the counter is the sum of its banks modulo
 its width. The sum is formed in 48 bits, which is right for the wide
@@ -619,6 +631,18 @@ second absorbs two events that arrive closer than 8 cycles once. The two
 MAXLEN banks take ingress FLOW_MAXLEN events of their lane, so the
 FLOW_MAXLEN of all eleven ingress streams and of commit stream 0 in every
 cycle are all counted.
+
+The lanes serve a stream's events whatever their codes, so an ingress
+stream's RX_DROP events are covered by the same bound. An RX_DROP event
+and a drop pulse of one port in the same cycle go to different banks (the
+port's receive lane and the pulse lane), and both are counted.
+
+A receive lane word is the low three code bits times 16 plus the index.
+RX_DROP (code 22) would land on the row of RX_NOCELL, whose four classes
+use only words 96 to 99, so it fills that row from the top down instead.
+Port p takes word 111 - p (the index inverted), so port 9 takes word 102.
+The FIFO entry holds this word and the upper six index bits, which
+together still give the flow of a FLOW_MAXLEN event.
 
 The thirty pulses (``tx_late_pulse``, ``tx_abort_pulse``,
 ``rx_drop_pulse``) set 2-bit pending counts, and the pulse lane serves one
@@ -893,6 +917,18 @@ minimum frame time. Hot counters are read during the load, each read
 must have ended ``CNT_READ_BOUND`` cycles after its GO, and afterwards
 CNT_LOST must be zero and every counter must equal the test's own count
 of what it drove.
+
+``test_rx_drop_from_ingress`` sends RX_DROP on the ten network ingress
+streams, first one event a port and then for 2,400 cycles on every other
+turn of a load in which all eleven ingress streams report every 8 cycles
+in the same cycle, with RX_NOCELL and the other receive codes between.
+Each port's ``rx_drop_pulse`` comes at about its minimum frame time
+(every 24 cycles on ports 8 and 9, every 248 on the others), always in a
+cycle of its own ingress event. RX_DROP must equal the events plus the pulses,
+every other receive counter must match, and CNT_LOST must stay zero. A
+written RX_DROP of 2^48 - 1 with one event and one pulse in the same cycle
+must read 1, and an RX_DROP event from the host's stream must add one to
+CNT_LOST.
 
 ``test_host`` sends frames both ways with random back-pressure on both
 sides and long host stalls, short frames around 14 bytes, the runt, giant

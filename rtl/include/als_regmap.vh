@@ -166,7 +166,7 @@ localparam CNT_FIELD_HIGH = 2'd2;
 // is the sum of every bank that holds it.
 localparam CNT_BANKS = 12;
 localparam CNT_BANK_W = 4;
-localparam CBANK_RX_LO = 4'd0;  // ingress streams 0 to 5, codes 0 to 7
+localparam CBANK_RX_LO = 4'd0;  // ingress streams 0 to 5, codes 0 to 7 and RX_DROP
 localparam CBANK_RX_HI = 4'd1;  // ingress streams 6 to 10
 localparam CBANK_TX_LO = 4'd2;  // egress streams 0 to 5, codes 16 to 19
 localparam CBANK_TX_HI = 4'd3;  // egress streams 6 to 10
@@ -180,10 +180,13 @@ localparam CBANK_SYNC_FRAME = 4'd10;  // synchronization stream 0
 localparam CBANK_SYNC_STATE = 4'd11;  // synchronization stream 1
 localparam LANE_BANKS = 7;
 
-// Lane layouts: receive lanes hold codes 0 to 7, transmit lanes 16 to 19,
-// the pulse lane codes 18, 19 and 22, each at code bits * 16 + index. The
-// pulse lane and the small stream banks are sized past 4,096 bits so that
-// they map to one register-file macro, which is smaller than the flops.
+// Lane layouts: receive lanes hold codes 0 to 7 and RX_DROP, transmit
+// lanes 16 to 19, the pulse lane codes 18, 19 and 22, each at code bits *
+// 16 + index. RX_DROP shares the receive lane rows of RX_NOCELL, whose
+// classes take only words 0 to 3, and runs down from the top word
+// (cnt_rx_lane_word). The pulse lane and the small stream banks are sized
+// past 4,096 bits so that they map to one register-file macro, which is
+// smaller than the flops.
 localparam LANE_INDEX_W = 4;
 localparam PORT_BANK_DEPTH = 16;
 localparam RX_LANE_DEPTH = 128;
@@ -285,6 +288,26 @@ function cnt_index_valid;
   end
 endfunction
 
+// Receive lane codes and their words. Needs als_events.vh included first.
+function cnt_rx_lane_code;
+  input [4:0] code;
+  begin
+    cnt_rx_lane_code = (code <= CEV_RX_DISABLED) || (code == CEV_RX_DROP);
+  end
+endfunction
+
+function [RX_LANE_ADDR_W-1:0] cnt_rx_lane_word;
+  input [4:0] code;
+  input [LANE_INDEX_W-1:0] index;
+  begin
+    if (code == CEV_RX_DROP) begin
+      cnt_rx_lane_word = {CEV_RX_NOCELL[2:0], ~index};
+    end else begin
+      cnt_rx_lane_word = {code[2:0], index};
+    end
+  end
+endfunction
+
 // Place of a counter in a bank: held flag, field and word address. A
 // counter is held only at an index in its code's range. Needs als_events.vh
 // included first.
@@ -305,8 +328,8 @@ function [CNT_PLACE_ADDR_W+2:0] cnt_place;
     flow_word   = {{(CNT_PLACE_ADDR_W - FLOW_WORD_W) {1'b0}}, index[9:1]};
     case (bank)
       CBANK_RX_LO, CBANK_RX_HI: begin
-        place_held = (code <= CEV_RX_DISABLED);
-        place_addr[RX_LANE_ADDR_W-1:0] = {code[2:0], index[LANE_INDEX_W-1:0]};
+        place_held = cnt_rx_lane_code(code);
+        place_addr[RX_LANE_ADDR_W-1:0] = cnt_rx_lane_word(code, index[LANE_INDEX_W-1:0]);
       end
       CBANK_TX_LO, CBANK_TX_HI: begin
         place_held = (code >= CEV_TT_MISS) && (code <= CEV_TX_ABORT);

@@ -91,7 +91,9 @@ module als_regs_counter_lanes (
   output reg [PULSES-1:0] pulse_lost;
 
   // FIFO entries: receive {maxlen, index, code bits 2:0, value}, transmit
-  // {code bits 1:0, index, value}
+  // {code bits 1:0, index, value}. A receive entry takes its low index and
+  // code bits from the lane word, which differs from the event only for
+  // RX_DROP, so a FLOW_MAXLEN entry still holds its whole flow.
   localparam RX_ENTRY_W = 1 + CEV_INDEX_W + 3 + CEV_VALUE_W;
   localparam TX_ENTRY_W = TX_LANE_ADDR_W + CEV_VALUE_W;
 
@@ -123,9 +125,12 @@ module als_regs_counter_lanes (
       wire [CEV_W-1:0] event_data = counter_event_data[(CEV_INGRESS_FIRST+s)*CEV_W+:CEV_W];
       wire [CEV_CODE_W-1:0] event_code = event_data[CEV_CODE_LSB+:CEV_CODE_W];
       wire [CEV_INDEX_W-1:0] event_index = event_data[CEV_INDEX_LSB+:CEV_INDEX_W];
-      wire event_lane = (event_code <= CEV_RX_DISABLED) && cnt_index_valid(event_code, event_index);
+      wire event_lane = cnt_rx_lane_code(event_code) && cnt_index_valid(event_code, event_index);
       wire event_maxlen = (event_code == CEV_FLOW_MAXLEN);
       wire event_valid = counter_event_valid[CEV_INGRESS_FIRST+s] & counting;
+      wire [RX_LANE_ADDR_W-1:0] event_word = cnt_rx_lane_word(
+          event_code, event_index[LANE_INDEX_W-1:0]
+      );
       wire fifo_full;
       wire [RX_ENTRY_W-1:0] head = rx_head_data[s*RX_ENTRY_W+:RX_ENTRY_W];
       wire [CEV_INDEX_W-1:0] head_index = head[CEV_VALUE_W+3+:CEV_INDEX_W];
@@ -139,7 +144,11 @@ module als_regs_counter_lanes (
           .rst_n(rst_n),
           .push(event_valid & (event_lane | event_maxlen)),
           .push_data({
-            event_maxlen, event_index, event_code[2:0], event_data[CEV_VALUE_LSB+:CEV_VALUE_W]
+            event_maxlen,
+            event_index[CEV_INDEX_W-1:LANE_INDEX_W],
+            event_word[LANE_INDEX_W-1:0],
+            event_word[RX_LANE_ADDR_W-1:LANE_INDEX_W],
+            event_data[CEV_VALUE_LSB+:CEV_VALUE_W]
           }),
           .pop(rx_pop[s]),
           .head_valid(rx_head_valid[s]),

@@ -1117,6 +1117,86 @@ async def test_commit_stage_losses(dut):
     assert int(dut.irq.value)
 
 
+@cocotb.test(timeout_time=300, timeout_unit="us")
+async def test_rx_drop_from_ingress(dut):
+    """RX_DROP of a network port counts the ingress stream's RX_DROP events
+    (a frame too old for its arrival cycle) as well as the port's drop
+    pulses, also when both come in the same cycle and every ingress stream
+    reports at line rate. None of them is lost. RX_DROP has no host index,
+    so one from ingress stream 10 is lost and counted."""
+    tb = Tb(dut)
+    await tb.start()
+    await tb.wait_ready()
+    model = CounterModel()
+
+    # One event a port, alone
+    await send_events(dut, [(p, C["CEV_RX_DROP"], p, 1) for p in range(10)])
+    lost, _ = await tb.read(C["REG_CNT_LOST"])
+    counts = []
+    for p in range(10):
+        model.event(C["CEV_RX_DROP"], p, 1, True)
+        counts.append((await tb.counter(counter_number(C["CEV_RX_DROP"], p)))[0])
+    assert (lost, counts) == (0, [1] * 10), f"CNT_LOST {lost}, RX_DROP of ports 0 to 9 {counts}"
+
+    # Every ingress stream every 8 cycles in the same cycle, the network
+    # streams with RX_DROP on every other turn and RX_NOCELL or another
+    # receive code between, and each port's drop pulse at its minimum frame
+    # time, in a cycle of its own ingress event
+    for cycle in range(2400):
+        valid = data = pulses = 0
+        if cycle % 8 == 0:
+            turn = cycle // 8
+            for s in range(11):
+                if s < 10 and turn % 2 == 0:
+                    code, index, value = C["CEV_RX_DROP"], s, 1
+                elif turn % 4 == 1:
+                    code, index, value = C["CEV_RX_NOCELL"], (s + turn) % 4, 64 + s
+                else:
+                    code, index, value = random.choice(RX_CODES), s, random.randrange(60, 1533)
+                valid |= 1 << s
+                data |= cev(code, index, value) << (CEV_W * s)
+                model.event(code, index, value, True)
+            for p in range(10):
+                if cycle % (24 if p >= 8 else 248) == 0:
+                    pulses |= 1 << p
+                    model.event(C["CEV_RX_DROP"], p, 0, True)
+        dut.counter_event_valid.value = valid
+        dut.counter_event_data.value = data
+        dut.rx_drop_pulse.value = pulses
+        await RisingEdge(dut.clk)
+    dut.counter_event_valid.value = 0
+    dut.rx_drop_pulse.value = 0
+    await ClockCycles(dut.clk, 40)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0, "events lost at line rate"
+    numbers = set(model.count)
+    numbers.update(counter_number(C["CEV_RX_NOCELL"], c) for c in range(4))
+    for n in sorted(numbers):
+        count, total = await tb.counter(n)
+        exp_count, exp_sum = model.expect(n)
+        assert count == exp_count, f"counter {n:#x}: count {count}, expected {exp_count}"
+        if n // C["CNT_CODE_STRIDE"] != C["CEV_RX_DROP"]:
+            assert total == exp_sum, f"counter {n:#x}: sum {total}, expected {exp_sum}"
+
+    # A written RX_DROP wraps at 48 bits with an event and a pulse on top
+    n = counter_number(C["CEV_RX_DROP"], 4)
+    await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word((1 << 48) - 1))
+    dut.counter_event_valid.value = 1 << 4
+    dut.counter_event_data.value = cev(C["CEV_RX_DROP"], 4, 1) << (CEV_W * 4)
+    dut.rx_drop_pulse.value = 1 << 4
+    await RisingEdge(dut.clk)
+    dut.counter_event_valid.value = 0
+    dut.rx_drop_pulse.value = 0
+    await ClockCycles(dut.clk, 40)
+    assert (await tb.counter(n))[0] == 1
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
+
+    # The host has no RX_DROP counter
+    await send_events(dut, [(10, C["CEV_RX_DROP"], 10, 1)])
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 1
+    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], counter_number(C["CEV_RX_DROP"], 10))
+    assert result == C["TBL_ERROR"]
+
+
 COUNT_W = C["CNT_COUNT_W"]
 FLOW_COUNT_W = C["CNT_FLOW_COUNT_W"]
 SUM_LSB = C["CNT_RDATA_SUM_LSB"]
