@@ -193,9 +193,9 @@ the first that applies in this order.
      - port
 
 The lookup engine only logs window and policer drops. It sends a drop
-without a reason only for a frame whose start waited three integration
-cycles or more in its receive FIFO (see the lookup engine page), so any
-other ``CEV_RX_DROP`` from an ingress points to a fault. Lengths are stored lengths (wire length minus FCS).
+without a reason only for a frame that is old for its arrival cycle (see
+the lookup engine page), so any other ``CEV_RX_DROP`` from an ingress
+points to a fault. Lengths are stored lengths (wire length minus FCS).
 
 Buffer access
 -------------

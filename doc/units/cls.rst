@@ -256,9 +256,10 @@ response has ``LKR_DROP_BIT`` set with ``LKR_DROP_WHY`` none, so the
 ingress drops it whole and counts RX_DROP of its port. The engine sends no
 counter or error event for it (no lookup miss, window or policer event),
 does not police it, and it carries the cycle and bank of ``N - 3``. A frame
-can be old only after its start waited in its receive FIFO for three
-integration cycles, which happens only while its ingress has no spare
-cell.
+from a network port can be old only after its start waited in its receive
+FIFO for three integration cycles, which happens only while its ingress
+has no spare cell. A host frame takes its timestamp with its header beat,
+so it is also old when the host stalls that long before its 24th byte.
 
 The four inputs always describe one grid in one time line. After a step,
 a load or a length write the time base keeps the old grid's number,
