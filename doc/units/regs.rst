@@ -494,8 +494,8 @@ has a bank of its own and only that bank holds its codes.
        ``tx_abort_pulse[p]`` count TX_LATE and TX_ABORT of port p
      - 48 and sum
    * - RX_DROP
-     - port 0 to 9
-     - ``rx_drop_pulse[p]``, ingress stream of that port
+     - port 0 to 10
+     - ingress stream of that port; ``rx_drop_pulse[p]`` of ports 0 to 9
      - 48
    * - SYNC_REJECT
      - reason 0 to 11, 12 for lost log entries
@@ -518,16 +518,17 @@ has a bank of its own and only that bank holds its codes.
      - synchronization stream 1
      - 48
 
-RX_DROP of a network port counts the frames that are dropped whole, and
-they come from two places. The port raises ``rx_drop_pulse[p]`` for a
-frame that its receive side drops at the start, for example while the
-receive FIFO is full or in the frames after a receive reset is released,
-and the pulse lane counts it. The ingress commit stage sends
-``CEV_RX_DROP`` on the port's ingress stream for a frame whose start lies
-before the oldest arrival cycle that the lookup engine tells, and the
-port's receive lane counts it. A read adds both. The host port has no
-RX_DROP counter, so an RX_DROP event from ingress stream 10 is out of
-range.
+RX_DROP of a port counts the frames that are dropped whole, and on a
+network port they come from two places. The port raises
+``rx_drop_pulse[p]`` for a frame that its receive side drops at the
+start, for example while the receive FIFO is full or in the frames after
+a receive reset is released, and the pulse lane counts it. The ingress
+commit stage sends ``CEV_RX_DROP`` on the port's ingress stream for a
+frame whose start lies before the oldest arrival cycle that the lookup
+engine tells, and the port's receive lane counts it. A read adds both.
+The host port has no drop pulse, so RX_DROP[10] counts only the events of
+ingress stream 10, which come for a host frame that the host stalled for
+three integration cycles before its 24th byte.
 
 An event with a code that its stream does not report, or with an index
 out of range, is not counted but adds one to CNT_LOST, and so does an
@@ -640,9 +641,16 @@ port's receive lane and the pulse lane), and both are counted.
 A receive lane word is the low three code bits times 16 plus the index.
 RX_DROP (code 22) would land on the row of RX_NOCELL, whose four classes
 use only words 96 to 99, so it fills that row from the top down instead.
-Port p takes word 111 - p (the index inverted), so port 9 takes word 102.
-The FIFO entry holds this word and the upper six index bits, which
+Port p takes word 111 - p (the index inverted), so port 9 takes word 102
+and the host port word 101, and word 100 stays free between the two
+codes. The FIFO entry holds this word and the upper six index bits, which
 together still give the flow of a FLOW_MAXLEN event.
+
+In the pulse lane RX_DROP of port p sits at word 96 + p, as the other
+pulse codes do. Word 106 (RX_DROP[10]) gets no pulse, like the host
+port's TX_LATE and TX_ABORT words, and changes only by the counter clear
+and by a write of RX_DROP[10], which clears it. A read still visits it
+and adds zero.
 
 The thirty pulses (``tx_late_pulse``, ``tx_abort_pulse``,
 ``rx_drop_pulse``) set 2-bit pending counts, and the pulse lane serves one
@@ -918,17 +926,20 @@ must have ended ``CNT_READ_BOUND`` cycles after its GO, and afterwards
 CNT_LOST must be zero and every counter must equal the test's own count
 of what it drove.
 
-``test_rx_drop_from_ingress`` sends RX_DROP on the ten network ingress
+``test_rx_drop_from_ingress`` sends RX_DROP on all eleven ingress
 streams, first one event a port and then for 2,400 cycles on every other
 turn of a load in which all eleven ingress streams report every 8 cycles
 in the same cycle, with RX_NOCELL and the other receive codes between.
-Each port's ``rx_drop_pulse`` comes at about its minimum frame time
-(every 24 cycles on ports 8 and 9, every 248 on the others), always in a
-cycle of its own ingress event. RX_DROP must equal the events plus the pulses,
-every other receive counter must match, and CNT_LOST must stay zero. A
-written RX_DROP of 2^48 - 1 with one event and one pulse in the same cycle
-must read 1, and an RX_DROP event from the host's stream must add one to
-CNT_LOST.
+Each network port's ``rx_drop_pulse`` comes at about its minimum frame
+time (every 24 cycles on ports 8 and 9, every 248 on the others), always
+in a cycle of its own ingress event. RX_DROP must equal the events plus
+the pulses, every other receive counter must match, and CNT_LOST must
+stay zero. A written RX_DROP of 2^48 - 1 with one event and one pulse in
+the same cycle must read 1. RX_DROP[10] must read back a written
+0x9876543210FE and then 2^48 - 1, and two host events on top must make
+it read 1 with CNT_LOST still zero, while RX_DROP of every port,
+RX_NOCELL of every class and the receive codes of port 10 keep the test's
+own count.
 
 ``test_host`` sends frames both ways with random back-pressure on both
 sides and long host stalls, short frames around 14 bytes, the runt, giant

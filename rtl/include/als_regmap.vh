@@ -184,9 +184,11 @@ localparam LANE_BANKS = 7;
 // lanes 16 to 19, the pulse lane codes 18, 19 and 22, each at code bits *
 // 16 + index. RX_DROP shares the receive lane rows of RX_NOCELL, whose
 // classes take only words 0 to 3, and runs down from the top word
-// (cnt_rx_lane_word). The pulse lane and the small stream banks are sized
-// past 4,096 bits so that they map to one register-file macro, which is
-// smaller than the flops.
+// (cnt_rx_lane_word), so ports 0 to 10 take words 15 to 5 of that row.
+// The pulse lane word of RX_DROP[10] has no pulse and changes only by a
+// write. The pulse lane and the small stream banks are sized past 4,096
+// bits so that they map to one register-file macro, which is smaller than
+// the flops.
 localparam LANE_INDEX_W = 4;
 localparam PORT_BANK_DEPTH = 16;
 localparam RX_LANE_DEPTH = 128;
@@ -221,7 +223,6 @@ localparam CNT_PLACE_ADDR_W = 12;
 // ranges, so a number is checked against its code's range, not the bank.
 localparam CNT_PORT_INDEXES = 11;
 localparam CNT_CLASS_INDEXES = 4;
-localparam CNT_DROP_INDEXES = 10;
 localparam CNT_QUEUE_INDEXES = 44;
 localparam SYNC_REJECT_INDEXES = 13;
 localparam SYNC_STATE_INDEX_FIRST = 1;
@@ -270,14 +271,14 @@ function cnt_index_valid;
   begin
     case (code)
       CEV_RX_OK, CEV_RX_FCS, CEV_RX_SYMBOL, CEV_RX_RUNT, CEV_RX_GIANT, CEV_RX_ABORT,
-          CEV_RX_DISABLED, CEV_TT_MISS, CEV_TX_OK, CEV_TX_LATE, CEV_TX_ABORT, CEV_LOOKUP_MISS:
+          CEV_RX_DISABLED, CEV_TT_MISS, CEV_TX_OK, CEV_TX_LATE, CEV_TX_ABORT, CEV_LOOKUP_MISS,
+          CEV_RX_DROP:
       cnt_index_valid = (index < CNT_PORT_INDEXES);
       CEV_RX_NOCELL: cnt_index_valid = (index < CNT_CLASS_INDEXES);
       CEV_FLOW_MAXLEN, CEV_FLOW_ACCEPT, CEV_FLOW_DUP, CEV_FLOW_STALE, CEV_FLOW_WINDOW,
           CEV_FLOW_POLICED, CEV_FLOW_OVERDUE, CEV_FLOW_LATE:
       cnt_index_valid = 1'b1;
       CEV_QUEUE_FULL: cnt_index_valid = (index < CNT_QUEUE_INDEXES);
-      CEV_RX_DROP: cnt_index_valid = (index < CNT_DROP_INDEXES);
       CEV_SYNC_REJECT: cnt_index_valid = (index < SYNC_REJECT_INDEXES);
       CEV_SYNC_STATE:
       cnt_index_valid = (index >= SYNC_STATE_INDEX_FIRST) && (index <= SYNC_STATE_INDEX_LAST);

@@ -167,6 +167,11 @@ class CounterModel:
         if summed:
             self.sum[n] = self.sum.get(n, 0) + value
 
+    def write(self, n, count, total=0):
+        """A table write sets the counter and its sum"""
+        self.count[n] = count
+        self.sum[n] = total
+
     def expect(self, n):
         code = n // C["CNT_CODE_STRIDE"]
         mask = FLOW_COUNT_MASK if code in FLOW_CODES else COUNT_MASK
@@ -174,11 +179,10 @@ class CounterModel:
 
 
 # Index range of every counter code, from the counter table of the interface
-# specification: ports 0 to 10, classes 0 to 3, RX_DROP on the ten network
-# ports, queues 0 to 43, flows 0 to 1,023 and the synchronization indexes
-PORT_CODES = RX_CODES + TX_CODES + [C["CEV_LOOKUP_MISS"]]
+# specification: ports 0 to 10 (RX_DROP too), classes 0 to 3, queues 0 to
+# 43, flows 0 to 1,023 and the synchronization indexes
+PORT_CODES = RX_CODES + TX_CODES + [C["CEV_LOOKUP_MISS"], C["CEV_RX_DROP"]]
 INDEX_RANGES = {code: range(PORTS) for code in PORT_CODES}
 INDEX_RANGES.update({code: range(1024) for code in FLOW_CODES})
-INDEX_RANGES.update({C["CEV_RX_NOCELL"]: range(CLASSES), C["CEV_QUEUE_FULL"]: range(QUEUES),
-                     C["CEV_RX_DROP"]: range(10)})
+INDEX_RANGES.update({C["CEV_RX_NOCELL"]: range(CLASSES), C["CEV_QUEUE_FULL"]: range(QUEUES)})
 INDEX_RANGES.update(SYNC_INDEXES)

@@ -776,7 +776,8 @@ async def test_sync_events_and_irq(dut):
     dut.counter_event_valid.value = 0
     await ClockCycles(dut.clk, 10)
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == expect_lost
-    for code, indexes in list(SYNC_INDEXES.items()) + [(C["CEV_RX_DROP"], range(10))]:
+    drop = C["CEV_RX_DROP"]
+    for code, indexes in list(SYNC_INDEXES.items()) + [(drop, INDEX_RANGES[drop])]:
         for index in indexes:
             n = counter_number(code, index)
             got = await tb.counter(n)
@@ -1119,35 +1120,41 @@ async def test_commit_stage_losses(dut):
 
 @cocotb.test(timeout_time=300, timeout_unit="us")
 async def test_rx_drop_from_ingress(dut):
-    """RX_DROP of a network port counts the ingress stream's RX_DROP events
-    (a frame too old for its arrival cycle) as well as the port's drop
-    pulses, also when both come in the same cycle and every ingress stream
-    reports at line rate. None of them is lost. RX_DROP has no host index,
-    so one from ingress stream 10 is lost and counted."""
+    """RX_DROP of a port counts the ingress stream's RX_DROP events (a
+    frame too old for its arrival cycle) as well as the port's drop pulses,
+    also when both come in the same cycle and every ingress stream reports
+    at line rate. None of them is lost. The host port has RX_DROP[10],
+    which only its ingress stream counts."""
     tb = Tb(dut)
     await tb.start()
     await tb.wait_ready()
     model = CounterModel()
+    drop_ports = INDEX_RANGES[C["CEV_RX_DROP"]]
 
     # One event a port, alone
-    await send_events(dut, [(p, C["CEV_RX_DROP"], p, 1) for p in range(10)])
+    await send_events(dut, [(p, C["CEV_RX_DROP"], p, 1) for p in drop_ports])
     lost, _ = await tb.read(C["REG_CNT_LOST"])
-    counts = []
-    for p in range(10):
+    reads = []
+    expected = []
+    for p in drop_ports:
+        n = counter_number(C["CEV_RX_DROP"], p)
         model.event(C["CEV_RX_DROP"], p, 1, True)
-        counts.append((await tb.counter(counter_number(C["CEV_RX_DROP"], p)))[0])
-    assert (lost, counts) == (0, [1] * 10), f"CNT_LOST {lost}, RX_DROP of ports 0 to 9 {counts}"
+        result, rdata, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], n)
+        reads.append((result, rdata & ((1 << 48) - 1)))
+        expected.append((C["TBL_OK"], model.expect(n)[0]))
+    assert (lost, reads) == (0, expected), \
+        f"CNT_LOST {lost}, RX_DROP of ports 0 to 10 as (status, count) {reads}"
 
-    # Every ingress stream every 8 cycles in the same cycle, the network
-    # streams with RX_DROP on every other turn and RX_NOCELL or another
-    # receive code between, and each port's drop pulse at its minimum frame
-    # time, in a cycle of its own ingress event
+    # Every ingress stream every 8 cycles in the same cycle, with RX_DROP on
+    # every other turn and RX_NOCELL or another receive code between, and
+    # each network port's drop pulse at its minimum frame time, in a cycle
+    # of its own ingress event
     for cycle in range(2400):
         valid = data = pulses = 0
         if cycle % 8 == 0:
             turn = cycle // 8
             for s in range(11):
-                if s < 10 and turn % 2 == 0:
+                if turn % 2 == 0:
                     code, index, value = C["CEV_RX_DROP"], s, 1
                 elif turn % 4 == 1:
                     code, index, value = C["CEV_RX_NOCELL"], (s + turn) % 4, 64 + s
@@ -1180,21 +1187,39 @@ async def test_rx_drop_from_ingress(dut):
     # A written RX_DROP wraps at 48 bits with an event and a pulse on top
     n = counter_number(C["CEV_RX_DROP"], 4)
     await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], n, counter_word((1 << 48) - 1))
+    model.write(n, (1 << 48) - 1)
     dut.counter_event_valid.value = 1 << 4
     dut.counter_event_data.value = cev(C["CEV_RX_DROP"], 4, 1) << (CEV_W * 4)
     dut.rx_drop_pulse.value = 1 << 4
+    model.event(C["CEV_RX_DROP"], 4, 1, True)
+    model.event(C["CEV_RX_DROP"], 4, 0, True)
     await RisingEdge(dut.clk)
     dut.counter_event_valid.value = 0
     dut.rx_drop_pulse.value = 0
     await ClockCycles(dut.clk, 40)
-    assert (await tb.counter(n))[0] == 1
+    assert (await tb.counter(n))[0] == model.expect(n)[0]
     assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0
 
-    # The host has no RX_DROP counter
-    await send_events(dut, [(10, C["CEV_RX_DROP"], 10, 1)])
-    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 1
-    result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_READ"], counter_number(C["CEV_RX_DROP"], 10))
-    assert result == C["TBL_ERROR"]
+    # RX_DROP[10] reads back what was written, wraps with a host event on
+    # top, and its words touch no neighbour in the receive lanes
+    host = counter_number(C["CEV_RX_DROP"], 10)
+    for value in (0x9876_5432_10FE, (1 << 48) - 1):
+        result, _, _ = await tb.table(C["TBL_COUNTER"], C["TBL_OP_WRITE"], host, counter_word(value))
+        assert result == C["TBL_OK"], f"RX_DROP[10] write gave {result}"
+        model.write(host, value)
+        count = (await tb.counter(host))[0]
+        assert count == model.expect(host)[0], f"RX_DROP[10] read {count:#x} after writing {value:#x}"
+    await send_events(dut, [(10, C["CEV_RX_DROP"], 10, 1), (10, C["CEV_RX_DROP"], 10, 1)])
+    model.event(C["CEV_RX_DROP"], 10, 1, True)
+    model.event(C["CEV_RX_DROP"], 10, 1, True)
+    assert (await tb.read(C["REG_CNT_LOST"]))[0] == 0, "host RX_DROP event lost"
+    neighbours = [counter_number(C["CEV_RX_DROP"], p) for p in drop_ports]
+    neighbours += [counter_number(C["CEV_RX_NOCELL"], c) for c in range(4)]
+    neighbours += [counter_number(code, 10) for code in RX_CODES]
+    for n in neighbours:
+        count = (await tb.counter(n))[0]
+        expected = model.expect(n)[0]
+        assert count == expected, f"counter {n:#x}: count {count}, expected {expected}"
 
 
 COUNT_W = C["CNT_COUNT_W"]
@@ -1290,7 +1315,7 @@ async def test_counter_index_ranges(dut):
         top = 1 << max(4, (indexes.stop - 1).bit_length())
         bad += [(code, i) for i in range(indexes.stop, min(top, 1024))]
         bad += [(code, i) for i in (511, 1023) if i >= indexes.stop and (code, i) not in bad]
-    named = [(C["CEV_RX_OK"], 11), (C["CEV_TX_OK"], 15), (C["CEV_RX_DROP"], 10),
+    named = [(C["CEV_RX_OK"], 11), (C["CEV_TX_OK"], 15), (C["CEV_RX_DROP"], 11),
              (C["CEV_RX_NOCELL"], 4), (C["CEV_QUEUE_FULL"], 44)]
     assert all(pair in bad for pair in named)
     random.shuffle(bad)
