@@ -456,7 +456,7 @@ Resets and counter commands
    * - counter_commands_out_of_range_and_flow_wrap
      - COUNTER commands with op 2 to 7 on RX_ABORT[3] end with ERROR and
        leave its count. READ and WRITE of RX_OK[11], TX_OK[15],
-       RX_DROP[10], RX_NOCELL[4], QUEUE_FULL[44], TT_MISS[11], RX_OK[1023],
+       RX_DROP[11], RX_NOCELL[4], QUEUE_FULL[44], TT_MISS[11], RX_OK[1023],
        the synchronization counters just outside their indexes and code 28
        end with ERROR. FLOW_MAXLEN of an RC flow with a maximum length of
        64, written to 2^32 - 2, reads 1 after three 114-byte frames from

@@ -747,9 +747,7 @@ class SwitchModel:
         class and queue counter, the flow counters of the given flows, and
         any other counter the model has counted."""
         names = {v: k for k, v in EVENTS.items() if k.startswith("CEV_") and k != "CEV_CODES"}
-        # RX_DROP has no host index
-        keys = [(c, i) for c in PORT_CODES
-                for i in range(P["NET_PORTS"] if c == "CEV_RX_DROP" else P["ALL_PORTS"])]
+        keys = [(c, i) for c in PORT_CODES for i in range(P["ALL_PORTS"])]
         keys += [(c, i) for c in CLASS_CODES for i in range(4)]
         keys += [(c, i) for c in QUEUE_CODES for i in range(P["ALL_PORTS"] * P["QTYPES"])]
         keys += [(c, f) for c in FLOW_CODES for f in sorted(set(flows))]

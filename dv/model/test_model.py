@@ -469,10 +469,9 @@ def test_short_host_frame_padded_on_network_ports():
 def test_counter_keys_cover_every_port_queue_and_flow():
     m = am.SwitchModel()
     keys = m.counter_keys(flows=[7])
-    assert ("CEV_RX_DROP", am.HOST - 1) in keys and ("CEV_QUEUE_FULL", 43) in keys
-    assert ("CEV_RX_DROP", am.HOST) not in keys
+    assert ("CEV_RX_DROP", am.HOST) in keys and ("CEV_QUEUE_FULL", 43) in keys
     assert ("CEV_FLOW_LATE", 7) in keys and ("CEV_RX_NOCELL", 3) in keys
-    assert len(keys) == len(set(keys)) == 13 * 11 - 1 + 4 + 44 + 8
+    assert len(keys) == len(set(keys)) == 13 * 11 + 4 + 44 + 8
 
 
 def test_wire_time_with_the_average_gap():

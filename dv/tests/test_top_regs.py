@@ -411,9 +411,9 @@ def counter_number(code, index):
 
 
 # Counter numbers outside the counter table's index ranges: ports 0 to 10,
-# RX_DROP 0 to 9, classes 0 to 3, queues 0 to 43, the synchronization
-# indexes, and a code the table does not list.
-OUT_OF_RANGE = [("CEV_RX_OK", 11), ("CEV_TX_OK", 15), ("CEV_RX_DROP", 10),
+# classes 0 to 3, queues 0 to 43, the synchronization indexes, and a code
+# the table does not list.
+OUT_OF_RANGE = [("CEV_RX_OK", 11), ("CEV_TX_OK", 15), ("CEV_RX_DROP", 11),
                 ("CEV_RX_NOCELL", 4), ("CEV_QUEUE_FULL", 44), ("CEV_TT_MISS", 11),
                 ("CEV_RX_OK", 1023), ("CEV_SYNC_REJECT", 13), ("CEV_SYNC_STATE", 0),
                 ("CEV_SYNC_STATE", 7), ("CEV_SYNC_CLIQUE", 2), ("CEV_SYNC_WINDOW", 17),

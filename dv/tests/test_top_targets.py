@@ -428,10 +428,8 @@ async def buffer_calendar_at_line_rate(dut):
         want = host_sent if p == HOST else counts[p]
         modelled = env.model.counter("CEV_RX_OK", p)
         env.check(modelled == want, f"model RX_OK[{p}] = {modelled}, {want} frames sent")
-    # RX_DROP has no host index
     keys = [(code, p) for p in range(P["ALL_PORTS"])
-            for code in ("CEV_RX_OK", "CEV_RX_ABORT", "CEV_RX_DROP", "CEV_TX_OK")
-            if code != "CEV_RX_DROP" or p < P["NET_PORTS"]]
+            for code in ("CEV_RX_OK", "CEV_RX_ABORT", "CEV_RX_DROP", "CEV_TX_OK")]
     keys += [("CEV_RX_NOCELL", c) for c in range(4)]
     await env.check_counters(keys)
 
