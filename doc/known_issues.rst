@@ -224,24 +224,18 @@ Buffer system and lookup engine:
   top-level test grants either operation while a derivation runs, so that
   case is shown by reading only.
 
-- A frame whose start waited three integration cycles or more in its
-  receive FIFO is dropped and counted RX_DROP by the arrival cycle rule.
-  Only unit tests make such a frame: the lookup engine's
-  ``test_arrival_oldest_start`` judges it old, the ingress's
-  ``test_drop_without_reason_counted`` sends its RX_DROP event and the
-  register block's ``test_rx_drop_from_ingress`` counts that event. No
-  top-level test holds a frame that long. From the pins that needs an
-  ingress without a spare cell for three integration cycles, which by the
-  buffer system page's rules happens only after a reserve is raised while
-  the buffer is full; not tried.
-- A host frame takes its timestamp when its header beat is taken, and the
-  host may stall in mid-frame for as long as no frame of the
-  synchronization unit waits. A host frame that stalls for three
-  integration cycles before its 24th byte is therefore judged old and
-  dropped (found by reading the RTL, not run). RX_DROP has no host index,
-  so the ingress's RX_DROP event for it is out of range and adds one to
-  CNT_LOST, and no counter of the frame's port moves. The interface
-  specification gives no counter for this case.
+- A frame that is old for its arrival cycle is dropped and counted
+  RX_DROP of its port. Only unit tests make such a frame: the lookup
+  engine's ``test_arrival_oldest_start`` judges it old, the ingress's
+  ``test_drop_without_reason_counted`` sends its RX_DROP event (ports 3
+  and 8 and the host) and the register block's
+  ``test_rx_drop_from_ingress`` counts that event on all eleven ports. No
+  top-level test holds a network frame three integration cycles in its
+  receive FIFO, or stalls a host frame that long before its 24th byte.
+  From the pins the first needs an ingress without a spare cell for three
+  integration cycles, which by the buffer system page's rules happens
+  only after a reserve is raised while the buffer is full. Neither was
+  tried.
 - The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
   within 73,728 cycles) rest on each port asking again no sooner than ten
   cycles after its grant. The lookup engine does not enforce this; its
@@ -549,7 +543,8 @@ Register block and host:
   does not touch. Three forms of the receive lanes' FIFO entry that count
   alike gave -113.8 ps (``s_axil_awaddr`` to TBL_DATA, 23 cells), -0.3 ps
   (the RX_LO bank's sum add) and +232.7 ps beyond the tenth of the
-  period. The form in the RTL gave +232.7 ps when it was chosen.
+  period. The RTL as it stands gives +142.7 ps, on the COMMIT1 bank's
+  count add, with the form that gave +232.7 ps.
 - The PCF receive-time FIFO assumes every admitted host PCF copy reaches
   the host port, and a time must be pushed three cycles before its frame's
   header beat; checked by assertions in simulation only.
