@@ -50,14 +50,17 @@ it. So after every change of ``cfg_icycle_len`` (as registered by
 ``als_timing``) and every applied step, the time base derives the cycle
 from cluster time again:
 
-#. It stops boundary crossings and waits five core cycles, until the step
+#. One core cycle after the step's compare (from a register, for timing),
+   it stops boundary crossings and waits five core cycles, until the step
    is in ``tb_cluster``.
 #. It takes a snapshot ``T`` of cluster time in whole ns and divides it by
    the length with a non-restoring divider, one quotient bit per core
    cycle (``TB_DERIVE_QUOTIENT_W``, 36 bits, because the length is at
    least 2^12 ns). A negative partial remainder is corrected once at the
    end, and the start ``T`` minus the remainder is subtracted in two
-   cycles of 24 bits each, so every step is one adder.
+   cycles of 24 bits each, so every step is one adder. Each quotient bit
+   is the sign of the registered partial remainder, taken a cycle after
+   its step.
 #. It loads ``n = T // cfg_icycle_len`` into ``tb_cycle_num`` and
    ``T - T % cfg_icycle_len`` into ``tb_cycle_start`` through the same
    registers as a time line load. ``tb_cycle_pulse`` is raised only when
@@ -65,7 +68,7 @@ from cluster time again:
 #. Crossings resume ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles later and
    take the boundary that cluster time may have passed meanwhile.
 
-The derived cycle is on ``tb_cycle_num`` 43 core cycles after the first
+The derived cycle is on ``tb_cycle_num`` 44 core cycles after the first
 cycle in which ``tb_cluster`` shows the step, or 48 core cycles after a
 new ``cfg_icycle_len`` reaches the input of ``als_timing``. A boundary
 that cluster time passed meanwhile is crossed five core cycles after
@@ -134,7 +137,7 @@ lands.
 For example, with 4,096 ns cycles, an offset of 0 and cycle 400 in force,
 a step of -40 cycles and 300 ns applied at the correction point leaves
 ``tb_cycle_num`` at 400, ``tb_cycle_start`` at 1,638,400 ns and
-``tb_grid_offset`` at 0 until the derived cycle lands, 43 core cycles
+``tb_grid_offset`` at 0 until the derived cycle lands, 44 core cycles
 after ``tb_offset`` shows the step, so the local start of the current
 cycle stays 1,638,400 ns. Cluster time is then 1,748 ns into cycle 360,
 the three outputs move together to 360, 1,474,560 ns and -164,140 ns, and
@@ -378,7 +381,7 @@ The first event after a jump is therefore the first entry whose launch
 lies after the kept position. After a backward jump the launches of the
 repeated span are issued again, because the rule gives them again.
 Launches whose trigger point lay between the step and the keeping are not
-issued (the derivation lands 43 core cycles after the step reaches
+issued (the derivation lands 44 core cycles after the step reaches
 ``tb_cluster``). Large jumps are made with TT disabled, so those launches
 are not owed. Passing over takes 12 core cycles per entry, for example
 360 core cycles for a list with 30 entries before the kept position, and
@@ -687,14 +690,10 @@ Synthesis
 ---------
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
-corner, synthesis alone). The unit misses the tenth of the period kept
-in hand by 127.5 ps, on a step of the time base's divider
-(``u_tbase.derive_partial`` to ``derive_quotient``). A report of the
-same run's paths into the schedule engine shows every one of them
-keeping the tenth, the worst with 109.3 ps to spare (the input
-``cfg_cluster_k`` to ``u_sched.lookahead_cluster_next``). The layout on
-the synthesis page was made before the schedule engine's adds were split
-as described below, and was not made again.
+corner, synthesis alone). The unit keeps the tenth of the period with
+42.2 ps to spare, on the time base's next cycle start
+(``cfg_icycle_len_q`` to ``u_tbase.cycle_next_carry``). The divider's
+step keeps 96.4 ps.
 
 The time base adds the offset steps in two stages split at bit 26, with
 the upper part in two pieces of 19 bits, so that no carry chain of a

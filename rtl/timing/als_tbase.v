@@ -476,7 +476,19 @@ module als_tbase (
   reg [31:0] derive_length;
   reg [TB_DERIVE_QUOTIENT_W-1:0] derive_dividend;
   wire derive_length_ok = |cfg_icycle_len[31:12];
-  assign derive_trigger = derive_length_ok && (apply_now || cfg_icycle_len != derive_length);
+  // An applied step starts the derivation a cycle later, from a register,
+  // because the step compare ahead of the state logic missed the clock
+  reg derive_step;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derive_step <= 1'b0;
+    end else begin
+      derive_step <= apply_now;
+    end
+  end
+
+  assign derive_trigger = derive_length_ok && (derive_step || cfg_icycle_len != derive_length);
 
   // Non-restoring division: a negative partial remainder is not restored
   // but gets the length added in the next step. Both the sum and the
@@ -497,6 +509,22 @@ module als_tbase (
   // the fixed remainder is below the length, so its top bits are zero
   wire [TB_DERIVE_PARTIAL_W-33:0] unused_derive_fixed = derive_fixed[TB_DERIVE_PARTIAL_W-1:32];
 
+  // Each quotient bit is the sign of the partial remainder a step later,
+  // taken from the register, so the adder's sign drives no quotient logic
+  reg derive_quotient_take;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      derive_quotient_take <= 1'b0;
+      derive_quotient <= {ICYCLE_W{1'b0}};
+    end else begin
+      derive_quotient_take <= derive_state == TB_DERIVE_DIVIDE;
+      if (derive_quotient_take) begin
+        derive_quotient <= {derive_quotient[ICYCLE_W-2:0], !derive_negative};
+      end
+    end
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       derive_state     <= TB_DERIVE_IDLE;
@@ -509,7 +537,6 @@ module als_tbase (
       derive_dividend  <= {TB_DERIVE_QUOTIENT_W{1'b0}};
       derive_remainder <= 32'd0;
       derive_partial   <= {TB_DERIVE_PARTIAL_W{1'b0}};
-      derive_quotient  <= {ICYCLE_W{1'b0}};
       derive_start_low <= {(TB_DERIVE_SPLIT_W + 1) {1'b0}};
     end else begin
       case (derive_state)
@@ -531,7 +558,6 @@ module als_tbase (
           derive_count <= derive_count - 1'b1;
           derive_dividend <= {derive_dividend[TB_DERIVE_QUOTIENT_W-2:0], 1'b0};
           derive_partial <= derive_next;
-          derive_quotient <= {derive_quotient[ICYCLE_W-2:0], !derive_next[TB_DERIVE_PARTIAL_W-1]};
           if (derive_count == {TB_DERIVE_COUNT_W{1'b0}}) begin
             derive_state <= TB_DERIVE_FIX;
           end
