@@ -82,6 +82,16 @@ ADMITS_KEPT_NS = 200_000.0
 # commit stage, because the model only estimates both times
 TT_ORDER_NS = 60 * CORE_NS
 
+# After a step, a load or a length write the old grid stays in force until
+# the time base has derived the new one, within 64 core cycles. A frame's
+# lookup can come up to LOOKUP_LAG_NS after the model's key time (an
+# estimate), so a frame looked up near a change may meet either grid.
+GRID_SETTLE_NS = 64 * CORE_NS
+LOOKUP_LAG_NS = 64 * CORE_NS
+# The switch tells the arrival cycle of a frame that started in the current
+# integration cycle or in one of this many before it
+ARRIVAL_CYCLES_BACK = 3
+
 # Counter codes by what their index names
 PORT_CODES = ["CEV_RX_OK", "CEV_RX_FCS", "CEV_RX_SYMBOL", "CEV_RX_RUNT", "CEV_RX_GIANT",
               "CEV_RX_ABORT", "CEV_RX_DISABLED", "CEV_TT_MISS", "CEV_TX_OK", "CEV_TX_LATE",
@@ -629,6 +639,34 @@ class Phantom:
         self.plan = plan
 
 
+class Grid:
+    """An integration cycle grid in force from the model's time `since`:
+    cluster time is the model's time plus offset, and cycle n starts at
+    n x length ns of it. A length of None follows cfg.icycle_len. The grid
+    before it may still be in force up to lands_by."""
+
+    def __init__(self, cfg, offset=0.0, length=None, since=float("-inf"), lands_by=None):
+        self.cfg = cfg
+        self.offset = offset
+        self.fixed_length = length
+        self.since = since
+        self.lands_by = since if lands_by is None else lands_by
+
+    @property
+    def length(self):
+        return self.cfg.icycle_len if self.fixed_length is None else self.fixed_length
+
+    def cycle(self, t):
+        return int((t + self.offset) // self.length)
+
+    def start(self, c):
+        """Start of cycle c in the model's time."""
+        return c * self.length - self.offset
+
+    def __repr__(self):
+        return f"Grid(offset={self.offset:.0f} length={self.length} since={self.since:.0f})"
+
+
 class SwitchModel:
     def __init__(self, cfg=None):
         self.cfg = cfg or Config()
@@ -685,6 +723,10 @@ class SwitchModel:
         self.admits = {(p, q): [] for p in range(P["ALL_PORTS"]) for q in range(4)}
         self.admit_base = Counter()
         self.watch_stats = Counter()
+        # Grids told so far in time order, and frames whose arrival outcome
+        # depends on when a new grid landed, which the model cannot know
+        self.grids = [Grid(self.cfg)]
+        self.unsure_arrivals = []
 
     # Time
 
@@ -694,13 +736,70 @@ class SwitchModel:
     def cycle_start(self, c):
         return c * self.cfg.icycle_len
 
-    def change_icycle_len(self, length):
+    def change_icycle_len(self, length, lands_by=None):
         """A write of ICYCLE_LEN at the model's now. Cycle n begins at
-        n x length from then on, so the cycle number can also go back."""
+        n x length from then on, so the cycle number can also go back.
+        lands_by is the latest time at which the new grid is in force."""
+        self._new_grid(self.now, self.grids[-1].offset, length, lands_by)
         self.cfg.icycle_len = length
         if self.next_cycle_pulse is not None:
             self.next_cycle_pulse = self.cycle_of(self.now) + 1
         self.sched_next = None
+
+    def step_offset(self, at, step_ns, lands_by=None):
+        """An offset step that takes effect at the model's time `at`, its
+        correction point. Only the arrival cycles follow it; the schedule
+        keeps the model's time."""
+        self._new_grid(at, self.grids[-1].offset + step_ns, self.cfg.icycle_len, lands_by)
+
+    def load_offset(self, at, offset, lands_by=None):
+        """A load of the synchronization unit: cluster time is the model's
+        time plus offset from `at` on."""
+        self._new_grid(at, offset, self.cfg.icycle_len, lands_by)
+
+    def _new_grid(self, at, offset, length, lands_by):
+        last = self.grids[-1]
+        assert at >= last.since, f"grid change at {at} told after one at {last.since}"
+        if last.fixed_length is None:
+            last.fixed_length = self.cfg.icycle_len
+        if lands_by is None:
+            lands_by = at + GRID_SETTLE_NS
+        self.grids.append(Grid(self.cfg, offset, length, at, lands_by))
+
+    def grids_at(self, t):
+        """Every grid that may be in force at a lookup at time t or up to
+        LOOKUP_LAG_NS later, the one in force at t first."""
+        i = bisect.bisect_right([g.since for g in self.grids], t) - 1
+        out = [self.grids[max(i, 0)]]
+        j = i
+        while j > 0 and t <= self.grids[j].lands_by:
+            j -= 1
+            out.append(self.grids[j])
+        for g in self.grids[i + 1:]:
+            if g.since > t + LOOKUP_LAG_NS:
+                break
+            out.append(g)
+        return out
+
+    def _arrival(self, rx, res):
+        """Arrival cycle of a frame on the grid in force at its lookup, and
+        whether it started before the oldest cycle the switch tells. When
+        the grids that may be in force disagree on the second, the frame is
+        kept in unsure_arrivals and takes the outcome of the first grid."""
+        outcomes = []
+        for grid in self.grids_at(rx.key_time):
+            cycle = grid.cycle(rx.t_sof)
+            newest = grid.cycle(rx.key_time + LOOKUP_LAG_NS)
+            old = {grid.cycle(rx.key_time) - cycle > ARRIVAL_CYCLES_BACK,
+                   newest - cycle > ARRIVAL_CYCLES_BACK}
+            outcomes.append((grid, cycle, old))
+        grid, cycle, old = outcomes[0]
+        res["grid"] = grid
+        res["cycle"] = cycle
+        res["old"] = True in old
+        if len(old) > 1 or any(o != old for _, _, o in outcomes[1:]):
+            self.unsure_arrivals.append((rx, "old", [g for g, _, _ in outcomes]))
+        return outcomes
 
     def bank_for_cycle(self, c):
         cfg = self.cfg
@@ -822,10 +921,16 @@ class SwitchModel:
         p = frames.parse(rx.data, cfg.rtag_etype)
         res = dict(klass=P["CLASS_BE"], mask=0, race=0, hold=0, flow=None, reason=0,
                    drop=None, hit=False, max_len=P["MAX_FRAME_STORED"], parsed=p, k=0, lag=0,
-                   bank=0, cycle=self.cycle_of(rx.t_sof))
+                   bank=0)
+        arrivals = self._arrival(rx, res)
         if not in_mask(cfg.port_en, port):
             res["drop"] = "disabled"
             return res
+        if res["old"]:
+            res["drop"] = "old"
+            self.count("CEV_RX_DROP", port)
+            return res
+        res["arrivals"] = arrivals
         c = res["cycle"]
         bank = self.bank_for_cycle(c)
         res["bank"] = bank
@@ -888,13 +993,9 @@ class SwitchModel:
         flow = res["flow"]
         fe = self.cfg.flows[res["bank"]][flow]
         if res["klass"] == P["CLASS_TT"] and not res["parsed"].kind:
-            c = res["cycle"]
-            d = rx.t_sof - self.cycle_start(c)
-            offset = int(d) + (c % (1 << fe.period_log2)) * self.cfg.icycle_len
-            if fe.win_end >= fe.win_start:
-                inside = fe.win_start <= offset <= fe.win_end
-            else:
-                inside = offset >= fe.win_start or offset <= fe.win_end
+            inside = self._in_window(rx, fe, res["grid"], res["cycle"])
+            if any(self._in_window(rx, fe, g, c) != inside for g, c, _ in res["arrivals"]):
+                self.unsure_arrivals.append((rx, "window", [g for g, _, _ in res["arrivals"]]))
             if not inside:
                 res["drop"] = "window"
                 self.count("CEV_FLOW_WINDOW", flow)
@@ -904,6 +1005,14 @@ class SwitchModel:
                 res["drop"] = "policed"
                 self.count("CEV_FLOW_POLICED", flow)
                 self.log_error("EEV_POLICED", rx.port, flow)
+
+    @staticmethod
+    def _in_window(rx, fe, grid, c):
+        d = rx.t_sof - grid.start(c)
+        offset = int(d) + (c % (1 << fe.period_log2)) * grid.length
+        if fe.win_end >= fe.win_start:
+            return fe.win_start <= offset <= fe.win_end
+        return offset >= fe.win_start or offset <= fe.win_end
 
     def police(self, flow, t, gap, burst):
         """Judge an RC frame that started at t (ns) in its start-order place

@@ -407,6 +407,32 @@ def test_icycle_length_change_restarts_the_grid():
     assert m.next_cycle_pulse == 4
 
 
+def test_frame_across_a_backward_step_keeps_its_grid():
+    cfg = am.Config()
+    cfg.icycle_len = 4_096
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 9))
+    m = am.SwitchModel(cfg)
+    m.run_until(9_000)
+    m.step_offset(10_000, -5 * 4_096)
+    rx = m.receive(8, frames.build(DST, SRC, length=60), 9_990)
+    m.run_until(20_000)
+    assert rx.lookup["drop"] is None and not m.unsure_arrivals
+    assert rx.lookup["cycle"] == -3 and m.counter("CEV_RX_OK", 8) == 1
+
+
+def test_frame_older_than_three_cycles_is_dropped():
+    cfg = am.Config()
+    cfg.icycle_len = 4_096
+    cfg.hash.insert(am.HashEntry(DST, mask=1 << 2))
+    m = am.SwitchModel(cfg)
+    rx = am.Received(1, frames.build(DST, SRC, length=60), 1_000, 21_000, None, 0)
+    rx.key_time = 1_000 + 4 * 4_096
+    assert m.classify(rx)["drop"] == "old"
+    assert m.counter("CEV_RX_DROP", 1) == 1 and not m.unsure_arrivals
+    rx.key_time = 1_000 + 3 * 4_096 - 200
+    assert m.classify(rx)["drop"] is None
+
+
 def test_quota_and_reserves():
     cfg = am.Config()
     cfg.quota[P["CLASS_BE"]] = 0x800

@@ -476,8 +476,8 @@ class AlsEnv:
                 cfg.pcf_to_host = bool(value)
                 await self.write("REG_HOST_CTRL", int(bool(value)) << H["HOST_CTRL_PCF_TO_HOST_BIT"])
             elif name == "icycle_len":
-                self.model.change_icycle_len(value)
                 await self.write("REG_ICYCLE_LEN", value)
+                self.model.change_icycle_len(value, lands_by=self.cluster_ns() + am.GRID_SETTLE_NS)
             elif name == "cluster_log2":
                 cfg.cluster_log2 = value
                 await self.write("REG_CLUSTER_K", value)
@@ -712,6 +712,11 @@ class AlsEnv:
         for problem in self.model.watch_problems:
             self.check(False, f"buffer watch: {problem}")
         self.model.watch_problems = []
+        for rx, what, grids in self.model.unsure_arrivals:
+            self.check(False, f"port {rx.port}: frame {rx.number} started at {rx.t_sof:.1f} ns, "
+                              f"its {what} outcome depends on which of {grids} was in force "
+                              f"at its lookup")
+        self.model.unsure_arrivals = []
         stats = self.model.watch_stats
         if stats["tt_pairs"]:
             self.log.info("%d pairs of a TT commit and a schedule event of its flow and period "
