@@ -10,10 +10,34 @@ it does not fail the target.
 Failing tests
 -------------
 
-No test of ``make test`` fails. The three seeds of the long random form
-(``make test-top-random-long``) last passed side by side on commit
-420805e with the reference model of commit cd07d89. They have not been
-run on the RTL of this release, which changed the time base, the
+Two tests of ``make test-top-timebase`` fail. They are listed in
+``TOP_TIMEBASE_KNOWN_FAIL`` of the suite list, so the target reports them
+as known failures and passes. The test plan gives their input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Test
+     - Expected (model and specification)
+     - Seen
+   * - ``frames_across_backward_and_forward_steps``
+     - all 280 frames forwarded, RX_OK[8] and TX_OK[9] 280, RX_DROP[8]
+       and CNT_LOST 0
+     - two, one and one of the 40 frames of the bursts across the three
+       backward steps are not forwarded and not counted (RX_OK[8] and
+       TX_OK[9] 276). They started from 37 ns before to 59 ns after the
+       correction point. RX_DROP[8] stays 0 and CNT_LOST reads 4. The
+       bursts across forward steps lose nothing.
+   * - ``frames_older_than_three_cycles_are_dropped``
+     - eight old frames dropped, RX_DROP[1] 8, CNT_LOST 0
+     - the frames are dropped and RX_OK[1] counts only the eight others,
+       but RX_DROP[1] reads 0 and CNT_LOST 8
+
+No other test of ``make test`` is known to fail. The three seeds of the
+long random form (``make test-top-random-long``) last passed side by side
+on commit 420805e with the reference model of commit cd07d89. They have
+not been run on the RTL of this release, which changed the time base, the
 schedule engine, the policer, the commit stage's held ports, the
 transmit-reset counts, the counter table, the synchronization control
 side and the core reset. The test plan gives their run times and how the
@@ -124,6 +148,24 @@ Missed or unmeasured figures
 
 Weaknesses
 ----------
+
+Time base and arrival cycles:
+- The frames sent across steps, loads and ICYCLE_LEN writes are best
+  effort with TT disabled, so these tests see a wrong arrival cycle only
+  when it drops a frame. A TT original's window check or a frame's bank
+  would show a wrong cycle that stays within the three cycles the switch
+  tells, and no test sends TT frames across a grid change.
+- The only input found that makes a frame older than the switch tells at
+  its lookup is a TB_RATE far from the core clock's period. At the
+  nominal rate nothing at the pins holds a receive FIFO back for three
+  integration cycles, so a frame that really waited there is not tested.
+  Whether the port time copies have settled to the raised rate after
+  4,000 core cycles is not checked. The model does not follow the rate,
+  so that test counts its frames itself.
+- The model takes a frame's lookup at its key time, and the lookup may
+  come up to 64 core cycles later, which is an estimate. The scoreboard
+  fails a test whose frame would have another outcome on a grid that may
+  be in force within that span.
 
 Ports and FIFOs:
 - A frame lost in a transmit reset is counted from the difference of two

@@ -226,6 +226,49 @@ claimed to pass until its test has been run.
        at its own correction point.
      - dv/tests/test_top_timebase.py
        (large_steps_keep_the_grid_and_forwarding)
+   * - frames_across_steps
+     - With TT disabled and a cycle of 4,096 ns, cluster time is stepped
+       forward by 1,100 cycles and 173 ns, then back and forth by 4, 17
+       and 40 cycles a few hundred ns off the grid (-16,521, +16,521,
+       -69,381, +69,381, -164,128 and +164,128 ns). Across each
+       correction point, from 1,800 ns before it, 40 frames of 60 bytes
+       go from port 8 to port 9 with five idle words between frames. The
+       bursts start 0, 32 or 64 ns later in turn, so the three backward
+       steps meet the frames in three phases of the 96 ns between starts.
+       Every frame is forwarded as the model predicts, RX_OK[8] and
+       TX_OK[9] read 280, RX_DROP[8] and CNT_LOST read 0, and the error
+       log is empty.
+     - dv/tests/test_top_timebase.py
+       (frames_across_backward_and_forward_steps)
+   * - frames_across_length_writes
+     - After the same forward step, ICYCLE_LEN is written from 4,096 ns
+       to 1 ms and back twice, then to 6,151 ns and back, each write
+       1,800 ns into a burst of 40 frames from port 8 to port 9. All 240
+       frames are forwarded and counted with the checks above, and
+       ICYCLE_NUM follows the new length after each burst.
+     - dv/tests/test_top_timebase.py
+       (frames_across_icycle_length_writes)
+   * - frames_across_loads
+     - With CS_EN, LISTEN 2 and no master sending, the synchronization
+       unit loads cluster time 0 in cycle 0 whenever its listen timeout
+       ends, every fourth cycle of 10,000 ns. A register step of 1,100
+       cycles comes first, so the first load goes back that far. The
+       synchronization model gives the time of each load, and a burst of
+       40 frames crosses each of the first three. Every frame is
+       forwarded and counted with the checks above, ICYCLE_NUM reads 0
+       2,000 ns after each load, and SYNC_STATE agrees with the model.
+     - dv/tests/test_top_timebase.py (frames_across_coldstart_loads)
+   * - old_frames_dropped
+     - No input at the pins holds a receive FIFO back for three
+       integration cycles at the nominal rate, so the test raises TB_RATE
+       to 255 ns per core cycle with a cycle of 4,096 ns. The key of a 1G
+       frame then ends more than five cycles after its start. Eight frames
+       on port 1 are dropped whole and counted RX_DROP[1], with CNT_LOST
+       at 0 and no log entry, and four frames before and four after, at
+       the nominal rate, are forwarded to port 2. The model keeps the
+       nominal rate, so the test computes the counts itself.
+     - dv/tests/test_top_timebase.py
+       (frames_older_than_three_cycles_are_dropped)
 
 Random traffic
 --------------
