@@ -801,6 +801,14 @@ class SwitchModel:
             self.unsure_arrivals.append((rx, "old", [g for g, _, _ in outcomes]))
         return outcomes
 
+    @staticmethod
+    def _in_window(rx, fe, grid, c):
+        d = rx.t_sof - grid.start(c)
+        offset = int(d) + (c % (1 << fe.period_log2)) * grid.length
+        if fe.win_end >= fe.win_start:
+            return fe.win_start <= offset <= fe.win_end
+        return offset >= fe.win_start or offset <= fe.win_end
+
     def bank_for_cycle(self, c):
         cfg = self.cfg
         if cfg.bank_switch_cycle is not None and c >= cfg.bank_switch_cycle:
@@ -1005,14 +1013,6 @@ class SwitchModel:
                 res["drop"] = "policed"
                 self.count("CEV_FLOW_POLICED", flow)
                 self.log_error("EEV_POLICED", rx.port, flow)
-
-    @staticmethod
-    def _in_window(rx, fe, grid, c):
-        d = rx.t_sof - grid.start(c)
-        offset = int(d) + (c % (1 << fe.period_log2)) * grid.length
-        if fe.win_end >= fe.win_start:
-            return fe.win_start <= offset <= fe.win_end
-        return offset >= fe.win_start or offset <= fe.win_end
 
     def police(self, flow, t, gap, burst):
         """Judge an RC frame that started at t (ns) in its start-order place
