@@ -10,34 +10,10 @@ it does not fail the target.
 Failing tests
 -------------
 
-Two tests of ``make test-top-timebase`` fail. They are listed in
-``TOP_TIMEBASE_KNOWN_FAIL`` of the suite list, so the target reports them
-as known failures and passes. The test plan gives their input.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 30 40
-
-   * - Test
-     - Expected (model and specification)
-     - Seen
-   * - ``frames_across_backward_and_forward_steps``
-     - all 280 frames forwarded, RX_OK[8] and TX_OK[9] 280, RX_DROP[8]
-       and CNT_LOST 0
-     - two, one and one of the 40 frames of the bursts across the three
-       backward steps are not forwarded and not counted (RX_OK[8] and
-       TX_OK[9] 276). They started from 37 ns before to 59 ns after the
-       correction point. RX_DROP[8] stays 0 and CNT_LOST reads 4. The
-       bursts across forward steps lose nothing.
-   * - ``frames_older_than_three_cycles_are_dropped``
-     - eight old frames dropped, RX_DROP[1] 8, CNT_LOST 0
-     - the frames are dropped and RX_OK[1] counts only the eight others,
-       but RX_DROP[1] reads 0 and CNT_LOST 8
-
-No other test of ``make test`` is known to fail. The three seeds of the
-long random form (``make test-top-random-long``) last passed side by side
-on commit 420805e with the reference model of commit cd07d89. They have
-not been run on the RTL of this release, which changed the time base, the
+No test of ``make test`` fails. The three seeds of the long random form
+(``make test-top-random-long``) last passed side by side on commit
+420805e with the reference model of commit cd07d89. They have not been
+run on the RTL of this release, which changed the time base, the
 schedule engine, the policer, the commit stage's held ports, the
 transmit-reset counts, the counter table, the synchronization control
 side and the core reset. The test plan gives their run times and how the

@@ -140,8 +140,7 @@ test-top-tt:
 
 # A test listed in TOP_TIMEBASE_KNOWN_FAIL is a known failure
 # (doc/known_issues.rst).
-TOP_TIMEBASE_KNOWN_FAIL ?= frames_across_backward_and_forward_steps \
-  frames_older_than_three_cycles_are_dropped
+TOP_TIMEBASE_KNOWN_FAIL ?=
 TEST_SUITES += test-top-timebase
 test-top-timebase:
 	$(TOP_RUN) --module test_top_timebase --build $(BUILD)/$(SIM)/top_timebase \

@@ -3,6 +3,10 @@
 Each entry gives the stimulus, the value expected from the specification and
 the model, and what the design did. Runs: `make test-top-<name>` (seed 1).
 
+No test fails at present.
+
+Earlier entries and how they ended:
+
 - **Frames lost after a backward step**
   (test_top_timebase::frames_across_backward_and_forward_steps). ICYCLE_LEN
   4,096 ns, TT disabled, cluster time stepped forward by 1,100 cycles and
@@ -12,15 +16,16 @@ the model, and what the design did. Runs: `make test-top-<name>` (seed 1).
   RX_DROP[8] and CNT_LOST 0. Seen: two, one and one frames of the bursts
   across the three backward steps, started from 37 ns before to 59 ns
   after the correction point, are neither forwarded nor counted RX_OK
-  (276), RX_DROP[8] is 0 and CNT_LOST is 4.
+  (276), RX_DROP[8] is 0 and CNT_LOST is 4. The lookup engine took the new
+  offset with the old cycle grid; it now takes the offset and length that
+  go with the grid in force. The test passes.
 - **An old frame's drop is counted as a lost event**
   (test_top_timebase::frames_older_than_three_cycles_are_dropped). TB_RATE
   255 ns per core cycle and ICYCLE_LEN 4,096 ns, so a 1G frame's key ends
   over five cycles after its start; eight frames on port 1. Expected: all
   eight dropped, RX_DROP[1] 8, CNT_LOST 0. Seen: all eight dropped, but
-  RX_DROP[1] is 0 and CNT_LOST is 8.
-
-Earlier entries and how they ended:
+  RX_DROP[1] is 0 and CNT_LOST is 8. The register block's receive lanes
+  refused the ingress RX_DROP event; they now count it. The test passes.
 
 - **A late launch and a cut flood copy in random seed 101**
   (test_top_random::random_traffic_seed_101, once the traffic had
