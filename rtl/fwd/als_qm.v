@@ -245,7 +245,17 @@ module als_qm (
   // Pool accounting
   // ---------------------------------------------------------------------
   wire admission_high_last = (admission_qtype_last == QTYPE_PCF) | (admission_qtype_last == QTYPE_RACE);
-  wire [COUNT_W-1:0] pop_decrement = {{(COUNT_W - 1) {1'b0}}, queue_pop_valid};
+
+  // The pop is late in the cycle, so it only picks between the count with
+  // the admitted copies and that count less one
+  wire [COUNT_W-1:0] count_one = {{(COUNT_W - 1) {1'b0}}, 1'b1};
+  wire [COUNT_W-1:0] used_total_kept = used_total + admission_add;
+  wire [COUNT_W-1:0] used_pcf_kept = used_pcf + ((admission_qtype_last == QTYPE_PCF) ? admission_add : {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] used_race_kept = used_race + ((admission_qtype_last == QTYPE_RACE) ? admission_add : {COUNT_W{1'b0}});
+  wire [COUNT_W-1:0] used_other_kept = used_other + (admission_high_last ? {COUNT_W{1'b0}} : admission_add);
+  wire pop_pcf = queue_pop_valid & (pop_queue_type == QTYPE_PCF);
+  wire pop_race = queue_pop_valid & (pop_queue_type == QTYPE_RACE);
+  wire pop_other = queue_pop_valid & ((pop_queue_type == QTYPE_RC) | (pop_queue_type == QTYPE_BE));
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -264,13 +274,10 @@ module als_qm (
       room_other <= clamp_room(pool_free - {2'b00, shortfall_pcf} - {2'b00, shortfall_race});
       admission_grant_last <= admission_grant;
       admission_qtype_last <= admission_qtype;
-      used_total <= used_total + admission_add - pop_decrement;
-      used_pcf <= used_pcf + ((admission_qtype_last == QTYPE_PCF) ? admission_add : {COUNT_W{1'b0}}) -
-          ((pop_queue_type == QTYPE_PCF) ? pop_decrement : {COUNT_W{1'b0}});
-      used_race <= used_race + ((admission_qtype_last == QTYPE_RACE) ? admission_add : {COUNT_W{1'b0}}) -
-          ((pop_queue_type == QTYPE_RACE) ? pop_decrement : {COUNT_W{1'b0}});
-      used_other <= used_other + (admission_high_last ? {COUNT_W{1'b0}} : admission_add) -
-          (((pop_queue_type == QTYPE_RC) | (pop_queue_type == QTYPE_BE)) ? pop_decrement : {COUNT_W{1'b0}});
+      used_total <= queue_pop_valid ? used_total_kept - count_one : used_total_kept;
+      used_pcf <= pop_pcf ? used_pcf_kept - count_one : used_pcf_kept;
+      used_race <= pop_race ? used_race_kept - count_one : used_race_kept;
+      used_other <= pop_other ? used_other_kept - count_one : used_other_kept;
     end
   end
 
@@ -298,11 +305,17 @@ module als_qm (
       wire [CELL_COUNT_W-1:0] pop_cells_wide = {
         {(CELL_COUNT_W - FRAME_CELLS_W) {1'b0}}, head_cells
       };
-      wire [CELL_COUNT_W-1:0] held_next = held_cells[gh] +
-          (held_added[gh] ? added_cells_wide : {CELL_COUNT_W{1'b0}}) -
-          (held_pop ? pop_cells_wide : {CELL_COUNT_W{1'b0}});
-      wire [CELL_COUNT_W+1:0] room_next = {2'b00, cfg_qlim_cells[gh*CELL_COUNT_W+:CELL_COUNT_W]} -
-          {2'b00, held_next};
+      // The pop comes late from the egress arbiter, which reads
+      // queue_nonempty in the same cycle. The count and room are worked out
+      // both with and without this queue's pop, and the pop only selects.
+      wire [CELL_COUNT_W-1:0] limit_cells = cfg_qlim_cells[gh*CELL_COUNT_W+:CELL_COUNT_W];
+      wire [CELL_COUNT_W-1:0] held_kept = held_cells[gh] +
+          (held_added[gh] ? added_cells_wide : {CELL_COUNT_W{1'b0}});
+      wire [CELL_COUNT_W-1:0] held_popped = held_kept - pop_cells_wide;
+      wire [CELL_COUNT_W+1:0] room_kept = {2'b00, limit_cells} - {2'b00, held_kept};
+      wire [CELL_COUNT_W+1:0] room_popped = {2'b00, limit_cells} - {2'b00, held_popped};
+      wire [CELL_COUNT_W-1:0] held_next = held_pop ? held_popped : held_kept;
+      wire [CELL_COUNT_W+1:0] room_next = held_pop ? room_popped : room_kept;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           held_added[gh] <= 1'b0;
