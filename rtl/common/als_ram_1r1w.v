@@ -200,10 +200,7 @@ module als_ram_1r1w #(
 
       // Read side
       // The side register holds either the bypassed write data or the last
-      // read data once the macro output is no longer valid. It takes the
-      // write data on every read and only the select flop sees the address
-      // compare, because that compare sits behind the read address, which
-      // drives every macro, and is too late to enable the whole width.
+      // read data once the macro output is no longer valid.
       wire bypass = write_q && (rd_addr == write_addr_q);
       reg side_sel_q;
       reg [WIDTH-1:0] side_q;
@@ -216,7 +213,9 @@ module als_ram_1r1w #(
         if (rd_en) begin
           side_sel_q <= bypass;
           bank_q <= rd_bank[BANK_W-1:0];
-          side_q <= write_data_q;
+          if (bypass) begin
+            side_q <= write_data_q;
+          end
         end else if (!side_sel_q) begin
           side_sel_q <= 1'b1;
           side_q <= read_line[WIDTH-1:0];
