@@ -127,6 +127,7 @@ module als_cls_flow (
   reg [FE_BURST_W-1:0] police_extra_s5;
   reg [FE_GAP_W-1:0] police_gap_s5;
   reg [FE_GAP_W-1:0] police_step_s5;
+  reg [FE_GAP_W-1:0] police_sum_step_s5;
   reg [NS_W-1:0] police_stamp_s5;
   reg [NS_W-1:0] police_tat_s5;
   reg [NS_W-1:0] police_start_s5;
@@ -375,9 +376,24 @@ module als_cls_flow (
   wire [NS_W-1:0] police_excess_s5 = join_difference(police_excess_parts_s5);
   wire [NS_W-1:0] police_previous_excess_s5 = join_difference(police_previous_excess_parts_s5);
   wire [NS_W-1:0] police_lead_s5 = join_difference(police_lead_parts_s5);
-  wire [NS_W-1:0] police_overrun_s5 = join_difference(
-      police_slack_parts_s5
-  ) + {{(NS_W - FE_GAP_W) {1'b0}}, police_step_s5};
+  // T0 + G - S1, with its upper part picked by the borrow below and the
+  // carry of the gap's low part, so that no add follows the join
+  wire [LOW_W:0] police_overrun_low_s5 = {1'b0, police_slack_parts_s5[LOW_W-1:0]} +
+      {1'b0, police_sum_step_s5[LOW_W-1:0]};
+  wire [HIGH_W-1:0] police_step_high_s5 = {
+    {(HIGH_W - FE_GAP_W + LOW_W) {1'b0}}, police_sum_step_s5[FE_GAP_W-1:LOW_W]
+  };
+  wire [HIGH_W-1:0] police_overrun_same_s5 = police_slack_parts_s5[LOW_W+1+:HIGH_W] +
+      police_step_high_s5;
+  wire [HIGH_W-1:0] police_overrun_carry_s5 = police_slack_parts_s5[LOW_W+1+:HIGH_W] +
+      police_step_high_s5 + 1'b1;
+  wire [HIGH_W-1:0] police_overrun_borrow_s5 = police_slack_parts_s5[PARTS_W-1-:HIGH_W] +
+      police_step_high_s5;
+  wire [NS_W-1:0] police_overrun_s5 = {
+    (police_slack_parts_s5[LOW_W] == police_overrun_low_s5[LOW_W]) ? police_overrun_same_s5 :
+        police_overrun_low_s5[LOW_W] ? police_overrun_carry_s5 : police_overrun_borrow_s5,
+    police_overrun_low_s5[LOW_W-1:0]
+  };
 
   // t before S1, t before S0
   wire police_behind_s5 = police_lead_s5 != {NS_W{1'b0}} &&
@@ -477,6 +493,7 @@ module als_cls_flow (
       police_extra_s5 <= {FE_BURST_W{1'b0}};
       police_gap_s5 <= {FE_GAP_W{1'b0}};
       police_step_s5 <= {FE_GAP_W{1'b0}};
+      police_sum_step_s5 <= {FE_GAP_W{1'b0}};
       police_stamp_s5 <= {NS_W{1'b0}};
       police_tat_s5 <= {NS_W{1'b0}};
       police_start_s5 <= {NS_W{1'b0}};
@@ -537,11 +554,14 @@ module als_cls_flow (
       police_age_s5 <= flow_now_ns - police_tat_s4;
       police_extra_s5 <= police_extra_s4;
       police_gap_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];
-      // A second copy of the gap, for every use but the product, is loaded
-      // only for policed lookups so that synthesis keeps it apart and the
-      // product's input has a light load.
+      // Two more copies of the gap, one for the compares and one for the
+      // sums, are loaded on different reads so that synthesis keeps them
+      // apart and each input has a light load.
       if (flow_police_s4) begin
         police_step_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];
+      end
+      if (flow_read_s4) begin
+        police_sum_step_s5 <= config_read_data[FE_GAP_LSB+:FE_GAP_W];
       end
       police_stamp_s5 <= flow_stamp_ns_s4;
       police_tat_s5 <= police_tat_s4;
@@ -578,12 +598,12 @@ module als_cls_flow (
       police_stamp_s6 <= police_stamp_s5;
       police_tat_s6 <= police_tat_s5;
       police_start_s6 <= police_start_s5;
-      police_stamp_gap_s6 <= add_gap(police_stamp_s5, {1'b0, police_step_s5});
-      police_stamp_two_gaps_s6 <= add_gap(police_stamp_s5, {police_step_s5, 1'b0});
-      police_tat_gap_s6 <= add_gap(police_tat_s5, {1'b0, police_step_s5});
-      police_start_gap_s6 <= add_gap(police_start_s5, {1'b0, police_step_s5});
-      police_previous_gap_s6 <= add_gap(police_previous_tat_s5, {1'b0, police_step_s5});
-      police_previous_two_gaps_s6 <= add_gap(police_previous_tat_s5, {police_step_s5, 1'b0});
+      police_stamp_gap_s6 <= add_gap(police_stamp_s5, {1'b0, police_sum_step_s5});
+      police_stamp_two_gaps_s6 <= add_gap(police_stamp_s5, {police_sum_step_s5, 1'b0});
+      police_tat_gap_s6 <= add_gap(police_tat_s5, {1'b0, police_sum_step_s5});
+      police_start_gap_s6 <= add_gap(police_start_s5, {1'b0, police_sum_step_s5});
+      police_previous_gap_s6 <= add_gap(police_previous_tat_s5, {1'b0, police_sum_step_s5});
+      police_previous_two_gaps_s6 <= add_gap(police_previous_tat_s5, {police_sum_step_s5, 1'b0});
 
       // Seventh cycle
       // The RAM holds its read data until the next read, and no slot reads
