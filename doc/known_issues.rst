@@ -89,37 +89,26 @@ Missed or unmeasured figures
    * - Setup slack beyond a tenth of the period, each unit alone (``make
        synth``)
      - ``als_bufsys`` -13.4 ps from the input ``rd_race[9]`` to the buffer
-       address (34 cells), on commit cb1c7bb's RTL, where the previous
-       release's run kept 90.4 ps on the same logic. ``als_timing`` met on
-       commit 78fa670 with 53.1 ps at the schedule engine's
-       ``lookahead_wrapped_s1[31]`` (34 cells), the path to
-       ``switch_cycle_pending[31]`` at 78.8 ps, and the time base's worst
-       at 109.0 ps (``cycle_next[31]``) with the divider at 115.5 ps. On
-       commit cb1c7bb it had missed by 39.9 ps on the schedule path and by
-       37.9 ps on the divider step, which now forms its sum and difference
-       side by side. On commit cb1c7bb the other seven units kept the
-       tenth, and ``als_bufsys`` and ``als_timing`` met both corners in
-       layout (``make pnr``).
+       address (34 cells) on commit 76bd8aa, the same figure as on commit
+       cb1c7bb, where an earlier run had kept 90.4 ps on the same logic.
+       The other eight units keep the tenth, and ``als_bufsys`` meets both
+       corners in layout (``make pnr``).
      - zero or more
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
-     - core -191.7 ps at the schedule engine's lookahead
-       (``u_sched.lookahead_wrapped_s1[31]``, 33 cells), xgmii8_rx -262.0
-       ps at the receive packer's FCS flag (``pack_fcs_ok``, 43 cells),
-       and xgmii8_tx -165.2 ps and xgmii9_tx -170.2 ps on the crossing
-       from the transmit FIFO's storage into the edit stage's
-       transparent-clock sum (``edit_time[63]``), on commit cb1c7bb; every
-       other clock met. The previous release's run missed the core by
-       34.4 ps and xgmii8_tx by 29.7 ps, and a run before it missed
-       xgmii8_rx by 276.7 ps on the same FCS path, while xgmii9_rx met by
-       563.6 ps on the same logic. Whole-top synthesis leaves high fan-out
-       nets unbuffered and moves its worst paths by a hundred picoseconds
-       or more between runs. The time base's new derivation, at -127.6 ps
-       in the first run, was mended twice (the start subtract split over
-       two cycles, then a non-restoring divider) and is no longer among
-       the five worst. Every laid-out unit meets both corners. The
-       crossing into the edit stage is held to one core period, although
-       the pointer synchronizer gives the FIFO data two port periods.
+     - core -178.6 ps on commit 76bd8aa, at the sign of the time base
+       divider's partial remainder, which selects the 34 bits of the next
+       remainder (``u_timing.u_tbase.derive_partial[33]`` to itself, 36
+       cells); every port clock met. The same step keeps 96.4 ps in
+       ``als_timing`` alone. Whole-top synthesis leaves high fan-out nets
+       unbuffered and draws its cells anew on every run, and mending the
+       top path of one run brought another unit's path to the top in the
+       next: the queue manager's room compare (-211.8 ps) and the
+       policer's sums (-111.1 ps) were mended, and the best run on the way
+       gave -69.1 ps (commit 4775ab6, the synchronization unit's lost
+       counts). A run two releases back missed by 34.4 ps, and two rounds
+       of mends did not bring this RTL back to that figure. Every unit
+       meets both corners in layout.
      - zero or more
 
 Weaknesses
@@ -131,19 +120,28 @@ Time base and arrival cycles:
   when it drops a frame. A TT original's window check or a frame's bank
   would show a wrong cycle that stays within the three cycles the switch
   tells, and no test sends TT frames across a grid change.
-- The only input found that makes a frame older than the switch tells at
-  its lookup is a TB_RATE far from the core clock's period. At the
-  nominal rate nothing at the pins holds a receive FIFO back for three
-  integration cycles, so a frame that really waited there is not tested.
-  Whether the port time copies have settled to the raised rate after
-  4,000 core cycles is not checked. The model does not follow the rate,
-  so that test counts its frames itself.
+- The top-level test of old frames makes them with a TB_RATE far from
+  the core clock's period, not by a wait in a receive FIFO (see Buffer
+  system and lookup engine). Whether the port time copies have settled to
+  the raised rate after 4,000 core cycles is not checked, and the model
+  does not follow the rate, so that test counts its frames itself.
 - The model takes a frame's lookup at its key time, and the lookup may
   come up to 64 core cycles later, which is an estimate. The scoreboard
   fails a test whose frame would have another outcome on a grid that may
   be in force within that span.
 
 Ports and FIFOs:
+- The read side of each port FIFO copies every entry's end mark into its
+  own clock on every edge and uses a copy only once the entry's write
+  pointer has left the synchronizer. That the copy has settled by then
+  rests on the crossing's maximum delay of one core period, which is
+  shorter than a read period. It is argued and simulated, not proved, and
+  a copy caught mid-change is masked rather than synchronized.
+- The 10G receive MAC's CRC lane masks, now decoded from ``xgmii_rxc`` at
+  the pins, were compared with the former form by a random simulation of
+  400,000 cycles that made no frame with a good FCS, and by the port and
+  top-level suites. An equivalence proof of the two forms did not finish
+  in 15 minutes and was stopped.
 - A frame lost in a transmit reset is counted from the difference of two
   counts, headers pushed on the core side and starts on the pins, taken
   when the flush ends. That the start count has settled by then rests on
@@ -243,17 +241,33 @@ Buffer system and lookup engine:
   case is shown by reading only.
 
 - A frame that is old for its arrival cycle is dropped and counted
-  RX_DROP of its port. Only unit tests make such a frame: the lookup
-  engine's ``test_arrival_oldest_start`` judges it old, the ingress's
+  RX_DROP of its port. The lookup engine's ``test_arrival_oldest_start``
+  judges such a frame old, the ingress's
   ``test_drop_without_reason_counted`` sends its RX_DROP event (ports 3
-  and 8 and the host) and the register block's
-  ``test_rx_drop_from_ingress`` counts that event on all eleven ports. No
-  top-level test holds a network frame three integration cycles in its
-  receive FIFO, or stalls a host frame that long before its 24th byte.
-  From the pins the first needs an ingress without a spare cell for three
-  integration cycles, which by the buffer system page's rules happens
-  only after a reserve is raised while the buffer is full. Neither was
-  tried.
+  and 8 and the host), the register block's ``test_rx_drop_from_ingress``
+  counts that event on all eleven ports, and
+  ``frames_older_than_three_cycles_are_dropped`` (``make
+  test-top-timebase``) counts it at the pins on port 1. No test holds a
+  network frame three integration cycles in its receive FIFO, or stalls a
+  host frame that long before its 24th byte. From the pins the first needs
+  an ingress without a spare cell for three integration cycles, which by
+  the buffer system page's rules happens only after a reserve is raised
+  while the buffer is full. Neither was tried.
+- A late RC frame gets another verdict than judging in start order would
+  give in two cases, both stated in the specification's policing rule: a
+  frame that conforms in its place but would leave the already passed
+  frame at ``S1`` short of its gap is dropped instead of that frame, and a
+  frame that started before both kept frames is dropped because the state
+  before ``S0`` is not kept. Both keep the passed frames within the gap
+  and burst. ``rc_late_frame_that_would_shorten_the_next_gap_is_policed``
+  and ``rc_late_frame_before_s0_is_policed`` (``make test-top-police``)
+  check both.
+- The reference model orders lookups across ports by the time the 24th
+  key byte is driven (start plus 256 ns on a 1G port, 25.6 ns on a 10G
+  port) and leaves out the ports' MAC, FIFO and arbitration delays, an
+  estimate of 10 to 20 ns between a 1G and a 10G port. The police tests
+  keep planned lookups of two ports at least 50 ns apart, so no test
+  depends on the order of a near tie.
 - The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
   within 73,728 cycles) rest on each port asking again no sooner than ten
   cycles after its grant. The lookup engine does not enforce this; its
@@ -380,6 +394,12 @@ Commit stage and queues:
 
 Time base, schedule and egress:
 
+- The schedule engine keeps the cluster cycles one and two after its
+  lookahead's in registers of their own. A wrong reset value of these
+  (0 instead of 1 and 2), which would aim a bank switch decided in the
+  first cycle after reset at boundary 0, passed every test and was found
+  only by an equivalence check against the former RTL. No test decides a
+  switch in that cycle.
 - With a nonzero rate adjustment, a change of TB_RATE takes effect two
   cycles after it, and a change of the adjustment three.
 - The egress word FIFOs and TT request queues were not cut (see the

@@ -74,11 +74,9 @@ unit instead.
 Results
 -------
 
-The figures below come from ``make synth`` on the RTL of commit cb1c7bb.
-``als_timing`` was synthesized on that commit, the other units on commit
-733d65c, whose RTL of those units is the same, and the whole top by the
-gate-level step of ``make pnr`` on commit cb1c7bb (``tools/gate.sh``, the
-same synthesis). The constraint files set a clock uncertainty of a tenth
+The figures below come from ``make synth`` on commit 76bd8aa, and those
+of the whole top from the gate-level step of ``make pnr`` on the same
+commit (``tools/gate.sh``, the same synthesis). The constraint files set a clock uncertainty of a tenth
 of each period, so every slack below is what is left beyond that tenth,
 and a unit that shows zero or more keeps the margin that placement,
 routing and clock skew need. ``build/synth/UNIT/sources.txt`` lists the
@@ -89,42 +87,44 @@ of the macros in parentheses.
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
-``als_cls``          21,635       5,095  27,388 (23,821)       core 218.7
+``als_cls``          25,924       6,080  33,576 (29,325)       core 126.2
 ``als_bufsys``       74,170      19,591  63,342 (51,787)       core -13.4
-``als_port_1g``      14,488       3,349  2,159 (0)             core 913.9, gmii_rx 2,192.4,
-                                                               gmii_tx 1,855.5
-``als_port_10g``     24,904       5,533  3,682 (0)             core 1,048.7, xgmii_rx 1,269.4,
-                                                               xgmii_tx 1,127.6
-``als_regs``         49,842      10,470  32,567 (25,501)       core 129.5
+``als_port_1g``      14,435       3,365  2,161 (0)             core 1,102.8, gmii_rx 2,192.4,
+                                                               gmii_tx 2,192.4
+``als_port_10g``     25,243       5,575  3,742 (0)             core 1,047.1, xgmii_rx 1,115.9,
+                                                               xgmii_tx 1,303.6
+``als_regs``         49,652      10,474  32,566 (25,501)       core 142.7
 ``als_host``          2,868         766  696 (275)             core 547.7
-``als_fwd``          38,506       8,529  38,824 (33,023)       core 95.9
-``als_timing``       83,066      22,913  30,977 (16,511)       core -39.9
-``als_sync``         18,485       2,994  3,397 (734)           core 30.0
-``als_top``         443,776     106,724  221,117 (151,652)     core -191.7, xgmii8_rx -262.0,
-                                                               xgmii8_tx -165.2, xgmii9_tx -170.2,
-                                                               every other port clock met
+``als_fwd``          39,429       8,529  38,986 (33,023)       core 39.4
+``als_timing``       85,574      23,142  31,220 (16,511)       core 42.2
+``als_sync``         18,529       2,994  3,406 (734)           core 23.8
+``als_top``         451,523     108,188  227,701 (157,155)     core -178.6, every port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
 synth`` prints that count beside the limit. The whole top holds 291
-macros (four more for the policer's start RAM). No unit has a latch, and
-no synthesis warning was left.
+macros. The policer's two state RAMs of 1,024 x 97 bits take four
+fakeram_256x128 each. No unit has a latch. The whole top leaves one
+warning: the pattern ``*tb_sample_rate*`` of its constraints finds no
+register, because no port block reads the published rate and synthesis
+removes those registers.
 
-Seven units keep the tenth alone. ``als_bufsys`` misses it by 13.4 ps on
-an input port path (``rd_race[9]`` to the buffer address), where the
-previous release's run kept 90.4 ps on the same logic, and ``als_timing``
-by 39.9 ps on the schedule engine's pending switch cycle, which kept 8.2
-ps in an earlier run of this RTL's predecessor. Every unit meets both
+Eight units keep the tenth alone. ``als_bufsys`` misses it by 13.4 ps on
+an input port path (``rd_race[9]`` to the buffer address), where an
+earlier run kept 90.4 ps on the same logic. Every unit meets both
 corners in layout, which times the same paths with placed wires and a
-propagated clock. The whole top misses on four clocks. Whole-top
-synthesis leaves the buffering of high fan-out nets to layout and draws
-its cells anew on every run, so its worst paths move by a hundred
-picoseconds or more between runs: the xgmii8_rx path to the receive
-packer's FCS flag missed by 276.7 ps in an earlier release's run and met
-in the next one. Two attempts at the time base's new paths took its
-derivation from -127.6 ps to off the list of the five worst. The misses
-are listed in the known issues.
+propagated clock. The whole top misses on the core clock by 178.6 ps, at
+the sign of the time base divider's partial remainder, which selects all
+34 bits of the next remainder. The same step keeps 96.4 ps in
+``als_timing`` alone. Whole-top synthesis leaves the buffering of high
+fan-out nets to layout and draws its cells anew on every run, so its
+worst core path moves between units from one RTL change to the next: in
+the runs made while this RTL was built it was the queue manager's room compare
+(-211.8 ps, since mended), the synchronization unit's lost counts (-69.1
+ps, the best run), the policer's sums (-111.1 ps, since mended), the
+register table's write path (-147.8 ps) and the divider (-178.6 ps). The
+misses are listed in the known issues.
 
 Clock-domain crossings
 ----------------------
@@ -137,23 +137,22 @@ capturing clock.
 unit                crossing                worst path (start to end)                                   slack ps
 ==================  ======================  ==========================================================  ========
 ``als_port_1g``     core to gmii_rx         ``tb_sample_toggle`` to the toggle synchronizer             2,192.4
-``als_port_1g``     core to gmii_tx         transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[0]``   1,855.5
-``als_port_1g``     gmii_rx to core         receive FIFO storage to ``rd_head_data``                    2,479.0
-``als_port_1g``     gmii_tx to core         read pointer to its synchronizer                            2,573.7
-``als_port_10g``    core to xgmii_rx        ``tb_sample_local`` to ``sample_error_small_s1``            1,501.4
-``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``sample_error_small_s1``            1,326.9
-``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,489.2
-``als_port_10g``    xgmii_tx to core        read pointer to its synchronizer                            2,566.8
-``als_top``         core to xgmii8_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -165.2
-``als_top``         core to xgmii9_tx       transmit FIFO storage to ``u_tx_mac.u_edit.edit_time[63]``  -170.2
+``als_port_1g``     core to gmii_tx         ``tb_sample_toggle`` to the toggle synchronizer             2,192.4
+``als_port_1g``     gmii_rx to core         receive FIFO storage to ``rd_head_data``                    2,479.3
+``als_port_1g``     gmii_tx to core         read phase to its synchronizer                              2,561.3
+``als_port_10g``    core to xgmii_rx        ``tb_sample_local`` to ``sample_error_small_s1``            1,390.5
+``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``sample_error_small_s1``            1,641.9
+``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,488.7
+``als_port_10g``    xgmii_tx to core        read phase to its synchronizer                              2,578.1
+``als_top``         core to xgmii8_tx       ``tb_sample_local`` to ``load_s1``                          1,705.6
+``als_top``         core to xgmii9_tx       ``tb_sample_local`` to ``sample_error_small_s1``            1,579.8
 ==================  ======================  ==========================================================  ========
 
-The receive and transmit clocks of one port share no path. The transmit
-FIFO's storage is read through the MAC's edit stage into its 64-bit
-transparent-clock sum, so that crossing carries logic in the port clock.
-It is held to one core period although the pointer synchronizer gives
-the data two port periods, and in the whole top it missed by 165.2 ps
-on port 8 and 170.2 ps on port 9.
+The receive and transmit clocks of one port share no path. The read side
+of each port FIFO copies the entries' end marks into its own clock before
+the transmit MAC's start decision uses them (port blocks page), so the
+FIFO storage reaches only registers of the port clock, and every data
+crossing keeps more than a nanosecond.
 
 Worst paths
 -----------
@@ -165,16 +164,16 @@ capturing register.
 ================  ============================================================================  ========================================================  ========  =====
 unit              start                                                                         end                                                       slack ps  depth
 ================  ============================================================================  ========================================================  ========  =====
-``als_cls``       ``u_flow.u_police_start.g_macros.read_q``                                     ``u_flow.police_lead_low_s5[23]``                         218.7     31
+``als_cls``       ``u_flow.u_police_previous.g_macros.bank_q[0]``                               ``u_flow.police_previous_excess_parts_s5[72]``            126.2     33
 ``als_bufsys``    ``rd_race[9]``                                                                ``u_bm.access_address_s1[0]``                             -13.4     34
-``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      913.9     8
-``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[15][0]``                  1,048.7   16
-``als_regs``      ``s_axil_awaddr[15]``                                                         ``u_table.table_req_wdata[4]``                            129.5     24
+``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      1,102.8   7
+``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[15][0]``                  1,047.1   16
+``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  142.7     35
 ``als_host``      ``tx_queue_data[67]``                                                         ``tx_buffer[0][68]``                                      547.7     10
-``als_fwd``       ``u_rfilt.u_fs_ram.g_macros.side_sel_q``                                      ``u_rfilt.u_judge.word_s2[92]``                           95.9      35
-``als_timing``    ``u_sched.lookahead_cluster_cycle[0]``                                        ``u_sched.switch_cycle_pending[31]``                      -39.9     48
-``als_sync``      ``pcf_capture_data[72]``                                                      ``lost_log[2]``                                           30.0      40
-``als_top``       ``g_port_10g[0].u_port.u_rx_mac.rx_state[0]``                                 ``g_port_10g[0].u_port.u_rx_mac.u_pack.pack_fcs_ok``      -262.0    43
+``als_fwd``       ``u_qm.refill_queue[3]``                                                      ``u_qm.u_entry_ram.g_macros.side_q[0]``                   39.4      22
+``als_timing``    ``cfg_icycle_len_q[2]``                                                       ``u_tbase.cycle_next_carry``                              42.2      37
+``als_sync``      ``pcf_capture_data[73]``                                                      ``lost_log[1]``                                           23.8      36
+``als_top``       ``u_timing.u_tbase.derive_partial[33]``                                       ``u_timing.u_tbase.derive_partial[33]``                   -178.6    36
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -190,35 +189,36 @@ unit's groups need not add up to its count after.
 ==================  ========  ========  =====================================================
 unit                before    after     where they go now, and what changed
 ==================  ========  ========  =====================================================
-``als_port_1g``     4,878     3,349     FIFO storage 1,680 (receive 8 and transmit 16
-                                        entries, halved), receive packer 104, each time
-                                        copy about 200
-``als_port_10g``    5,169     5,533     FIFO storage 3,360; the transmit line stage adds 103,
-                                        the lane-4 delay and the deficit count 43, the
-                                        packer's held stamp and its state 65
-``als_bufsys``      21,893    19,591    eleven ingress blocks 14,339 (assembly words 2,816,
+``als_port_1g``     3,349     3,365     FIFO storage 1,680 (receive 8 and transmit 16
+                                        entries), receive packer 104, each time copy about
+                                        200; the read side's copies of the end marks add 16
+``als_port_10g``    5,533     5,575     FIFO storage 3,360, the transmit line stage 103, the
+                                        lane-4 delay and the deficit count 43, the packer's
+                                        held stamp and its state 65; the receive MAC's
+                                        registered CRC lane masks and the end-mark copies
+                                        are new
+``als_bufsys``      19,591    19,591    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
-                                        lookup results 1,868), RAM wrapper registers 4,192;
-                                        a 1G port keeps one write-queue word instead of a
-                                        whole queue
-``als_cls``         4,406     5,095     time unit 1,622 (844 before it kept four arrival
-                                        cycle starts), flow stage 741, hash stage and its
-                                        overflow CAM 1,013, RAM wrapper registers 866
-``als_fwd``         8,402     8,529     queue heads and tails 2,464, held cells 528, command
-                                        FIFOs 730, event queue 634; the copy of the queue
-                                        limits and the list counts went (1,056)
-``als_timing``      22,604    22,913    egress guard pipelines 5,822, word FIFOs 3,598, TT
-                                        request queues 3,008, time base 2,964; the 22 list
-                                        heads (1,144) now come from the schedule RAMs
-``als_regs``        18,485    10,470    counter banks moved into RAM macros; the RAM
-                                        wrapper registers (at least 2,824) are most of what
-                                        is left
-``als_host``        331       766       the PCF receive-time FIFO's wrapper and the 64-bit
+                                        lookup results 1,868), RAM wrapper registers 4,192
+``als_cls``         5,095     6,080     time unit 1,622, flow stage 741 before the policer
+                                        judged against two kept frames, whose pipeline holds
+                                        both words and their differences through three
+                                        stages (985 more), hash stage and its overflow CAM
+                                        1,013, RAM wrapper registers 866
+``als_fwd``         8,529     8,529     queue heads and tails 2,464, held cells 528, command
+                                        FIFOs 730, event queue 634
+``als_timing``      22,913    23,142    egress guard pipelines 5,822, word FIFOs 3,598, TT
+                                        request queues 3,008, time base 2,964; the grid's
+                                        offset and length, the derivation's offset and the
+                                        schedule engine's split adds are new
+``als_regs``        10,470    10,474    counter banks in RAM macros; the RAM wrapper
+                                        registers (at least 2,824) are most of what is left
+``als_host``        766       766       the PCF receive-time FIFO's wrapper and the 64-bit
                                         time in each output beat
-``als_sync``        (new)     2,994     frame side 1,498 (slot keys 425, sender ports 160,
+``als_sync``        2,994     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,496 (median 192, time points about 400)
-``als_top``         120,147   106,724   whole top
+``als_top``         106,724   108,188   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
@@ -239,10 +239,10 @@ constraint file of the kind from ``syn``. Every result lands in
 ``build/pnr/UNIT``, and ``build/pnr/times.txt`` logs the run time of each
 step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
-Every unit went through whole, at the full sizes of the design. The three
-units past 40,000 cells (``als_bufsys``, ``als_regs`` and ``als_timing``)
-took 6.6 to 25.2 minutes each on three threads of a loaded machine, so
-none had to be reduced or split.
+Every unit went through whole, at the full sizes of the design. The four
+units past 40,000 cells (``als_bufsys``, ``als_regs``, ``als_fwd`` and
+``als_timing``) took 3.1 to 13.2 minutes each on three threads of a
+loaded machine, so none had to be reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
 area in the core units and 50% in the port blocks. The macro placer puts
@@ -317,32 +317,31 @@ is that area over the core area. Slacks are the worst of every clock of
 the unit, in ps. The run time is that of the flow alone (synthesis takes
 under a minute, and the proof is in the next table).
 
-The figures below come from ``make pnr`` with ``PNR_GATE=no``. Eight
-units were laid out on commit b8833ce in two calls side by side (four
-units each), and ``als_timing`` on commit cb1c7bb, each from a clean
-worktree of its commit. The RTL of the eight units is the same at both
-commits. Every net of every unit is routed and the router left no DRC
-violation. Every setup, hold, recovery and removal slack is positive at
-both corners. Every clock-domain crossing meets its maximum delay at both
-corners. The worst at WC are the port resets into the core-clock
-synchronizers of the port blocks (1,160.6 ps in ``als_port_1g``, 1,441.4
+The figures below come from ``make pnr`` with ``PNR_GATE=no``, each call
+from a clean clone of its commit. Seven units were laid out on commit
+6a35cf2 in two calls side by side, and ``als_cls`` and ``als_fwd`` on
+commit 76bd8aa in a third call. The RTL of the seven units is the same at
+both commits. Every net of every unit is routed and the router left no
+DRC violation. Every setup, hold, recovery and removal slack is positive
+at both corners. Every clock-domain crossing meets its maximum delay at
+both corners. The worst at WC are the port resets into the core-clock
+synchronizers of the port blocks (1,160.2 ps in ``als_port_1g``, 1,439.9
 ps in ``als_port_10g``), because their input delay takes a fifth of the
-port period out of a crossing limit of one core period. Of the data
-crossings the worst keeps 1,989.6 ps (core to gmii_tx) and 2,022.9 ps
-(core to xgmii_tx).
+port period out of a crossing limit of one core period. Of the crossings
+from the core the worst keeps 2,088.8 ps (core to xgmii_rx).
 
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 unit              commit     cells  area (macros)    util. %  WC setup  WC hold  BC setup  BC hold  unrouted, DRC  minutes
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
-``als_cls``       b8833ce   31,063  28,557 (24,206)     41.2     544.7     52.6     969.3     21.1  0, 0               2.9
-``als_bufsys``    b8833ce  132,683  69,066 (52,569)     43.1      45.7     39.3     848.5     28.6  0, 0              25.2
-``als_port_1g``   b8833ce   15,197  2,208 (0)           52.7   1,160.6     62.2   1,164.6     23.3  0, 0               1.6
-``als_port_10g``  b8833ce   26,270  3,802 (0)           52.7   1,224.6     58.0   1,468.5     23.0  0, 0               2.0
-``als_regs``      b8833ce   76,838  35,338 (26,030)     42.8     263.9     54.5     896.6     11.5  0, 0               6.6
-``als_host``      b8833ce    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               0.9
-``als_fwd``       b8833ce   79,389  42,580 (33,708)     43.2     231.3     54.5     929.5     15.2  0, 0               6.8
-``als_timing``    cb1c7bb  109,305  33,437 (16,854)     42.8     412.7     49.9     922.5     14.7  0, 0               8.7
-``als_sync``      b8833ce   21,628  3,652 (749)         43.0     350.5     48.7   1,178.3      9.4  0, 0               1.9
+``als_cls``       76bd8aa   37,029  34,990 (29,824)     41.1     435.8     46.0     992.7     20.8  0, 0               2.7
+``als_bufsys``    6a35cf2  132,683  69,066 (52,569)     43.1      45.7     39.3     848.5     28.6  0, 0              13.2
+``als_port_1g``   6a35cf2   15,045  2,202 (0)           52.6   1,160.2     49.4   1,164.6     19.9  0, 0               1.0
+``als_port_10g``  6a35cf2   26,749  3,870 (0)           52.7   1,228.9     60.5   1,467.6     23.1  0, 0               1.0
+``als_regs``      6a35cf2   74,796  35,151 (26,030)     42.6     738.7     49.5   1,113.0     12.0  0, 0               3.4
+``als_host``      6a35cf2    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               0.7
+``als_fwd``       76bd8aa   78,971  42,647 (33,708)     43.1     176.1     57.1     899.5      8.0  0, 0               4.8
+``als_timing``    6a35cf2  117,075  34,283 (16,854)     43.5     379.9     43.7     909.2     17.6  0, 0               3.1
+``als_sync``      6a35cf2   21,752  3,663 (749)         43.1     356.6     50.1   1,179.5     14.3  0, 0               1.0
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
 The recovery and removal checks of the same runs, worst over every
@@ -351,15 +350,15 @@ asynchronous pin of the unit, in ps:
 ================  ===========  ==========  ===========  ==========
 unit              WC recovery  WC removal  BC recovery  BC removal
 ================  ===========  ==========  ===========  ==========
-``als_cls``           1,039.2       107.1      1,533.7        97.1
+``als_cls``           1,081.4       124.3      1,556.2       114.8
 ``als_bufsys``          411.6       241.5      1,227.2       146.7
-``als_port_1g``       1,160.6        62.3      1,164.6        23.3
-``als_port_10g``      1,441.4        61.3      1,468.5        23.0
-``als_regs``            843.8       245.3      1,439.2       163.7
+``als_port_1g``       1,160.2        61.2      1,164.6        22.6
+``als_port_10g``      1,439.9        61.5      1,467.6        23.1
+``als_regs``          1,235.1       102.2      1,631.9        89.3
 ``als_host``          1,855.8        89.5      1,915.1       103.0
-``als_fwd``           1,084.1       246.4      1,577.7       136.7
-``als_timing``          765.6       116.1      1,389.7       104.9
-``als_sync``          1,601.0        48.7      1,794.0        79.3
+``als_fwd``           1,070.8       280.5      1,557.0       163.4
+``als_timing``        1,181.9       123.3      1,606.9        93.9
+``als_sync``          1,649.8        62.2      1,821.3        76.5
 ================  ===========  ==========  ===========  ==========
 
 The flow ran with three threads a unit on a shared 8-core machine, with
@@ -385,15 +384,15 @@ proof of the run above found the unit equal to its RTL.
 ================  =======  ======  =======
 unit              commit   result  seconds
 ================  =======  ======  =======
-``als_cls``       b8833ce  equal        24
-``als_bufsys``    b8833ce  equal        38
-``als_port_1g``   b8833ce  equal        10
-``als_port_10g``  b8833ce  equal        14
-``als_regs``      b8833ce  equal        55
-``als_host``      b8833ce  equal         2
-``als_fwd``       b8833ce  equal        27
-``als_timing``    cb1c7bb  equal        62
-``als_sync``      b8833ce  equal        17
+``als_cls``       76bd8aa  equal        25
+``als_bufsys``    6a35cf2  equal        26
+``als_port_1g``   6a35cf2  equal         6
+``als_port_10g``  6a35cf2  equal         8
+``als_regs``      6a35cf2  equal        29
+``als_host``      6a35cf2  equal         2
+``als_fwd``       76bd8aa  equal        26
+``als_timing``    6a35cf2  equal        46
+``als_sync``      6a35cf2  equal        11
 ================  =======  ======  =======
 
 Gate level

@@ -448,10 +448,13 @@ Comparing ``S1 + tau`` with ``t + G`` needs no product, because it holds
 for any burst above 1 and needs ``S1 - t >= G`` otherwise. Every policed
 lookup writes both words, the old ones when the state does not change, so
 that the verdict drives the write data but not the RAM enables. The gap is
-held in two registers in the sixth cycle, one for the product and one,
-loaded only by policed lookups, for the sums and compares. Synthesis
-merges registers that always hold the same value, and one register would
-load the product's input with all of them.
+held in three registers in the sixth cycle, one for the product, one
+loaded only by policed lookups for the compares, and one loaded by every
+flow read for the sums. Synthesis merges registers that always hold the
+same value, and one register would load the product's input with all of
+them. ``T0 + G - S1`` adds the gap to both high parts of ``T0 - S1`` side
+by side and picks one by the borrow and the low part's carry, so no add
+follows the join.
 
 The tests are ``test_policer_out_of_order``, ``test_policer_wide_times``,
 ``test_policer_late_slow_frame``, ``test_policer_late_after_two``,
