@@ -439,8 +439,8 @@ point, half an integration cycle later in cluster time. The cluster
 offset therefore changes at most once per integration cycle. Integration
 cycle n begins at cluster time n x ICYCLE_LEN ns. After a write of
 ICYCLE_LEN and after a step or load of any size, ICYCLE_NUM and the cycle
-start follow that rule again within 64 core cycles, and every later step
-is applied at its own correction point. While TT is enabled a
+start follow that rule again within 64 core cycles of the last of them,
+and every later step is applied at its own correction point. While TT is enabled a
 step must be smaller than a quarter of an integration cycle, and launches
 and window edges are kept further than the largest step from the
 correction point. The effect of a step on each timed action is given in
@@ -465,10 +465,14 @@ The port time copies follow both the offset and the rate.
 The arrival cycle of a received frame is the integration cycle in which
 its start lies, on the cycle grid in force at its lookup. Its start in
 cluster time is its timestamp plus the cluster offset that goes with that
-grid. After a step, a load or a write of ICYCLE_LEN, the grid in force
-stays the one from before it, with its offset and cycle length, until the
-time base has derived the new cycle number and start. The new offset,
-length and grid then take over together. The switch tells the arrival
+grid. After a step made while TT is disabled, a load or a write of
+ICYCLE_LEN, the grid in force stays the one from before it, with its
+offset and cycle length, until the time base has derived the new cycle
+number and start. The new offset, length and grid then take over
+together. A step made while TT is enabled is smaller than a quarter of an
+integration cycle and takes effect at the correction point, so it leaves
+the grid where it is, and its offset is used from the cycle in which it
+takes effect. The switch tells the arrival
 cycle for a frame that started in the current integration cycle or in
 one of the three before it at the time of its lookup. A frame that
 started earlier is dropped whole, whatever its class, and counted as

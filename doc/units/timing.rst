@@ -117,10 +117,10 @@ own.
 While no derivation or load is under way, ``tb_grid_offset`` equals
 ``tb_offset`` and ``tb_grid_length`` is the length the last derivation
 or load used, which is ``cfg_icycle_len`` as registered by
-``als_timing``. From the cycle that starts a derivation (an applied step
-or a new length) or a load, the two hold their values, and the old grid's
-number and start stay frozen with them because no boundary is crossed
-until the derived cycle is loaded. We freeze the old grid rather than let
+``als_timing``. From the cycle that starts a derivation (a step applied
+while TT is disabled, or a new length) or a load, the two hold their
+values, and the old grid's number and start stay frozen with them because
+no boundary is crossed until the derived cycle is loaded. We freeze the old grid rather than let
 it advance, because its boundaries would have to be compared with cluster
 time in the old time line, which no longer exists once the step has
 reached stage 6. In the cycle that the derived number and start are
@@ -130,9 +130,21 @@ load of the synchronization unit sets them to the load's offset and the
 length in force in the cycle that its number and start are loaded, four
 core cycles before ``tb_offset`` shows that offset. They follow
 ``tb_offset`` again once ``TB_DERIVE_HOLD_CYCLES`` (4) core cycles after
-a derivation, or 8 after a load, have passed. A step or a load during a
-derivation keeps them holding until the derivation that follows it
-lands.
+a derivation, or 8 after a load, have passed. A step during a derivation
+starts it again and keeps them holding until it lands. A load during a
+derivation cancels it, and they take the load's offset and length with
+its number and start.
+
+A step applied while TT is enabled is smaller than a quarter of a cycle
+and lands at the correction point, half a cycle after the start, so it
+cannot move the grid. The time base still derives the cycle after it and
+holds the crossings meanwhile, but ``tb_grid_offset`` follows
+``tb_offset`` throughout, so the lookup engine uses the new offset from
+the cycle in which it takes effect. A derivation that started while the
+grid could move keeps holding if such a step restarts it.
+``test_grid_small_steps_with_tt`` checks that the grid's offset takes
+steps of 300 and 1,000 ns in both directions in the same cycle as
+``tb_offset``.
 
 For example, with 4,096 ns cycles, an offset of 0 and cycle 400 in force,
 a step of -40 cycles and 300 ns applied at the correction point leaves

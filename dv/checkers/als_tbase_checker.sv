@@ -19,6 +19,7 @@ module als_tbase_checker (
     input logic [63:0] tb_cluster_ns,
     input logic        derive_trigger,
     input logic        derive_freeze,
+    input logic        derive_grid_moves,
     input logic        derive_go,
     input logic [47:0] derive_time,
     input logic [31:0] derive_length,
@@ -110,16 +111,19 @@ module als_tbase_checker (
       tb_sample_offset_eff
   ));
 
-  // the grid's offset is tb_offset while no derivation or load is under way
+  // the grid's offset is tb_offset unless a load or a derivation that can
+  // move the grid is under way
   a_grid_offset_follows :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      !derive_freeze && load_hold == 4'd0 && $past(!derive_freeze && load_hold == 4'd0) |->
+      (!derive_freeze || !derive_grid_moves) && load_hold == 4'd0 &&
+      $past((!derive_freeze || !derive_grid_moves) && load_hold == 4'd0) |->
       tb_grid_offset == tb_offset);
 
-  // during a derivation the grid moves only with the cycle registers
+  // during such a derivation the grid moves only with the cycle registers
   a_grid_held :
   assert property (@(posedge clk) disable iff (!rst_n || !armed_rst_n)
-      derive_freeze && $past(derive_freeze) && !$past(cycle_load) |->
+      derive_freeze && derive_grid_moves && $past(derive_freeze && derive_grid_moves) &&
+      !$past(cycle_load) |->
       $stable(tb_grid_offset) && $stable(tb_grid_length) && $stable(tb_cycle_start) &&
       $stable(tb_cycle_num));
 

@@ -155,6 +155,7 @@ module als_tbase (
   // Grid derivation state, driven further down
   reg [TB_DERIVE_STATE_W-1:0] derive_state;
   reg derive_freeze;
+  reg derive_grid_moves;
   reg derive_changed;
   reg [NS_W-1:0] derive_time;
   reg [31:0] derive_remainder;
@@ -527,17 +528,18 @@ module als_tbase (
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      derive_state     <= TB_DERIVE_IDLE;
-      derive_freeze    <= 1'b0;
-      derive_changed   <= 1'b0;
-      derive_count     <= {TB_DERIVE_COUNT_W{1'b0}};
-      derive_length    <= 32'd0;
-      derive_time      <= {NS_W{1'b0}};
-      derive_offset    <= {TIME_W{1'b0}};
-      derive_dividend  <= {TB_DERIVE_QUOTIENT_W{1'b0}};
-      derive_remainder <= 32'd0;
-      derive_partial   <= {TB_DERIVE_PARTIAL_W{1'b0}};
-      derive_start_low <= {(TB_DERIVE_SPLIT_W + 1) {1'b0}};
+      derive_state      <= TB_DERIVE_IDLE;
+      derive_freeze     <= 1'b0;
+      derive_grid_moves <= 1'b0;
+      derive_changed    <= 1'b0;
+      derive_count      <= {TB_DERIVE_COUNT_W{1'b0}};
+      derive_length     <= 32'd0;
+      derive_time       <= {NS_W{1'b0}};
+      derive_offset     <= {TIME_W{1'b0}};
+      derive_dividend   <= {TB_DERIVE_QUOTIENT_W{1'b0}};
+      derive_remainder  <= 32'd0;
+      derive_partial    <= {TB_DERIVE_PARTIAL_W{1'b0}};
+      derive_start_low  <= {(TB_DERIVE_SPLIT_W + 1) {1'b0}};
     end else begin
       case (derive_state)
         TB_DERIVE_WAIT: begin
@@ -587,10 +589,14 @@ module als_tbase (
         end
       endcase
 
+      // A step while TT is enabled is below a quarter cycle and lands at the
+      // correction point, so it cannot move the grid
       if (derive_trigger) begin
-        derive_state  <= TB_DERIVE_WAIT;
+        derive_state <= TB_DERIVE_WAIT;
         derive_freeze <= 1'b1;
-        derive_count  <= TB_DERIVE_WAIT_CYCLES[TB_DERIVE_COUNT_W-1:0] - 1'b1;
+        derive_grid_moves <= (derive_freeze && derive_grid_moves) || !cfg_sc_tt_en ||
+            cfg_icycle_len != derive_length;
+        derive_count <= TB_DERIVE_WAIT_CYCLES[TB_DERIVE_COUNT_W-1:0] - 1'b1;
         derive_length <= cfg_icycle_len;
       end else if (load_go) begin
         derive_state  <= TB_DERIVE_IDLE;
@@ -613,11 +619,11 @@ module als_tbase (
   assign tb_cycle_pulse = cycle_pulse;
 
   // Offset and length of the grid in force. They follow the offset at
-  // stage 6 only while no derivation or load is under way, and otherwise
-  // move with the cycle registers, so the old grid stays whole in its own
-  // time line until the new one is loaded. Stage 5 is followed so that the
-  // copy equals tb_offset in the same cycle.
-  wire grid_follow = !derive_freeze && load_hold == 4'd0;
+  // stage 6 unless a load or a derivation that can move the grid is under
+  // way, and then move with the cycle registers, so the old grid stays
+  // whole in its own time line until the new one is loaded. Stage 5 is
+  // followed so that the copy equals tb_offset in the same cycle.
+  wire grid_follow = (!derive_freeze || !derive_grid_moves) && load_hold == 4'd0;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -722,3 +722,17 @@ async def test_grid_step_during_derivation(dut):
     await ClockCycles(dut.clk, cycles_for(2 * 5000))
     delays = tb.check_events()
     dut._log.info("landings %s core cycles after the offset moved", delays)
+
+
+@cocotb.test()
+async def test_grid_small_steps_with_tt(dut):
+    """Steps of +300, -300, +1,000 and -1,000 ns at 4,096 ns with TT enabled
+    cannot move the grid, so the grid's offset takes each step in the cycle
+    that tb_offset shows it."""
+    tb = await grid_start(dut, 4096)
+    dut.cfg_sc_tt_en.value = 1
+    for ns in (300, -300, 1000, -1000):
+        await step_at_cycle_start(tb, ns)
+    delays = tb.check_events()
+    assert all(delay == 0 for delay in delays), f"grid offset landings {delays}"
+    dut._log.info("landings %s core cycles after the offset moved", delays)
