@@ -435,3 +435,89 @@ compression master's correction reaching the time base at L/2 before the
 next measurement, an offset step meeting a stored compressed frame, the
 duplicate rule for one master seen through two switches, and the queue
 entries for relays with sixteen masters.
+
+Policing and the arrival grid
+-----------------------------
+
+The policing rule that judges a late frame in its start-order place, and
+the rule that arrival cycles use the grid in force with its own offset
+and length, were reviewed in the same way after they were written into
+the specification, by a reviewer who had only the requirements, the
+specification and the unit pages. The reviewer worked the cases below
+with numbers. The time base change of row 35 was made after the review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 7 32 27
+
+   * - #
+     - Failing case
+     - Severity
+     - Fix
+     - Test or run
+   * - 34
+     - B = 3, G = 10,000 ns, an idle flow. A 1G frame starts at 1,000 ns
+       and 10G frames at 1,050 and 1,100 ns. The two 10G frames are looked
+       up first and pass, and the 1G frame, before both kept frames, is
+       dropped, although all three pass in start order.
+     - high
+     - None. The flow keeps two passed frames, and judging exactly would
+       need every passed frame over the lookup delay. The specification
+       states the drop, and the known issues give when it can happen.
+     - ``rc_late_frame_before_s0_is_policed`` (``make test-top-police``)
+       checks the drop
+   * - 35
+     - TT enabled, a sync step of +60 ns at the correction point, and a
+       window that opens 70 ns after it. A 10G original that starts 20 ns
+       after the point is looked up before the derivation after the step
+       lands, and the old grid and offset judge it outside its window.
+     - medium
+     - A step made while TT is enabled cannot move the grid, so the grid's
+       offset now follows the step at once. Frames that start within the
+       lookup delay before the point are still judged on the new offset,
+       and the known issues give the margin a window edge needs.
+     - ``test_grid_small_steps_with_tt`` (``make test-tbase``)
+   * - 36
+     - A switch made at cycle 151 on the switch's own time line, then a
+       load of cycle 40 when it integrates. For 111 cycles the lookups
+       take the inactive bank, whose flows are empty after reset.
+     - high
+     - None in this change, because the bank rule is older than the grid
+       rules. Listed in the known issues.
+     - none
+   * - 37
+     - A host frame stamped 5 ns after a boundary and looked up three core
+       cycles after its header beat is given the cycle before, with an
+       offset of a cycle length and more.
+     - low
+     - None. Listed in the known issues.
+     - none
+   * - 38
+     - G = 1 ms and B = 4 leave T1 4 ms ahead. A bank switch to G = 100 us
+       drops the frames that conform to the new values until 3.7 ms.
+     - low
+     - None. Listed in the known issues.
+     - none
+   * - 39
+     - A load during a derivation: the timing page could be read as
+       keeping the old offset beside the load's number and start.
+     - medium
+     - The timing page now says that the grid takes the load's offset and
+       length with its number and start.
+     - ``test_grid_load`` (``make test-tbase``)
+   * - 40
+     - A length write followed, 40 cycles later, by a step: the grid lands
+       about 90 cycles after the write, beyond the 64 of the
+       specification if counted from the write.
+     - low
+     - The specification counts the 64 core cycles from the last step,
+       load or length write.
+     - ``test_grid_step_during_derivation`` (``make test-tbase``)
+
+Cases worked without a fault: burst 0 and 1, the two worked examples,
+three ports in four other lookup orders, equal starts, frames at exactly
+``S0`` or ``S1``, G = 0 and a change from it, a late frame after a dropped
+frame, the state after an age clear, the time wrap, backward and forward
+multi-cycle steps, a length write while a frame waits, a step during a
+length write's derivation, a small step with TT enabled, and a bank
+switch against a frozen grid.

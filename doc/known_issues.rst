@@ -261,7 +261,37 @@ Buffer system and lookup engine:
   before ``S0`` is not kept. Both keep the passed frames within the gap
   and burst. ``rc_late_frame_that_would_shorten_the_next_gap_is_policed``
   and ``rc_late_frame_before_s0_is_policed`` (``make test-top-police``)
-  check both.
+  check both. The second case drops frames that conform in start order
+  whenever two passed frames of the flow start after a frame and are
+  looked up before it, which a 1G frame's lookup delay of about 260 to
+  310 ns allows. For example, with B = 3 and G = 10,000 ns a burst of a
+  1G frame at 1,000 ns and 10G frames at 1,050 and 1,100 ns loses the 1G
+  frame, and with B = 1 and G = 10 ns so does a 1G frame at 0 ns ahead of
+  two 10G frames at 67 and 134 ns. It needs a burst of three or more, or
+  a gap shorter than the lookup delay. Judging such frames exactly would
+  need the flow's passed frames over the whole lookup delay.
+- The receive window of a TT original is judged with the offset in force
+  at its lookup, so a frame that starts within the lookup delay (up to
+  about 310 ns on a 1G port, and without bound for a host frame that
+  pauses before its 24th byte) before a correction point is judged on the
+  new offset. The schedule rule keeps window edges further than the
+  largest step from the correction point, which does not cover that
+  delay, so the margin a window edge needs is the largest step plus the
+  lookup delay of its port. No test puts a window edge there.
+- The bank of a lookup is the old one when the switch cycle lies 1 to 256
+  cycles after the arrival cycle. After a load that moves the cycle
+  number back (a switch made on the switch's own time line before it
+  integrates with its masters), or in the 256 cycles before the 32-bit
+  cycle number wraps round to a past switch cycle (about every 4.9 hours
+  at 4,096 ns), a frame can take the inactive bank. No test makes either.
+- A host frame stamped in the few core cycles after a boundary, and looked
+  up three cycles after its header beat, can be given the cycle before
+  with an offset of a cycle length or more, because the lookup's time
+  snapshot is as old as that delay. No test makes such a frame.
+- A change of a flow's gap or burst by a flow write or a bank switch keeps
+  the policer state made under the old values, so frames that conform to
+  the new values can be dropped until the old TAT has passed. Only the
+  age clear, after some 2^46 ns, clears a state.
 - The reference model orders lookups across ports by the time the 24th
   key byte is driven (start plus 256 ns on a 1G port, 25.6 ns on a 10G
   port) and leaves out the ports' MAC, FIFO and arbitration delays, an
