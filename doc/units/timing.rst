@@ -703,9 +703,11 @@ Synthesis
 
 The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
 corner, synthesis alone). The unit keeps the tenth of the period with
-42.2 ps to spare, on the time base's next cycle start
-(``cfg_icycle_len_q`` to ``u_tbase.cycle_next_carry``). The divider's
-step keeps 96.4 ps.
+38.5 ps to spare, on a step of the time base's divider
+(``u_tbase.derive_partial[33]`` to itself), whose sum and difference are
+each formed as a lower half of 17 bits and an upper half for both carries.
+Before they were split, the same step moved between 96.4 ps and -78.4 ps
+from one run to the next with changes elsewhere in the unit.
 
 The time base adds the offset steps in two stages split at bit 26, with
 the upper part in two pieces of 19 bits, so that no carry chain of a

@@ -503,8 +503,33 @@ module als_tbase (
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_length_wide = {
     {(TB_DERIVE_PARTIAL_W - 32) {1'b0}}, derive_length
   };
-  wire [TB_DERIVE_PARTIAL_W-1:0] derive_plus = derive_shifted + derive_length_wide;
-  wire [TB_DERIVE_PARTIAL_W-1:0] derive_minus = derive_shifted - derive_length_wide;
+  // Each of them is added as a low half and an upper half formed for both
+  // carries, so that no carry runs the full width of the step
+  localparam DERIVE_LOW_W = TB_DERIVE_PARTIAL_W / 2;
+  localparam DERIVE_HIGH_W = TB_DERIVE_PARTIAL_W - DERIVE_LOW_W;
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_length_inverse = ~derive_length_wide;
+  wire [DERIVE_LOW_W:0] derive_plus_low = {1'b0, derive_shifted[DERIVE_LOW_W-1:0]} +
+      {1'b0, derive_length_wide[DERIVE_LOW_W-1:0]};
+  wire [DERIVE_HIGH_W-1:0] derive_plus_high = derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
+      derive_length_wide[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W];
+  wire [DERIVE_HIGH_W-1:0] derive_plus_high_carry =
+      derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
+      derive_length_wide[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] + 1'b1;
+  wire [DERIVE_LOW_W:0] derive_minus_low = {1'b0, derive_shifted[DERIVE_LOW_W-1:0]} +
+      {1'b0, derive_length_inverse[DERIVE_LOW_W-1:0]} + 1'b1;
+  wire [DERIVE_HIGH_W-1:0] derive_minus_high = derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
+      derive_length_inverse[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W];
+  wire [DERIVE_HIGH_W-1:0] derive_minus_high_carry =
+      derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
+      derive_length_inverse[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] + 1'b1;
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_plus = {
+    derive_plus_low[DERIVE_LOW_W] ? derive_plus_high_carry : derive_plus_high,
+    derive_plus_low[DERIVE_LOW_W-1:0]
+  };
+  wire [TB_DERIVE_PARTIAL_W-1:0] derive_minus = {
+    derive_minus_low[DERIVE_LOW_W] ? derive_minus_high_carry : derive_minus_high,
+    derive_minus_low[DERIVE_LOW_W-1:0]
+  };
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_next = derive_negative ? derive_plus : derive_minus;
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_fixed = derive_partial + derive_length_wide;
   // the fixed remainder is below the length, so its top bits are zero
