@@ -94,22 +94,6 @@ Missed or unmeasured figures
        The other eight units keep the tenth, and ``als_bufsys`` meets both
        corners in layout (``make pnr``).
      - zero or more
-   * - Setup slack beyond a tenth of the period, whole top (``make synth
-       SYNTH_UNITS=als_top``)
-     - core -178.6 ps on commit 76bd8aa, at the sign of the time base
-       divider's partial remainder, which selects the 34 bits of the next
-       remainder (``u_timing.u_tbase.derive_partial[33]`` to itself, 36
-       cells); every port clock met. The same step keeps 96.4 ps in
-       ``als_timing`` alone. Whole-top synthesis leaves high fan-out nets
-       unbuffered and draws its cells anew on every run, and mending the
-       top path of one run brought another unit's path to the top in the
-       next: the queue manager's room compare (-211.8 ps) and the
-       policer's sums (-111.1 ps) were mended, and the best run on the way
-       gave -69.1 ps (commit 4775ab6, the synchronization unit's lost
-       counts). A run two releases back missed by 34.4 ps, and two rounds
-       of mends did not bring this RTL back to that figure. Every unit
-       meets both corners in layout.
-     - zero or more
 
 Weaknesses
 ----------
@@ -497,7 +481,11 @@ Synchronization unit:
   in one run and was not among the five worst in the next, with no change
   to the unit. On commit 6a93234 every clock met, the core by 55.1 ps,
   and a change to the schedule engine alone then moved the core to
-  -60.3 ps at three paths of the synchronization unit.
+  -60.3 ps at three paths of the synchronization unit. On commit 4c5efaa
+  every clock meets, the core by only 19.9 ps (the synchronization unit's
+  rate product), after runs of the RTL on its way there that missed by
+  69.1 to 211.8 ps at paths in four units, each since mended, so a later
+  change anywhere can make the whole top miss again.
 - The synchronization unit keeps only 6 of its 3,000 flip-flops in hand
   (2,994 in ``make synth SYNTH_UNITS=als_sync``).
 - The synthesis of ``als_sync`` alone moves by tens of picoseconds with

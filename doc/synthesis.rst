@@ -74,9 +74,11 @@ unit instead.
 Results
 -------
 
-The figures below come from ``make synth`` on commit 76bd8aa, and those
-of the whole top from the gate-level step of ``make pnr`` on the same
-commit (``tools/gate.sh``, the same synthesis). The constraint files set a clock uncertainty of a tenth
+The figures below come from ``make synth`` on commit 76bd8aa, except
+those of ``als_timing``, which come from its RTL of commit 4c5efaa, and
+those of the whole top, which come from the gate-level step of ``make
+pnr`` on commit 4c5efaa (``tools/gate.sh``, the same synthesis). The
+other units' RTL is the same at both commits. The constraint files set a clock uncertainty of a tenth
 of each period, so every slack below is what is left beyond that tenth,
 and a unit that shows zero or more keeps the margin that placement,
 routing and clock skew need. ``build/synth/UNIT/sources.txt`` lists the
@@ -96,9 +98,9 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_regs``         49,652      10,474  32,566 (25,501)       core 142.7
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          39,429       8,529  38,986 (33,023)       core 39.4
-``als_timing``       85,574      23,142  31,220 (16,511)       core 42.2
+``als_timing``       83,678      23,143  31,113 (16,511)       core 38.5
 ``als_sync``         18,529       2,994  3,406 (734)           core 23.8
-``als_top``         451,523     108,188  227,701 (157,155)     core -178.6, every port clock met
+``als_top``         450,844     108,189  227,678 (157,155)     core 19.9, every port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
@@ -114,17 +116,16 @@ Eight units keep the tenth alone. ``als_bufsys`` misses it by 13.4 ps on
 an input port path (``rd_race[9]`` to the buffer address), where an
 earlier run kept 90.4 ps on the same logic. Every unit meets both
 corners in layout, which times the same paths with placed wires and a
-propagated clock. The whole top misses on the core clock by 178.6 ps, at
-the sign of the time base divider's partial remainder, which selects all
-34 bits of the next remainder. The same step keeps 96.4 ps in
-``als_timing`` alone. Whole-top synthesis leaves the buffering of high
-fan-out nets to layout and draws its cells anew on every run, so its
-worst core path moves between units from one RTL change to the next: in
-the runs made while this RTL was built it was the queue manager's room compare
-(-211.8 ps, since mended), the synchronization unit's lost counts (-69.1
-ps, the best run), the policer's sums (-111.1 ps, since mended), the
-register table's write path (-147.8 ps) and the divider (-178.6 ps). The
-misses are listed in the known issues.
+propagated clock. The whole top keeps the tenth on every clock, the core
+with 19.9 ps on the synchronization unit's rate product. Whole-top
+synthesis leaves the buffering of high fan-out nets to layout and draws
+its cells anew on every run, so its worst core path moves between units
+from one RTL change to the next. In the runs made while this RTL was
+built, the path on top was in turn the queue manager's room compare
+(-211.8 ps), the synchronization unit's lost counts (-69.1 ps), the
+policer's sums (-167.7 ps) and the time base divider's step (-178.6 ps).
+Each was mended in its unit, and the divider's step, whose sum and
+difference are now formed in halves, keeps 32.5 ps here.
 
 Clock-domain crossings
 ----------------------
@@ -144,8 +145,8 @@ unit                crossing                worst path (start to end)           
 ``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``sample_error_small_s1``            1,641.9
 ``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,488.7
 ``als_port_10g``    xgmii_tx to core        read phase to its synchronizer                              2,578.1
-``als_top``         core to xgmii8_tx       ``tb_sample_local`` to ``load_s1``                          1,705.6
-``als_top``         core to xgmii9_tx       ``tb_sample_local`` to ``sample_error_small_s1``            1,579.8
+``als_top``         core to xgmii8_tx       ``tb_sample_local`` to ``load_s1``                          1,599.0
+``als_top``         core to xgmii9_tx       ``tb_sample_local`` to ``load_s1``                          1,687.8
 ==================  ======================  ==========================================================  ========
 
 The receive and transmit clocks of one port share no path. The read side
@@ -171,9 +172,9 @@ unit              start                                                         
 ``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  142.7     35
 ``als_host``      ``tx_queue_data[67]``                                                         ``tx_buffer[0][68]``                                      547.7     10
 ``als_fwd``       ``u_qm.refill_queue[3]``                                                      ``u_qm.u_entry_ram.g_macros.side_q[0]``                   39.4      22
-``als_timing``    ``cfg_icycle_len_q[2]``                                                       ``u_tbase.cycle_next_carry``                              42.2      37
+``als_timing``    ``u_tbase.derive_partial[33]``                                                ``u_tbase.derive_partial[33]``                            38.5      41
 ``als_sync``      ``pcf_capture_data[73]``                                                      ``lost_log[1]``                                           23.8      36
-``als_top``       ``u_timing.u_tbase.derive_partial[33]``                                       ``u_timing.u_tbase.derive_partial[33]``                   -178.6    36
+``als_top``       ``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``                               ``u_sync.u_ctrl.u_sequencer.u_corr.product[33]``          19.9      38
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -207,7 +208,7 @@ unit                before    after     where they go now, and what changed
                                         1,013, RAM wrapper registers 866
 ``als_fwd``         8,529     8,529     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634
-``als_timing``      22,913    23,142    egress guard pipelines 5,822, word FIFOs 3,598, TT
+``als_timing``      22,913    23,143    egress guard pipelines 5,822, word FIFOs 3,598, TT
                                         request queues 3,008, time base 2,964; the grid's
                                         offset and length, the derivation's offset and the
                                         schedule engine's split adds are new
@@ -218,7 +219,7 @@ unit                before    after     where they go now, and what changed
 ``als_sync``        2,994     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,496 (median 192, time points about 400)
-``als_top``         106,724   108,188   whole top
+``als_top``         106,724   108,189   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
