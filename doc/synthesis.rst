@@ -242,7 +242,7 @@ step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
 Every unit went through whole, at the full sizes of the design. The four
 units past 40,000 cells (``als_bufsys``, ``als_regs``, ``als_fwd`` and
-``als_timing``) took 3.1 to 13.2 minutes each on three threads of a
+``als_timing``) took 3.4 to 13.2 minutes each on three threads of a
 loaded machine, so none had to be reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
@@ -320,9 +320,9 @@ under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr`` with ``PNR_GATE=no``, each call
 from a clean clone of its commit. Seven units were laid out on commit
-6a35cf2 in two calls side by side, and ``als_cls`` and ``als_fwd`` on
-commit 76bd8aa in a third call. The RTL of the seven units is the same at
-both commits. Every net of every unit is routed and the router left no
+6a35cf2 in two calls side by side, ``als_cls`` and ``als_fwd`` on commit
+76bd8aa in a third call, and ``als_timing`` again on commit 4c5efaa. Each
+unit's RTL is the same at its commit and at 4c5efaa. Every net of every unit is routed and the router left no
 DRC violation. Every setup, hold, recovery and removal slack is positive
 at both corners. Every clock-domain crossing meets its maximum delay at
 both corners. The worst at WC are the port resets into the core-clock
@@ -341,7 +341,7 @@ unit              commit     cells  area (macros)    util. %  WC setup  WC hold 
 ``als_regs``      6a35cf2   74,796  35,151 (26,030)     42.6     738.7     49.5   1,113.0     12.0  0, 0               3.4
 ``als_host``      6a35cf2    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               0.7
 ``als_fwd``       76bd8aa   78,971  42,647 (33,708)     43.1     176.1     57.1     899.5      8.0  0, 0               4.8
-``als_timing``    6a35cf2  117,075  34,283 (16,854)     43.5     379.9     43.7     909.2     17.6  0, 0               3.1
+``als_timing``    4c5efaa  111,190  33,743 (16,854)     42.9     393.4     48.1     931.2     19.2  0, 0               4.8
 ``als_sync``      6a35cf2   21,752  3,663 (749)         43.1     356.6     50.1   1,179.5     14.3  0, 0               1.0
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
@@ -358,7 +358,7 @@ unit              WC recovery  WC removal  BC recovery  BC removal
 ``als_regs``          1,235.1       102.2      1,631.9        89.3
 ``als_host``          1,855.8        89.5      1,915.1       103.0
 ``als_fwd``           1,070.8       280.5      1,557.0       163.4
-``als_timing``        1,181.9       123.3      1,606.9        93.9
+``als_timing``        1,091.1       128.9      1,551.6       108.3
 ``als_sync``          1,649.8        62.2      1,821.3        76.5
 ================  ===========  ==========  ===========  ==========
 
@@ -392,7 +392,7 @@ unit              commit   result  seconds
 ``als_regs``      6a35cf2  equal        29
 ``als_host``      6a35cf2  equal         2
 ``als_fwd``       76bd8aa  equal        26
-``als_timing``    6a35cf2  equal        46
+``als_timing``    4c5efaa  equal        51
 ``als_sync``      6a35cf2  equal        11
 ================  =======  ======  =======
 
