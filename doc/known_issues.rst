@@ -69,23 +69,6 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
-   * - Wall time of ``.ci/run`` (lint, elab, mutants, test, coverage and
-       formal)
-     - 2,236 s (37 min) on commit bf75660 in a clean clone on an
-       otherwise idle 8-core machine, 4,026 s on commit b16c4d2 beside a
-       gate-level run of 98 minutes on one core, 2,281 s on commit 5d2b534, and
-       2,559 s on commit bbade95 with
-       three long random seeds running beside it. The steps now share one
-       pool of make jobs and the long suites run in parts, which took the
-       run from 4,982 s. An estimate from the per-suite times of a loaded
-       run puts the work near 20,000 core-seconds, most of it the
-       simulator runs, the Verilator runs and the Verilator builds of the
-       top-level models, so the run is bound by its total work rather than
-       by one long job. Trusting the simulator's inertial writes cut the
-       simulator's time by about a third, but failed
-       ``test_regs::test_reset_values_and_access`` and
-       ``test_host::test_host_to_switch``, so it was not kept.
-     - about half an hour
    * - Setup slack beyond a tenth of the period, each unit alone (``make
        synth``)
      - ``als_bufsys`` -13.4 ps from the input ``rd_race[9]`` to the buffer
