@@ -417,10 +417,10 @@ edge that each of these 26 outputs is 0 or 1: ``gmii0_tx_en`` to
 five handshake outputs of the register port (``s_axil_awready``,
 ``wready``, ``bvalid``, ``arready``, ``rvalid``) and ``irq``.
 
-The test passed on the whole-top netlist of commit cb1c7bb, run by
+The test passed on the whole-top netlist of commit 4c5efaa, run by
 ``tools/gate.sh`` as ``make pnr`` runs it: 26,026 ns of simulated time in
-98 minutes on a machine shared with a CI run, and 9,284 samples with every
-output known. The same test takes 8 seconds on the RTL.
+39 minutes on a machine shared with a CI run and three long random seeds,
+and 9,284 samples with every output known. The same test takes 8 seconds on the RTL.
 
 Not done
 --------

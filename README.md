@@ -136,7 +136,7 @@ every figure that is missed.
 | `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90% and the test plan's cover points, report in `build/coverage` |
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.tsv` on reduced units; a failed, undecided or timed-out proof fails (needs Yosys and SymbiYosys) |
 | `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
-| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 31 minutes in two calls side by side plus 9 for `als_timing`, and the gate-level test 98 minutes, on a shared 8-core machine; not run in CI) |
+| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 18 minutes in two calls side by side, and the gate-level test 39 minutes, on a shared 8-core machine; not run in CI) |
 | `make test-top-random-long` | the three random seeds in their long form, about 20 minutes a seed (not in CI) |
 | `make test-top-sync-long` | the synchronization cases that need many integration cycles (not in CI) |
 | `make test-port-sweep-full` | every frame length through a 1G port (not in CI) |
