@@ -369,6 +369,9 @@ module als_ingress_receive (
   wire halt_now = receive_halted || stop_now;
   wire step_retry = account_done && (acc_result == ACC_RETRY) && (account_owner == OWNER_STEP);
   wire keep_word = receive_link_pending && !move_now && ((assembly_count != 0) || store_beat);
+  // A halt that comes after the last beat, when no stop is made, leaves a
+  // word waiting for a step that is never asked for; that word is dropped
+  wire step_abandon = receive_step_needed && receive_halted && !step_busy;
 
   // Commit side handoff
   wire lookup_handoff_ok = (lookup_state == LOOKUP_WAIT) || (lookup_state == LOOKUP_DONE) ||
@@ -548,7 +551,7 @@ module als_ingress_receive (
           park_valid <= 1'b0;
         end
       end
-      if (step_retry && halt_now) begin
+      if ((step_retry && halt_now) || step_abandon) begin
         assembly_full <= 1'b0;
         assembly_count <= 2'd0;
         receive_step_needed <= 1'b0;
