@@ -129,6 +129,12 @@ claimed to pass until its test has been run.
        than its receive FIFO holds beside the clock crossing.
      - dv/unit/ingress/test_ingress.py
        (test_line_rate_receive_under_top_tier)
+   * - ingress_charge_refused_after_end
+     - A best-effort charge is refused just before, with or after a
+       frame's last beat, while the frame's last word waits for the step
+       to its next cell. The frame is freed and counted RX_NOCELL once,
+       and the port takes its next frame.
+     - dv/unit/ingress/test_ingress.py (test_charge_refused_after_end)
    * - buffer_line_rate_bounds
      - No transmit FIFO of a network port runs dry inside a frame and no
        receive FIFO is full when a beat is due, in every top-level test.

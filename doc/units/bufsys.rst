@@ -142,7 +142,9 @@ Best-effort and rate-constrained frames can therefore never take the last
 keep each port's pre-class reserve. A TT frame on a 10G port can take four
 cells before its class is known, so it starts and is stored whole while
 the rest of the buffer is full of best effort. A truncated frame is read
-to its end, freed and counted.
+to its end, freed and counted. A frame refused or dropped after its last
+beat drops a last word that still waits for its next cell, since no
+cell is asked for once the frame is stopped.
 
 The register reset values we suggest are a quota of 2,048 cells for every
 class (no limit beyond the reserves), ``cfg_rsv_tt`` = 256 and

@@ -52,6 +52,8 @@ class Frame:
 class BufsysTb:
     def __init__(self, dut, quota=(2048,) * 4, rsv_tt=0, rsv_pcf=0, hold_refs=False):
         self.dut = dut
+        # cycles from a lookup request to its result
+        self.lookup_latency = 12
         self.quota, self.rsv_tt, self.rsv_pcf = quota, rsv_tt, rsv_pcf
         self.routes = {}
         self.lkq = {p: [] for p in range(PORTS)}
@@ -170,7 +172,8 @@ class BufsysTb:
                         self.cev[p].append((ev["code"], ev["index"], ev["value"]))
 
     async def lookup(self):
-        """Answers every request twelve cycles later, one result a cycle."""
+        """Answers every request lookup_latency cycles later (twelve unless
+        a test sets it), one result a cycle."""
         dut = self.dut
         pending = []
         dut.lookup_request_ready.value = (1 << PORTS) - 1
@@ -193,7 +196,7 @@ class BufsysTb:
                     if (valid >> p) & 1:
                         req = im.unpack(port_slice(dut.lookup_request_data, p, im.LKQ_W), im.LKQ)
                         self.lkq[p].append(req)
-                        pending.append((self.cycle + 12, p, req))
+                        pending.append((self.cycle + self.lookup_latency, p, req))
 
     async def commit(self):
         """Takes every commit request while commit_request_ready is high, sets one

@@ -310,6 +310,42 @@ async def test_class_quota_refuses_charge(dut):
     assert int(dut.status_class_cells.value) == 0
 
 
+@cocotb.test(timeout_time=400, timeout_unit="us")
+async def test_charge_refused_after_end(dut):
+    """With a best-effort quota of zero, frames a few bytes into their
+    second cell arrive back to back while the lookup answers after 0 to 14
+    cycles, so the refused charge comes before, with and after the last
+    beat while the last word waits for its cell step. Each frame is
+    counted RX_NOCELL once, the port takes its next frame and every cell
+    comes back."""
+    tb = BufsysTb(dut, quota=(0, 2048, 2048, 2048))
+    await tb.start()
+    start_free = tb.free_cells()
+    ports = (8, 9, 2)
+    expect = {port: [] for port in ports}
+
+    async def run(port, latency):
+        for extra in range(1, 17):
+            length = 64 + extra
+            await tb.send(Frame(port, eth(0xD1, length, seed=latency * 32 + extra), ts=extra, gap=1))
+            code, index = im.verdict(length, 0, dict(drop=0, flow_valid=0),
+                                     truncated_class=im.CLASS_BE)
+            expect[port].append((code, index, 1))
+
+    for latency in range(15):
+        tb.lookup_latency = latency
+        tasks = [cocotb.start_soon(run(port, latency)) for port in ports]
+        for t in tasks:
+            await t
+        await tb.idle()
+
+    for port in ports:
+        assert tb.cev[port] == expect[port], f"port {port}: {tb.cev[port]} != {expect[port]}"
+        assert not tb.cmq[port], f"port {port}: {len(tb.cmq[port])} commits"
+    assert tb.free_cells() == start_free
+    assert int(dut.status_class_cells.value) == 0
+
+
 @cocotb.test(timeout_time=200, timeout_unit="us")
 async def test_commit_waits_for_ready(dut):
     """While the commit stage holds commit_request_ready low, a port's commit request
