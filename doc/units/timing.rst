@@ -299,7 +299,8 @@ once.
        for their trigger points
    * - TT launch (port launch gate)
      - a waiting frame whose launch time was jumped over leaves at once
-       and the port reports it late when it is more than a port cycle late
+       and the port reports it late when it is more than half a port
+       cycle late
      - a waiting frame waits until its launch time, and a frame that has
        left is gone from the FIFO
    * - receive window

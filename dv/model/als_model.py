@@ -111,6 +111,17 @@ def port_byte_ns(port):
     return CORE_NS / 8.0
 
 
+def launch_late_bounds(port, error_ns):
+    """TX_LATE events of one launch on a network port that started error_ns
+    after its launch time in cluster time: (fewest, most). The launch gate
+    counts a start more than half a port period after the launch time as
+    its copy of cluster time sees it, and that copy is held within a
+    quarter period, so a start more than a quarter period late may count
+    and one more than three quarters late must."""
+    period = port_byte_ns(port) * (1 if port < P["FIRST_XGMII_PORT"] else 8)
+    return (int(error_ns > 0.75 * period), int(error_ns > 0.25 * period))
+
+
 def xgmii_gap(stored_len, dic):
     """Gap after a frame on an XGMII transmit wire and the new deficit
     count, for a next frame that is ready when the gap ends."""

@@ -912,3 +912,16 @@ def test_xgmii_receive_gaps_and_cut_frames():
     lanes = wire_frame(short)[:8 + 5] + [(1, am.XGMII_TERMINATE)] + idle * 10 + wire_frame(mid)
     found = am.xgmii_receive(lanes_to_words(lanes))
     assert [f.outcome for f in found] == ["received", "received"]
+
+
+def test_launch_late_bounds():
+    # 1G period 8 ns: the copy is within 2 ns, the gate counts beyond 4 ns
+    assert am.launch_late_bounds(7, -3.8) == (0, 0)
+    assert am.launch_late_bounds(7, 2.0) == (0, 0)
+    assert am.launch_late_bounds(7, 4.2) == (0, 1)
+    assert am.launch_late_bounds(7, 6.0) == (0, 1)
+    assert am.launch_late_bounds(7, 6.5) == (1, 1)
+    # 10G period 6.4 ns: the limits are 1.6 ns and 4.8 ns
+    assert am.launch_late_bounds(8, 1.6) == (0, 0)
+    assert am.launch_late_bounds(8, 1.7) == (0, 1)
+    assert am.launch_late_bounds(8, 4.9) == (1, 1)

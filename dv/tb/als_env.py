@@ -893,6 +893,15 @@ class AlsEnv:
         beyond the model's count where a test sends frames the model does
         not predict; the byte sum of such a counter is not compared."""
         slack = slack or {}
+        late = self.late_launch_slack()
+        if late:
+            merged = LooseSlack(slack) if isinstance(slack, LooseSlack) else dict(slack)
+            if isinstance(slack, LooseSlack):
+                merged.sent_count = slack.sent_count
+            for key, (low, high) in late.items():
+                have = merged.get(key, (0, 0))
+                merged[key] = (have[0] + low, have[1] + high)
+            slack = merged
         if isinstance(slack, LooseSlack):
             later = [r for r in self.sent[slack.sent_count:] if not r.get("model", True)]
             if later:
@@ -936,6 +945,21 @@ class AlsEnv:
                            f"counter {name}[{index}] bytes = {total}, model {want_sum}")
         self.log.info("%d counters compared with the model", read)
         return read
+
+    def late_launch_slack(self):
+        """TX_LATE events that the launches seen by the scoreboard allow
+        beyond the model's count, by (code, port): the port's copy of
+        cluster time decides a launch near half a port period late."""
+        bounds = {}
+        judged = {}
+        for c, err in self.launches:
+            judged[id(c)] = (c, err)
+        for c, err in judged.values():
+            low, high = am.launch_late_bounds(c.port, err / 1000.0)
+            if high:
+                have = bounds.get(("CEV_TX_LATE", c.port), (0, 0))
+                bounds[("CEV_TX_LATE", c.port)] = (have[0] + low, have[1] + high)
+        return bounds
 
     def dispatch_due(self, port, low, high):
         """Cluster times from low to high at which dispatches of port fall due."""

@@ -27,6 +27,19 @@ Earlier entries and how they ended:
   RX_DROP[1] is 0 and CNT_LOST is 8. The register block's receive lanes
   refused the ingress RX_DROP event; they now count it. The test passes.
 
+- **TX_LATE on port 7 at the end of the long random seed 202**
+  (test_top_random::random_traffic_seed_202 with ALS_RANDOM_LONG=1).
+  Flow 104's launch at 2,128,000 ns on port 7 waited at the gate with its
+  gap over and the FIFO full. At the edge whose preamble edge the port's
+  copy of cluster time put 4.018 ns before the launch time, the gate held
+  it; a copy correction of +39 ps put the next one 4.018 ns after, so it
+  left there, 4.2 ns late by the testbench, and counted TX_LATE. The
+  copy was 0.2 ns behind, within the quarter period it is held to, so a
+  launch near half a period late may count either way, as the port test
+  of the gate allows. The counter check wanted exactly the model's 0; it
+  now allows one TX_LATE for each launch seen more than a quarter period
+  late and needs one for each seen more than three quarters late. The
+  test passes.
 - **A late launch and a cut flood copy in random seed 101**
   (test_top_random::random_traffic_seed_101, once the traffic had
   multicast on every port and short host frames). Flow 103's launch on
