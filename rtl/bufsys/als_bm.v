@@ -118,6 +118,7 @@ module als_bm (
   wire arbiter_valid;
   wire arbiter_read;
   wire [PORT_W-1:0] arbiter_port;
+  wire [REQ_W-1:0] arbiter_index;
   wire link_block;
 
   als_bm_arbiter u_arbiter (
@@ -134,7 +135,8 @@ module als_bm (
       .rd_gnt       (rd_gnt),
       .arbiter_valid(arbiter_valid),
       .arbiter_read (arbiter_read),
-      .arbiter_port (arbiter_port)
+      .arbiter_port (arbiter_port),
+      .arbiter_index(arbiter_index)
   );
 
   // Per-port request buses padded to every value of a port number, so
@@ -146,8 +148,24 @@ module als_bm (
   wire [PORT_SLOTS*CELL_ADDR_W-1:0] wr_link_prev_slots = {
     {(PAD * CELL_ADDR_W) {1'b0}}, wr_link_prev
   };
-  wire [PORT_SLOTS*CELL_ADDR_W-1:0] rd_cell_slots = {{(PAD * CELL_ADDR_W) {1'b0}}, rd_cell};
-  wire [PORT_SLOTS*WORD_ADDR_W-1:0] wr_addr_slots = {{(PAD * WORD_ADDR_W) {1'b0}}, wr_addr};
+
+  // Every requester's word address in the order of the arbiter's index
+  // (writes, then reads), padded to every value of an index. The access
+  // address is taken by the granted index itself, so the port number and
+  // the read flag that the arbiter decodes from it stay off this path.
+  localparam REQUEST_SLOTS = 1 << REQ_W;
+  localparam REQUEST_PAD = REQUEST_SLOTS - REQUESTERS;
+  wire [ALL_PORTS*WORD_ADDR_W-1:0] rd_word_address;
+  generate
+    for (gi = 0; gi < ALL_PORTS; gi = gi + 1) begin : g_rd_word_address
+      assign rd_word_address[gi*WORD_ADDR_W+:WORD_ADDR_W] = {
+        rd_cell[gi*CELL_ADDR_W+:CELL_ADDR_W], rd_half[gi]
+      };
+    end
+  endgenerate
+  wire [REQUEST_SLOTS*WORD_ADDR_W-1:0] request_address_slots = {
+    {(REQUEST_PAD * WORD_ADDR_W) {1'b0}}, rd_word_address, wr_addr
+  };
   wire [PORT_SLOTS*BUF_WORD_W-1:0] wr_data_slots = {{(PAD * BUF_WORD_W) {1'b0}}, wr_data};
 
   // Access stage: the granted request is registered and drives the RAMs
@@ -179,13 +197,7 @@ module als_bm (
       access_port_s1 <= arbiter_port;
       access_link_write_s1 <= arbiter_valid && !arbiter_read && wr_link_en_slots[arbiter_port];
       access_link_previous_s1 <= wr_link_prev_slots[arbiter_port*CELL_ADDR_W+:CELL_ADDR_W];
-      if (arbiter_read) begin
-        access_address_s1 <= {
-          rd_cell_slots[arbiter_port*CELL_ADDR_W+:CELL_ADDR_W], rd_half_slots[arbiter_port]
-        };
-      end else begin
-        access_address_s1 <= wr_addr_slots[arbiter_port*WORD_ADDR_W+:WORD_ADDR_W];
-      end
+      access_address_s1 <= request_address_slots[arbiter_index*WORD_ADDR_W+:WORD_ADDR_W];
     end
   end
 

@@ -18,7 +18,8 @@ module als_bm_arbiter (
     rd_gnt,
     arbiter_valid,
     arbiter_read,
-    arbiter_port
+    arbiter_port,
+    arbiter_index
 );
 
 
@@ -41,6 +42,9 @@ module als_bm_arbiter (
   output reg arbiter_valid;
   output reg arbiter_read;
   output reg [PORT_W-1:0] arbiter_port;
+  // The granted requester: a port's write is its port number, its read
+  // the port number plus ALL_PORTS
+  output wire [REQ_W-1:0] arbiter_index;
 
 
   localparam integer CAL_LAST_SLOT = CAL_GROUP_SLOTS - 1;
@@ -200,6 +204,8 @@ module als_bm_arbiter (
   // Each grant compares the index with its own constant, which is shorter
   // than decoding the port
   reg [REQ_W-1:0] grant_port;
+
+  assign arbiter_index = grant_index;
 
   always @(*) begin
     arbiter_valid = grant_valid;
