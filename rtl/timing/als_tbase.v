@@ -504,21 +504,30 @@ module als_tbase (
     {(TB_DERIVE_PARTIAL_W - 32) {1'b0}}, derive_length
   };
   // Each of them is added as a low half and an upper half formed for both
-  // carries, so that no carry runs the full width of the step
+  // carries, so that no carry runs the full width of the step. The halves
+  // are kept as nets of their own, because whole-top synthesis otherwise
+  // joins them into one sum with the sign ahead of a carry chain of the
+  // full width.
   localparam DERIVE_LOW_W = TB_DERIVE_PARTIAL_W / 2;
   localparam DERIVE_HIGH_W = TB_DERIVE_PARTIAL_W - DERIVE_LOW_W;
   wire [TB_DERIVE_PARTIAL_W-1:0] derive_length_inverse = ~derive_length_wide;
+  (* keep *)
   wire [DERIVE_LOW_W:0] derive_plus_low = {1'b0, derive_shifted[DERIVE_LOW_W-1:0]} +
       {1'b0, derive_length_wide[DERIVE_LOW_W-1:0]};
+  (* keep *)
   wire [DERIVE_HIGH_W-1:0] derive_plus_high = derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
       derive_length_wide[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W];
+  (* keep *)
   wire [DERIVE_HIGH_W-1:0] derive_plus_high_carry =
       derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
       derive_length_wide[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] + 1'b1;
+  (* keep *)
   wire [DERIVE_LOW_W:0] derive_minus_low = {1'b0, derive_shifted[DERIVE_LOW_W-1:0]} +
       {1'b0, derive_length_inverse[DERIVE_LOW_W-1:0]} + 1'b1;
+  (* keep *)
   wire [DERIVE_HIGH_W-1:0] derive_minus_high = derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
       derive_length_inverse[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W];
+  (* keep *)
   wire [DERIVE_HIGH_W-1:0] derive_minus_high_carry =
       derive_shifted[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] +
       derive_length_inverse[TB_DERIVE_PARTIAL_W-1:DERIVE_LOW_W] + 1'b1;
