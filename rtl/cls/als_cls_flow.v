@@ -331,21 +331,48 @@ module als_cls_flow (
     end
   endfunction
 
-  // Sum of a time and a gap or two, its upper part formed both without and
-  // with the carry from below
-  function [NS_W-1:0] add_gap;
-    input [NS_W-1:0] base;
-    input [FE_GAP_W:0] step;
-    reg [LOW_W:0] low;
-    reg [HIGH_W-1:0] high;
-    reg [HIGH_W-1:0] high_carry;
-    begin
-      low = {1'b0, base[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
-      high = base[NS_W-1:LOW_W] + {{(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]};
-      high_carry = base[NS_W-1:LOW_W] + {{(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]} + 1'b1;
-      add_gap = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
+  // Sums of a time and a gap or two, each with its upper part formed both
+  // without and with the carry from below. The parts are kept as nets of
+  // their own, because whole-top synthesis otherwise joins them into one
+  // sum with a carry chain of the full width. Sums: 0 stamp + gap, 1 stamp
+  // + two gaps, 2 TAT + gap, 3 start + gap, 4 previous TAT + gap, 5
+  // previous TAT + two gaps.
+  localparam POLICE_GAP_SUMS = 6;
+  wire [POLICE_GAP_SUMS*NS_W-1:0] police_gap_base_s5 = {
+    police_previous_tat_s5,
+    police_previous_tat_s5,
+    police_start_s5,
+    police_tat_s5,
+    police_stamp_s5,
+    police_stamp_s5
+  };
+  wire [POLICE_GAP_SUMS*(FE_GAP_W+1)-1:0] police_gap_step_s5 = {
+    {police_sum_step_s5, 1'b0},
+    {1'b0, police_sum_step_s5},
+    {1'b0, police_sum_step_s5},
+    {1'b0, police_sum_step_s5},
+    {police_sum_step_s5, 1'b0},
+    {1'b0, police_sum_step_s5}
+  };
+  wire [POLICE_GAP_SUMS*NS_W-1:0] police_gap_sum_s5;
+  genvar gi;
+  generate
+    for (gi = 0; gi < POLICE_GAP_SUMS; gi = gi + 1) begin : g_gap_sum
+      wire [NS_W-1:0] base = police_gap_base_s5[gi*NS_W+:NS_W];
+      wire [FE_GAP_W:0] step = police_gap_step_s5[gi*(FE_GAP_W+1)+:FE_GAP_W+1];
+      (* keep *)
+      wire [LOW_W:0] low = {1'b0, base[LOW_W-1:0]} + {1'b0, step[LOW_W-1:0]};
+      (* keep *)
+      wire [HIGH_W-1:0] high = base[NS_W-1:LOW_W] + {
+        {(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]
+      };
+      (* keep *)
+      wire [HIGH_W-1:0] high_carry = base[NS_W-1:LOW_W] + {
+        {(NS_W - FE_GAP_W - 1) {1'b0}}, step[FE_GAP_W:LOW_W]
+      } + 1'b1;
+      assign police_gap_sum_s5[gi*NS_W+:NS_W] = {low[LOW_W] ? high_carry : high, low[LOW_W-1:0]};
     end
-  endfunction
+  endgenerate
 
   // A difference of times is within the tolerance when negative or no more
   function within_tolerance;
@@ -598,12 +625,12 @@ module als_cls_flow (
       police_stamp_s6 <= police_stamp_s5;
       police_tat_s6 <= police_tat_s5;
       police_start_s6 <= police_start_s5;
-      police_stamp_gap_s6 <= add_gap(police_stamp_s5, {1'b0, police_sum_step_s5});
-      police_stamp_two_gaps_s6 <= add_gap(police_stamp_s5, {police_sum_step_s5, 1'b0});
-      police_tat_gap_s6 <= add_gap(police_tat_s5, {1'b0, police_sum_step_s5});
-      police_start_gap_s6 <= add_gap(police_start_s5, {1'b0, police_sum_step_s5});
-      police_previous_gap_s6 <= add_gap(police_previous_tat_s5, {1'b0, police_sum_step_s5});
-      police_previous_two_gaps_s6 <= add_gap(police_previous_tat_s5, {police_sum_step_s5, 1'b0});
+      police_stamp_gap_s6 <= police_gap_sum_s5[0*NS_W+:NS_W];
+      police_stamp_two_gaps_s6 <= police_gap_sum_s5[1*NS_W+:NS_W];
+      police_tat_gap_s6 <= police_gap_sum_s5[2*NS_W+:NS_W];
+      police_start_gap_s6 <= police_gap_sum_s5[3*NS_W+:NS_W];
+      police_previous_gap_s6 <= police_gap_sum_s5[4*NS_W+:NS_W];
+      police_previous_two_gaps_s6 <= police_gap_sum_s5[5*NS_W+:NS_W];
 
       // Seventh cycle
       // The RAM holds its read data until the next read, and no slot reads
