@@ -10,14 +10,9 @@ it does not fail the target.
 Failing tests
 -------------
 
-No test of ``make test`` fails. The three seeds of the long random form
-(``make test-top-random-long``) last passed side by side on commit
-420805e with the reference model of commit cd07d89. They have not been
-run on the RTL of this release, which changed the time base, the
-schedule engine, the policer, the commit stage's held ports, the
-transmit-reset counts, the counter table, the synchronization control
-side and the core reset. The test plan gives their run times and how the
-earlier failures of seeds 202 and 303 were traced to the model.
+No test fails. ``make test`` and the three seeds of the long random form
+(``make test-top-random-long``, not in CI) pass on commit 9505c96; the
+test plan gives the long seeds' figures and run times.
 
 Features not built
 ------------------
@@ -69,13 +64,20 @@ Missed or unmeasured figures
    * - Figure (make target)
      - Best result
      - Target
-   * - Setup slack beyond a tenth of the period, each unit alone (``make
-       synth``)
-     - ``als_bufsys`` -13.4 ps from the input ``rd_race[9]`` to the buffer
-       address (34 cells) on commit 76bd8aa, the same figure as on commit
-       cb1c7bb, where an earlier run had kept 90.4 ps on the same logic.
-       The other eight units keep the tenth, and ``als_bufsys`` meets both
-       corners in layout (``make pnr``).
+   * - Setup slack beyond a tenth of the period, whole top (``make synth
+       SYNTH_UNITS=als_top``)
+     - core -75.5 ps on commit 9505c96, in the synchronization unit's
+       correction sequencer (``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``
+       to ``product[32]``, 44 cells, most of them one carry chain of adder
+       cells); every port clock met. Best: every clock met, the core by
+       19.9 ps, on commit 4c5efaa. Cause: whole-top synthesis sizes the
+       design to its own estimate of the layout, which the core clock meets
+       by 13 ps on this RTL, and builds a sum as a carry chain of adder
+       cells wherever that estimate finds time. Its timing report, with
+       longer wires and no repair, finds the longest of those chains short
+       of the tenth, and which chain that is moves between units whenever
+       any RTL changes. Each unit alone keeps the tenth, and every unit
+       meets both corners in layout (``make pnr``).
      - zero or more
 
 Weaknesses
@@ -458,17 +460,8 @@ Synchronization unit:
 - The relay lead is a constant of 712 ns, worked out for the 360 MHz core
   clock (256 cycles); a slower core clock would need a larger value.
 - The synthesis of the whole top draws its cells anew whenever any unit
-  changes, and its worst paths moved by tens of picoseconds between runs
-  of the same session. The synchronization unit's path from
-  ``u_fsm.state[2]`` to ``line_offset[26]`` missed the tenth by 22.7 ps
-  in one run and was not among the five worst in the next, with no change
-  to the unit. On commit 6a93234 every clock met, the core by 55.1 ps,
-  and a change to the schedule engine alone then moved the core to
-  -60.3 ps at three paths of the synchronization unit. On commit 4c5efaa
-  every clock meets, the core by only 19.9 ps (the synchronization unit's
-  rate product), after runs of the RTL on its way there that missed by
-  69.1 to 211.8 ps at paths in four units, each since mended, so a later
-  change anywhere can make the whole top miss again.
+  changes, and its worst core path moves between units by up to about
+  200 ps from one change to the next (see Missed or unmeasured figures).
 - The synchronization unit keeps only 6 of its 3,000 flip-flops in hand
   (2,994 in ``make synth SYNTH_UNITS=als_sync``).
 - The synthesis of ``als_sync`` alone moves by tens of picoseconds with

@@ -74,11 +74,10 @@ unit instead.
 Results
 -------
 
-The figures below come from ``make synth`` on commit 76bd8aa, except
-those of ``als_timing``, which come from its RTL of commit 4c5efaa, and
-those of the whole top, which come from the gate-level step of ``make
-pnr`` on commit 4c5efaa (``tools/gate.sh``, the same synthesis). The
-other units' RTL is the same at both commits. The constraint files set a clock uncertainty of a tenth
+The figures below come from ``make synth`` on commit 9505c96. The
+gate-level step of ``make pnr`` on the same commit (``tools/gate.sh``,
+the same synthesis on three threads) gave the same whole-top figures.
+The constraint files set a clock uncertainty of a tenth
 of each period, so every slack below is what is left beyond that tenth,
 and a unit that shows zero or more keeps the margin that placement,
 routing and clock skew need. ``build/synth/UNIT/sources.txt`` lists the
@@ -89,8 +88,8 @@ of the macros in parentheses.
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
-``als_cls``          25,924       6,080  33,576 (29,325)       core 126.2
-``als_bufsys``       74,170      19,591  63,342 (51,787)       core -13.4
+``als_cls``          25,462       6,081  33,554 (29,325)       core 69.5
+``als_bufsys``       73,912      19,591  63,337 (51,787)       core 128.8
 ``als_port_1g``      14,435       3,365  2,161 (0)             core 1,102.8, gmii_rx 2,192.4,
                                                                gmii_tx 2,192.4
 ``als_port_10g``     25,243       5,575  3,742 (0)             core 1,047.1, xgmii_rx 1,115.9,
@@ -98,9 +97,9 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_regs``         49,652      10,474  32,566 (25,501)       core 142.7
 ``als_host``          2,868         766  696 (275)             core 547.7
 ``als_fwd``          39,429       8,529  38,986 (33,023)       core 39.4
-``als_timing``       83,678      23,143  31,113 (16,511)       core 38.5
+``als_timing``       83,864      23,143  31,121 (16,511)       core 128.3
 ``als_sync``         18,529       2,994  3,406 (734)           core 23.8
-``als_top``         450,844     108,189  227,678 (157,155)     core 19.9, every port clock met
+``als_top``         449,183     108,191  227,670 (157,155)     core -75.5, every port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
@@ -108,24 +107,31 @@ flip-flops against the limit of 3,000 for sixteen masters, and ``make
 synth`` prints that count beside the limit. The whole top holds 291
 macros. The policer's two state RAMs of 1,024 x 97 bits take four
 fakeram_256x128 each. No unit has a latch. The whole top leaves one
-warning: the pattern ``*tb_sample_rate*`` of its constraints finds no
-register, because no port block reads the published rate and synthesis
-removes those registers.
+warning OUT-015: the pattern ``*tb_sample_rate*`` of its constraints
+finds no register, because no port block reads the published rate and
+synthesis removes those registers. ``als_timing`` and the whole top
+leave three warnings OUT-027: bit 0 of a kept half sum of the time base's
+divider step is one net with bit 0 of another, and its name goes.
 
-Eight units keep the tenth alone. ``als_bufsys`` misses it by 13.4 ps on
-an input port path (``rd_race[9]`` to the buffer address), where an
-earlier run kept 90.4 ps on the same logic. Every unit meets both
-corners in layout, which times the same paths with placed wires and a
-propagated clock. The whole top keeps the tenth on every clock, the core
-with 19.9 ps on the synchronization unit's rate product. Whole-top
-synthesis leaves the buffering of high fan-out nets to layout and draws
-its cells anew on every run, so its worst core path moves between units
-from one RTL change to the next. In the runs made while this RTL was
-built, the path on top was in turn the queue manager's room compare
-(-211.8 ps), the synchronization unit's lost counts (-69.1 ps), the
-policer's sums (-167.7 ps) and the time base divider's step (-178.6 ps).
-Each was mended in its unit, and the divider's step, whose sum and
-difference are now formed in halves, keeps 32.5 ps here.
+Every unit keeps the tenth alone, and every unit meets both corners in
+layout, which times the same paths with placed wires and a propagated
+clock. The whole top meets every port clock and misses the core clock by
+75.5 ps in the synchronization unit's correction sequencer
+(``u_sync.u_ctrl.u_sequencer.u_corr.product[0]`` to ``product[32]``, 44
+cells, most of them one carry chain of adder cells); the next worst
+path, -66.2 ps, runs from the redundancy filter's event queue into the
+host port's counter lane. Whole-top synthesis sizes the design to its own
+estimate of the layout, by which the core clock is met with 13 ps to
+spare, and builds sums as carry chains of adder cells where that
+estimate finds time; this report, with longer wires and no repair, finds
+the longest of those chains short. It leaves the buffering of high
+fan-out nets to layout and draws its cells anew on every run, so its
+worst core path moves between units from one RTL change to the next. The
+time base's divider step and the policer's sums of a time and a gap are
+written as halves kept as nets of their own, and the buffer's access
+address is taken by the arbiter's granted index, because whole-top
+synthesis had built each as one long chain. The miss is listed in the
+known issues.
 
 Clock-domain crossings
 ----------------------
@@ -145,8 +151,9 @@ unit                crossing                worst path (start to end)           
 ``als_port_10g``    core to xgmii_tx        ``tb_sample_local`` to ``sample_error_small_s1``            1,641.9
 ``als_port_10g``    xgmii_rx to core        receive FIFO storage to ``rd_head_data``                    2,488.7
 ``als_port_10g``    xgmii_tx to core        read phase to its synchronizer                              2,578.1
-``als_top``         core to xgmii8_tx       ``tb_sample_local`` to ``load_s1``                          1,599.0
-``als_top``         core to xgmii9_tx       ``tb_sample_local`` to ``load_s1``                          1,687.8
+``als_top``         core to xgmii8_tx       ``tb_sample_local`` to ``sample_error_small_s1``            1,739.7
+``als_top``         core to xgmii9_rx       ``tb_sample_local`` to ``sample_error_small_s1``            1,341.2
+``als_top``         core to xgmii9_tx       ``tb_sample_local`` to ``sample_error_small_s1``            1,390.8
 ==================  ======================  ==========================================================  ========
 
 The receive and transmit clocks of one port share no path. The read side
@@ -165,16 +172,16 @@ capturing register.
 ================  ============================================================================  ========================================================  ========  =====
 unit              start                                                                         end                                                       slack ps  depth
 ================  ============================================================================  ========================================================  ========  =====
-``als_cls``       ``u_flow.u_police_previous.g_macros.bank_q[0]``                               ``u_flow.police_previous_excess_parts_s5[72]``            126.2     33
-``als_bufsys``    ``rd_race[9]``                                                                ``u_bm.access_address_s1[0]``                             -13.4     34
+``als_cls``       ``u_flow.police_extra_s5[2]``                                                 ``u_flow.police_tau_high_s6[23]``                         69.5      27
+``als_bufsys``    ``g_ingress[6].u_ingress.u_receive.assembly_full``                            ``g_ingress[6].u_ingress.u_receive.assembly_data[132]``   128.8     17
 ``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      1,102.8   7
 ``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[15][0]``                  1,047.1   16
 ``als_regs``      ``u_counters.g_stream_bank[2].u_bank.g_region[0].u_ram.g_macros.bank_q[0]``   ``u_counters.g_stream_bank[2].u_bank.write_word_s2[34]``  142.7     35
 ``als_host``      ``tx_queue_data[67]``                                                         ``tx_buffer[0][68]``                                      547.7     10
 ``als_fwd``       ``u_qm.refill_queue[3]``                                                      ``u_qm.u_entry_ram.g_macros.side_q[0]``                   39.4      22
-``als_timing``    ``u_tbase.derive_partial[33]``                                                ``u_tbase.derive_partial[33]``                            38.5      41
+``als_timing``    ``u_sched.u_visit.visit_offset_s3[1][0]``                                     ``u_sched.u_visit.visit_launch_low_s4[1][31]``            128.3     62
 ``als_sync``      ``pcf_capture_data[73]``                                                      ``lost_log[1]``                                           23.8      36
-``als_top``       ``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``                               ``u_sync.u_ctrl.u_sequencer.u_corr.product[33]``          19.9      38
+``als_top``       ``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``                               ``u_sync.u_ctrl.u_sequencer.u_corr.product[32]``          -75.5     44
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -201,11 +208,13 @@ unit                before    after     where they go now, and what changed
 ``als_bufsys``      19,591    19,591    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192
-``als_cls``         5,095     6,080     time unit 1,622, flow stage 741 before the policer
+``als_cls``         5,095     6,081     time unit 1,622, flow stage 741 before the policer
                                         judged against two kept frames, whose pipeline holds
                                         both words and their differences through three
                                         stages (985 more), hash stage and its overflow CAM
-                                        1,013, RAM wrapper registers 866
+                                        1,013, RAM wrapper registers 866; one register
+                                        that was joined with an equal one stays beside the
+                                        policer's kept half sums
 ``als_fwd``         8,529     8,529     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634
 ``als_timing``      22,913    23,143    egress guard pipelines 5,822, word FIFOs 3,598, TT
@@ -219,7 +228,7 @@ unit                before    after     where they go now, and what changed
 ``als_sync``        2,994     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,496 (median 192, time points about 400)
-``als_top``         106,724   108,189   whole top
+``als_top``         106,724   108,191   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
@@ -242,7 +251,7 @@ step. ``make pnr PNR_UNITS=als_fwd`` runs one unit.
 
 Every unit went through whole, at the full sizes of the design. The four
 units past 40,000 cells (``als_bufsys``, ``als_regs``, ``als_fwd`` and
-``als_timing``) took 3.4 to 13.2 minutes each on three threads of a
+``als_timing``) took 2.6 to 4.8 minutes each on three threads of a
 loaded machine, so none had to be reduced or split.
 
 The floorplan is square, with the cells and macros at 40% of the core
@@ -319,10 +328,11 @@ the unit, in ps. The run time is that of the flow alone (synthesis takes
 under a minute, and the proof is in the next table).
 
 The figures below come from ``make pnr`` with ``PNR_GATE=no``, each call
-from a clean clone of its commit. Seven units were laid out on commit
-6a35cf2 in two calls side by side, ``als_cls`` and ``als_fwd`` on commit
-76bd8aa in a third call, and ``als_timing`` again on commit 4c5efaa. Each
-unit's RTL is the same at its commit and at 4c5efaa. Every net of every unit is routed and the router left no
+from a clean clone of its commit. Five units were laid out on commit
+6a35cf2 in two calls side by side, ``als_fwd`` on commit 76bd8aa,
+``als_bufsys`` on commit 103c36c, and ``als_cls`` and ``als_timing`` on
+commit 9505c96 in one call. Each unit's RTL is the same at its commit and
+at 9505c96. Every net of every unit is routed and the router left no
 DRC violation. Every setup, hold, recovery and removal slack is positive
 at both corners. Every clock-domain crossing meets its maximum delay at
 both corners. The worst at WC are the port resets into the core-clock
@@ -334,14 +344,14 @@ from the core the worst keeps 2,088.8 ps (core to xgmii_rx).
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 unit              commit     cells  area (macros)    util. %  WC setup  WC hold  BC setup  BC hold  unrouted, DRC  minutes
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
-``als_cls``       76bd8aa   37,029  34,990 (29,824)     41.1     435.8     46.0     992.7     20.8  0, 0               2.7
-``als_bufsys``    6a35cf2  132,683  69,066 (52,569)     43.1      45.7     39.3     848.5     28.6  0, 0              13.2
+``als_cls``       9505c96   34,712  34,806 (29,824)     40.9     320.4     46.7     927.2     12.9  0, 0               1.6
+``als_bufsys``    103c36c  138,566  69,742 (52,569)     43.5      20.8     58.8     819.7     15.9  0, 0               3.2
 ``als_port_1g``   6a35cf2   15,045  2,202 (0)           52.6   1,160.2     49.4   1,164.6     19.9  0, 0               1.0
 ``als_port_10g``  6a35cf2   26,749  3,870 (0)           52.7   1,228.9     60.5   1,467.6     23.1  0, 0               1.0
 ``als_regs``      6a35cf2   74,796  35,151 (26,030)     42.6     738.7     49.5   1,113.0     12.0  0, 0               3.4
 ``als_host``      6a35cf2    3,706  768 (281)           44.2   1,028.2     69.4   1,290.0     18.1  0, 0               0.7
 ``als_fwd``       76bd8aa   78,971  42,647 (33,708)     43.1     176.1     57.1     899.5      8.0  0, 0               4.8
-``als_timing``    4c5efaa  111,190  33,743 (16,854)     42.9     393.4     48.1     931.2     19.2  0, 0               4.8
+``als_timing``    9505c96  117,928  34,387 (16,854)     43.8     372.7     41.8     895.7     17.1  0, 0               2.6
 ``als_sync``      6a35cf2   21,752  3,663 (749)         43.1     356.6     50.1   1,179.5     14.3  0, 0               1.0
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 
@@ -351,14 +361,14 @@ asynchronous pin of the unit, in ps:
 ================  ===========  ==========  ===========  ==========
 unit              WC recovery  WC removal  BC recovery  BC removal
 ================  ===========  ==========  ===========  ==========
-``als_cls``           1,081.4       124.3      1,556.2       114.8
-``als_bufsys``          411.6       241.5      1,227.2       146.7
+``als_cls``           1,214.2       180.2      1,603.8       123.4
+``als_bufsys``          214.7       158.5      1,143.0       106.3
 ``als_port_1g``       1,160.2        61.2      1,164.6        22.6
 ``als_port_10g``      1,439.9        61.5      1,467.6        23.1
 ``als_regs``          1,235.1       102.2      1,631.9        89.3
 ``als_host``          1,855.8        89.5      1,915.1       103.0
 ``als_fwd``           1,070.8       280.5      1,557.0       163.4
-``als_timing``        1,091.1       128.9      1,551.6       108.3
+``als_timing``          765.2       136.4      1,387.4       108.9
 ``als_sync``          1,649.8        62.2      1,821.3        76.5
 ================  ===========  ==========  ===========  ==========
 
@@ -385,14 +395,14 @@ proof of the run above found the unit equal to its RTL.
 ================  =======  ======  =======
 unit              commit   result  seconds
 ================  =======  ======  =======
-``als_cls``       76bd8aa  equal        25
-``als_bufsys``    6a35cf2  equal        26
+``als_cls``       9505c96  equal        15
+``als_bufsys``    103c36c  equal        16
 ``als_port_1g``   6a35cf2  equal         6
 ``als_port_10g``  6a35cf2  equal         8
 ``als_regs``      6a35cf2  equal        29
 ``als_host``      6a35cf2  equal         2
 ``als_fwd``       76bd8aa  equal        26
-``als_timing``    4c5efaa  equal        51
+``als_timing``    9505c96  equal        33
 ``als_sync``      6a35cf2  equal        11
 ================  =======  ======  =======
 
@@ -417,9 +427,9 @@ edge that each of these 26 outputs is 0 or 1: ``gmii0_tx_en`` to
 five handshake outputs of the register port (``s_axil_awready``,
 ``wready``, ``bvalid``, ``arready``, ``rvalid``) and ``irq``.
 
-The test passed on the whole-top netlist of commit 4c5efaa, run by
+The test passed on the whole-top netlist of commit 9505c96, run by
 ``tools/gate.sh`` as ``make pnr`` runs it: 26,026 ns of simulated time in
-39 minutes on a machine shared with a CI run and three long random seeds,
+37 minutes on a machine shared with a CI run and three long random seeds,
 and 9,284 samples with every output known. The same test takes 8 seconds on the RTL.
 
 Not done

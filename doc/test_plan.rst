@@ -342,10 +342,9 @@ It sends traffic for 2.5 ms and then until every stored length from 60
 to 1,518 bytes untagged and to 1,522 bytes tagged, and 1,532 bytes both
 ways (2,924 lengths), has been sent, for 3.5 ms at most, and fails if a
 length is missing. The long form is not part of ``make test``. Its last
-run, on commit 420805e with the reference model of commit cd07d89 (the
-commits between change only documents and make the queue checker's
-lost-entry assertion wait longer), each seed in a clean clone and the
-three side by side with a CI run on the same 8-core machine, gave:
+run, on commit 9505c96 in a clean clone, the three seeds side by side
+with the gate-level run of ``make pnr`` and a CI run on the same 8-core
+machine, gave:
 
 .. list-table::
    :header-rows: 1
@@ -357,19 +356,24 @@ three side by side with a CI run on the same 8-core machine, gave:
      - TT commit and dispatch pairs within 60 cycles (taken the other way)
    * - ``test-top-random-long-101``
      - pass
-     - 56 min
-     - 87 of 4,956, 0 of 8,749
-     - 2 (0)
+     - 25 min
+     - 198 of 4,940, 0 of 8,579
+     - 4 (0)
    * - ``test-top-random-long-202``
      - pass
-     - 52 min
-     - 38 of 4,996, 0 of 8,616
-     - 4 (3)
+     - 22 min
+     - 140 of 4,905, 0 of 8,610
+     - 4 (2)
    * - ``test-top-random-long-303``
      - pass
-     - 58 min
-     - 651 of 4,847, 0 of 8,201
+     - 27 min
+     - 582 of 4,787, 2 of 8,300
      - 0
+
+On commit 4c5efaa, and with the testbench of commit 2fdcb18 on the RTL
+of the previous release, seed 303 stopped port 9's ingress for good at
+1,224.3 us and seed 202 ended with TX_LATE[7] at 1 against the model's
+0; ``dv/tests/FAILURES.md`` gives both cases and how they ended.
 
 Seeds 202 and 303 had failed on commits 625d712 and 4931a9f, and in both
 the switch followed the specification and the model did not. In seed 202

@@ -71,27 +71,26 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.38 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.7% / 99.2% of Verilator's points (6,850 of 6,868 lines, 2,729 of 2,751 branches) | 90% / 90% | `make coverage` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.7% / 99.2% of Verilator's points (6,837 of 6,855 lines, 2,727 of 2,749 branches) | 90% / 90% | `make coverage` |
 | Cover points of the test plan | 96 of 96 hit, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
 | Formal proofs on reduced units | 37 of 37 tasks pass, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits, splice queue bound, the allocator and the buffer manager's cell accounting proved for any length; queue order and no lost entry proved for any length with two queue types on named ports, and bounded at 11 cycles with all four types and free ports (known issues) | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 35 rows: 32 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Whole top, synthesis, slow corner | 108,189 flip-flops, 227,678 um2; every clock keeps the tenth, the core by 19.9 ps | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
-| Each unit alone, synthesis, slow corner | eight units keep the tenth (least `als_sync`, 23.8 ps beyond it); `als_bufsys` misses it by 13.4 ps (known issues) | a tenth in hand | `make synth` |
+| Whole top, synthesis, slow corner | 108,191 flip-flops, 227,670 um2; core -75.5 ps short of the tenth in the synchronization unit's correction sequencer, every port clock met (best: every clock met, the core by 19.9 ps, on commit 4c5efaa; known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
+| Each unit alone, synthesis, slow corner | all nine units keep the tenth (least `als_sync`, 23.8 ps beyond it) | a tenth in hand | `make synth` |
 | Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 1,160.2 ps in hand (a port reset into a core-clock synchronizer) | met | `make synth`, `make pnr` |
 | Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack, a minimum and a maximum delay on every port, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | all three passed (56, 52 and 58 min side by side) on commit 420805e with the reference model of commit cd07d89; not run on this release's RTL (known issues) | pass | `make test-top-random-long` |
+| Long random traffic, three seeds of 2.5 ms or more | all three passed on commit 9505c96 (25, 22 and 27 min side by side) | pass | `make test-top-random-long` |
 
 The simulation, coverage, cover point, mutant and formal figures above
-come from one run of `.ci/run` on commit 4c5efaa in a clean clone with an
-empty HOME (465 tests passed, 33 mutant runs passed, 37 proofs passed,
+come from one run of `.ci/run` on commit 9505c96 in a clean clone with an
+empty HOME (466 tests passed, 33 mutant runs passed, 37 proofs passed,
 every step passed), and the synthesis figures from `make synth` on the
-RTL of commit 4c5efaa (the synthesis page gives the commits). Later
-commits change documents only.
+same commit. Later commits change documents only.
 
 Every unit was laid out alone by `make pnr` on the RTL of commit
-4c5efaa: `als_timing` on that commit, `als_cls` and `als_fwd` on commit
-76bd8aa and the six other units on commit 6a35cf2, whose RTL of those
-units is the same. Slacks are in ps beyond the tenth of each period that
+9505c96: `als_cls` and `als_timing` on that commit, `als_bufsys` on
+commit 103c36c, `als_fwd` on commit 76bd8aa and the five other units on
+commit 6a35cf2, whose RTL of those units is the same. Slacks are in ps beyond the tenth of each period that
 the constraints keep as uncertainty; every net was routed with no router
 DRC violation, every reset input had a minimum and a maximum delay,
 recovery and removal were timed at both corners, and every routed
@@ -99,14 +98,14 @@ netlist was proved equal to its RTL.
 
 | Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal |
 | --- | --- | --- | --- | --- | --- | --- | --- |
-| `als_cls` | 37,029 | 435.8 | 46.0 | 992.7 | 20.8 | 1,081.4 / 124.3 | 1,556.2 / 114.8 |
-| `als_bufsys` | 132,683 | 45.7 | 39.3 | 848.5 | 28.6 | 411.6 / 241.5 | 1,227.2 / 146.7 |
+| `als_cls` | 34,712 | 320.4 | 46.7 | 927.2 | 12.9 | 1,214.2 / 180.2 | 1,603.8 / 123.4 |
+| `als_bufsys` | 138,566 | 20.8 | 58.8 | 819.7 | 15.9 | 214.7 / 158.5 | 1,143.0 / 106.3 |
 | `als_port_1g` | 15,045 | 1,160.2 | 49.4 | 1,164.6 | 19.9 | 1,160.2 / 61.2 | 1,164.6 / 22.6 |
 | `als_port_10g` | 26,749 | 1,228.9 | 60.5 | 1,467.6 | 23.1 | 1,439.9 / 61.5 | 1,467.6 / 23.1 |
 | `als_regs` | 74,796 | 738.7 | 49.5 | 1,113.0 | 12.0 | 1,235.1 / 102.2 | 1,631.9 / 89.3 |
 | `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 | 1,855.8 / 89.5 | 1,915.1 / 103.0 |
 | `als_fwd` | 78,971 | 176.1 | 57.1 | 899.5 | 8.0 | 1,070.8 / 280.5 | 1,557.0 / 163.4 |
-| `als_timing` | 111,190 | 393.4 | 48.1 | 931.2 | 19.2 | 1,091.1 / 128.9 | 1,551.6 / 108.3 |
+| `als_timing` | 117,928 | 372.7 | 41.8 | 895.7 | 17.1 | 765.2 / 136.4 | 1,387.4 / 108.9 |
 | `als_sync` | 21,752 | 356.6 | 50.1 | 1,179.5 | 14.3 | 1,649.8 / 62.2 | 1,821.3 / 76.5 |
 
 No ECO or metal change was made to an earlier layout: every unit was laid
@@ -117,7 +116,7 @@ time register, to its 1 ns resolution. The synthesis page gives every
 unit's figures, for synthesis and for layout, with the commit each row
 was measured on. Every unit goes through layout whole, at the full sizes
 of the design; the four units past 40,000 cells (`als_bufsys`,
-`als_regs`, `als_fwd`, `als_timing`) took 3.4 to 13.2 minutes each in the
+`als_regs`, `als_fwd`, `als_timing`) took 2.6 to 4.8 minutes each in the
 router on a loaded machine, so none was reduced or split. The layout reads copies of the RAM macros' LEF views in
 which the M4 supply shapes are kept 0.1 um off the pins, because the
 platform's views put every wire into a pin in DRC violation (synthesis
@@ -136,8 +135,8 @@ every figure that is missed.
 | `make coverage` | every test again on Verilator from random initial state, with line and branch coverage against 90% and the test plan's cover points, report in `build/coverage` |
 | `make formal` | the SymbiYosys proofs of `dv/formal/proofs.tsv` on reduced units; a failed, undecided or timed-out proof fails (needs Yosys and SymbiYosys) |
 | `make synth` | synthesis of each unit and the whole top at the stated clocks, results in `build/synth` |
-| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 18 minutes in two calls side by side, and the gate-level test 39 minutes, on a shared 8-core machine; not run in CI) |
-| `make test-top-random-long` | the three random seeds in their long form, about 20 minutes a seed (not in CI) |
+| `make pnr` | layout of every unit at both corners, equivalence of each routed netlist with its RTL, and the gate-level test of the whole top, results in `build/pnr` (needs OpenROAD-flow-scripts with the ASAP7 platform; the units' layouts took 18 minutes in two calls side by side, and the gate-level test 37 minutes, on a shared 8-core machine; not run in CI) |
+| `make test-top-random-long` | the three random seeds in their long form, 22 to 27 minutes a seed (not in CI) |
 | `make test-top-sync-long` | the synchronization cases that need many integration cycles (not in CI) |
 | `make test-port-sweep-full` | every frame length through a 1G port (not in CI) |
 | `make model` | the two protocol models (needs Debian's `rumur`; not run in CI) |
@@ -150,9 +149,9 @@ one pool of jobs, one job a core, and each keeps its own log, exit status
 and summary line in `build/ci`. The longest suites run as several make
 targets of a few cases each (`dv/README.rst`), the longest first. On
 commit bf75660, in a clean clone with an empty HOME on an otherwise idle
-8-core machine, `.ci/run` took 2,236 s (37 min); on commit 4c5efaa it
-took 1,911 s beside the gate-level run of `make pnr`, three long random
-seeds and a layout. The tools behind these
+8-core machine, `.ci/run` took 2,236 s (37 min); on commit 9505c96 it
+took 1,724 s (29 min) beside the gate-level run of `make pnr` and three
+long random seeds. The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout

@@ -26,7 +26,18 @@ Earlier entries and how they ended:
   eight dropped, RX_DROP[1] 8, CNT_LOST 0. Seen: all eight dropped, but
   RX_DROP[1] is 0 and CNT_LOST is 8. The register block's receive lanes
   refused the ingress RX_DROP event; they now count it. The test passes.
-
+- **Port 9's ingress stops for good in the long random seed 303**
+  (test_top_random::random_traffic_seed_303 with ALS_RANDOM_LONG=1). From
+  1,224.3 us the receive FIFO of port 9 stayed full and every later frame
+  of port 9 was lost. A 73-byte frame opened its second cell with its ninth
+  beat while the class charge after its lookup held the accounting port,
+  so the cell step waited; the last beat came, and then the charge was
+  refused. The stop that drops the waiting word runs only while the frame
+  is still being received, and a halted frame never asks for the step, so
+  the receive stage waited for the step forever. A halted frame now drops
+  the word that waits for a step. `test_charge_refused_after_end` (`make
+  test-ingress`) makes the case on ports 2, 8 and 9, and the long seed
+  passes.
 - **TX_LATE on port 7 at the end of the long random seed 202**
   (test_top_random::random_traffic_seed_202 with ALS_RANDOM_LONG=1).
   Flow 104's launch at 2,128,000 ns on port 7 waited at the gate with its
