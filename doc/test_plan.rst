@@ -722,7 +722,14 @@ rules of its neighbours, which it states as assumptions, and keeps ghost
 state of its own. Each property is also a concurrent assertion in the
 unit's bound checker, so every simulation checks it, and so are the
 rules that the median, state machine, frame table, lookup engine and
-counter engine proofs assume about their neighbours. A cover task
+counter engine proofs assume about their neighbours. The ``abc pdr``
+tasks turn off the time slices by wall clock that SymbiYosys gives
+``pdr`` by default, so a proof takes the same steps under any load:
+with the slices, ``fwd_window_prove`` took 56 to 102 s in four runs
+here and did not finish within its 900 s time-out in one CI run on
+another machine; without them it took 56 to 64 s in four runs here, each
+taking the same steps (three of ABC alone on the task's model, one of
+``dv/formal/run_formal.py``). A cover task
 for each harness shows
 that the situations named below are reached. The times below are those
 of the runs made while each harness was written, on a shared and

@@ -8,7 +8,10 @@ cover: mode cover
 cover: depth 12
 
 [engines]
-prove: abc pdr
+# sby adds -l (per-output time slices by the wall clock, so the steps
+# vary with the machine's load); the second -l turns it off, so the proof
+# takes the same steps on every run
+prove: abc pdr -l
 cover: smtbmc yices
 
 [script]
