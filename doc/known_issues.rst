@@ -237,8 +237,17 @@ Buffer system and lookup engine:
   1G frame at 1,000 ns and 10G frames at 1,050 and 1,100 ns loses the 1G
   frame, and with B = 1 and G = 10 ns so does a 1G frame at 0 ns ahead of
   two 10G frames at 67 and 134 ns. It needs a burst of three or more, or
-  a gap shorter than the lookup delay. Judging such frames exactly would
-  need the flow's passed frames over the whole lookup delay.
+  a gap shorter than the lookup delay. Keeping more passed frames would
+  mend only the second case. Judging every frame in start order needs
+  each RC verdict to wait until every port's frames that started earlier
+  have been looked up, up to about 310 ns after the frame's start. An
+  ingress keeps two frames in flight (one waiting for its commit, one
+  being received) and stops reading its receive FIFO while both wait, so
+  a 10G port receiving 64-byte RC frames at line rate would overflow its
+  128-byte receive FIFO unless each ingress held about six frames waiting
+  for their verdicts (reasoned from the FIFO depth and the ingress's
+  handoff rule, not simulated). Neither the wait nor the deeper ingress
+  is built.
 - The receive window of a TT original is judged with the offset in force
   at its lookup, so a frame that starts within the lookup delay (up to
   about 310 ns on a 1G port, and without bound for a host frame that
