@@ -725,7 +725,7 @@ rules that the median, state machine, frame table, lookup engine and
 counter engine proofs assume about their neighbours. The ``abc pdr``
 tasks turn off the time slices by wall clock that SymbiYosys gives
 ``pdr`` by default, so a proof takes the same steps under any load:
-with the slices, ``fwd_window_prove`` took 56 to 102 s in four runs
+with the slices, ``fwd_window_prove`` took 55 to 102 s in four runs
 here and did not finish within its 900 s time-out in one CI run on
 another machine; without them it took 56 to 64 s in four runs here, each
 taking the same steps (three of ABC alone on the task's model, one of
