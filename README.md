@@ -82,10 +82,11 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Long random traffic, three seeds of 2.5 ms or more | all three passed on commit 9505c96 (25, 22 and 27 min side by side) | pass | `make test-top-random-long` |
 
 The simulation, coverage, cover point, mutant and formal figures above
-come from one run of `.ci/run` on commit 9505c96 in a clean clone with an
+come from one run of `.ci/run` on commit 123d48b in a clean clone with an
 empty HOME (466 tests passed, 33 mutant runs passed, 37 proofs passed,
-every step passed), and the synthesis figures from `make synth` on the
-same commit. Later commits change documents only.
+every step passed), and the synthesis figures from `make synth` on
+commit 9505c96, whose RTL is the same. Later commits change documents
+only.
 
 Every unit was laid out alone by `make pnr` on the RTL of commit
 9505c96: `als_cls` and `als_timing` on that commit, `als_bufsys` on
@@ -151,7 +152,7 @@ targets of a few cases each (`dv/README.rst`), the longest first. On
 commit bf75660, in a clean clone with an empty HOME on an otherwise idle
 8-core machine, `.ci/run` took 2,236 s (37 min); on commit 9505c96 it
 took 1,724 s (29 min) beside the gate-level run of `make pnr` and three
-long random seeds. The tools behind these
+long random seeds, and on commit 123d48b 1,348 s (22 min) alone. The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout
