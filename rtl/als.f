@@ -30,6 +30,8 @@ bufsys/als_bufsys.v
 cls/als_cls_arbiter.v
 cls/als_cls_time.v
 cls/als_cls_hash.v
+cls/als_cls_police_entry.v
+cls/als_cls_police.v
 cls/als_cls_flow.v
 cls/als_cls_response.v
 cls/als_cls.v

@@ -669,6 +669,7 @@ module als_top (
       .tb_grid_offset            (tb_grid_offset),
       .tb_cycle_start            (tb_cycle_start),
       .tb_cycle_num              (tb_cycle_num),
+      .tb_local                  (tb_local),
       .schedule_bank_active      (schedule_bank_active),
       .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
       .table_req_valid           (table_req_valid),

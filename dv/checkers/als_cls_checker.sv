@@ -1,6 +1,6 @@
 // Assertions of the lookup engine: slot spacing, fixed latencies, the
 // request handshake and spacing, the table command pulse, and the
-// policer state writes.
+// policer's window and summary RAM.
 `include "als_checker_arm.svh"
 
 module als_cls_checker (
@@ -113,23 +113,34 @@ endmodule
 
 bind als_cls als_cls_checker u_als_cls_checker (.*);
 
-// Policer state writes of the flow stage. Both words are written in the
-// seventh cycle of a policed lookup, the latest word alone by a scrub
-// clear, and S0 is never after S1 in a new state.
+// Policer window and summary RAM. One RAM access per cycle, the window
+// filled from its head, rank bounds around every entry's rank, start-order
+// links on the right side of the entry, and one neighbour on each side for
+// a lookup that is judged.
 module als_cls_police_checker (
     clk,
     rst_n,
     sweep_en,
-    latest_en,
-    latest_we,
-    previous_en,
-    previous_we,
-    latest_write_data,
-    previous_write_data,
-    flow_police_s6,
-    flow_scrub_s6,
-    police_valid_s6,
-    police_update_s6
+    police_query_s3,
+    police_scrub_s3,
+    police_release_want_s4,
+    police_release_commit_s6,
+    police_clear_s6,
+    police_insert_s7,
+    police_query_s5,
+    police_late_s5,
+    police_before_summary_s5,
+    police_previous_s5,
+    police_next_s5,
+    summary_we,
+    summary_write_data,
+    window_head,
+    window_count,
+    entry_valid,
+    entry_start,
+    entry_rank,
+    entry_high,
+    entry_low
 );
 
   `ALS_ARM(clk, rst_n)
@@ -142,44 +153,82 @@ module als_cls_police_checker (
   input logic clk;
   input logic rst_n;
   input logic sweep_en;
-  input logic latest_en;
-  input logic latest_we;
-  input logic previous_en;
-  input logic previous_we;
-  input logic [PS_W-1:0] latest_write_data;
-  input logic [PS_W-1:0] previous_write_data;
-  input logic flow_police_s6;
-  input logic flow_scrub_s6;
-  input logic police_valid_s6;
-  input logic police_update_s6;
+  input logic police_query_s3;
+  input logic police_scrub_s3;
+  input logic police_release_want_s4;
+  input logic police_release_commit_s6;
+  input logic police_clear_s6;
+  input logic police_insert_s7;
+  input logic police_query_s5;
+  input logic police_late_s5;
+  input logic police_before_summary_s5;
+  input logic [CLS_WINDOW-1:0] police_previous_s5;
+  input logic [CLS_WINDOW-1:0] police_next_s5;
+  input logic summary_we;
+  input logic [PS_W-1:0] summary_write_data;
+  input logic [CLS_WINDOW_W-1:0] window_head;
+  input logic [CLS_WINDOW_COUNT_W-1:0] window_count;
+  input logic [CLS_WINDOW-1:0] entry_valid;
+  input logic [CLS_WINDOW*PW_START_W-1:0] entry_start;
+  input logic [CLS_WINDOW*PS_RANK_W-1:0] entry_rank;
+  input logic [CLS_WINDOW*PS_RANK_W-1:0] entry_high;
+  input logic [CLS_WINDOW*PS_RANK_W-1:0] entry_low;
 
-  logic update;
-  logic [NS_W-1:0] start_distance;
-  assign update = flow_police_s6 && police_update_s6 && !sweep_en;
-  assign start_distance = latest_write_data[PS_START_LSB+:NS_W] -
-      previous_write_data[PS_START_LSB+:NS_W];
+  logic [CLS_WINDOW-1:0] filled;
+  always_comb begin
+    for (int i = 0; i < CLS_WINDOW; i++) begin
+      filled[i] = CLS_WINDOW_COUNT_W'((i - window_head) & (CLS_WINDOW - 1)) < window_count;
+    end
+  end
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n || !armed_rst_n);
 
-  // Write cycles
-  a_police_write_cycle :
-  assert property (latest_en && latest_we |-> sweep_en || flow_police_s6 || flow_scrub_s6);
-  a_police_words_together :
-  assert property (previous_en && previous_we && !sweep_en |->
-      latest_en && latest_we && flow_police_s6);
-  a_police_lookup_writes :
-  assert property (flow_police_s6 && !sweep_en |-> latest_en && latest_we && previous_en && previous_we);
+  // One access of the summary RAM a cycle
+  a_police_write_alone :
+  assert property (!sweep_en && (police_release_commit_s6 || police_clear_s6) |->
+      !(police_release_commit_s6 && police_clear_s6) && !police_release_want_s4 &&
+      !police_query_s3 && !police_scrub_s3);
+  a_police_release_read_alone :
+  assert property (police_release_want_s4 |-> !police_query_s3 && !police_scrub_s3);
+  a_police_release_word_valid :
+  assert property (!sweep_en && police_release_commit_s6 |->
+      summary_we && summary_write_data[PS_VALID_BIT]);
 
-  // New state
-  a_police_latest_valid :
-  assert property (update |-> latest_write_data[PS_VALID_BIT]);
-  a_police_first_alone :
-  assert property (update && !police_valid_s6 |-> !previous_write_data[PS_VALID_BIT]);
-  a_police_previous_not_after :
-  assert property (update && previous_write_data[PS_VALID_BIT] |-> !start_distance[NS_W-1]);
+  // Window fill
+  a_police_count :
+  assert property (window_count <= CLS_WINDOW);
+  a_police_insert_room :
+  assert property (police_insert_s7 |-> window_count < CLS_WINDOW);
+  a_police_insert_apart :
+  assert property (!(police_insert_s7 && police_release_commit_s6));
+  a_police_filled :
+  assert property (entry_valid == filled);
+
+  // Neighbours of a judged lookup
+  a_police_one_previous :
+  assert property (police_query_s5 && !police_late_s5 && !police_before_summary_s5 |->
+      $onehot0(police_previous_s5));
+  a_police_one_next :
+  assert property (police_query_s5 && !police_late_s5 && !police_before_summary_s5 |->
+      $onehot0(police_next_s5));
+
+  // Rank bounds
+  genvar e;
+  generate
+    for (e = 0; e < CLS_WINDOW; e++) begin : g_entry
+      logic [PS_RANK_W-1:0] over;
+      logic [PS_RANK_W-1:0] under;
+      assign over = entry_high[e*PS_RANK_W+:PS_RANK_W] - entry_rank[e*PS_RANK_W+:PS_RANK_W];
+      assign under = entry_rank[e*PS_RANK_W+:PS_RANK_W] - entry_low[e*PS_RANK_W+:PS_RANK_W];
+      a_police_high :
+      assert property (entry_valid[e] |-> !over[PS_RANK_W-1]);
+      a_police_low :
+      assert property (entry_valid[e] |-> !under[PS_RANK_W-1]);
+    end
+  endgenerate
 
 endmodule
 
-bind als_cls_flow als_cls_police_checker u_als_cls_police_checker (.*);
+bind als_cls_police als_cls_police_checker u_als_cls_police_checker (.*);

@@ -13,6 +13,7 @@ module als_cls_formal (
     tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
+    tb_local,
     schedule_bank_active,
     schedule_bank_switch_cycle,
     table_req_valid,
@@ -41,6 +42,7 @@ module als_cls_formal (
   input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
+  input wire [TIME_W-1:0] tb_local;
   input wire schedule_bank_active;
   input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
@@ -86,6 +88,7 @@ module als_cls_formal (
       .tb_grid_offset      (tb_grid_offset),
       .tb_cycle_start      (tb_cycle_start),
       .tb_cycle_num        (tb_cycle_num),
+      .tb_local            (tb_local),
       .schedule_bank_active      (schedule_bank_active),
       .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
       .table_req_valid     (table_req_valid),

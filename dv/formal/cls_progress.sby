@@ -15,7 +15,7 @@ prove: abc pdr -l
 cover: smtbmc yices
 
 [script]
-read_verilog -sv -formal -I . als_ram_sp.v als_cls_arbiter.v als_cls_time.v als_cls_hash.v als_cls_flow.v als_cls_response.v als_cls.v als_cls_formal.sv
+read_verilog -sv -formal -I . als_ram_sp.v als_cls_arbiter.v als_cls_time.v als_cls_hash.v als_cls_police_entry.v als_cls_police.v als_cls_flow.v als_cls_response.v als_cls.v als_cls_formal.sv
 hierarchy -check -top als_cls_formal
 proc
 cutpoint t:als_cls_hash t:als_cls_flow t:als_cls_time
@@ -44,6 +44,8 @@ setundef -anyseq
 ../../rtl/cls/als_cls_arbiter.v
 ../../rtl/cls/als_cls_time.v
 ../../rtl/cls/als_cls_hash.v
+../../rtl/cls/als_cls_police_entry.v
+../../rtl/cls/als_cls_police.v
 ../../rtl/cls/als_cls_flow.v
 ../../rtl/cls/als_cls_response.v
 ../../rtl/cls/als_cls.v

@@ -21,6 +21,7 @@ module als_cls (
     tb_grid_offset,
     tb_cycle_start,
     tb_cycle_num,
+    tb_local,
     schedule_bank_active,
     schedule_bank_switch_cycle,
     table_req_valid,
@@ -61,6 +62,7 @@ module als_cls (
   input wire [TIME_W-1:0] tb_grid_offset;
   input wire [TIME_W-1:0] tb_cycle_start;
   input wire [ICYCLE_W-1:0] tb_cycle_num;
+  input wire [TIME_W-1:0] tb_local;
   input wire schedule_bank_active;
   input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire table_req_valid;
@@ -196,8 +198,10 @@ module als_cls (
   reg request_old_s7;
   reg request_full_s7;
 
+  // Local time for the policer's age checks
+  reg [NS_W-1:0] local_now_ns;
+
   // Unit outputs
-  wire [NS_W-1:0] time_now_ns;
   wire time_bank_s3;
   wire time_old_s3;
   wire [CYCLE_TAG_W-1:0] time_cycle_s4;
@@ -273,8 +277,9 @@ module als_cls (
   assign command_hash = command_target == TBL_HASH;
 
   // The table bus is as wide as the widest table in the switch, and the
-  // lookup engine's tables use only its low bits.
-  wire unused_ok = &{1'b0, table_req_wdata[TBL_DATA_W-1:COMMAND_DATA_W]};
+  // lookup engine's tables use only its low bits. The policer takes whole
+  // ns of the local time.
+  wire unused_ok = &{1'b0, table_req_wdata[TBL_DATA_W-1:COMMAND_DATA_W], tb_local[FRAC_W-1:0]};
 
   // Slot arbiter
   assign slot_open = init_done && slot_gap == 2'd0;
@@ -340,6 +345,14 @@ module als_cls (
     end
   end
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      local_now_ns <= {NS_W{1'b0}};
+    end else begin
+      local_now_ns <= tb_local[TIME_W-1:FRAC_W];
+    end
+  end
+
   // Request capture
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -381,7 +394,6 @@ module als_cls (
       .schedule_bank_switch_cycle(schedule_bank_switch_cycle),
       .time_take                 (take_lookup),
       .time_stamp_s1             (request_stamp_s1),
-      .time_now_ns               (time_now_ns),
       .time_bank_s3              (time_bank_s3),
       .time_old_s3               (time_old_s3),
       .time_cycle_s4             (time_cycle_s4),
@@ -431,14 +443,17 @@ module als_cls (
       .flow_read_s3      (flow_read_s3),
       .flow_police_s3    (flow_police_s3),
       .flow_scrub_s3     (stage_scrub[3]),
+      .flow_slot_s3      (stage_lookup[3] || stage_table[3] || stage_scrub[3]),
       .flow_index_s3     (flow_index_s3),
       .flow_bank_s3      (time_bank_s3),
+      // the request fields are held until the next grant, four cycles on
+      .flow_stamp_ns_s3  (request_stamp_s1[TIME_W-1:FRAC_W]),
       .flow_stamp_ns_s4  (request_stamp_ns_s4),
       .flow_cycle_s4     (time_cycle_s4[6:0]),
       .flow_delta_s4     (time_delta_s4),
       .flow_far_s4       (time_far_s4),
       .flow_cycle_length (time_cycle_length),
-      .flow_now_ns       (time_now_ns),
+      .flow_now_ns       (local_now_ns),
       .flow_entry_s7     (flow_entry_s7),
       .flow_inside_s7    (flow_inside_s7),
       .flow_conform_s7   (flow_conform_s7)

@@ -15,7 +15,6 @@ module als_cls_time (
     schedule_bank_switch_cycle,
     time_take,
     time_stamp_s1,
-    time_now_ns,
     time_bank_s3,
     time_old_s3,
     time_cycle_s4,
@@ -37,7 +36,6 @@ module als_cls_time (
   input wire [ICYCLE_W-1:0] schedule_bank_switch_cycle;
   input wire time_take;
   input wire [TIME_W-1:0] time_stamp_s1;
-  output wire [NS_W-1:0] time_now_ns;
   output reg time_bank_s3;
   output reg time_old_s3;
   output reg [CYCLE_TAG_W-1:0] time_cycle_s4;
@@ -191,7 +189,6 @@ module als_cls_time (
     end
   end
 
-  assign time_now_ns = snapshot_local_start_p3[0][TIME_W-1:FRAC_W];
 
   // Length of the grid in force, for the policer
   assign time_cycle_length = snapshot_length_p1;

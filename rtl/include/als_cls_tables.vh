@@ -55,15 +55,27 @@ localparam FLOW_BANK_BIT = FLOW_W;
 localparam FLOW_ENTRIES = SCHED_BANKS * FLOWS;
 localparam FLOW_ADDR_W = FLOW_W + 1;
 
-// Policer state, one per flow, in two RAMs of the same word: the latest
-// passed frame in start order {S1, valid, T1} and the one before it
-// {S0, valid, T0}, where valid of the second word means S0 is kept
-localparam PS_TAT_LSB = 0;
-localparam PS_VALID_BIT = PS_TAT_LSB + NS_W;
+// Policer summary of a flow's released frames, one word per flow: the
+// latest released frame in start order {start, rank} and the largest rank
+// of the flow's frames up to it, less its own rank
+localparam PS_RANK_W = 43;
+localparam PS_EXCESS_W = 40;
+localparam PS_VALID_BIT = 0;
 localparam PS_START_LSB = PS_VALID_BIT + 1;
-localparam PS_W = PS_START_LSB + NS_W;
-// A valid state older than 2^PS_AGE_BIT ns is cleared by the scrub
-localparam PS_AGE_BIT = 46;
+localparam PS_RANK_LSB = PS_START_LSB + PS_RANK_W;
+localparam PS_EXCESS_LSB = PS_RANK_LSB + PS_RANK_W;
+localparam PS_W = PS_EXCESS_LSB + PS_EXCESS_W;
+// A summary 2^PS_AGE_BIT ns old or more is stale and cleared by the scrub
+localparam PS_AGE_BIT = 41;
+
+// Policer window of the latest passed frames, in lookup order
+localparam CLS_WINDOW = 32;
+localparam CLS_WINDOW_W = 5;
+localparam CLS_WINDOW_COUNT_W = CLS_WINDOW_W + 1;
+localparam CLS_WINDOW_RELEASE = 31;
+localparam PW_START_W = 16;
+// Lookups and window entries 2^CLS_LATE_BIT ns after their start are late
+localparam CLS_LATE_BIT = 12;
 
 // Pipeline timing in core cycles
 localparam CLS_SLOT_CYCLES = 4;
