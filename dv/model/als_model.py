@@ -303,6 +303,75 @@ def later_of(a, b):
     return b if wrapped_diff(b, a) > 0 else a
 
 
+# RC policing. The switch keeps at least the POLICE_KEPT passed RC frames of
+# all flows looked up last, judges a frame only when its lookup comes within
+# POLICE_LOOKUP_NS of its start, and clears a flow POLICE_CLEAR_NS after its
+# latest passed frame.
+POLICE_KEPT = 30
+POLICE_LOOKUP_NS = 4096
+POLICE_CLEAR_NS = 1 << 41
+
+
+class PoliceState:
+    """Passed frames of one RC flow in start order. No frame can be placed
+    before the latest released start, so the frames up to it are folded
+    into the TAT they leave (base) and starts holds the rest."""
+
+    def __init__(self, t):
+        self.starts = []
+        self.base = None
+        self.released = None
+        self.latest = t
+
+    def __repr__(self):
+        return (f"PoliceState(base={self.base} released={self.released} "
+                f"starts={self.starts})")
+
+    def _place(self, t):
+        i = len(self.starts)
+        while i > 0 and wrapped_diff(self.starts[i - 1], t) > 0:
+            i -= 1
+        return i
+
+    def fits(self, t, gap, burst):
+        """The frame conforms in its place, and every later passed frame
+        still conforms with it put there."""
+        tau = (max(burst, 1) - 1) * gap
+        i = self._place(t)
+        tat = self.base
+        for s in self.starts[:i]:
+            tat = next_tat(tat, s, gap)
+        for s in [t] + self.starts[i:]:
+            if tat is not None and wrapped_diff(s + tau, tat) < 0:
+                return False
+            tat = next_tat(tat, s, gap)
+        return True
+
+    def tat(self, gap):
+        tat = self.base
+        for s in self.starts:
+            tat = next_tat(tat, s, gap)
+        return tat
+
+    def insert(self, t):
+        self.starts.insert(self._place(t), t)
+        self.latest = later_of(self.latest, t)
+
+    def release(self, start):
+        if self.released is None or wrapped_diff(start, self.released) > 0:
+            self.released = start
+
+    def fold(self, gap):
+        while self.starts and self.released is not None \
+                and wrapped_diff(self.starts[0], self.released) <= 0:
+            self.base = next_tat(self.base, self.starts.pop(0), gap)
+
+
+def next_tat(tat, t, gap):
+    """TAT after a conforming frame at t, with tat None for no frame before."""
+    return ((t if tat is None else later_of(t, tat)) + gap) % TIME_WRAP
+
+
 def in_mask(mask, port):
     return (mask >> port) & 1
 
@@ -696,7 +765,8 @@ class SwitchModel:
         self.guard_free = {p: 0.0 for p in range(P["ALL_PORTS"])}    # egress's F
         self.pick_free = {p: 0.0 for p in range(P["ALL_PORTS"])}
         self.fifo_takes = {p: [] for p in range(P["ALL_PORTS"])}
-        self.policer = {}               # flow -> (S0, T0, S1, T1) in ns modulo TIME_WRAP
+        self.policer = {}               # flow -> PoliceState
+        self.rc_kept = deque()          # (flow, start) of kept passed RC frames
         self.fs = {}
         self.held = Counter()           # (port, qtype) -> cells of queued copies
         self.events = []
@@ -1020,43 +1090,47 @@ class SwitchModel:
                 self.count("CEV_FLOW_WINDOW", flow)
                 self.log_error("EEV_WINDOW", rx.port, flow)
         elif res["klass"] == P["CLASS_RC"]:
-            if not self.police(flow, int(rx.t_sof), fe.gap, fe.burst):
+            if not self.police(flow, int(rx.t_sof), fe.gap, fe.burst, at=rx.key_time):
                 res["drop"] = "policed"
                 self.count("CEV_FLOW_POLICED", flow)
                 self.log_error("EEV_POLICED", rx.port, flow)
 
-    def police(self, flow, t, gap, burst):
-        """Judge an RC frame that started at t (ns) in its start-order place
-        among the flow's two latest passed frames; True when it passes.
-        Frames come in the order of their lookups, which across ports need
-        not be their start order."""
-        tau = (max(burst, 1) - 1) * gap
+    def police(self, flow, t, gap, burst, at=None):
+        """Judge an RC frame that started at t (ns) in its place in start
+        order among every passed frame of its flow, with its lookup at `at`
+        (t when not given); True when it passes. Frames come in the order
+        of their lookups, which across ports need not be their start order."""
         t %= TIME_WRAP
+        at = t if at is None else at
         state = self.policer.get(flow)
+        if state is not None and wrapped_diff(t, state.latest) >= POLICE_CLEAR_NS:
+            self._clear_police(flow)
+            state = None
         if state is None:
-            self.policer[flow] = (None, None, t, (t + gap) % TIME_WRAP)
-            return True
-        s0, t0, s1, t1 = state
+            state = self.policer[flow] = PoliceState(t)
 
-        # at or after S1
-        if wrapped_diff(t, s1) >= 0:
-            passes = gap == 0 or wrapped_diff(t + tau, t1) >= 0
-            if passes:
-                self.policer[flow] = (s1, t1, t, (later_of(t, t1) + gap) % TIME_WRAP)
-            return passes
+        # A frame that the switch would judge on state it no longer keeps is
+        # dropped, and with G = 0 it passes without going into the state.
+        stale = (wrapped_diff(at, t) >= POLICE_LOOKUP_NS
+                 or (state.released is not None and wrapped_diff(t, state.released) < 0))
+        if stale:
+            return gap == 0
+        state.fold(gap)
+        if gap != 0 and not state.fits(t, gap, burst):
+            return False
+        self._keep_passed(flow, state, t)
+        return True
 
-        # between S0 and S1, or before S1 with no S0
-        if s0 is None or wrapped_diff(t, s0) >= 0:
-            base = t if s0 is None else t0
-            new_t0 = (later_of(t, base) + gap) % TIME_WRAP
-            passes = gap == 0 or (wrapped_diff(t + tau, base) >= 0
-                                  and wrapped_diff(s1 + tau, new_t0) >= 0)
-            if passes:
-                self.policer[flow] = (t, new_t0, s1, (later_of(s1, new_t0) + gap) % TIME_WRAP)
-            return passes
+    def _keep_passed(self, flow, state, t):
+        state.insert(t)
+        self.rc_kept.append((flow, t))
+        while len(self.rc_kept) > POLICE_KEPT:
+            old_flow, start = self.rc_kept.popleft()
+            self.policer[old_flow].release(start)
 
-        # before S0
-        return gap == 0
+    def _clear_police(self, flow):
+        del self.policer[flow]
+        self.rc_kept = deque(entry for entry in self.rc_kept if entry[0] != flow)
 
     # Commit
 

@@ -1,8 +1,10 @@
 """Self-tests of the reference model against the worked examples of the
 unit pages and a few end-to-end cases."""
 
+import itertools
 import random
 import sys
+from collections import Counter
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -186,6 +188,55 @@ def test_flow_entry_reserved_bits():
     assert (am.FlowEntry(gap=5, reserved=0x401).word(rc=True) >> 101) == 0x401
 
 
+def start_order_passes(starts, gap, burst):
+    """Passes of frames looked up in start order, by the TAT rule."""
+    tau = (max(burst, 1) - 1) * gap
+    tat = None
+    out = []
+    for t in starts:
+        conforms = gap == 0 or tat is None or t + tau >= tat
+        if conforms:
+            tat = max(t, tat if tat is not None else t) + gap
+        out.append(conforms)
+    return out
+
+
+def keeps_gap_and_burst(starts, gap, burst):
+    """Every two frames k apart in start order start k x G - tau apart."""
+    tau = (max(burst, 1) - 1) * gap
+    starts = sorted(starts)
+    return all(b - a >= k * gap - tau
+               for i, a in enumerate(starts) for k, b in enumerate(starts[i + 1:], 1))
+
+
+class PlacedPolicer:
+    """The rule from the specification, kept apart from the model: a frame
+    passes when the flow's passed frames with it added keep the gap and
+    burst, unless it started before a released frame of its flow or is
+    looked up 4,096 ns or more after its start. The latest 30 passed frames
+    of all flows are kept in lookup order. Times are not wrapped."""
+
+    def __init__(self):
+        self.passed = {}
+        self.kept = []
+        self.released = {}
+
+    def police(self, flow, t, gap, burst, at=None):
+        at = t if at is None else at
+        stale = at - t >= 4096 or t < self.released.get(flow, t)
+        if stale:
+            return gap == 0
+        starts = self.passed.setdefault(flow, [])
+        if gap and not keeps_gap_and_burst(starts + [t], gap, burst):
+            return False
+        starts.append(t)
+        self.kept.append((flow, t))
+        if len(self.kept) > 30:
+            old, start = self.kept.pop(0)
+            self.released[old] = max(self.released.get(old, start), start)
+        return True
+
+
 def test_police_gap_zero_takes_every_order():
     for burst in (0, 1, 2):
         m = am.SwitchModel()
@@ -196,111 +247,236 @@ def test_police_gap_zero_takes_every_order():
 def test_police_first_frame():
     m = am.SwitchModel()
     assert m.police(1, 5_000, 300, 2)
-    assert m.policer[1] == (None, None, 5_000, 5_300)
+    assert m.policer[1].starts == [5_000] and m.policer[1].tat(300) == 5_300
 
 
-def test_police_example_late_slow_frame_passes():
-    # G = 10,000, B = 2, idle for 40 us; the 10G frame at 1,050 is looked up
-    # before the 1G frame at 1,000
+def test_police_example_frame_overtaken_by_two():
+    # G = 10,000, B = 3, idle for 40 us; the 10G frames at 1,050 and 1,112
+    # are looked up before the 1G frame at 1,000
     m = am.SwitchModel()
-    assert m.police(1, 1_000 - 40_000, 10_000, 2)
-    assert m.police(1, 1_050, 10_000, 2)
-    assert m.policer[1][2:] == (1_050, 11_050)
-    assert m.police(1, 1_000, 10_000, 2)
-    assert m.policer[1] == (1_000, 11_000, 1_050, 21_000)
+    assert m.police(1, 1_000 - 40_000, 10_000, 3)
+    assert m.police(1, 1_050, 10_000, 3) and m.police(1, 1_112, 10_000, 3)
+    assert m.policer[1].tat(10_000) == 21_050
+    assert m.police(1, 1_000, 10_000, 3)
+    assert m.policer[1].starts[1:] == [1_000, 1_050, 1_112]
+    assert m.policer[1].tat(10_000) == 31_000
+    # with B = 2 the 1G frame would leave the one at 1,112 short
+    m = am.SwitchModel()
+    assert m.police(1, 1_050, 10_000, 2) and m.police(1, 1_112, 10_000, 2)
+    assert not m.police(1, 1_000, 10_000, 2)
+    assert start_order_passes([1_000, 1_050, 1_112], 10_000, 2) == [True, True, False]
 
 
-def test_police_example_late_frame_before_t0():
-    # G = 100, B = 1: 20 + 0 < T0 = 100
+def test_police_example_neighbours_apart_in_every_order():
+    # G = 40, B = 1: starts 0, 65 and 130 pass in every order of lookups
+    for burst in (0, 1):
+        for order in itertools.permutations((0, 65, 130)):
+            m = am.SwitchModel()
+            assert all(m.police(1, t, 40, burst) for t in order), (burst, order)
+    # 0, 30 and 130 keep every pair but not the first neighbours
+    for order in itertools.permutations((0, 30, 130)):
+        m = am.SwitchModel()
+        assert [m.police(1, t, 40, 1) for t in order].count(False) == 1
+
+
+def test_police_example_late_frame_does_not_conform_in_its_place():
+    # G = 100, B = 1: 20 + 0 < 100
     m = am.SwitchModel()
     assert m.police(1, 0, 100, 1) and m.police(1, 200, 100, 1)
-    assert m.policer[1] == (0, 100, 200, 300)
     assert not m.police(1, 20, 100, 1)
-    assert m.policer[1] == (0, 100, 200, 300)
+    assert m.policer[1].starts == [0, 200]
 
 
 def test_police_burst_in_start_order():
     # G = 1,000 and B = 3: tau = 2,000
     m = am.SwitchModel()
     assert [m.police(2, t, 1000, 3) for t in (0, 10, 20, 30)] == [True, True, True, False]
-    assert m.policer[2] == (10, 2000, 20, 3000)
+    assert m.policer[2].tat(1000) == 3000
     assert m.police(2, 1000, 1000, 3)
-    assert m.policer[2] == (20, 3000, 1000, 4000)
+    assert m.policer[2].tat(1000) == 4000
 
 
-def test_police_late_frame_without_s0():
-    # S1 + tau >= t + G decides alone
+def test_police_late_frame_before_one_passed():
+    # the later frame decides alone: S + tau >= t + G
     m = am.SwitchModel()
-    assert m.police(1, 1150, 100, 1)
-    assert m.police(1, 1000, 100, 1)
-    assert m.policer[1] == (1000, 1100, 1150, 1250)
+    assert m.police(1, 1150, 100, 1) and m.police(1, 1000, 100, 1)
+    assert m.policer[1].starts == [1000, 1150]
     m = am.SwitchModel()
-    assert m.police(1, 1150, 100, 1)
-    assert not m.police(1, 1100, 100, 1)
-    assert m.policer[1] == (None, None, 1150, 1250)
+    assert m.police(1, 1150, 100, 1) and not m.police(1, 1100, 100, 1)
+    assert m.policer[1].starts == [1150]
     # a burst of 2 lets the late frame in closer than the gap
     m = am.SwitchModel()
-    assert m.police(1, 1150, 300, 2)
-    assert m.police(1, 1000, 300, 2)
-    assert m.policer[1] == (1000, 1300, 1150, 1600)
+    assert m.police(1, 1150, 300, 2) and m.police(1, 1000, 300, 2)
+    assert m.policer[1].tat(300) == 1600
 
 
-def test_police_late_frame_would_leave_s1_short():
+def test_police_late_frame_would_leave_a_later_one_short():
     # G = 100, B = 2: 30 conforms after 0, but 80 would then be short of
     # its gap, so the late frame is dropped and 80 keeps its place
     m = am.SwitchModel()
     assert m.police(1, 0, 100, 2) and m.police(1, 80, 100, 2)
-    assert m.policer[1] == (0, 100, 80, 200)
     assert not m.police(1, 30, 100, 2)
-    assert m.policer[1] == (0, 100, 80, 200)
+    assert m.policer[1].starts == [0, 80]
     # in start order the third frame is the one dropped
     m = am.SwitchModel()
     assert [m.police(1, t, 100, 2) for t in (0, 30, 80)] == [True, True, False]
-
-
-def test_police_late_frame_before_s0():
-    # G = 100, B = 4: 20 would pass in start order, but the state before
-    # S0 = 50 is gone
+    # the frame left short can be further on: 0, 100 and 150 pass, and 30
+    # conforms after 0 and keeps 100 in line, but leaves 150 short
     m = am.SwitchModel()
-    assert m.police(1, 50, 100, 4) and m.police(1, 130, 100, 4)
-    assert m.policer[1] == (50, 150, 130, 250)
-    assert not m.police(1, 20, 100, 4)
-    assert m.policer[1] == (50, 150, 130, 250)
-    m = am.SwitchModel()
-    assert all(m.police(1, t, 100, 4) for t in (20, 50, 130))
+    assert all(m.police(1, t, 100, 2) for t in (0, 100, 150))
+    assert not m.police(1, 30, 100, 2)
+    assert m.policer[1].starts == [0, 100, 150]
+    assert m.police(1, 300, 100, 2)
 
 
-def test_police_late_frame_at_s0():
+def test_police_frame_overtaken_by_two_is_judged_in_its_place():
+    # G = 100, B = 4: 20 passes after 50 and 130 were looked up, as in
+    # start order
+    for order in itertools.permutations((20, 50, 130)):
+        m = am.SwitchModel()
+        assert all(m.police(1, t, 100, 4) for t in order), order
+        assert m.policer[1].starts == [20, 50, 130]
+
+
+def test_police_frame_at_the_start_of_a_passed_one():
     m = am.SwitchModel()
     assert m.police(1, 0, 100, 2) and m.police(1, 150, 100, 2)
-    assert m.policer[1] == (0, 100, 150, 250)
     assert m.police(1, 0, 100, 2)
-    assert m.policer[1] == (0, 200, 150, 300)
+    assert m.policer[1].starts == [0, 0, 150] and m.policer[1].tat(100) == 300
 
 
-def test_police_passed_frames_keep_gap_and_burst():
-    # Frames of two streams looked up up to 300 ns late: the passed ones,
-    # in start order, keep k x G - tau between frames k apart.
+def test_police_burst_zero_and_one_alike():
+    rng = random.Random(11)
+    for _ in range(100):
+        starts = [rng.randrange(0, 2_000) for _ in range(12)]
+        verdicts = []
+        for burst in (0, 1):
+            m = am.SwitchModel()
+            verdicts.append([m.police(1, t, 150, burst) for t in starts])
+        assert verdicts[0] == verdicts[1]
+
+
+def test_police_frame_overtaken_by_many():
+    # a 1G frame at 0 looked up after seven 10G frames and two host frames
+    # of its flow, G = 58: with B = 7 every frame conforms in start order
+    fast = sorted([2 + 64 * n for n in range(4)] + [26 + 64 * n for n in range(3)] + [50, 150])
+    assert all(start_order_passes([0] + fast, 58, 7))
+    m = am.SwitchModel()
+    assert all(m.police(1, t, 58, 7) for t in fast + [0])
+    # with B = 6 only the frame at 154 does not conform in start order, and
+    # all but the 1G frame keep the rule, so the 1G frame is the one dropped
+    # whether it is looked up before or after the frame at 194
+    verdicts = start_order_passes([0] + fast, 58, 6)
+    assert [t for t, ok in zip([0] + fast, verdicts) if not ok] == [154]
+    m = am.SwitchModel()
+    assert [m.police(1, t, 58, 6) for t in fast + [0]] == [True] * len(fast) + [False]
+    m = am.SwitchModel()
+    order = [t for t in fast if t != 194] + [0, 194]
+    assert [m.police(1, t, 58, 6) for t in order] == [True] * (len(fast) - 1) + [False, True]
+    # with B = 7 and a second 1G frame at 166 looked up last, that frame
+    # alone does not conform in start order and is dropped
+    verdicts = start_order_passes(sorted([0, 166] + fast), 58, 7)
+    assert [t for t, ok in zip(sorted([0, 166] + fast), verdicts) if not ok] == [166]
+    m = am.SwitchModel()
+    assert [m.police(1, t, 58, 7) for t in fast + [0, 166]] == [True] * (len(fast) + 1) + [False]
+
+
+def test_police_lookup_limit():
+    m = am.SwitchModel()
+    assert m.police(1, 10_000, 100, 1, at=10_000 + 4_095)
+    assert not m.police(1, 10_200, 100, 1, at=10_200 + 4_096)
+    assert m.policer[1].starts == [10_000]
+    # a frame that would conform is dropped as well, and with G = 0 it
+    # passes without going into the state
+    assert not m.police(1, 30_000, 100, 1, at=40_000)
+    assert m.police(1, 30_000, 0, 1, at=40_000)
+    assert m.policer[1].starts == [10_000]
+    assert m.police(1, 30_000, 100, 1, at=30_300)
+
+
+def test_police_latest_thirty_of_all_flows_are_kept():
+    # flow 1 passes a frame at 1,000, then 29 frames of flows 2 to 30 pass
+    m = am.SwitchModel()
+    assert m.police(1, 1_000, 100, 4)
+    assert all(m.police(f, 1_100, 100, 1) for f in range(2, 31))
+    assert m.policer[1].released is None
+    assert m.police(1, 900, 100, 4)
+    m = am.SwitchModel()
+    assert m.police(1, 1_000, 100, 4)
+    assert all(m.police(f, 1_100, 100, 1) for f in range(2, 32))
+    # the 31st passed frame releases the one of flow 1
+    assert m.policer[1].released == 1_000 and len(m.rc_kept) == 30
+    assert not m.police(1, 999, 100, 4)
+    assert m.police(1, 999, 0, 4)
+    assert m.policer[1].starts == [1_000]
+    assert m.police(1, 1_000, 100, 4) and m.police(1, 1_050, 100, 4)
+
+
+def test_police_released_frames_still_count():
+    # G = 100, B = 1: the frame at 0 is released, and its TAT still holds
+    m = am.SwitchModel()
+    assert m.police(1, 0, 100, 1)
+    assert all(m.police(f, 10, 100, 1) for f in range(2, 32))
+    assert m.policer[1].released == 0
+    assert not m.police(1, 50, 100, 1)
+    assert m.police(1, 100, 100, 1)
+    assert m.policer[1].base == 100 and m.policer[1].starts == [100]
+    # a kept frame that started before the released one is passed over too
+    m = am.SwitchModel()
+    assert m.police(1, 300, 100, 3) and m.police(1, 100, 100, 3)
+    assert all(m.police(f, 10, 100, 1) for f in range(2, 31))
+    assert m.policer[1].released == 300
+    assert not m.police(1, 200, 100, 3)
+    assert not m.police(1, 299, 100, 3)
+    assert m.police(1, 300, 100, 3)
+    assert m.policer[1].base == 400 and m.policer[1].starts == [300]
+
+
+def test_police_matches_the_rule_in_any_lookup_order():
+    # Frames of two flows, most looked up up to 400 ns late and some up to
+    # 6,000 ns; the passed ones keep the gap and burst, frames looked up in
+    # start order follow the TAT rule, and every verdict matches the rule
+    # with its limits.
     rng = random.Random(5)
+    limits = Counter()
     for trial in range(300):
-        gap = rng.choice((50, 100, 250, 1000))
+        gap = rng.choice((0, 50, 100, 250, 1000))
         burst = rng.randrange(0, 5)
-        tau = (max(burst, 1) - 1) * gap
-        starts = sorted(rng.sample(range(0, 20 * gap), 40))
-        lookups = sorted(starts, key=lambda t: t + rng.choice((0, rng.randrange(300))))
+        base = rng.choice((0, (1 << 48) - 5 * gap - 300))
+        sends = []
+        for t in rng.sample(range(0, 20 * max(gap, 50)), 50):
+            late = rng.choice((0, rng.randrange(400), rng.randrange(400), rng.randrange(6000)))
+            sends.append((rng.choice((1, 2)), t, t + late))
         m = am.SwitchModel()
-        passed = sorted(t for t in lookups if m.police(1, t, gap, burst))
-        for i, a in enumerate(passed):
-            for k, b in enumerate(passed[i + 1:], 1):
-                assert b - a >= k * gap - tau, (trial, gap, burst, a, b, k)
-        # in start order the rule is the TAT rule
+        rule = PlacedPolicer()
+        passed = {1: [], 2: []}
+        for flow, t, at in sorted(sends, key=lambda s: s[2]):
+            released = rule.released.get(flow)
+            limits["late"] += at - t >= 4096
+            limits["released"] += released is not None and t < released
+            verdict = m.police(flow, (base + t) % (1 << 48), gap, burst,
+                               at=(base + at) % (1 << 48))
+            assert verdict == rule.police(flow, t, gap, burst, at=at), (trial, flow, t)
+            if verdict:
+                passed[flow].append(t)
+        for starts in passed.values():
+            assert gap == 0 or keeps_gap_and_burst(starts, gap, burst), trial
+        starts = sorted(t for _, t, _ in sends)
         m = am.SwitchModel()
-        tat = None
-        for t in starts:
-            conforms = tat is None or t + tau >= tat
-            if conforms:
-                tat = max(t, tat or t) + gap
-            assert m.police(2, t, gap, burst) == conforms
+        verdicts = [m.police(3, (base + t) % (1 << 48), gap, burst) for t in starts]
+        assert verdicts == start_order_passes(starts, gap, burst), trial
+    assert limits["late"] > 100 and limits["released"] > 100, limits
+
+
+def test_police_every_frame_conforming_in_start_order_passes_in_any_order():
+    rng = random.Random(7)
+    for trial in range(200):
+        gap = rng.choice((20, 60, 200))
+        burst = rng.randrange(0, 6)
+        starts = sorted(rng.sample(range(0, 30 * gap), 20))
+        conforming = [t for t, ok in zip(starts, start_order_passes(starts, gap, burst)) if ok]
+        m = am.SwitchModel()
+        assert all(m.police(1, t, gap, burst) for t in rng.sample(conforming, len(conforming)))
 
 
 def test_police_across_the_time_wrap():
@@ -308,14 +484,33 @@ def test_police_across_the_time_wrap():
     m = am.SwitchModel()
     assert m.police(3, top, 100, 1)
     assert not m.police(3, top + 60, 100, 1)
-    assert m.police(3, top + 100, 100, 1)
-    assert m.policer[3] == (top, 50, 50, 150)
+    assert m.police(3, (top + 100) % (1 << 48), 100, 1)
+    assert m.policer[3].starts == [top, 50] and m.policer[3].tat(100) == 150
     assert not m.police(3, top + 20, 100, 1)
-    # a late frame before the wrap, with S1 after it
+    # late frames on both sides of the wrap, with later frames after it
     m = am.SwitchModel()
-    assert m.police(3, top, 100, 2) and m.police(3, top + 200, 100, 2)
+    assert m.police(3, top, 100, 2) and m.police(3, (top + 200) % (1 << 48), 100, 2)
+    assert m.police(3, (top + 260) % (1 << 48), 100, 2)
     assert m.police(3, top + 40, 100, 2)
-    assert m.policer[3] == (top + 40, 150, 150, 250)
+    assert m.policer[3].starts == [top, top + 40, 150, 210]
+    assert m.policer[3].tat(100) == 350
+    assert not m.police(3, (top + 100) % (1 << 48), 100, 2)
+    assert m.police(3, (top + 400) % (1 << 48), 100, 2)
+    # the lookup limit across the wrap
+    assert not m.police(4, top, 100, 1, at=(top + 4_096) % (1 << 48))
+    assert m.police(4, top, 100, 1, at=(top + 4_095) % (1 << 48))
+
+
+def test_police_state_cleared_after_its_latest_frame():
+    # the largest G + tau is below 2^40, so a clear changes no verdict
+    gap, burst = (1 << 32) - 1, 255
+    m = am.SwitchModel()
+    assert m.police(1, 0, gap, burst) and m.police(1, 10, gap, burst)
+    assert m.police(1, (1 << 41) - 1, gap, burst)
+    assert m.policer[1].starts == [0, 10, (1 << 41) - 1]
+    assert m.police(1, 1 << 42, gap, burst)
+    assert m.policer[1].starts == [1 << 42]
+    assert m.rc_kept == am.deque([(1, 1 << 42)])
 
 
 def rc_frames(gap, burst, sends, until):
@@ -382,19 +577,73 @@ def test_rc_slow_frame_looked_up_after_fast_frames():
         assert len(m.out[am.HOST]) == 12
 
 
-def test_rc_late_frame_dropped_in_its_place():
+def test_rc_late_frames_judged_in_their_place():
     # G = 100, B = 2: 10G frames at 0 and 80, then the 1G frame at 30 would
     # leave the one at 80 short of its gap
     m, received = rc_frames(100, 2, [(8, 10_000, 60), (8, 10_080, 60), (0, 10_030, 60)],
                             20_000)
+    assert received[2].key_time > received[1].key_time
     assert [rx.lookup["drop"] for rx in received] == [None, None, "policed"]
-    assert m.policer[9] == (10_000, 10_100, 10_080, 10_200)
-    # G = 100, B = 4: 10G frames at 50 (port 8) and 130 (port 9) leave S0 = 50
-    # behind the 1G frame at 20
+    assert m.policer[9].starts == [10_000, 10_080]
+    # G = 100, B = 4: 10G frames at 50 (port 8) and 130 (port 9) are looked
+    # up before the 1G frame at 20, which conforms in its place
     m, received = rc_frames(100, 4, [(8, 10_050, 60), (9, 10_130, 60), (0, 10_020, 60)],
                             20_000)
-    assert [rx.lookup["drop"] for rx in received] == [None, None, "policed"]
-    assert m.policer[9] == (10_050, 10_150, 10_130, 10_250)
+    assert received[2].key_time > received[1].key_time
+    assert [rx.lookup["drop"] for rx in received] == [None, None, None]
+    assert m.policer[9].starts == [10_020, 10_050, 10_130]
+
+
+def overtaken_by_two(n, second):
+    """Trial n of a 300-byte 1G frame X and 10G frames Y and Z after it,
+    Z right behind Y on the same port in even trials and on the other
+    port in odd ones."""
+    x = 10_000 + 80_000 * n
+    y = x + second(n)
+    y_port = 8 + n % 2
+    z_port, z = (y_port, y + 64) if n % 2 == 0 else (17 - y_port, y + 55 + 3 * n)
+    return [(n % 6, x, 300), (y_port, y, 60), (z_port, z, 60)]
+
+
+def test_rc_frame_overtaken_by_two_passes():
+    # G = 10,000 and B = 3 with Y 20 to 60 ns after X, and G = 40 with B = 0
+    # or 1 and Y 60 to 70 ns after X: X is looked up last and all three pass
+    for gap, burst, second in ((10_000, 3, lambda n: 20 + 8 * n), (40, 0, lambda n: 60 + 2 * n),
+                               (40, 1, lambda n: 60 + 2 * n)):
+        sends = [s for n in range(6) for s in overtaken_by_two(n, second)]
+        m, received = rc_frames(gap, burst, sends, 500_000)
+        for x, y, z in zip(received[::3], received[1::3], received[2::3]):
+            assert y.key_time < z.key_time < x.key_time
+        assert [rx.lookup["drop"] for rx in received] == [None] * 18, (gap, burst)
+        assert m.errors == [] and len(m.out[am.HOST]) == 18
+
+
+def overtaken_by_many(first, late=False):
+    """A 60-byte 1G frame at first, four 10G frames back to back on port 8
+    and three on port 9 after it, and two host frames, all 60 bytes; with
+    late, a second 1G frame 166 ns after the first."""
+    sends = [(0, first, 60)]
+    sends += [(8, first + 2 + 64 * n, 60) for n in range(4)]
+    sends += [(9, first + 26 + 64 * n, 60) for n in range(3)]
+    sends += [(am.HOST, first + 50, 60), (am.HOST, first + 150, 60)]
+    if late:
+        sends.append((3, first + 166, 60))
+    return sorted(sends, key=lambda s: s[1])
+
+
+def test_rc_frame_overtaken_by_many():
+    # G = 58: with B = 7 every frame passes; with B = 6 the 1G frame at the
+    # start is dropped, though in start order the 10G frame at 154 is; with
+    # B = 7 and the second 1G frame, that one is dropped
+    for burst, late, dropped in ((7, False, []), (6, False, [0] * 4), (7, True, [3] * 4)):
+        sends = [s for n in range(4) for s in overtaken_by_many(10_000 + 40_000 * n, late)]
+        m, received = rc_frames(58, burst, sends, 200_000)
+        first = [rx for rx in received if rx.port == 0]
+        assert all(rx.key_time < x.key_time for x in first for rx in received
+                   if 0 < rx.t_sof - x.t_sof < 160)
+        assert [rx.port for rx in received if rx.lookup["drop"]] == dropped
+        assert all(rx.lookup["drop"] in (None, "policed") for rx in received)
+        assert len(m.out[am.HOST]) == len(received) - len(dropped)
 
 
 def test_icycle_length_change_restarts_the_grid():

@@ -274,16 +274,15 @@ async def rc_late_frame_that_would_shorten_the_next_gap_is_policed(dut):
 
 
 @cocotb.test()
-async def rc_late_frame_before_s0_is_policed(dut):
+async def rc_frame_overtaken_by_two_is_judged_in_place(dut):
     env = await bring_up(dut, seed=66, budget=70_000)
     # G = 100 and B = 4: the 10G frames at 50 (port 8) and 130 (port 9) are
-    # looked up first and leave S0 = 50, so the 1G frame at 20 is dropped,
-    # although it would conform in start order
+    # looked up first, and the 1G frame at 20 conforms in its place
     flow = 26
     await add_host_flow(env, flow, gap=100, burst=4)
 
     def shape(n):
-        return [("C", n % 4, 20, 60, False), ("A", 8, 50, 60, True), ("B", 9, 130, 60, True)]
+        return [("C", n % 4, 20, 60, True), ("A", 8, 50, 60, True), ("B", 9, 130, 60, True)]
     planned = plan_rounds(flow, shape, 6, 20_000)
     start = env.cluster_ns() + 2_000
     await send_planned(env, planned, start)
@@ -293,3 +292,109 @@ async def rc_late_frame_before_s0_is_policed(dut):
     await check_policing(env, planned)
     await env.check_all_counters(env.loose_slack())
     env.finish()
+
+
+# Frames that follow on one 10G port are sent with an 8-byte gap, so a
+# 60-byte frame repeats every 64 ns from either start lane. The source
+# cannot be asked for the shortest gap of 5 bytes: it would give 4 after a
+# lane-4 start.
+TRAIN_GAP_BYTES = 8
+TRAIN_NS = 64
+
+
+def close_trains(env):
+    for port in (8, 9):
+        env.src[port].ifg = TRAIN_GAP_BYTES
+
+
+def overtaken_by_two(second):
+    """Trial n: a 300-byte frame X on a 1G port, Y on a 10G port second(n)
+    ns later, and Z right behind Y on the same port in even trials or 55 to
+    70 ns after Y on the other 10G port in odd ones."""
+    def shape(n):
+        y_port = 8 + n % 2
+        y = second(n)
+        if n % 2 == 0:
+            z_port, z = y_port, y + TRAIN_NS
+        else:
+            z_port, z = 17 - y_port, y + 55 + 3 * n
+        return [("X", n % 6, 0, 300, True), ("Y", y_port, y, 60, True),
+                ("Z", z_port, z, 60, True)]
+    return shape
+
+
+async def run_rounds(env, planned):
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
+@cocotb.test()
+async def rc_frame_overtaken_by_two_passes_within_its_burst(dut):
+    env = await bring_up(dut, seed=67, budget=200_000)
+    close_trains(env)
+    # G = 10,000 and B = 3, Y 20 to 60 ns after X: Y and Z are looked up
+    # first, and X conforms in its place and leaves both in line
+    flow = 27
+    await add_host_flow(env, flow, gap=10_000, burst=3)
+    await run_rounds(env, plan_rounds(flow, overtaken_by_two(lambda n: 20 + 8 * n), 6, 80_000,
+                                      first=40_000))
+
+
+@cocotb.test()
+async def rc_frame_overtaken_by_two_passes_with_starts_apart(dut):
+    env = await bring_up(dut, seed=68, budget=220_000)
+    close_trains(env)
+    # G = 40 with a burst of 0 and of 1, Y 60 to 70 ns after X: neighbours
+    # start more than 40 ns apart, and X and Z more than 80 ns
+    planned = []
+    for n, (flow, burst) in enumerate(((28, 0), (29, 1))):
+        await add_host_flow(env, flow, gap=40, burst=burst)
+        planned += plan_rounds(flow, overtaken_by_two(lambda n: 60 + 2 * n), 6, 80_000,
+                               first=40_000 * (n + 1))
+    await run_rounds(env, planned)
+
+
+def overtaken_by_many(x_passes, late=False):
+    """A 60-byte 1G frame X, four 60-byte frames back to back on port 8 and
+    three on port 9 that start after X, and two host frames, all looked up
+    before X. With late set, a second 1G frame L at 166 ns is looked up
+    last."""
+    def shape(n):
+        out = [("X", n % 6, 0, 60, x_passes)]
+        out += [(f"P{k}", 8, 2 + TRAIN_NS * k, 60, True) for k in range(4)]
+        out += [(f"Q{k}", 9, 26 + TRAIN_NS * k, 60, True) for k in range(3)]
+        out += [("H0", HOST, 50, 60, True), ("H1", HOST, 150, 60, True)]
+        if late:
+            out.append(("L", (n + 3) % 6, 166, 60, False))
+        return out
+    return shape
+
+
+@cocotb.test()
+async def rc_frame_overtaken_by_many_is_judged_in_place(dut):
+    env = await bring_up(dut, seed=69, budget=130_000)
+    close_trains(env)
+    # G = 58. With B = 7 every frame conforms in start order, so all pass
+    # in any lookup order. With L added only L does not conform in start
+    # order, and it is looked up last and dropped. With B = 6 only Q2 (at
+    # 154) does not conform in start order, but the frames other than X
+    # keep the rule, so X is the one dropped: it conforms in its place and
+    # would leave Q2 short.
+    # P3's lookup comes some 35 ns before X's, closer than the model can
+    # order, so the starts leave the outcome the same in either order. With
+    # B = 7 the frames other than L keep the rule by 20 ns, and with B = 6
+    # those other than X keep it by 18 ns and those other than P3 break it
+    # by 20 ns.
+    planned = []
+    cases = ((30, 7, True, False), (31, 6, False, False), (32, 7, True, True))
+    for n, (flow, burst, x_passes, late) in enumerate(cases):
+        await add_host_flow(env, flow, gap=58, burst=burst)
+        planned += plan_rounds(flow, overtaken_by_many(x_passes, late), 6, 40_000,
+                               first=13_000 * (n + 1))
+    await run_rounds(env, planned)
