@@ -1,6 +1,9 @@
 """Transaction model of the lookup engine, from the unit document."""
 
 import re
+import heapq
+from bisect import bisect_right
+from collections import Counter, deque
 from pathlib import Path
 
 INCLUDE = Path(__file__).resolve().parents[3] / "rtl" / "include"
@@ -47,6 +50,15 @@ ARRIVAL_CYCLES = 4
 # most two slots behind 10G requests
 SCRUB_SHARE = 16
 SCRUB_SLOTS_MAX = SCRUB_SHARE + 2
+
+# Policer window and summary
+WINDOW = 32
+RELEASE_KEPT = 31
+LATE_NS = 4096
+# lateness and the summary's starts are taken modulo 2^43
+MOD_BITS = 43
+SUMMARY_AGE_NS = 1 << 41
+KEPT_SPAN_NS = 1 << 15
 
 
 def pack(layout, **fields):
@@ -101,13 +113,192 @@ def sext(value, width):
     return value - (1 << width) if value >> (width - 1) else value
 
 
-def before(a, b):
-    """a is before b, in ns modulo 2^48"""
-    return (a - b) % NS_MOD >= NS_MOD >> 1
+def unwrap(t, now):
+    """A 48-bit time in ns as the unwrapped time nearest to now."""
+    return now - sext(now - t, 48)
 
 
-def later(a, b):
-    return b % NS_MOD if before(a, b) else a % NS_MOD
+class Unmodelled(AssertionError):
+    """The stimulus left what the model can follow."""
+
+
+class FlowFrames:
+    """Passed frames of one flow in start order and its summary. Frames up
+    to the latest released one are folded into the TAT that they leave."""
+
+    def __init__(self):
+        self.valid = False
+        self.latest = None
+        self.tat = None
+        self.starts = []
+        # scrub step in which the summary was first found old
+        self.old_since = None
+
+
+class Policer:
+    """Policing in start order among all passed frames of a flow, with the
+    window of passed frames in lookup order and the per-flow summary of
+    the frames released from it. Times are unwrapped ns.
+
+    The order in which the scrub reads the summaries is not known here,
+    only that any FLOWS steps in a row read each one once. So the model
+    knows whether a scrub step clears a summary when none is old, or when
+    every one was old at a step fewer than FLOWS steps back and no release
+    has come since. A release that is due in any other scrub step while a
+    summary waits to be cleared is left undecided."""
+
+    def __init__(self):
+        self.window = deque()
+        self.flows = {}
+        self.reasons = Counter()
+        self.steps = 0
+        # (latest, flow) of every valid summary, for finding the old ones
+        self.latest_heap = []
+        # (step, flow) of summaries found old, oldest first
+        self.old = deque()
+        self.pending = 0
+        self.all_old_since = None
+
+    def frames(self, flow):
+        return self.flows.setdefault(flow, FlowFrames())
+
+    @staticmethod
+    def fresh(frames, now):
+        # Starts are kept modulo 2^43, so a summary 2^42 ns old would read as
+        # one ahead of local time. The scrub clears it long before that.
+        if frames.valid and now - frames.latest >= 1 << (MOD_BITS - 1):
+            raise Unmodelled(f"summary {now - frames.latest} ns old and not cleared")
+        return frames.valid and now - frames.latest < SUMMARY_AGE_NS
+
+    @staticmethod
+    def forget(frames):
+        """An old summary no longer counts, nor do the frames it holds."""
+        frames.starts = [s for s in frames.starts if s > frames.latest]
+        frames.tat = None
+
+    def clear(self, flow):
+        frames = self.flows[flow]
+        self.forget(frames)
+        frames.valid = False
+        frames.latest = None
+
+    def scrub_step(self, now):
+        """Returns whether the step clears a summary, or None when that
+        cannot be told."""
+        self.steps += 1
+
+        # settle those that every scrub pass since has read
+        while self.old and self.old[0][0] + FLOWS <= self.steps:
+            since, flow = self.old.popleft()
+            frames = self.flows[flow]
+            if frames.old_since == since:
+                frames.old_since = None
+                self.pending -= 1
+                self.clear(flow)
+
+        # find the newly old
+        while self.latest_heap and now - self.latest_heap[0][0] >= SUMMARY_AGE_NS:
+            latest, flow = heapq.heappop(self.latest_heap)
+            frames = self.flows[flow]
+            if frames.valid and frames.latest == latest and frames.old_since is None:
+                frames.old_since = self.steps
+                self.old.append((self.steps, flow))
+                self.pending += 1
+        if self.pending == FLOWS and self.all_old_since is None:
+            self.all_old_since = self.steps
+
+        if not self.pending:
+            self.all_old_since = None
+            return False
+        if self.all_old_since is not None and self.steps < self.all_old_since + FLOWS:
+            return True
+        return None
+
+    def release(self, now):
+        flow, start = self.window.popleft()
+        frames = self.frames(flow)
+        if not self.fresh(frames, now):
+            if frames.valid:
+                self.forget(frames)
+            frames.latest = start
+        elif start > frames.latest:
+            frames.latest = start
+        frames.valid = True
+        if frames.old_since is not None:
+            frames.old_since = None
+            self.pending -= 1
+        # The step that reads this summary may now leave it, so the rest
+        # of the pass is no longer one of clears only.
+        self.all_old_since = None
+        heapq.heappush(self.latest_heap, (frames.latest, flow))
+
+    def slot(self, now3, now4, flow=None, t=None, scrub=False):
+        """Release step of a slot, with the flow and start of the slot's
+        policed lookup. now3 and now4 are the local time of the slot's
+        third and fourth cycle. Returns the number of entries kept before
+        it and whether the oldest one was released."""
+        clears = self.scrub_step(now4) if scrub else False
+        kept = len(self.window)
+        for entry_flow, start in self.window:
+            if abs(now4 - start) >= KEPT_SPAN_NS:
+                raise Unmodelled(f"kept start {start} of flow {entry_flow} is {now4 - start} ns "
+                                 f"from local time {now4}, beyond its 16 bits")
+        if not kept:
+            return kept, False
+        head_flow, head_start = self.window[0]
+        due = kept >= RELEASE_KEPT or now4 - head_start >= LATE_NS
+        if not due:
+            return kept, False
+        if flow is not None and head_flow == flow and head_start > t:
+            self.reasons["held"] += 1
+            return kept, False
+        if clears is None:
+            raise Unmodelled(f"release due at local time {now4} in a scrub step that may "
+                             "clear a summary")
+        if clears:
+            self.reasons["held by a clear"] += 1
+            return kept, False
+        self.release(now4)
+        return kept, True
+
+    def judge(self, flow, t, now, gap, tau, kept, released):
+        """Verdict of a frame at t, with now the local time of the slot's
+        third cycle; a passed frame goes into the window."""
+        frames = self.frames(flow)
+        fresh = self.fresh(frames, now)
+        if frames.valid and not fresh:
+            self.forget(frames)
+        if sext(now - t, MOD_BITS) >= LATE_NS:
+            stale = "late"
+        elif fresh and t < frames.latest:
+            stale = "before released"
+        elif kept >= WINDOW and not released:
+            stale = "window full"
+        else:
+            stale = None
+        if stale:
+            # with a gap of zero it passes, and is not kept
+            self.reasons[stale] += 1
+            return gap == 0
+
+        # fold the released part
+        while fresh and frames.starts and frames.starts[0] <= frames.latest:
+            start = frames.starts.pop(0)
+            frames.tat = start + gap if frames.tat is None else max(start, frames.tat) + gap
+
+        # the whole rule with the frame in its place
+        place = bisect_right(frames.starts, t)
+        tat = frames.tat
+        for start in frames.starts[:place] + [t] + frames.starts[place:]:
+            if tat is not None and start + tau < tat:
+                self.reasons["rule"] += 1
+                return False
+            tat = start + gap if tat is None else max(start, tat) + gap
+        self.reasons["passed"] += 1
+        frames.starts.insert(place, t)
+        self.window.append((flow, t))
+        assert len(self.window) <= WINDOW
+        return True
 
 
 class ClsModel:
@@ -115,7 +306,7 @@ class ClsModel:
         self.banks = [[[0] * 4 for _ in range(256)] for _ in range(2)]
         self.cam = [0] * 8
         self.flows = {}
-        self.police = {}
+        self.policer = Policer()
 
     # Hash table -----------------------------------------------------
     def places(self, key):
@@ -203,6 +394,11 @@ class ClsModel:
             return FULL, 0, True
         return ERROR, 0, False
 
+    def other_slot(self, now3, now4, scrub=False):
+        """A command slot or a scrub step, which release like a lookup of
+        no flow unless the step clears a summary."""
+        self.policer.slot(now3, now4, scrub=scrub)
+
     # Lookup -----------------------------------------------------------
     @staticmethod
     def arrival(ts, tb):
@@ -222,42 +418,10 @@ class ClsModel:
         bank = tb["bank_active"] ^ (1 if 1 <= dist <= 256 else 0)
         return c, d >> 16, far, bank, old
 
-    def police_conforms(self, flow, t, gap, tau):
-        """Policing rule of the interface specification. The state keeps the
-        flow's two latest passed frames in start order, starts S0 < S1 and
-        the TAT that each one leaves, T0 and T1; S0 is None until a second
-        frame has passed. Times are ns modulo 2^48."""
-        state = self.police.get(flow)
-        if state is None:
-            self.police[flow] = dict(s0=None, t0=None, s1=t, t1=(t + gap) % NS_MOD)
-            return True
-        s0, t0, s1, t1 = state["s0"], state["t0"], state["s1"], state["t1"]
-        if not before(t, s1):
-            passed = not before(t + tau, t1)
-            if passed or gap == 0:
-                self.police[flow] = dict(s0=s1, t0=t1, s1=t, t1=(later(t, t1) + gap) % NS_MOD)
-        elif s0 is None or not before(t, s0):
-            base = t if s0 is None else later(t, t0)
-            passed = (s0 is None or not before(t + tau, t0)) and \
-                not before(s1 + tau, base + gap)
-            if passed or gap == 0:
-                t0 = (base + gap) % NS_MOD
-                self.police[flow] = dict(s0=t, t0=t0, s1=s1, t1=(later(s1, t0) + gap) % NS_MOD)
-        else:
-            passed = False
-        # with a gap of zero every frame passes; one before S0 leaves the state
-        return passed or gap == 0
-
-    def police_scrub(self, flow, now_ns):
-        """The scrub clears a state whose T1 lies 2^46 ns or more from the
-        local start of the current cycle. The model clears it at the next
-        lookup of the flow, and the tests give the scrub time to get there."""
-        state = self.police.get(flow)
-        if state is not None and abs(sext(now_ns - state["t1"], 48)) >= (1 << 46):
-            del self.police[flow]
-
     def lookup(self, req, cfg, tb):
-        """Returns (lkr fields, cev (code, index) or None, eev (code, port, flow) or None)."""
+        """Returns (lkr fields, cev (code, index) or None, eev (code, port, flow) or None).
+        tb["local3"] and tb["local"] are the local time in ns of the slot's third
+        and fourth cycle, unwrapped."""
         port = req["port"]
         vid = req["vid"] if req["vlan"] else 0
         key = hash_key(req["dmac"], vid)
@@ -326,12 +490,14 @@ class ClsModel:
                 out["drop"], out["why"] = 1, P["LKR_DROP_WINDOW"]
                 cev = (P["CEV_FLOW_WINDOW"], flow)
                 eev = (P["EEV_WINDOW"], port, flow)
-        elif flow_ok and ecls == RC:
-            t = req["ts"] >> 16
+        policed = enabled and not old and flow_ok and ecls == RC
+        now = tb["local3"]
+        t = unwrap(req["ts"] >> 16, now)
+        kept, released = self.policer.slot(now, tb["local"], flow if policed else None, t)
+        if policed:
             gap = field(FE_RC, fe, "gap")
             tau = (max(field(FE_RC, fe, "burst"), 1) - 1) * gap
-            self.police_scrub(flow, ((tb["cycle_start"] - tb["offset"]) >> 16) % NS_MOD)
-            if not self.police_conforms(flow, t, gap, tau):
+            if not self.policer.judge(flow, t, now, gap, tau, kept, released):
                 out["drop"], out["why"] = 1, P["LKR_DROP_POLICED"]
                 cev = (P["CEV_FLOW_POLICED"], flow)
                 eev = (P["EEV_POLICED"], port, flow)
