@@ -62,8 +62,8 @@ Units
    * - ``als_cls``
      - hashed lookup, receive window, policer, class and masks, arrival
        period and bank
-     - hash 2 x 256 x 348, flow 2,048 x 112, policer 2 x 1,024 x 97
-       (1RW)
+     - hash 2 x 256 x 348, flow 2,048 x 112, policer summary 1,024 x
+       127 (1RW)
    * - ``als_fwd``: ``als_rfilt``, ``als_qm``
      - commit stage with the redundancy filter, hold slots, admission and
        schedule events; queue manager with 44 queues
@@ -276,8 +276,8 @@ Budgets
      - copy within a quarter cycle, gate at the nearest edge
    * - synchronization unit
      - 3,000 flip-flops
-     - relative per-sender times, per-sender fields in RAM; 2,958 in
-       ``make synth``
+     - relative per-sender times, per-sender fields in RAM; the count
+       of ``make synth`` is on the synthesis page (Results)
 
 The buffer is loaded to about 34% by writes and 34% by reads at worst
 packing (65-byte frames at line rate on every port), and the host adds up

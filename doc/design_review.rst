@@ -444,7 +444,8 @@ the rule that arrival cycles use the grid in force with its own offset
 and length, were reviewed in the same way after they were written into
 the specification, by a reviewer who had only the requirements, the
 specification and the unit pages. The reviewer worked the cases below
-with numbers. The time base change of row 35 was made after the review.
+with numbers. The time base change of row 35 and the policer change of
+row 34 were made after the review.
 
 .. list-table::
    :header-rows: 1
@@ -461,11 +462,15 @@ with numbers. The time base change of row 35 was made after the review.
        up first and pass, and the 1G frame, before both kept frames, is
        dropped, although all three pass in start order.
      - high
-     - None. The flow keeps two passed frames, and judging exactly would
-       need every passed frame over the lookup delay. The specification
-       states the drop, and the known issues give when it can happen.
-     - ``rc_late_frame_before_s0_is_policed`` (``make test-top-police``)
-       checks the drop
+     - Each frame is judged in its place among all the passed frames of
+       its flow. The lookup engine keeps the recent passed RC frames of
+       all flows in a window of 32 entries, and a summary of each flow's
+       passed frames that have left the window. The specification states the
+       drops that remain at the limits of that state, and the known
+       issues give when they can happen.
+     - ``rc_frame_overtaken_by_two_passes_within_its_burst`` and
+       ``rc_frame_overtaken_by_many_is_judged_in_place`` (``make
+       test-top-police``), ``test_policer_overtaken`` (``make test-cls``)
    * - 35
      - TT enabled, a sync step of +60 ns at the correction point, and a
        window that opens 70 ns after it. A 10G original that starts 20 ns
@@ -514,10 +519,11 @@ with numbers. The time base change of row 35 was made after the review.
        load or length write.
      - ``test_grid_step_during_derivation`` (``make test-tbase``)
 
-Cases worked without a fault: burst 0 and 1, the two worked examples,
-three ports in four other lookup orders, equal starts, frames at exactly
-``S0`` or ``S1``, G = 0 and a change from it, a late frame after a dropped
-frame, the state after an age clear, the time wrap, backward and forward
-multi-cycle steps, a length write while a frame waits, a step during a
-length write's derivation, a small step with TT enabled, and a bank
-switch against a frozen grid.
+Cases worked without a fault, the policing ones on the rule that the
+review read, which kept two passed frames of a flow (``S0`` and ``S1``):
+burst 0 and 1, the two worked examples, three ports in four other lookup
+orders, equal starts, frames at exactly ``S0`` or ``S1``, G = 0 and a
+change from it, a late frame after a dropped frame, the state after an age
+clear, the time wrap, backward and forward multi-cycle steps, a length
+write while a frame waits, a step during a length write's derivation, a
+small step with TT enabled, and a bank switch against a frozen grid.

@@ -600,43 +600,55 @@ frames looked up in start order this is the theoretical arrival time
 rule, in which a frame at t conforms when t + tau >= TAT and then sets
 TAT = max(t, TAT) + G.
 
-Lookups end in start order for the frames of one port, but a frame from
-a slow port can be looked up after later frames of its flow from a fast
-port. Each frame is therefore judged in its place in start order among
-the passed frames. The flow keeps its two latest passed frames in start
-order: their starts S0 <= S1, and the TAT that each one leaves, T0 and
-T1. T0 is the TAT against which the frame at S1 was judged.
+Lookups end in start order for the frames of one port, but a frame can be
+looked up after later-started frames of its flow from other ports: a 1G
+frame's first 24 bytes take about 260 to 310 ns to come in, a 10G frame's
+about 30, and a host frame's as long as the host takes to send them. Each
+frame is therefore judged in its place in start order among all the
+passed frames of its flow, whatever the order of the lookups:
 
-* The first frame of a flow after reset, or after its state was cleared
-  for age, passes and sets S1 = t and T1 = t + G, with no S0.
-* A frame with t >= S1 passes when t + tau >= T1. It then sets S0 = S1,
-  T0 = T1, S1 = t and T1 = max(t, T1) + G.
-* A frame with S0 <= t < S1, or with t < S1 and no S0, passes when
-  t + tau >= T0 (always when there is no S0) and the frame at S1 still
-  conforms after it, that is S1 + tau >= max(t, T0) + G. It then sets
-  S0 = t, T0 = max(t, T0) + G and T1 = max(S1, T0) + G with the new T0.
-  Without S0, T0 counts as t here.
-* A frame with t < S0 is dropped, because the state before S0 is not
-  kept.
+* Let A be the TAT that the passed frames that started before t (or at
+  t) leave, taken in start order, and take A as t when there is none. The
+  frame conforms in its place when t + tau >= A.
+* It passes when it conforms in its place and every passed frame that
+  started after t still keeps the rule with the frame put in its place,
+  that is when the rule above holds for all passed frames with this one
+  added. It then counts as passed from here on.
 
-A late frame that conforms in its place but would leave the frame at S1
-short of its gap is dropped. The frame at S1 has been forwarded by then,
-so the switch cannot drop it instead as judging in start order would.
-In both drop cases the passed frames still keep within the gap and
-burst. Times are 48-bit ns compared modulo 2^48. With G = 0 every frame
-passes, and it sets the state as its case says, except that a frame with
-t < S0 leaves the state as it is. A frame that does not pass is dropped,
-counted FLOW_POLICED and logged POLICED.
+A late frame that conforms in its place but would leave a passed frame
+after it short of its gap is dropped. That frame has been forwarded by
+then, so the switch cannot drop it instead as judging in start order
+would, and the passed frames still keep within the gap and burst. No
+other order of lookups changes a verdict, within these limits of the
+state that the switch keeps:
 
-For example, take G = 10,000 ns and B = 2, so tau = 10,000 ns, and a flow
-that has been idle for 40 us. A 10G frame starting at t = 1,050 is
-looked up first and passes (S1 = 1,050, T1 = 11,050). A 1G frame that
-started at t = 1,000 is looked up next. It lies between S0 and S1, the
-old T0 is long past, and 1,050 + 10,000 >= 1,000 + 10,000, so it passes
-too, and the flow keeps S0 = 1,000, T0 = 11,000 and T1 = 21,000. With G
-= 100 ns and B = 1 instead, frames at 0 and 200 pass (S0 = 0, T0 = 100,
-S1 = 200, T1 = 300), and a frame at 20 looked up after both is dropped,
-because 20 < T0.
+* The switch keeps the latest passed RC frames of all flows, at least the
+  30 looked up last, and a summary of each flow's older passed frames (see
+  the lookup engine page). A frame that started before a passed frame of
+  its flow that is no longer kept is dropped. So is a frame whose lookup
+  finds 32 frames kept, none of which can leave in its slot.
+* A frame whose lookup comes 4,096 ns or more after its start is dropped.
+  A network frame is looked up far sooner unless its ingress waits for a
+  free cell, and a host frame waits that long only when the host pauses
+  before its 24th byte.
+
+The summary of a flow is cleared once the latest frame in it started 2^41
+ns (about 37 minutes) ago, longer than G + tau can be. With G = 0 every
+frame passes. A frame that does not pass is dropped, counted
+FLOW_POLICED and logged POLICED.
+
+For example, take G = 10,000 ns and B = 3, so tau = 20,000 ns, and a flow
+that has been idle for 40 us. A 1G frame X starts at t = 1,000, and 10G
+frames Y and Z at 1,050 and 1,112. Y and Z are looked up first and pass
+(TAT 11,050, then 21,050). X is looked up next. Before 1,000 the flow has
+no recent frame, so A = 1,000 and X conforms. Put in its place, X leaves
+TAT 11,000, Y then conforms (1,050 + 20,000 >= 11,000) and leaves 21,000,
+and Z conforms (1,112 + 20,000 >= 21,000), so X passes. With G = 40 ns
+and B = 1 instead, X at 0, Y at 65 and Z at 130 all pass in any order of
+lookups, because every two neighbours start more than 40 ns apart and X
+and Z more than 80 ns apart. With G = 100 ns and B = 1, frames at 0 and
+200 pass, and a frame at 20 looked up after both is dropped: it does not
+conform in its place (20 < 100).
 
 Copies
 ~~~~~~

@@ -66,13 +66,13 @@ Missed or unmeasured figures
      - Target
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
-     - core -75.5 ps on commit 9505c96, in the synchronization unit's
-       correction sequencer (``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``
-       to ``product[32]``, 44 cells, most of them one carry chain of adder
-       cells); every port clock met. Best: every clock met, the core by
+     - core short of the tenth on commit 9505c96, in a carry chain of
+       adder cells in the synchronization unit's correction sequencer;
+       every port clock met. The slack and the path are on the synthesis
+       page (Results, Worst paths). Best: every clock met, the core by
        19.9 ps, on commit 4c5efaa. Cause: whole-top synthesis sizes the
-       design to its own estimate of the layout, which the core clock meets
-       by 13 ps on this RTL, and builds a sum as a carry chain of adder
+       design to its own estimate of the layout, which meets the core
+       clock on this RTL, and builds a sum as a carry chain of adder
        cells wherever that estimate finds time. Its timing report, with
        longer wires and no repair, finds the longest of those chains short
        of the tenth, and which chain that is moves between units whenever
@@ -190,14 +190,21 @@ Ports and FIFOs:
 
 Buffer system and lookup engine:
 
-- No cover point watches the two policer RAMs (latest and previous word)
-  or the late-frame cases, and no proof covers policer values
-  (``cls_progress`` proves the latency only). The assertions of
-  ``als_cls_police_checker`` check only when the two words are written
-  and that a new state is valid with ``S0`` not after ``S1``, not the
-  verdicts. The reference model polices on cluster time where the
-  specification says local time, which is exact only while no step falls
-  between two frames of one flow.
+- No proof covers the policer's verdicts or its window (``cls_progress``
+  proves the latency only, with the flow unit left free). The assertions
+  of ``als_cls_police_checker`` check the summary RAM's one access a
+  cycle, the window's fill from its head, the rank bounds of every entry
+  and one neighbour on each side of a lookup judged against fresh state,
+  not the verdicts, which the unit and top-level tests check against the
+  models.
+- The reference model polices on cluster time where the specification
+  says local time, which is exact only while no step falls between two
+  frames of one flow. It releases a passed frame from its window as soon
+  as 31 are kept, never for its age, and does not drop a frame for a full
+  window, and its estimate of a host frame's lookup time is the frame's
+  start, so at the top level it never drops a frame for the 4,096 ns
+  limit. The top-level tests keep away from those limits, and the lookup
+  engine's unit model, which follows the slots, checks them.
 - While the time base derives the cycle, it crosses no boundary of the
   old grid. A frame that starts after the old grid's next boundary and is
   looked up before the derived cycle lands gets the old cycle with an
@@ -222,32 +229,37 @@ Buffer system and lookup engine:
   an ingress without a spare cell for three integration cycles, which by
   the buffer system page's rules happens only after a reserve is raised
   while the buffer is full. Neither was tried.
-- A late RC frame gets another verdict than judging in start order would
-  give in two cases, both stated in the specification's policing rule: a
-  frame that conforms in its place but would leave the already passed
-  frame at ``S1`` short of its gap is dropped instead of that frame, and a
-  frame that started before both kept frames is dropped because the state
-  before ``S0`` is not kept. Both keep the passed frames within the gap
-  and burst. ``rc_late_frame_that_would_shorten_the_next_gap_is_policed``
-  and ``rc_late_frame_before_s0_is_policed`` (``make test-top-police``)
-  check both. The second case drops frames that conform in start order
-  whenever two passed frames of the flow start after a frame and are
-  looked up before it, which a 1G frame's lookup delay of about 260 to
-  310 ns allows. For example, with B = 3 and G = 10,000 ns a burst of a
-  1G frame at 1,000 ns and 10G frames at 1,050 and 1,100 ns loses the 1G
-  frame, and with B = 1 and G = 10 ns so does a 1G frame at 0 ns ahead of
-  two 10G frames at 67 and 134 ns. It needs a burst of three or more, or
-  a gap shorter than the lookup delay. Keeping more passed frames would
-  mend only the second case. Judging every frame in start order needs
-  each RC verdict to wait until every port's frames that started earlier
-  have been looked up, up to about 310 ns after the frame's start. An
-  ingress keeps two frames in flight (one waiting for its commit, one
-  being received) and stops reading its receive FIFO while both wait, so
-  a 10G port receiving 64-byte RC frames at line rate would overflow its
-  128-byte receive FIFO unless each ingress held about six frames waiting
-  for their verdicts (reasoned from the FIFO depth and the ingress's
-  handoff rule, not simulated). Neither the wait nor the deeper ingress
-  is built.
+- An RC frame is judged in its place in start order among all the passed
+  frames of its flow, whatever the order of the lookups, with the one
+  exception that the specification's policing rule states: a late frame
+  that conforms in its place but would leave a passed later frame short
+  of its gap is dropped, because that frame has been forwarded already
+  (``rc_late_frame_that_would_shorten_the_next_gap_is_policed`` and the
+  burst of 6 in ``rc_frame_overtaken_by_many_is_judged_in_place``, ``make
+  test-top-police``). The state that the lookup engine keeps is finite,
+  so a frame that may conform is dropped in three cases that the
+  specification states, each checked by ``make test-cls``:
+
+  * Its lookup comes 4,096 ns or more after its start
+    (``test_policer_lookup_late``). A network frame is looked up within
+    its 24 byte times plus the wait for the lookup engine, so this needs
+    an ingress without a free cell, or a host that pauses for about 4 us
+    before a frame's 24th byte. No bound is given or proved for the wait
+    of a 1G port or the host (see below).
+  * It started before a passed frame of its flow that has left the
+    window of 32 (``test_policer_before_released``). The window keeps at
+    least the 30 passed RC frames of all flows looked up last, so this
+    needs more than 30 passed RC frames of all flows looked up between the
+    frame's start and its lookup. At the engine's full rate of one lookup
+    per slot of four cycles that takes about 340 ns, so a 1G frame whose
+    wait for the engine adds some 30 ns or more to its lookup delay of
+    about 310 ns can meet it under a load of minimum-size RC frames on
+    every fast port, every one of which passes. No top-level test offers
+    that load.
+  * The window holds 32 entries and none can leave in the frame's slot
+    (``test_policer_window_full``). Only a slot whose lookup started
+    before the oldest entry, of the same flow, holds an entry back, so
+    this too needs a frame overtaken by more than 30 passed RC frames.
 - The receive window of a TT original is judged with the offset in force
   at its lookup, so a frame that starts within the lookup delay (up to
   about 310 ns on a 1G port, and without bound for a host frame that
@@ -267,9 +279,10 @@ Buffer system and lookup engine:
   with an offset of a cycle length or more, because the lookup's time
   snapshot is as old as that delay. No test makes such a frame.
 - A change of a flow's gap or burst by a flow write or a bank switch keeps
-  the policer state made under the old values, so frames that conform to
-  the new values can be dropped until the old TAT has passed. Only the
-  age clear, after some 2^46 ns, clears a state.
+  the window entries and the flow summary made under the old values, so
+  for a while after the change a frame is judged on both, and frames
+  that conform to the new values can be dropped. The scrub clears a
+  summary only 2^41 ns after its latest released frame.
 - The reference model orders lookups across ports by the time the 24th
   key byte is driven (start plus 256 ns on a 1G port, 25.6 ns on a 10G
   port) and leaves out the ports' MAC, FIFO and arbitration delays, an
@@ -277,13 +290,12 @@ Buffer system and lookup engine:
   keep planned lookups of two ports at least 50 ns apart, so no test
   depends on the order of a near tie.
 - The 10G lookup wait of at most 8 cycles and the scrub bound (every flow
-  within 73,728 cycles) rest on each port asking again no sooner than ten
-  cycles after its grant. The lookup engine does not enforce this; its
-  bound checker asserts it in every unit and top-level test, and ``make
-  formal`` proves the wait and the 8-cycle answer with this rule as an
-  assumption. The lookup proof leaves the hash, flow and time units'
-  outputs free, and no bound is given or proved for 1G ports and the
-  host.
+  summary within 73,728 cycles) rest on each port asking again no sooner
+  than ten cycles after its grant. The lookup engine does not enforce
+  this; its bound checker asserts it in every unit and top-level test, and
+  ``make formal`` proves the wait and the 8-cycle answer with this rule as
+  an assumption. The lookup proof leaves the hash, flow and time units'
+  outputs free, and no bound is given or proved for 1G ports and the host.
 - The race clone budget counts no lookup time. Minimum-size and
   1,518-byte originals from a 1G and a 10G port, with every other network
   port and the host sending minimum frames at line rate, start their
@@ -350,9 +362,10 @@ Buffer system and lookup engine:
   because a 10G slot whose owner asks is closed to the tier. The race
   clone figures of ``make test-top-targets`` did not change. A host
   request that owes a slot waits up to 34 cycles for its debt to end.
-- The arbiter's debts take 132 flip-flops, and the buffer system keeps
-  90.4 ps beyond the tenth of the period (``make synth
-  SYNTH_UNITS=als_bufsys``), 26 ps less than before.
+- The arbiter's debts cost flip-flops and slack. When they were added
+  they took 132 flip-flops, and the buffer system kept 26 ps less slack
+  than before (``make synth SYNTH_UNITS=als_bufsys``). The unit's figures
+  as it stands are on the synthesis page (Results).
 - The line-rate assertions are bound from the buffer manager's checker
   file, so the port unit tests, which starve and fill the FIFOs on
   purpose, do not run them, and the simulator warns in ``make test-bm``
@@ -471,16 +484,16 @@ Synchronization unit:
 - The synthesis of the whole top draws its cells anew whenever any unit
   changes, and its worst core path moves between units by up to about
   200 ps from one change to the next (see Missed or unmeasured figures).
-- The synchronization unit keeps only 6 of its 3,000 flip-flops in hand
-  (2,994 in ``make synth SYNTH_UNITS=als_sync``).
+- The synchronization unit keeps only a handful of its 3,000 flip-flops
+  in hand (``make synth SYNTH_UNITS=als_sync``, synthesis page, Results).
 - The synthesis of ``als_sync`` alone moves by tens of picoseconds with
   the way equal logic is written. With the control side split into
   modules, one form of the clear of the window sets left the frame side's
   path from ``pcf_capture_data`` to ``lost_log`` 10.8 ps short of the
   tenth. The point unit's choice of the grid's offset for the cycle
   start, written as a select ahead of the offset operand, left the same
-  path 69.7 ps short. The forms that are kept give 23.8 ps beyond it on
-  commit fdb3f3b (``make synth SYNTH_UNITS=als_sync``).
+  path 69.7 ps short. The forms that are kept meet the tenth (synthesis
+  page, Results).
 - The host bridge cuts a host frame that a unit frame has waited for
   during 224 cycles even when the host sent it without gaps, if the buffer
   grants the host ingress too few writes (fewer than one per five cycles
@@ -503,8 +516,9 @@ Synchronization unit:
   cycles from the cut; its allowance of 16 cycles from the cut to the
   relay's start is the test's own, because the specification gives a
   figure only for the header beat (2 cycles while the ingress has room).
-- SYNC_SENDER_PORTS and the slot keys are in flip-flops (585), because
-  they are compared every cycle.
+- SYNC_SENDER_PORTS and the slot keys are in flip-flops, because they
+  are compared every cycle. They are the largest groups of the frame side
+  (synthesis page, Flip-flops).
 - At an integration cycle of 10 us the relays' transparent clocks at 1G
   are up to about 1.3 ns off, within the port resolution the
   specification allows, and that error outweighs the masters' drift. The
@@ -582,10 +596,10 @@ Register block and host:
 - The setup slack of ``als_regs`` alone (``make synth
   SYNTH_UNITS=als_regs``) moves by some 240 ps on paths that an RTL change
   does not touch. Three forms of the receive lanes' FIFO entry that count
-  alike gave -113.8 ps (``s_axil_awaddr`` to TBL_DATA, 23 cells), -0.3 ps
-  (the RX_LO bank's sum add) and +232.7 ps beyond the tenth of the
-  period. The RTL as it stands gives +142.7 ps, on the COMMIT1 bank's
-  count add, with the form that gave +232.7 ps.
+  alike gave -113.8 ps (``s_axil_awaddr`` to TBL_DATA), -0.3 ps (the
+  RX_LO bank's sum add) and +232.7 ps beyond the tenth of the period. The
+  RTL keeps the form that gave +232.7 ps, and the synthesis page gives
+  its slack as it stands (Results).
 - The PCF receive-time FIFO assumes every admitted host PCF copy reaches
   the host port, and a time must be pushed three cycles before its frame's
   header beat; checked by assertions in simulation only.
@@ -603,8 +617,8 @@ Layout:
 - The layouts use copies of the RAM macros' LEF views in which the M4
   supply rectangles and blockage begin 0.1 um from the pin edge. With the
   platform's own views every wire into a macro pin is a DRC violation
-  (347 in ``als_host``), so a layout with the platform's views does not
-  pass ``make pnr``.
+  (synthesis page, Layout), so a layout with the platform's views does
+  not pass ``make pnr``.
 - The units are laid out alone, never the whole top. Paths between units
   are timed only through the port delays of each unit's constraints.
 - ``als_bufsys`` needs a macro halo of 10 um instead of 2 um to route,
@@ -622,13 +636,13 @@ Layout:
   added there. A port reset's input delay of a fifth of its period takes
   part of the one-core-period limit of its path into a core-clock
   synchronizer, which makes that path the worst of each port block
-  (1,160.6 ps in hand at WC in ``als_port_1g``).
+  (synthesis page, Layout).
 - The equivalence proofs of the port blocks run without the checker's
   guard against glitches on clocks and resets, because the blocks have
   three clocks, so clock crossings are not part of their proof.
 - The gate-level test is one test from one seed, with an integration cycle
-  of 5,000 ns and the cell models without timing. It passed on the
-  whole-top netlist of commit cb1c7bb.
+  of 5,000 ns and the cell models without timing. The synthesis page
+  names the whole-top netlist it last passed on (Gate level).
 - The router's DRC check is the only DRC; there is no DRC or LVS sign-off
   deck for ASAP7 beyond the flow's.
 

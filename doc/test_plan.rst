@@ -169,10 +169,11 @@ claimed to pass until its test has been run.
        is a 300-byte frame from a 1G port and, 0 to 100 ns later in steps
        of 20 ns, a 60-byte frame from port 8 or 9, which is looked up
        first. Every frame reaches the host, FLOW_POLICED stays 0 and
-       nothing is logged. In this and the next three cases the planned
-       lookups from two ports lie at least 50 ns apart, because the model
-       orders lookups by the time the 24th byte is driven and cannot tell
-       which of two closer ones ends first.
+       nothing is logged. In this and the other cases of
+       ``test_top_police.py`` below the planned lookups from two ports lie
+       at least 50 ns apart, because the model orders lookups by the time
+       the 24th byte is driven and cannot tell which of two closer ones
+       ends first.
      - dv/tests/test_top_police.py
        (rc_slow_frame_looked_up_after_a_fast_one_passes)
    * - police_slow_frame_between_fast_frames
@@ -194,22 +195,65 @@ claimed to pass until its test has been run.
        passes all three frames.
      - dv/tests/test_top_police.py
        (rc_late_frame_that_would_shorten_the_next_gap_is_policed)
-   * - police_late_frame_before_s0
+   * - police_frame_overtaken_by_two
      - A gap of 100 ns and a burst of 4. Frames at 50 ns from port 8 and
        130 ns from port 9 pass and are looked up before a 60-byte 1G frame
-       that started at 20 ns. That frame lies before S0 and is dropped in
-       all six rounds, although in start order it would conform.
-     - dv/tests/test_top_police.py (rc_late_frame_before_s0_is_policed)
+       that started at 20 ns. That frame conforms in its place in start
+       order, and all three frames pass in all six rounds.
+     - dv/tests/test_top_police.py
+       (rc_frame_overtaken_by_two_is_judged_in_place)
+   * - police_three_frames_slow_first
+     - The specification's first example: a gap of 10,000 ns and a burst
+       of 3, after 40 us without frames. A 300-byte 1G frame X, a 60-byte
+       10G frame Y 20 to 60 ns later and a 60-byte frame Z right behind Y
+       on the same 10G port, or 55 to 70 ns after Y on the other one. Y
+       and Z are looked up before X, and all three reach the host in all
+       six trials, with FLOW_POLICED at 0 and nothing logged.
+     - dv/tests/test_top_police.py
+       (rc_frame_overtaken_by_two_passes_within_its_burst)
+   * - police_three_frames_short_gap
+     - The specification's second example: the same three frames with a
+       gap of 40 ns and a burst of 0 or 1, Y 60 to 70 ns after X, so
+       neighbours start more than 40 ns apart and X and Z more than 80 ns
+       apart. All three pass in all six trials.
+     - dv/tests/test_top_police.py
+       (rc_frame_overtaken_by_two_passes_with_starts_apart)
+   * - police_frame_overtaken_by_many
+     - A gap of 58 ns. A 60-byte 1G frame X starts at 0 and is looked up
+       after nine later frames of its flow: four back to back on port 8
+       from 2 ns, three on port 9 from 26 ns and two from the host at 50
+       and 150 ns. With a burst of 7 every frame conforms in start order
+       and all pass. With a second 1G frame L at 166 ns, looked up last,
+       only L does not conform in start order, and L alone is dropped.
+       With a burst of 6 only the third port 9 frame breaks the rule in
+       start order, but it has passed when X is looked up, so X is the
+       one dropped (it conforms in its place and would leave that frame
+       short), as the model gives. Six rounds of each.
+     - dv/tests/test_top_police.py
+       (rc_frame_overtaken_by_many_is_judged_in_place)
+   * - police_state_limits
+     - The lookup engine alone, against its unit model. A frame whose
+       lookup comes just under 4,096 ns after its start is judged in its
+       place and one just over is dropped. A frame that started before a
+       frame of its flow released from the window is dropped, and so is a
+       frame looked up while the window holds 32 entries and none is
+       released in its slot. With a gap of 0 each of these frames passes.
+     - dv/unit/cls/test_cls.py (test_policer_lookup_late,
+       test_policer_before_released, test_policer_scrub_release,
+       test_policer_window_full, test_policer_gap_zero)
    * - police_model_rule
-     - The model's policer on the specification's two worked examples,
-       each case of the rule, a frame at S0, the time wrap, and 300 random
-       sequences of frames looked up up to 300 ns late. In each sequence
-       the passed frames, in start order, start at least k x G - tau
-       apart when k frames apart, and frames looked up in start order
-       follow the TAT rule. The same model, fed the four cases above
-       through its receive path, looks the 10G frames up first and drops
-       the same frames.
-     - dv/model/test_model.py (test_police_*, test_rc_*)
+     - The model's policer on the specification's three worked examples,
+       frames of one flow looked up in several orders, the exception for
+       a late frame that would leave a passed later frame short of its
+       gap, a gap of 0, bursts of 0 and 1, both limits (a lookup 4,096 ns
+       or more after the start, and a start before a passed frame that
+       has been released), the time wrap, and random sequences of frames
+       looked up late. In each sequence the passed frames, in start
+       order, start at least k x G - tau apart when k frames apart, and
+       frames looked up in start order follow the TAT rule. The same
+       model, fed the cases above through its receive path, looks the
+       10G frames up first and gives the same verdicts.
+     - dv/model/test_model.py (test_police_* and test_rc_*)
    * - grid_after_length_change
      - ICYCLE_LEN goes from 10,000 to 16,000 ns in the middle of a cycle,
        then to 17,801 and 20,281 ns. From 64 core cycles after each write,

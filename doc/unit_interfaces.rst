@@ -150,6 +150,7 @@ Lookup engine
    input  [31:0] tb_grid_length,              // ns, of the grid in force
    input  [TIME_W-1:0] tb_grid_offset, tb_cycle_start,
    input  [ICYCLE_W-1:0] tb_cycle_num,
+   input  [TIME_W-1:0] tb_local,              // local time, for the policer
    input  schedule_bank_active, input [ICYCLE_W-1:0] schedule_bank_switch_cycle,
    input  table_req_valid, input [2:0] table_req_target, table_req_op,
    input  [15:0] table_req_addr, input [TBL_DATA_W-1:0] table_req_wdata,

@@ -53,9 +53,11 @@ engine's bound checker checks it on every port in every test that holds
 the engine, the unit tests of ``make test-cls`` and every top-level test,
 and the unit testbench keeps to it.
 
-Within its slot a lookup reads the hash table in the second cycle, the
-flow table and the policer state in the fourth cycle, and writes the
-policer state back in the seventh. A command reads the hash table in the
+Within its slot a lookup reads the hash table in the second cycle and
+the flow table and the policer summary in the fourth. Every slot can
+release a policer window entry, which reads the summary in the fifth
+cycle and writes it in the seventh, and a policed lookup updates the
+policer window in the eighth. A command reads the hash table in the
 second cycle and writes any table in the fourth. A slot that starts
 four cycles after another therefore sees every write of the one before,
 and no table needs a bypass.
@@ -274,7 +276,7 @@ Inside the engine the snapshot of the time base keeps the four local
 starts ``S - k * L * 2^16 - tb_grid_offset``, and each request subtracts
 all four from its timestamp in parallel. The multiples of ``L`` are
 formed from the input in the same cycle as the offset, so a snapshot
-never pairs the new offset with the old length. The time inputs are
+never pairs the new offset with the old length. The grid inputs are
 those of the third cycle before the handshake, and the configuration
 inputs are read while the lookup is in the pipeline. Note that the
 arrival cycle is right only if the time base moves ``tb_cycle_start`` and
@@ -359,137 +361,156 @@ Policing
 
 An RC frame of a flow is policed on local time, ``t = TS >> 16`` in whole
 ns, with gap ``G`` and burst ``B``. The tolerance is ``tau = (max(B, 1) -
-1) * G``. Lookups of one port come in start order, but a frame from a 1G
-port can be looked up after a later-started frame of its flow from a 10G
-port. We therefore judge every frame in its place in start order among the
-flow's passed frames, and keep the two latest of them, as the interface
-specification's Policing section defines.
+1) * G``. Each frame is judged in its place in start order among the
+flow's passed frames, as the interface specification's Policing section
+defines. We work in a rank form of the theoretical arrival time rule.
+Number the passed frames of a flow in start order and give frame ``i``,
+which started at ``s_i``, the value ``u_i = s_i - i * G``. Two passed
+frames ``i < j`` keep the rule when ``u_j + tau >= u_i``. A new frame at
+``t`` that comes after the passed frames up to ``p`` takes number ``p +
+1``, so ``u = u_p + (t - s_p) - G``, and every passed frame after it moves
+up one number, which lowers its ``u`` by ``G``. With ``U-`` the largest
+``u`` of the passed frames before the new one and ``U+`` the smallest ``u``
+of those after it, the new frame passes when
 
-The state of a flow is two words of the same layout, ``{S, valid, TAT}``,
-one in each of two RAMs.
+* ``u + tau >= U-`` (it conforms in its place), and
+* ``max(u, U-) + G <= U+ + tau`` (every later frame still keeps the rule
+  once moved up).
 
-.. list-table:: Policer state word
+Only differences of ``u`` values of one flow are used, and they stay far
+below ``2^42`` ns, so the engine keeps them as 43-bit values modulo
+``2^43``.
+
+Window
+~~~~~~
+
+The engine keeps the latest passed RC frames of all flows in a window of
+32 entries (``CLS_WINDOW``), in lookup order, and for each flow a summary
+of its passed frames that have left the window, one RAM word per flow.
+
+.. list-table:: Window entry
+   :header-rows: 1
+
+   * - field
+     - meaning
+   * - ``flow``
+     - flow index
+   * - ``start``
+     - ``s`` modulo ``2^16``
+   * - ``prev``, ``next``
+     - start modulo ``2^16`` of the flow's kept neighbours in start order
+       when the links were made, each with a valid bit
+   * - ``rank``
+     - ``u``
+   * - ``high``
+     - the largest ``u`` of the flow's passed frames up to this one
+   * - ``low``
+     - the smallest ``u`` of the flow's kept frames from this one on
+
+.. list-table:: Flow summary word
    :header-rows: 1
 
    * - bits
      - field
      - meaning
-   * - 47:0
-     - ``PS_TAT``
-     - TAT that the frame leaves, in ns
-   * - 48
+   * - 0
      - ``PS_VALID``
-     - latest word: the state is in use; previous word: ``S0`` is kept
-   * - 96:49
+     - the summary is in use
+   * - 43:1
      - ``PS_START``
-     - start of the frame, in ns
+     - start of the latest released frame in start order, ``s_L``,
+       modulo ``2^43``
+   * - 86:44
+     - ``PS_RANK``
+     - its ``u``, ``u_L``
+   * - 126:87
+     - ``PS_EXCESS``
+     - the largest ``u`` of all released frames and of the frames before
+       them, less ``u_L``, at most ``2^40 - 1``
 
-The latest word holds the latest passed frame in start order, ``S1`` and
-``T1``. The previous word holds the one before it, ``S0`` and ``T0``,
-where ``T0`` is the TAT against which the frame at ``S1`` was judged. A
-frame is judged as follows.
+A lookup finds its neighbours among the kept frames of its flow by the
+links alone: the entry ``p`` with ``start <= t`` and ``next`` after ``t``
+(or none), and the entry ``q`` after ``t`` with ``prev`` not after ``t``
+(or none). Then ``U-`` is ``high`` of ``p``, which counts every frame
+up to ``p`` and so the summary too, or without ``p`` the summary's largest
+``u`` when the summary is less than ``2^41`` ns old. ``U+`` is ``low`` of
+``q``, and ``u`` comes from
+``p`` when there is one, else from the summary, else from ``q`` (``u_q +
+t - s_q``, because the new frame takes ``q``'s number), else it is ``t``.
+A frame that passes goes in at the tail with links to ``p`` and ``q``.
+Entries of the flow after it lower ``rank``, ``high`` and ``low`` by
+``G`` and raise ``high`` to the new frame's ``high`` where that is larger.
+Entries before it lower ``low`` to the new frame's ``low``.
 
-* With the latest word not valid, the frame passes and writes ``S1 = t``,
-  ``T1 = t + G`` and a previous word that is not valid.
-* With ``t >= S1``, the frame passes when ``t + tau >= T1``. It then moves
-  the latest word to the previous one and writes ``S1 = t`` and ``T1 =
-  max(t, T1) + G``.
-* With ``S0 <= t < S1``, or ``t < S1`` and no ``S0``, the frame passes when
-  ``t + tau >= T0`` and ``S1 + tau >= max(t, T0) + G``, where ``T0``
-  counts as ``t`` without ``S0``. It then writes ``S0 = t``, ``T0 =
-  max(t, T0) + G`` and ``T1 = max(S1, T0) + G`` with the new ``T0``, and
-  keeps ``S1``.
-* With ``t < S0``, the frame is dropped.
+In every slot, the entry looked up first is released into its flow's
+summary when 31 or more entries are kept or when it started 4,096 ns or
+more before ``tb_local`` of the slot's fourth cycle (a start after the
+local time is not old). It stays when the slot's lookup is policed, of
+the entry's flow and started before the entry, or when the slot is a
+scrub step that clears a summary. A release reads the summary in the fifth
+cycle and writes it in the seventh. The released frame becomes the latest
+released one when it started after ``s_L`` or the summary is not valid or
+is ``2^41`` ns or more old. Because a slot starts every four cycles, an
+idle window empties within 4,096 ns and 32 slots, so every kept start lies
+within ``2^15`` ns of the local time and 16 bits of it are enough.
 
-With ``G = 0`` every frame passes, and one with ``t < S0`` leaves the
-state as it is. A frame that does not pass leaves the state alone, is
-dropped (``LKR_DROP_POLICED``) and sends ``CEV_FLOW_POLICED`` and
-``EEV_POLICED``.
+A frame is judged against stale state in three cases, and is then
+dropped (it passes when ``G = 0``, without going in): its start lies
+4,096 ns or more before ``tb_local`` of the slot's third
+cycle (a difference taken modulo ``2^43``, of which a start after the
+local time gives a negative one, which is not late),
+it started before ``s_L`` of a valid summary that is less than ``2^41``
+ns old, or the window holds 32 entries and none is released in its slot.
+A frame that does not pass is dropped (``LKR_DROP_POLICED``) and sends
+``CEV_FLOW_POLICED`` and ``EEV_POLICED``.
 
-For example, with ``G`` = 10,000 ns and ``B`` = 2, a 10G frame that
-started at 1,050 ns passes first (``S1`` = 1,050, ``T1`` = 11,050), and a
-1G frame that started at 1,000 ns then passes as well. It is 50 ns before
-``S1``, and 1,050 + 10,000 >= 1,000 + 10,000, so the flow keeps ``S0`` =
-1,000, ``T0`` = 11,000 and ``T1`` = 21,000. With ``G`` = 100 ns and ``B``
-= 1, frames at 0 and 200 ns leave ``S0`` = 0, ``T0`` = 100, ``S1`` = 200
-and ``T1`` = 300, and a frame at 20 ns looked up after both is dropped,
-because 20 < ``T0``.
+The scrub steps through the flows in index order, one summary per step,
+and clears a summary when ``s_L`` lies ``2^41`` ns or more before
+``tb_local`` of the step's fourth cycle. A summary therefore never
+reaches ``2^42`` ns of age, and its age modulo ``2^43`` always reads
+right. Two scrub steps are at most 18
+slots (72 cycles) apart under any load the ports can offer, so every
+summary is checked at least once every 1,024 x 72 = 73,728 cycles (204.8
+us at 360 MHz).
 
 Pipeline
 ~~~~~~~~
-
-A lookup reads both words in the fourth cycle of its slot and writes both
-in the seventh, so the next slot, four cycles later, reads what this one
-wrote. The work is spread over the cycles between.
 
 .. list-table::
    :header-rows: 1
 
    * - cycle
-     - work
-   * - 5 (read data)
-     - ``T1 - t``, ``T0 - t``, ``S1 - t``, ``T0 - S1`` and the sign of ``t -
-       S0``, each as a low part of 24 bits with its borrow and a high part
-       both without and with a borrow from below; the age ``now - T1``
+     - lookup
+     - release
+   * - 4
+     - reads the summary, lateness by ``tb_local`` of the third cycle
+     -
+   * - 5
+     - compares ``t`` with every entry's ``start``, ``prev`` and ``next``
+       (16 bits each), the summary's age and base ``u_L + t - s_L``
+     - picks the head entry and reads its flow's summary
    * - 6
-     - joins the parts by their borrows, the cases ``t < S1`` and ``t <
-       S0``, whether ``t`` is before ``T0`` and ``S1 - t >= G``,
-       ``T0 + G - S1``, the tolerance product in two halves, and the six
-       candidate times ``t + G``, ``t + 2G``, ``T1 + G``, ``S1 + G``, ``T0 +
-       G`` and ``T0 + 2G``
-   * - 7 (write)
-     - sums the product halves, compares ``T1 - t`` or ``T0 - t`` and ``T0 +
-       G - S1`` with ``tau``, forms the verdict, picks the new words among
-       the candidates and writes both words
+     - selects ``p`` and ``q`` by their one-hot flags, the base of ``u``,
+       ``U-``, ``U+ - G`` and the tolerance product in two halves
+     - the summary's age, the order of the two starts and the candidate
+       excesses
+   * - 7
+     - the verdict
+     - writes the summary
    * - 8
-     - the verdict goes out with the response
+     - updates the window
+     -
 
-Comparing ``S1 + tau`` with ``t + G`` needs no product, because it holds
-for any burst above 1 and needs ``S1 - t >= G`` otherwise. Every policed
-lookup writes both words, the old ones when the state does not change, so
-that the verdict drives the write data but not the RAM enables. The gap is
-held in three registers in the sixth cycle, one for the product, one
-loaded only by policed lookups for the compares, and one loaded by every
-flow read for the sums. Synthesis merges registers that always hold the
-same value, and one register would load the product's input with all of
-them. ``T0 + G - S1`` adds the gap to both high parts of ``T0 - S1`` side
-by side and picks one by the borrow and the low part's carry, so no add
-follows the join.
-
-The tests are ``test_policer_out_of_order``, ``test_policer_wide_times``,
-``test_policer_late_slow_frame``, ``test_policer_late_after_two``,
-``test_policer_late_leaves_latest_short``,
-``test_policer_late_before_previous``,
-``test_policer_late_without_previous``, ``test_policer_back_to_back`` and
-``test_policer_idle_flow_previous`` (``make test-cls``), with times across
-bits 24 and 36 and the second lookup of a pair in the next slot.
-
-Age clear
-~~~~~~~~~
-
-The state holds 48 bits of ns and compares them modulo ``2^48``: ``t``
-is before ``S`` when ``(t - S) mod 2^48`` is ``2^47`` or more. To keep
-that right for a flow that stays idle for days, the scrub steps through
-the flows (one flow per step) and clears a valid latest word whose ``T1``
-lies ``2^46`` ns or more away from the local time of the current
-integration cycle's start (``tb_cycle_start - tb_grid_offset``). The scrub
-reads and clears the latest word only. A cleared state is not valid, so
-the next frame of the flow is taken as the first and writes both words,
-and the previous word is not read before that. ``S1`` lies at most
-``tau + G`` (below ``2^40`` ns) before ``T1``. A frame is compared with
-``S0`` and ``T0`` only when it started before ``S1``, and they came from
-the latest word, which the scrub also checks, or from a late frame judged
-against it, so the check of ``T1`` keeps every field of a live state in
-range.
-
-Two scrub steps are at most 18 slots (72 cycles) apart under any load the
-ports can offer, so every flow's state is checked at least once every
-1,024 x 72 = 73,728 cycles (204.8 us at 360 MHz). The bound rests on the
-request gap above. A state can go wrong only after ``2^47`` ns (about 39
-hours) without a check, so the margin is large. The unit test
-``test_scrub_full_load`` (``make test-cls``) keeps every slot busy, with the
-10G ports asking as often as an ingress can, and checks both the gap and
-that an idle flow is cleared within the bound.
+The next slot's fifth cycle comes after the update, so a lookup always
+sees the window of every lookup before it, and a release's write comes
+before the next slot's read. The sums of several terms go through 3:2
+compressors and one parallel-prefix add, written out, because synthesis
+builds the ``+`` operator as a chain of adder cells that does not fit in
+a cycle after a RAM read or the one-hot select. The assertions of
+``als_cls_police_checker`` check that the summary RAM sees one access a
+cycle, that the window holds exactly the entries from its head, that
+``high`` and ``low`` bound every entry's ``rank``, and that a lookup
+judged against fresh state finds at most one ``p`` and one ``q``.
 
 RAMs
 ----
@@ -507,12 +528,10 @@ read two cycles before, and no write mask is needed.
      - 256 by 348 each
    * - flow table, both banks
      - 2,048 by 112
-   * - policer latest word ``{S1, valid, T1}``
-     - 1,024 by 97
-   * - policer previous word ``{S0, valid, T0}``
-     - 1,024 by 97
+   * - policer flow summaries
+     - 1,024 by 127
 
-The CAM (8 by 87 bits) is in flops.
+The CAM (8 by 87 bits) and the policer window (32 entries) are in flops.
 
 Events and reset
 ----------------

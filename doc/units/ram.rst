@@ -15,8 +15,7 @@ frame table                    ``u_bufsys.u_bm.u_ftab.u_entries``           1RW 
 cell link table                ``u_bufsys.u_bm.u_links``                    1R1W  2,048 x 11       fakeregfile_128x64          16
 hash table, 2 banks            ``u_cls.u_hash.u_bank0``, ``u_bank1``        1RW   256 x 348        fakeram_256x128, 3 each     6
 flow configuration             ``u_cls.u_flow.u_config``                    1RW   2,048 x 112      fakeram7_2048x39            3
-policer latest word            ``u_cls.u_flow.u_police_latest``             1RW   1,024 x 97       fakeram_256x128             4
-policer previous word          ``u_cls.u_flow.u_police_previous``           1RW   1,024 x 97       fakeram_256x128             4
+policer flow summaries         ``u_cls.u_flow.u_police.u_summary``          1RW   1,024 x 127      fakeram_256x128             4
 sequence state and hold slots  ``u_fwd.u_rfilt.u_fs_ram``                   1R1W  1,024 x 147      fakeregfile_128x64          24
 queue entries                  ``u_fwd.u_qm.u_entry_ram``                   1R1W  4,096 x 32       fakeregfile_128x64          32
 queue links                    ``u_fwd.u_qm.u_link_ram``                    1R1W  4,096 x 12       fakeregfile_128x64          32
@@ -31,20 +30,21 @@ pulse counters                 ``u_regs.u_counters.u_pulse``                1R1W
 flow length counters           ``u_regs.u_counters.u_maxlen_lo``, ``_hi``   1R1W  512 x 64         fakeregfile_128x64, 4 each  8
 stream counter banks           ``u_regs.u_counters.g_stream_bank[0..4]``    1R1W  512 or 128 x 64  fakeregfile_128x64          74
 error log                      ``u_regs.u_error_log.u_ram``                 1R1W  64 x 82          fakeregfile_64x64           2
-total                                                                                                                          291
+total                                                                                                                          287
 =============================  ===========================================  ====  ===============  ==========================  ======
 
-By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 14
-fakeram_256x128 and 24 fakeram_256x64 (58 single-port macros), and 229
+By shape that is 16 fakeram7_256x256, 4 fakeram7_2048x39, 10
+fakeram_256x128 and 24 fakeram_256x64 (54 single-port macros), and 229
 fakeregfile_128x64 and 4 fakeregfile_64x64 (233 two-port macros). The
 stream counter banks hold a read copy of each region, so a counter read
 never waits for the stream's writes. The table was produced by ``python3
 dv/unit/ram/ram_map.py``, which elaborates the design in the macro build, counts the macros under every wrapper and
 checks each count against the mapping rule of the testbench's model. Rerun
-it whenever a RAM is added or resized. The two policer rows were written
-from the synthesis of ``als_cls`` (``make synth SYNTH_UNITS=als_cls``)
-instead, because the script now stops on the sized parameter value
-``12'd2048`` of another wrapper.
+it whenever a RAM is added or resized. The policer row was counted from
+the synthesis of ``als_cls`` (``make synth SYNTH_UNITS=als_cls``: 13
+macros, of which the hash table has 6 and the flow configuration 3) and
+the total from that of the whole top, because the script now stops on
+the sized parameter value ``12'd2048`` of another wrapper.
 
 Behaviour
 ---------
