@@ -683,8 +683,8 @@ After reset every bank writes zero to all of its words, 2,576 cycles for
 COMMIT0, and then sets SYS_STATUS.CNT_CLEAR. The table owners take 4,096
 cycles for their own sweeps, so ``sys_ready`` is not delayed by it.
 
-RAM, flip-flops and timing
-~~~~~~~~~~~~~~~~~~~~~~~~~~
+RAM and flip-flops
+~~~~~~~~~~~~~~~~~~
 
 The RAM wrappers turn an array of more than 4,096 bits into register-file
 macros and a smaller one into flip-flops. Every counter array is sized
@@ -697,120 +697,22 @@ LOOKUP_MISS counters, the 64 QUEUE_FULL counters, the 64-word transmit
 lanes). The error log RAM has 64 entries for the same reason, of which
 the log uses 32.
 
-Figures of ``make synth SYNTH_UNITS="als_regs als_host"`` (synthesis only,
-slow corner) before and after this design:
+Before this design the small counter arrays, the pulse lanes and the
+error log were flop arrays, and they held most of the unit's
+flip-flops. With every counter array in macros ``als_regs`` has far fewer
+flip-flops and a somewhat larger area, because the read copies of the
+stream banks take 37 of its 93 macros. They are what a bounded read costs
+when a stream may report in every cycle, because a read-modify-write RAM
+with one read port has no free read cycle at that load.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 22 22
-
-   * - ``als_regs``
-     - before
-     - after
-   * - flip-flops
-     - 18,485
-     - 10,332
-   * - cells
-     - 70,209
-     - 49,129
-   * - macros (fakeregfile)
-     - 72
-     - 93
-   * - area (um2), macros included
-     - 30,036
-     - 32,479
-   * - worst setup slack at 2,778 ps
-     - +15 ps
-     - +450 ps
-   * - ``als_host`` flip-flops
-     - 331
-     - 751
-   * - ``als_host`` macros, area (um2)
-     - 0, 186
-     - 1, 685
-   * - ``als_host`` worst setup slack
-     - +1,191 ps
-     - +878 ps
-
-Where the flip-flops go, from the synthesized netlist:
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - Before: group
-     - Flip-flops
-   * - small counter arrays in flops (QUEUE_FULL, TT_MISS, LOOKUP_MISS)
-     - 4,608
-   * - pulse lane array in flops
-     - 3,072
-   * - error log array in flops
-     - 2,624
-   * - lane banks (5): pipelines and RAM wrapper registers
-     - 2,367
-   * - code banks (11): pipelines and RAM wrapper registers
-     - 2,365
-   * - configuration registers
-     - 1,040
-   * - port stream event FIFOs (22 x 2 entries)
-     - 1,232
-   * - error log control, error stream FIFOs
-     - 386
-   * - counter table access, pulse pending counts, lost-event sum
-     - 324
-   * - lookup and commit event FIFOs (3 x 4 entries)
-     - 189
-   * - table command and shadow registers
-     - 169
-   * - AXI4-Lite, status, interrupt, CNT_LOST
-     - 109
-
-.. list-table::
-   :header-rows: 1
-   :widths: 60 20
-
-   * - After: group
-     - Flip-flops
-   * - lane banks (7): pipelines and RAM wrapper registers
-     - 2,894
-   * - stream bank read copies, RAM wrapper registers
-     - 1,786
-   * - configuration registers
-     - 1,042
-   * - stream bank pipelines (5)
-     - 980
-   * - stream bank RAMs, RAM wrapper registers
-     - 866
-   * - port stream event FIFOs (22 x 2 entries)
-     - 1,232
-   * - counter table access
-     - 450
-   * - error stream FIFOs (3 x 4 entries)
-     - 237
-   * - error log RAM wrapper registers
-     - 172
-   * - table command and shadow registers
-     - 170
-   * - error log control and overflow count
-     - 153
-   * - stream input and place registers
-     - 142
-   * - AXI4-Lite, status, interrupt, CNT_LOST
-     - 111
-   * - pulse pending counts, lost-event sum
-     - 97
-
-Most of what is left sits in the RAM wrappers, which keep a delayed write
-word and a read word of every macro region in flops (``rtl/common``), and
-in the configuration registers, which drive the core in parallel.
-
-The read copies of the stream banks cost 37 of the 93 macros, and they are
-why the area of ``als_regs`` grew by 8% while its flip-flops fell by 44%.
-They are what a bounded read costs when a stream may report in every
-cycle, because a read-modify-write RAM with one read port has no free read
-cycle at that load. ``als_host`` grew by the receive-time FIFO (one macro
-and its wrapper registers) and by the 64-bit time carried in every beat of
-its output buffer.
+Most of the flip-flops left sit in the lane banks' pipelines and in the
+RAM wrappers, which keep a delayed write word and a read word of every
+macro region in flops (``rtl/common``), and in the configuration
+registers, which drive the core in parallel. ``als_host`` holds the
+receive-time FIFO (one macro and its wrapper registers) and the 64-bit
+time carried in every beat of its output buffer. The synthesis page gives
+the cells, flip-flops, area and slack of both units (Results and
+Flip-flops).
 
 Error log
 ---------

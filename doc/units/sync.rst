@@ -286,32 +286,22 @@ without a register of their own, because their sources are registers.
 Flip-flops
 ----------
 
-Synthesis of ``als_sync`` with the RAM macros (``make synth
-SYNTH_UNITS=als_sync``) gave these counts. The requirement is 3,000 for the
-whole unit.
+The unit must hold no more than 3,000 flip-flops for sixteen masters, its
+registers included, and ``make synth`` prints the count of ``als_sync``
+beside that limit. The synthesis page gives the count of the whole unit
+and of each side (Results and Flip-flops). On the frame side most of them
+go to the slot keys, the registers (``SYNC_SENDER_PORTS`` above all), the
+write and read registers of the two RAM wrappers, the builder, the relay
+queue and the filter's second stage. The unit's worst path in synthesis
+runs from the captured PCF into the small count of lost log entries
+(``lost_log``).
 
-=====================================  =========
-Part                                   Flops
-=====================================  =========
-whole unit                             2,994
-control side (``u_ctrl``)              1,496
-frame side                             1,498
-=====================================  =========
-
-On the frame side the slot keys take 425, the near flags of the relay lead
-17, the two RAM wrappers' write and read registers about 230, the
-registers 394 (of which 160 are ``SYNC_SENDER_PORTS``), the filter's second
-stage 42, the builder 132 and the relay queue 118. The same run met the
-core clock with 30.0 ps to spare beyond the tenth. Its worst paths run
-from the captured PCF into the small count of lost log entries
-(``lost_log``), and the next ones from cluster time into the first stage
-of the relative time in ``als_sync_deviation`` (66.8 ps).
-
-Several paths were shortened to get there without new pipeline registers.
-The saturation flags of the relative time no longer take a whole 32-bit
-difference of cluster time: the high half is split at bit 18, and only the
-flags that tell whether the top 14 bits of the difference, less the low
-part's borrow, are zero or all ones are registered. The line offset is
+Several paths were shortened to meet the tenth of the period without new
+pipeline registers. The saturation flags of the relative time no longer
+take a whole 32-bit difference of cluster time: the high half is split at
+bit 18, and only the flags that tell whether the top 14 bits of the
+difference, less the low part's borrow, are zero or all ones are
+registered. The line offset is
 taken off the relative time in two halves, each for both borrows. The
 median adds its halved sum in two 16-bit parts over two cycles, so
 ``median_valid`` comes two cycles after the take. The hand-back of PCFs
@@ -704,16 +694,12 @@ Decisions where the specification is silent
 Size and checks
 ~~~~~~~~~~~~~~~
 
-The control side has 1,496 flip-flops in the synthesis of ``als_sync``
-(``make synth SYNTH_UNITS=als_sync``: 2,994 for the whole unit against the
-limit of 3,000; worst setup slack at the slow corner 30.0 ps beyond the
-tenth in the unit). Of these, 192 hold the smallest and largest
-deviations, about 400 the 64-bit time points (line reference, own frame,
-dispatch window, load and step), and 331 are in ``als_sync_deviation``
-(stage registers and relative time). By module, ``als_sync_ctrl`` itself
-holds 212, ``als_sync_judge`` 339 (239 of them in the median) and
-``als_sync_sequencer`` 559 (207 in ``als_sync_corr`` and 57 in
-``als_sync_point``).
+About half of the unit's flip-flops are on the control side (synthesis
+page, Flip-flops). Most of them hold the smallest and largest
+deviations, the 64-bit time points (line reference, own frame,
+dispatch window, load and step) and the stage registers and relative time
+of ``als_sync_deviation``. The sequencer, with the offset correction and
+the point unit, holds more of them than the judge and ``als_sync_ctrl``.
 
 .. list-table::
    :header-rows: 1

@@ -702,65 +702,39 @@ quiet cycles ahead of every abort.
 Synthesis
 ---------
 
-The figures below are from ``make synth SYNTH_UNITS=als_timing`` (slow
-corner, synthesis alone). The unit keeps the tenth of the period with
-38.5 ps to spare, on a step of the time base's divider
-(``u_tbase.derive_partial[33]`` to itself), whose sum and difference are
-each formed as a lower half of 17 bits and an upper half for both carries.
-Before they were split, the same step moved between 96.4 ps and -78.4 ps
-from one run to the next with changes elsewhere in the unit.
+The time base and the schedule engine split their wide time adds over two
+stages or into halves, as below, to keep every carry chain short. The
+synthesis page gives the unit's slack, cells and flip-flops (Results,
+Worst paths and Flip-flops), with the commit they were measured on.
+
+The divider step of the time base forms its sum and difference each as a
+lower half of 17 bits and an upper half for both carries, and the half
+sums are kept as nets of their own. Before the split, the step met the
+tenth of the period in some runs of ``make synth SYNTH_UNITS=als_timing``
+and missed it in others, with changes elsewhere in the unit.
 
 The time base adds the offset steps in two stages split at bit 26, with
 the upper part in two pieces of 19 bits, so that no carry chain of a
 stage runs past about 40 bits, and the next cycle boundary in two halves
-of 16 bits. The schedule engine splits its lookahead adds in the same
-way. It adds the length to the lookahead's previous, next and
+of 16 bits. The schedule engine splits its lookahead adds in
+the same way. It adds the length to the lookahead's previous, next and
 second-next cycle starts over two stages, the lower 16 bits one stage
 ahead of the rest. The lookahead's offset plus the lead minus the cycle
 length is reduced to a sum and a carry word and added in halves of 17
 bits, and the next cycle start in halves of 16 bits, in each case with
 the upper half formed with and without the carry and picked in the next
 stage. The two cluster cycles after the lookahead's are registered beside
-it, so a bank switch picks its boundary without an add. The flip-flop
-groups below were counted on an earlier run and were not counted again.
+it, so a bank switch picks its boundary without an add.
 
-The flip-flops are spread as follows (22,677 in all).
-
-.. list-table::
-   :header-rows: 1
-
-   * - group
-     - flip-flops
-   * - egress word FIFOs (one 256-bit word per 1G port, two per 10G and
-       host port)
-     - 3,598
-   * - egress TT request queues (four per port)
-     - 3,008
-   * - egress guard pipelines
-     - 5,822
-   * - egress frame engines, push sides, counters, arbiters
-     - 1,278
-   * - schedule list state (position, lookahead launch)
-     - 1,540
-   * - schedule visit pipeline
-     - 1,128
-   * - list descriptors
-     - 1,056
-   * - table requests and RAM read copies
-     - 270
-   * - pending and protected launches
-     - 1,250
-   * - lookahead position, bank switch, event register
-     - 763
-   * - time base: cluster-time pipeline, samples, steps, cycles, entry
-       registers
-     - 2,964
-
-The list heads are not held in flip-flops: they are read from the
-schedule RAMs in the cycle before each visit. The word FIFOs hold the
-fewest words that keep each port at line rate with the 256-bit buffer
-read, and a launch spacing of 24 cycles allows six requests of one port
-within the lead, so neither was cut further.
+Most flip-flops of the unit are in egress: the guard pipelines, the word
+FIFOs (one 256-bit word per 1G port, two per 10G and host port) and the
+TT request queues (four per port). The time base's cluster-time pipeline,
+samples, steps and cycle registers come next. The list heads are not held
+in flip-flops: they are read from the schedule RAMs in the cycle before
+each visit. The word FIFOs hold the fewest words that keep each port at
+line rate with the 256-bit buffer read, and a launch spacing of 24 cycles
+allows six requests of one port within the lead, so neither was cut
+further.
 
 Top-level unit
 --------------
