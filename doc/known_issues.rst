@@ -66,7 +66,7 @@ Missed or unmeasured figures
      - Target
    * - Setup slack beyond a tenth of the period, whole top (``make synth
        SYNTH_UNITS=als_top``)
-     - core short of the tenth on commit 9505c96, in a carry chain of
+     - core short of the tenth on commit c8d9e45, in a carry chain of
        adder cells in the synchronization unit's correction sequencer;
        every port clock met. The slack and the path are on the synthesis
        page (Results, Worst paths). Best: every clock met, the core by

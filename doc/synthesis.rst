@@ -74,7 +74,7 @@ unit instead.
 Results
 -------
 
-The figures below come from ``make synth`` on commit 9505c96. The
+The figures below come from ``make synth`` on commit c8d9e45. The
 gate-level step of ``make pnr`` on the same commit (``tools/gate.sh``,
 the same synthesis on three threads) gave the same whole-top figures.
 The constraint files set a clock uncertainty of a tenth
@@ -88,7 +88,7 @@ of the macros in parentheses.
 ==================  =======  ==========  ====================  ======================================
 unit                cells    flip-flops  area (macros)         worst slack beyond the tenth (ps)
 ==================  =======  ==========  ====================  ======================================
-``als_cls``          25,462       6,081  33,554 (29,325)       core 69.5
+``als_cls``          78,004      12,455  35,533 (23,821)       core 59.9
 ``als_bufsys``       73,912      19,591  63,337 (51,787)       core 128.8
 ``als_port_1g``      14,435       3,365  2,161 (0)             core 1,102.8, gmii_rx 2,192.4,
                                                                gmii_tx 2,192.4
@@ -99,14 +99,14 @@ unit                cells    flip-flops  area (macros)         worst slack beyon
 ``als_fwd``          39,429       8,529  38,986 (33,023)       core 39.4
 ``als_timing``       83,864      23,143  31,121 (16,511)       core 128.3
 ``als_sync``         18,529       2,994  3,406 (734)           core 23.8
-``als_top``         449,183     108,191  227,670 (157,155)     core -75.5, every port clock met
+``als_top``         500,271     114,564  229,653 (151,652)     core -17.8, every port clock met
 ==================  =======  ==========  ====================  ======================================
 
 The synchronization unit, its configuration registers included, has 2,994
 flip-flops against the limit of 3,000 for sixteen masters, and ``make
-synth`` prints that count beside the limit. The whole top holds 291
-macros. The policer's two state RAMs of 1,024 x 97 bits take four
-fakeram_256x128 each. No unit has a latch. The whole top leaves one
+synth`` prints that count beside the limit. The whole top holds 287
+macros. The policer's summary RAM of 1,024 x 127 bits takes four
+fakeram_256x128. No unit has a latch. The whole top leaves one
 warning OUT-015: the pattern ``*tb_sample_rate*`` of its constraints
 finds no register, because no port block reads the published rate and
 synthesis removes those registers. ``als_timing`` and the whole top
@@ -116,21 +116,24 @@ divider step is one net with bit 0 of another, and its name goes.
 Every unit keeps the tenth alone, and every unit meets both corners in
 layout, which times the same paths with placed wires and a propagated
 clock. The whole top meets every port clock and misses the core clock by
-75.5 ps in the synchronization unit's correction sequencer
-(``u_sync.u_ctrl.u_sequencer.u_corr.product[0]`` to ``product[32]``, 44
+17.8 ps in the synchronization unit's correction sequencer
+(``u_sync.u_ctrl.u_sequencer.u_corr.product[0]`` to ``product[32]``, 40
 cells, most of them one carry chain of adder cells); the next worst
-path, -66.2 ps, runs from the redundancy filter's event queue into the
-host port's counter lane. Whole-top synthesis sizes the design to its own
-estimate of the layout, by which the core clock is met with 13 ps to
-spare, and builds sums as carry chains of adder cells where that
+path, -1.6 ps, is the same chain to ``product[33]``. Whole-top synthesis
+sizes the design to its own estimate of the layout, by which the core
+clock is met with 12 ps to spare, and builds sums as carry chains of
+adder cells where that
 estimate finds time; this report, with longer wires and no repair, finds
 the longest of those chains short. It leaves the buffering of high
 fan-out nets to layout and draws its cells anew on every run, so its
-worst core path moves between units from one RTL change to the next. The
-time base's divider step and the policer's sums of a time and a gap are
-written as halves kept as nets of their own, and the buffer's access
-address is taken by the arbiter's granted index, because whole-top
-synthesis had built each as one long chain. The miss is listed in the
+worst core path moves between units from one RTL change to the next
+(on the commit before the last change of the policer, the worst was
+-117.6 ps from the redundancy filter's event queue into a receive counter
+lane). The time base's divider step and the policer window's rank less
+the gap are written as blocks kept as nets of their own, the policer's
+other wide adds as a parallel prefix of carries, and the buffer's access
+address is taken by the arbiter's granted index, because synthesis had
+built each as one long chain. The miss is listed in the
 known issues.
 
 Clock-domain crossings
@@ -172,7 +175,7 @@ capturing register.
 ================  ============================================================================  ========================================================  ========  =====
 unit              start                                                                         end                                                       slack ps  depth
 ================  ============================================================================  ========================================================  ========  =====
-``als_cls``       ``u_flow.police_extra_s5[2]``                                                 ``u_flow.police_tau_high_s6[23]``                         69.5      27
+``als_cls``       ``u_flow.u_police.window_head[3]``                                            ``u_flow.u_police.u_summary.g_macros.hold_q[21]``         59.9      30
 ``als_bufsys``    ``g_ingress[6].u_ingress.u_receive.assembly_full``                            ``g_ingress[6].u_ingress.u_receive.assembly_data[132]``   128.8     17
 ``als_port_1g``   ``rx_queue_ready``                                                            ``u_core.u_rx_fifo.rd_head_data[0]``                      1,102.8   7
 ``als_port_10g``  ``u_core.u_tx_fifo.u_write_pointer_sync.sync_out[5]``                         ``u_core.u_tx_fifo.fifo_storage[15][0]``                  1,047.1   16
@@ -181,7 +184,7 @@ unit              start                                                         
 ``als_fwd``       ``u_qm.refill_queue[3]``                                                      ``u_qm.u_entry_ram.g_macros.side_q[0]``                   39.4      22
 ``als_timing``    ``u_sched.u_visit.visit_offset_s3[1][0]``                                     ``u_sched.u_visit.visit_launch_low_s4[1][31]``            128.3     62
 ``als_sync``      ``pcf_capture_data[73]``                                                      ``lost_log[1]``                                           23.8      36
-``als_top``       ``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``                               ``u_sync.u_ctrl.u_sequencer.u_corr.product[32]``          -75.5     44
+``als_top``       ``u_sync.u_ctrl.u_sequencer.u_corr.product[0]``                               ``u_sync.u_ctrl.u_sequencer.u_corr.product[32]``          -17.8     40
 ================  ============================================================================  ========================================================  ========  =====
 
 Flip-flops
@@ -190,9 +193,15 @@ Flip-flops
 The requirements put least area first, so the flip-flops of every unit
 were counted by register group and state that is read one entry at a
 time was moved into the RAM wrappers where that saves flops. The figures
-before are those of the previous release's ``make synth``, and those after
-come from the run above. The groups were counted on earlier runs, so a
-unit's groups need not add up to its count after.
+after come from the run above. Those before are from ``make synth`` on
+commit 9505c96 for ``als_cls`` and the whole top, whose RTL changed with
+the policer window, and from the release before that for the other units,
+whose RTL has not changed since. The groups were counted on earlier runs,
+so a unit's groups need not add up to its count after. The policer window
+costs as many flip-flops as the rest of the lookup engine, because every
+entry is compared with every lookup in one cycle, and its summary RAM
+takes four macros where the two kept frames took eight, so the engine's
+area grew by 1,979 um2.
 
 ==================  ========  ========  =====================================================
 unit                before    after     where they go now, and what changed
@@ -208,13 +217,10 @@ unit                before    after     where they go now, and what changed
 ``als_bufsys``      19,591    19,591    eleven ingress blocks 14,339 (assembly words 2,816,
                                         commit request headers 2,717, header bytes 2,464,
                                         lookup results 1,868), RAM wrapper registers 4,192
-``als_cls``         5,095     6,081     time unit 1,622, flow stage 741 before the policer
-                                        judged against two kept frames, whose pipeline holds
-                                        both words and their differences through three
-                                        stages (985 more), hash stage and its overflow CAM
-                                        1,013, RAM wrapper registers 866; one register
-                                        that was joined with an equal one stays beside the
-                                        policer's kept half sums
+``als_cls``         6,081     12,455    the policer window 6,080 (32 entries of 190 bits,
+                                        counted from the RTL) and its pipeline replace the
+                                        two kept frames' pipeline; time unit 1,622, hash
+                                        stage and its overflow CAM 1,013
 ``als_fwd``         8,529     8,529     queue heads and tails 2,464, held cells 528, command
                                         FIFOs 730, event queue 634
 ``als_timing``      22,913    23,143    egress guard pipelines 5,822, word FIFOs 3,598, TT
@@ -228,7 +234,7 @@ unit                before    after     where they go now, and what changed
 ``als_sync``        2,994     2,994     frame side 1,498 (slot keys 425, sender ports 160,
                                         near flags of the relay lead 17), control side
                                         1,496 (median 192, time points about 400)
-``als_top``         106,724   108,191   whole top
+``als_top``         108,191   114,564   whole top
 ==================  ========  ========  =====================================================
 
 The egress word FIFOs and TT request queues were not cut, because a buffer
@@ -330,9 +336,9 @@ under a minute, and the proof is in the next table).
 The figures below come from ``make pnr`` with ``PNR_GATE=no``, each call
 from a clean clone of its commit. Five units were laid out on commit
 6a35cf2 in two calls side by side, ``als_fwd`` on commit 76bd8aa,
-``als_bufsys`` on commit 103c36c, and ``als_cls`` and ``als_timing`` on
-commit 9505c96 in one call. Each unit's RTL is the same at its commit and
-at 9505c96. Every net of every unit is routed and the router left no
+``als_bufsys`` on commit 103c36c, ``als_timing`` on commit 9505c96, and
+``als_cls`` on commit c8d9e45 alone. Each unit's RTL is the same at its
+commit and at c8d9e45. Every net of every unit is routed and the router left no
 DRC violation. Every setup, hold, recovery and removal slack is positive
 at both corners. Every clock-domain crossing meets its maximum delay at
 both corners. The worst at WC are the port resets into the core-clock
@@ -344,7 +350,7 @@ from the core the worst keeps 2,088.8 ps (core to xgmii_rx).
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
 unit              commit     cells  area (macros)    util. %  WC setup  WC hold  BC setup  BC hold  unrouted, DRC  minutes
 ================  =======  =======  ===============  =======  ========  =======  ========  =======  =============  =======
-``als_cls``       9505c96   34,712  34,806 (29,824)     40.9     320.4     46.7     927.2     12.9  0, 0               1.6
+``als_cls``       c8d9e45   93,058  37,209 (24,206)     41.6     293.7     50.3   1,044.4     16.3  0, 0               2.2
 ``als_bufsys``    103c36c  138,566  69,742 (52,569)     43.5      20.8     58.8     819.7     15.9  0, 0               3.2
 ``als_port_1g``   6a35cf2   15,045  2,202 (0)           52.6   1,160.2     49.4   1,164.6     19.9  0, 0               1.0
 ``als_port_10g``  6a35cf2   26,749  3,870 (0)           52.7   1,228.9     60.5   1,467.6     23.1  0, 0               1.0
@@ -361,7 +367,7 @@ asynchronous pin of the unit, in ps:
 ================  ===========  ==========  ===========  ==========
 unit              WC recovery  WC removal  BC recovery  BC removal
 ================  ===========  ==========  ===========  ==========
-``als_cls``           1,214.2       180.2      1,603.8       123.4
+``als_cls``             793.9       148.8      1,425.6       105.3
 ``als_bufsys``          214.7       158.5      1,143.0       106.3
 ``als_port_1g``       1,160.2        61.2      1,164.6        22.6
 ``als_port_10g``      1,439.9        61.5      1,467.6        23.1
@@ -395,7 +401,7 @@ proof of the run above found the unit equal to its RTL.
 ================  =======  ======  =======
 unit              commit   result  seconds
 ================  =======  ======  =======
-``als_cls``       9505c96  equal        15
+``als_cls``       c8d9e45  equal        26
 ``als_bufsys``    103c36c  equal        16
 ``als_port_1g``   6a35cf2  equal         6
 ``als_port_10g``  6a35cf2  equal         8
@@ -427,10 +433,12 @@ edge that each of these 26 outputs is 0 or 1: ``gmii0_tx_en`` to
 five handshake outputs of the register port (``s_axil_awready``,
 ``wready``, ``bvalid``, ``arready``, ``rvalid``) and ``irq``.
 
-The test passed on the whole-top netlist of commit 9505c96, run by
-``tools/gate.sh`` as ``make pnr`` runs it: 26,026 ns of simulated time in
-37 minutes on a machine shared with a CI run and three long random seeds,
-and 9,284 samples with every output known. The same test takes 8 seconds on the RTL.
+The test passed on the whole-top netlist of commit c8d9e45, run by
+``tools/gate.sh`` as ``make pnr`` runs it but given the netlist of a
+whole-top synthesis of the same RTL (``GATE_NETLIST``), which is byte for
+byte the netlist of ``make synth`` on that commit: 26,026 ns of simulated
+time in 37 minutes on a machine shared with a CI run and three long
+random seeds, and 9,284 samples with every output known. The same test takes 8 seconds on the RTL.
 
 Not done
 --------

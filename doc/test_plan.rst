@@ -1278,6 +1278,7 @@ commit bbade95 in a clean clone, which ran 417 tests in 50 make targets (the
 long suites in parts), none failing, and hit all 96 points, so no point
 is listed as unreachable or as a known miss. A ``make coverage`` alone on
 commit 4931a9f gave the same hits and the same line and branch figures.
+The policer's points, added later, are in a table of their own below.
 
 Corner cases of the requirements
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1424,6 +1425,53 @@ Errors and drops
    * - ``cover_sync_clique_asynchronous``
      - SYNC_CLIQUE counts an asynchronous clique.
      - 2
+
+Policer window
+~~~~~~~~~~~~~~
+
+These points came with the policer window. Their hits are those of
+``make coverage`` in the ``.ci/run`` of commit 08bd096 in a clean clone,
+which ran 484 tests and hit all 105 points, and all of them come from
+``make test-cls``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 46 14
+
+   * - Cover point
+     - Hit when
+     - Hits
+   * - ``cover_police_release_old``
+     - The oldest window entry is released because it started 4,096 ns
+       or more before the local time.
+     - 2,306
+   * - ``cover_police_release_count``
+     - The oldest entry is released because 31 or more are kept.
+     - 1,654
+   * - ``cover_police_release_held``
+     - A due release stays because the slot's lookup is policed, of the
+       entry's flow and started before it.
+     - 21
+   * - ``cover_police_release_after_clear``
+     - A due release waits for a scrub step that clears a summary.
+     - 20
+   * - ``cover_police_late``
+     - A policed lookup comes 4,096 ns or more after its start.
+     - 9
+   * - ``cover_police_before_summary``
+     - A policed frame started before the latest frame of its flow's
+       summary.
+     - 20
+   * - ``cover_police_full``
+     - A policed lookup finds 32 entries and none released in its slot.
+     - 8
+   * - ``cover_police_between``
+     - A frame passes with kept frames of its flow both before and after
+       it.
+     - 1,124
+   * - ``cover_police_window_full``
+     - The window holds 32 entries.
+     - 111
 
 Filter reject reasons
 ~~~~~~~~~~~~~~~~~~~~~

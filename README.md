@@ -36,7 +36,9 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
   that carries every port at line rate.
 - One shared lookup engine: a two-choice hashed table of 2,048 entries plus
   an eight-entry overflow CAM, 1,024 critical flows, TT receive windows and
-  rate-constrained policing.
+  rate-constrained policing that judges every frame in its place in start
+  order among the passed frames of its flow, whatever the order in which
+  the ports complete their lookups.
 - Time-triggered frames held per flow and launched at their schedule time
   by a launch gate in each port clock; a double-banked schedule of 2,048
   dispatch and 1,024 release entries that switches at a cluster-cycle
@@ -71,52 +73,35 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | XGMII receive gaps | every terminate lane with both start lanes at the shortest gap of 5 bytes received on both 10G ports | every gap of 5 bytes or more | `make test-top-xgmii` |
 | Synchronization unit flip-flops, sixteen masters, registers included | 2,994 | 3,000 | `make synth` |
 | Synchronization precision, sixteen masters with drift up to 100 ppm (offset correction) | 2.38 ns | none in the requirements; the test bounds it at 19.0 ns (two port cycles plus twice the drift over one cycle) | `make test-top-sync` |
-| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.7% / 99.2% of Verilator's points (6,837 of 6,855 lines, 2,727 of 2,749 branches) | 90% / 90% | `make coverage` |
-| Cover points of the test plan | 96 of 96 hit, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
+| Line and branch coverage, every unit and top-level test on Verilator from random initial state | 99.7% / 99.2% of Verilator's points (7,023 of 7,041 lines, 2,785 of 2,807 branches) | 90% / 90% | `make coverage` |
+| Cover points of the test plan | 105 of 105 hit, none listed as unreachable or as a known miss | every point hit, or unreachable with its reason | `make coverage` |
 | Formal proofs on reduced units | 37 of 37 tasks pass, four at a time: the median, state machine, frame table, filter window, hold-to-release path, commit latency under load, lookup answer, counter read, arbiter waits, splice queue bound, the allocator and the buffer manager's cell accounting proved for any length; queue order and no lost entry proved for any length with two queue types on named ports, and bounded at 11 cycles with all four types and free ports (known issues) | every task proved, or its bound reached and argued | `make formal` |
 | Deliberate test bugs (mutants) | 35 rows: 32 killed, 1 proved equivalent, 2 waived with their reasons | every row killed or proved equivalent, at most two waived | `make mutants` |
-| Whole top, synthesis, slow corner | 108,191 flip-flops, 227,670 um2; core -75.5 ps short of the tenth in the synchronization unit's correction sequencer, every port clock met (best: every clock met, the core by 19.9 ps, on commit 4c5efaa; known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
+| Whole top, synthesis, slow corner | 114,564 flip-flops, 229,653 um2; core -17.8 ps short of the tenth in the synchronization unit's correction sequencer, every port clock met (best: every clock met, the core by 19.9 ps, on commit 4c5efaa; known issues) | 2.778 ns core clock with a tenth in hand | `make synth SYNTH_UNITS=als_top` |
 | Each unit alone, synthesis, slow corner | all nine units keep the tenth (least `als_sync`, 23.8 ps beyond it) | a tenth in hand | `make synth` |
 | Clock-domain crossings, port blocks | every crossing within one period of the faster clock (one port period for the time samples); worst after layout 1,160.2 ps in hand (a port reset into a core-clock synchronizer) | met | `make synth`, `make pnr` |
 | Each unit, layout at the WC and BC corners | every net routed, no router DRC violation, no negative setup, hold, recovery or removal slack, a minimum and a maximum delay on every port, every routed netlist proved equal to its RTL | the same | `make pnr` |
-| Long random traffic, three seeds of 2.5 ms or more | all three passed on commit 9505c96 (25, 22 and 27 min side by side) | pass | `make test-top-random-long` |
+| Long random traffic, three seeds of 2.5 ms or more | all three passed on commit c8d9e45 (about 25, 25 and 28 min side by side) | pass | `make test-top-random-long` |
 
 The simulation, coverage, cover point, mutant and formal figures above
-come from one run of `.ci/run` on commit 123d48b in a clean clone with an
-empty HOME (466 tests passed, 33 mutant runs passed, 37 proofs passed,
+come from one run of `.ci/run` on commit 08bd096 in a clean clone with an
+empty HOME (484 tests passed, 33 mutant runs passed, 37 proofs passed,
 every step passed), and the synthesis figures from `make synth` on
-commit 9505c96, whose RTL is the same. Later commits change documents
+commit c8d9e45, whose RTL is the same. Later commits change documents
 only.
 
 Every unit was laid out alone by `make pnr` on the RTL of commit
-9505c96: `als_cls` and `als_timing` on that commit, `als_bufsys` on
-commit 103c36c, `als_fwd` on commit 76bd8aa and the five other units on
-commit 6a35cf2, whose RTL of those units is the same. Slacks are in ps beyond the tenth of each period that
-the constraints keep as uncertainty; every net was routed with no router
-DRC violation, every reset input had a minimum and a maximum delay,
-recovery and removal were timed at both corners, and every routed
-netlist was proved equal to its RTL.
-
-| Unit | Cells after layout | WC setup | WC hold | BC setup | BC hold | WC recovery / removal | BC recovery / removal |
-| --- | --- | --- | --- | --- | --- | --- | --- |
-| `als_cls` | 34,712 | 320.4 | 46.7 | 927.2 | 12.9 | 1,214.2 / 180.2 | 1,603.8 / 123.4 |
-| `als_bufsys` | 138,566 | 20.8 | 58.8 | 819.7 | 15.9 | 214.7 / 158.5 | 1,143.0 / 106.3 |
-| `als_port_1g` | 15,045 | 1,160.2 | 49.4 | 1,164.6 | 19.9 | 1,160.2 / 61.2 | 1,164.6 / 22.6 |
-| `als_port_10g` | 26,749 | 1,228.9 | 60.5 | 1,467.6 | 23.1 | 1,439.9 / 61.5 | 1,467.6 / 23.1 |
-| `als_regs` | 74,796 | 738.7 | 49.5 | 1,113.0 | 12.0 | 1,235.1 / 102.2 | 1,631.9 / 89.3 |
-| `als_host` | 3,706 | 1,028.2 | 69.4 | 1,290.0 | 18.1 | 1,855.8 / 89.5 | 1,915.1 / 103.0 |
-| `als_fwd` | 78,971 | 176.1 | 57.1 | 899.5 | 8.0 | 1,070.8 / 280.5 | 1,557.0 / 163.4 |
-| `als_timing` | 117,928 | 372.7 | 41.8 | 895.7 | 17.1 | 765.2 / 136.4 | 1,387.4 / 108.9 |
-| `als_sync` | 21,752 | 356.6 | 50.1 | 1,179.5 | 14.3 | 1,649.8 / 62.2 | 1,821.3 / 76.5 |
+c8d9e45: `als_cls` on that commit, the other units on earlier commits
+whose RTL of those units is the same. The synthesis page gives each unit's layout figures at both
+corners (cells, setup, hold, recovery and removal slack, and the
+equivalence proofs), with the commit each row was measured on.
 
 No ECO or metal change was made to an earlier layout: every unit was laid
 out anew, so the tree holds no ECO script or patch.
 
 Launch errors are measured against a time origin read from the cluster
-time register, to its 1 ns resolution. The synthesis page gives every
-unit's figures, for synthesis and for layout, with the commit each row
-was measured on. Every unit goes through layout whole, at the full sizes
-of the design; the four units past 40,000 cells (`als_bufsys`,
+time register, to its 1 ns resolution. Every unit goes through layout
+whole, at the full sizes of the design; the four units past 40,000 cells (`als_bufsys`,
 `als_regs`, `als_fwd`, `als_timing`) took 2.6 to 4.8 minutes each in the
 router on a loaded machine, so none was reduced or split. The layout reads copies of the RAM macros' LEF views in
 which the M4 supply shapes are kept 0.1 um off the pins, because the
@@ -152,7 +137,9 @@ targets of a few cases each (`dv/README.rst`), the longest first. On
 commit bf75660, in a clean clone with an empty HOME on an otherwise idle
 8-core machine, `.ci/run` took 2,236 s (37 min); on commit 9505c96 it
 took 1,724 s (29 min) beside the gate-level run of `make pnr` and three
-long random seeds, and on commit 123d48b 1,348 s (22 min) alone. The tools behind these
+long random seeds, on commit 123d48b 1,348 s (22 min) alone, and on
+commit 08bd096 2,033 s (34 min) beside the gate-level run and three long
+random seeds. The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout
