@@ -207,6 +207,17 @@ async def check_policing(env, planned):
     await env.check_counters([("CEV_FLOW_POLICED", f) for f in flows] + [("CEV_TX_OK", HOST)])
 
 
+async def run_rounds(env, planned):
+    start = env.cluster_ns() + 2_000
+    await send_planned(env, planned, start)
+    await settle(env, 10_000)
+    check_starts(env, planned, start)
+    env.scoreboard()
+    await check_policing(env, planned)
+    await env.check_all_counters(env.loose_slack())
+    env.finish()
+
+
 @cocotb.test()
 async def rc_slow_frame_looked_up_after_a_fast_one_passes(dut):
     env = await bring_up(dut, seed=63, budget=120_000)
@@ -218,14 +229,7 @@ async def rc_slow_frame_looked_up_after_a_fast_one_passes(dut):
         return [("A", n % 6, 0, 300, True), ("B", 8 + n % 2, 20 * n, 60, True)]
     planned = plan_rounds(flow, [("E", 9, 0, 60, True)], 1, 0)
     planned += plan_rounds(flow, shape, 6, 40_000, first=40_000)
-    start = env.cluster_ns() + 2_000
-    await send_planned(env, planned, start)
-    await settle(env, 10_000)
-    check_starts(env, planned, start)
-    env.scoreboard()
-    await check_policing(env, planned)
-    await env.check_all_counters(env.loose_slack())
-    env.finish()
+    await run_rounds(env, planned)
 
 
 @cocotb.test()
@@ -239,14 +243,7 @@ async def rc_slow_frame_between_fast_frames_is_policed(dut):
         shape = [("A", fast, 0, 60, True), ("C", slow, 20, 1000, False),
                  ("D", fast, 200, 60, True)]
         planned += plan_rounds(flow, shape, 6, 20_000, first=10_000 * n)
-    start = env.cluster_ns() + 2_000
-    await send_planned(env, planned, start)
-    await settle(env, 10_000)
-    check_starts(env, planned, start)
-    env.scoreboard()
-    await check_policing(env, planned)
-    await env.check_all_counters(env.loose_slack())
-    env.finish()
+    await run_rounds(env, planned)
 
 
 @cocotb.test()
@@ -263,14 +260,7 @@ async def rc_late_frame_that_would_shorten_the_next_gap_is_policed(dut):
                           ("C", n % 4, 20 + 8 * n, 60, passes)]
     planned = plan_rounds(24, shape(80, False), 6, 20_000)
     planned += plan_rounds(25, shape(130, True), 6, 20_000, first=10_000)
-    start = env.cluster_ns() + 2_000
-    await send_planned(env, planned, start)
-    await settle(env, 10_000)
-    check_starts(env, planned, start)
-    env.scoreboard()
-    await check_policing(env, planned)
-    await env.check_all_counters(env.loose_slack())
-    env.finish()
+    await run_rounds(env, planned)
 
 
 @cocotb.test()
@@ -284,14 +274,7 @@ async def rc_frame_overtaken_by_two_is_judged_in_place(dut):
     def shape(n):
         return [("C", n % 4, 20, 60, True), ("A", 8, 50, 60, True), ("B", 9, 130, 60, True)]
     planned = plan_rounds(flow, shape, 6, 20_000)
-    start = env.cluster_ns() + 2_000
-    await send_planned(env, planned, start)
-    await settle(env, 10_000)
-    check_starts(env, planned, start)
-    env.scoreboard()
-    await check_policing(env, planned)
-    await env.check_all_counters(env.loose_slack())
-    env.finish()
+    await run_rounds(env, planned)
 
 
 # Frames that follow on one 10G port are sent with an 8-byte gap, so a
@@ -321,17 +304,6 @@ def overtaken_by_two(second):
         return [("X", n % 6, 0, 300, True), ("Y", y_port, y, 60, True),
                 ("Z", z_port, z, 60, True)]
     return shape
-
-
-async def run_rounds(env, planned):
-    start = env.cluster_ns() + 2_000
-    await send_planned(env, planned, start)
-    await settle(env, 10_000)
-    check_starts(env, planned, start)
-    env.scoreboard()
-    await check_policing(env, planned)
-    await env.check_all_counters(env.loose_slack())
-    env.finish()
 
 
 @cocotb.test()
