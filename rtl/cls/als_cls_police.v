@@ -306,9 +306,9 @@ module als_cls_police (
       .rdata(summary_read_data)
   );
 
-  // Lateness by the local time of the fourth cycle. A policed frame is at
-  // most three integration cycles old, far below 2^42 ns, so 43 bits of
-  // the difference are enough.
+  // Lateness in the fourth cycle, against the local time registered in the
+  // third. A policed frame is at most three integration cycles old, far
+  // below 2^42 ns, so 43 bits of the difference are enough.
   wire [RANK_W-1:0] police_lateness_s3 = sum4(
       police_now_ns[RANK_W-1:0], ~police_stamp_ns_s3[RANK_W-1:0], RANK_ONE, {RANK_W{1'b0}}
   );
