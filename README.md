@@ -87,9 +87,9 @@ The simulation, coverage, cover point, mutant and formal figures above
 come from one run of `.ci/run` on commit 08bd096 in a clean clone with an
 empty HOME (484 tests passed, 33 mutant runs passed, 37 proofs passed,
 every step passed), and the synthesis figures from `make synth` on
-commit c8d9e45, whose RTL is the same. Later commits change documents,
-and one test file, whose suite (`make test-top-police`) passed again on
-commit 47235cd.
+commit c8d9e45, whose RTL is the same but for one comment. Later commits
+change documents, that comment and one test file, whose suite (`make
+test-top-police`) passed again on commit 47235cd.
 
 Every unit was laid out alone by `make pnr` on the RTL of commit
 c8d9e45: `als_cls` on that commit, the other units on earlier commits
