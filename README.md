@@ -84,12 +84,12 @@ single-port frame buffer in a 360 MHz core clock, for the ASAP7 PDK.
 | Long random traffic, three seeds of 2.5 ms or more | all three passed on commit c8d9e45 (about 25, 25 and 28 min side by side) | pass | `make test-top-random-long` |
 
 The simulation, coverage, cover point, mutant and formal figures above
-come from one run of `.ci/run` on commit 08bd096 in a clean clone with an
+come from one run of `.ci/run` on commit a1406ab in a clean clone with an
 empty HOME (484 tests passed, 33 mutant runs passed, 37 proofs passed,
-every step passed), and the synthesis figures from `make synth` on
-commit c8d9e45, whose RTL is the same but for one comment. Later commits
-change documents, that comment and one test file, whose suite (`make
-test-top-police`) passed again on commit 47235cd.
+every step passed; a run on commit 08bd096 gave the same figures), and
+the synthesis figures from `make synth` on commit c8d9e45, whose RTL
+differs from a1406ab's in one comment only. Later commits change
+documents only.
 
 Every unit was laid out alone by `make pnr` on the RTL of commit
 c8d9e45: `als_cls` on that commit, the other units on earlier commits
@@ -138,9 +138,9 @@ targets of a few cases each (`dv/README.rst`), the longest first. On
 commit bf75660, in a clean clone with an empty HOME on an otherwise idle
 8-core machine, `.ci/run` took 2,236 s (37 min); on commit 9505c96 it
 took 1,724 s (29 min) beside the gate-level run of `make pnr` and three
-long random seeds, on commit 123d48b 1,348 s (22 min) alone, and on
-commit 08bd096 2,033 s (34 min) beside the gate-level run and three long
-random seeds. The tools behind these
+long random seeds, on commit 123d48b 1,348 s (22 min) alone, on commit
+08bd096 2,033 s (34 min) beside the gate-level run and three long random
+seeds, and on commit a1406ab 1,569 s (26 min) alone. The tools behind these
 targets and their versions are in `tools/README.rst`.
 
 ## Layout
