@@ -127,8 +127,8 @@ estimate finds time; this report, with longer wires and no repair, finds
 the longest of those chains short. It leaves the buffering of high
 fan-out nets to layout and draws its cells anew on every run, so its
 worst core path moves between units from one RTL change to the next
-(on the commit before the last change of the policer, the worst was
--117.6 ps from the redundancy filter's event queue into a receive counter
+(with an uncommitted earlier form of the policer, the worst was -117.6
+ps, from the redundancy filter's event queue into a receive counter
 lane). The time base's divider step and the policer window's rank less
 the gap are written as blocks kept as nets of their own, the policer's
 other wide adds as a parallel prefix of carries, and the buffer's access
